@@ -1,0 +1,109 @@
+Microarchitecture
+=================
+
+1. Organization
+---------------
+
+The block is divided into units, one directory of ``rtl/`` each, that meet
+only through the structs of ``cht_pkg``. The top ``cht_tm`` connects them as
+shown below.
+
+::
+
+   desc --> stream filter --> queue manager --(empty queue)--> calendar
+                 |             |    ^   shaper queues            |  ^
+                 |             |    |                   pop     |  | update
+                 |             |    +-------------------<-------+  |
+                 |             |    +--------------------->--------+
+                 |             |                                  |
+                 |             |          release (t1 = key)      |
+                 |             | <--------------------------------+
+                 |             |
+                 |             +--> transmission queues --> transmission selection
+                 |             |                                  |  dequeue
+                 v             v                                  v
+              discard mux --> discard          read request, job --> editor x P --> MAC
+
+Every large memory is single-port and takes exactly two accesses in each
+two-cycle slot. The owner of each access is fixed per memory, as listed in
+the following table (sizes of the large build).
+
+=========================  =======  ====  ===========================================
+Memory                     Entries  Type  Accesses per slot
+=========================  =======  ====  ===========================================
+Descriptor                 16,384   1RW   Enqueue write, dequeue read
+Free list                  16,384   1RW   Allocate read, free write
+Shaper link                16,384   1RW   Enqueue write, pop read
+Released link              16,384   1RW   Release append write, dequeue read
+Unshaped link              16,384   1RW   Unshaped append write, dequeue read
+Shaper tail                1,024    1R1W  Enqueue and pop read, one write
+Stream occupancy           4,096    1R1W  Admission and free, one combined update
+Stream table, two banks    4,096    1RW   Pipeline read, table access
+Calendar head records      1,024    1R1W  Pop read, update write
+=========================  =======  ====  ===========================================
+
+2. Departures from the plan
+---------------------------
+
+2.1 Calendar without a heap
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan placed the shaper-queue heads in a pipelined binary min-heap with
+one operation per cycle. A pop moves the smaller child of the root up and
+must refill that child's place from the level below. The next pop compares
+the root's children in the following cycle, so it needs the refill result in
+the same cycle in which it is computed. Flip-flop levels can therefore take
+one operation every two cycles, and register-file levels, which add a read
+stage, one every three cycles (160 M operations per second). Line rate needs
+up to 238 M releases per second.
+
+The calendar instead keeps one slot per shaper queue, because a queue has at
+most one head. Keys are held in flip-flops and compared with the look-ahead
+time by a scanner, 128 keys per cycle in the large build, so every key is
+visited every eight cycles. A pipelined selector picks one due head per
+cycle, and heads wait in the 16-entry staging set until their key is
+reached. The release guarantees of the plan are kept. The cost is 32,768 key
+flip-flops and 128 comparators in the large build.
+
+2.2 Two transmission link memories
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan gave the transmission link memory one write per slot, shared by
+releases and unshaped enqueues through an append FIFO. Damping moves
+releases in time, so a period of arrivals can be followed by a period in
+which held frames become due while unshaped frames keep arriving into
+backlogged queues. Both sources then need a link write in nearly every slot,
+and one write per slot would stall intake below line rate. The block keeps
+one link memory for released frames and one for unshaped frames, each with
+its own write in every slot. A traffic class takes one kind of frame only,
+set per port and class by register, and the filter discards a frame whose
+class has the wrong kind.
+
+2.3 Meter sums of 36 bits
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan gave the meter sums 24 bits, which a 10 Gb/s stream fills in
+13.4 ms. A window of that length is well within the limit on programmed
+durations, and its modular count would return to zero. The sums and
+thresholds are 36 bits wide, with the granule limited so that a window spans
+at most 2^30 core cycles.
+
+2.4 Held heads stay in their queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan popped a head into staging before its meter check. A held head was
+then re-inserted after its successor had already been inserted, so the
+successor could leave first. The calendar now checks a marked head before it
+pops it, so the queue's links and tail are untouched until the head passes.
+A held head past its residence deadline is discarded, which is the only
+discard after admission.
+
+2.5 Nonconforming damped frames
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan let a stream that exceeds its contract raise the group eligibility
+time of its shaper queue. A conforming stream in the same queue then waits
+past its delta, which defeats isolation when the misbehaving stream has no
+meter of its own. A damped frame whose bucket time is later than both its
+arrival and its damper time plus 2 ticks is discarded before any state
+update.

@@ -1,0 +1,14 @@
+// =============================================================================
+// waivers.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Assertions sample rst_n in disable iff, which is not a second reset style
+lint_off -rule SYNCASYNCNET
+
+// Derived-size functions take the whole configuration struct and read a field
+lint_off -rule UNUSEDSIGNAL -file "*/cht_pkg.sv" -match "*function variable*cfg*"
+
+// The build constant that is not selected is still part of the package
+lint_off -rule UNUSEDPARAM -file "*/cht_pkg.sv" -match "*CHT_*"

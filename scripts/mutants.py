@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Usage:
+  mutants.py draw UNIT COUNT TEST [--seed NAME]   append COUNT rows for UNIT
+  mutants.py run [ID ...]                         run the rows of enabled units
+The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
+a copy of the repository under build/mutants/, never to the product.
+"""
+
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled_units")
+WORK = os.path.join(ROOT, "build", "mutants")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order from a per-row starting point
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("'0", "'1"),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|state|enable|busy|"
+                     r"empty|full|done|grant|advance|pending|due")
+SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|import|"
+                  r"module|endmodule|`|end\b|begin\b|\)|assign\s+\w+\s*=\s*'0;)")
+
+
+def candidate_lines(unit):
+    directory = os.path.join(ROOT, "rtl", unit)
+    lines = []
+    for name in sorted(os.listdir(directory)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join("rtl", unit, name)
+        skipping = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                if text.startswith("`ifndef SYNTHESIS"):
+                    skipping = True
+                if skipping:
+                    if text.startswith("`endif"):
+                        skipping = False
+                    continue
+                code = text.split("//", 1)[0]
+                if SKIP.match(code) or not code.strip():
+                    continue
+                if any(old in mutable(code, old) for old, _ in OPERATORS):
+                    lines.append((path, number, text.rstrip("\n")))
+    return lines
+
+
+def mutable(code, old):
+    # Keep "!" away from "!=" and nonblocking "<=" away from compares
+    if old == "!":
+        return re.sub(r"!=", "  ", code)
+    return code
+
+
+def mutate(text, start):
+    code, _, comment = text.partition("//")
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        masked = mutable(code, old)
+        position = masked.find(old)
+        if position >= 0:
+            changed = code[:position] + new + code[position + len(old):]
+            return changed + (("//" + comment) if comment else "")
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")),
+            delimiter="\t")]
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs. Each row is applied to a copy of the\n")
+        handle.write("# repository and run against its test, never to the product.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuffled(items, seed):
+    source = os.path.join(WORK, "random_source")
+    os.makedirs(WORK, exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * (1 + 4096 // max(1, len(seed)))).encode() * 64)
+    text = "\n".join(str(index) for index in range(len(items)))
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                            capture_output=True, text=True, check=True)
+    return [items[int(index)] for index in result.stdout.split()]
+
+
+def draw(unit, count, test, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    lines = [line for line in candidate_lines(unit)
+             if (line[0], str(line[1])) not in taken]
+    control = shuffled([line for line in lines if CONTROL.search(line[2])], seed)
+    other = shuffled([line for line in lines if not CONTROL.search(line[2])], seed)
+    wanted_control = (count + 1) // 2
+    picks = control[:wanted_control] + other[:count - wanted_control]
+    if len(picks) < count:
+        picks += control[wanted_control:wanted_control + count - len(picks)]
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    for path, number, text in picks:
+        new = mutate(text, next_id)
+        rows.append(dict(id=str(next_id), unit=unit, file=path, line=str(number),
+                         kind="control" if CONTROL.search(text) else "data",
+                         old=text.strip(), new=new.strip(), test=test, waiver=""))
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(picks)} rows for {unit}")
+
+
+def run_one(row):
+    copy = os.path.join(WORK, f"m{row['id']}")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for part in ("rtl", "dv", "scripts", "sw"):
+        if os.path.isdir(os.path.join(ROOT, part)):
+            shutil.copytree(os.path.join(ROOT, part), os.path.join(copy, part))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", "1",
+                             "--timeout", "300", row["test"]], cwd=copy,
+                            capture_output=True, text=True)
+    output = result.stdout
+    if "BUILD FAILED" in output:
+        return row, "does not build"
+    if "wall-clock time-out" in open_logs(copy):
+        return row, "time-out (no kill)"
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def open_logs(copy):
+    text = ""
+    for base, _, names in os.walk(os.path.join(copy, "build", "tests")):
+        for name in names:
+            if name.endswith(".log"):
+                with open(os.path.join(base, name), errors="replace") as handle:
+                    text += handle.read()
+    return text
+
+
+def run(ids):
+    rows = read_table()
+    enabled = set()
+    if os.path.exists(ENABLED):
+        with open(ENABLED) as handle:
+            enabled = {line.split("#")[0].strip() for line in handle} - {""}
+    selected = [row for row in rows if row["unit"] in enabled
+                and (not ids or row["id"] in ids)]
+    if not selected:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+    killed = failed = 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        for row, outcome in pool.map(run_one, selected):
+            waived = outcome == "survived" and row["waiver"]
+            ok = outcome == "killed" or waived
+            killed += ok
+            failed += not ok
+            note = f"waived: {row['waiver']}" if waived else outcome
+            print(f"mutant {row['id']:>3} {row['unit']:14s} {row['file']}:{row['line']}"
+                  f"  {note}")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    if len(sys.argv) >= 5 and sys.argv[1] == "draw":
+        seed = sys.argv[sys.argv.index("--seed") + 1] if "--seed" in sys.argv else "chamois"
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed)
+        return 0
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run(sys.argv[2:])
+    print(__doc__)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
