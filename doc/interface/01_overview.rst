@@ -102,6 +102,13 @@ tag_present     1      The frame carries a delay tag (parsed upstream)
 tag_delay       32     Delay field of that tag in ticks
 ==============  =====  ==========================================================
 
+The forwarding pipeline stamps descriptors in order, so ``proc_time`` must
+not decrease from one descriptor of an ingress port to the next. The
+calendar relies on this, because eligibility times never decrease along a
+shaper queue. An unshaped frame has no eligibility time. It enters its
+transmission queue when it is accepted, and its t1 is the local time of that
+append.
+
 1.5 Handshakes
 --------------
 

@@ -10,5 +10,5 @@ lint_off -rule SYNCASYNCNET
 // Derived-size functions take the whole configuration struct and read a field
 lint_off -rule UNUSEDSIGNAL -file "*/cht_pkg.sv" -match "*function variable*cfg*"
 
-// The build constant that is not selected is still part of the package
-lint_off -rule UNUSEDPARAM -file "*/cht_pkg.sv" -match "*CHT_*"
+// Package constants serve both builds and units not present in every build
+lint_off -rule UNUSEDPARAM -file "*/cht_pkg.sv"

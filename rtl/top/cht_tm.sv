@@ -84,8 +84,12 @@ module cht_tm
 
   time_t              now;
   time_t              lookahead;
+
+  // Taken by the regulator expiry sweep, which this release does not contain
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               tick;
   logic               time_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
   time_t              capture_local;
   logic [SYNC_W-1:0]  capture_sync;
   logic               capture_sync_valid;
@@ -200,9 +204,12 @@ module cht_tm
   logic             release_ready;
   cht_release_t     release_entry;
 
+  // Head checks go to the meter engine, which this release does not contain
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 check_req_valid;
-  logic                 check_req_ready;
   cht_head_check_req_t  check_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 check_req_ready;
   logic                 check_rsp_valid;
   cht_head_check_rsp_t  check_rsp;
 

@@ -1,0 +1,4 @@
+-f rtl/editor/editor.f
+dv/unit/editor/cht_editor_tb.sv
+dv/unit/editor/cht_editor_zlib.c
+-LDFLAGS -lz
