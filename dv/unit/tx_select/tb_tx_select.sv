@@ -1,0 +1,509 @@
+// =============================================================================
+// tb_tx_select.sv : unit testbench of transmission selection
+// =============================================================================
+
+module tb_tx_select;
+  import cht_pkg::*;
+
+  localparam cht_cfg_t CFG = CHT_BUILD;
+  localparam int NUM_TQ = tx_queues(CFG);
+  localparam int PORTS = CFG.ports;
+  localparam int WATCHDOG = 100000;
+  localparam int HISTORY = 8;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           enable;
+  cht_csr_t                       csr;
+  time_t                          now;
+  logic         [NUM_TQ-1:0]      tq_nonempty;
+  cht_tx_rec_t  [NUM_TQ-1:0]      tq_head;
+  logic                           dequeue_valid;
+  logic                           dequeue_ready;
+  cht_dequeue_t                   dequeue;
+  logic         [ PORTS-1:0][3:0] mac_bytes;
+
+  cht_tx_select #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .csr          (csr),
+      .now          (now),
+      .tq_nonempty  (tq_nonempty),
+      .tq_head      (tq_head),
+      .dequeue_valid(dequeue_valid),
+      .dequeue_ready(dequeue_ready),
+      .dequeue      (dequeue),
+      .mac_bytes    (mac_bytes)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ===========================================================================
+  // Environment models
+  // ===========================================================================
+  // Queue manager: FIFOs of records whose head hides for 1 to 4 cycles
+  // after a dequeue. MAC: takes a dequeued frame after a loop delay and
+  // accepts up to 8 bytes per beat.
+
+  typedef struct {
+    int port;
+    int remaining;
+    int start_cycle;
+  } mac_frame_t;
+
+  cht_tx_rec_t     queue_model      [NUM_TQ] [$];
+  int              hide_until       [NUM_TQ];
+  mac_frame_t      mac_frames       [ PORTS] [$];
+  int              beat_every       [ PORTS];
+  int              next_id;
+
+  // ===========================================================================
+  // Reference model of the selection rules
+  // ===========================================================================
+
+  longint          outstanding_model[ PORTS];
+  int              last_accept_cycle[ PORTS];
+  logic            pending_model;
+  cht_dequeue_t    request_model;
+  int              last_winner;
+  logic            port_open_model  [ PORTS];
+
+  // Wire-free time in units of 2^-16 tick, integer part wraps at 2^32
+  longint unsigned free_model       [ PORTS];
+
+  typedef struct {
+    int              port;
+    int              accept_cycle;
+    int              edited;
+    int              wire_bytes;
+    longint unsigned rate;
+    longint unsigned base;
+    logic            based;
+  } flight_t;
+
+  flight_t     flights             [$];
+
+  int unsigned checks;
+  int          cycle;
+  string       test_name;
+
+  // Knobs
+  int          arrival_per_mille;
+  int          ready_percent;
+  int          active_ports;
+  int          loop_min;
+  int          loop_max;
+
+  // Coverage
+  int          selections;
+  int          priority_choices;
+  int          lower_class_choices;
+  int          crowded_selections;
+  int          limit_blocks;
+  int          withdrawals;
+  int          backpressure_cycles;
+
+  task automatic fail(input string message);
+    $display("TEST FAILED cycle=%0d %s", cycle, message);
+    $fatal(1, "tb_tx_select: %s", message);
+  endtask
+
+  function automatic logic visible(input int queue);
+    return queue_model[queue].size() != 0 && cycle >= hide_until[queue];
+  endfunction
+
+  function automatic int edited_length(input int port, input cht_tx_rec_t rec);
+    int length = int'(rec.length);
+    case (csr.port[port].edit_mode)
+      EDIT_INSERT: return rec.tag_present ? length : length + 8;
+      EDIT_STRIP: begin
+        if (!rec.tag_present) return length;
+        return (length - 8 < 64) ? 64 : length - 8;
+      end
+      default: return length;
+    endcase
+  endfunction
+
+  // Behind local time, or 2^30 ticks or more ahead of it
+  function automatic logic stale_time(input longint unsigned projected,
+                                      input longint unsigned current);
+    longint unsigned ahead;
+    ahead = (projected - current) & 64'hFFFF_FFFF;
+    return ahead >= 64'h4000_0000;
+  endfunction
+
+  // ===========================================================================
+  // One clock edge
+  // ===========================================================================
+
+  task automatic step();
+    logic            accept;
+    logic            offered       [PORTS];
+    logic            any_offered;
+    int              winner;
+    int              best_class;
+    int              eligible;
+    int              queue;
+    int              offered_count;
+    longint unsigned now_value;
+
+    cycle++;
+    if (cycle > WATCHDOG) fail("cycle watchdog expired");
+    now_value = longint'(now);
+
+    // Request of this cycle against the model
+    if (dequeue_valid !== (pending_model && enable)) begin
+      fail($sformatf("dequeue_valid=%b, model expects %b", dequeue_valid, pending_model && enable));
+    end
+    if (dequeue_valid && dequeue !== request_model) begin
+      fail($sformatf(
+           "request port %0d class %0d, model expects port %0d class %0d",
+           dequeue.port,
+           dequeue.traffic_class,
+           request_model.port,
+           request_model.traffic_class
+           ));
+    end
+    checks++;
+    accept = dequeue_valid && dequeue_ready;
+    if (dequeue_valid && !dequeue_ready) backpressure_cycles++;
+
+    // Offered ports, from the values of this cycle and the one before
+    any_offered   = 1'b0;
+    offered_count = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      logic has_class;
+      has_class = 1'b0;
+      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+        has_class |= visible(port * NUM_TC + class_index);
+      end
+      offered[port] = has_class && port_open_model[port] && (cycle - last_accept_cycle[port] > 3);
+      if (has_class && !port_open_model[port]) limit_blocks++;
+      any_offered |= offered[port];
+      offered_count += int'(offered[port]);
+    end
+
+    // Selection
+    if (enable && !pending_model && any_offered) begin
+      winner = -1;
+      for (int step_index = 1; step_index <= PORTS; step_index++) begin
+        int port = (last_winner + step_index) % PORTS;
+        if (winner < 0 && offered[port]) winner = port;
+      end
+      best_class = -1;
+      eligible   = 0;
+      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+        if (visible(winner * NUM_TC + class_index)) begin
+          best_class = class_index;
+          eligible++;
+        end
+      end
+      if (eligible > 1) priority_choices++;
+      if (eligible > 1 && best_class < NUM_TC - 1) lower_class_choices++;
+      if (offered_count > 2) crowded_selections++;
+      request_model.port          = port_t'(winner);
+      request_model.traffic_class = tc_t'(best_class);
+      last_winner                 = winner;
+      selections++;
+      pending_model = 1'b1;
+    end else if (!enable) begin
+      if (pending_model) withdrawals++;
+      pending_model = 1'b0;
+    end else if (accept) begin
+      pending_model = 1'b0;
+    end
+
+    // Accepted dequeue: queue manager and MAC
+    if (accept) begin
+      flight_t     flight;
+      cht_tx_rec_t rec;
+      queue = int'(dequeue.port) * NUM_TC + int'(dequeue.traffic_class);
+      if (!visible(queue)) fail($sformatf("dequeue of queue %0d without a visible head", queue));
+      rec                 = queue_model[queue].pop_front();
+      hide_until[queue]   = cycle + 1 + $urandom_range(1, 4);
+      flight.port         = int'(dequeue.port);
+      flight.accept_cycle = cycle;
+      flight.edited       = edited_length(flight.port, rec);
+      flight.wire_bytes   = flight.edited + 20;
+      flight.rate         = 0;
+      flight.base         = 0;
+      flight.based        = 1'b0;
+      flights.push_back(flight);
+      last_accept_cycle[flight.port] = cycle;
+      mac_frames[flight.port].push_back('{flight.port, flight.edited,
+                                        cycle + $urandom_range(loop_min, loop_max)});
+    end
+
+    // Wire-free time and outstanding count, model of the next cycle
+    for (int port = 0; port < PORTS; port++) begin
+      port_open_model[port] = outstanding_model[port] < longint'(csr.port[port].byte_limit);
+      outstanding_model[port] -= longint'(mac_bytes[port]);
+    end
+    for (int index = 0; index < flights.size(); index++) begin
+      int age = cycle - flights[index].accept_cycle;
+      int port = flights[index].port;
+      if (age == 2) begin
+        outstanding_model[port] += flights[index].edited;
+        flights[index].rate = longint'(csr.port[port].ticks_per_byte);
+      end
+      if (age == 4) begin
+        if (stale_time(free_model[port] >> 16, now_value)) begin
+          flights[index].base = now_value << 16;
+        end else begin
+          flights[index].base = free_model[port];
+        end
+        flights[index].based = 1'b1;
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      logic updated;
+      updated = 1'b0;
+      for (int index = 0; index < flights.size(); index++) begin
+        if (flights[index].port == port && cycle - flights[index].accept_cycle == 5) begin
+          free_model[port] = (flights[index].base
+                              + longint'(flights[index].wire_bytes) * flights[index].rate)
+                             & 48'hFFFF_FFFF_FFFF;
+          updated = 1'b1;
+        end
+      end
+      if (!updated && stale_time(free_model[port] >> 16, now_value)) begin
+        free_model[port] = now_value << 16;
+      end
+      if (outstanding_model[port] < 0) fail("MAC model accepted bytes that were not dequeued");
+    end
+    while (flights.size() != 0 && cycle - flights[0].accept_cycle >= 5) void'(flights.pop_front());
+
+    // Observed state against the model, after this edge
+    if (pending_model && !enable) fail("model kept a request while disabled");
+
+    // Drive the next cycle
+    drive_next();
+  endtask
+
+  // Compare the kept per-port state one cycle late, when the design has
+  // taken the same edge
+  always @(negedge clk) begin
+    if (rst_n && cycle > 0) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (longint'(dut.outstanding[port]) != outstanding_model[port]) begin
+          fail($sformatf(
+               "outstanding of port %0d is %0d, model expects %0d",
+               port,
+               dut.outstanding[port],
+               outstanding_model[port]
+               ));
+        end
+        if ({dut.free_time[port], dut.free_fraction[port]} != free_model[port][47:0]) begin
+          fail($sformatf(
+               "wire-free time of port %0d is %h.%h, model expects %h",
+               port,
+               dut.free_time[port],
+               dut.free_fraction[port],
+               free_model[port]
+               ));
+        end
+        checks += 2;
+      end
+    end
+  end
+
+  task automatic drive_next();
+    logic        [NUM_TQ-1:0]      shown;
+    cht_tx_rec_t [NUM_TQ-1:0]      heads;
+    logic        [ PORTS-1:0][3:0] beats;
+    // Arrivals
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      if (queue / NUM_TC < active_ports && queue_model[queue].size() < 8 && $urandom_range(
+              999
+          ) < arrival_per_mille) begin
+        cht_tx_rec_t rec;
+        rec.id = desc_id_t'(next_id);
+        rec.t1 = $urandom;
+        rec.length =
+            len_t'(($urandom_range(3) == 0) ? $urandom_range(64, 1522) : $urandom_range(64, 80));
+        rec.marked = 1'b0;
+        rec.tag_present = 1'($urandom);
+        next_id++;
+        queue_model[queue].push_back(rec);
+      end
+    end
+
+    // Queue manager outputs. Whole vectors are assigned at once, because
+    // indexed NBAs in a loop of a task kept only the last index here.
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      shown[queue] = queue_model[queue].size() != 0 && cycle + 1 >= hide_until[queue];
+      heads[queue] = shown[queue] ? queue_model[queue][0] : cht_tx_rec_t'($urandom);
+    end
+    tq_nonempty <= shown;
+    tq_head     <= heads;
+
+    // MAC beats
+    beats = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      int take = 0;
+      if (mac_frames[port].size() != 0 && mac_frames[port][0].start_cycle <= cycle
+          && (cycle % beat_every[port]) == 0) begin
+        take = (mac_frames[port][0].remaining < 8) ? mac_frames[port][0].remaining : 8;
+        mac_frames[port][0].remaining -= take;
+        if (mac_frames[port][0].remaining == 0) void'(mac_frames[port].pop_front());
+      end
+      beats[port] = 4'(take);
+    end
+    mac_bytes     <= beats;
+
+    dequeue_ready <= ($urandom_range(99) < ready_percent);
+    now           <= now + 1'b1;
+  endtask
+
+  task automatic run_cycles(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      step();
+    end
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  int unsigned seed;
+  int          run_length;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+
+    checks              = 0;
+    cycle               = 0;
+    next_id             = 0;
+    selections          = 0;
+    priority_choices    = 0;
+    lower_class_choices = 0;
+    crowded_selections  = 0;
+    limit_blocks        = 0;
+    withdrawals         = 0;
+    backpressure_cycles = 0;
+    pending_model       = 1'b0;
+    request_model       = '0;
+    last_winner         = PORTS - 1;
+    run_length          = 6000;
+
+    // Defaults, then the scenario
+    arrival_per_mille   = 20;
+    ready_percent       = 100;
+    active_ports        = PORTS;
+    loop_min            = 3;
+    loop_max            = 40;
+    csr                 = '0;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      csr.port[port].edit_mode      = 2'($urandom_range(3));
+      csr.port[port].byte_limit     = 16'd4000;
+      csr.port[port].ticks_per_byte = RATE_W'($urandom_range(16'h4000, 24'h02_0000));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      beat_every[port] = 1;
+    end
+
+    case (test_name)
+      "priority": begin
+        active_ports    = 2;
+        arrival_per_mille = 5;
+      end
+      "round_robin": begin
+        arrival_per_mille = 400;
+      end
+      "byte_limit": begin
+        arrival_per_mille = 300;
+        for (int port = 0; port < MAX_PORTS; port++) begin
+          csr.port[port].byte_limit = 16'($urandom_range(1, 300));
+        end
+        for (int port = 0; port < PORTS; port++) begin
+          beat_every[port] = $urandom_range(1, 6);
+        end
+      end
+      "random": begin
+        arrival_per_mille = 80;
+        ready_percent = 70;
+        for (int port = 0; port < MAX_PORTS; port++) begin
+          csr.port[port].byte_limit = 16'($urandom_range(0, 2000));
+        end
+        for (int port = 0; port < PORTS; port++) begin
+          beat_every[port] = $urandom_range(1, 4);
+        end
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    for (int port = 0; port < PORTS; port++) begin
+      outstanding_model[port] = 0;
+      last_accept_cycle[port] = -100;
+      port_open_model[port]   = 1'b0;
+      free_model[port]        = 0;
+    end
+    for (int queue = 0; queue < NUM_TQ; queue++) hide_until[queue] = 0;
+
+    // Local time starts close to the wrap
+    rst_n         = 1'b0;
+    enable        = 1'b0;
+    now           = 32'hFFFF_F000;
+    tq_nonempty   = '0;
+    tq_head       = '0;
+    dequeue_ready = 1'b1;
+    mac_bytes     = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Nothing may be requested before enable
+    run_cycles(200);
+    if (selections != 0) fail("selection while enable was low");
+
+    @(negedge clk);
+    enable = 1'b1;
+    for (int chunk = 0; chunk < run_length / 500; chunk++) begin
+      run_cycles(500);
+      if (test_name == "random") begin
+        @(negedge clk);
+        enable = 1'b0;
+        run_cycles($urandom_range(1, 3));
+        @(negedge clk);
+        enable = 1'b1;
+      end
+    end
+
+    $display("coverage: lower_class_choices=%0d", lower_class_choices);
+    $display(
+        "coverage: selections=%0d priority_choices=%0d crowded=%0d limit_blocks=%0d withdrawals=%0d backpressure=%0d",
+        selections, priority_choices, crowded_selections, limit_blocks, withdrawals,
+        backpressure_cycles);
+
+    if (selections < 250) fail("too few selections");
+    case (test_name)
+      "priority": begin
+        if (priority_choices < 100) fail("too few choices between classes");
+        if (lower_class_choices < 50) fail("too few choices won below class 7");
+      end
+      "round_robin":
+      if (crowded_selections < 100) fail("too few selections among three or more ports");
+      "byte_limit": if (limit_blocks < 100) fail("byte limit never held back a port");
+      "random": begin
+        if (withdrawals == 0) fail("no request was withdrawn by enable");
+        if (backpressure_cycles == 0) fail("no request was held by dequeue_ready");
+      end
+      default: ;
+    endcase
+
+    $display("TEST PASSED checks=%0d", checks);
+    $finish;
+  end
+
+endmodule

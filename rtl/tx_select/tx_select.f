@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+rtl/tx_select/cht_tx_select.sv
