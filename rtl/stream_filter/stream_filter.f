@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/stream_filter/cht_stream_filter_table.sv
+rtl/stream_filter/cht_stream_filter.sv

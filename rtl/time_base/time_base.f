@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+rtl/time_base/cht_time_base.sv
