@@ -38,7 +38,7 @@ m_axis_tdata      out   64
 m_axis_tkeep      out   8
 m_axis_tlast      out   1
 m_axis_tuser      out   1      Abort
-mac_bytes         out   4      Bytes accepted by the MAC in this cycle
+mac_bytes         out   4      Bytes of the frame's charge reported in this cycle
 fcs_error         out   1      Event pulse, received FCS wrong
 read_error        out   1      Event pulse, packet buffer read error
 length_error      out   1      Event pulse, received byte count differs from the job
@@ -61,9 +61,7 @@ output stream ``tuser`` is the abort flag for the MAC. It is only ever
 asserted on the last beat of a frame.
 
 The editor accepts one input beat and sends one output beat per cycle
-without limit, and both sides can stall at any time. ``mac_bytes`` is the
-number of ``m_axis_tkeep`` bits set in a cycle in which ``m_axis_tvalid``
-and ``m_axis_tready`` are both high, and 0 in every other cycle.
+without limit, and both sides can stall at any time.
 
 11.3 Jobs
 ---------
@@ -177,11 +175,44 @@ touched, so a frame with a bad FCS leaves with it. A transparent frame with
 a read or length error is aborted instead: ``m_axis_tuser`` is high on its
 last beat. No other frame asserts ``m_axis_tuser``.
 
-Note that in transparent mode, and for a length error in every mode, the
-bytes counted on ``mac_bytes`` can differ from the wire length that
-transmission selection charged for the frame.
+11.7 Byte reporting
+-------------------
 
-11.7 Throughput and latency
+Transmission selection adds the edited length E of every dequeued frame
+(section 10.3) to the outstanding count of its port and subtracts what the
+editor reports on ``mac_bytes``. The editor therefore reports, for every
+frame, a total of exactly its charge C, which is E formed from
+``job.length``, ``job.tag_present`` and the edit mode that the editor
+applies to the frame. The bytes are reported by the following rules.
+
+===============================================  ===================================
+Cycle                                            ``mac_bytes``
+===============================================  ===================================
+MAC accepts a beat of the frame                  The smaller of the beat's ``tkeep``
+                                                 count and the part of C not yet
+                                                 reported
+Shortfall cycle after the last beat (see below)  8, or the remainder of S in the
+                                                 final shortfall cycle
+Any other cycle                                  0
+===============================================  ===================================
+
+When the last beat is accepted with S bytes of C still unreported, the
+shortfall S is reported in the S / 8 cycles (rounded up) that directly
+follow. ``m_axis_tvalid`` is low in these cycles, and the next frame's first
+beat is presented after them. A frame shorter than C leaves only in
+transparent mode, when R is less than ``job.length``. A frame longer than C
+leaves in transparent mode when R is greater than ``job.length``, and in
+insert mode and untagged strip mode when the job length is below 64 bytes,
+because the frame is padded. The bytes beyond C are sent but not reported.
+
+The editor samples the edit mode at the first input beat of the frame,
+whereas transmission selection reads it after the dequeue. The totals agree
+only when ``csr.port[p].edit_mode`` does not change between the two, so the
+mode must be changed only while the port has no frame dequeued and not yet
+sent. Otherwise the outstanding count is left off by up to 8 bytes, in
+either direction, for each frame in flight at the change.
+
+11.8 Throughput and latency
 ---------------------------
 
 The editor needs no idle cycle between frames. When the job is present and
@@ -193,7 +224,8 @@ does a 72-byte tagged frame in strip mode. The one exception is a tagged
 frame of 64 bytes or fewer in strip mode. It takes 9 cycles, because the
 editor spends one cycle taking the second beat into the tag gap and one
 cycle forming the padding. This is far below the 32 cycles that a 64-byte
-frame occupies on a 10 Gb/s line.
+frame occupies on a 10 Gb/s line. A frame with a shortfall of S bytes
+(section 11.7) occupies the output for S / 8 further cycles, rounded up.
 
 With the job present, a frame's first output beat is presented 4 cycles
 after its first input beat is accepted, provided the second input beat (if
@@ -202,13 +234,14 @@ measured by the tests ``editor_b2b_large`` and ``editor_b2b_small``
 (make test), which cover every mode with and without a tag at lengths 64 to
 80 and 1,514 to 1,522 bytes.
 
-11.8 Reset
+11.9 Reset
 ----------
 
 ``rst_n`` is the ARESETn of both frame streams. While it is low,
 ``s_axis_tready``, ``job_ready`` and ``m_axis_tvalid`` are low, the event
-outputs are low and ``mac_bytes`` is 0. Reset discards every job and every
-partial frame held in the editor. The first input beat after reset starts a
-new frame, which is paired with the first job accepted after reset, and the
-first output beat after reset starts a new frame. ``s_axis_tready`` and
-``job_ready`` also stay low in the first cycle after ``rst_n`` rises.
+outputs are low and ``mac_bytes`` is 0. Reset discards every job, every
+partial frame held in the editor and any charge not yet reported. The first
+input beat after reset starts a new frame, which is paired with the first
+job accepted after reset, and the first output beat after reset starts a new
+frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
+after ``rst_n`` rises.

@@ -68,14 +68,15 @@ package cht_editor_pkg;
 
   // Edited beat, FCS not yet appended in editing modes
   typedef struct packed {
-    beat_data_t data;
-    beat_keep_t keep;
-    logic       last;
-    logic       first;
-    logic       edit;        // new FCS appended
-    logic       delay_slot;  // bytes 0 to 3 take the delay
-    time_t      t1;
-    len_t       length;
+    beat_data_t  data;
+    beat_keep_t  keep;
+    logic        last;
+    logic        first;
+    logic        edit;        // new FCS appended
+    logic        delay_slot;  // bytes 0 to 3 take the delay
+    time_t       t1;
+    len_t        length;
+    byte_count_t charge;      // bytes charged by transmission selection
   } editor_edit_beat_t;
 
   // ===========================================================================

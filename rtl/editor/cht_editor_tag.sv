@@ -50,6 +50,7 @@ module cht_editor_tag
   len_t               short_limit;
   data_bytes_t        short_rest;
   data_bytes_t        start_rest;
+  byte_count_t        job_charge;
   logic               out_free;
   logic               can_start;
   logic               start;
@@ -83,6 +84,24 @@ module cht_editor_tag
     endcase
     start_rest = (job.length < short_limit) ? short_rest :
                  data_bytes_t'(job.length) - length_offset;
+
+    // Charge as transmission selection forms it. Unlike the output length,
+    // it does not pad a job below 64 bytes except in a strip.
+    case (job_op)
+      OP_INSERT: begin
+        job_charge = byte_count_t'(job.length) + byte_count_t'(TAG_BYTES);
+      end
+      OP_STRIP: begin
+        if (job.length < short_limit) begin
+          job_charge = byte_count_t'(MIN_FRAME);
+        end else begin
+          job_charge = byte_count_t'(job.length) - byte_count_t'(TAG_BYTES);
+        end
+      end
+      default: begin
+        job_charge = byte_count_t'(job.length);
+      end
+    endcase
   end
 
   assign out_free  = !out_valid || out_ready;
@@ -198,6 +217,7 @@ module cht_editor_tag
         out_beat.delay_slot <= 1'b0;
         out_beat.t1         <= job.t1;
         out_beat.length     <= job.length;
+        out_beat.charge     <= job_charge;
       end else begin
         out_beat.data       <= edited;
         out_beat.keep       <= (op == OP_PASS) ? in_beat.keep : edit_keep;

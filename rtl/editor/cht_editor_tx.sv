@@ -44,6 +44,9 @@ module cht_editor_tx
   logic               out_user;
   logic               out_first;
   logic        [ 2:0] out_events;  // fcs, read, length
+  beat_count_t        out_report;
+  byte_count_t        out_shortfall;
+  logic               out_shortfall_full;
 
   logic               spill_valid;
   logic        [31:0] spill_data;
@@ -53,6 +56,11 @@ module cht_editor_tx
   logic        [31:0] crc_state;
   time_t              frame_t1;
   time_t              delay_diff;
+
+  byte_count_t        charge_left;
+  byte_count_t        shortfall;
+  logic               shortfall_full;  // 8 or more bytes left
+  logic               shortfall_pending;
 
   // ===========================================================================
   // Delay field
@@ -106,13 +114,49 @@ module cht_editor_tx
   end
 
   // ===========================================================================
+  // Reported bytes
+  // ===========================================================================
+  // Each beat reports its bytes up to the charge still unreported, and the
+  // rest of the charge is reported once the last beat has been accepted.
+
+  beat_count_t load_count;
+  byte_count_t load_left;
+  logic        load_short;
+  beat_count_t load_report;
+  byte_count_t load_shortfall;
+
+  always_comb begin
+    if (spill_valid) begin
+      load_count = spill_count;
+    end else if (!in_beat.edit) begin
+      load_count = count_of(in_beat.keep);
+    end else if (in_beat.last && (end_count <= 4'd8)) begin
+      load_count = end_count;
+    end else begin
+      load_count = beat_count_t'(BEAT_BYTES);
+    end
+
+    load_left  = (!spill_valid && in_beat.first) ? in_beat.charge : charge_left;
+    load_short = (load_left < byte_count_t'(load_count));
+    if (load_short) begin
+      load_report    = beat_count_t'(load_left);
+      load_shortfall = '0;
+    end else begin
+      load_report    = load_count;
+      load_shortfall = load_left - byte_count_t'(load_count);
+    end
+  end
+
+  // ===========================================================================
   // Output register
   // ===========================================================================
 
   logic out_free;
   logic take;
+  logic accept;
 
-  assign out_free     = !out_valid || m_axis_tready;
+  assign accept       = out_valid && m_axis_tready && !shortfall_pending;
+  assign out_free     = !out_valid || (m_axis_tready && !shortfall_pending);
   assign in_ready     = out_free && !spill_valid && (!in_beat.last || status_valid);
   assign take         = in_valid && in_ready;
   assign status_ready = take && in_beat.last;
@@ -124,6 +168,15 @@ module cht_editor_tx
     end else if (out_free) begin
       out_valid   <= spill_valid || take;
       spill_valid <= take && in_beat.edit && in_beat.last && (end_count > 4'd8);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_free && (spill_valid || take)) begin
+      out_report         <= load_report;
+      out_shortfall      <= load_shortfall;
+      out_shortfall_full <= (load_shortfall >= byte_count_t'(BEAT_BYTES));
+      charge_left        <= load_shortfall;
     end
   end
 
@@ -177,12 +230,43 @@ module cht_editor_tx
     end
   end
 
-  assign m_axis_tvalid = out_valid;
+  assign m_axis_tvalid = out_valid && !shortfall_pending;
   assign m_axis_tdata  = out_data;
   assign m_axis_tkeep  = out_keep;
   assign m_axis_tlast  = out_last;
   assign m_axis_tuser  = out_user;
-  assign mac_bytes     = (out_valid && m_axis_tready) ? out_count : 4'd0;
+
+  // ===========================================================================
+  // Shortfall after the last beat
+  // ===========================================================================
+  // The next frame is held back while the shortfall is reported, so every
+  // byte on mac_bytes belongs to the frame last accepted.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shortfall_pending <= 1'b0;
+      shortfall         <= '0;
+      shortfall_full    <= 1'b0;
+    end else if (accept && out_last) begin
+      shortfall_pending <= (out_shortfall != '0);
+      shortfall         <= out_shortfall;
+      shortfall_full    <= out_shortfall_full;
+    end else if (shortfall_pending) begin
+      shortfall_pending <= (shortfall > byte_count_t'(BEAT_BYTES));
+      shortfall         <= shortfall_full ? shortfall - byte_count_t'(BEAT_BYTES) : '0;
+      shortfall_full    <= (shortfall >= byte_count_t'(2 * BEAT_BYTES));
+    end
+  end
+
+  always_comb begin
+    if (shortfall_pending) begin
+      mac_bytes = shortfall_full ? 4'(BEAT_BYTES) : shortfall[3:0];
+    end else if (accept) begin
+      mac_bytes = out_report;
+    end else begin
+      mac_bytes = 4'd0;
+    end
+  end
 
   // ===========================================================================
   // Events
@@ -194,9 +278,9 @@ module cht_editor_tx
       read_error   <= 1'b0;
       length_error <= 1'b0;
     end else begin
-      fcs_error    <= out_valid && m_axis_tready && out_last && out_events[2];
-      read_error   <= out_valid && m_axis_tready && out_last && out_events[1];
-      length_error <= out_valid && m_axis_tready && out_last && out_events[0];
+      fcs_error    <= accept && out_last && out_events[2];
+      read_error   <= accept && out_last && out_events[1];
+      length_error <= accept && out_last && out_events[0];
     end
   end
 
@@ -233,6 +317,13 @@ module cht_editor_tx
   a_abort_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tuser |-> m_axis_tlast);
+
+  a_report_within_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> out_report <= out_count);
+
+  a_shortfall_only_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    shortfall_pending |-> !m_axis_tvalid && shortfall != '0);
 
   a_spill_after_full_beat :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> out_valid && !out_last);

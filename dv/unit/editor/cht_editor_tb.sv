@@ -176,6 +176,17 @@ module cht_editor_tb;
     end
   endfunction
 
+  // Edited length charged by transmission selection
+  function automatic int charge_of(editor_frame frame);
+    int length;
+    length = int'(frame.job.length);
+    case (frame.mode)
+      EDIT_INSERT: return frame.job.tag_present ? length : length + 8;
+      EDIT_STRIP:  return !frame.job.tag_present ? length : ((length - 8 < 64) ? 64 : length - 8);
+      default:     return length;
+    endcase
+  endfunction
+
   function automatic void expected_frame(editor_frame frame, time_t t2,
                                          output byte unsigned result[$], output bit abort,
                                          output bit [2:0] events);
@@ -463,6 +474,13 @@ module cht_editor_tb;
   longint                                     previous_start_cycle;
   int                                         previous_phase;
   bit                                         last_abort;
+  int                                         charge_expected;
+  int                                         charge_left;
+  int                                         charge_reported;
+  int                                         shortfall_left;
+  int                                         transparent_short;
+  int                                         transparent_long;
+  int                                         clipped_frames;
   bit                                         events_due;
   bit           [                        2:0] events_expected;
   logic                                       held_valid;
@@ -474,6 +492,15 @@ module cht_editor_tb;
       count += int'(keep[lane]);
     end
     return count;
+  endfunction
+
+  function automatic void close_charge();
+    check(charge_reported == charge_expected, $sformatf(
+          "frame %0d reported %0d bytes on mac_bytes, charge %0d",
+          completed - 1,
+          charge_reported,
+          charge_expected
+          ));
   endfunction
 
   function automatic void finish_frame();
@@ -551,6 +578,14 @@ module cht_editor_tb;
       previous_start_cycle = frame_start_cycle;
     end
 
+    if (!editing(frame.mode) && size < charge_of(frame)) begin
+      transparent_short++;
+    end else if (!editing(frame.mode) && size > charge_of(frame)) begin
+      transparent_long++;
+    end else if (size > charge_of(frame)) begin
+      clipped_frames++;
+    end
+
     events_due      = 1'b1;
     events_expected = events;
     completed++;
@@ -566,6 +601,7 @@ module cht_editor_tb;
       frame_open     = 1'b0;
       events_due     = 1'b0;
       held_valid     = 1'b0;
+      shortfall_left = 0;
       m_axis_tready <= 1'b0;
     end else begin
       // Event pulses one cycle after the last beat
@@ -579,8 +615,40 @@ module cht_editor_tb;
             ));
       events_due = 1'b0;
 
-      check(mac_bytes == ((m_axis_tvalid && m_axis_tready) ? 4'(ones(m_axis_tkeep)) : 4'd0),
-            "mac_bytes differs from the accepted beat");
+      // Bytes reported against the charge of the frame
+      if (shortfall_left > 0) begin
+        int part;
+        part = (shortfall_left > 8) ? 8 : shortfall_left;
+        check(!m_axis_tvalid, "beat presented while a shortfall is reported");
+        check(mac_bytes == 4'(part), $sformatf(
+              "mac_bytes %0d in the shortfall, expected %0d", mac_bytes, part));
+        shortfall_left -= part;
+        charge_reported += int'(mac_bytes);
+        last_progress = cycle;
+        if (shortfall_left == 0) begin
+          close_charge();
+        end
+      end else if (m_axis_tvalid && m_axis_tready) begin
+        int part;
+        if (!frame_open) begin
+          if (expect_queue.size() == 0) begin
+            fail("output beat without a sent frame");
+          end
+          charge_expected = charge_of(expect_queue[0]);
+          charge_left     = charge_expected;
+          charge_reported = 0;
+        end
+        part = (ones(m_axis_tkeep) < charge_left) ? ones(m_axis_tkeep) : charge_left;
+        check(mac_bytes == 4'(part), $sformatf(
+              "mac_bytes %0d on an accepted beat, expected %0d", mac_bytes, part));
+        charge_left -= part;
+        charge_reported += int'(mac_bytes);
+        if (m_axis_tlast) begin
+          shortfall_left = charge_left;
+        end
+      end else begin
+        check(mac_bytes == 4'd0, "mac_bytes without an accepted beat");
+      end
 
       if (held_valid) begin
         check(
@@ -611,6 +679,9 @@ module cht_editor_tb;
           finish_frame();
           received_bytes = {};
           frame_open     = 1'b0;
+          if (shortfall_left == 0) begin
+            close_charge();
+          end
         end
       end
 
@@ -652,7 +723,7 @@ module cht_editor_tb;
   // ===========================================================================
 
   task automatic wait_idle();
-    while (expect_queue.size() > 0) begin
+    while (expect_queue.size() > 0 || shortfall_left > 0) begin
       @(posedge clk);
       if (cycle - last_progress > WATCHDOG_CYCLES) begin
         fail($sformatf(
@@ -792,6 +863,15 @@ module cht_editor_tb;
       "reset": begin
         reset_count = 4;
       end
+      "charge": begin
+        short_frames   = 1'b1;
+        length_percent = 40;
+      end
+      "charge_transparent": begin
+        fixed_mode     = EDIT_TRANSPARENT;
+        short_frames   = 1'b1;
+        length_percent = 40;
+      end
       "b2b": begin
         gap_percent        = 0;
         stall_percent      = 0;
@@ -811,6 +891,10 @@ module cht_editor_tb;
     completed            = 0;
     previous_phase       = -1;
     previous_start_cycle = 0;
+    shortfall_left       = 0;
+    transparent_short    = 0;
+    transparent_long     = 0;
+    clipped_frames       = 0;
     last_progress        = 0;
     cycle                = 0;
     now                  = 32'hFFFF_FF00 - time_t'($urandom_range(4000));
@@ -830,7 +914,14 @@ module cht_editor_tb;
 
     check(job_queue.size() == 0 && send_queue.size() == 0, "frames left unsent");
     check(completed > 0, "no frame completed");
+    check(shortfall_left == 0, "shortfall not reported by the end of the test");
+    if (test_name == "charge" || test_name == "charge_transparent") begin
+      check(transparent_short > 0 && transparent_long > 0,
+            "no transparent frame shorter and longer than its charge");
+    end
     $display("editor test %s: %0d frames generated, %0d checked", test_name, generated, completed);
+    $display("charge: %0d transparent short, %0d transparent long, %0d edited beyond the charge",
+             transparent_short, transparent_long, clipped_frames);
     $display("TEST PASSED checks=%0d", checks);
     $finish;
   end
