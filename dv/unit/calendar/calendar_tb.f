@@ -1,0 +1,2 @@
+-f rtl/calendar/calendar.f
+dv/unit/calendar/cht_calendar_tb.sv

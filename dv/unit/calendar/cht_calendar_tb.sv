@@ -1,0 +1,958 @@
+// =============================================================================
+// cht_calendar_tb.sv : unit testbench of the eligibility calendar
+// =============================================================================
+
+module cht_calendar_tb;
+  import cht_pkg::*;
+
+  localparam cht_cfg_t CFG = CHT_BUILD;
+  localparam int SLOTS = shaper_queues(CFG);
+  localparam int LOOKAHEAD = CFG.lookahead_cycles;
+  localparam int IDS = 1 << DESC_W;
+  localparam int DRAIN = 200000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                clk;
+  logic                rst_n;
+  time_t               now;
+  time_t               lookahead;
+  logic                update_valid;
+  cht_cal_update_t     update;
+  logic                pop_valid;
+  logic                pop_ready;
+  cht_cal_pop_t        pop;
+  logic                release_valid;
+  logic                release_ready;
+  cht_release_t        release_entry;
+  logic                check_req_valid;
+  logic                check_req_ready;
+  cht_head_check_req_t check_req;
+  logic                check_rsp_valid;
+  cht_head_check_rsp_t check_rsp;
+
+  cht_calendar #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .lookahead      (lookahead),
+      .update_valid   (update_valid),
+      .update         (update),
+      .pop_valid      (pop_valid),
+      .pop_ready      (pop_ready),
+      .pop            (pop),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_entry  (release_entry),
+      .check_req_valid(check_req_valid),
+      .check_req_ready(check_req_ready),
+      .check_req      (check_req),
+      .check_rsp_valid(check_rsp_valid),
+      .check_rsp      (check_rsp)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ===========================================================================
+  // Test knobs
+  // ===========================================================================
+
+  typedef struct {
+    int     traffic_cycles;
+    int     arrival_permille;
+    int     queue_count;           // queues drawn from, spread over all slots
+    int     offset_min;            // key relative to local time at arrival
+    int     offset_max;
+    int     quantum;               // keys rounded up to a multiple, 1 for none
+    int     check_permille;        // frames marked for a head check
+    int     pass_permille;         // check answers that pass
+    int     hold_min;              // hold moves the key by this much
+    int     hold_max;
+    int     deadline_min;          // deadline relative to the key
+    int     deadline_max;
+    int     answer_max;            // check answer delay, 1 to this
+    int     update_max;            // pop answer delay, 1 to this
+    int     burst;                 // frames per arrival, one queue
+    bit     check_first;           // only the first frame of an idle queue is checked
+    bit     hold_first;            // the first check of a head holds, later ones pass
+    int     pop_stall_permille;
+    int     release_permille;      // cycles with release_ready
+    int     release_block;         // release_ready low in every third block of this many cycles
+    bit     fill_staging;          // the staging set must fill up
+    int     check_ready_permille;
+    int     prescale;
+    longint start_time;
+    bit     fill_all;              // every slot valid at once
+    int     min_uncontested;       // heads the latency check must see
+  } knobs_t;
+
+  knobs_t knobs;
+  string  test_name;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  // The testbench plays the queue manager and the meter. Times are kept
+  // unwrapped in 64 bits and cut to 32 bits at the ports.
+
+  typedef struct {
+    int        serial;
+    int        sq;
+    cht_head_t head;
+    longint    key;
+    longint    deadline;
+    bit        checked;
+    int        check_count;
+    longint    ready_cycle;      // slot state holds the latest update or answer
+    longint    update_cycle;
+    longint    pop_offer_cycle;
+    longint    pop_cycle;
+  } frame_t;
+
+  typedef enum int {
+    SLOT_EMPTY,
+    SLOT_WAITING,
+    SLOT_CHECKING,
+    SLOT_POPPED
+  } slot_state_e;
+
+  typedef struct {
+    frame_t frame;
+    longint accept_cycle;
+    bit     reached;
+  } staged_t;
+
+  typedef struct {
+    int     sq;
+    longint due_cycle;
+  } answer_t;
+
+  typedef struct {
+    int     sq;
+    longint due_cycle;
+    bit     pass;
+    longint next_key;
+  } verdict_t;
+
+  frame_t      backlog         [SLOTS] [$];
+  frame_t      head            [SLOTS];
+  slot_state_e slot_state      [SLOTS];
+  bit          passed          [SLOTS];
+  longint      last_key        [SLOTS];
+  int          last_serial     [SLOTS];
+  bit          insert_queued   [SLOTS];
+
+  staged_t     staging         [    $];
+  answer_t     answers         [    $];
+  verdict_t    verdicts        [    $];
+  int          inserts         [    $];
+  int          free_ids        [    $];
+  int          queue_map       [    $];
+
+  longint      cycle;
+  longint      now_wide;
+  int unsigned checks;
+  int          serial_count;
+  int          generated;
+  int          released;
+  int          dropped;
+  int          holds;
+  int          passes;
+  int          occupied;
+  int          occupied_peak;
+  int          staging_peak;
+
+  bit          expect_valid;
+  int          expect_index;
+  bit          locked;
+  int          locked_serial;
+  bit          last_pop_taken;
+  longint      pop_offer       [SLOTS];
+
+  // Per-cycle activity, -1 when idle and -2 when two slots met
+  int          pop_seen        [   ];
+  int          check_seen      [   ];
+  int          release_seen    [   ];
+  bit          ready_seen      [   ];
+  bit          full_seen       [   ];
+
+  // Latency from the first cycle that reaches the key to the release
+  int          histogram       [ 0:16];
+  int          latency_max;
+  int          on_time;
+  int          uncontested;
+  int          uncontested_max;
+  int          offers_bypass;
+  int          overtakes_held;
+  int          offers_scanned;
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED %s: %s (cycle %0d)", test_name, message, cycle);
+    $fatal(1, "cht_calendar_tb: %s", message);
+  endfunction
+
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  function automatic longint time_at(input longint at_cycle);
+    return knobs.start_time + at_cycle / knobs.prescale;
+  endfunction
+
+  // First cycle in which local time has reached the given time
+  function automatic longint cycle_reaching(input longint when);
+    if (when <= knobs.start_time) begin
+      return 0;
+    end
+    return (when - knobs.start_time) * knobs.prescale;
+  endfunction
+
+  function automatic int draw(input int low, input int high);
+    if (high <= low) begin
+      return low;
+    end
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic bit chance(input int permille);
+    return int'($urandom_range(999)) < permille;
+  endfunction
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  function automatic void new_frame(input int sq);
+    frame_t frame;
+    longint key;
+    int     slot_index;
+
+    if (free_ids.size() == 0) begin
+      return;
+    end
+    slot_index = int'($urandom_range(free_ids.size() - 1));
+
+    key = now_wide + longint'(draw(knobs.offset_min, knobs.offset_max));
+    if (knobs.quantum > 1) begin
+      key = ((key + knobs.quantum - 1) / knobs.quantum) * knobs.quantum;
+    end
+    if (key < last_key[sq]) begin
+      key = last_key[sq];
+    end
+    last_key[sq] = key;
+
+    frame.serial = serial_count++;
+    frame.sq = sq;
+    frame.key = key;
+    frame.checked            = knobs.check_first
+                             ? (slot_state[sq] == SLOT_EMPTY && backlog[sq].size() == 0)
+                             : chance(knobs.check_permille);
+    frame.check_count = 0;
+    frame.deadline = key + longint'(draw(knobs.deadline_min, knobs.deadline_max));
+    frame.head.id = desc_id_t'(free_ids[slot_index]);
+    frame.head.key = time_t'(key);
+    frame.head.length = len_t'($urandom_range(64, 1522));
+    frame.head.traffic_class = tc_t'($urandom);
+    frame.head.marked = 1'($urandom);
+    frame.head.tag_present = 1'($urandom);
+    frame.head.check = frame.checked;
+    frame.head.meter = meter_t'($urandom);
+    frame.head.deadline = time_t'(frame.deadline);
+    frame.update_cycle = -1;
+    frame.pop_offer_cycle = -1;
+    frame.pop_cycle = -1;
+    free_ids.delete(slot_index);
+
+    backlog[sq].push_back(frame);
+    generated++;
+
+    if (slot_state[sq] == SLOT_EMPTY && !insert_queued[sq]) begin
+      insert_queued[sq] = 1'b1;
+      inserts.push_back(sq);
+    end
+  endfunction
+
+  function automatic void take_head(input int sq);
+    head[sq]              = backlog[sq].pop_front();
+    head[sq].update_cycle = cycle;
+    head[sq].ready_cycle  = cycle + 2;
+    slot_state[sq]        = SLOT_WAITING;
+    passed[sq]            = 1'b0;
+  endfunction
+
+  function automatic cht_cal_update_t head_update(input int sq);
+    cht_cal_update_t value;
+    value.sq   = sq_t'(sq);
+    value.set  = 1'b1;
+    value.head = head[sq].head;
+    return value;
+  endfunction
+
+  // Pop answers go first, inserts take the free cycles
+  function automatic void drive_update();
+    cht_cal_update_t value;
+    int              pick;
+
+    value = '0;
+    pick  = -1;
+    for (int index = 0; index < answers.size(); index++) begin
+      if (answers[index].due_cycle <= cycle && (pick < 0 ||
+          answers[index].due_cycle < answers[pick].due_cycle)) begin
+        pick = index;
+      end
+    end
+
+    if (pick >= 0) begin
+      int sq;
+      sq = answers[pick].sq;
+      answers.delete(pick);
+      if (backlog[sq].size() != 0) begin
+        take_head(sq);
+        value = head_update(sq);
+      end else begin
+        slot_state[sq] = SLOT_EMPTY;
+        value.sq       = sq_t'(sq);
+        value.set      = 1'b0;
+        value.head     = cht_head_t'($urandom);
+      end
+      update_valid <= 1'b1;
+      update       <= value;
+    end else if (inserts.size() != 0) begin
+      int sq;
+      sq = inserts.pop_front();
+      insert_queued[sq] = 1'b0;
+      take_head(sq);
+      update_valid <= 1'b1;
+      update       <= head_update(sq);
+    end else begin
+      update_valid <= 1'b0;
+      update       <= cht_cal_update_t'($urandom);
+    end
+  endfunction
+
+  function automatic void drive_verdict();
+    cht_head_check_rsp_t value;
+    int                  pick;
+
+    pick = -1;
+    for (int index = 0; index < verdicts.size(); index++) begin
+      if (verdicts[index].due_cycle <= cycle && (pick < 0 ||
+          verdicts[index].due_cycle < verdicts[pick].due_cycle)) begin
+        pick = index;
+      end
+    end
+
+    if (pick < 0) begin
+      check_rsp_valid <= 1'b0;
+      check_rsp       <= cht_head_check_rsp_t'($urandom);
+      return;
+    end
+
+    value.sq       = sq_t'(verdicts[pick].sq);
+    value.pass     = verdicts[pick].pass;
+    value.next_key = time_t'(verdicts[pick].next_key);
+
+    if (verdicts[pick].pass) begin
+      passed[verdicts[pick].sq] = 1'b1;
+      passes++;
+    end else begin
+      head[verdicts[pick].sq].key      = verdicts[pick].next_key;
+      head[verdicts[pick].sq].head.key = time_t'(verdicts[pick].next_key);
+      holds++;
+    end
+    slot_state[verdicts[pick].sq] = SLOT_WAITING;
+    head[verdicts[pick].sq].ready_cycle = cycle + 2;
+    verdicts.delete(pick);
+
+    check_rsp_valid <= 1'b1;
+    check_rsp       <= value;
+  endfunction
+
+  // ===========================================================================
+  // Port checks
+  // ===========================================================================
+
+  function automatic void check_head(input cht_head_t seen, input frame_t frame, input string port);
+    check(seen == frame.head, $sformatf(
+          "%s record of sq %0d is %p, expected %p", port, frame.sq, seen, frame.head));
+  endfunction
+
+  function automatic void observe_pop();
+    int     sq;
+    frame_t frame;
+
+    if (!pop_valid) begin
+      return;
+    end
+    sq = int'(pop.sq);
+    check(sq < SLOTS, "pop of a slot out of range");
+    check(slot_state[sq] == SLOT_WAITING, $sformatf(
+          "pop of sq %0d in state %s", sq, slot_state[sq].name()));
+    frame = head[sq];
+    check_head(pop.head, frame, "pop");
+    check(frame.key <= time_at(cycle + LOOKAHEAD), $sformatf(
+          "pop of sq %0d before its key entered the look-ahead", sq));
+    if (pop_offer[sq] < 0) begin
+      pop_offer[sq] = cycle;
+    end
+    if (!pop_ready) begin
+      return;
+    end
+
+    frame.pop_offer_cycle = pop_offer[sq];
+    frame.pop_cycle       = cycle;
+    check_offer(frame);
+    pop_offer[sq]  = -1;
+    slot_state[sq] = SLOT_POPPED;
+    answers.push_back('{sq: sq, due_cycle: cycle + longint'(draw(1, knobs.update_max))});
+
+    if (pop.drop) begin
+      check(frame.checked && !passed[sq], $sformatf("drop of unchecked head, sq %0d", sq));
+      check(now_wide >= frame.deadline, $sformatf("drop of sq %0d before its deadline", sq));
+      free_ids.push_back(int'(frame.head.id));
+      dropped++;
+    end else begin
+      staged_t entry;
+      check(!frame.checked || passed[sq], $sformatf("pop of sq %0d without a pass", sq));
+      check(staging.size() < CFG.staging_entries, "pop into a full staging set");
+      entry.frame        = frame;
+      entry.accept_cycle = cycle;
+      entry.reached      = 1'b0;
+      staging.push_back(entry);
+    end
+  endfunction
+
+  function automatic void observe_check();
+    int sq;
+
+    if (!(check_req_valid && check_req_ready)) begin
+      return;
+    end
+    sq = int'(check_req.sq);
+    check(sq < SLOTS, "check of a slot out of range");
+    check(slot_state[sq] == SLOT_WAITING, $sformatf(
+          "check of sq %0d in state %s", sq, slot_state[sq].name()));
+    check(head[sq].checked && !passed[sq], $sformatf("check of sq %0d not due one", sq));
+    check(
+        check_req.meter == head[sq].head.meter && check_req.length == head[sq].head.length
+          && check_req.key == time_t'(head[sq].key),
+        $sformatf("check request of sq %0d is %p", sq, check_req));
+    check(head[sq].key <= time_at(cycle + LOOKAHEAD), $sformatf(
+          "check of sq %0d before its key entered the look-ahead", sq));
+    check(head[sq].deadline > time_at(head[sq].ready_cycle), $sformatf(
+          "check of sq %0d after its deadline, not a drop", sq));
+    slot_state[sq] = SLOT_CHECKING;
+
+    begin
+      verdict_t verdict;
+      verdict.sq = sq;
+      verdict.due_cycle = cycle + longint'(draw(1, knobs.answer_max));
+      verdict.pass = knobs.hold_first ? (head[sq].check_count != 0) : chance(knobs.pass_permille);
+      head[sq].check_count++;
+      verdict.next_key = head[sq].key + longint'(draw(knobs.hold_min, knobs.hold_max));
+      verdicts.push_back(verdict);
+    end
+  endfunction
+
+  // Release port against the staging rule, every cycle
+  function automatic void observe_release();
+    check(release_valid == expect_valid, $sformatf(
+          "release_valid %0b, expected %0b", release_valid, expect_valid));
+    if (!expect_valid) begin
+      return;
+    end
+    begin
+      frame_t frame;
+      frame = staging[expect_index].frame;
+      check(int'(release_entry.sq) == frame.sq, $sformatf(
+            "release of sq %0d, expected sq %0d", release_entry.sq, frame.sq));
+      check_head(release_entry.head, frame, "release");
+      check(now_wide >= frame.key, "release before its key");
+      if (!release_ready) begin
+        return;
+      end
+      check(frame.serial > last_serial[frame.sq], $sformatf("sq %0d released out of order", frame.sq
+            ));
+      last_serial[frame.sq] = frame.serial;
+      record_latency(frame);
+      free_ids.push_back(int'(frame.head.id));
+      staging.delete(expect_index);
+      released++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Latency
+  // ===========================================================================
+
+  // No other slot offered a pop or a check between the two cycles, and the
+  // staging set had room
+  function automatic bit quiet(input longint first, input longint last, input int sq);
+    for (longint index = first; index <= last; index++) begin
+      if (full_seen[index] || (pop_seen[index] != -1 && pop_seen[index] != sq) ||
+          (check_seen[index] != -1 && check_seen[index] != sq)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Pop offered 3 to 5 cycles after the slot became due, through the bypass in
+  // the cycle after the update, or by a scan within 8 cycles of the look-ahead
+  // reaching the key. It is early when a group pick of its group is under way.
+  function automatic void check_offer(input frame_t frame);
+    longint ahead;
+    longint offer;
+
+    if (frame.checked || !quiet(frame.update_cycle, frame.pop_offer_cycle, frame.sq)) begin
+      return;
+    end
+    ahead = cycle_reaching(frame.key) - LOOKAHEAD;
+    offer = frame.pop_offer_cycle;
+    if (ahead <= frame.update_cycle + 1) begin
+      check(offer >= frame.update_cycle + 5 && offer <= frame.update_cycle + 7, $sformatf(
+            "bypass pop of sq %0d offered %0d cycles after its update",
+            frame.sq,
+            offer - frame.update_cycle
+            ));
+      offers_bypass++;
+    end else begin
+      check(offer >= ahead + 4 && offer <= ahead + 13, $sformatf(
+            "scanned pop of sq %0d offered %0d cycles after the look-ahead", frame.sq, offer - ahead
+            ));
+      offers_scanned++;
+    end
+  endfunction
+
+  function automatic void record_latency(input frame_t frame);
+    longint reach;
+    longint latency;
+    bit     alone;
+
+    reach = cycle_reaching(frame.key);
+    if (frame.update_cycle > reach - 16) begin
+      return;
+    end
+    latency = cycle - reach;
+    on_time++;
+    histogram[latency>16?16 : int'(latency)]++;
+    if (int'(latency) > latency_max) begin
+      latency_max = int'(latency);
+    end
+
+    alone = !frame.checked
+         && frame.pop_cycle - frame.pop_offer_cycle <= 2
+         && ready_seen[reach+1]
+         && (release_seen[reach+1] == -1 || release_seen[reach+1] == frame.sq)
+         && quiet(frame.update_cycle, cycle, frame.sq);
+    if (alone) begin
+      uncontested++;
+      if (int'(latency) > uncontested_max) begin
+        uncontested_max = int'(latency);
+      end
+      check(latency == 1, $sformatf(
+            "uncontested sq %0d released %0d cycles after its key", frame.sq, latency));
+    end
+  endfunction
+
+  function automatic void log_activity();
+    pop_seen[cycle]     = pop_valid ? int'(pop.sq) : -1;
+    check_seen[cycle]   = check_req_valid ? int'(check_req.sq) : -1;
+    release_seen[cycle] = release_valid ? int'(release_entry.sq) : -1;
+    ready_seen[cycle]   = release_ready;
+    full_seen[cycle]    = staging.size() >= CFG.staging_entries;
+  endfunction
+
+  // ===========================================================================
+  // Staging rule for the next cycle
+  // ===========================================================================
+
+  function automatic void predict_release();
+    for (int index = 0; index < staging.size(); index++) begin
+      if (now_wide >= staging[index].frame.key) begin
+        staging[index].reached = 1'b1;
+      end
+    end
+
+    expect_valid = 1'b0;
+    expect_index = -1;
+    if (locked) begin
+      for (int index = 0; index < staging.size(); index++) begin
+        if (staging[index].frame.serial == locked_serial) begin
+          expect_valid = 1'b1;
+          expect_index = index;
+        end
+      end
+      check(expect_valid, "locked release entry vanished from the model");
+      return;
+    end
+
+    for (int index = 0; index < staging.size() && !expect_valid; index++) begin
+      bit blocked;
+      blocked = 1'b0;
+      for (int older = 0; older < index; older++) begin
+        if (staging[older].frame.sq == staging[index].frame.sq) begin
+          blocked = 1'b1;
+          if (staging[index].reached && !staging[older].reached) begin
+            overtakes_held++;
+          end
+        end
+      end
+      if (staging[index].reached && !blocked) begin
+        expect_valid = 1'b1;
+        expect_index = index;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test setup
+  // ===========================================================================
+
+  function automatic void set_knobs();
+    knobs.traffic_cycles       = 20000;
+    knobs.arrival_permille     = 200;
+    knobs.queue_count          = SLOTS;
+    knobs.offset_min           = -8;
+    knobs.offset_max           = 300;
+    knobs.quantum              = 1;
+    knobs.check_permille       = 0;
+    knobs.pass_permille        = 500;
+    knobs.hold_min             = 1;
+    knobs.hold_max             = 64;
+    knobs.deadline_min         = 0;
+    knobs.deadline_max         = 400;
+    knobs.answer_max           = 8;
+    knobs.update_max           = 6;
+    knobs.release_block        = 0;
+    knobs.fill_staging         = 1'b0;
+    knobs.burst                = 1;
+    knobs.check_first          = 1'b0;
+    knobs.hold_first           = 1'b0;
+    knobs.pop_stall_permille   = 50;
+    knobs.release_permille     = 950;
+    knobs.check_ready_permille = 800;
+    knobs.prescale             = 1;
+    knobs.start_time           = longint'($urandom);
+    knobs.fill_all             = 1'b0;
+    knobs.min_uncontested      = 0;
+
+    case (test_name)
+      "random": begin
+      end
+      "wrap": begin
+        knobs.start_time     = 64'h1_0000_0000 - 3000;
+        knobs.offset_max     = 2000;
+        knobs.traffic_cycles = 12000;
+        knobs.check_permille = 200;
+      end
+      "coincident": begin
+        knobs.quantum          = 48;
+        knobs.offset_min       = 20;
+        knobs.offset_max       = 200;
+        knobs.arrival_permille = 250;
+      end
+      "full": begin
+        knobs.fill_all         = 1'b1;
+        knobs.arrival_permille = 100;
+        knobs.offset_min       = 1200;
+        knobs.offset_max       = 4000;
+        knobs.traffic_cycles   = 6000;
+      end
+      "bypass": begin
+        knobs.offset_min = -40;
+        knobs.offset_max = LOOKAHEAD;
+      end
+      "backpressure": begin
+        knobs.release_permille     = 300;
+        knobs.pop_stall_permille   = 400;
+        knobs.check_ready_permille = 300;
+        knobs.check_permille       = 300;
+        knobs.arrival_permille     = 150;
+        knobs.offset_max           = 60;
+      end
+      "stall": begin
+        knobs.release_block    = 400;
+        knobs.arrival_permille = 250;
+        knobs.offset_max       = 100;
+        knobs.check_permille   = 200;
+        knobs.fill_staging     = 1'b1;
+      end
+      "hold": begin
+        knobs.check_permille   = 700;
+        knobs.pass_permille    = 400;
+        knobs.deadline_min     = -20;
+        knobs.deadline_max     = 200;
+        knobs.queue_count      = 64;
+        knobs.arrival_permille = 100;
+      end
+      "latency": begin
+        knobs.arrival_permille   = 8;
+        knobs.traffic_cycles     = 40000;
+        knobs.offset_min         = -4;
+        knobs.offset_max         = 120;
+        knobs.pop_stall_permille = 0;
+        knobs.release_permille   = 1000;
+        knobs.min_uncontested    = 50;
+      end
+      "order": begin
+        knobs.check_first          = 1'b1;
+        knobs.hold_first           = 1'b1;
+        knobs.burst                = 3;
+        knobs.quantum              = 16;
+        knobs.offset_min           = 40;
+        knobs.offset_max           = 200;
+        knobs.hold_min             = 20;
+        knobs.hold_max             = 30;
+        knobs.deadline_min         = 1000;
+        knobs.deadline_max         = 2000;
+        knobs.answer_max           = 1;
+        knobs.update_max           = 1;
+        knobs.arrival_permille     = 30;
+        knobs.pop_stall_permille   = 0;
+        knobs.release_permille     = 1000;
+        knobs.check_ready_permille = 1000;
+      end
+      "prescale": begin
+        knobs.prescale         = 3;
+        knobs.arrival_permille = 100;
+        knobs.offset_max       = 120;
+        knobs.check_permille   = 200;
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Main loop
+  // ===========================================================================
+
+  function automatic void drive_time();
+    now_wide = time_at(cycle);
+    now       <= time_t'(now_wide);
+    lookahead <= time_t'(time_at(cycle + LOOKAHEAD));
+  endfunction
+
+  function automatic void drive_readies();
+    pop_ready <= !last_pop_taken && !chance(knobs.pop_stall_permille);
+    release_ready <= chance(
+        knobs.release_permille
+    ) && (knobs.release_block == 0 || (cycle / knobs.release_block) % 3 != 2);
+    check_req_ready <= chance(knobs.check_ready_permille);
+  endfunction
+
+  function automatic bit model_idle();
+    if (staging.size() != 0 || answers.size() != 0 || verdicts.size() != 0 ||
+        inserts.size() != 0) begin
+      return 1'b0;
+    end
+    for (int sq = 0; sq < SLOTS; sq++) begin
+      if (slot_state[sq] != SLOT_EMPTY || backlog[sq].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void count_occupied();
+    occupied = 0;
+    for (int sq = 0; sq < SLOTS; sq++) begin
+      if (slot_state[sq] != SLOT_EMPTY) begin
+        occupied++;
+      end
+    end
+    if (occupied > occupied_peak) begin
+      occupied_peak = occupied;
+    end
+    if (staging.size() > staging_peak) begin
+      staging_peak = staging.size();
+    end
+  endfunction
+
+  function automatic void report();
+    string line;
+    $display("calendar %s: %0d slots, %0d frames, %0d released, %0d dropped, %0d passes, %0d holds",
+             test_name, SLOTS, generated, released, dropped, passes, holds);
+    $display("calendar %s: peak occupied slots %0d, peak staged entries %0d", test_name,
+             occupied_peak, staging_peak);
+    line = "";
+    for (int bin = 0; bin <= 16; bin++) begin
+      line = {
+        line,
+        (bin == 16) ? $sformatf(
+            " 16+:%0d", histogram[bin]
+        ) : $sformatf(
+            " %0d:%0d", bin, histogram[bin]
+        )
+      };
+    end
+    $display("calendar %s: release latency (cycles after key) of %0d on-time heads:%s", test_name,
+             on_time, line);
+    $display(
+        "calendar %s: latency max %0d, within 6 cycles %0d of %0d", test_name, latency_max,
+        on_time - histogram[7] - histogram[8] - histogram[9] - histogram[10] - histogram[11] - histogram[12] - histogram[13] - histogram[14] - histogram[15] - histogram[16],
+        on_time);
+    $display("calendar %s: uncontested heads %0d, latency max %0d", test_name, uncontested,
+             uncontested_max);
+    $display("calendar %s: uncontested pop offers timed, %0d bypass and %0d scanned", test_name,
+             offers_bypass, offers_scanned);
+    $display(
+        "calendar %s: cycles in which a reached entry waited for an older one of its queue %0d",
+        test_name, overtakes_held);
+  endfunction
+
+  int unsigned seed;
+  int          queue_stride;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    set_knobs();
+
+    checks          = 0;
+    serial_count    = 0;
+    generated       = 0;
+    released        = 0;
+    dropped         = 0;
+    holds           = 0;
+    passes          = 0;
+    occupied_peak   = 0;
+    staging_peak    = 0;
+    latency_max     = 0;
+    on_time         = 0;
+    uncontested     = 0;
+    uncontested_max = 0;
+    offers_bypass   = 0;
+    overtakes_held  = 0;
+    offers_scanned  = 0;
+    locked          = 1'b0;
+    last_pop_taken  = 1'b0;
+    expect_valid    = 1'b0;
+    expect_index    = -1;
+    for (int bin = 0; bin <= 16; bin++) begin
+      histogram[bin] = 0;
+    end
+    for (int id = 0; id < IDS; id++) begin
+      free_ids.push_back(id);
+    end
+    for (int sq = 0; sq < SLOTS; sq++) begin
+      slot_state[sq]    = SLOT_EMPTY;
+      passed[sq]        = 1'b0;
+      last_key[sq]      = knobs.start_time - 64;
+      last_serial[sq]   = -1;
+      insert_queued[sq] = 1'b0;
+      pop_offer[sq]     = -1;
+    end
+    queue_stride = SLOTS / knobs.queue_count;
+    for (int index = 0; index < knobs.queue_count; index++) begin
+      queue_map.push_back(index * queue_stride + int'($urandom_range(queue_stride - 1)));
+    end
+
+    pop_seen        = new[knobs.traffic_cycles + DRAIN + 8];
+    check_seen      = new[knobs.traffic_cycles + DRAIN + 8];
+    release_seen    = new[knobs.traffic_cycles + DRAIN + 8];
+    ready_seen      = new[knobs.traffic_cycles + DRAIN + 8];
+    full_seen       = new[knobs.traffic_cycles + DRAIN + 8];
+
+    // Reset from random state
+    rst_n           = 1'b0;
+    update_valid    = 1'b0;
+    update          = cht_cal_update_t'($urandom);
+    check_rsp_valid = 1'b0;
+    check_rsp       = cht_head_check_rsp_t'($urandom);
+    pop_ready       = 1'b0;
+    release_ready   = 1'b0;
+    check_req_ready = 1'b0;
+    cycle           = 0;
+    now_wide        = knobs.start_time;
+    now             = time_t'(knobs.start_time);
+    lookahead       = time_t'(time_at(LOOKAHEAD));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    if (knobs.fill_all) begin
+      for (int sq = 0; sq < SLOTS; sq++) begin
+        new_frame(sq);
+      end
+    end
+
+    forever begin
+      drive_time();
+      drive_readies();
+      drive_update();
+      drive_verdict();
+      @(posedge clk);
+
+      // Cycle just ended
+      log_activity();
+      observe_release();
+      if (release_valid && !release_ready) begin
+        locked        = 1'b1;
+        locked_serial = staging[expect_index].frame.serial;
+      end else begin
+        locked = 1'b0;
+      end
+      observe_check();
+      last_pop_taken = pop_valid && pop_ready;
+      observe_pop();
+      predict_release();
+      count_occupied();
+
+      // Next cycle's traffic
+      cycle++;
+      if (cycle < longint'(knobs.traffic_cycles) && chance(knobs.arrival_permille)) begin
+        int sq;
+        sq = queue_map[$urandom_range(queue_map.size()-1)];
+        for (int frame = 0; frame < knobs.burst; frame++) begin
+          new_frame(sq);
+        end
+      end
+
+      if (cycle >= longint'(knobs.traffic_cycles) && model_idle()) begin
+        break;
+      end
+      if (cycle >= longint'(knobs.traffic_cycles + DRAIN)) begin
+        fail("watchdog: the calendar did not drain");
+      end
+    end
+
+    // Final accounting
+    check(released + dropped == generated, $sformatf(
+          "%0d frames generated, %0d released, %0d dropped", generated, released, dropped));
+    check(free_ids.size() == IDS, "descriptor ids lost");
+    if (knobs.fill_all) begin
+      check(occupied_peak == SLOTS, $sformatf(
+            "only %0d of %0d slots were valid at once", occupied_peak, SLOTS));
+    end
+    if (knobs.fill_staging) begin
+      check(staging_peak == CFG.staging_entries, $sformatf(
+            "staging set filled to %0d entries only", staging_peak));
+    end
+    check(
+        uncontested >= knobs.min_uncontested && offers_bypass >= knobs.min_uncontested / 5
+          && offers_scanned >= knobs.min_uncontested,
+        $sformatf(
+        "only %0d uncontested heads, %0d bypass and %0d scanned offers measured",
+        uncontested,
+        offers_bypass,
+        offers_scanned
+        ));
+    repeat (4) @(posedge clk);
+    check(!pop_valid && !release_valid && !check_req_valid, "outputs busy after drain");
+
+    report();
+    $display("TEST PASSED checks=%0d", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+rtl/calendar/cht_calendar_selector.sv
+rtl/calendar/cht_calendar_staging.sv
+rtl/calendar/cht_calendar.sv

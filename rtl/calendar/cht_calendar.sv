@@ -1,0 +1,488 @@
+// =============================================================================
+// cht_calendar.sv : eligibility calendar of shaper-queue heads
+// =============================================================================
+
+module cht_calendar
+  import cht_pkg::*;
+#(
+    parameter cht_cfg_t CFG = CHT_LARGE
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input time_t now,
+    input time_t lookahead,
+
+    // Queue manager
+    input  logic            update_valid,
+    input  cht_cal_update_t update,
+    output logic            pop_valid,
+    input  logic            pop_ready,
+    output cht_cal_pop_t    pop,
+    output logic            release_valid,
+    input  logic            release_ready,
+    output cht_release_t    release_entry,
+
+    // Meter head checks
+    output logic                check_req_valid,
+    input  logic                check_req_ready,
+    output cht_head_check_req_t check_req,
+    input  logic                check_rsp_valid,
+    input  cht_head_check_rsp_t check_rsp
+);
+
+  localparam int SLOTS = shaper_queues(CFG);
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int LANES = CFG.scan_lanes;
+  localparam int PHASES = SLOTS / LANES;
+  localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
+  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // Head record without its key, which lives in flip-flops
+  typedef struct packed {
+    desc_id_t id;
+    len_t     length;
+    tc_t      traffic_class;
+    logic     marked;
+    logic     tag_present;
+    logic     check;
+    meter_t   meter;
+    time_t    deadline;
+  } record_t;
+
+  localparam int RECORD_W = $bits(record_t);
+
+  // ===========================================================================
+  // Registered inputs
+  // ===========================================================================
+
+  logic                update_valid_q;
+  cht_cal_update_t     update_q;
+  logic                answer_valid_q;
+  cht_head_check_rsp_t answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+      answer_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= update_valid;
+      answer_valid_q <= check_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_q <= update;
+    answer_q <= check_rsp;
+  end
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  logic  [ SLOTS-1:0] valid_q;
+  logic  [ SLOTS-1:0] due_q;
+  logic  [ SLOTS-1:0] busy_q;
+  logic  [ SLOTS-1:0] passed_q;
+  time_t              key_q         [SLOTS];
+
+  logic  [SLOT_W-1:0] update_slot;
+  logic  [SLOT_W-1:0] answer_slot;
+  logic  [ SLOTS-1:0] update_select;
+  logic  [ SLOTS-1:0] answer_select;
+  logic  [ SLOTS-1:0] pass_select;
+  logic  [ SLOTS-1:0] hold_select;
+  logic               update_due;
+  logic  [ SLOTS-1:0] scan_set;
+  logic  [ SLOTS-1:0] pick_select;
+  logic  [ SLOTS-1:0] candidate;
+
+  assign update_slot = update_q.sq[SLOT_W-1:0];
+  assign answer_slot = answer_q.sq[SLOT_W-1:0];
+
+  assign update_select = update_valid_q ? (SLOTS'(1) << update_slot) : '0;
+  assign answer_select = answer_valid_q ? (SLOTS'(1) << answer_slot) : '0;
+  assign pass_select = answer_q.pass ? answer_select : '0;
+  assign hold_select = answer_q.pass ? '0 : answer_select;
+
+  // Bypass: a key already inside the look-ahead is due at once
+  assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
+
+  assign candidate = valid_q & due_q & ~busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      due_q    <= '0;
+      busy_q   <= '0;
+      passed_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
+      due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
+                | (update_due ? update_select : '0);
+      busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
+      passed_q <= (passed_q & ~update_select) | pass_select;
+    end
+  end
+
+  // Keys need no reset, a key is read only while its slot is valid
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_key
+    always_ff @(posedge clk) begin
+      if (update_select[slot] && update_q.set) begin
+        key_q[slot] <= update_q.head.key;
+      end else if (hold_select[slot]) begin
+        key_q[slot] <= answer_q.next_key;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scanner
+  // ===========================================================================
+
+  logic [PHASE_W-1:0] phase_q;
+  logic [  LANES-1:0] lane_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (phase_q == PHASE_W'(PHASES - 1)) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // Lane l covers slots l * PHASES to l * PHASES + PHASES - 1
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_hit[lane] = valid_q[lane*PHASES+int'(phase_q)] &&
+          time_reached(lookahead, key_q[lane*PHASES+int'(phase_q)]);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int phase = 0; phase < PHASES; phase++) begin
+        scan_set[lane*PHASES+phase] = lane_hit[lane] && (phase_q == PHASE_W'(phase));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Selector
+  // ===========================================================================
+
+  logic                   select_enable;
+  logic                   group_valid;
+  logic                   pick_valid;
+  logic  [    SLOT_W-1:0] pick_slot;
+  logic                   slot_valid_q;
+  logic  [    SLOT_W-1:0] slot_q;
+  logic                   read_valid_q;
+  logic  [    SLOT_W-1:0] read_slot_q;
+  time_t                  read_key_q;
+  logic                   read_passed_q;
+
+  logic  [FIFO_CNT_W-1:0] pop_count;
+  logic  [FIFO_CNT_W-1:0] check_count;
+  logic  [FIFO_CNT_W-1:0] in_flight;
+
+  // Pick only when both FIFOs can take every head already in the pipeline
+  assign in_flight = FIFO_CNT_W'(group_valid) + FIFO_CNT_W'(slot_valid_q)
+                   + FIFO_CNT_W'(read_valid_q);
+  assign select_enable = (pop_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH))
+                      && (check_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
+
+  cht_calendar_selector #(
+      .SLOTS(SLOTS)
+  ) u_selector (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .candidate  (candidate),
+      .enable     (select_enable),
+      .group_valid(group_valid),
+      .pick_valid (pick_valid),
+      .pick_slot  (pick_slot),
+      .pick_select(pick_select)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else begin
+      slot_valid_q <= pick_valid;
+      read_valid_q <= slot_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_q        <= pick_slot;
+    read_slot_q   <= slot_q;
+    read_key_q    <= key_q[slot_q];
+    read_passed_q <= passed_q[slot_q];
+  end
+
+  // ===========================================================================
+  // Head records
+  // ===========================================================================
+
+  record_t update_record;
+  record_t read_record;
+
+  assign update_record = '{
+          id: update_q.head.id,
+          length: update_q.head.length,
+          traffic_class: update_q.head.traffic_class,
+          marked: update_q.head.marked,
+          tag_present: update_q.head.tag_present,
+          check: update_q.head.check,
+          meter: update_q.head.meter,
+          deadline: update_q.head.deadline
+      };
+
+  cht_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .clk          (clk),
+      .read_enable  (slot_valid_q),
+      .read_address (slot_q),
+      .rdata        (read_record),
+      .write_enable (update_valid_q && update_q.set),
+      .write_address(update_slot),
+      .wdata        (update_record)
+  );
+
+  // ===========================================================================
+  // Routing to pop or head check
+  // ===========================================================================
+
+  cht_head_t           read_head;
+  logic                check_route;
+  logic                expired;
+  logic                pop_push;
+  logic                check_push;
+  cht_cal_pop_t        pop_push_data;
+  cht_head_check_req_t check_push_data;
+  logic                pop_fifo_ready;
+  logic                check_fifo_ready;
+
+  assign read_head = '{
+          id: read_record.id,
+          key: read_key_q,
+          length: read_record.length,
+          traffic_class: read_record.traffic_class,
+          marked: read_record.marked,
+          tag_present: read_record.tag_present,
+          check: read_record.check,
+          meter: read_record.meter,
+          deadline: read_record.deadline
+      };
+
+  assign check_route = read_head.check && !read_passed_q;
+  assign expired = time_reached(now, read_head.deadline);
+  assign pop_push = read_valid_q && !(check_route && !expired);
+  assign check_push = read_valid_q && check_route && !expired;
+
+  assign pop_push_data = '{
+          sq: sq_t'(read_slot_q),
+          drop: check_route && expired,
+          head: read_head
+      };
+
+  assign check_push_data = '{
+          sq: sq_t'(read_slot_q),
+          meter: read_head.meter,
+          length: read_head.length,
+          key: read_key_q
+      };
+
+  // ===========================================================================
+  // Pop and check FIFOs
+  // ===========================================================================
+
+  logic         pop_head_valid;
+  logic         pop_head_ready;
+  cht_cal_pop_t pop_head;
+  logic         staging_room;
+
+  cht_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .data_t(cht_cal_pop_t)
+  ) u_pop_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pop_push),
+      .in_ready (pop_fifo_ready),
+      .in_data  (pop_push_data),
+      .out_valid(pop_head_valid),
+      .out_ready(pop_head_ready),
+      .out_data (pop_head),
+      .count    (pop_count)
+  );
+
+  // Staging only grows through accepted pops, so a presented pop stays valid
+  assign pop_valid      = pop_head_valid && (pop_head.drop || staging_room);
+  assign pop_head_ready = pop_ready && (pop_head.drop || staging_room);
+  assign pop            = pop_head;
+
+  cht_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .data_t(cht_head_check_req_t)
+  ) u_check_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (check_push),
+      .in_ready (check_fifo_ready),
+      .in_data  (check_push_data),
+      .out_valid(check_req_valid),
+      .out_ready(check_req_ready),
+      .out_data (check_req),
+      .count    (check_count)
+  );
+
+  // ===========================================================================
+  // Staging and release
+  // ===========================================================================
+
+  logic                                               stage_insert;
+  cht_release_t                                       stage_entry;
+  logic         [$clog2(CFG.staging_entries + 1)-1:0] stage_count;
+
+  assign stage_insert = pop_valid && pop_ready && !pop.drop;
+  assign stage_entry  = '{sq: pop.sq, head: pop.head};
+
+  cht_calendar_staging #(
+      .ENTRIES(CFG.staging_entries)
+  ) u_staging (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .insert_valid (stage_insert),
+      .insert_entry (stage_entry),
+      .room         (staging_room),
+      .release_valid(release_valid),
+      .release_ready(release_ready),
+      .release_entry(release_entry),
+      .count        (stage_count)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Queue manager's and meter's view of each slot
+  logic [ SLOTS-1:0] occupied_q;
+  logic [ SLOTS-1:0] pop_pending_q;
+  logic [ SLOTS-1:0] check_pending_q;
+
+  logic [SLOT_W-1:0] port_update_slot;
+  logic [SLOT_W-1:0] port_pop_slot;
+  logic [SLOT_W-1:0] port_check_slot;
+  logic [SLOT_W-1:0] port_answer_slot;
+  logic              pop_taken;
+  logic              check_taken;
+
+  assign port_update_slot = update.sq[SLOT_W-1:0];
+  assign port_pop_slot    = pop.sq[SLOT_W-1:0];
+  assign port_check_slot  = check_req.sq[SLOT_W-1:0];
+  assign port_answer_slot = check_rsp.sq[SLOT_W-1:0];
+  assign pop_taken        = pop_valid && pop_ready;
+  assign check_taken      = check_req_valid && check_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupied_q      <= '0;
+      pop_pending_q   <= '0;
+      check_pending_q <= '0;
+    end else begin
+      if (update_valid) begin
+        occupied_q[port_update_slot]    <= update.set;
+        pop_pending_q[port_update_slot] <= 1'b0;
+      end
+      if (pop_taken) begin
+        pop_pending_q[port_pop_slot] <= 1'b1;
+      end
+      if (check_taken) begin
+        check_pending_q[port_check_slot] <= 1'b1;
+      end
+      if (check_rsp_valid) begin
+        check_pending_q[port_answer_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_update_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> 32'(update.sq) < SLOTS);
+
+  a_answer_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_rsp_valid |-> 32'(check_rsp.sq) < SLOTS);
+
+  a_update_answers_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid && occupied_q[port_update_slot] |-> pop_pending_q[port_update_slot]);
+
+  a_pop_of_waiting_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_taken |-> occupied_q[port_pop_slot] && !pop_pending_q[port_pop_slot]
+                  && !check_pending_q[port_pop_slot]);
+
+  a_check_of_waiting_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_taken |-> occupied_q[port_check_slot] && !pop_pending_q[port_check_slot]
+                    && !check_pending_q[port_check_slot]);
+
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_rsp_valid |-> check_pending_q[port_answer_slot]);
+
+  a_update_not_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid_q && answer_valid_q |-> update_slot != answer_slot);
+
+  a_pick_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_select & (busy_q | ~valid_q | ~due_q)) == '0);
+
+  a_pop_slot_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_valid |-> valid_q[port_pop_slot] && busy_q[port_pop_slot]);
+
+  a_pop_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_push |-> pop_fifo_ready);
+
+  a_check_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) check_push |-> check_fifo_ready);
+
+  a_staging_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(stage_count) <= CFG.staging_entries);
+
+  a_release_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> time_reached(
+      now, release_entry.head.key
+  ));
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop
+  ));
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !release_ready |=> release_valid && $stable(
+      release_entry
+  ));
+
+  a_check_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_req_valid && !check_req_ready |=> check_req_valid && $stable(
+      check_req
+  ));
+`endif
+
+endmodule

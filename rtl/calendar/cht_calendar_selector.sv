@@ -1,0 +1,187 @@
+// =============================================================================
+// cht_calendar_selector.sv : pipelined round-robin pick of one candidate slot
+// =============================================================================
+
+module cht_calendar_selector #(
+    parameter  int SLOTS  = 1024,
+    localparam int SLOT_W = $clog2(SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [SLOTS-1:0] candidate,
+    input logic             enable,
+
+    output logic              group_valid,
+    output logic              pick_valid,
+    output logic [SLOT_W-1:0] pick_slot,
+    output logic [ SLOTS-1:0] pick_select
+);
+
+  localparam int MEMBERS = 32;
+  localparam int MEMBER_W = $clog2(MEMBERS);
+  localparam int GROUPS = SLOTS / MEMBERS;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Log-depth prefix OR, bit i is set when any bit at or below i is set
+  function automatic logic [MEMBERS-1:0] prefix_or(logic [MEMBERS-1:0] value);
+    logic [MEMBERS-1:0] result;
+    result = value;
+    for (int span = 1; span < MEMBERS; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MEMBERS-1:0] lowest_one(logic [MEMBERS-1:0] value);
+    return value & ~(prefix_or(value) << 1);
+  endfunction
+
+  function automatic logic [MEMBER_W-1:0] encode(logic [MEMBERS-1:0] onehot);
+    logic [MEMBER_W-1:0] index;
+    for (int bit_index = 0; bit_index < MEMBER_W; bit_index++) begin
+      logic [MEMBERS-1:0] weight;
+      for (int member = 0; member < MEMBERS; member++) begin
+        weight[member] = member[bit_index];
+      end
+      index[bit_index] = |(onehot & weight);
+    end
+    return index;
+  endfunction
+
+  // ===========================================================================
+  // Stage 1: groups holding a candidate
+  // ===========================================================================
+
+  logic [GROUPS-1:0] group_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_ready_q <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_ready_q[group] <= |candidate[group*MEMBERS+:MEMBERS];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: group round robin
+  // ===========================================================================
+
+  logic [ GROUPS-1:0] group_grant;
+  logic [GROUP_W-1:0] group_grant_index;
+  logic               group_grant_valid;
+  logic [ GROUPS-1:0] group_select_q;
+  logic [GROUP_W-1:0] group_index_q;
+  logic               group_valid_q;
+
+  cht_rr_arb #(
+      .REQUESTERS(GROUPS)
+  ) u_group_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (group_ready_q),
+      .advance    (enable),
+      .grant      (group_grant),
+      .grant_index(group_grant_index),
+      .grant_valid(group_grant_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q  <= 1'b0;
+      group_select_q <= '0;
+      group_index_q  <= '0;
+    end else begin
+      group_valid_q  <= enable && group_grant_valid;
+      group_select_q <= group_grant;
+      group_index_q  <= group_grant_index;
+    end
+  end
+
+  assign group_valid = group_valid_q;
+
+  // ===========================================================================
+  // Stage 3: member round robin on current flags
+  // ===========================================================================
+
+  logic [  GROUPS-1:0][MEMBER_W-1:0] last_member_q;
+  logic [ MEMBERS-1:0]               members;
+  logic [MEMBER_W-1:0]               last_member;
+  logic [ MEMBERS-1:0]               above_last;
+  logic [ MEMBERS-1:0]               masked_members;
+  logic [ MEMBERS-1:0]               member_grant;
+  logic [MEMBER_W-1:0]               member_index;
+
+  if (GROUPS > 1) begin : g_member_mux
+    assign members     = candidate[group_index_q*MEMBERS+:MEMBERS];
+    assign last_member = last_member_q[group_index_q];
+  end else begin : g_member_single
+    assign members     = candidate;
+    assign last_member = last_member_q[0];
+  end
+
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      above_last[member] = (MEMBER_W'(member) > last_member);
+    end
+  end
+
+  assign masked_members = members & above_last;
+  assign member_grant = (masked_members != '0) ? lowest_one(masked_members) : lowest_one(members);
+  assign member_index = encode(member_grant);
+
+  assign pick_valid = group_valid_q && (members != '0);
+
+  if (GROUPS > 1) begin : g_slot_groups
+    assign pick_slot = {group_index_q, member_index};
+  end else begin : g_slot_single
+    assign pick_slot = member_index;
+  end
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      pick_select[group*MEMBERS+:MEMBERS] =
+          (group_valid_q && group_select_q[group]) ? member_grant : '0;
+    end
+  end
+
+  // Members above the last winner of a group go first next time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_member_q <= '1;
+    end else if (pick_valid) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (group_select_q[group]) begin
+          last_member_q[group] <= member_index;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_pick_is_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_select & ~candidate) == '0);
+
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick_select
+  ) && (pick_valid == (pick_select != '0)));
+
+  a_pick_slot_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_select[pick_slot]);
+
+  a_group_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) group_valid_q |-> $onehot(group_select_q));
+`endif
+
+endmodule
