@@ -323,7 +323,12 @@ module cht_tm
   logic [CFG.ports-1:0] read_error;
   logic [CFG.ports-1:0] length_error;
 
+  logic [CFG.ports-1:0] editor_s_ready;
+
   assign job_ready = editor_job_ready[job.port[$clog2(CFG.ports)-1:0]];
+
+  // Frame inputs stay closed until initialization ends, like every other port
+  assign s_axis_tready = editor_s_ready & {CFG.ports{init_done}};
 
   for (genvar port = 0; port < CFG.ports; port++) begin : g_editor
     cht_editor #(
@@ -338,8 +343,8 @@ module cht_tm
       .job_valid      (job_valid && job.port == port_t'(port)),
       .job_ready      (editor_job_ready[port]),
       .job            (job),
-      .s_axis_tvalid  (s_axis_tvalid[port]),
-      .s_axis_tready  (s_axis_tready[port]),
+      .s_axis_tvalid  (s_axis_tvalid[port] && init_done),
+      .s_axis_tready  (editor_s_ready[port]),
       .s_axis_tdata   (s_axis_tdata[port]),
       .s_axis_tkeep   (s_axis_tkeep[port]),
       .s_axis_tlast   (s_axis_tlast[port]),

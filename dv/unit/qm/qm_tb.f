@@ -1,0 +1,2 @@
+-f rtl/qm/qm.f
+dv/unit/qm/cht_qm_tb.sv
