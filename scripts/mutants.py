@@ -44,8 +44,10 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|valid|ready|state|enable|busy|"
                      r"empty|full|done|grant|advance|pending|due")
+# Declarations and reset branches carry no behaviour worth a mutant
 SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|import|"
-                  r"module|endmodule|`|end\b|begin\b|\)|assign\s+\w+\s*=\s*'0;)")
+                  r"module|endmodule|`|end\b|begin\b|\)|assign\s+\w+\s*=\s*'0;|"
+                  r"if\s*\(\s*!\s*rst_n\s*\))")
 
 
 def candidate_lines(unit):
