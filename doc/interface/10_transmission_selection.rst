@@ -91,8 +91,14 @@ in which they are reported. Written as an update,
 O(p) in cycle k + 1 equals O(p) in cycle k minus ``mac_bytes[p]`` in cycle k,
 plus E when a dequeue of p was accepted in cycle k - 2. The MAC must never
 report bytes of a frame that was not dequeued, so O(p) never goes below 0.
-A byte limit of about 192 bytes at 10 Gb/s covers the loop from selection to
-the MAC.
+The limit must cover the loop from selection through the read request and
+the packet buffer to the MAC. Because a port is offered while O(p) is below
+the limit, a port with frames of at least the limit keeps the line busy when
+the loop takes no longer than the limit's transmission time (74 cycles for
+192 bytes at 10 Gb/s). With 64-byte frames three frames are in flight, which
+covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
+rate with 64-byte frames and a packet-buffer latency of 64 cycles
+(``top_line_rate_latency``, ``make test``).
 
 10.5 Projected wire-free time
 -----------------------------

@@ -3,31 +3,31 @@
 // =============================================================================
 
 module cht_fifo #(
-  parameter int  DEPTH  = 4,
-  parameter type data_t = logic [7:0],
-  localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter int DEPTH = 4,
+    parameter type data_t = logic [7:0],
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic               in_valid,
-  output logic               in_ready,
-  input  data_t              in_data,
+    input  logic  in_valid,
+    output logic  in_ready,
+    input  data_t in_data,
 
-  output logic               out_valid,
-  input  logic               out_ready,
-  output data_t              out_data,
+    output logic  out_valid,
+    input  logic  out_ready,
+    output data_t out_data,
 
-  output logic [COUNT_W-1:0] count
+    output logic [COUNT_W-1:0] count
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  data_t            storage [DEPTH];
-  logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W-1:0] write_ptr;
-  logic             push;
-  logic             pop;
+  data_t             storage   [DEPTH];
+  logic  [PTR_W-1:0] read_ptr;
+  logic  [PTR_W-1:0] write_ptr;
+  logic              push;
+  logic              pop;
 
   assign in_ready  = (count != COUNT_W'(DEPTH));
   assign out_valid = (count != '0);
@@ -60,11 +60,14 @@ module cht_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_count_bound : assert property (@(posedge clk) disable iff (!rst_n)
-    count <= COUNT_W'(DEPTH));
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
 
-  a_out_held : assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 `endif
 
 endmodule

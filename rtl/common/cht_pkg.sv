@@ -9,45 +9,45 @@ package cht_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    int unsigned ports;            // egress and ingress ports
-    int unsigned line_rate_mbps;   // per port
-    int unsigned streams;          // streams and token-bucket regulators
-    int unsigned meters;           // profile meters
-    int unsigned descriptors;      // descriptor pool
-    int unsigned latency_classes;  // shaped classes per port
-    int unsigned traffic_classes;  // transmission queues per port
-    int unsigned ring_entries;     // meter history ring length
-    int unsigned staging_entries;  // calendar staging set
-    int unsigned lookahead_cycles; // calendar look-ahead
-    int unsigned scan_lanes;       // calendar keys compared per cycle
+    int unsigned ports;             // egress and ingress ports
+    int unsigned line_rate_mbps;    // per port
+    int unsigned streams;           // streams and token-bucket regulators
+    int unsigned meters;            // profile meters
+    int unsigned descriptors;       // descriptor pool
+    int unsigned latency_classes;   // shaped classes per port
+    int unsigned traffic_classes;   // transmission queues per port
+    int unsigned ring_entries;      // meter history ring length
+    int unsigned staging_entries;   // calendar staging set
+    int unsigned lookahead_cycles;  // calendar look-ahead
+    int unsigned scan_lanes;        // calendar keys compared per cycle
   } cht_cfg_t;
 
   localparam cht_cfg_t CHT_LARGE = '{
-      ports:            16,
-      line_rate_mbps:   10000,
-      streams:          4096,
-      meters:           1024,
-      descriptors:      16384,
-      latency_classes:  4,
-      traffic_classes:  8,
-      ring_entries:     32,
-      staging_entries:  16,
+      ports: 16,
+      line_rate_mbps: 10000,
+      streams: 4096,
+      meters: 1024,
+      descriptors: 16384,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 16,
       lookahead_cycles: 16,
-      scan_lanes:       128
+      scan_lanes: 128
   };
 
   localparam cht_cfg_t CHT_SMALL = '{
-      ports:            8,
-      line_rate_mbps:   2500,
-      streams:          1024,
-      meters:           256,
-      descriptors:      4096,
-      latency_classes:  4,
-      traffic_classes:  8,
-      ring_entries:     32,
-      staging_entries:  16,
+      ports: 8,
+      line_rate_mbps: 2500,
+      streams: 1024,
+      meters: 256,
+      descriptors: 4096,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 16,
       lookahead_cycles: 16,
-      scan_lanes:       32
+      scan_lanes: 32
   };
 
   // Shipped build, chosen at compile time
@@ -73,27 +73,27 @@ package cht_pkg;
   // bits of identifiers at zero and sizes its RAMs from the configuration.
 
   localparam int MAX_PORTS = 16;
-  localparam int NUM_LC    = 4;
-  localparam int NUM_TC    = 8;
+  localparam int NUM_LC = 4;
+  localparam int NUM_TC = 8;
 
-  localparam int TIME_W    = 32;
-  localparam int SYNC_W    = 64;
-  localparam int PORT_W    = 4;
-  localparam int STREAM_W  = 12;
-  localparam int METER_W   = 10;
-  localparam int DESC_W    = 14;
-  localparam int COUNT_W   = DESC_W + 1;
-  localparam int SQ_W      = 10;
-  localparam int TQ_W      = 7;
-  localparam int LC_W      = 2;
-  localparam int TC_W      = 3;
-  localparam int PCP_W     = 3;
-  localparam int LEN_W     = 14;
-  localparam int HANDLE_W  = 16;
-  localparam int SUM_W     = 36;
-  localparam int RATE_W    = 24;  // ticks per byte, unsigned Q8.16
-  localparam int LIMIT_W   = 16;
-  localparam int BANK_W    = 1;
+  localparam int TIME_W = 32;
+  localparam int SYNC_W = 64;
+  localparam int PORT_W = 4;
+  localparam int STREAM_W = 12;
+  localparam int METER_W = 10;
+  localparam int DESC_W = 14;
+  localparam int COUNT_W = DESC_W + 1;
+  localparam int SQ_W = 10;
+  localparam int TQ_W = 7;
+  localparam int LC_W = 2;
+  localparam int TC_W = 3;
+  localparam int PCP_W = 3;
+  localparam int LEN_W = 14;
+  localparam int HANDLE_W = 16;
+  localparam int SUM_W = 36;
+  localparam int RATE_W = 24;  // ticks per byte, unsigned Q8.16
+  localparam int LIMIT_W = 16;
+  localparam int BANK_W = 1;
 
   localparam int AXIS_DATA_W = 64;
   localparam int AXIS_KEEP_W = AXIS_DATA_W / 8;
@@ -102,26 +102,26 @@ package cht_pkg;
   localparam int APB_DATA_W = 32;
 
   localparam int TBL_INDEX_W = 16;
-  localparam int TBL_DATA_W  = 128;
+  localparam int TBL_DATA_W = 128;
 
-  localparam int TAG_BYTES    = 8;
-  localparam int TAG_OFFSET   = 12;
-  localparam int MIN_FRAME    = 64;
-  localparam int FCS_BYTES    = 4;
+  localparam int TAG_BYTES = 8;
+  localparam int TAG_OFFSET = 12;
+  localparam int MIN_FRAME = 64;
+  localparam int FCS_BYTES = 4;
   localparam int WIRE_OVERHEAD = 20;  // preamble, start delimiter and gap
 
-  typedef logic [TIME_W-1:0]   time_t;
-  typedef logic [PORT_W-1:0]   port_t;
+  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [PORT_W-1:0] port_t;
   typedef logic [STREAM_W-1:0] stream_t;
-  typedef logic [METER_W-1:0]  meter_t;
-  typedef logic [DESC_W-1:0]   desc_id_t;
-  typedef logic [COUNT_W-1:0]  count_t;
-  typedef logic [SQ_W-1:0]     sq_t;
-  typedef logic [TQ_W-1:0]     tq_t;
-  typedef logic [LC_W-1:0]     lc_t;
-  typedef logic [TC_W-1:0]     tc_t;
-  typedef logic [PCP_W-1:0]    pcp_t;
-  typedef logic [LEN_W-1:0]    len_t;
+  typedef logic [METER_W-1:0] meter_t;
+  typedef logic [DESC_W-1:0] desc_id_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SQ_W-1:0] sq_t;
+  typedef logic [TQ_W-1:0] tq_t;
+  typedef logic [LC_W-1:0] lc_t;
+  typedef logic [TC_W-1:0] tc_t;
+  typedef logic [PCP_W-1:0] pcp_t;
+  typedef logic [LEN_W-1:0] len_t;
   typedef logic [HANDLE_W-1:0] handle_t;
 
   // ===========================================================================
@@ -207,18 +207,18 @@ package cht_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic     enable;
-    logic     pcp_check;
-    pcp_t     pcp;
-    len_t     max_sdu;
-    logic     meter_valid;
-    meter_t   meter;
-    logic     regulator_valid;
-    stream_t  regulator;
-    logic     shaped;
-    lc_t      latency_class;
-    logic     damp;
-    count_t   share;
+    logic    enable;
+    logic    pcp_check;
+    pcp_t    pcp;
+    len_t    max_sdu;
+    logic    meter_valid;
+    meter_t  meter;
+    logic    regulator_valid;
+    stream_t regulator;
+    logic    shaped;
+    lc_t     latency_class;
+    logic    damp;
+    count_t  share;
   } cht_stream_entry_t;
 
   // ===========================================================================
@@ -234,14 +234,14 @@ package cht_pkg;
     tc_t       traffic_class;
     logic      meter_valid;
     meter_t    meter;
-    logic      hold;          // meter in hold mode, check at the head
+    logic      hold;             // meter in hold mode, check at the head
     logic      regulator_valid;
     stream_t   regulator;
     logic      damp;
-    count_t    share;         // zero when the stream handle is not valid
+    count_t    share;            // zero when the stream handle is not valid
     logic      marked;
     time_t     eligibility;
-    time_t     deadline;      // residence deadline of a held head
+    time_t     deadline;         // residence deadline of a held head
   } cht_enq_t;
 
   // Shaper-queue head record: calendar payload and shaper link successor
@@ -273,7 +273,7 @@ package cht_pkg;
   // Calendar to queue manager: pop the head of a shaper queue
   typedef struct packed {
     sq_t       sq;
-    logic      drop;          // head expired while held, discard it
+    logic      drop;  // head expired while held, discard it
     cht_head_t head;
   } cht_cal_pop_t;
 
@@ -287,7 +287,7 @@ package cht_pkg;
   // Calendar staging to queue manager: enter the transmission queue
   typedef struct packed {
     sq_t       sq;
-    cht_head_t head;          // t1 is head.key
+    cht_head_t head;  // t1 is head.key
   } cht_release_t;
 
   // Calendar to meter: head check of a held head, and its answer
@@ -301,7 +301,7 @@ package cht_pkg;
   typedef struct packed {
     sq_t   sq;
     logic  pass;
-    time_t next_key;          // next granule boundary on hold
+    time_t next_key;  // next granule boundary on hold
   } cht_head_check_rsp_t;
 
   // Transmission selection to queue manager
@@ -312,17 +312,17 @@ package cht_pkg;
 
   // Queue manager to the port's editor
   typedef struct packed {
-    port_t        port;
-    handle_t      handle;
-    len_t         length;
-    time_t        t1;
-    logic         tag_present;
-    logic         marked;
-    logic         shaped;
-    lc_t          latency_class;
-    tc_t          traffic_class;
-    logic         stream_valid;
-    stream_t      stream;
+    port_t   port;
+    handle_t handle;
+    len_t    length;
+    time_t   t1;
+    logic    tag_present;
+    logic    marked;
+    logic    shaped;
+    lc_t     latency_class;
+    tc_t     traffic_class;
+    logic    stream_valid;
+    stream_t stream;
   } cht_job_t;
 
   // ===========================================================================
@@ -331,28 +331,28 @@ package cht_pkg;
 
   typedef struct packed {
     logic [1:0]             edit_mode;
-    logic [NUM_TC*TC_W-1:0] pcp_tc_map;    // pcp p at bits p*3 +: 3
-    logic [NUM_LC*TC_W-1:0] lc_tc_map;     // latency class l at l*3 +: 3
-    logic [NUM_TC-1:0]      tc_shaped;     // class takes released frames
-    logic [LIMIT_W-1:0]     byte_limit;    // dequeued, not yet at the MAC
+    logic [NUM_TC*TC_W-1:0] pcp_tc_map;      // pcp p at bits p*3 +: 3
+    logic [NUM_LC*TC_W-1:0] lc_tc_map;       // latency class l at l*3 +: 3
+    logic [NUM_TC-1:0]      tc_shaped;       // class takes released frames
+    logic [LIMIT_W-1:0]     byte_limit;      // dequeued, not yet at the MAC
     logic [RATE_W-1:0]      ticks_per_byte;
   } cht_port_csr_t;
 
   typedef struct packed {
-    logic [NUM_TC-1:0][COUNT_W-1:0]  class_min;     // per port and class
+    logic [NUM_TC-1:0][COUNT_W-1:0]    class_min;     // per port and class
     logic [MAX_PORTS-1:0][COUNT_W-1:0] port_min;
-    logic [NUM_TC-1:0][3:0]          alpha;         // signed log2
-    logic [NUM_TC-1:0][3:0]          marked_alpha;  // signed log2
+    logic [NUM_TC-1:0][3:0]            alpha;         // signed log2
+    logic [NUM_TC-1:0][3:0]            marked_alpha;  // signed log2
   } cht_buffer_csr_t;
 
   typedef struct packed {
-    logic                             intake_enable;
-    logic [15:0]                      prescale;
-    logic [15:0]                      tag_ethertype;
-    len_t                             max_frame;
-    logic                             active_bank;
-    cht_port_csr_t [MAX_PORTS-1:0]    port;
-    cht_buffer_csr_t [1:0]            buffer;       // by bank
+    logic                          intake_enable;
+    logic [15:0]                   prescale;
+    logic [15:0]                   tag_ethertype;
+    len_t                          max_frame;
+    logic                          active_bank;
+    cht_port_csr_t [MAX_PORTS-1:0] port;
+    cht_buffer_csr_t [1:0]         buffer;         // by bank
   } cht_csr_t;
 
   // Single-cycle commands from the register file
@@ -380,18 +380,18 @@ package cht_pkg;
 
   // Status and events toward the register file
   typedef struct packed {
-    logic                         init_done;
-    logic                         swap_pending;
-    time_t                        now;
-    time_t                        capture_local;
-    logic [SYNC_W-1:0]            capture_sync;
-    logic                         capture_sync_valid;
-    count_t                       free_count;
-    logic                         drop_event;
-    drop_reason_e                 drop_reason;
-    logic [MAX_PORTS-1:0]         fcs_error;
-    logic [MAX_PORTS-1:0]         read_error;
-    logic [MAX_PORTS-1:0]         length_error;
+    logic                 init_done;
+    logic                 swap_pending;
+    time_t                now;
+    time_t                capture_local;
+    logic [SYNC_W-1:0]    capture_sync;
+    logic                 capture_sync_valid;
+    count_t               free_count;
+    logic                 drop_event;
+    drop_reason_e         drop_reason;
+    logic [MAX_PORTS-1:0] fcs_error;
+    logic [MAX_PORTS-1:0] read_error;
+    logic [MAX_PORTS-1:0] length_error;
   } cht_status_t;
 
   // ===========================================================================

@@ -3,17 +3,17 @@
 // =============================================================================
 
 module cht_ram_1r1w #(
-  parameter int  DEPTH   = 1024,
-  parameter int  WIDTH   = 32,
-  localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              read_enable,
-  input  logic [ADDR_W-1:0] read_address,
-  output logic [WIDTH-1:0]  rdata,
-  input  logic              write_enable,
-  input  logic [ADDR_W-1:0] write_address,
-  input  logic [WIDTH-1:0]  wdata
+    input  logic              clk,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_address,
+    output logic [ WIDTH-1:0] rdata,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_address,
+    input  logic [ WIDTH-1:0] wdata
 );
 
   // A read and a write of one address in one cycle return the old data, so
@@ -24,16 +24,16 @@ module cht_ram_1r1w #(
 
   if (DEPTH * WIDTH > MACRO_LIMIT_BITS) begin : g_macro
     cht_ram_1r1w_tiles #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_tiles (
-      .clk           (clk),
-      .read_enable   (read_enable),
-      .read_address  (read_address),
-      .rdata         (rdata),
-      .write_enable  (write_enable),
-      .write_address (write_address),
-      .wdata         (wdata)
+        .clk          (clk),
+        .read_enable  (read_enable),
+        .read_address (read_address),
+        .rdata        (rdata),
+        .write_enable (write_enable),
+        .write_address(write_address),
+        .wdata        (wdata)
     );
   end else begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
@@ -59,11 +59,11 @@ module cht_ram_1r1w #(
     end
   end
 
-  a_read_in_range : assert property (@(posedge clk)
-    read_enable |-> 32'(read_address) < DEPTH);
+  a_read_in_range :
+  assert property (@(posedge clk) read_enable |-> 32'(read_address) < DEPTH);
 
-  a_write_in_range : assert property (@(posedge clk)
-    write_enable |-> 32'(write_address) < DEPTH);
+  a_write_in_range :
+  assert property (@(posedge clk) write_enable |-> 32'(write_address) < DEPTH);
 `endif
 
 endmodule

@@ -3,38 +3,38 @@
 // =============================================================================
 
 module cht_ram_1r1w_tiles #(
-  parameter int  DEPTH  = 4096,
-  parameter int  WIDTH  = 16,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 4096,
+    parameter  int WIDTH  = 16,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              read_enable,
-  input  logic [ADDR_W-1:0] read_address,
-  output logic [WIDTH-1:0]  rdata,
-  input  logic              write_enable,
-  input  logic [ADDR_W-1:0] write_address,
-  input  logic [WIDTH-1:0]  wdata
+    input  logic              clk,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_address,
+    output logic [ WIDTH-1:0] rdata,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_address,
+    input  logic [ WIDTH-1:0] wdata
 );
 
-  localparam int TILE_DEPTH  = 128;
-  localparam int TILE_WIDTH  = 64;
+  localparam int TILE_DEPTH = 128;
+  localparam int TILE_WIDTH = 64;
   localparam int TILE_ADDR_W = 7;
-  localparam int ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // ===========================================================================
   // Tiles
   // ===========================================================================
 
-  logic [COLUMNS*TILE_WIDTH-1:0]           wide_wdata;
-  logic [ROWS-1:0][COLUMNS*TILE_WIDTH-1:0] row_rdata;
-  logic [ROW_W-1:0]                        read_row_select;
-  logic [ROW_W-1:0]                        write_row_select;
-  logic [ROW_W-1:0]                        read_row;
-  logic                                    read_done;
-  logic [WIDTH-1:0]                        held_rdata;
-  logic [WIDTH-1:0]                        fresh_rdata;
+  logic [COLUMNS*TILE_WIDTH-1:0]                         wide_wdata;
+  logic [              ROWS-1:0][COLUMNS*TILE_WIDTH-1:0] row_rdata;
+  logic [             ROW_W-1:0]                         read_row_select;
+  logic [             ROW_W-1:0]                         write_row_select;
+  logic [             ROW_W-1:0]                         read_row;
+  logic                                                  read_done;
+  logic [             WIDTH-1:0]                         held_rdata;
+  logic [             WIDTH-1:0]                         fresh_rdata;
 
   assign wide_wdata = {{(COLUMNS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
@@ -49,15 +49,15 @@ module cht_ram_1r1w_tiles #(
   for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_rows
     for (genvar column = 0; column < COLUMNS; column++) begin : g_columns
       fakeregfile_128x64 u_ram (
-        .rclk      (clk),
-        .wclk      (clk),
-        .ren_in    (read_enable && read_row_select == ROW_W'(row_index)),
-        .raddr_in  (read_address[TILE_ADDR_W-1:0]),
-        .rdata_out (row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH]),
-        .wen_in    (write_enable && write_row_select == ROW_W'(row_index)),
-        .waddr_in  (write_address[TILE_ADDR_W-1:0]),
-        .wdata_in  (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
-        .wmask_in  ({TILE_WIDTH{1'b1}})
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (read_enable && read_row_select == ROW_W'(row_index)),
+          .raddr_in (read_address[TILE_ADDR_W-1:0]),
+          .rdata_out(row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH]),
+          .wen_in   (write_enable && write_row_select == ROW_W'(row_index)),
+          .waddr_in (write_address[TILE_ADDR_W-1:0]),
+          .wdata_in (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
+          .wmask_in ({TILE_WIDTH{1'b1}})
       );
     end
   end

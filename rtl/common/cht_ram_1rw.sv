@@ -3,16 +3,16 @@
 // =============================================================================
 
 module cht_ram_1rw #(
-  parameter int  DEPTH   = 1024,
-  parameter int  WIDTH   = 32,
-  localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 1024,
+    parameter  int WIDTH  = 32,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              enable,
-  input  logic              write,
-  input  logic [ADDR_W-1:0] address,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] address,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   // Read data appears one cycle after the read and holds until the next read
@@ -22,15 +22,15 @@ module cht_ram_1rw #(
 
   if (DEPTH * WIDTH > MACRO_LIMIT_BITS) begin : g_macro
     cht_ram_1rw_tiles #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_tiles (
-      .clk     (clk),
-      .enable  (enable),
-      .write   (write),
-      .address (address),
-      .wdata   (wdata),
-      .rdata   (rdata)
+        .clk    (clk),
+        .enable (enable),
+        .write  (write),
+        .address(address),
+        .wdata  (wdata),
+        .rdata  (rdata)
     );
   end else begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
@@ -56,8 +56,8 @@ module cht_ram_1rw #(
     end
   end
 
-  a_address_in_range : assert property (@(posedge clk)
-    enable |-> 32'(address) < DEPTH);
+  a_address_in_range :
+  assert property (@(posedge clk) enable |-> 32'(address) < DEPTH);
 `endif
 
 endmodule

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module cht_ram_1rw_tiles #(
-  parameter int  DEPTH  = 16384,
-  parameter int  WIDTH  = 64,
-  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH  = 16384,
+    parameter  int WIDTH  = 64,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              enable,
-  input  logic              write,
-  input  logic [ADDR_W-1:0] address,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+    input  logic              clk,
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] address,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
   // ===========================================================================
@@ -47,25 +47,25 @@ module cht_ram_1rw_tiles #(
     return best;
   endfunction
 
-  localparam int KIND        = best_kind();
-  localparam int TILE_DEPTH  = KIND_DEPTH[KIND];
-  localparam int TILE_WIDTH  = KIND_WIDTH[KIND];
+  localparam int KIND = best_kind();
+  localparam int TILE_DEPTH = KIND_DEPTH[KIND];
+  localparam int TILE_WIDTH = KIND_WIDTH[KIND];
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam int ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int COLUMNS     = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // ===========================================================================
   // Tiles
   // ===========================================================================
 
-  logic [COLUMNS*TILE_WIDTH-1:0]              wide_wdata;
-  logic [ROWS-1:0][COLUMNS*TILE_WIDTH-1:0]    row_rdata;
-  logic [ROW_W-1:0]                           row;
-  logic [ROW_W-1:0]                           read_row;
-  logic                                       read_done;
-  logic [WIDTH-1:0]                           held_rdata;
-  logic [WIDTH-1:0]                           fresh_rdata;
+  logic [COLUMNS*TILE_WIDTH-1:0]                         wide_wdata;
+  logic [              ROWS-1:0][COLUMNS*TILE_WIDTH-1:0] row_rdata;
+  logic [             ROW_W-1:0]                         row;
+  logic [             ROW_W-1:0]                         read_row;
+  logic                                                  read_done;
+  logic [             WIDTH-1:0]                         held_rdata;
+  logic [             WIDTH-1:0]                         fresh_rdata;
 
   assign wide_wdata = {{(COLUMNS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
@@ -78,14 +78,14 @@ module cht_ram_1rw_tiles #(
   for (genvar row_index = 0; row_index < ROWS; row_index++) begin : g_rows
     for (genvar column = 0; column < COLUMNS; column++) begin : g_columns
       cht_ram_macro_1rw #(
-        .KIND (KIND)
+          .KIND(KIND)
       ) u_macro (
-        .clk     (clk),
-        .enable  (enable && row == ROW_W'(row_index)),
-        .write   (write),
-        .address (address[TILE_ADDR_W-1:0]),
-        .wdata   (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
-        .rdata   (row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH])
+          .clk    (clk),
+          .enable (enable && row == ROW_W'(row_index)),
+          .write  (write),
+          .address(address[TILE_ADDR_W-1:0]),
+          .wdata  (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
+          .rdata  (row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH])
       );
     end
   end

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module cht_rr_arb #(
-  parameter int  REQUESTERS = 4,
-  localparam int INDEX_W    = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1
+    parameter int  REQUESTERS = 4,
+    localparam int INDEX_W    = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [REQUESTERS-1:0] request,
-  input  logic                  advance,
-  output logic [REQUESTERS-1:0] grant,
-  output logic [INDEX_W-1:0]    grant_index,
-  output logic                  grant_valid
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [REQUESTERS-1:0] request,
+    input  logic                  advance,
+    output logic [REQUESTERS-1:0] grant,
+    output logic [   INDEX_W-1:0] grant_index,
+    output logic                  grant_valid
 );
 
   logic [REQUESTERS-1:0] priority_mask;
@@ -23,11 +23,11 @@ module cht_rr_arb #(
   assign masked_request = request & priority_mask;
 
   // Lowest set bit of each request vector
-  assign masked_grant = masked_request & (~masked_request + 1'b1);
-  assign plain_grant  = request & (~request + 1'b1);
+  assign masked_grant   = masked_request & (~masked_request + 1'b1);
+  assign plain_grant    = request & (~request + 1'b1);
 
-  assign grant       = (masked_request != '0) ? masked_grant : plain_grant;
-  assign grant_valid = (request != '0);
+  assign grant          = (masked_request != '0) ? masked_grant : plain_grant;
+  assign grant_valid    = (request != '0);
 
   always_comb begin
     grant_index = '0;
@@ -48,11 +48,11 @@ module cht_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  a_grant_onehot : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(grant));
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
-  a_grant_requested : assert property (@(posedge clk) disable iff (!rst_n)
-    (grant & ~request) == '0);
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
 `endif
 
 endmodule

@@ -3,18 +3,18 @@
 // =============================================================================
 
 module cht_skid #(
-  parameter type data_t = logic [7:0]
+    parameter type data_t = logic [7:0]
 ) (
-  input  logic  clk,
-  input  logic  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic  in_valid,
-  output logic  in_ready,
-  input  data_t in_data,
+    input  logic  in_valid,
+    output logic  in_ready,
+    input  data_t in_data,
 
-  output logic  out_valid,
-  input  logic  out_ready,
-  output data_t out_data
+    output logic  out_valid,
+    input  logic  out_ready,
+    output data_t out_data
 );
 
   data_t main_data;
@@ -51,11 +51,14 @@ module cht_skid #(
   assign out_data = main_data;
 
 `ifndef SYNTHESIS
-  a_out_held : assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 
-  a_spare_only_when_stalled : assert property (@(posedge clk) disable iff (!rst_n)
-    spare_valid |-> out_valid);
+  a_spare_only_when_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid);
 `endif
 
 endmodule

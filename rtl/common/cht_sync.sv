@@ -3,13 +3,13 @@
 // =============================================================================
 
 module cht_sync #(
-  parameter int WIDTH  = 1,
-  parameter int STAGES = 2
+    parameter int WIDTH  = 1,
+    parameter int STAGES = 2
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [WIDTH-1:0] d,
-  output logic [WIDTH-1:0] q
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] d,
+    output logic [WIDTH-1:0] q
 );
 
   // Each bit is an independent level; buses must be handshaked, not synced

@@ -5,67 +5,67 @@
 module cht_tm
   import cht_pkg::*;
 #(
-  parameter cht_cfg_t CFG          = CHT_BUILD,
-  parameter type      desc_t       = cht_desc_t,
-  parameter type      rdreq_t      = cht_rdreq_t,
-  parameter type      discard_t    = cht_discard_t,
-  parameter type      enq_t        = cht_enq_t,
-  parameter type      job_t        = cht_job_t
+    parameter cht_cfg_t CFG       = CHT_BUILD,
+    parameter type      desc_t    = cht_desc_t,
+    parameter type      rdreq_t   = cht_rdreq_t,
+    parameter type      discard_t = cht_discard_t,
+    parameter type      enq_t     = cht_enq_t,
+    parameter type      job_t     = cht_job_t
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Descriptors from the forwarding pipeline
-  input  logic                                   desc_valid,
-  output logic                                   desc_ready,
-  input  desc_t                                  desc,
+    // Descriptors from the forwarding pipeline
+    input  logic  desc_valid,
+    output logic  desc_ready,
+    input  desc_t desc,
 
-  // Read requests to the packet buffer
-  output logic                                   rdreq_valid,
-  input  logic                                   rdreq_ready,
-  output rdreq_t                                 rdreq,
+    // Read requests to the packet buffer
+    output logic   rdreq_valid,
+    input  logic   rdreq_ready,
+    output rdreq_t rdreq,
 
-  // Discards to the packet buffer
-  output logic                                   discard_valid,
-  input  logic                                   discard_ready,
-  output discard_t                               discard,
+    // Discards to the packet buffer
+    output logic     discard_valid,
+    input  logic     discard_ready,
+    output discard_t discard,
 
-  // Frame data from the packet buffer
-  input  logic [CFG.ports-1:0]                   s_axis_tvalid,
-  output logic [CFG.ports-1:0]                   s_axis_tready,
-  input  logic [CFG.ports-1:0][AXIS_DATA_W-1:0]  s_axis_tdata,
-  input  logic [CFG.ports-1:0][AXIS_KEEP_W-1:0]  s_axis_tkeep,
-  input  logic [CFG.ports-1:0]                   s_axis_tlast,
-  input  logic [CFG.ports-1:0]                   s_axis_tuser,
+    // Frame data from the packet buffer
+    input  logic [CFG.ports-1:0]                  s_axis_tvalid,
+    output logic [CFG.ports-1:0]                  s_axis_tready,
+    input  logic [CFG.ports-1:0][AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic [CFG.ports-1:0][AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  logic [CFG.ports-1:0]                  s_axis_tlast,
+    input  logic [CFG.ports-1:0]                  s_axis_tuser,
 
-  // Frame data to the MACs
-  output logic [CFG.ports-1:0]                   m_axis_tvalid,
-  input  logic [CFG.ports-1:0]                   m_axis_tready,
-  output logic [CFG.ports-1:0][AXIS_DATA_W-1:0]  m_axis_tdata,
-  output logic [CFG.ports-1:0][AXIS_KEEP_W-1:0]  m_axis_tkeep,
-  output logic [CFG.ports-1:0]                   m_axis_tlast,
-  output logic [CFG.ports-1:0]                   m_axis_tuser,
+    // Frame data to the MACs
+    output logic [CFG.ports-1:0]                  m_axis_tvalid,
+    input  logic [CFG.ports-1:0]                  m_axis_tready,
+    output logic [CFG.ports-1:0][AXIS_DATA_W-1:0] m_axis_tdata,
+    output logic [CFG.ports-1:0][AXIS_KEEP_W-1:0] m_axis_tkeep,
+    output logic [CFG.ports-1:0]                  m_axis_tlast,
+    output logic [CFG.ports-1:0]                  m_axis_tuser,
 
-  // Time
-  output logic [TIME_W-1:0]                      local_time,
-  input  logic [SYNC_W-1:0]                      sync_time,
-  input  logic                                   sync_time_valid,
+    // Time
+    output logic [TIME_W-1:0] local_time,
+    input  logic [SYNC_W-1:0] sync_time,
+    input  logic              sync_time_valid,
 
-  // APB4 configuration
-  input  logic                                   pclk,
-  input  logic                                   presetn,
-  input  logic                                   psel,
-  input  logic                                   penable,
-  input  logic                                   pwrite,
-  input  logic [APB_ADDR_W-1:0]                  paddr,
-  input  logic [APB_DATA_W-1:0]                  pwdata,
-  input  logic [APB_DATA_W/8-1:0]                pstrb,
-  input  logic [2:0]                             pprot,
-  output logic [APB_DATA_W-1:0]                  prdata,
-  output logic                                   pready,
-  output logic                                   pslverr,
+    // APB4 configuration
+    input  logic                    pclk,
+    input  logic                    presetn,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [  APB_DATA_W-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
 
-  output logic                                   irq
+    output logic irq
 );
 
   localparam int NUM_TQ = tx_queues(CFG);
@@ -74,74 +74,74 @@ module cht_tm
   // Registers and time
   // ===========================================================================
 
-  cht_csr_t     csr;
-  cht_ctl_t     ctl;
-  cht_status_t  status;
-  cht_tbl_req_t tbl_req;
-  cht_tbl_rsp_t tbl_rsp_filter;
-  cht_tbl_rsp_t tbl_rsp_qm;
-  cht_tbl_rsp_t tbl_rsp;
+  cht_csr_t                  csr;
+  cht_ctl_t                  ctl;
+  cht_status_t               status;
+  cht_tbl_req_t              tbl_req;
+  cht_tbl_rsp_t              tbl_rsp_filter;
+  cht_tbl_rsp_t              tbl_rsp_qm;
+  cht_tbl_rsp_t              tbl_rsp;
 
-  time_t              now;
-  time_t              lookahead;
+  time_t                     now;
+  time_t                     lookahead;
 
   // Taken by the regulator expiry sweep, which this release does not contain
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               tick;
-  logic               time_loaded;
+  logic                      tick;
+  logic                      time_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
-  time_t              capture_local;
-  logic [SYNC_W-1:0]  capture_sync;
-  logic               capture_sync_valid;
+  time_t                     capture_local;
+  logic         [SYNC_W-1:0] capture_sync;
+  logic                      capture_sync_valid;
 
-  logic               filter_init_done;
-  logic               qm_init_done;
-  logic               init_done;
-  count_t             free_count;
+  logic                      filter_init_done;
+  logic                      qm_init_done;
+  logic                      init_done;
+  count_t                    free_count;
 
   assign init_done = filter_init_done && qm_init_done;
 
   cht_regs #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_regs (
-    .pclk     (pclk),
-    .presetn  (presetn),
-    .psel     (psel),
-    .penable  (penable),
-    .pwrite   (pwrite),
-    .paddr    (paddr),
-    .pwdata   (pwdata),
-    .pstrb    (pstrb),
-    .pprot    (pprot),
-    .prdata   (prdata),
-    .pready   (pready),
-    .pslverr  (pslverr),
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .csr      (csr),
-    .ctl      (ctl),
-    .tbl_req  (tbl_req),
-    .tbl_rsp  (tbl_rsp),
-    .status   (status),
-    .irq      (irq)
+      .pclk   (pclk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr),
+      .ctl    (ctl),
+      .tbl_req(tbl_req),
+      .tbl_rsp(tbl_rsp),
+      .status (status),
+      .irq    (irq)
   );
 
   cht_time_base #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_time_base (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .prescale            (csr.prescale),
-    .ctl                 (ctl),
-    .sync_time           (sync_time),
-    .sync_time_valid     (sync_time_valid),
-    .now                 (now),
-    .lookahead           (lookahead),
-    .tick                (tick),
-    .time_loaded         (time_loaded),
-    .capture_local       (capture_local),
-    .capture_sync        (capture_sync),
-    .capture_sync_valid  (capture_sync_valid)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .prescale          (csr.prescale),
+      .ctl               (ctl),
+      .sync_time         (sync_time),
+      .sync_time_valid   (sync_time_valid),
+      .now               (now),
+      .lookahead         (lookahead),
+      .tick              (tick),
+      .time_loaded       (time_loaded),
+      .capture_local     (capture_local),
+      .capture_sync      (capture_sync),
+      .capture_sync_valid(capture_sync_valid)
   );
 
   assign local_time = now;
@@ -164,127 +164,127 @@ module cht_tm
   discard_t filter_discard;
 
   cht_stream_filter #(
-    .CFG       (CFG),
-    .desc_t    (desc_t),
-    .enq_t     (enq_t),
-    .discard_t (discard_t)
+      .CFG      (CFG),
+      .desc_t   (desc_t),
+      .enq_t    (enq_t),
+      .discard_t(discard_t)
   ) u_stream_filter (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .enable         (init_done),
-    .csr            (csr),
-    .init_done      (filter_init_done),
-    .desc_valid     (desc_valid),
-    .desc_ready     (desc_ready),
-    .desc           (desc),
-    .tbl_req        (tbl_req),
-    .tbl_rsp        (tbl_rsp_filter),
-    .enq_valid      (filter_enq_valid),
-    .enq_ready      (filter_enq_ready),
-    .enq            (filter_enq),
-    .discard_valid  (filter_discard_valid),
-    .discard_ready  (filter_discard_ready),
-    .discard        (filter_discard)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (init_done),
+      .csr          (csr),
+      .init_done    (filter_init_done),
+      .desc_valid   (desc_valid),
+      .desc_ready   (desc_ready),
+      .desc         (desc),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_filter),
+      .enq_valid    (filter_enq_valid),
+      .enq_ready    (filter_enq_ready),
+      .enq          (filter_enq),
+      .discard_valid(filter_discard_valid),
+      .discard_ready(filter_discard_ready),
+      .discard      (filter_discard)
   );
 
   // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
 
-  logic             qm_discard_valid;
-  logic             qm_discard_ready;
-  discard_t         qm_discard;
+  logic                             qm_discard_valid;
+  logic                             qm_discard_ready;
+  discard_t                         qm_discard;
 
-  logic             cal_update_valid;
-  cht_cal_update_t  cal_update;
-  logic             cal_pop_valid;
-  logic             cal_pop_ready;
-  cht_cal_pop_t     cal_pop;
-  logic             release_valid;
-  logic             release_ready;
-  cht_release_t     release_entry;
+  logic                             cal_update_valid;
+  cht_cal_update_t                  cal_update;
+  logic                             cal_pop_valid;
+  logic                             cal_pop_ready;
+  cht_cal_pop_t                     cal_pop;
+  logic                             release_valid;
+  logic                             release_ready;
+  cht_release_t                     release_entry;
 
   // Head checks go to the meter engine, which this release does not contain
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 check_req_valid;
-  cht_head_check_req_t  check_req;
+  logic                             check_req_valid;
+  cht_head_check_req_t              check_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 check_req_ready;
-  logic                 check_rsp_valid;
-  cht_head_check_rsp_t  check_rsp;
+  logic                             check_req_ready;
+  logic                             check_rsp_valid;
+  cht_head_check_rsp_t              check_rsp;
 
-  logic [NUM_TQ-1:0]               tq_nonempty;
-  cht_tx_rec_t [NUM_TQ-1:0]        tq_head;
-  logic                            dequeue_valid;
-  logic                            dequeue_ready;
-  cht_dequeue_t                    dequeue;
+  logic                [NUM_TQ-1:0] tq_nonempty;
+  cht_tx_rec_t         [NUM_TQ-1:0] tq_head;
+  logic                             dequeue_valid;
+  logic                             dequeue_ready;
+  cht_dequeue_t                     dequeue;
 
-  logic     job_valid;
-  logic     job_ready;
-  job_t     job;
+  logic                             job_valid;
+  logic                             job_ready;
+  job_t                             job;
 
   cht_qm #(
-    .CFG       (CFG),
-    .enq_t     (enq_t),
-    .discard_t (discard_t),
-    .job_t     (job_t),
-    .rdreq_t   (rdreq_t)
+      .CFG      (CFG),
+      .enq_t    (enq_t),
+      .discard_t(discard_t),
+      .job_t    (job_t),
+      .rdreq_t  (rdreq_t)
   ) u_qm (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .csr               (csr),
-    .now               (now),
-    .init_done         (qm_init_done),
-    .free_count        (free_count),
-    .enq_valid         (filter_enq_valid),
-    .enq_ready         (filter_enq_ready),
-    .enq               (filter_enq),
-    .discard_valid     (qm_discard_valid),
-    .discard_ready     (qm_discard_ready),
-    .discard           (qm_discard),
-    .cal_update_valid  (cal_update_valid),
-    .cal_update        (cal_update),
-    .cal_pop_valid     (cal_pop_valid),
-    .cal_pop_ready     (cal_pop_ready),
-    .cal_pop           (cal_pop),
-    .release_valid     (release_valid),
-    .release_ready     (release_ready),
-    .release_entry     (release_entry),
-    .tq_nonempty       (tq_nonempty),
-    .tq_head           (tq_head),
-    .dequeue_valid     (dequeue_valid),
-    .dequeue_ready     (dequeue_ready),
-    .dequeue           (dequeue),
-    .job_valid         (job_valid),
-    .job_ready         (job_ready),
-    .job               (job),
-    .rdreq_valid       (rdreq_valid),
-    .rdreq_ready       (rdreq_ready),
-    .rdreq             (rdreq),
-    .tbl_req           (tbl_req),
-    .tbl_rsp           (tbl_rsp_qm)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .now             (now),
+      .init_done       (qm_init_done),
+      .free_count      (free_count),
+      .enq_valid       (filter_enq_valid),
+      .enq_ready       (filter_enq_ready),
+      .enq             (filter_enq),
+      .discard_valid   (qm_discard_valid),
+      .discard_ready   (qm_discard_ready),
+      .discard         (qm_discard),
+      .cal_update_valid(cal_update_valid),
+      .cal_update      (cal_update),
+      .cal_pop_valid   (cal_pop_valid),
+      .cal_pop_ready   (cal_pop_ready),
+      .cal_pop         (cal_pop),
+      .release_valid   (release_valid),
+      .release_ready   (release_ready),
+      .release_entry   (release_entry),
+      .tq_nonempty     (tq_nonempty),
+      .tq_head         (tq_head),
+      .dequeue_valid   (dequeue_valid),
+      .dequeue_ready   (dequeue_ready),
+      .dequeue         (dequeue),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .rdreq_valid     (rdreq_valid),
+      .rdreq_ready     (rdreq_ready),
+      .rdreq           (rdreq),
+      .tbl_req         (tbl_req),
+      .tbl_rsp         (tbl_rsp_qm)
   );
 
   cht_calendar #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_calendar (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .now              (now),
-    .lookahead        (lookahead),
-    .update_valid     (cal_update_valid),
-    .update           (cal_update),
-    .pop_valid        (cal_pop_valid),
-    .pop_ready        (cal_pop_ready),
-    .pop              (cal_pop),
-    .release_valid    (release_valid),
-    .release_ready    (release_ready),
-    .release_entry    (release_entry),
-    .check_req_valid  (check_req_valid),
-    .check_req_ready  (check_req_ready),
-    .check_req        (check_req),
-    .check_rsp_valid  (check_rsp_valid),
-    .check_rsp        (check_rsp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .lookahead      (lookahead),
+      .update_valid   (cal_update_valid),
+      .update         (cal_update),
+      .pop_valid      (cal_pop_valid),
+      .pop_ready      (cal_pop_ready),
+      .pop            (cal_pop),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_entry  (release_entry),
+      .check_req_valid(check_req_valid),
+      .check_req_ready(check_req_ready),
+      .check_req      (check_req),
+      .check_rsp_valid(check_rsp_valid),
+      .check_rsp      (check_rsp)
   );
 
   // No meter engine in this build, so no head is ever marked for a check
@@ -299,19 +299,19 @@ module cht_tm
   logic [CFG.ports-1:0][3:0] mac_bytes;
 
   cht_tx_select #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_tx_select (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .enable         (init_done),
-    .csr            (csr),
-    .now            (now),
-    .tq_nonempty    (tq_nonempty),
-    .tq_head        (tq_head),
-    .dequeue_valid  (dequeue_valid),
-    .dequeue_ready  (dequeue_ready),
-    .dequeue        (dequeue),
-    .mac_bytes      (mac_bytes)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (init_done),
+      .csr          (csr),
+      .now          (now),
+      .tq_nonempty  (tq_nonempty),
+      .tq_head      (tq_head),
+      .dequeue_valid(dequeue_valid),
+      .dequeue_ready(dequeue_ready),
+      .dequeue      (dequeue),
+      .mac_bytes    (mac_bytes)
   );
 
   // ===========================================================================
@@ -332,33 +332,33 @@ module cht_tm
 
   for (genvar port = 0; port < CFG.ports; port++) begin : g_editor
     cht_editor #(
-      .CFG   (CFG),
-      .job_t (job_t)
+        .CFG  (CFG),
+        .job_t(job_t)
     ) u_editor (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .edit_mode      (csr.port[port].edit_mode),
-      .tag_ethertype  (csr.tag_ethertype),
-      .now            (now),
-      .job_valid      (job_valid && job.port == port_t'(port)),
-      .job_ready      (editor_job_ready[port]),
-      .job            (job),
-      .s_axis_tvalid  (s_axis_tvalid[port] && init_done),
-      .s_axis_tready  (editor_s_ready[port]),
-      .s_axis_tdata   (s_axis_tdata[port]),
-      .s_axis_tkeep   (s_axis_tkeep[port]),
-      .s_axis_tlast   (s_axis_tlast[port]),
-      .s_axis_tuser   (s_axis_tuser[port]),
-      .m_axis_tvalid  (m_axis_tvalid[port]),
-      .m_axis_tready  (m_axis_tready[port]),
-      .m_axis_tdata   (m_axis_tdata[port]),
-      .m_axis_tkeep   (m_axis_tkeep[port]),
-      .m_axis_tlast   (m_axis_tlast[port]),
-      .m_axis_tuser   (m_axis_tuser[port]),
-      .mac_bytes      (mac_bytes[port]),
-      .fcs_error      (fcs_error[port]),
-      .read_error     (read_error[port]),
-      .length_error   (length_error[port])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .edit_mode    (csr.port[port].edit_mode),
+        .tag_ethertype(csr.tag_ethertype),
+        .now          (now),
+        .job_valid    (job_valid && job.port == port_t'(port)),
+        .job_ready    (editor_job_ready[port]),
+        .job          (job),
+        .s_axis_tvalid(s_axis_tvalid[port] && init_done),
+        .s_axis_tready(editor_s_ready[port]),
+        .s_axis_tdata (s_axis_tdata[port]),
+        .s_axis_tkeep (s_axis_tkeep[port]),
+        .s_axis_tlast (s_axis_tlast[port]),
+        .s_axis_tuser (s_axis_tuser[port]),
+        .m_axis_tvalid(m_axis_tvalid[port]),
+        .m_axis_tready(m_axis_tready[port]),
+        .m_axis_tdata (m_axis_tdata[port]),
+        .m_axis_tkeep (m_axis_tkeep[port]),
+        .m_axis_tlast (m_axis_tlast[port]),
+        .m_axis_tuser (m_axis_tuser[port]),
+        .mac_bytes    (mac_bytes[port]),
+        .fcs_error    (fcs_error[port]),
+        .read_error   (read_error[port]),
+        .length_error (length_error[port])
     );
   end
 
@@ -368,9 +368,9 @@ module cht_tm
 
   localparam int DISCARD_SOURCES = 2;
 
-  logic [DISCARD_SOURCES-1:0]            discard_source_valid;
-  logic [DISCARD_SOURCES-1:0]            discard_source_ready;
-  discard_t [DISCARD_SOURCES-1:0]        discard_source;
+  logic     [DISCARD_SOURCES-1:0] discard_source_valid;
+  logic     [DISCARD_SOURCES-1:0] discard_source_ready;
+  discard_t [DISCARD_SOURCES-1:0] discard_source;
 
   assign discard_source_valid = {qm_discard_valid, filter_discard_valid};
   assign discard_source       = {qm_discard, filter_discard};
@@ -378,17 +378,17 @@ module cht_tm
   assign qm_discard_ready     = discard_source_ready[1];
 
   cht_stream_mux #(
-    .SOURCES (DISCARD_SOURCES),
-    .data_t  (discard_t)
+      .SOURCES(DISCARD_SOURCES),
+      .data_t (discard_t)
   ) u_discard_mux (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (discard_source_valid),
-    .in_ready  (discard_source_ready),
-    .in_data   (discard_source),
-    .out_valid (discard_valid),
-    .out_ready (discard_ready),
-    .out_data  (discard)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (discard_source_valid),
+      .in_ready (discard_source_ready),
+      .in_data  (discard_source),
+      .out_valid(discard_valid),
+      .out_ready(discard_ready),
+      .out_data (discard)
   );
 
   // ===========================================================================
@@ -396,15 +396,15 @@ module cht_tm
   // ===========================================================================
 
   always_comb begin
-    status                    = '0;
-    status.init_done          = init_done;
-    status.now                = now;
-    status.capture_local      = capture_local;
-    status.capture_sync       = capture_sync;
-    status.capture_sync_valid = capture_sync_valid;
-    status.free_count         = free_count;
-    status.drop_event         = discard_valid && discard_ready;
-    status.drop_reason        = discard.reason;
+    status                             = '0;
+    status.init_done                   = init_done;
+    status.now                         = now;
+    status.capture_local               = capture_local;
+    status.capture_sync                = capture_sync;
+    status.capture_sync_valid          = capture_sync_valid;
+    status.free_count                  = free_count;
+    status.drop_event                  = discard_valid && discard_ready;
+    status.drop_reason                 = discard.reason;
     status.fcs_error[CFG.ports-1:0]    = fcs_error;
     status.read_error[CFG.ports-1:0]   = read_error;
     status.length_error[CFG.ports-1:0] = length_error;
@@ -415,20 +415,29 @@ module cht_tm
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_desc_held : assert property (@(posedge clk) disable iff (!rst_n)
-    desc_valid && !desc_ready |=> desc_valid && $stable(desc));
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc
+  ));
 
-  a_rdreq_held : assert property (@(posedge clk) disable iff (!rst_n)
-    rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(rdreq));
+  a_rdreq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(
+      rdreq
+  ));
 
-  a_discard_held : assert property (@(posedge clk) disable iff (!rst_n)
-    discard_valid && !discard_ready |=> discard_valid && $stable(discard));
+  a_discard_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    discard_valid && !discard_ready |=> discard_valid && $stable(
+      discard
+  ));
 
-  a_no_ready_before_init : assert property (@(posedge clk) disable iff (!rst_n)
-    !init_done |-> !desc_ready);
+  a_no_ready_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !desc_ready);
 
-  a_job_port_in_range : assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid |-> 32'(job.port) < CFG.ports);
+  a_job_port_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);
 `endif
 
 endmodule
