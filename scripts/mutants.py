@@ -199,7 +199,7 @@ def run(ids):
     workers = max(1, (os.cpu_count() or 2) // 2)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for row, outcome in pool.map(run_one, selected):
-            waived = outcome == "survived" and row["waiver"]
+            waived = outcome == "survived" and bool(row["waiver"])
             ok = outcome == "killed" or waived
             killed += ok
             failed += not ok

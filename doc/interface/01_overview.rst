@@ -54,26 +54,26 @@ ports are synchronous to ``clk``. The descriptor, read-request and discard
 structs are defined in ``cht_pkg`` and passed to the top as type parameters.
 ``P`` is the number of ports of the build.
 
-=========================  =====  ==============  ========================================
-Port                       Dir    Width           Function
-=========================  =====  ==============  ========================================
-clk                        in     1               Core clock
-rst_n                      in     1               Core reset, active low, asynchronous
-desc_valid, desc_ready     in/out 1, 1            Descriptor handshake
-desc                       in     cht_desc_t      Descriptor (table 1.4)
-rdreq_valid, rdreq_ready   out/in 1, 1            Read-request handshake
-rdreq                      out    cht_rdreq_t     Egress port, frame handle, length
-discard_valid, .._ready    out/in 1, 1            Discard handshake
-discard                    out    cht_discard_t   Frame handle, stream, reason
-s_axis_t*                  in     P x AXI4-S      Frame data from the packet buffer
-m_axis_t*                  out    P x AXI4-S      Frame data to the MACs
-local_time                 out    32              Local time in ticks
-sync_time                  in     64              Synchronized time in nanoseconds
-sync_time_valid            in     1               Synchronized time is valid
-pclk, presetn              in     1, 1            APB clock and reset, active low
-psel .. pslverr            APB4   16-bit address  Configuration (section 3)
-irq                        out    1               Level interrupt (section 3)
-=========================  =====  ==============  ========================================
+========================  =======  ==============  ====================================
+Port                      Dir      Width           Function
+========================  =======  ==============  ====================================
+clk                       in       1               Core clock
+rst_n                     in       1               Core reset, active low, asynchronous
+desc_valid, desc_ready    in, out  1, 1            Descriptor handshake
+desc                      in       cht_desc_t      Descriptor (table 1.4)
+rdreq_valid, rdreq_ready  out, in  1, 1            Read-request handshake
+rdreq                     out      cht_rdreq_t     Egress port, frame handle, length
+discard_valid, .._ready   out, in  1, 1            Discard handshake
+discard                   out      cht_discard_t   Frame handle, stream, reason
+s_axis_t*                 in       P x AXI4-S      Frame data from the packet buffer
+m_axis_t*                 out      P x AXI4-S      Frame data to the MACs
+local_time                out      32              Local time in ticks
+sync_time                 in       64              Synchronized time in nanoseconds
+sync_time_valid           in       1               Synchronized time is valid
+pclk, presetn             in       1, 1            APB clock and reset, active low
+psel .. pslverr           APB4     16-bit address  Configuration (section 3)
+irq                       out      1               Level interrupt (section 3)
+========================  =======  ==============  ====================================
 
 Each AXI4-Stream port carries ``tvalid``, ``tready``, 64-bit ``tdata``, 8-bit
 ``tkeep``, ``tlast`` and ``tuser``. Byte 0 of a frame is carried in

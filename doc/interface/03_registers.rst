@@ -1,5 +1,5 @@
-3 Register file
-===============
+3. Register file
+================
 
 The register file (cht_regs) is an APB4 slave in the pclk domain in front
 of a register bank in the core clock domain. Every APB transfer is carried to

@@ -530,6 +530,7 @@ module cht_qm_tb;
             take_head(sq, cal_update.head, answer_pop_cycle - 3, "answer");
             enqueue_first_seen++;
           end else begin
+            check(cal_update.head == '0, "empty answer carries a record");
             foreach (sq_pending[sq][index]) begin
               int waiting;
               waiting = sq_pending[sq][index];
