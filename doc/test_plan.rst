@@ -1,0 +1,111 @@
+Test plan
+=========
+
+1. Approach
+-----------
+
+The block is verified at two levels. The hardest units (queue manager,
+transmission queues, calendar, editor, register file) have testbenches of
+their own, and the remaining units have small directed testbenches. Each unit
+testbench predicts its outputs with its own model, written from the unit's
+section of the specification. The top level is verified by one testbench
+around ``cht_tm`` with a packet-buffer model, a MAC model per port, an APB
+driver in its own clock domain and a synchronized-time model. Its scoreboard
+hands every transaction to the C reference model over DPI, which predicts
+each verdict, drop reason, route, eligibility time and output frame. The
+model and the top-level tests were written from the specification without
+reading the RTL.
+
+Every test runs on a fixed seed, starts from random initial state
+(``+verilator+rand+reset+2``), runs with assertions enabled and ends with a
+cycle watchdog. A test passes only when its checks ran and none failed. The
+list of tests is ``dv/tests.list``, and ``make test`` runs it.
+
+2. Invariants
+-------------
+
+The scoreboard checks the following invariants on every top-level test:
+
+* no descriptor is lost, duplicated or reordered within a shaper queue or an
+  unshaped transmission queue,
+* no frame enters its transmission queue before its eligibility time (t1 read
+  back from the tag equals the eligibility time of a shaped frame),
+* no stream holds more descriptors than its share at any admission,
+* every accepted descriptor ends in exactly one read request or one discard,
+* every FCS the editor writes is checked with zlib's CRC-32.
+
+The window-count invariant of the meter applies once the meter engine is
+present.
+
+3. Targets
+----------
+
+The targets of the requirements are measured by the tests listed in the
+following table. Each test prints its figure with the make target that
+produced it.
+
+==============================================  ================================
+Target                                          Test
+==============================================  ================================
+One enqueue and one release every two cycles    top_throughput_large
+at 64-byte line rate on 16 ports, no drops
+No entry before eligibility, at most 6 cycles   top_release_latency_*,
+after it into an empty transmission queue       calendar_latency_*
+One port fills its line at 64 bytes             top_line_rate_latency_*
+Releases and unshaped appends both at line      top_release_flood_*
+rate into backlogged transmission queues
+Isolation of a stream at ten times its          planned (needs meter,
+contract beside a best-effort flood             regulator and damper)
+Three chained instances, delay spread within    planned (needs damper)
+2 ticks at the last hop
+==============================================  ================================
+
+4. Features and corner cases
+----------------------------
+
+The features and corner cases are covered as listed in the following table.
+
+==============================================  ================================
+Item                                            Tests
+==============================================  ================================
+Every drop reason of this release and its       filter_reasons_*, top_drops_*
+order
+Largest frame counting an inserted tag          filter_reasons_*,
+                                                top_largest_frame_*
+Buffer exhaustion with minimums held            qm_exhaust_*, top_exhaustion_*
+Dynamic thresholds and marked frames            qm_threshold_*
+Stream share, back-to-back frames of one        qm_stream_*, top_same_stream_*
+stream and one queue
+Enqueue meeting a release on a one-element      qm_meet_*, top_collision_*,
+queue at every offset                           top_same_stream_*
+Local time wrapping while frames wait           top_time_wrap_*, calendar_wrap_*
+Held heads, hold answers and deadline expiry    calendar_hold_*, qm_drop_*
+Every edit mode, with and without a tag         editor_*, top_directed_*
+Bad FCS, read error and length mismatch         editor_random_*,
+                                                top_frame_errors_*
+Backpressure from the MAC and packet buffer     top_backpressure_*, editor_*
+Core reset alone in mid-traffic, access in the  top_core_reset_*,
+first cycle after it                            regs_core_reset_*
+APB reset alone in mid-traffic, access in the   top_apb_reset_*,
+first cycle after it                            regs_apb_reset_*
+Register map, reset values and errors           regs_*, top_registers_*
+Shadow swap while affected frames wait          planned (two-phase swap)
+A meter untouched for longer than its ring      planned (meter engine)
+==============================================  ================================
+
+5. Choice of delta
+------------------
+
+When the damper is present, the per-hop delta of each latency class is
+chosen from Equation 7 of the traffic damping paper, plus the transmission
+time of one port byte limit, because a frame can wait behind the bytes
+already handed to the MAC as well as behind one lower-priority frame.
+
+6. Mutants
+----------
+
+Thirty one-line faults are drawn by ``scripts/mutants.py`` across the units
+and kept in ``dv/mutants/mutants.tsv``. They are deliberate test bugs, each
+applied to a copy of the repository and run against the test named in its
+row. The rows of a unit run in CI (``make mutants``) once the unit's own
+tests pass. The units of this release hold 19 of the 30 rows.

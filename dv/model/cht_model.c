@@ -1,0 +1,1563 @@
+/* =============================================================================
+ * cht_model.c : descriptor fates, queue order and frame checks
+ * ========================================================================== */
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cht_model_int.h"
+
+/* ==========================================================================
+ * Timing constants of the specification
+ * ========================================================================== */
+
+/* A descriptor taken in cycle h reaches the queue manager in h + 4 at the
+ * earliest. A frame whose read request left in cycle h is freed in h + 1 at
+ * the latest. */
+#define FILTER_LATENCY_MIN   4
+#define FREE_AFTER_READ_MAX  1
+/* A refusal is offered 4 cycles after the enqueue was taken, and a read
+ * request no earlier than 9 cycles after it */
+#define REFUSAL_LATENCY_MIN  4
+#define READ_LATENCY_MIN     9
+/* Frames that are dequeued but whose read request has not left */
+#define DEQUEUED_UNREAD_MAX  4
+/* Later descriptors scanned for a tighter bound on an enqueue cycle */
+#define BOUND_LOOKAHEAD      4096
+/* An APB write is executed in the core at most this many cycles before the
+ * testbench reports its completion */
+#define APB_WINDOW_DEFAULT   64
+#define VERSIONS_MAX         8
+
+#define HANDLES              65536u
+#define MESSAGES_MAX         256
+
+enum outcome { OUT_PENDING, OUT_DISCARD, OUT_READ };
+
+enum pool { POOL_CLASS = 1, POOL_PORT = 2, POOL_SHARED = 4 };
+
+#define ALLOW_ACCEPT 1u
+#define ALLOW(reason) (1u << (reason))
+
+/* ==========================================================================
+ * Records
+ * ========================================================================== */
+
+typedef struct record {
+    uint64_t      seq;
+    cht_desc_in_t desc;
+    uint64_t      cycle;
+    uint32_t      now;
+    cht_filter_t  route;
+    int           route_valid;
+    unsigned      queue;
+
+    int      outcome;
+    unsigned reason;
+    uint64_t out_cycle;
+    uint32_t out_now;
+    int      must_discard;
+    int      judged;
+    int      admitted;
+    unsigned pools;
+
+    int      released;
+    uint64_t append_cycle;
+
+    uint8_t *data;
+    unsigned data_length;
+    int      read_error;
+    int      has_data;
+    int      delivered;
+} record_t;
+
+typedef struct {
+    record_t **items;
+    size_t     head;
+    size_t     count;
+    size_t     capacity;
+} list_t;
+
+static void list_push(list_t *list, record_t *record)
+{
+    if (list->count == list->capacity) {
+        list->capacity = list->capacity ? 2 * list->capacity : 16;
+        list->items    = (record_t **)realloc(list->items, list->capacity * sizeof(record_t *));
+    }
+    list->items[list->count++] = record;
+}
+
+static void list_clear(list_t *list)
+{
+    list->head  = 0;
+    list->count = 0;
+}
+
+static void list_free(list_t *list)
+{
+    free(list->items);
+    memset(list, 0, sizeof *list);
+}
+
+/* ==========================================================================
+ * Admission counters
+ * ========================================================================== */
+
+/* Held descriptors as an interval, per counter: stream occupancy, class
+ * reserve, port reserve, class share of the shared pool, shared pool and
+ * all held */
+typedef struct {
+    unsigned occupancy;
+    unsigned class_reserved;
+    unsigned port_reserved;
+    unsigned class_shared;
+    unsigned shared_used;
+    unsigned total;
+    unsigned count;
+} counter_map_t;
+
+typedef struct {
+    uint32_t  base;
+    uint64_t *cycles;
+    size_t    count;
+    size_t    capacity;
+} event_log_t;
+
+static void event_add(event_log_t *log, uint64_t cycle)
+{
+    if (log->count == log->capacity) {
+        log->capacity = log->capacity ? 2 * log->capacity : 256;
+        log->cycles   = (uint64_t *)realloc(log->cycles, log->capacity * sizeof(uint64_t));
+    }
+    log->cycles[log->count++] = cycle;
+}
+
+static void event_load(event_log_t *log, uint32_t value)
+{
+    log->base  = value;
+    log->count = 0;
+}
+
+/* Events counted by the end of cycle first are certainly visible, events up
+ * to cycle last may be */
+static void event_range(const event_log_t *log, uint64_t first, uint64_t last, uint32_t *low,
+                        uint32_t *high)
+{
+    size_t certain  = 0;
+    size_t possible = 0;
+    size_t i;
+
+    for (i = 0; i < log->count; i++) {
+        if (log->cycles[i] <= first)
+            certain++;
+        if (log->cycles[i] <= last)
+            possible++;
+    }
+    *low  = log->base + (uint32_t)certain;
+    *high = log->base + (uint32_t)possible;
+}
+
+struct cht_model {
+    cht_build_t   build;
+    int           large;
+    int           verbose;
+    unsigned      apb_window;
+    cht_config_t  config;
+    counter_map_t counters;
+    int64_t      *held_min;
+    int64_t      *held_max;
+
+    record_t **records;
+    size_t     record_count;
+    size_t     record_capacity;
+    size_t     judge_next;
+
+    record_t **pending_by_handle;
+    record_t **data_by_handle;
+    list_t    *shaper;
+    list_t    *transmission;
+    list_t    *releases;
+    list_t    *appended;
+    uint64_t  *last_read;
+    list_t     port_out[CHT_MAX_PORTS];
+    list_t     reads;
+    size_t     free_next;
+    uint64_t  *seen_cycle;
+    uint32_t  *seen_time;
+    size_t     seen_count;
+    size_t     seen_capacity;
+    int        release_probe;
+    uint64_t   cycle;
+
+    uint64_t checks;
+    uint64_t errors;
+    uint64_t descriptors;
+    uint64_t read_count;
+    uint64_t frames;
+    uint64_t releases_seen;
+    uint64_t ambiguous;
+    uint64_t two_outcome;
+    uint64_t contested;
+    uint64_t discards[CHT_NUM_REASONS];
+    uint64_t reset_lost;
+
+    /* Event counters as the register file keeps them: the value of the
+     * last write and the cycles of the events since */
+    event_log_t drop_log[CHT_NUM_REASONS];
+    event_log_t error_log[3][CHT_MAX_PORTS];
+    uint32_t    scratch;
+    uint32_t    time_load_value;
+    int         table_word_known[4];
+
+    char    *messages[MESSAGES_MAX];
+    unsigned message_head;
+    unsigned message_count;
+};
+
+static unsigned shaper_queues(const cht_build_t *build)
+{
+    return build->ports * build->ports * CHT_NUM_LC;
+}
+
+/* ==========================================================================
+ * Messages
+ * ========================================================================== */
+
+static void message(cht_model_t *model, int error, const char *format, ...)
+{
+    char     text[512];
+    va_list  args;
+    unsigned slot;
+
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    if (error)
+        model->errors++;
+    else if (!model->verbose)
+        return;
+    if (model->message_count == MESSAGES_MAX) {
+        free(model->messages[model->message_head]);
+        model->message_head = (model->message_head + 1) % MESSAGES_MAX;
+        model->message_count--;
+    }
+    slot = (model->message_head + model->message_count) % MESSAGES_MAX;
+    model->messages[slot] = (char *)malloc(strlen(text) + 8);
+    sprintf(model->messages[slot], "%s%s", error ? "ERROR " : "", text);
+    model->message_count++;
+}
+
+#define CHECK(model, condition, ...)                    \
+    do {                                                \
+        (model)->checks++;                              \
+        if (!(condition))                               \
+            message((model), 1, __VA_ARGS__);           \
+    } while (0)
+
+const char *cht_model_next_message(cht_model_t *model)
+{
+    static char text[512];
+
+    if (model->message_count == 0)
+        return NULL;
+    snprintf(text, sizeof text, "%s", model->messages[model->message_head]);
+    free(model->messages[model->message_head]);
+    model->messages[model->message_head] = NULL;
+    model->message_head                  = (model->message_head + 1) % MESSAGES_MAX;
+    model->message_count--;
+    return text;
+}
+
+uint64_t cht_model_checks(const cht_model_t *model)
+{
+    return model->checks;
+}
+
+uint64_t cht_model_errors(const cht_model_t *model)
+{
+    return model->errors;
+}
+
+const cht_build_t *cht_model_build(const cht_model_t *model)
+{
+    return &model->build;
+}
+
+unsigned cht_model_drop_count(const cht_model_t *model, unsigned reason)
+{
+    return reason < CHT_NUM_REASONS ? (unsigned)model->discards[reason] : 0;
+}
+
+void cht_model_set_verbose(cht_model_t *model, int verbose)
+{
+    model->verbose = verbose;
+}
+
+/* ==========================================================================
+ * Creation and reset
+ * ========================================================================== */
+
+static void counters_layout(cht_model_t *model)
+{
+    counter_map_t *map   = &model->counters;
+    unsigned       ports = model->build.ports;
+
+    map->occupancy      = 0;
+    map->class_reserved = map->occupancy + model->build.streams;
+    map->port_reserved  = map->class_reserved + ports * CHT_NUM_TC;
+    map->class_shared   = map->port_reserved + ports;
+    map->shared_used    = map->class_shared + ports * CHT_NUM_TC;
+    map->total          = map->shared_used + 1;
+    map->count          = map->total + 1;
+}
+
+static void epoch_clear(cht_model_t *model)
+{
+    size_t   i;
+    unsigned q;
+
+    for (i = 0; i < model->record_count; i++) {
+        record_t *record = model->records[i];
+        if (record->outcome == OUT_PENDING ||
+            (record->outcome == OUT_READ && !record->delivered))
+            model->reset_lost++;
+        free(record->data);
+        free(record);
+    }
+    model->record_count = 0;
+    model->judge_next   = 0;
+    memset(model->pending_by_handle, 0, HANDLES * sizeof(record_t *));
+    memset(model->data_by_handle, 0, HANDLES * sizeof(record_t *));
+    for (q = 0; q < shaper_queues(&model->build); q++) {
+        list_clear(&model->shaper[q]);
+        list_clear(&model->releases[q]);
+    }
+    for (q = 0; q < model->build.ports * CHT_NUM_TC; q++) {
+        list_clear(&model->transmission[q]);
+        list_clear(&model->appended[q]);
+        model->last_read[q] = 0;
+    }
+    for (q = 0; q < CHT_MAX_PORTS; q++)
+        list_clear(&model->port_out[q]);
+    list_clear(&model->reads);
+    model->free_next     = 0;
+    model->seen_count    = 0;
+    for (q = 0; q < CHT_NUM_REASONS; q++)
+        event_load(&model->drop_log[q], 0);
+    for (q = 0; q < 3 * CHT_MAX_PORTS; q++)
+        event_load(&model->error_log[q / CHT_MAX_PORTS][q % CHT_MAX_PORTS], 0);
+    model->scratch          = 0;
+    model->time_load_value  = 0;
+    for (q = 0; q < 4; q++)
+        model->table_word_known[q] = 1;
+    model->release_probe = 0;
+    memset(model->held_min, 0, model->counters.count * sizeof(int64_t));
+    memset(model->held_max, 0, model->counters.count * sizeof(int64_t));
+}
+
+cht_model_t *cht_model_create(int large)
+{
+    cht_model_t *model = (cht_model_t *)calloc(1, sizeof(cht_model_t));
+    unsigned     queues;
+
+    model->large = large;
+    if (large) {
+        model->build.ports          = 16;
+        model->build.line_rate_mbps = 10000;
+        model->build.streams        = 4096;
+        model->build.meters         = 1024;
+        model->build.descriptors    = 16384;
+    } else {
+        model->build.ports          = 8;
+        model->build.line_rate_mbps = 2500;
+        model->build.streams        = 1024;
+        model->build.meters         = 256;
+        model->build.descriptors    = 4096;
+    }
+    model->apb_window = APB_WINDOW_DEFAULT;
+    cht_config_init(&model->config, &model->build, large);
+    counters_layout(model);
+    model->held_min          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
+    model->held_max          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
+    model->pending_by_handle = (record_t **)calloc(HANDLES, sizeof(record_t *));
+    model->data_by_handle    = (record_t **)calloc(HANDLES, sizeof(record_t *));
+    queues                   = shaper_queues(&model->build);
+    model->shaper            = (list_t *)calloc(queues, sizeof(list_t));
+    model->releases          = (list_t *)calloc(queues, sizeof(list_t));
+    model->transmission      = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
+    model->appended          = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
+    model->last_read         = (uint64_t *)calloc(model->build.ports * CHT_NUM_TC,
+                                                  sizeof(uint64_t));
+    return model;
+}
+
+void cht_model_destroy(cht_model_t *model)
+{
+    unsigned q;
+
+    epoch_clear(model);
+    for (q = 0; q < shaper_queues(&model->build); q++) {
+        list_free(&model->shaper[q]);
+        list_free(&model->releases[q]);
+    }
+    for (q = 0; q < model->build.ports * CHT_NUM_TC; q++) {
+        list_free(&model->transmission[q]);
+        list_free(&model->appended[q]);
+    }
+    for (q = 0; q < CHT_MAX_PORTS; q++)
+        list_free(&model->port_out[q]);
+    list_free(&model->reads);
+    free(model->appended);
+    free(model->last_read);
+    while (cht_model_next_message(model))
+        ;
+    cht_config_free(&model->config, &model->build);
+    for (q = 0; q < CHT_NUM_REASONS; q++)
+        free(model->drop_log[q].cycles);
+    for (q = 0; q < 3 * CHT_MAX_PORTS; q++)
+        free(model->error_log[q / CHT_MAX_PORTS][q % CHT_MAX_PORTS].cycles);
+    free(model->records);
+    free(model->seen_cycle);
+    free(model->seen_time);
+    free(model->held_min);
+    free(model->held_max);
+    free(model->pending_by_handle);
+    free(model->data_by_handle);
+    free(model->shaper);
+    free(model->releases);
+    free(model->transmission);
+    free(model);
+}
+
+void cht_model_set_apb_window(cht_model_t *model, unsigned cycles)
+{
+    model->apb_window = cycles;
+}
+
+static void advance(cht_model_t *model, uint64_t cycle)
+{
+    if (cycle > model->cycle)
+        model->cycle = cycle;
+}
+
+void cht_model_core_reset(cht_model_t *model)
+{
+    epoch_clear(model);
+    cht_config_reset(&model->config, &model->build, model->large);
+}
+
+void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
+{
+    unsigned index;
+
+    advance(model, cycle);
+    if (addr == 0x0030u && (data & 1u))
+        model->seen_count = 0;
+    if (addr == 0x0018u)
+        model->scratch = data;
+    if (addr == 0x0034u)
+        model->time_load_value = data;
+    if (addr >= 0x0088u && addr < 0x0098u)
+        model->table_word_known[(addr - 0x0088u) / 4] = 1;
+    if (addr == 0x0098u && !(data & 1u))
+        for (index = 0; index < 4; index++)
+            model->table_word_known[index] = model->config.table_select == 0;
+    if (addr >= 0x0100u && addr < 0x0100u + 4 * CHT_NUM_REASONS)
+        event_load(&model->drop_log[(addr - 0x0100u) / 4], data);
+    for (index = 0; index < model->build.ports; index++)
+        if (addr >= 0x0200u + 16 * index && addr < 0x020Cu + 16 * index)
+            event_load(&model->error_log[(addr - 0x0200u - 16 * index) / 4][index], data);
+    cht_config_write(&model->config, &model->build, addr, data, cycle);
+}
+
+/* ==========================================================================
+ * Local time
+ * ========================================================================== */
+
+static void time_seen(cht_model_t *model, uint64_t cycle, uint32_t now)
+{
+    if (model->seen_count && cycle < model->seen_cycle[model->seen_count - 1])
+        return;
+    if (model->seen_count == model->seen_capacity) {
+        model->seen_capacity = model->seen_capacity ? 2 * model->seen_capacity : 1024;
+        model->seen_cycle    = (uint64_t *)realloc(model->seen_cycle,
+                                                   model->seen_capacity * sizeof(uint64_t));
+        model->seen_time     = (uint32_t *)realloc(model->seen_time,
+                                                   model->seen_capacity * sizeof(uint32_t));
+    }
+    model->seen_cycle[model->seen_count] = cycle;
+    model->seen_time[model->seen_count]  = now;
+    model->seen_count++;
+}
+
+/* Latest local time possible in a cycle. Local time gains at most one tick
+ * per cycle and never goes back, except at a time load, which clears the
+ * history. Returns 0 in *known when no time has been seen. */
+static uint32_t time_bound(const cht_model_t *model, uint64_t cycle, int *known)
+{
+    size_t   low  = 0;
+    size_t   high = model->seen_count;
+    uint32_t bound;
+
+    *known = model->seen_count != 0;
+    if (!*known)
+        return 0;
+    while (low < high) {
+        size_t middle = (low + high) / 2;
+        if (model->seen_cycle[middle] < cycle)
+            low = middle + 1;
+        else
+            high = middle;
+    }
+    if (low == 0)
+        return model->seen_time[0];
+    bound = model->seen_time[low - 1] + (uint32_t)(cycle - model->seen_cycle[low - 1] > 0x3FFFFFFFu
+                                                       ? 0x3FFFFFFFu
+                                                       : cycle - model->seen_cycle[low - 1]);
+    if (low < model->seen_count && cht_time_before(model->seen_time[low], bound))
+        bound = model->seen_time[low];
+    return bound;
+}
+
+/* ==========================================================================
+ * Filter queries
+ * ========================================================================== */
+
+int cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *traffic_class,
+                     int *shaped, unsigned *latency_class)
+{
+    cht_filter_t result;
+    unsigned     version = cht_config_latest(&model->config);
+
+    cht_config_filter(&model->config, &model->build, desc, version, version, &result);
+    *traffic_class = result.traffic_class;
+    *shaped        = result.shaped;
+    *latency_class = result.latency_class;
+    return (int)result.reason;
+}
+
+void cht_model_stream_entry(const cht_model_t *model, unsigned bank, unsigned stream,
+                            cht_stream_entry_t *entry)
+{
+    cht_config_entry(&model->config, bank, stream, cht_config_latest(&model->config), entry);
+}
+
+static void set_route(cht_model_t *model, record_t *record, const cht_filter_t *route)
+{
+    const cht_desc_in_t *desc = &record->desc;
+
+    record->route       = *route;
+    record->route_valid = route->reason == CHT_REASON_NONE;
+    if (route->shaped)
+        record->queue = (desc->egress_port * model->build.ports + desc->ingress_port) * CHT_NUM_LC +
+                        route->latency_class;
+    else
+        record->queue = desc->egress_port * CHT_NUM_TC + route->traffic_class;
+}
+
+/* ==========================================================================
+ * Descriptor intake
+ * ========================================================================== */
+
+void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
+                          uint32_t now)
+{
+    record_t    *record;
+    cht_filter_t route;
+    unsigned     version = cht_config_latest(&model->config);
+
+    advance(model, cycle);
+    model->descriptors++;
+    CHECK(model, model->pending_by_handle[desc->handle & 0xFFFFu] == NULL,
+          "descriptor handle 0x%04x taken in cycle %llu while an earlier descriptor with that "
+          "handle has no fate yet", desc->handle, (unsigned long long)cycle);
+
+    record        = (record_t *)calloc(1, sizeof(record_t));
+    record->seq   = model->record_count;
+    record->desc  = *desc;
+    record->cycle = cycle;
+    record->now   = now;
+    time_seen(model, cycle, now);
+    cht_config_filter(&model->config, &model->build, desc, version, version, &route);
+    set_route(model, record, &route);
+
+    if (model->record_count == model->record_capacity) {
+        model->record_capacity = model->record_capacity ? 2 * model->record_capacity : 1024;
+        model->records         = (record_t **)realloc(model->records,
+                                                      model->record_capacity * sizeof(record_t *));
+    }
+    model->records[model->record_count++]         = record;
+    model->pending_by_handle[desc->handle & 0xFFFFu] = record;
+
+    if (record->route_valid) {
+        if (route.shaped) {
+            list_push(&model->shaper[record->queue], record);
+            list_push(&model->releases[record->queue], record);
+        } else {
+            list_push(&model->transmission[record->queue], record);
+        }
+    }
+    message(model, 0, "descriptor handle 0x%04x cycle %llu filter %u %s queue %u", desc->handle,
+            (unsigned long long)cycle, route.reason, route.shaped ? "sq" : "tq", record->queue);
+}
+
+/* ==========================================================================
+ * Admission intervals
+ * ========================================================================== */
+
+typedef struct {
+    int64_t low;
+    int64_t high;
+} range_t;
+
+static void contribution(const cht_model_t *model, const record_t *record, unsigned counter,
+                         int *low, int *high)
+{
+    const counter_map_t *map = &model->counters;
+    const cht_desc_in_t *desc = &record->desc;
+    unsigned             p    = desc->egress_port;
+    unsigned             c    = record->route.traffic_class;
+    unsigned             pools = record->pools;
+    unsigned             only;
+
+    *low  = 0;
+    *high = 0;
+    if (!record->admitted)
+        return;
+    if (counter == map->total) {
+        *low = *high = 1;
+        return;
+    }
+    if (desc->stream_valid && counter == map->occupancy + desc->stream) {
+        *low = *high = 1;
+        return;
+    }
+    only = 0;
+    if (counter == map->class_reserved + p * CHT_NUM_TC + c)
+        only = POOL_CLASS;
+    else if (counter == map->port_reserved + p)
+        only = POOL_PORT;
+    else if (counter == map->class_shared + p * CHT_NUM_TC + c || counter == map->shared_used)
+        only = POOL_SHARED;
+    if (only == 0)
+        return;
+    *high = (pools & only) != 0;
+    *low  = pools == only;
+}
+
+static void apply(cht_model_t *model, const record_t *record, int sign)
+{
+    const counter_map_t *map = &model->counters;
+    const cht_desc_in_t *desc = &record->desc;
+    unsigned             p    = desc->egress_port;
+    unsigned             c    = record->route.traffic_class;
+    unsigned             list[6];
+    unsigned             count = 0;
+    unsigned             i;
+
+    list[count++] = map->total;
+    if (desc->stream_valid)
+        list[count++] = map->occupancy + desc->stream;
+    list[count++] = map->class_reserved + p * CHT_NUM_TC + c;
+    list[count++] = map->port_reserved + p;
+    list[count++] = map->class_shared + p * CHT_NUM_TC + c;
+    list[count++] = map->shared_used;
+    for (i = 0; i < count; i++) {
+        int low;
+        int high;
+        contribution(model, record, list[i], &low, &high);
+        model->held_min[list[i]] += sign * low;
+        model->held_max[list[i]] += sign * high;
+    }
+}
+
+/* Latest cycle in which the enqueue of a record can have been taken by the
+ * queue manager. Enqueues are taken in order, one per slot, so a refusal or
+ * read of a later descriptor bounds every earlier one. */
+static uint64_t enqueue_bound(const cht_model_t *model, const record_t *record)
+{
+    uint64_t bound = UINT64_MAX;
+    size_t   i;
+    size_t   last  = record->seq + BOUND_LOOKAHEAD;
+
+    if (last > model->record_count)
+        last = model->record_count;
+    for (i = record->seq; i < last; i++) {
+        const record_t *later = model->records[i];
+        uint64_t        gap   = i > record->seq ? 2 : 0;
+        uint64_t        limit = UINT64_MAX;
+
+        if (later->outcome == OUT_READ)
+            limit = later->out_cycle - READ_LATENCY_MIN;
+        else if (later->outcome == OUT_DISCARD &&
+                 (later->reason == CHT_REASON_SHARE || later->reason == CHT_REASON_BUFFER))
+            limit = later->out_cycle - REFUSAL_LATENCY_MIN;
+        if (limit != UINT64_MAX && limit >= gap && limit - gap < bound)
+            bound = limit - gap;
+    }
+    if (bound == UINT64_MAX)
+        bound = model->cycle;
+    return bound;
+}
+
+/* Held range of one counter at the admission of a record. The free list is
+ * applied in read-request order, so the frames freed by then are a prefix
+ * of the read requests whose length is known to within the window. */
+static range_t held_range(const cht_model_t *model, const record_t *record, unsigned counter,
+                          uint64_t enqueue_max)
+{
+    range_t  range;
+    size_t   i;
+    size_t   window_end = model->free_next;
+    int      known;
+    uint32_t latest = time_bound(model, enqueue_max, &known);
+
+    range.low  = model->held_min[counter];
+    range.high = model->held_max[counter];
+
+    while (window_end < model->reads.count &&
+           model->reads.items[window_end]->out_cycle <= enqueue_max)
+        window_end++;
+    /* Records are judged in order once every earlier record has its fate,
+     * so every frame admitted before this one has been read already and
+     * the window never reaches past the reads seen */
+    window_end += DEQUEUED_UNREAD_MAX;
+    if (window_end > model->reads.count)
+        window_end = model->reads.count;
+    for (i = model->free_next; i < window_end; i++) {
+        const record_t *read = model->reads.items[i];
+        int             low;
+        int             high;
+        if (read->seq >= record->seq || !read->judged)
+            continue;
+        /* A shaped frame stays held until local time reaches its key */
+        if (known && read->route.shaped && cht_time_before(latest, read->desc.proc_time))
+            continue;
+        contribution(model, read, counter, &low, &high);
+        range.low -= low;
+    }
+    if (range.low < 0)
+        range.low = 0;
+    return range;
+}
+
+static int64_t threshold(int64_t shared_free, unsigned alpha)
+{
+    int shift = (int)(alpha & 0xFu);
+
+    if (shift >= 8)
+        shift -= 16;
+    return shift >= 0 ? shared_free << shift : shared_free >> -shift;
+}
+
+/* Outcomes allowed by the admission rules over the held ranges, and the
+ * pools an admitted frame can have been charged to. The ranges of the
+ * counters are treated as independent, so near a threshold the set can be
+ * wider than the exact one, never narrower. */
+static unsigned admission(cht_model_t *model, const record_t *record, const cht_filter_t *route,
+                          const cht_buffer_regs_t *buffer, const cht_buffer_regs_t *sizes,
+                          uint64_t enqueue_max, unsigned *pools, int *share_ok)
+{
+    const counter_map_t *map     = &model->counters;
+    const cht_desc_in_t *desc    = &record->desc;
+    unsigned             p       = desc->egress_port;
+    unsigned             c       = route->traffic_class;
+    unsigned             alpha   = (buffer->alpha >> (4 * c)) & 0xFu;
+    unsigned             allowed = 0;
+    int64_t              limit;
+    int64_t              free_low;
+    int64_t              free_high;
+    range_t              occupancy;
+    range_t              class_reserved;
+    range_t              port_reserved;
+    range_t              class_shared;
+    range_t              shared_used;
+    range_t              total;
+    int                  class_always;
+    int                  port_always;
+    int                  shared_always;
+    unsigned             q;
+    unsigned             k;
+
+    *pools    = 0;
+    *share_ok = 1;
+
+    /* Rule 1, stream share */
+    if (desc->stream_valid && route->share != 0) {
+        occupancy = held_range(model, record, map->occupancy + desc->stream, enqueue_max);
+        *share_ok = occupancy.low < route->share;
+        if (occupancy.high >= route->share)
+            allowed |= ALLOW(CHT_REASON_SHARE);
+        if (!*share_ok)
+            return allowed;
+    }
+
+    /* Shared pool size, which follows the minimums with a delay */
+    limit = model->build.descriptors;
+    for (q = 0; q < model->build.ports; q++)
+        limit -= sizes->port_min[q];
+    for (k = 0; k < CHT_NUM_TC; k++)
+        limit -= (int64_t)model->build.ports * sizes->class_min[k];
+
+    class_reserved = held_range(model, record, map->class_reserved + p * CHT_NUM_TC + c,
+                                enqueue_max);
+    port_reserved  = held_range(model, record, map->port_reserved + p, enqueue_max);
+    class_shared   = held_range(model, record, map->class_shared + p * CHT_NUM_TC + c,
+                                enqueue_max);
+    shared_used    = held_range(model, record, map->shared_used, enqueue_max);
+    total          = held_range(model, record, map->total, enqueue_max);
+
+    free_low  = limit - shared_used.high < 0 ? 0 : limit - shared_used.high;
+    free_high = limit - shared_used.low < 0 ? 0 : limit - shared_used.low;
+
+    message(model, 0, "admission of handle 0x%04x: occupancy share %u, class reserve %lld..%lld "
+            "of %u, port reserve %lld..%lld of %u, class shared %lld..%lld, shared used "
+            "%lld..%lld of %lld, held %lld..%lld", desc->handle, route->share,
+            (long long)class_reserved.low, (long long)class_reserved.high, buffer->class_min[c],
+            (long long)port_reserved.low, (long long)port_reserved.high, buffer->port_min[p],
+            (long long)class_shared.low, (long long)class_shared.high, (long long)shared_used.low,
+            (long long)shared_used.high, (long long)limit, (long long)total.low,
+            (long long)total.high);
+
+    /* Rules 2 to 4 for an unmarked frame */
+    class_always  = class_reserved.high < buffer->class_min[c];
+    port_always   = port_reserved.high < buffer->port_min[p];
+    shared_always = class_shared.high < threshold(free_low, alpha);
+    if (class_reserved.low < buffer->class_min[c])
+        *pools |= POOL_CLASS;
+    if (!class_always && port_reserved.low < buffer->port_min[p])
+        *pools |= POOL_PORT;
+    if (!class_always && !port_always && class_shared.low < threshold(free_high, alpha))
+        *pools |= POOL_SHARED;
+
+    /* Rule 6, and the empty free list */
+    if (!class_always && !port_always && !shared_always)
+        allowed |= ALLOW(CHT_REASON_BUFFER);
+    if (*pools && total.high >= model->build.descriptors)
+        allowed |= ALLOW(CHT_REASON_BUFFER);
+    if (*pools && total.low < model->build.descriptors)
+        allowed |= ALLOW_ACCEPT;
+    else
+        *pools = 0;
+    return allowed;
+}
+
+/* ==========================================================================
+ * Judgement of one descriptor
+ * ========================================================================== */
+
+static const char *reason_name(unsigned reason)
+{
+    static const char *names[] = {"none",   "malformed",     "stream",    "priority",
+                                  "oversize", "class map",   "meter",     "nonconforming",
+                                  "residence", "share",      "buffer",    "head expiry"};
+    return reason < CHT_NUM_REASONS ? names[reason] : "invalid";
+}
+
+static void allowed_text(unsigned allowed, char *text, size_t size)
+{
+    unsigned reason;
+    size_t   used = 0;
+
+    text[0] = 0;
+    if (allowed & ALLOW_ACCEPT)
+        used += (size_t)snprintf(text + used, size - used, "accept ");
+    for (reason = 1; reason < CHT_NUM_REASONS; reason++)
+        if ((allowed & ALLOW(reason)) && used < size)
+            used += (size_t)snprintf(text + used, size - used, "%s ", reason_name(reason));
+}
+
+static void judge(cht_model_t *model, record_t *record)
+{
+    const cht_config_t *config = &model->config;
+    unsigned            window = model->apb_window;
+    uint64_t            enqueue_max;
+    uint64_t            result_max;
+    unsigned            first;
+    unsigned            limit_first;
+    unsigned            bank_last;
+    unsigned            last;
+    unsigned            bank_version;
+    unsigned            version;
+    unsigned            allowed = 0;
+    unsigned            pools   = 0;
+    int                 share_ok = 0;
+    int                 share_checked = 0;
+    int                 observed_accept = record->outcome == OUT_READ;
+    int                 accepting = 0;
+    char                text[160];
+
+    /* Frees certainly applied before this enqueue was decided */
+    while (model->free_next < model->reads.count) {
+        record_t *read = model->reads.items[model->free_next];
+        if (read->out_cycle + FREE_AFTER_READ_MAX > record->cycle + FILTER_LATENCY_MIN ||
+            read->seq >= record->seq)
+            break;
+        apply(model, read, -1);
+        model->free_next++;
+    }
+
+    enqueue_max = enqueue_bound(model, record);
+    result_max  = record->outcome == OUT_DISCARD && record->reason < CHT_REASON_METER
+                      ? record->out_cycle
+                      : enqueue_max;
+
+    /* Writes completed before the descriptor was taken apply to it, and
+     * writes completed within the APB window after it may */
+    first     = cht_config_at(config, record->cycle ? record->cycle - 1 : 0);
+    bank_last = cht_config_at(config, record->cycle + window);
+    last      = cht_config_at(config, result_max + window);
+    if (bank_last - first >= VERSIONS_MAX)
+        bank_last = first + VERSIONS_MAX - 1;
+    if (last - first >= VERSIONS_MAX)
+        last = first + VERSIONS_MAX - 1;
+
+    /* The shared pool size follows a change of a minimum within
+     * 2 * (ports + 8) + 2 cycles */
+    limit_first = cht_config_at(config, record->cycle + FILTER_LATENCY_MIN + 1 >
+                                                 2 * (model->build.ports + CHT_NUM_TC) + 3
+                                             ? record->cycle + FILTER_LATENCY_MIN + 1 -
+                                                   2 * (model->build.ports + CHT_NUM_TC) - 3
+                                             : 0);
+    if (limit_first > first)
+        limit_first = first;
+    if (first - limit_first >= VERSIONS_MAX)
+        limit_first = first - VERSIONS_MAX + 1;
+    if (last > first)
+        model->ambiguous++;
+
+    /* The bank is sampled at the handshake, the stream entry and port
+     * registers at the lookup and the thresholds one cycle into admission,
+     * each no earlier than the one before */
+    for (bank_version = first; bank_version <= bank_last; bank_version++) {
+        for (version = bank_version; version <= last; version++) {
+            cht_filter_t route;
+            unsigned     threshold_version;
+
+            cht_config_filter(config, &model->build, &record->desc, bank_version, version, &route);
+            if (route.reason != CHT_REASON_NONE) {
+                allowed |= ALLOW(route.reason);
+                continue;
+            }
+            for (threshold_version = version; threshold_version <= last; threshold_version++) {
+                const cht_csr_t *csr = cht_config_csr(config, threshold_version);
+                unsigned         candidate_pools    = 0;
+                int              candidate_share_ok = 0;
+                unsigned         result = 0;
+                unsigned         size_version;
+
+                for (size_version = limit_first; size_version <= threshold_version;
+                     size_version++) {
+                    const cht_csr_t *sizes = cht_config_csr(config, size_version);
+                    unsigned         size_pools;
+                    int              size_share_ok;
+                    unsigned         size_result;
+
+                    size_result = admission(model, record, &route, &csr->buffer[route.bank],
+                                            &sizes->buffer[route.bank], enqueue_max,
+                                            &size_pools, &size_share_ok);
+                    if (size_version == limit_first) {
+                        candidate_pools    = size_pools;
+                        candidate_share_ok = size_share_ok;
+                    } else {
+                        candidate_pools |= size_pools;
+                        candidate_share_ok |= size_share_ok;
+                    }
+                    result |= size_result;
+                }
+                allowed |= result;
+                if (!(result & ALLOW_ACCEPT) || !observed_accept)
+                    continue;
+
+                /* The counters of an admitted frame follow the first route
+                 * that admits it */
+                if (!accepting) {
+                    accepting = 1;
+                    if (!record->route_valid ||
+                        route.traffic_class != record->route.traffic_class ||
+                        route.shaped != record->route.shaped)
+                        set_route(model, record, &route);
+                    record->route.share = route.share;
+                }
+                if (route.traffic_class == record->route.traffic_class)
+                    pools |= candidate_pools;
+                if (record->desc.stream_valid && route.share != 0) {
+                    share_checked = 1;
+                    share_ok |= candidate_share_ok;
+                }
+            }
+        }
+    }
+
+    allowed_text(allowed, text, sizeof text);
+    if (allowed & (allowed - 1))
+        model->two_outcome++;
+    if (observed_accept) {
+        CHECK(model, allowed & ALLOW_ACCEPT,
+              "handle 0x%04x (descriptor cycle %llu) was read but the model allows only: %s",
+              record->desc.handle, (unsigned long long)record->cycle, text);
+        if (share_checked)
+            CHECK(model, share_ok,
+                  "stream %u above its share %u at the admission of handle 0x%04x",
+                  record->desc.stream, record->route.share, record->desc.handle);
+        record->admitted = 1;
+        /* A frame the model would refuse is still charged somewhere */
+        record->pools    = pools ? pools : POOL_CLASS | POOL_PORT | POOL_SHARED;
+        apply(model, record, +1);
+    } else {
+        CHECK(model, allowed & ALLOW(record->reason),
+              "handle 0x%04x (descriptor cycle %llu) discarded with reason %u (%s) but the model "
+              "allows only: %s", record->desc.handle, (unsigned long long)record->cycle,
+              record->reason, reason_name(record->reason), text);
+    }
+    record->judged = 1;
+}
+
+/* Descriptors are judged in order once their fate is known and no later
+ * APB write can still have applied to them */
+static void judge_ready(cht_model_t *model, int final)
+{
+    while (model->judge_next < model->record_count) {
+        record_t *record = model->records[model->judge_next];
+        if (record->outcome == OUT_PENDING)
+            return;
+        if (!final && model->cycle < record->out_cycle + model->apb_window)
+            return;
+        judge(model, record);
+        model->judge_next++;
+    }
+}
+
+/* ==========================================================================
+ * Queue order
+ * ========================================================================== */
+
+/* Earlier records of the queue that are still waiting can only be frames
+ * that will be discarded */
+static void take_in_order(cht_model_t *model, list_t *list, record_t *record, const char *kind)
+{
+    size_t i;
+    int    found = 0;
+
+    for (i = list->head; i < list->count; i++) {
+        record_t *earlier = list->items[i];
+        if (earlier == record) {
+            found = 1;
+            break;
+        }
+        if (earlier != NULL && earlier->outcome == OUT_PENDING && !earlier->must_discard) {
+            earlier->must_discard = 1;
+            message(model, 0, "handle 0x%04x read ahead of handle 0x%04x of its %s, which must "
+                    "therefore be discarded", record->desc.handle, earlier->desc.handle, kind);
+        }
+    }
+    if (found)
+        list->items[i] = NULL;
+    while (list->head < list->count &&
+           (list->items[list->head] == NULL || list->items[list->head]->outcome != OUT_PENDING))
+        list->head++;
+}
+
+static void drop_from_queue(list_t *list)
+{
+    while (list->head < list->count &&
+           (list->items[list->head] == NULL || list->items[list->head]->outcome != OUT_PENDING))
+        list->head++;
+}
+
+/* ==========================================================================
+ * Strict priority
+ * ========================================================================== */
+
+/* Margin for the cycle of a release, which the scoreboard estimates from
+ * simulation time */
+#define RELEASE_MARGIN 2
+
+/* A read of class c on port p is a priority fault when a higher class of p
+ * certainly showed a head in every cycle in which the dequeue can have been
+ * selected. The selection came after the acceptance of the previous dequeue,
+ * which came no earlier than the read request four places before it, and
+ * at least 4 cycles before its own read request. Only released frames serve
+ * as witnesses, because their append cycle is seen on the release probe. */
+static void check_priority(cht_model_t *model, const record_t *record, uint64_t cycle)
+{
+    unsigned port = record->desc.egress_port;
+    unsigned level;
+    uint64_t select_first = 0;
+
+    if (!record->route_valid || port >= model->build.ports)
+        return;
+    if (model->reads.count >= 5)
+        select_first = model->reads.items[model->reads.count - 5]->out_cycle + 1;
+    if (record->route.shaped && record->released && record->append_cycle + 1 > select_first)
+        select_first = record->append_cycle + 1;
+    if (cycle < 4 || select_first > cycle - 4)
+        return;
+
+    for (level = record->route.traffic_class + 1; level < CHT_NUM_TC; level++) {
+        unsigned  tq   = port * CHT_NUM_TC + level;
+        list_t   *list = &model->appended[tq];
+        record_t *head;
+
+        while (list->head < list->count && list->items[list->head]->outcome == OUT_READ)
+            list->head++;
+        if (list->head >= list->count)
+            continue;
+        head = list->items[list->head];
+        model->contested++;
+        if (head->append_cycle + 1 + RELEASE_MARGIN > select_first)
+            continue;
+        if (model->last_read[tq] + 1 + RELEASE_MARGIN > select_first)
+            continue;
+        model->checks++;
+        message(model, 1, "handle 0x%04x of class %u read on port %u in cycle %llu while handle "
+                "0x%04x of class %u waited since cycle %llu", record->desc.handle,
+                record->route.traffic_class, port, (unsigned long long)cycle, head->desc.handle,
+                level, (unsigned long long)head->append_cycle);
+        return;
+    }
+    model->checks++;
+}
+
+/* ==========================================================================
+ * Discards and read requests
+ * ========================================================================== */
+
+void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, uint32_t stream,
+                       uint32_t reason, uint64_t cycle)
+{
+    record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+
+    advance(model, cycle);
+    CHECK(model, record != NULL, "discard of handle 0x%04x (reason %u) in cycle %llu matches no "
+          "waiting descriptor", handle, reason, (unsigned long long)cycle);
+    if (record == NULL)
+        return;
+    model->pending_by_handle[handle & 0xFFFFu] = NULL;
+    CHECK(model, stream_valid == record->desc.stream_valid &&
+                     (!stream_valid || stream == record->desc.stream),
+          "discard of handle 0x%04x carries stream %d/%u, descriptor had %d/%u", handle,
+          stream_valid, stream, record->desc.stream_valid, record->desc.stream);
+    CHECK(model, reason != CHT_REASON_NONE && reason < CHT_NUM_REASONS,
+          "discard of handle 0x%04x with reason code %u", handle, reason);
+    record->outcome   = OUT_DISCARD;
+    record->reason    = reason < CHT_NUM_REASONS ? reason : (uint32_t)CHT_REASON_NONE;
+    if (reason != CHT_REASON_NONE && reason < CHT_NUM_REASONS)
+        event_add(&model->drop_log[reason], cycle);
+    record->out_cycle = cycle;
+    model->discards[record->reason]++;
+    if (record->route_valid) {
+        if (record->route.shaped) {
+            drop_from_queue(&model->shaper[record->queue]);
+            drop_from_queue(&model->releases[record->queue]);
+        } else {
+            drop_from_queue(&model->transmission[record->queue]);
+        }
+    }
+    judge_ready(model, 0);
+}
+
+void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
+                            uint32_t length, uint64_t cycle, uint32_t now)
+{
+    record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+
+    advance(model, cycle);
+    CHECK(model, record != NULL, "read request for handle 0x%04x in cycle %llu matches no "
+          "waiting descriptor", handle, (unsigned long long)cycle);
+    if (record == NULL)
+        return;
+    model->pending_by_handle[handle & 0xFFFFu] = NULL;
+    model->read_count++;
+    record->outcome   = OUT_READ;
+    record->out_cycle = cycle;
+    record->out_now   = now;
+    time_seen(model, cycle, now);
+
+    CHECK(model, port == record->desc.egress_port,
+          "read request for handle 0x%04x names port %u, descriptor egress port %u", handle, port,
+          record->desc.egress_port);
+    CHECK(model, length == record->desc.length,
+          "read request for handle 0x%04x has length %u, descriptor length %u", handle, length,
+          record->desc.length);
+    CHECK(model, !record->must_discard,
+          "handle 0x%04x read after a later frame of its queue was read", handle);
+
+    if (record->route_valid) {
+        if (record->route.shaped) {
+            take_in_order(model, &model->shaper[record->queue], record, "shaper queue");
+            CHECK(model, cht_time_reached(now, record->desc.proc_time),
+                  "handle 0x%04x read at time %u before its eligibility time %u", handle, now,
+                  record->desc.proc_time);
+            if (model->release_probe)
+                CHECK(model, record->released,
+                      "handle 0x%04x read without a release of shaper queue %u", handle,
+                      record->queue);
+        } else {
+            take_in_order(model, &model->transmission[record->queue], record,
+                          "transmission queue");
+        }
+    }
+
+    check_priority(model, record, cycle);
+    if (record->route_valid && port < model->build.ports)
+        model->last_read[port * CHT_NUM_TC + record->route.traffic_class] = cycle;
+    list_push(&model->reads, record);
+    if (port < CHT_MAX_PORTS)
+        list_push(&model->port_out[port], record);
+    model->data_by_handle[handle & 0xFFFFu] = record;
+    judge_ready(model, 0);
+}
+
+void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
+                            uint64_t cycle)
+{
+    list_t *list;
+    size_t  i;
+
+    model->release_probe = 1;
+    model->releases_seen++;
+    CHECK(model, sq < shaper_queues(&model->build), "release of shaper queue %u out of range", sq);
+    if (sq >= shaper_queues(&model->build))
+        return;
+    CHECK(model, cht_time_reached(now, t1), "release of shaper queue %u at time %u before its "
+          "key %u", sq, now, t1);
+
+    list = &model->releases[sq];
+    for (i = list->head; i < list->count; i++) {
+        record_t *record = list->items[i];
+        if (record == NULL || record->released || record->outcome == OUT_DISCARD)
+            continue;
+        if (record->desc.proc_time == t1) {
+            record->released     = 1;
+            record->append_cycle = cycle;
+            list->items[i]       = NULL;
+            list_push(&model->appended[record->desc.egress_port * CHT_NUM_TC +
+                                       record->route.traffic_class],
+                      record);
+            break;
+        }
+        if (record->outcome == OUT_PENDING) {
+            record->must_discard = 1;
+            continue;
+        }
+        CHECK(model, 0, "release of shaper queue %u with t1 %u, but handle 0x%04x with "
+              "eligibility %u is the oldest admitted frame", sq, t1, record->desc.handle,
+              record->desc.proc_time);
+        return;
+    }
+    model->checks++;
+    if (i == list->count)
+        message(model, 1, "release of shaper queue %u with t1 %u matches no waiting frame", sq,
+                t1);
+    while (list->head < list->count && list->items[list->head] == NULL)
+        list->head++;
+}
+
+/* ==========================================================================
+ * Frame data
+ * ========================================================================== */
+
+void cht_model_frame_data(cht_model_t *model, uint32_t port, uint32_t handle,
+                          const uint8_t *bytes, unsigned length, int read_error)
+{
+    record_t *record = model->data_by_handle[handle & 0xFFFFu];
+
+    if (record == NULL)
+        record = model->pending_by_handle[handle & 0xFFFFu];
+    CHECK(model, record != NULL, "frame data for handle 0x%04x on port %u matches no frame",
+          handle, port);
+    if (record == NULL)
+        return;
+    if (model->data_by_handle[handle & 0xFFFFu] == record)
+        model->data_by_handle[handle & 0xFFFFu] = NULL;
+    CHECK(model, port == record->desc.egress_port,
+          "frame data for handle 0x%04x sent on port %u, egress port %u", handle, port,
+          record->desc.egress_port);
+    free(record->data);
+    record->data = (uint8_t *)malloc(length ? length : 1);
+    memcpy(record->data, bytes, length);
+    record->data_length = length;
+    record->read_error  = read_error;
+    record->has_data    = 1;
+}
+
+static unsigned load_delay(const uint8_t *bytes, unsigned length)
+{
+    if (length < CHT_TAG_OFFSET + CHT_TAG_BYTES)
+        return 0;
+    return (unsigned)bytes[16] << 24 | (unsigned)bytes[17] << 16 | (unsigned)bytes[18] << 8 |
+           bytes[19];
+}
+
+void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes,
+                         unsigned length, int abort, uint32_t t2, uint64_t cycle)
+{
+    list_t         *list;
+    record_t       *record;
+    cht_edit_job_t  job;
+    uint8_t        *expected;
+    unsigned        first;
+    unsigned        last;
+    unsigned        version;
+    int             matched = 0;
+    unsigned        first_length = 0;
+    int             first_abort  = 0;
+    unsigned        errors = 0;
+    uint32_t        t1;
+
+    advance(model, cycle);
+    model->frames++;
+    if (port >= CHT_MAX_PORTS) {
+        CHECK(model, 0, "frame on port %u out of range", port);
+        return;
+    }
+    list = &model->port_out[port];
+    while (list->head < list->count && list->items[list->head] == NULL)
+        list->head++;
+    CHECK(model, list->head < list->count, "frame of %u bytes on port %u in cycle %llu without a "
+          "read request", length, port, (unsigned long long)cycle);
+    if (list->head >= list->count)
+        return;
+    record = list->items[list->head++];
+    record->delivered = 1;
+    CHECK(model, record->has_data, "frame for handle 0x%04x on port %u left without frame data "
+          "from the packet buffer", record->desc.handle, port);
+    if (!record->has_data)
+        return;
+
+    memset(&job, 0, sizeof job);
+    job.length        = record->desc.length;
+    job.tag_present   = record->desc.tag_present;
+    job.marked        = 0;
+    job.shaped        = record->route.shaped;
+    job.latency_class = record->route.shaped ? record->route.latency_class : 0;
+    job.t2            = t2;
+
+    /* The edit mode and EtherType are sampled at the first input beat */
+    first = cht_config_at(&model->config, record->out_cycle ? record->out_cycle - 1 : 0);
+    last  = cht_config_at(&model->config, cycle + model->apb_window);
+
+    /* Shaped frames enter their transmission queue with t1 equal to their
+     * eligibility time. Unshaped frames take the local time of their
+     * admission decision, which lies after the descriptor and before its
+     * read request. */
+    t1 = record->desc.proc_time;
+    if (cht_config_csr(&model->config, first)->port[port].edit_mode == CHT_MODE_INSERT &&
+        length >= CHT_TAG_OFFSET + CHT_TAG_BYTES) {
+        uint32_t delay = load_delay(bytes, length);
+        uint32_t seen  = t2 - delay;
+        if (record->route.shaped) {
+            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->desc.proc_time),
+                  "handle 0x%04x released early: tag gives t1 = %u, eligibility time %u",
+                  record->desc.handle, seen, record->desc.proc_time);
+            CHECK(model, delay == 0xFFFFFFFFu || seen == record->desc.proc_time,
+                  "handle 0x%04x tag gives t1 = %u, eligibility time %u", record->desc.handle,
+                  seen, record->desc.proc_time);
+        } else if (delay != 0xFFFFFFFFu) {
+            CHECK(model, !cht_time_before(seen, record->now) &&
+                             !cht_time_before(record->out_now, seen),
+                  "unshaped handle 0x%04x tag gives t1 = %u, outside its descriptor time %u "
+                  "and read time %u", record->desc.handle, seen, record->now, record->out_now);
+            t1 = seen;
+        } else {
+            t1 = record->now;
+        }
+    }
+    job.t1 = t1;
+
+    expected = (unsigned char *)malloc(CHT_MAX_BYTES + 64);
+    for (version = first; version <= last && !matched; version++) {
+        const cht_csr_t *csr = cht_config_csr(&model->config, version);
+        unsigned         out_length;
+        int              out_abort;
+
+        job.mode      = csr->port[port].edit_mode;
+        job.ethertype = csr->ethertype;
+        out_length    = cht_edit_frame(&job, record->data, record->data_length,
+                                       record->read_error, expected, &out_abort, &errors);
+        if (version == first) {
+            first_length = out_length;
+            first_abort  = out_abort;
+        }
+        if (out_length == length && out_abort == abort && memcmp(expected, bytes, length) == 0)
+            matched = 1;
+    }
+
+    /* Error events follow the last MAC beat by one cycle, whatever the mode */
+    if (errors & CHT_ERROR_FCS)
+        event_add(&model->error_log[0][port], cycle + 1);
+    if (errors & CHT_ERROR_READ)
+        event_add(&model->error_log[1][port], cycle + 1);
+    if (errors & CHT_ERROR_LENGTH)
+        event_add(&model->error_log[2][port], cycle + 1);
+
+    model->checks++;
+    if (!matched) {
+        const cht_csr_t *csr = cht_config_csr(&model->config, first);
+        unsigned         i;
+        unsigned         out_length;
+        int              out_abort;
+
+        job.mode      = csr->port[port].edit_mode;
+        job.ethertype = csr->ethertype;
+        out_length    = cht_edit_frame(&job, record->data, record->data_length,
+                                       record->read_error, expected, &out_abort, &errors);
+        for (i = 0; i < length && i < out_length && expected[i] == bytes[i]; i++)
+            ;
+        message(model, 1, "frame for handle 0x%04x on port %u (mode %u, tag %d, length %u, "
+                "errors 0x%x): seen %u bytes abort %d, expected %u bytes abort %d, first "
+                "difference at byte %u (seen 0x%02x, expected 0x%02x)", record->desc.handle, port,
+                job.mode, job.tag_present, job.length, errors, length, abort, first_length,
+                first_abort, i, i < length ? bytes[i] : 0, i < out_length ? expected[i] : 0);
+    }
+
+    free(expected);
+    free(record->data);
+    record->data     = NULL;
+    record->has_data = 0;
+}
+
+/* ==========================================================================
+ * Register reads
+ * ========================================================================== */
+
+static void read_counter(cht_model_t *model, const event_log_t *log, const char *name,
+                         uint32_t data, uint64_t cycle)
+{
+    uint32_t low;
+    uint32_t high;
+    uint64_t first = cycle > model->apb_window + 2 ? cycle - model->apb_window - 2 : 0;
+
+    event_range(log, first, cycle, &low, &high);
+    CHECK(model, data - low <= high - low, "%s reads %u, model expects %u to %u", name, data, low,
+          high);
+}
+
+/* A read reported at its completion in cycle c was executed within the APB
+ * window before c. Registers without a prediction are not checked. */
+void cht_model_apb_read(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
+{
+    const cht_csr_t *csr    = cht_config_csr(&model->config, cht_config_latest(&model->config));
+    unsigned         shadow = csr->active_bank ^ 1u;
+    unsigned         ports  = model->build.ports;
+    char             name[48];
+    int              known  = 1;
+    uint32_t         value  = 0;
+    unsigned         index;
+
+    advance(model, cycle);
+    snprintf(name, sizeof name, "register 0x%04x", addr);
+    switch (addr) {
+    case 0x0000: value = 0x43544D01u; break;
+    case 0x0004: value = ports | CHT_NUM_LC << 8 | CHT_NUM_TC << 16; break;
+    case 0x0008: value = model->build.line_rate_mbps; break;
+    case 0x000C: value = model->build.streams; break;
+    case 0x0010: value = model->build.meters; break;
+    case 0x0014: value = model->build.descriptors; break;
+    case 0x0018: value = model->scratch; break;
+    case 0x0020: value = csr->control; break;
+    case 0x0024: value = csr->prescale; break;
+    case 0x0028: value = csr->ethertype; break;
+    case 0x002C: value = csr->max_frame; break;
+    case 0x0030: value = 0; break;
+    case 0x0034: value = model->time_load_value; break;
+    case 0x0080: value = model->config.table_select; break;
+    case 0x0084: value = model->config.table_index; break;
+    case 0x2080: value = csr->buffer[shadow].alpha; break;
+    case 0x2084: value = csr->buffer[shadow].marked_alpha; break;
+    case 0x0040:
+        CHECK(model, (data & 1u) && ((data >> 2) & 1u) == csr->active_bank && !(data & 2u),
+              "STATUS reads 0x%08x, active bank %u", data, csr->active_bank);
+        return;
+    default:
+        known = 0;
+        break;
+    }
+    if (addr >= 0x0088u && addr < 0x0098u && model->table_word_known[(addr - 0x0088u) / 4]) {
+        value = model->config.table_data[(addr - 0x0088u) / 4];
+        known = 1;
+    } else if (addr >= 0x0100u && addr < 0x0100u + 4 * CHT_NUM_REASONS) {
+        snprintf(name, sizeof name, "DROP_COUNT[%u]", (addr - 0x0100u) / 4);
+        read_counter(model, &model->drop_log[(addr - 0x0100u) / 4], name, data, cycle);
+        return;
+    } else if (addr >= 0x1000u && addr < 0x1000u + 32 * ports && (addr & 31u) < 0x18u) {
+        const cht_port_regs_t *port = &csr->port[(addr - 0x1000u) / 32];
+        const unsigned         values[6] = {port->edit_mode,  port->pcp_tc_map,
+                                            port->lc_tc_map,  port->tc_shaped,
+                                            port->byte_limit, port->ticks_per_byte};
+        value = values[(addr & 31u) / 4];
+        known = 1;
+    } else if (addr >= 0x2000u && addr < 0x2020u) {
+        value = csr->buffer[shadow].class_min[(addr - 0x2000u) / 4];
+        known = 1;
+    } else if (addr >= 0x2040u && addr < 0x2040u + 4 * ports) {
+        value = csr->buffer[shadow].port_min[(addr - 0x2040u) / 4];
+        known = 1;
+    }
+    for (index = 0; index < ports; index++) {
+        if (addr >= 0x0200u + 16 * index && addr < 0x020Cu + 16 * index) {
+            static const char *kinds[3] = {"FCS", "READ", "LENGTH"};
+            unsigned           kind     = (addr - 0x0200u - 16 * index) / 4;
+            snprintf(name, sizeof name, "%s_ERROR_COUNT[%u]", kinds[kind], index);
+            read_counter(model, &model->error_log[kind][index], name, data, cycle);
+            return;
+        }
+    }
+    if (known)
+        CHECK(model, data == value, "%s reads 0x%08x, model expects 0x%08x", name, data, value);
+}
+
+/* ==========================================================================
+ * End of test
+ * ========================================================================== */
+
+void cht_model_final_check(cht_model_t *model)
+{
+    size_t   i;
+    unsigned pending = 0;
+    unsigned undelivered = 0;
+
+    judge_ready(model, 1);
+    for (i = 0; i < model->record_count; i++) {
+        record_t *record = model->records[i];
+        if (record->outcome == OUT_PENDING) {
+            if (pending++ < 8)
+                message(model, 1, "handle 0x%04x (descriptor cycle %llu) was neither read nor "
+                        "discarded", record->desc.handle, (unsigned long long)record->cycle);
+        } else if (record->outcome == OUT_READ && !record->delivered) {
+            if (undelivered++ < 8)
+                message(model, 1, "handle 0x%04x was read but its frame never reached the MAC",
+                        record->desc.handle);
+        }
+    }
+    model->checks++;
+    if (pending > 8 || undelivered > 8)
+        message(model, 1, "%u descriptors without fate and %u frames not delivered in total",
+                pending, undelivered);
+}
+
+void cht_model_summary(const cht_model_t *model, char *text, unsigned size)
+{
+    unsigned used;
+    unsigned reason;
+
+    used = (unsigned)snprintf(text, size, "descriptors %llu reads %llu frames %llu releases %llu "
+                              "discards", (unsigned long long)model->descriptors,
+                              (unsigned long long)model->read_count,
+                              (unsigned long long)model->frames,
+                              (unsigned long long)model->releases_seen);
+    for (reason = 1; reason < CHT_NUM_REASONS && used < size; reason++)
+        if (model->discards[reason])
+            used += (unsigned)snprintf(text + used, size - used, " %s=%llu", reason_name(reason),
+                                       (unsigned long long)model->discards[reason]);
+    if (used < size)
+        snprintf(text + used, size - used, " config-window %llu two-outcome %llu "
+                 "priority-contested %llu lost-at-reset %llu checks %llu errors %llu",
+                 (unsigned long long)model->ambiguous, (unsigned long long)model->two_outcome,
+                 (unsigned long long)model->contested,
+                 (unsigned long long)model->reset_lost, (unsigned long long)model->checks,
+                 (unsigned long long)model->errors);
+}

@@ -1,0 +1,177 @@
+/* =============================================================================
+ * cht_model.h : Chamois-TM transaction-level reference model
+ * ========================================================================== */
+
+#ifndef CHT_MODEL_H
+#define CHT_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ==========================================================================
+ * Build and constants
+ * ========================================================================== */
+
+#define CHT_MAX_PORTS      16
+#define CHT_NUM_TC         8
+#define CHT_NUM_LC         4
+#define CHT_NUM_REASONS    12
+#define CHT_TAG_BYTES      8
+#define CHT_TAG_OFFSET     12
+#define CHT_MIN_FRAME      64
+#define CHT_FCS_BYTES      4
+#define CHT_MAX_BYTES      16384
+
+enum cht_reason {
+    CHT_REASON_NONE        = 0,
+    CHT_REASON_MALFORMED   = 1,
+    CHT_REASON_STREAM      = 2,
+    CHT_REASON_PRIORITY    = 3,
+    CHT_REASON_OVERSIZE    = 4,
+    CHT_REASON_CLASS_MAP   = 5,
+    CHT_REASON_METER       = 6,
+    CHT_REASON_NONCONFORM  = 7,
+    CHT_REASON_RESIDENCE   = 8,
+    CHT_REASON_SHARE       = 9,
+    CHT_REASON_BUFFER      = 10,
+    CHT_REASON_HEAD_EXPIRY = 11
+};
+
+enum cht_edit_mode {
+    CHT_MODE_TRANSPARENT = 0,
+    CHT_MODE_INSERT      = 1,
+    CHT_MODE_STRIP       = 2
+};
+
+typedef struct {
+    unsigned ports;
+    unsigned line_rate_mbps;
+    unsigned streams;
+    unsigned meters;
+    unsigned descriptors;
+} cht_build_t;
+
+typedef struct {
+    int      stream_valid;
+    uint32_t stream;
+    uint32_t ingress_port;
+    uint32_t egress_port;
+    uint32_t pcp;
+    uint32_t length;
+    uint32_t rx_time;
+    uint32_t proc_time;
+    uint32_t handle;
+    int      tag_present;
+    uint32_t tag_delay;
+} cht_desc_in_t;
+
+typedef struct {
+    int      enable;
+    int      pcp_check;
+    unsigned pcp;
+    unsigned max_sdu;
+    int      meter_valid;
+    unsigned meter;
+    int      regulator_valid;
+    unsigned regulator;
+    int      shaped;
+    unsigned latency_class;
+    int      damp;
+    unsigned share;
+} cht_stream_entry_t;
+
+/* Job fields that the editor uses */
+typedef struct {
+    unsigned mode;
+    unsigned ethertype;
+    unsigned length;
+    int      tag_present;
+    int      marked;
+    int      shaped;
+    unsigned latency_class;
+    uint32_t t1;
+    uint32_t t2;
+} cht_edit_job_t;
+
+/* Frame errors seen by the editor */
+#define CHT_ERROR_FCS    1u
+#define CHT_ERROR_READ   2u
+#define CHT_ERROR_LENGTH 4u
+
+typedef struct cht_model cht_model_t;
+
+/* ==========================================================================
+ * Time
+ * ========================================================================== */
+
+static inline int cht_time_before(uint32_t a, uint32_t b)
+{
+    return (int32_t)(a - b) < 0;
+}
+
+static inline int cht_time_reached(uint32_t now, uint32_t key)
+{
+    return !cht_time_before(now, key);
+}
+
+/* ==========================================================================
+ * Pure functions
+ * ========================================================================== */
+
+uint32_t cht_crc32(const uint8_t *data, unsigned length);
+int      cht_fcs_good(const uint8_t *frame, unsigned length);
+void     cht_stream_entry_unpack(const uint32_t words[4], cht_stream_entry_t *entry);
+void     cht_stream_entry_pack(const cht_stream_entry_t *entry, uint32_t words[4]);
+
+/* Predicted MAC frame and its length. out must hold CHT_MAX_BYTES + 16. */
+unsigned cht_edit_frame(const cht_edit_job_t *job, const uint8_t *in, unsigned in_length,
+                        int read_error, uint8_t *out, int *abort, unsigned *errors);
+uint32_t cht_tag_delay(uint32_t t1, uint32_t t2);
+
+/* ==========================================================================
+ * Scoreboard model
+ * ========================================================================== */
+
+cht_model_t *cht_model_create(int large);
+void         cht_model_destroy(cht_model_t *model);
+void         cht_model_set_verbose(cht_model_t *model, int verbose);
+
+void cht_model_set_apb_window(cht_model_t *model, unsigned cycles);
+void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle);
+void cht_model_apb_read(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle);
+void cht_model_core_reset(cht_model_t *model);
+void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
+                          uint32_t now);
+void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, uint32_t stream,
+                       uint32_t reason, uint64_t cycle);
+void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
+                            uint32_t length, uint64_t cycle, uint32_t now);
+void cht_model_frame_data(cht_model_t *model, uint32_t port, uint32_t handle,
+                          const uint8_t *bytes, unsigned length, int read_error);
+void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes,
+                         unsigned length, int abort, uint32_t t2, uint64_t cycle);
+void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
+                            uint64_t cycle);
+void cht_model_final_check(cht_model_t *model);
+
+uint64_t    cht_model_checks(const cht_model_t *model);
+uint64_t    cht_model_errors(const cht_model_t *model);
+const char *cht_model_next_message(cht_model_t *model);
+void        cht_model_summary(const cht_model_t *model, char *text, unsigned size);
+
+/* Configuration and prediction queries, used by the self-test */
+const cht_build_t *cht_model_build(const cht_model_t *model);
+int  cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *traffic_class,
+                      int *shaped, unsigned *latency_class);
+void cht_model_stream_entry(const cht_model_t *model, unsigned bank, unsigned stream,
+                            cht_stream_entry_t *entry);
+unsigned cht_model_drop_count(const cht_model_t *model, unsigned reason);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

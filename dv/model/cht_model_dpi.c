@@ -1,0 +1,227 @@
+/* =============================================================================
+ * cht_model_dpi.c : DPI-C entry points of the reference model
+ * ========================================================================== */
+
+#include <stdint.h>
+#include <stdlib.h>
+
+#include "svdpi.h"
+#include "cht_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MODEL(handle) ((cht_model_t *)(handle))
+
+/* Open arrays are copied element by element, because a simulator may not
+ * keep them in one block */
+static uint8_t *copy_bytes(const svOpenArrayHandle array, unsigned length)
+{
+    uint8_t *bytes = (uint8_t *)malloc(length ? length : 1);
+    int      low   = svLow(array, 1);
+    int      high  = svHigh(array, 1);
+    unsigned i;
+
+    for (i = 0; i < length; i++) {
+        int index = low + (int)i;
+        bytes[i]  = index <= high ? *(const uint8_t *)svGetArrElemPtr1(array, index) : 0;
+    }
+    return bytes;
+}
+
+void *cht_dpi_create(int large)
+{
+    return cht_model_create(large);
+}
+
+void cht_dpi_set_apb_window(void *model, unsigned cycles)
+{
+    cht_model_set_apb_window(MODEL(model), cycles);
+}
+
+void cht_dpi_set_verbose(void *model, int verbose)
+{
+    cht_model_set_verbose(MODEL(model), verbose);
+}
+
+void cht_dpi_apb_write(void *model, unsigned addr, unsigned data, uint64_t cycle)
+{
+    cht_model_apb_write_at(MODEL(model), addr, data, cycle);
+}
+
+void cht_dpi_apb_read(void *model, unsigned addr, unsigned data, uint64_t cycle)
+{
+    cht_model_apb_read(MODEL(model), addr, data, cycle);
+}
+
+void cht_dpi_core_reset(void *model)
+{
+    cht_model_core_reset(MODEL(model));
+}
+
+void cht_dpi_descriptor(void *model, svBit stream_valid, unsigned stream, unsigned ingress_port,
+                        unsigned egress_port, unsigned pcp, unsigned length, unsigned rx_time,
+                        unsigned proc_time, unsigned handle, svBit tag_present,
+                        unsigned tag_delay, uint64_t cycle, unsigned now)
+{
+    cht_desc_in_t desc;
+
+    desc.stream_valid = stream_valid;
+    desc.stream       = stream;
+    desc.ingress_port = ingress_port;
+    desc.egress_port  = egress_port;
+    desc.pcp          = pcp;
+    desc.length       = length;
+    desc.rx_time      = rx_time;
+    desc.proc_time    = proc_time;
+    desc.handle       = handle;
+    desc.tag_present  = tag_present;
+    desc.tag_delay    = tag_delay;
+    cht_model_descriptor(MODEL(model), &desc, cycle, now);
+}
+
+void cht_dpi_discard(void *model, unsigned handle, svBit stream_valid, unsigned stream,
+                     unsigned reason, uint64_t cycle)
+{
+    cht_model_discard(MODEL(model), handle, stream_valid, stream, reason, cycle);
+}
+
+void cht_dpi_read_request(void *model, unsigned port, unsigned handle, unsigned length,
+                          uint64_t cycle, unsigned now)
+{
+    cht_model_read_request(MODEL(model), port, handle, length, cycle, now);
+}
+
+void cht_dpi_frame_data(void *model, unsigned port, unsigned handle,
+                        const svOpenArrayHandle bytes, unsigned length, svBit read_error)
+{
+    uint8_t *copy = copy_bytes(bytes, length);
+
+    cht_model_frame_data(MODEL(model), port, handle, copy, length, read_error);
+    free(copy);
+}
+
+void cht_dpi_mac_frame(void *model, unsigned port, const svOpenArrayHandle bytes,
+                       unsigned length, svBit abort, unsigned t2, uint64_t cycle)
+{
+    uint8_t *copy = copy_bytes(bytes, length);
+
+    cht_model_mac_frame(MODEL(model), port, copy, length, abort, t2, cycle);
+    free(copy);
+}
+
+void cht_dpi_release_seen(void *model, unsigned sq, unsigned t1, unsigned now, uint64_t cycle)
+{
+    cht_model_release_seen(MODEL(model), sq, t1, now, cycle);
+}
+
+void cht_dpi_final_check(void *model)
+{
+    cht_model_final_check(MODEL(model));
+}
+
+uint64_t cht_dpi_checks(void *model)
+{
+    return cht_model_checks(MODEL(model));
+}
+
+uint64_t cht_dpi_errors(void *model)
+{
+    return cht_model_errors(MODEL(model));
+}
+
+const char *cht_dpi_next_message(void *model)
+{
+    const char *text = cht_model_next_message(MODEL(model));
+
+    return text ? text : "";
+}
+
+const char *cht_dpi_summary(void *model)
+{
+    static char text[1024];
+
+    cht_model_summary(MODEL(model), text, sizeof text);
+    return text;
+}
+
+/* ==========================================================================
+ * Pure functions for the self-test
+ * ========================================================================== */
+
+unsigned cht_dpi_crc32(const svOpenArrayHandle bytes, unsigned length)
+{
+    uint8_t *copy  = copy_bytes(bytes, length);
+    uint32_t value = cht_crc32(copy, length);
+
+    free(copy);
+    return value;
+}
+
+unsigned cht_dpi_edit_frame(unsigned mode, unsigned ethertype, unsigned length,
+                            svBit tag_present, svBit marked, svBit shaped,
+                            unsigned latency_class, unsigned t1, unsigned t2,
+                            const svOpenArrayHandle in, unsigned in_length, svBit read_error,
+                            const svOpenArrayHandle out, int *aborted, int *errors)
+{
+    cht_edit_job_t job;
+    uint8_t       *copy = copy_bytes(in, in_length);
+    uint8_t       *result = (uint8_t *)malloc(CHT_MAX_BYTES + 64);
+    unsigned       out_length;
+    unsigned       error_bits;
+    unsigned       i;
+    int            low  = svLow(out, 1);
+    int            high = svHigh(out, 1);
+
+    job.mode          = mode;
+    job.ethertype     = ethertype;
+    job.length        = length;
+    job.tag_present   = tag_present;
+    job.marked        = marked;
+    job.shaped        = shaped;
+    job.latency_class = latency_class;
+    job.t1            = t1;
+    job.t2            = t2;
+    out_length = cht_edit_frame(&job, copy, in_length, read_error, result, aborted, &error_bits);
+    *errors    = (int)error_bits;
+    for (i = 0; i < out_length && low + (int)i <= high; i++)
+        *(uint8_t *)svGetArrElemPtr1(out, low + (int)i) = result[i];
+    free(copy);
+    free(result);
+    return out_length;
+}
+
+int cht_dpi_filter(void *model, svBit stream_valid, unsigned stream, unsigned ingress_port,
+                   unsigned egress_port, unsigned pcp, unsigned length, svBit tag_present,
+                   int *traffic_class, int *shaped)
+{
+    cht_desc_in_t desc;
+    unsigned      route_class;
+    unsigned      latency_class;
+    int           reason;
+
+    desc.stream_valid = stream_valid;
+    desc.stream       = stream;
+    desc.ingress_port = ingress_port;
+    desc.egress_port  = egress_port;
+    desc.pcp          = pcp;
+    desc.length       = length;
+    desc.rx_time      = 0;
+    desc.proc_time    = 0;
+    desc.handle       = 0;
+    desc.tag_present  = tag_present;
+    desc.tag_delay    = 0;
+    reason = cht_model_filter(MODEL(model), &desc, &route_class, shaped, &latency_class);
+    *traffic_class = (int)route_class;
+    return reason;
+}
+
+void cht_dpi_destroy(void *model)
+{
+    cht_model_destroy(MODEL(model));
+}
+
+#ifdef __cplusplus
+}
+#endif

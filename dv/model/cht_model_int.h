@@ -1,0 +1,101 @@
+/* =============================================================================
+ * cht_model_int.h : reference model internals shared by its sources
+ * ========================================================================== */
+
+#ifndef CHT_MODEL_INT_H
+#define CHT_MODEL_INT_H
+
+#include <stdint.h>
+
+#include "cht_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ==========================================================================
+ * Registers and tables
+ * ========================================================================== */
+
+typedef struct {
+    unsigned edit_mode;
+    unsigned pcp_tc_map;
+    unsigned lc_tc_map;
+    unsigned tc_shaped;
+    unsigned byte_limit;
+    unsigned ticks_per_byte;
+} cht_port_regs_t;
+
+typedef struct {
+    unsigned class_min[CHT_NUM_TC];
+    unsigned port_min[CHT_MAX_PORTS];
+    unsigned alpha;
+    unsigned marked_alpha;
+} cht_buffer_regs_t;
+
+typedef struct {
+    unsigned          control;
+    unsigned          prescale;
+    unsigned          ethertype;
+    unsigned          max_frame;
+    unsigned          active_bank;
+    cht_port_regs_t   port[CHT_MAX_PORTS];
+    cht_buffer_regs_t buffer[2];
+} cht_csr_t;
+
+/* One stream entry value and the configuration version that wrote it */
+typedef struct {
+    unsigned           version;
+    cht_stream_entry_t entry;
+} cht_entry_version_t;
+
+typedef struct {
+    cht_entry_version_t *items;
+    unsigned             count;
+    unsigned             capacity;
+} cht_entry_history_t;
+
+/* Every APB write opens a configuration version. Version 0 is the reset
+ * state of the epoch. */
+typedef struct {
+    cht_csr_t *csr;
+    uint64_t  *cycle;
+    unsigned   count;
+    unsigned   capacity;
+
+    cht_entry_history_t *stream[2];
+
+    unsigned table_select;
+    unsigned table_index;
+    uint32_t table_data[4];
+} cht_config_t;
+
+/* Filter result of one descriptor under one configuration version */
+typedef struct {
+    unsigned reason;
+    unsigned bank;
+    int      shaped;
+    unsigned latency_class;
+    unsigned traffic_class;
+    unsigned share;
+} cht_filter_t;
+
+void               cht_config_init(cht_config_t *config, const cht_build_t *build, int large);
+void               cht_config_free(cht_config_t *config, const cht_build_t *build);
+void               cht_config_reset(cht_config_t *config, const cht_build_t *build, int large);
+void               cht_config_write(cht_config_t *config, const cht_build_t *build,
+                                    uint32_t addr, uint32_t data, uint64_t cycle);
+unsigned           cht_config_latest(const cht_config_t *config);
+unsigned           cht_config_at(const cht_config_t *config, uint64_t cycle);
+const cht_csr_t   *cht_config_csr(const cht_config_t *config, unsigned version);
+void               cht_config_entry(const cht_config_t *config, unsigned bank, unsigned stream,
+                                    unsigned version, cht_stream_entry_t *entry);
+void               cht_config_filter(const cht_config_t *config, const cht_build_t *build,
+                                     const cht_desc_in_t *desc, unsigned bank_version,
+                                     unsigned version, cht_filter_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,771 @@
+// =============================================================================
+// tb_model_selftest.sv : reference model against hand-worked examples
+// =============================================================================
+
+module tb_model_selftest;
+
+  import "DPI-C" function chandle cht_dpi_create(int large_build);
+  import "DPI-C" function void cht_dpi_destroy(chandle model);
+  import "DPI-C" function void cht_dpi_apb_write(
+    chandle model,
+    int unsigned addr,
+    int unsigned data,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_apb_read(
+    chandle model,
+    int unsigned addr,
+    int unsigned data,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_descriptor(
+    chandle model,
+    bit stream_valid,
+    int unsigned stream,
+    int unsigned ingress_port,
+    int unsigned egress_port,
+    int unsigned pcp,
+    int unsigned length,
+    int unsigned rx_time,
+    int unsigned proc_time,
+    int unsigned handle,
+    bit tag_present,
+    int unsigned tag_delay,
+    longint unsigned cycle,
+    int unsigned now
+  );
+  import "DPI-C" function void cht_dpi_discard(
+    chandle model,
+    int unsigned handle,
+    bit stream_valid,
+    int unsigned stream,
+    int unsigned reason,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_read_request(
+    chandle model,
+    int unsigned port,
+    int unsigned handle,
+    int unsigned length,
+    longint unsigned cycle,
+    int unsigned now
+  );
+  import "DPI-C" function void cht_dpi_frame_data(
+    chandle model,
+    int unsigned port,
+    int unsigned handle,
+    input byte unsigned bytes[],
+    int unsigned length,
+    bit read_error
+  );
+  import "DPI-C" function void cht_dpi_mac_frame(
+    chandle model,
+    int unsigned port,
+    input byte unsigned bytes[],
+    int unsigned length,
+    bit aborted,
+    int unsigned t2,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_release_seen(
+    chandle model,
+    int unsigned sq,
+    int unsigned t1,
+    int unsigned now,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_final_check(chandle model);
+  import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
+  import "DPI-C" function string cht_dpi_next_message(chandle model);
+  import "DPI-C" function int unsigned cht_dpi_crc32(
+    input byte unsigned bytes[],
+    int unsigned length
+  );
+  import "DPI-C" function int unsigned cht_dpi_edit_frame(
+    int unsigned mode,
+    int unsigned ethertype,
+    int unsigned length,
+    bit tag_present,
+    bit marked,
+    bit shaped,
+    int unsigned latency_class,
+    int unsigned t1,
+    int unsigned t2,
+    input byte unsigned in_bytes[],
+    int unsigned in_length,
+    bit read_error,
+    output byte unsigned out_bytes[],
+    output int aborted,
+    output int errors
+  );
+  import "DPI-C" function int cht_dpi_filter(
+    chandle model,
+    bit stream_valid,
+    int unsigned stream,
+    int unsigned ingress_port,
+    int unsigned egress_port,
+    int unsigned pcp,
+    int unsigned length,
+    bit tag_present,
+    output int traffic_class,
+    output int shaped
+  );
+
+  // ===========================================================================
+  // Register addresses and values
+  // ===========================================================================
+
+  localparam int unsigned COMMAND = 32'h0030;
+  localparam int unsigned TBL_SELECT = 32'h0080;
+  localparam int unsigned TBL_INDEX = 32'h0084;
+  localparam int unsigned TBL_DATA0 = 32'h0088;
+  localparam int unsigned TBL_DATA1 = 32'h008C;
+  localparam int unsigned TBL_COMMAND = 32'h0098;
+  localparam int unsigned ALPHA = 32'h2080;
+  localparam int unsigned COMMAND_SWAP = 32'h4;
+  localparam int unsigned ETHERTYPE = 32'h88B5;
+
+  localparam int unsigned MALFORMED = 1;
+  localparam int unsigned STREAM = 2;
+  localparam int unsigned PRIORITY = 3;
+  localparam int unsigned OVERSIZE = 4;
+  localparam int unsigned CLASS_MAP = 5;
+  localparam int unsigned SHARE = 9;
+  localparam int unsigned BUFFER = 10;
+
+  function automatic int unsigned port_edit_mode(int unsigned port);
+    return 32'h1000 + 32 * port;
+  endfunction
+
+  function automatic int unsigned port_tc_shaped(int unsigned port);
+    return 32'h100C + 32 * port;
+  endfunction
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int unsigned checks;
+  int unsigned failures;
+  byte unsigned frame_in[2048];
+  byte unsigned frame_out[2048];
+  byte unsigned expected[$];
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("selftest: FAIL %s", text);
+    end
+  endfunction
+
+  function automatic void drain(chandle model);
+    string text;
+    forever begin
+      text = cht_dpi_next_message(model);
+      if (text.len() == 0) break;
+      $display("selftest:   model says: %s", text);
+    end
+  endfunction
+
+  // Model run that must end without a mismatch
+  function automatic void expect_clean(chandle model, string name);
+    cht_dpi_final_check(model);
+    drain(model);
+    check(cht_dpi_errors(model) == 0, $sformatf("%s: model reported mismatches", name));
+    cht_dpi_destroy(model);
+  endfunction
+
+  // Model run that carries a planted fault, which the model must report
+  function automatic void expect_caught(chandle model, string name);
+    cht_dpi_final_check(model);
+    $display("selftest: %s, planted fault, messages follow", name);
+    drain(model);
+    check(cht_dpi_errors(model) != 0, $sformatf("%s: planted fault not reported", name));
+    cht_dpi_destroy(model);
+  endfunction
+
+  function automatic void stream_write(chandle model, int unsigned stream, int unsigned word0,
+                                       int unsigned word1);
+    cht_dpi_apb_write(model, TBL_SELECT, 0, 0);
+    cht_dpi_apb_write(model, TBL_INDEX, stream, 0);
+    cht_dpi_apb_write(model, TBL_DATA0, word0, 0);
+    cht_dpi_apb_write(model, TBL_DATA1, word1, 0);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, 0);
+  endfunction
+
+  // Frame of n bytes with byte i = i + seed and a good FCS
+  function automatic void make_frame(int unsigned length, int unsigned seed);
+    int unsigned crc;
+    for (int unsigned i = 0; i < length - 4; i++) frame_in[i] = byte'(i + seed);
+    crc = cht_dpi_crc32(frame_in, length - 4);
+    for (int unsigned i = 0; i < 4; i++) frame_in[length-4+i] = byte'(crc >> (8 * i));
+  endfunction
+
+  function automatic void append_fcs(ref byte unsigned bytes[$], input bit invert);
+    byte unsigned body[2048];
+    int unsigned  crc;
+    foreach (bytes[i]) body[i] = bytes[i];
+    crc = cht_dpi_crc32(body, bytes.size());
+    if (invert) crc = ~crc;
+    for (int unsigned i = 0; i < 4; i++) bytes.push_back(byte'(crc >> (8 * i)));
+  endfunction
+
+  function automatic void compare_frame(int unsigned out_length, string name);
+    bit same = out_length == expected.size();
+    for (int unsigned i = 0; same && i < out_length; i++) same = frame_out[i] == expected[i];
+    check(same, $sformatf(
+          "%s: edited frame differs (%0d bytes, expected %0d)", name, out_length, expected.size()));
+  endfunction
+
+  // ===========================================================================
+  // CRC-32
+  // ===========================================================================
+
+  task automatic test_crc();
+    byte unsigned text[9] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
+    check(cht_dpi_crc32(text, 9) == 32'hCBF4_3926, "CRC-32 check value of \"123456789\"");
+  endtask
+
+  // ===========================================================================
+  // Stream filter (section 4.2) with the reset maps
+  // ===========================================================================
+
+  task automatic test_filter();
+    chandle model = cht_dpi_create(1);
+    int     tc;
+    int     shaped;
+
+    // Stream 5: enabled, PCP 6 checked, max SDU 1000, shaped, latency class 0, share 3
+    stream_write(model, 5, 32'h0004_0003, 32'h3C1F_4000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 200, 0, tc, shaped) == 0 && tc == 7 && shaped == 1,
+          "shaped stream 5, latency class 0 goes to class 7");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 5, 200, 0, tc, shaped) == PRIORITY,
+          "PCP 5 on stream 5");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 1000, 0, tc, shaped) == 0, "length at max SDU");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 1001, 0, tc, shaped) == OVERSIZE,
+          "length above max SDU");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 63, 0, tc, shaped) == MALFORMED, "63-byte frame");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 6, 1522, 0, tc, shaped) == 0,
+          "1522 bytes at MAX_FRAME");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 6, 1523, 0, tc, shaped) == MALFORMED, "1523 bytes");
+    check(cht_dpi_filter(model, 1, 6, 1, 2, 6, 200, 0, tc, shaped) == STREAM,
+          "stream 6 never written");
+    check(cht_dpi_filter(model, 1, 4095, 1, 2, 6, 200, 0, tc, shaped) == STREAM,
+          "stream 4095 disabled");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 63, 1, tc, shaped) == MALFORMED,
+          "length is checked before the stream");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 6, 200, 0, tc, shaped) == 0 && tc == 3 && shaped == 0,
+          "unshaped PCP 6 goes to class 3");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 200, 0, tc, shaped) == 0 && tc == 0,
+          "unshaped PCP 0 goes to class 0");
+
+    // Insert mode counts the tag against MAX_FRAME
+    cht_dpi_apb_write(model, port_edit_mode(2), 1, 0);
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 1515, 0, tc, shaped) == MALFORMED,
+          "insert mode, 1515 bytes without a tag");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 1514, 0, tc, shaped) == 0,
+          "insert mode, 1514 bytes without a tag");
+    check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 1515, 1, tc, shaped) == 0,
+          "insert mode, 1515 bytes with a tag");
+    check(cht_dpi_filter(model, 0, 0, 1, 3, 0, 1515, 0, tc, shaped) == 0,
+          "port 3 stays transparent");
+
+    // Class 7 no longer takes released frames
+    cht_dpi_apb_write(model, port_tc_shaped(2), 32'h70, 0);
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 200, 0, tc, shaped) == CLASS_MAP,
+          "shaped frame to a class without tc_shaped");
+    check(cht_dpi_filter(model, 1, 5, 1, 3, 6, 200, 0, tc, shaped) == 0,
+          "other ports keep their map");
+
+    // A write to the shadow bank does not touch the active one
+    stream_write(model, 5, 32'h0, 32'h0);
+    check(cht_dpi_filter(model, 1, 5, 1, 3, 6, 200, 0, tc, shaped) == 0,
+          "shadow-bank write leaves stream 5 enabled");
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    check(cht_dpi_filter(model, 1, 5, 1, 3, 6, 200, 0, tc, shaped) == STREAM,
+          "after the swap stream 5 is disabled");
+    cht_dpi_destroy(model);
+
+    model = cht_dpi_create(0);
+    check(cht_dpi_filter(model, 0, 0, 8, 2, 0, 200, 0, tc, shaped) == MALFORMED,
+          "small build, ingress port 8");
+    check(cht_dpi_filter(model, 0, 0, 7, 7, 0, 200, 0, tc, shaped) == 0, "small build, port 7");
+    check(cht_dpi_filter(model, 1, 1024, 0, 0, 0, 200, 0, tc, shaped) == STREAM,
+          "small build, stream 1024");
+    cht_dpi_destroy(model);
+  endtask
+
+  // ===========================================================================
+  // Egress editor (section 11)
+  // ===========================================================================
+
+  task automatic test_editor();
+    int unsigned out_length;
+    int          aborted;
+    int          errors;
+
+    // Insert into a 64-byte frame, shaped, latency class 2, delay 1234 - 1000
+    make_frame(64, 0);
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 64, 0, 0, 1, 2, 1000, 1234, frame_in, 64, 0,
+                                    frame_out, aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 12; i++) expected.push_back(byte'(i));
+    expected.push_back(8'h88);
+    expected.push_back(8'hB5);
+    expected.push_back(8'h42);
+    expected.push_back(8'h00);
+    expected.push_back(8'h00);
+    expected.push_back(8'h00);
+    expected.push_back(8'h00);
+    expected.push_back(8'hEA);
+    for (int i = 12; i < 60; i++) expected.push_back(byte'(i));
+    append_fcs(expected, 0);
+    compare_frame(out_length, "insert, 64 bytes");
+    check(out_length == 72 && aborted == 0 && errors == 0, "insert gives 72 bytes, no error");
+
+    // Saturated delays
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 64, 0, 1, 0, 0, 32'h10, 32'h8, frame_in, 64, 0,
+                                    frame_out, aborted, errors);
+    check(
+        {frame_out[16], frame_out[17], frame_out[18], frame_out[19]} == 32'hFFFF_FFFF &&
+          frame_out[14] == 8'h80,
+        "t1 after t2 saturates, marked flag");
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 64, 0, 0, 0, 0, 0, 32'h8000_0000, frame_in, 64, 0,
+                                    frame_out, aborted, errors);
+    check({frame_out[16], frame_out[17], frame_out[18], frame_out[19]} == 32'hFFFF_FFFF,
+          "delay of 2^31 saturates");
+    out_length = cht_dpi_edit_frame(
+        1,
+        ETHERTYPE,
+        64,
+        0,
+        0,
+        0,
+        0,
+        32'hFFFF_FFF0,
+        32'h7FFF_FFEF,
+        frame_in,
+        64,
+        0,
+        frame_out,
+        aborted,
+        errors
+    );
+    check({frame_out[16], frame_out[17], frame_out[18], frame_out[19]} == 32'h7FFF_FFFF,
+          "delay of 2^31 - 1 across the wrap");
+
+    // Update an existing tag: EtherType kept, flags and delay rewritten
+    make_frame(72, 0);
+    frame_in[12] = 8'h12;
+    frame_in[13] = 8'h34;
+    frame_in[14] = 8'hFF;
+    frame_in[15] = 8'hFF;
+    begin
+      int unsigned crc = cht_dpi_crc32(frame_in, 68);
+      for (int i = 0; i < 4; i++) frame_in[68+i] = byte'(crc >> (8 * i));
+    end
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 72, 1, 0, 1, 3, 50, 60, frame_in, 72, 0,
+                                    frame_out, aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 68; i++) expected.push_back(frame_in[i]);
+    expected[14] = 8'h43;
+    expected[15] = 8'h00;
+    expected[16] = 8'h00;
+    expected[17] = 8'h00;
+    expected[18] = 8'h00;
+    expected[19] = 8'h0A;
+    append_fcs(expected, 0);
+    compare_frame(out_length, "insert mode, tag present");
+
+    // Strip a tag from a 72-byte frame
+    out_length = cht_dpi_edit_frame(2, ETHERTYPE, 72, 1, 0, 0, 0, 0, 0, frame_in, 72, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 12; i++) expected.push_back(frame_in[i]);
+    for (int i = 20; i < 68; i++) expected.push_back(frame_in[i]);
+    append_fcs(expected, 0);
+    compare_frame(out_length, "strip, 72 bytes");
+
+    // Strip from a 68-byte frame pads to 64 with zeros
+    make_frame(68, 3);
+    out_length = cht_dpi_edit_frame(2, ETHERTYPE, 68, 1, 0, 0, 0, 0, 0, frame_in, 68, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 12; i++) expected.push_back(frame_in[i]);
+    for (int i = 20; i < 64; i++) expected.push_back(frame_in[i]);
+    for (int i = 0; i < 4; i++) expected.push_back(8'h00);
+    append_fcs(expected, 0);
+    compare_frame(out_length, "strip, 68 bytes padded");
+
+    // Strip without a tag rewrites the FCS only
+    make_frame(64, 7);
+    out_length = cht_dpi_edit_frame(2, ETHERTYPE, 64, 0, 0, 0, 0, 0, 0, frame_in, 64, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 64; i++) expected.push_back(frame_in[i]);
+    compare_frame(out_length, "strip without a tag");
+
+    // Transparent: bad FCS passes, read and length errors abort
+    frame_in[63] ^= 8'h01;
+    out_length = cht_dpi_edit_frame(0, ETHERTYPE, 64, 0, 0, 0, 0, 0, 0, frame_in, 64, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 64; i++) expected.push_back(frame_in[i]);
+    compare_frame(out_length, "transparent, bad FCS");
+    check(aborted == 0 && errors == 1, "transparent bad FCS: no abort, FCS error");
+    out_length = cht_dpi_edit_frame(0, ETHERTYPE, 64, 0, 0, 0, 0, 0, 0, frame_in, 64, 1, frame_out,
+                                    aborted, errors);
+    check(aborted == 1 && errors == 3, "transparent read error aborts");
+    out_length = cht_dpi_edit_frame(3, ETHERTYPE, 65, 0, 0, 0, 0, 0, 0, frame_in, 64, 0, frame_out,
+                                    aborted, errors);
+    check(aborted == 1 && errors == 5 && out_length == 64,
+          "mode 3 is transparent, length error aborts");
+
+    // Insert with a bad FCS inverts the new one
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 64, 0, 0, 0, 1, 5, 5, frame_in, 64, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 12; i++) expected.push_back(frame_in[i]);
+    expected.push_back(8'h88);
+    expected.push_back(8'hB5);
+    expected.push_back(8'h01);
+    for (int i = 0; i < 5; i++) expected.push_back(8'h00);
+    for (int i = 12; i < 60; i++) expected.push_back(frame_in[i]);
+    append_fcs(expected, 1);
+    compare_frame(out_length, "insert, bad FCS inverted");
+    check(aborted == 0, "editing modes never abort");
+
+    // A 40-byte frame for a 64-byte job: zero padded, length error
+    make_frame(40, 9);
+    out_length = cht_dpi_edit_frame(1, ETHERTYPE, 64, 0, 0, 0, 0, 5, 5, frame_in, 40, 0, frame_out,
+                                    aborted, errors);
+    expected.delete();
+    for (int i = 0; i < 12; i++) expected.push_back(frame_in[i]);
+    expected.push_back(8'h88);
+    expected.push_back(8'hB5);
+    for (int i = 0; i < 6; i++) expected.push_back(8'h00);
+    for (int i = 12; i < 36; i++) expected.push_back(frame_in[i]);
+    while (expected.size() < 68) expected.push_back(8'h00);
+    append_fcs(expected, 1);
+    compare_frame(out_length, "short frame padded");
+    check(errors == 4, "short frame has a length error only");
+  endtask
+
+  // ===========================================================================
+  // Descriptor fates through the scoreboard model
+  // ===========================================================================
+
+  // Descriptor of stream 5 (share 3, shaped, latency class 0) from port 1 to 2
+  function automatic chandle share_setup();
+    chandle model = cht_dpi_create(1);
+    stream_write(model, 5, 32'h0004_0003, 32'h3C1F_4000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    return model;
+  endfunction
+
+  function automatic void read_and_send(chandle model, int unsigned handle, int unsigned port,
+                                        longint unsigned cycle, int unsigned now);
+    make_frame(100, handle);
+    cht_dpi_read_request(model, port, handle, 100, cycle, now);
+    cht_dpi_frame_data(model, port, handle, frame_in, 100, 0);
+    cht_dpi_mac_frame(model, port, frame_in, 100, 0, now + 20, cycle + 30);
+  endfunction
+
+  task automatic test_share();
+    chandle model;
+
+    // Five frames held to time 5000: three fit the share, two are refused
+    model = share_setup();
+    for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+    cht_dpi_discard(model, 19, 1, 5, SHARE, 120);
+    cht_dpi_discard(model, 20, 1, 5, SHARE, 122);
+    for (int unsigned i = 0; i < 3; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+    expect_clean(model, "share of 3");
+
+    // The fourth frame admitted
+    model = share_setup();
+    for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+    cht_dpi_discard(model, 20, 1, 5, SHARE, 122);
+    for (int unsigned i = 0; i < 4; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+    expect_caught(model, "fourth frame above a share of 3 admitted");
+
+    // Wrong reason
+    model = share_setup();
+    for (int unsigned i = 0; i < 4; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+    cht_dpi_discard(model, 19, 1, 5, BUFFER, 120);
+    for (int unsigned i = 0; i < 3; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+    expect_caught(model, "share refusal reported as buffer");
+
+    // Free timing: a frame read in cycle 200 is freed by cycle 201, and a
+    // descriptor taken in cycle 197 reaches admission in cycle 201 or later
+    model = cht_dpi_create(1);
+    stream_write(model, 7, 32'h0000_0001, 32'h201F_4000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    cht_dpi_descriptor(model, 1, 7, 0, 4, 0, 100, 0, 10, 1, 0, 0, 100, 100);
+    cht_dpi_descriptor(model, 1, 7, 0, 4, 0, 100, 0, 197, 2, 0, 0, 197, 197);
+    read_and_send(model, 1, 4, 200, 200);
+    cht_dpi_discard(model, 2, 1, 7, SHARE, 210);
+    expect_caught(model, "share refusal after the holder was certainly freed");
+
+    model = cht_dpi_create(1);
+    stream_write(model, 7, 32'h0000_0001, 32'h201F_4000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    cht_dpi_descriptor(model, 1, 7, 0, 4, 0, 100, 0, 10, 1, 0, 0, 100, 100);
+    cht_dpi_descriptor(model, 1, 7, 0, 4, 0, 100, 0, 196, 2, 0, 0, 196, 196);
+    read_and_send(model, 1, 4, 200, 200);
+    cht_dpi_discard(model, 2, 1, 7, SHARE, 210);
+    expect_clean(model, "share refusal while the holder may still be held");
+  endtask
+
+  // Alpha of -8 on class 0. The shared pool is 16384 - 16 * 32 - 16 * 64 =
+  // 14848 descriptors in the large build, and (14848 - 57) >> 8 = 57 is the
+  // first threshold not above the class count, so 8 class, 32 port and 57
+  // shared admissions are made. The small build has 4096 - 8 * 32 - 8 * 64 =
+  // 3328, (3328 - 12) >> 8 = 12 and 8 + 32 + 12 admissions.
+  task automatic test_buffer();
+    chandle      model;
+    int unsigned admitted;
+
+    for (int large_build = 0; large_build < 2; large_build++) begin
+      admitted = large_build ? 97 : 52;
+      for (int planted = 0; planted < 2; planted++) begin
+        model = cht_dpi_create(large_build);
+        cht_dpi_apb_write(model, ALPHA, 32'h8, 0);
+        cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+        for (int unsigned i = 0; i <= admitted; i++)
+        cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 100, 100 + i, 0, 0, 100 + 2 * i, 100);
+        if (planted) begin
+          cht_dpi_discard(model, 100 + admitted - 1, 0, 0, BUFFER, 400);
+          for (int unsigned i = 0; i <= admitted; i++)
+          if (i != admitted - 1) read_and_send(model, 100 + i, 3, 1000 + 40 * i, 1000);
+          expect_caught(
+              model, $sformatf(
+              "%s build: last admission refused, refusal admitted", large_build ? "large" : "small"
+              ));
+        end else begin
+          cht_dpi_discard(model, 100 + admitted, 0, 0, BUFFER, 400);
+          for (int unsigned i = 0; i < admitted; i++)
+          read_and_send(model, 100 + i, 3, 1000 + 40 * i, 1000);
+          expect_clean(
+              model, $sformatf(
+              "%s build: %0d admitted, next refused", large_build ? "large" : "small", admitted));
+        end
+      end
+    end
+  endtask
+
+  // The shared pool size follows a minimum within 2 * (16 + 8) + 2 = 50
+  // cycles in the large build. Both banks hold class minimum 0 for class 0,
+  // port minimum 0 for port 3 and alpha -8, so one frame of port 3 class 0
+  // goes to the shared pool, whose size is 16384 - 15 * 32 - 16 * 56 = 15008.
+  // Port minimum 14785 for port 5 leaves 255 and a threshold of 0. Written to
+  // the shadow bank 10 cycles before the swap, it may or may not apply to a
+  // descriptor taken 20 cycles after its write, and must apply 200 cycles
+  // after it.
+  task automatic test_pool_delay();
+    chandle model;
+
+    for (int planted = 0; planted < 3; planted++) begin
+      model = cht_dpi_create(1);
+      for (int bank = 0; bank < 2; bank++) begin
+        cht_dpi_apb_write(model, 32'h2000, 0, 10 + bank);
+        cht_dpi_apb_write(model, 32'h2040 + 4 * 3, 0, 10 + bank);
+        cht_dpi_apb_write(model, ALPHA, 32'h8, 10 + bank);
+        cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 20 + bank);
+      end
+      cht_dpi_apb_write(model, 32'h2040 + 4 * 5, 14785, 990);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 1000);
+      if (planted == 2) begin
+        cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 1190, 1, 0, 0, 1190, 1190);
+        read_and_send(model, 1, 3, 1300, 1300);
+        expect_caught(model, "shared pool admission 200 cycles after the minimum changed");
+      end else begin
+        cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 1010, 1, 0, 0, 1010, 1010);
+        if (planted) cht_dpi_discard(model, 1, 0, 0, BUFFER, 1020);
+        else read_and_send(model, 1, 3, 1100, 1100);
+        expect_clean(
+            model, $sformatf(
+            "shared pool %s 20 cycles after the minimum changed", planted ? "refusal" : "admission"
+            ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Order, release time and tag
+  // ===========================================================================
+
+  task automatic test_order();
+    chandle       model;
+    int unsigned  out_length;
+    int           aborted;
+    int           errors;
+    byte unsigned edited     [2048];
+
+    // Unshaped frames of one transmission queue leave in order
+    model = cht_dpi_create(1);
+    cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 100, 1, 0, 0, 100, 100);
+    cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 102, 2, 0, 0, 102, 102);
+    read_and_send(model, 2, 3, 300, 300);
+    read_and_send(model, 1, 3, 400, 400);
+    expect_caught(model, "transmission queue reordered");
+
+    // Two shaper queues may interleave
+    model = share_setup();
+    cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 500, 1, 0, 0, 100, 100);
+    cht_dpi_descriptor(model, 1, 5, 3, 2, 6, 100, 0, 400, 2, 0, 0, 102, 102);
+    cht_dpi_release_seen(model, (2 * 16 + 3) * 4, 400, 401, 401);
+    read_and_send(model, 2, 2, 600, 600);
+    cht_dpi_release_seen(model, (2 * 16 + 1) * 4, 500, 502, 502);
+    read_and_send(model, 1, 2, 700, 700);
+    expect_clean(model, "two shaper queues interleaved");
+
+    // Read before the eligibility time
+    model = share_setup();
+    cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 1, 0, 0, 100, 100);
+    read_and_send(model, 1, 2, 4000, 4000);
+    expect_caught(model, "read before eligibility");
+
+    // Release probe with the wrong key
+    model = share_setup();
+    cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 500, 1, 0, 0, 100, 100);
+    cht_dpi_release_seen(model, (2 * 16 + 1) * 4, 501, 510, 510);
+    read_and_send(model, 1, 2, 600, 600);
+    expect_caught(model, "release with a key other than the eligibility time");
+
+    // Insert-mode tag: t1 must be the eligibility time 500
+    for (int planted = 0; planted < 2; planted++) begin
+      model = share_setup();
+      cht_dpi_apb_write(model, port_edit_mode(2), 1, 0);
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 500, 1, 0, 0, 100, 100);
+      make_frame(100, 1);
+      cht_dpi_read_request(model, 2, 1, 100, 600, 600);
+      cht_dpi_frame_data(model, 2, 1, frame_in, 100, 0);
+      out_length = cht_dpi_edit_frame(
+          1,
+          ETHERTYPE,
+          100,
+          0,
+          0,
+          1,
+          0,
+          planted ? 499 : 500,
+          640,
+          frame_in,
+          100,
+          0,
+          edited,
+          aborted,
+          errors
+      );
+      cht_dpi_mac_frame(model, 2, edited, out_length, 0, 640, 640);
+      if (planted) expect_caught(model, "tag names t1 one tick early");
+      else expect_clean(model, "tag names the eligibility time");
+    end
+  endtask
+
+  // ===========================================================================
+  // Strict priority (section 10.2)
+  // ===========================================================================
+
+  // Five reads on port 3 end in cycle 340, so the next dequeue was selected
+  // in cycle 301 or later. A class 7 head released in cycle 200 must then
+  // leave port 2 before a class 0 frame of that port. Released in cycle 350
+  // it may not have been visible yet.
+  task automatic test_priority();
+    chandle model;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = share_setup();
+      for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 0, 0, 0, 3, 0, 100, 0, 100, 10 + i, 0, 0, 100 + 2 * i, 100);
+      cht_dpi_descriptor(model, 0, 0, 0, 2, 0, 100, 0, 120, 20, 0, 0, 120, 120);
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 150, 30, 0, 0, 122, 122);
+      cht_dpi_release_seen(model, (2 * 16 + 1) * 4, 150, 200, planted ? 200 : 350);
+      for (int unsigned i = 0; i < 5; i++) read_and_send(model, 10 + i, 3, 300 + 10 * i, 300);
+      read_and_send(model, 20, 2, 400, 400);
+      read_and_send(model, 30, 2, 410, 410);
+      if (planted) expect_caught(model, "class 0 read while a class 7 head waited");
+      else expect_clean(model, "class 7 head released too late to be seen");
+    end
+  endtask
+
+  // ===========================================================================
+  // Register reads (sections 3.2, 3.4, 3.6)
+  // ===========================================================================
+
+  task automatic test_registers();
+    chandle model;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      cht_dpi_apb_read(model, 32'h0000, 32'h4354_4D01, 10);
+      cht_dpi_apb_read(model, 32'h0004, 32'h0008_0410, 10);
+      cht_dpi_apb_read(model, 32'h0014, 16384, 10);
+      cht_dpi_apb_read(model, 32'h0028, 32'h88B5, 10);
+      cht_dpi_apb_read(model, 32'h1004 + 32 * 3, 32'h006D_2240, 10);
+      cht_dpi_apb_read(model, 32'h1014 + 32 * 3, 32'h0000_624E, 10);
+      cht_dpi_apb_read(model, 32'h2084, 32'hFFFF_FFFF, 10);
+      cht_dpi_apb_write(model, 32'h0018, 32'h1234_5678, 20);
+      cht_dpi_apb_read(model, 32'h0018, planted ? 32'h1234_5679 : 32'h1234_5678, 30);
+
+      // Stream 5 goes to bank 1, which becomes active, so bank 0 reads 0
+      stream_write(model, 5, 32'h0004_0003, 32'h3C1F_4000);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 40);
+      cht_dpi_apb_write(model, TBL_COMMAND, 0, 50);
+      cht_dpi_apb_read(model, TBL_DATA0, 0, 60);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 70);
+      cht_dpi_apb_write(model, TBL_COMMAND, 0, 80);
+      cht_dpi_apb_read(model, TBL_DATA0, 32'h0004_0003, 90);
+      cht_dpi_apb_read(model, TBL_DATA1, 32'h3C1F_4000, 90);
+
+      // Two share refusals, counted within 2 cycles of their discard
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 95);
+      for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+      cht_dpi_discard(model, 19, 1, 5, SHARE, 120);
+      cht_dpi_discard(model, 20, 1, 5, SHARE, 122);
+      cht_dpi_apb_read(model, 32'h0100 + 4 * SHARE, 2, 1000);
+      for (int unsigned i = 0; i < 3; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+      if (planted) expect_caught(model, "SCRATCH read back wrong");
+      else expect_clean(model, "register read-back and drop counter");
+    end
+
+    model = cht_dpi_create(0);
+    cht_dpi_apb_read(model, 32'h0004, 32'h0008_0408, 10);
+    cht_dpi_apb_read(model, 32'h1014, 32'h0001_8937, 10);
+    cht_dpi_apb_read(model, 32'h0100 + 4 * SHARE, 1, 1000);
+    expect_caught(model, "drop counter ahead of the discards");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    checks   = 0;
+    failures = 0;
+    test_crc();
+    test_filter();
+    test_editor();
+    test_share();
+    test_buffer();
+    test_pool_delay();
+    test_order();
+    test_priority();
+    test_registers();
+    if (failures != 0) begin
+      $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
+      $fatal(1, "model self-test failed");
+    end
+    $display("TEST PASSED checks=%0d", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,241 @@
+// =============================================================================
+// cht_scoreboard.sv : top-level scoreboard over the C reference model
+// =============================================================================
+
+// C side: dv/model/model.f
+import "DPI-C" function chandle cht_dpi_create(int large_build);
+import "DPI-C" function void cht_dpi_set_apb_window(
+  chandle model,
+  int unsigned cycles
+);
+import "DPI-C" function void cht_dpi_set_verbose(
+  chandle model,
+  int verbose
+);
+import "DPI-C" function void cht_dpi_apb_write(
+  chandle model,
+  int unsigned addr,
+  int unsigned data,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_apb_read(
+  chandle model,
+  int unsigned addr,
+  int unsigned data,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_core_reset(chandle model);
+import "DPI-C" function void cht_dpi_descriptor(
+  chandle model,
+  bit stream_valid,
+  int unsigned stream,
+  int unsigned ingress_port,
+  int unsigned egress_port,
+  int unsigned pcp,
+  int unsigned length,
+  int unsigned rx_time,
+  int unsigned proc_time,
+  int unsigned handle,
+  bit tag_present,
+  int unsigned tag_delay,
+  longint unsigned cycle,
+  int unsigned now
+);
+import "DPI-C" function void cht_dpi_discard(
+  chandle model,
+  int unsigned handle,
+  bit stream_valid,
+  int unsigned stream,
+  int unsigned reason,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_read_request(
+  chandle model,
+  int unsigned port,
+  int unsigned handle,
+  int unsigned length,
+  longint unsigned cycle,
+  int unsigned now
+);
+import "DPI-C" function void cht_dpi_frame_data(
+  chandle model,
+  int unsigned port,
+  int unsigned handle,
+  input byte unsigned bytes[],
+  int unsigned length,
+  bit read_error
+);
+import "DPI-C" function void cht_dpi_mac_frame(
+  chandle model,
+  int unsigned port,
+  input byte unsigned bytes[],
+  int unsigned length,
+  bit aborted,
+  int unsigned t2,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_release_seen(
+  chandle model,
+  int unsigned sq,
+  int unsigned t1,
+  int unsigned now,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_final_check(chandle model);
+import "DPI-C" function longint unsigned cht_dpi_checks(chandle model);
+import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
+import "DPI-C" function string cht_dpi_next_message(chandle model);
+import "DPI-C" function string cht_dpi_summary(chandle model);
+
+class cht_scoreboard;
+
+  localparam int unsigned FRAME_BYTES = 16400;
+
+  string           build;
+  chandle          model;
+  bit              keep_going;
+  longint unsigned reported_errors;
+  byte unsigned    buffer          [FRAME_BYTES];
+
+  // Cycle estimate for calls that carry no cycle
+  longint unsigned last_cycle;
+  realtime         last_time;
+  realtime         period;
+
+  function new(string build);
+    int unsigned window;
+    this.build = build;
+    model      = cht_dpi_create(build == "large");
+    keep_going = $test$plusargs("sb_keep_going");
+    last_cycle = 0;
+    last_time  = 0;
+    period     = 0;
+    if (build != "large" && build != "small")
+      $fatal(1, "TEST FAILED scoreboard: unknown build \"%s\"", build);
+    if ($value$plusargs("sb_apb_window=%d", window)) cht_dpi_set_apb_window(model, window);
+    if ($test$plusargs("sb_verbose")) cht_dpi_set_verbose(model, 1);
+  endfunction
+
+  // ===========================================================================
+  // Reporting
+  // ===========================================================================
+
+  function void drain();
+    string           text;
+    longint unsigned errors;
+    forever begin
+      text = cht_dpi_next_message(model);
+      if (text.len() == 0) break;
+      $display("scoreboard: %s", text);
+    end
+    errors = cht_dpi_errors(model);
+    if (errors != reported_errors) begin
+      reported_errors = errors;
+      if (!keep_going) begin
+        $display("TEST FAILED scoreboard: %0d mismatches against the reference model", errors);
+        $fatal(1, "scoreboard mismatch");
+      end
+    end
+  endfunction
+
+  function void note_cycle(longint unsigned cycle);
+    realtime now_time = $realtime;
+    if (cycle > last_cycle && now_time > last_time && last_time > 0)
+      period = (now_time - last_time) / real'(cycle - last_cycle);
+    if (cycle >= last_cycle) begin
+      last_cycle = cycle;
+      last_time  = now_time;
+    end
+  endfunction
+
+  function longint unsigned cycle_estimate();
+    if (period <= 0) return last_cycle;
+    return last_cycle + longint'(($realtime - last_time) / period);
+  endfunction
+
+  function int unsigned fill(const ref byte unsigned bytes[$]);
+    if (bytes.size() > FRAME_BYTES) begin
+      $display("TEST FAILED scoreboard: frame of %0d bytes exceeds %0d", bytes.size(), FRAME_BYTES);
+      $fatal(1, "scoreboard frame buffer");
+    end
+    foreach (bytes[i]) buffer[i] = bytes[i];
+    return bytes.size();
+  endfunction
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  function void apb_write(int unsigned addr, int unsigned data);
+    cht_dpi_apb_write(model, addr, data, cycle_estimate());
+    drain();
+  endfunction
+
+  // Optional: every APB read that completes without PSLVERR
+  function void apb_read(int unsigned addr, int unsigned data);
+    cht_dpi_apb_read(model, addr, data, cycle_estimate());
+    drain();
+  endfunction
+
+  function void core_reset();
+    cht_dpi_core_reset(model);
+    drain();
+  endfunction
+
+  function void descriptor(cht_pkg::cht_desc_t d, longint unsigned cycle, int unsigned now);
+    note_cycle(cycle);
+    cht_dpi_descriptor(model, d.stream_valid, 32'(d.stream), 32'(d.ingress_port),
+                       32'(d.egress_port), 32'(d.pcp), 32'(d.length), d.rx_time, d.proc_time,
+                       32'(d.handle), d.tag_present, d.tag_delay, cycle, now);
+    drain();
+  endfunction
+
+  function void frame_data(int unsigned port, int unsigned handle, byte unsigned bytes[$],
+                           bit read_error);
+    int unsigned count = fill(bytes);
+    cht_dpi_frame_data(model, port, handle, buffer, count, read_error);
+    drain();
+  endfunction
+
+  function void discard(cht_pkg::cht_discard_t x, longint unsigned cycle);
+    note_cycle(cycle);
+    cht_dpi_discard(model, 32'(x.handle), x.stream_valid, 32'(x.stream), 32'(x.reason), cycle);
+    drain();
+  endfunction
+
+  function void read_request(cht_pkg::cht_rdreq_t r, longint unsigned cycle, int unsigned now);
+    note_cycle(cycle);
+    cht_dpi_read_request(model, 32'(r.port), 32'(r.handle), 32'(r.length), cycle, now);
+    drain();
+  endfunction
+
+  function void mac_frame(int unsigned port, byte unsigned bytes[$], bit abort, int unsigned t2,
+                          longint unsigned cycle);
+    int unsigned count = fill(bytes);
+    note_cycle(cycle);
+    cht_dpi_mac_frame(model, port, buffer, count, abort, t2, cycle);
+    drain();
+  endfunction
+
+  function void release_seen(int unsigned sq, int unsigned t1, int unsigned now);
+    cht_dpi_release_seen(model, sq, t1, now, cycle_estimate());
+    drain();
+  endfunction
+
+  function void final_check();
+    cht_dpi_final_check(model);
+    keep_going = 1;
+    drain();
+    $display("scoreboard: %s", cht_dpi_summary(model));
+    if (cht_dpi_errors(model) != 0) begin
+      $display("TEST FAILED scoreboard: %0d mismatches against the reference model",
+               cht_dpi_errors(model));
+      $fatal(1, "scoreboard mismatch");
+    end
+  endfunction
+
+  function int unsigned checks();
+    return int'(cht_dpi_checks(model));
+  endfunction
+
+endclass
