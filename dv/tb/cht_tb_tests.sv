@@ -1211,7 +1211,7 @@ class cht_tb_tests extends cht_tb_env;
   localparam int FLOOD_PERIOD_NS = 20_000;
 
   bit              flood_active;
-  time_t           flood_keys                [$];
+  time_t           flood_keys              [        $];
   longint unsigned flood_reached;
   longint unsigned flood_released;
   longint unsigned flood_early;
@@ -1226,12 +1226,11 @@ class cht_tb_tests extends cht_tb_env;
   int unsigned     flood_intake_wait_worst;
   longint unsigned flood_lag_worst;
   bit              flood_schedule_open;
-  int              flood_tq_count            [MAX_TQ];
-  bit              flood_tq_shaped           [MAX_TQ];
-  int              flood_peak                [2];
-  longint unsigned flood_appends             [2];
-  longint unsigned flood_linked              [2];
-  int unsigned     flood_pcp_map             [MAX_PORTS];
+  int              flood_tq_count          [   MAX_TQ];
+  int              flood_peak              [        2];
+  longint unsigned flood_appends           [        2];
+  longint unsigned flood_linked            [        2];
+  int unsigned     flood_pcp_map           [MAX_PORTS];
 
   function int unsigned pcp_class(int unsigned port, int unsigned pcp);
     return (flood_pcp_map[port] >> (3 * pcp)) & 7;
@@ -1259,7 +1258,7 @@ class cht_tb_tests extends cht_tb_env;
       if (vif.rst_n !== 1'b1) continue;
 
       // Releases
-      waiting  = flood_reached - flood_released;
+      waiting = flood_reached - flood_released;
       if (waiting > flood_backlog_peak) flood_backlog_peak = waiting;
       released = vif.release_valid && vif.release_ready;
       if (waiting > 0 && !released) begin
@@ -1277,7 +1276,9 @@ class cht_tb_tests extends cht_tb_env;
         flood_append(release_tq(vif.release_entry), 1);
       end
       if (vif.release_valid && !vif.release_ready) flood_release_refused++;
-      while (flood_keys.size() != 0 && time_reached(vif.local_time, flood_keys[0])) begin
+      while (flood_keys.size() != 0 && time_reached(
+          vif.local_time, flood_keys[0]
+      )) begin
         void'(flood_keys.pop_front());
         flood_reached++;
       end
@@ -1293,7 +1294,8 @@ class cht_tb_tests extends cht_tb_env;
       end else if (vif.desc_valid) begin
         flood_intake_wait++;
         if (flood_intake_wait % 2 == 0) flood_intake_lost++;
-        if (flood_intake_wait > flood_intake_wait_worst) flood_intake_wait_worst = flood_intake_wait;
+        if (flood_intake_wait > flood_intake_wait_worst)
+          flood_intake_wait_worst = flood_intake_wait;
       end
       if (flood_schedule_open && presenting != null && cycle > presenting.not_before &&
           cycle - presenting.not_before > flood_lag_worst)
@@ -1345,10 +1347,10 @@ class cht_tb_tests extends cht_tb_env;
         bit          shaped = index < per_period;
         frame_spec_t spec;
         cht_tb_frame frame;
-        spec = spec_route(shaped ? ROUTE_SHAPED : ROUTE_BEST_EFFORT, $urandom_range(P - 1),
-                          order[k]);
-        spec.length_max    = MIN_FRAME;
-        spec.tag           = 0;
+        spec =
+            spec_route(shaped ? ROUTE_SHAPED : ROUTE_BEST_EFFORT, $urandom_range(P - 1), order[k]);
+        spec.length_max = MIN_FRAME;
+        spec.tag = 0;
         spec.expect_reason = 0;
         if (!shaped) spec.pcp = $urandom_range(7);
         // Unshaped frames carry the same lead only to keep t5 non-decreasing
@@ -1403,16 +1405,17 @@ class cht_tb_tests extends cht_tb_env;
     check(flood_backlog_peak <= 16, $sformatf(
           "%0d reached frames waited for release at once", flood_backlog_peak));
     check(flood_early == 0, $sformatf("%0d frames released before their key", flood_early));
-    check(discarded_count == 0, $sformatf("%0d frames dropped with room in the pool",
-                                          discarded_count));
+    check(discarded_count == 0, $sformatf(
+          "%0d frames dropped with room in the pool", discarded_count));
     check(held_peak < cfg.descriptors, "the pool ran out");
     check(flood_keys.size() == 0 && flood_released == flood_reached,
           "held frames left without a release");
 
     // The stimulus must have backlogged both kinds of queue beyond the
     // 8-entry append FIFO in front of each link RAM
-    check(flood_peak[0] >= 16 && flood_peak[1] >= 16 && flood_linked[0] != 0 &&
-            flood_linked[1] != 0, "the flood did not backlog both kinds of transmission queue");
+    check(
+        flood_peak[0] >= 16 && flood_peak[1] >= 16 && flood_linked[0] != 0 && flood_linked[1] != 0,
+        "the flood did not backlog both kinds of transmission queue");
     check_counters();
     report_traffic();
 
@@ -1430,7 +1433,7 @@ class cht_tb_tests extends cht_tb_env;
   // One stream back to back, and enqueues meeting a head release
   // ===========================================================================
 
-  longint unsigned meet_accepts [int unsigned][$];
+  longint unsigned meet_accepts[int unsigned] [$];
   longint unsigned meet_releases[int unsigned][$];
   bit              meet_active;
   longint unsigned meet_cycle;
@@ -1443,8 +1446,9 @@ class cht_tb_tests extends cht_tb_env;
     while (meet_active) begin
       @(negedge vif.clk);
       meet_cycle++;
-      if (vif.desc_valid && vif.desc_ready && vif.desc.stream_valid &&
-          stream_is_shaped(vif.desc.stream))
+      if (vif.desc_valid && vif.desc_ready && vif.desc.stream_valid && stream_is_shaped(
+              vif.desc.stream
+          ))
         meet_accepts[desc_sq(vif.desc)].push_back(meet_cycle);
       if (vif.release_valid && vif.release_ready)
         meet_releases[32'(vif.release_entry.sq)].push_back(meet_cycle);
@@ -1471,7 +1475,7 @@ class cht_tb_tests extends cht_tb_env;
     int              cover_first = -30;
     int              cover_last = 6;
     int unsigned     cases;
-    int unsigned     hits[int];
+    int unsigned     hits                        [int];
     int unsigned     missing;
     int              seen_first;
     int              seen_last;
@@ -1542,8 +1546,8 @@ class cht_tb_tests extends cht_tb_env;
     wait_cycles(2);
 
     foreach (meet_accepts[sq]) begin
-      check(meet_accepts[sq].size() == 2 && meet_releases.exists(sq) &&
-              meet_releases[sq].size() == 2, $sformatf(
+      check(meet_accepts[sq].size() == 2 && meet_releases.exists(sq
+            ) && meet_releases[sq].size() == 2, $sformatf(
             "shaper queue %0d: %0d accepted, %0d released",
             sq,
             meet_accepts[sq].size(),
@@ -1554,7 +1558,8 @@ class cht_tb_tests extends cht_tb_env;
       hits[int'(meet_accepts[sq][1]-meet_releases[sq][0])]++;
     end
     missing = 0;
-    for (int offset = cover_first; offset <= cover_last; offset++) if (!hits.exists(offset)) missing++;
+    for (int offset = cover_first; offset <= cover_last; offset++)
+      if (!hits.exists(offset)) missing++;
     seen_first = offset_last;
     seen_last  = offset_first;
     foreach (hits[offset]) begin
@@ -1638,11 +1643,11 @@ class cht_tb_tests extends cht_tb_env;
   task test_largest_frame();
     stream_cfg_t entry;
     default_streams();
-    entry                           = stream_plain(1, 0);
-    entry.max_sdu                   = LENGTH_LARGEST;
-    stream_cfg[STREAM_LARGE_SHAPED] = entry;
-    entry                           = stream_plain(0, 0);
-    entry.max_sdu                   = 100;
+    entry                            = stream_plain(1, 0);
+    entry.max_sdu                    = LENGTH_LARGEST;
+    stream_cfg[STREAM_LARGE_SHAPED]  = entry;
+    entry                            = stream_plain(0, 0);
+    entry.max_sdu                    = 100;
     stream_cfg[STREAM_LARGE_SDU_100] = entry;
     bring_up();
     set_edit_mode(0, EDIT_TRANSPARENT);
