@@ -34,7 +34,8 @@ The findings and their coverage are listed in the following table.
      - Shaper tails in a two-port register file read by enqueue and release.
        A release compares head with tail, and a release and an enqueue that
        meet on a one-element queue are resolved in one stage.
-     - qm_meet (every relative cycle offset), queue-manager assertions
+     - qm_meet (every relative cycle offset), top_collision,
+       top_same_stream, queue-manager assertions
    * - R-2
      - A stream idle for 5 s at one tick per cycle. Its stored bucket and
        group times now compare as 1.9 x 10^9 ticks in the future, and every
@@ -50,7 +51,7 @@ The findings and their coverage are listed in the following table.
      - high
      - Same-index forwarding on every read-modify-write table, and one
        combined update when an admission and a free meet on one stream.
-     - qm_back_to_back, qm_share
+     - qm_stream, qm_rate, top_same_stream
    * - R-4
      - A frame dequeued behind a 270-byte interferer starts up to 104 cycles
        after dequeue, and release lateness shifts t1, so the last hop inherits
@@ -58,8 +59,8 @@ The findings and their coverage are listed in the following table.
      - high
      - t1 is the calendar key, and t2 is the cycle in which the MAC accepts
        the first beat.
-     - editor_* (t2 at first beat), calendar_* (t1 equal to the key);
-       planned: three-hop chain
+     - editor_b2b (t2 at the first beat), top_directed (t1 read back from
+       the tag equals the key); planned: three-hop chain
    * - R-5
      - Three heads with one key enter one per slot, so the third is 8 cycles
        late, and a held head waits for its check after its key.
@@ -115,15 +116,15 @@ The findings and their coverage are listed in the following table.
      - medium
      - Projected wire-free time per port, wire length with the tag change and
        overhead, and a largest-frame check that counts the tag.
-     - filter_reasons (largest frame with the tag); planned: gate and CBS
-       tests
+     - filter_reasons, top_largest_frame (largest frame with the tag);
+       planned: gate and CBS tests
    * - R-13
      - An unshaped enqueue and a release both append to non-empty
        transmission queues in one slot.
      - high
      - Appends to empty queues write flip-flops, the rest pass an append
        FIFO. Extended by R-18.
-     - txq_random
+     - txq_mixed, top_release_flood
    * - R-14
      - Streams X and Y share a shaper queue. X has no meter and sends ten
        times its contract, its bucket time sets the group time to 800 us, and
@@ -147,7 +148,7 @@ The findings and their coverage are listed in the following table.
      - high
      - Each head record carries a residence deadline. A checked head past it
        is discarded with reason head expiry.
-     - calendar_hold (deadline drop), qm_head_drop
+     - calendar_hold (deadline drop), qm_drop
    * - R-17
      - A binary heap cannot accept one operation per cycle. A pop's refill
        of level i + 1 and the next pop's compare at level i fall in one
@@ -156,7 +157,9 @@ The findings and their coverage are listed in the following table.
      - One calendar slot per shaper queue with its key in flip-flops, a
        scanner that compares 128 keys per cycle with the look-ahead time, and
        a pipelined selector that picks one due head per cycle.
-     - calendar_random, calendar_full, calendar_latency
+     - calendar_random, calendar_full, calendar_latency; top_release_flood
+       shows entries up to 12 cycles late under a line-rate release load,
+       listed as a known issue
    * - R-18
      - Damped frames held for 20 us become due while unshaped frames fill
        backlogged queues, so releases and unshaped appends each need a link
@@ -164,7 +167,7 @@ The findings and their coverage are listed in the following table.
      - high
      - Two transmission link RAMs, one for released and one for unshaped
        frames. Each traffic class takes one kind only.
-     - txq_random, filter_reasons (class map)
+     - txq_mixed, top_release_flood, filter_reasons (class map)
    * - R-19
      - A byte meter with 2^20-tick granules and a 16-granule window collects
        2^24 bytes in 13.4 ms at 10 Gb/s. The 24-bit difference returns to
