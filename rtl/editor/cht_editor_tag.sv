@@ -137,10 +137,6 @@ module cht_editor_tag
       in_ready = 1'b1;
       step_in  = in_valid;
       step_out = 1'b0;
-    end else if (out_done) begin
-      in_ready = 1'b0;
-      step_in  = 1'b0;
-      step_out = 1'b0;
     end else begin
       in_ready = takes_input && (!produces || out_free);
       step_in  = in_ready && in_valid;
