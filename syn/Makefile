@@ -1,0 +1,70 @@
+# =============================================================================
+# Makefile : synthesis, pre-layout timing and layout of Chamois-TM
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
+export TMPDIR := /tmp
+
+FLOW_HOME  ?= /opt/orfs/flow
+REPO_DIR   := $(abspath $(CURDIR)/..)
+BUILD_DIR  := $(REPO_DIR)/build/syn
+CONFIG     := $(CURDIR)/config.mk
+
+# The machine is shared, so the flow takes at most MAX_CORES of nproc
+MAX_CORES  ?= 2
+NUM_CORES  := $(shell cores=$$(nproc); echo $$(( cores < $(MAX_CORES) ? cores : $(MAX_CORES) )))
+
+UNITS      := cht_time_base cht_regs cht_stream_filter cht_qm cht_calendar \
+              cht_tx_select cht_editor
+
+FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
+STA_EXE    := $(shell command -v sta)
+
+.PHONY: synth synth-unit synth-units pnr pnr-small pnr-units clean
+
+# -----------------------------------------------------------------------------
+# Synthesis and pre-layout timing
+# -----------------------------------------------------------------------------
+# $(1) design top, $(2) build. OpenSTA runs inside the flow's environment so
+# that it reads the same corner libraries, netlist and SDC as the layout.
+
+define synth_and_time
+	@test -x "$(STA_EXE)" || { echo "OpenSTA (sta) is not on PATH"; exit 1; }
+	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) synth
+	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) OPENROAD_EXE=$(STA_EXE) \
+	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+	@cat $(BUILD_DIR)/reports/asap7/$(1)_$(2)/base/synth_summary.txt
+endef
+
+synth:
+	$(call synth_and_time,cht_tm,large)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<top module>"; exit 1; }
+	$(call synth_and_time,$(UNIT),large)
+
+synth-units:
+	@for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The small build is laid out whole. The large build is past 40,000 cells, so
+# its units are laid out one at a time from the same config and SDC.
+
+pnr: pnr-small pnr-units
+
+pnr-small:
+	$(FLOW) DESIGN_NAME=cht_tm CHT_BUILD=small route
+
+pnr-units:
+	@for unit in $(UNITS); do \
+	  $(FLOW) DESIGN_NAME=$$unit CHT_BUILD=large route || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)

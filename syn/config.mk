@@ -1,0 +1,75 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for Chamois-TM blocks
+# =============================================================================
+
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# -----------------------------------------------------------------------------
+# Design and sources
+# -----------------------------------------------------------------------------
+# DESIGN_NAME is cht_tm or one unit top (cht_qm, cht_calendar, ...). A unit is
+# read from rtl/<unit>/<unit>.f and keeps its default configuration, which is
+# the large build.
+
+export PLATFORM           = asap7
+export DESIGN_NAME       ?= cht_tm
+export CHT_BUILD         ?= large
+export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(CHT_BUILD)
+
+ifeq ($(DESIGN_NAME),cht_tm)
+  FILE_LISTS = rtl/cht_tm.f rtl/common/syn.f
+else
+  UNIT_DIR   = $(patsubst cht_%,%,$(DESIGN_NAME))
+  FILE_LISTS = rtl/$(UNIT_DIR)/$(UNIT_DIR).f rtl/common/syn.f
+endif
+
+# One level of nested -f lists, as used by the unit lists
+RTL_FILES := $(shell cd $(REPO_DIR) && awk \
+  '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' \
+  $(FILE_LISTS) | awk 'NF > 0 && $$1 !~ /^\/\//')
+
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
+export VERILOG_DEFINES    = -D CHT_BUILD_$(shell echo $(CHT_BUILD) | tr a-z A-Z)
+export SDC_FILE           = $(SYN_DIR)/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# The generic abc pass is skipped (-noabc) and the adder map is left empty, so
+# adders stay on the flow's Kogge-Stone carry map instead of full-adder cells.
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# Corners and memory macros
+# -----------------------------------------------------------------------------
+
+RAM_MACROS = fakeram7_2048x39   \
+             fakeram7_256x256   \
+             fakeram_256x128    \
+             fakeram_256x64     \
+             fakeram7_128x64    \
+             fakeram7_64x256    \
+             fakeregfile_128x64
+
+export ADDITIONAL_LEFS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   = 30
+export PLACE_DENSITY      = 0.55
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+export TMPDIR             = /tmp

@@ -1,0 +1,75 @@
+# =============================================================================
+# constraint.sdc : clocks and port delays for Chamois-TM blocks
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+# Times are in picoseconds. The APB clock is not fixed by the requirements, so
+# pclk is constrained at 100 MHz as a typical configuration bus rate.
+
+set core_period   2083
+set apb_period    10000
+
+create_clock -name clk -period $core_period [get_ports clk]
+
+set has_apb       [llength [get_ports -quiet pclk]]
+
+if {$has_apb} {
+  create_clock -name pclk -period $apb_period [get_ports pclk]
+
+  # Every signal between clk and pclk passes a cht_sync double flip-flop in a
+  # four-phase request and acknowledge handshake, and the request and response
+  # words stay stable while the handshake is open. No timing relation between
+  # the two clocks is assumed, so the clocks are declared asynchronous.
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# A path between two blocks is split at the port, with half the period on
+# each side. Every minimum output delay is the negative of the minimum input
+# delay, so a block guarantees the hold margin that its neighbour assumes.
+
+set core_in_max   1042
+set core_in_min   50
+set core_out_max  1042
+set core_out_min  -50
+
+set apb_in_max    5000
+set apb_in_min    50
+set apb_out_max   5000
+set apb_out_min   -50
+
+set apb_names     {presetn psel penable pwrite paddr pwdata pstrb pprot prdata pready pslverr}
+set core_inputs   [list]
+set core_outputs  [list]
+
+foreach port [all_inputs -no_clocks] {
+  regexp {^[A-Za-z0-9_]+} [get_full_name $port] base
+  if {[lsearch -exact $apb_names $base] < 0} {
+    lappend core_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  regexp {^[A-Za-z0-9_]+} [get_full_name $port] base
+  if {[lsearch -exact $apb_names $base] < 0} {
+    lappend core_outputs $port
+  }
+}
+
+set_input_delay  -clock clk -max $core_in_max  $core_inputs
+set_input_delay  -clock clk -min $core_in_min  $core_inputs
+set_output_delay -clock clk -max $core_out_max $core_outputs
+set_output_delay -clock clk -min $core_out_min $core_outputs
+
+if {$has_apb} {
+  set apb_ports_in  [get_ports {presetn psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+  set apb_ports_out [get_ports {prdata* pready pslverr}]
+
+  set_input_delay  -clock pclk -max $apb_in_max  $apb_ports_in
+  set_input_delay  -clock pclk -min $apb_in_min  $apb_ports_in
+  set_output_delay -clock pclk -max $apb_out_max $apb_ports_out
+  set_output_delay -clock pclk -min $apb_out_min $apb_ports_out
+}

@@ -1,0 +1,136 @@
+# =============================================================================
+# sta.tcl : pre-layout timing of a synthesized netlist
+# =============================================================================
+
+set top     $::env(DESIGN_NAME)
+set results $::env(RESULTS_DIR)
+set reports $::env(REPORTS_DIR)
+
+# -----------------------------------------------------------------------------
+# Libraries, netlist and constraints
+# -----------------------------------------------------------------------------
+
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+
+read_verilog $results/1_2_yosys.v
+link_design $top
+read_sdc $::env(SDC_FILE)
+
+# Resets are not buffered before placement, so their recovery and removal
+# checks are left to the layout flow and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+# -----------------------------------------------------------------------------
+# Path summary
+# -----------------------------------------------------------------------------
+# Paths are read back from the JSON report, whose slacks are in seconds with
+# four significant digits, so they are shown rounded to whole picoseconds.
+# Logic depth counts the cells between the launching and capturing points.
+
+package require json
+
+proc worst_checks {delay corner count {scope all}} {
+  set file_name $::reports/synth_${delay}_[string tolower $corner]_$scope.json
+  set limits [list]
+  if {$scope eq "internal"} {
+    set limits [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+  }
+  report_checks -path_delay $delay -scenes $corner -group_path_count $count \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack \
+    {*}$limits -format json > $file_name
+  set handle [open $file_name]
+  set checks [dict get [json::json2dict [read $handle]] checks]
+  close $handle
+  set data_checks [list]
+  foreach check $checks {
+    if {[dict get $check path_group] ne "asynchronous"} {
+      lappend data_checks $check
+    }
+  }
+  set data_checks [lsort -command compare_slack $data_checks]
+  return [lrange $data_checks 0 [expr {$count - 1}]]
+}
+
+proc compare_slack {left right} {
+  return [expr {[dict get $left slack] < [dict get $right slack] ? -1 : 1}]
+}
+
+proc check_line {check} {
+  set start_cell [lindex [split [dict get $check startpoint] /] 0]
+  set end_cell   [lindex [split [dict get $check endpoint] /] 0]
+  set cells      [list]
+  foreach step [dict get $check source_path] {
+    set cell [dict get $step instance]
+    if {$cell ne "" && $cell ne $start_cell && $cell ne $end_cell &&
+        [lsearch -exact $cells $cell] < 0} {
+      lappend cells $cell
+    }
+  }
+  return [format "%7.0f  %3d  %s -> %s" [expr {[dict get $check slack] * 1e12}] \
+    [llength $cells] [dict get $check startpoint] [dict get $check endpoint]]
+}
+
+proc worst_slack_text {delay corner} {
+  set check [lindex [worst_checks $delay $corner 1] 0]
+  if {$check eq ""} {
+    error "no constrained $delay path at $corner"
+  }
+  return [format "%.0f ps" [expr {[dict get $check slack] * 1e12}]]
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+set cell_count  0
+set macro_count 0
+set cell_area   0.0
+foreach cell [get_cells *] {
+  set lib_cell [get_lib_cells -of_objects $cell]
+  incr cell_count
+  if {[string match fake* [get_name $lib_cell]]} {
+    incr macro_count
+  }
+  set cell_area [expr {$cell_area + [get_property $lib_cell area]}]
+}
+
+set summary [open $reports/synth_summary.txt w]
+puts $summary "design            $top ($::env(CHT_BUILD) build)"
+puts $summary "cells             $cell_count"
+puts $summary "RAM macros        $macro_count"
+puts $summary [format "area              %.1f um^2" $cell_area]
+foreach corner $::env(CORNERS) {
+  puts $summary [format "setup WNS %-3s     %s" $corner [worst_slack_text max $corner]]
+  puts $summary [format "hold WNS %-3s      %s" $corner [worst_slack_text min $corner]]
+}
+puts $summary "worst setup paths at WC (slack ps, depth, start -> end)"
+foreach check [worst_checks max WC 3] {
+  puts $summary [check_line $check]
+}
+puts $summary "worst register-to-register setup paths at WC"
+foreach check [worst_checks max WC 3 internal] {
+  puts $summary [check_line $check]
+}
+puts $summary "worst hold paths at BC (slack ps, depth, start -> end)"
+foreach check [worst_checks min BC 3] {
+  puts $summary [check_line $check]
+}
+close $summary
+
+report_checks -path_delay max -scenes WC -group_path_count 3 \
+  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} \
+  -format full > $reports/synth_setup_wc.rpt
+report_checks -path_delay max -scenes WC -group_path_count 3 \
+  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -format full > $reports/synth_setup_wc_internal.rpt
+report_checks -path_delay min -scenes BC -group_path_count 3 \
+  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} \
+  -format full > $reports/synth_hold_bc.rpt
+report_check_types -scenes WC -max_slew -max_capacitance -max_fanout -violators \
+  > $reports/synth_drv_wc.rpt

@@ -1,0 +1,147 @@
+# Chamois-TM Synthesis and Pre-Layout Timing
+
+## 1. Flow
+
+The design is synthesized by Yosys (slang front end) through the stock
+OpenROAD flow for ASAP7 with RVT cells, using `syn/config.mk`, and the netlist
+is timed by OpenSTA against `syn/constraint.sdc`. RAMs over 4,096 bits are
+tiled onto the PDK's fakeram macros by the RAM wrappers under `SYNTHESIS`.
+Units are synthesized alone with their default configuration, which is the
+large build.
+
+The two timing corners are listed below.
+
+| Corner | Cells    | Supply | Temperature | Check that decides |
+|--------|----------|--------|-------------|--------------------|
+| WC     | SS, NLDM | 0.63 V | 100 C       | setup              |
+| BC     | FF, NLDM | 0.77 V | 25 C        | hold               |
+
+The constraints are listed below. Every port other than a clock has a minimum
+and a maximum delay. The APB clock rate is not fixed by the requirements, so
+pclk is constrained at 100 MHz.
+
+| Item                          | Value                            |
+|-------------------------------|----------------------------------|
+| clk period                    | 2,083 ps (480 MHz)               |
+| pclk period                   | 10,000 ps, asynchronous to clk   |
+| core input delay, max / min   | 1,042 ps / 50 ps                 |
+| core output delay, max / min  | 1,042 ps / -50 ps                |
+| APB input delay, max / min    | 5,000 ps / 50 ps                 |
+| APB output delay, max / min   | 5,000 ps / -50 ps                |
+
+Timing before layout has ideal clocks, no wire load and no buffering, so a
+net of high fanout is timed with its full pin load on one driver. Recovery and
+removal checks on the asynchronous resets are left to layout, because the
+reset nets are unbuffered until then. The port budgets of a unit add up to one
+period, so a purely combinational path from an input port to an output port
+cannot meet setup in a unit run. Such paths are listed apart from
+register-to-register paths, and their real budget is seen only in the full
+build. Likewise every flip-flop that drives an output port directly misses
+hold at BC by about 12 ps against the -50 ps minimum output delay. Hold buffers
+are inserted by the layout flow, which has not been run.
+
+## 2. Commands
+
+Every figure in this document was produced by one of the make targets below.
+Each run leaves `synth_summary.txt`, full path reports and JSON path lists in
+`build/syn/reports/asap7/<design>_large/base/`.
+
+| Target                            | Design                                                        |
+|-----------------------------------|---------------------------------------------------------------|
+| `make -C syn synth`               | cht_tm, large build                                           |
+| `make -C syn synth-unit UNIT=<u>` | one unit top at the large build's parameters                  |
+| `make -C syn pnr`                 | cht_tm small build whole, then each large-build unit, to detailed routing |
+
+## 3. Unit Results
+
+The table gives the cell count, the area including RAM macros and the worst
+slacks of each unit run, on commit f096635 unless noted. Slacks are in
+picoseconds and negative values are misses.
+
+| Unit              | Cells   | Macros | Area (um^2) | Setup WC | Reg-to-reg setup WC | Hold BC |
+|-------------------|--------:|-------:|------------:|---------:|--------------------:|--------:|
+| cht_time_base     |   1,120 |      0 |       156.8 |      501 |               1,296 |     -12 |
+| cht_editor        |   9,326 |      0 |     1,328.5 |     -172 |               1,070 |     -12 |
+| cht_tx_select     |   8,856 |      0 |       944.7 |      -28 |               1,139 |      -6 |
+| cht_stream_filter |  11,324 |      8 |    28,335.4 |      -28 |               1,352 |     -12 |
+| cht_regs          |  36,863 |      0 |     4,711.7 |      393 |               1,312 |     -12 |
+| cht_qm            | 161,748 |    120 |   300,273.1 |   -1,024 |              -1,024 |     -12 |
+| cht_calendar      | 356,245 |     16 |    48,515.9 |      190 |                 982 |      14 |
+
+Each row was measured by `make -C syn synth-unit UNIT=<unit>`. The
+cht_calendar row comes from an earlier revision of `cht_calendar.sv` than the
+one committed. The committed revision is refused by the flow, as described in
+section 5.
+
+## 4. Worst Paths
+
+The three worst setup paths at WC of each unit are listed below, with the
+logic depth in cells between launch and capture.
+
+| Unit              | Slack | Depth | Start                     | End                                   |
+|-------------------|------:|------:|---------------------------|---------------------------------------|
+| cht_time_base     |   501 |     9 | ctl[10] (port)            | lookahead[31]                         |
+| cht_time_base     |   516 |     9 | ctl[10] (port)            | lookahead[30]                         |
+| cht_time_base     |   525 |     9 | ctl[10] (port)            | lookahead[29]                         |
+| cht_editor        |  -172 |     4 | m_axis_tready (port)      | mac_bytes[2] (port)                   |
+| cht_editor        |  -172 |     4 | m_axis_tready (port)      | mac_bytes[1] (port)                   |
+| cht_editor        |  -172 |     4 | m_axis_tready (port)      | mac_bytes[0] (port)                   |
+| cht_tx_select     |   -28 |     1 | enable (port)             | dequeue_valid (port)                  |
+| cht_tx_select     |   238 |    16 | enable (port)             | dequeue[1]                            |
+| cht_tx_select     |   239 |    17 | enable (port)             | dequeue[0]                            |
+| cht_stream_filter |   -28 |     1 | enable (port)             | desc_ready (port)                     |
+| cht_stream_filter |   559 |     7 | tbl_req[150] (port)       | u_table bank 1 macro addr_in[0]       |
+| cht_stream_filter |   559 |     7 | tbl_req[150] (port)       | u_table bank 1 macro addr_in[0]       |
+| cht_regs          |   393 |    11 | status[62] (port)         | u_core.u_counters.length_count[223]   |
+| cht_regs          |   393 |    13 | status[54] (port)         | u_core.u_counters.read_count[136]     |
+| cht_regs          |   394 |    12 | status[62] (port)         | u_core.u_counters.drop_count[319]     |
+| cht_qm            | -1024 |    19 | u_admit.stage2_class_ok   | u_admit.stage2_share_fail             |
+| cht_qm            |  -927 |    18 | u_admit.stage2_class_ok   | u_admit.stage2_occupancy[3]           |
+| cht_qm            |  -927 |    18 | u_admit.stage2_class_ok   | u_admit.stage2_occupancy[2]           |
+| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[76] (port)              |
+| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[74] (port)              |
+| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[72] (port)              |
+
+The worst register-to-register setup path of each unit is listed below.
+
+| Unit              | Slack | Depth | Start                     | End                                 |
+|-------------------|------:|------:|---------------------------|-------------------------------------|
+| cht_time_base     | 1,296 |    10 | now[0]                    | now[31]                             |
+| cht_editor        | 1,070 |    20 | u_tag.out_beat[68]        | u_tx.m_axis_tdata[17]               |
+| cht_tx_select     | 1,139 |    17 | sized[33]                 | outstanding[219]                    |
+| cht_stream_filter | 1,352 |    10 | lookup_valid              | u_table bank 0 macro addr_in[0]     |
+| cht_regs          | 1,312 |    13 | u_core.kind[4]            | u_core.u_counters.fcs_count[49]     |
+| cht_qm            | -1024 |    19 | u_admit.stage2_class_ok   | u_admit.stage2_share_fail           |
+| cht_calendar      |   982 |    20 | phase_q[1]                | due_q[594]                          |
+
+## 5. Known Issues
+
+The open timing and synthesis issues are listed below.
+
+| Design        | Issue                                                                                           | Measured by                                   |
+|---------------|-------------------------------------------------------------------------------------------------|-----------------------------------------------|
+| cht_qm        | Setup misses 2,083 ps at WC by 1,024 ps on a register-to-register path in the admission stage    | `make -C syn synth-unit UNIT=cht_qm`          |
+| cht_calendar  | The committed revision is refused by the flow, because `key_q` (1,024 x 32 bits) is inferred as a 32,768-bit memory | `make -C syn synth-unit UNIT=cht_calendar` |
+| cht_tm        | The full large build is refused for the same `u_calendar.key_q` memory, so it has no figures    | `make -C syn synth`                           |
+| cht_editor    | Port-to-port setup miss of 172 ps from m_axis_tready to mac_bytes at the unit's port budget     | `make -C syn synth-unit UNIT=cht_editor`      |
+| cht_tx_select | Port-to-port setup miss of 28 ps from enable to dequeue_valid at the unit's port budget         | `make -C syn synth-unit UNIT=cht_tx_select`   |
+| cht_stream_filter | Port-to-port setup miss of 28 ps from enable to desc_ready at the unit's port budget        | `make -C syn synth-unit UNIT=cht_stream_filter` |
+| all units but cht_calendar | Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to an output port      | each unit's `synth-unit` run                  |
+| cht_calendar, cht_qm | Both units are past 40,000 cells, and `make -C syn pnr` lays them out at full size, which is not expected to fit the machine | cell counts above |
+
+The cht_qm path runs from the stage 2 admission decision (stage2_class_ok
+through decision_admit and admit_count) into the occupancy write select
+(occ_write_enable, occ_write_address, occ_wdata), then back through the
+stage 1 forwarding compare and the share compare into stage2_share_fail. In
+one cycle it holds the decision, a stream address compare, the occupancy
+increment select and the share compare. The unbuffered write address net
+(fanout 35, 162 fF, mostly RAM macro pins) takes 1,546 ps of it, and the rest
+adds up to about 1,550 ps. Whether buffering in layout closes the path is not
+known. The same run reports 418 max-slew violations before buffering, on the
+occupancy RAM's write address and data nets. No other unit reports one.
+
+The following have not been run:
+
+- `make -C syn pnr`, so there is no layout, routing, DRC or post-layout slack.
+- `make -C syn synth` to completion, because the flow refuses the design.
+- The gate-level test of the synthesized netlist in Icarus.
