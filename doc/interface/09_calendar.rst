@@ -118,12 +118,20 @@ routed in the cycle after that, as follows.
   routing cycle. In that case it is popped with drop = 1.
 * Every other head is popped with drop = 0.
 
-Pops and check requests wait in separate 4-entry FIFOs and are presented in
-pick order. A pop with drop = 0 is presented only while the staging set has
-a free entry. A pop with drop = 1 never enters the staging set and is
-presented regardless. Selection pauses while either FIFO could not take
-every head already in the pipeline. The slot stays busy after its pop until
-the answering update takes effect.
+Check requests wait in a 4-entry FIFO and are presented in pick order.
+Pops wait in a 4-entry buffer. A waiting pop counts as reached from the
+cycle after ``now`` has reached its key. The buffer presents the oldest
+reached pop, and when no pop is reached, the pop with the earliest key (the
+oldest of equal keys). Once presented, a pop stays presented and unchanged
+until ``pop_ready`` is asserted, even when another pop would now be chosen.
+The selector picks in round-robin order, and this buffer brings a burst of
+heads that become due together to the staging set in key order. Heads whose
+keys have already passed keep pick order, so a long burst of one key keeps
+its mix of slots. A pop with drop = 0 is presented only while
+the staging set has a free entry. A pop with drop = 1 never enters the
+staging set and is presented regardless. Selection pauses while either the
+buffer or the FIFO could not take every head already in the pipeline. The
+slot stays busy after its pop until the answering update takes effect.
 
 9.5 Staging and release
 -----------------------
@@ -281,7 +289,7 @@ in the following table for the large build.
 Test                 Heads      Within 6 cycles   Maximum    Uncontested heads
 ===================  =========  ================  =========  ==================
 calendar_latency     242        242               1          153, all at 1
-calendar_random      3,615      3,610             9          3, all at 1
-calendar_coincident  5,015      2,361             38         1, at 1
+calendar_random      3,615      3,614             7          3, all at 1
+calendar_coincident  5,015      2,362             38         1, at 1
 ===================  =========  ================  =========  ==================
 

@@ -84,7 +84,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] due_q;
   logic  [ SLOTS-1:0] busy_q;
   logic  [ SLOTS-1:0] passed_q;
-  time_t              key_q         [SLOTS];
+  time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
 
   logic  [SLOT_W-1:0] update_slot;
   logic  [SLOT_W-1:0] answer_slot;
@@ -300,33 +300,136 @@ module cht_calendar
       };
 
   // ===========================================================================
-  // Pop and check FIFOs
+  // Pop buffer
   // ===========================================================================
 
-  logic         pop_head_valid;
-  logic         pop_head_ready;
-  cht_cal_pop_t pop_head;
-  logic         staging_room;
+  // Picks come in round-robin order, not key order. The buffer offers its
+  // earliest key first so that a burst of heads due together reaches the
+  // age-ordered staging set in key order.
+  cht_cal_pop_t                  pop_entry_q         [FIFO_DEPTH];
+  logic         [FIFO_DEPTH-1:0] pop_full_q;
+  logic         [FIFO_DEPTH-1:0] pop_free_first;
+  logic         [FIFO_DEPTH-1:0] pop_earliest;
+  logic         [FIFO_DEPTH-1:0] pop_choice;
+  logic         [FIFO_DEPTH-1:0] pop_locked_select_q;
+  logic                          pop_locked_q;
+  logic                          pop_head_valid;
+  logic                          pop_head_ready;
+  cht_cal_pop_t                  pop_head;
+  logic                          staging_room;
 
-  cht_fifo #(
-      .DEPTH (FIFO_DEPTH),
-      .data_t(cht_cal_pop_t)
-  ) u_pop_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pop_push),
-      .in_ready (pop_fifo_ready),
-      .in_data  (pop_push_data),
-      .out_valid(pop_head_valid),
-      .out_ready(pop_head_ready),
-      .out_data (pop_head),
-      .count    (pop_count)
-  );
+  assign pop_fifo_ready = (pop_full_q != '1);
+
+  always_comb begin
+    logic lower_free;
+    lower_free = 1'b0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      pop_free_first[entry] = !pop_full_q[entry] && !lower_free;
+      lower_free = lower_free || !pop_full_q[entry];
+    end
+  end
+
+  always_comb begin
+    pop_count = '0;
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      pop_count = pop_count + FIFO_CNT_W'(pop_full_q[entry]);
+    end
+  end
+
+  // Pairwise key order and age of the waiting pops, set when the younger one
+  // is pushed, and a reached flag per pop. Keeping them in flip-flops leaves
+  // the key compares out of the pop path, which already holds the staging
+  // compare.
+  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_before_q;
+  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_older_q;
+  logic [FIFO_DEPTH-1:0]                 pop_reached_q;
+  logic [FIFO_DEPTH-1:0]                 push_before;
+
+  always_comb begin
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      push_before[entry] = time_before(pop_push_data.head.key, pop_entry_q[entry].head.key);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (pop_push && pop_free_first[entry]) begin
+        pop_reached_q[entry] <= time_reached(now, pop_push_data.head.key);
+        for (int other = 0; other < FIFO_DEPTH; other++) begin
+          pop_before_q[entry][other] <= push_before[other];
+          pop_before_q[other][entry] <= !push_before[other];
+          pop_older_q[entry][other]  <= 1'b0;
+          pop_older_q[other][entry]  <= 1'b1;
+        end
+      end else if (time_reached(now, pop_entry_q[entry].head.key)) begin
+        pop_reached_q[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Reached pops go first, oldest first, so that a burst of equal keys keeps
+  // pick order and its mix of slots. The rest go by key, oldest first on a tie.
+  always_comb begin
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      logic [FIFO_DEPTH-1:0] ahead;
+      for (int other = 0; other < FIFO_DEPTH; other++) begin
+        if (other == entry || !pop_full_q[other]) begin
+          ahead[other] = 1'b0;
+        end else if (pop_reached_q[other] && pop_reached_q[entry]) begin
+          ahead[other] = pop_older_q[other][entry];
+        end else if (pop_reached_q[other] || pop_reached_q[entry]) begin
+          ahead[other] = pop_reached_q[other];
+        end else begin
+          ahead[other] = pop_before_q[other][entry];
+        end
+      end
+      pop_earliest[entry] = pop_full_q[entry] && (ahead == '0);
+    end
+  end
+
+  // An offered pop stays offered until it is taken
+  assign pop_choice = pop_locked_q ? pop_locked_select_q : pop_earliest;
+  assign pop_head_valid = (pop_full_q != '0);
+
+  always_comb begin
+    pop_head = pop_entry_q[0];
+    for (int entry = 1; entry < FIFO_DEPTH; entry++) begin
+      if (pop_choice[entry]) begin
+        pop_head = pop_entry_q[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_full_q          <= '0;
+      pop_locked_q        <= 1'b0;
+      pop_locked_select_q <= '0;
+    end else begin
+      pop_full_q <= (pop_full_q & ~(pop_head_ready ? pop_choice : '0))
+                  | (pop_push ? pop_free_first : '0);
+      pop_locked_q <= pop_valid && !pop_ready;
+      pop_locked_select_q <= pop_choice;
+    end
+  end
+
+  // Entries need no reset, one is read only while its full flag is set
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+      if (pop_push && pop_free_first[entry]) begin
+        pop_entry_q[entry] <= pop_push_data;
+      end
+    end
+  end
 
   // Staging only grows through accepted pops, so a presented pop stays valid
   assign pop_valid      = pop_head_valid && (pop_head.drop || staging_room);
   assign pop_head_ready = pop_ready && (pop_head.drop || staging_room);
   assign pop            = pop_head;
+
+  // ===========================================================================
+  // Check FIFO
+  // ===========================================================================
 
   cht_fifo #(
       .DEPTH (FIFO_DEPTH),
@@ -454,6 +557,11 @@ module cht_calendar
 
   a_pop_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) pop_push |-> pop_fifo_ready);
+
+  a_pop_choice_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_head_valid |-> $onehot(
+      pop_choice & pop_full_q
+  ));
 
   a_check_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) check_push |-> check_fifo_ready);
