@@ -72,7 +72,7 @@ Free list          Prefetch read (allocation)     Free write
 Descriptor         Enqueue write                  Dequeue or expiry read
 Shaper link        Enqueue write                  Pop read
 Shaper tail        Enqueue read                   Pop read, enqueue write
-Stream occupancy   Enqueue read, slot update      Free read, second update
+Stream occupancy   Enqueue read, second update    Free read, slot update
 =================  =============================  =============================
 
 ``enq_ready`` can be asserted only in phase 0 and ``cal_pop_ready`` only in
@@ -205,8 +205,10 @@ is applied in cycle r + 3 of 7.2, which is the cycle after the frame's job is
 first offered when the job port is idle. When the admission and the free of
 one slot are on the same stream, they are applied to its occupancy as one
 update (old value + 1 - 1 for an admitted frame, old value - 1 otherwise), so
-no update is lost. Back-to-back frames of one stream see each other's updates
-through forwarding of every write still in flight.
+no update is lost. The occupancy RAM is written in the cycle after an update
+is applied, and a free of another stream one cycle later. Back-to-back frames
+of one stream see each other's updates through forwarding of every write
+still in flight.
 
 The unit recomputes shared_limit for both banks continuously, adding one
 minimum per cycle. A change of a minimum therefore reaches shared_limit

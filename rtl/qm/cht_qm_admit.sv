@@ -45,7 +45,7 @@ module cht_qm_admit
   localparam int STREAMS = CFG.streams;
   localparam int STREAM_BITS = $clog2(CFG.streams);
   localparam int POOL_LIMIT_W = COUNT_W + PORT_BITS + TC_W + 2;
-  localparam int THRESHOLD_W = COUNT_W + 7;
+  localparam int SCALED_W = COUNT_W + 8;
   localparam int TERMS = PORTS + NUM_TC;
   localparam int TERM_BITS = $clog2(TERMS);
   localparam int WAIT_W = 7;
@@ -120,6 +120,9 @@ module cht_qm_admit
   // ===========================================================================
   // Occupancy RAM
   // ===========================================================================
+  // The write port is driven from flip-flops because its nets reach every
+  // macro tile. Writes land one cycle after the update is applied, and every
+  // read forwards the writes still in flight.
 
   logic          clearing;
   stream_index_t clear_index;
@@ -131,9 +134,17 @@ module cht_qm_admit
   stream_index_t occ_write_address;
   count_t        occ_wdata;
 
+  logic          next_write_enable;
+  stream_index_t next_write_address;
+  count_t        next_wdata;
+
   logic          last_write_enable;
   stream_index_t last_write_address;
   count_t        last_write_data;
+
+  logic          deferred_valid;
+  stream_index_t deferred_address;
+  count_t        deferred_data;
 
   logic          enq_read;
   logic          free_read;
@@ -154,7 +165,7 @@ module cht_qm_admit
           clearing <= 1'b0;
         end
       end
-      if (!clearing && limit_ready) begin
+      if (!clearing && !occ_write_enable && limit_ready) begin
         init_done <= 1'b1;
       end
     end
@@ -189,16 +200,20 @@ module cht_qm_admit
       .wdata        (occ_wdata)
   );
 
-  // Last cycle's write, for reads that were issued in that cycle
+  // Write register and write history
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      occ_write_enable  <= 1'b0;
       last_write_enable <= 1'b0;
     end else begin
+      occ_write_enable  <= next_write_enable;
       last_write_enable <= occ_write_enable;
     end
   end
 
   always_ff @(posedge clk) begin
+    occ_write_address  <= next_write_address;
+    occ_wdata          <= next_wdata;
     last_write_address <= occ_write_address;
     last_write_data    <= occ_wdata;
   end
@@ -229,10 +244,14 @@ module cht_qm_admit
   tc_t                                stage1_class;
   cht_buffer_csr_t                    stage1_buffer;
   count_t                             stage1_occupancy;
+  logic                               stage1_over_share;
   logic                               stage1_share_fail;
   logic                               stage1_class_ok;
   logic                               stage1_port_ok;
   logic            [             3:0] stage1_alpha;
+  logic            [             3:0] stage1_alpha_magnitude;
+  count_t                             stage1_class_shared;
+  logic            [    SCALED_W-1:0] stage1_scaled_shared;
   logic            [POOL_LIMIT_W-1:0] stage1_free_difference;
   count_t                             stage1_shared_free;
 
@@ -241,21 +260,32 @@ module cht_qm_admit
   assign stage1_class  = stage1_enq.traffic_class;
   assign stage1_buffer = buffer[stage1_enq.bank];
 
-  // The write of this cycle is a registered second update, so it is safe to
-  // forward in the same cycle.
+  // Each candidate is compared with the share in parallel and the newest
+  // hit selects both value and result, to keep one compare in this stage.
+  // The deferred write never meets the current one on the same stream.
   always_comb begin
-    stage1_occupancy = occ_rdata;
+    stage1_occupancy  = occ_rdata;
+    stage1_over_share = occ_rdata >= stage1_enq.share;
     if (last_write_enable && last_write_address == stage1_stream) begin
-      stage1_occupancy = last_write_data;
+      stage1_occupancy  = last_write_data;
+      stage1_over_share = last_write_data >= stage1_enq.share;
     end
     if (occ_write_enable && occ_write_address == stage1_stream) begin
-      stage1_occupancy = occ_wdata;
+      stage1_occupancy  = occ_wdata;
+      stage1_over_share = occ_wdata >= stage1_enq.share;
+    end
+    if (deferred_valid && deferred_address == stage1_stream) begin
+      stage1_occupancy  = deferred_data;
+      stage1_over_share = deferred_data >= stage1_enq.share;
     end
   end
 
+  // Threshold test rewritten so the shift is taken here, on the counter:
+  // x < (F << a) equals (x >> a) < F, and x < (F >> b) equals
+  // ((x << b) | (2^b - 1)) < F.
   always_comb begin
     stage1_share_fail = stage1_enq.desc.stream_valid && (stage1_enq.share != '0) &&
-                        (stage1_occupancy >= stage1_enq.share);
+                        stage1_over_share;
     stage1_class_ok   = !stage1_enq.marked &&
                         (class_reserved[stage1_port][stage1_class] <
                          stage1_buffer.class_min[stage1_class]);
@@ -263,6 +293,14 @@ module cht_qm_admit
                         (port_reserved[stage1_port] < stage1_buffer.port_min[stage1_port]);
     stage1_alpha      = stage1_enq.marked ? stage1_buffer.marked_alpha[stage1_class]
                                           : stage1_buffer.alpha[stage1_class];
+    stage1_alpha_magnitude = stage1_alpha[3] ? (~stage1_alpha + 1'b1) : stage1_alpha;
+    stage1_class_shared = class_shared[stage1_port][stage1_class];
+    if (stage1_alpha[3]) begin
+      stage1_scaled_shared = (SCALED_W'(stage1_class_shared) << stage1_alpha_magnitude) |
+                             ((SCALED_W'(1) << stage1_alpha_magnitude) - 1'b1);
+    end else begin
+      stage1_scaled_shared = SCALED_W'(stage1_class_shared) >> stage1_alpha_magnitude;
+    end
     stage1_free_difference = shared_limit[stage1_enq.bank] - POOL_LIMIT_W'(shared_used);
     stage1_shared_free = stage1_free_difference[POOL_LIMIT_W-1] ? '0 : COUNT_W'(stage1_free_difference);
   end
@@ -271,15 +309,14 @@ module cht_qm_admit
   // Stage 2: decision and updates (phase 0)
   // ===========================================================================
 
-  logic         stage2_valid;
-  enq_t         stage2_enq;
-  count_t       stage2_occupancy;
-  logic         stage2_share_fail;
-  logic         stage2_class_ok;
-  logic         stage2_port_ok;
-  logic   [3:0] stage2_alpha;
-  count_t       stage2_shared_free;
-  count_t       stage2_class_shared;
+  logic                  stage2_valid;
+  enq_t                  stage2_enq;
+  count_t                stage2_occupancy;
+  logic                  stage2_share_fail;
+  logic                  stage2_class_ok;
+  logic                  stage2_port_ok;
+  logic   [SCALED_W-1:0] stage2_scaled_shared;
+  count_t                stage2_shared_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,31 +328,19 @@ module cht_qm_admit
 
   always_ff @(posedge clk) begin
     if (stage1_valid) begin
-      stage2_enq          <= stage1_enq;
-      stage2_occupancy    <= stage1_occupancy;
-      stage2_share_fail   <= stage1_share_fail;
-      stage2_class_ok     <= stage1_class_ok;
-      stage2_port_ok      <= stage1_port_ok;
-      stage2_alpha        <= stage1_alpha;
-      stage2_shared_free  <= stage1_shared_free;
-      stage2_class_shared <= class_shared[stage1_port][stage1_class];
+      stage2_enq           <= stage1_enq;
+      stage2_occupancy     <= stage1_occupancy;
+      stage2_share_fail    <= stage1_share_fail;
+      stage2_class_ok      <= stage1_class_ok;
+      stage2_port_ok       <= stage1_port_ok;
+      stage2_scaled_shared <= stage1_scaled_shared;
+      stage2_shared_free   <= stage1_shared_free;
     end
   end
 
-  logic [THRESHOLD_W-1:0] threshold;
-  logic                   shared_ok;
-  logic [            3:0] alpha_magnitude;
+  logic shared_ok;
 
-  assign alpha_magnitude = stage2_alpha[3] ? (~stage2_alpha + 1'b1) : stage2_alpha;
-
-  always_comb begin
-    if (stage2_alpha[3]) begin
-      threshold = THRESHOLD_W'(stage2_shared_free) >> alpha_magnitude;
-    end else begin
-      threshold = THRESHOLD_W'(stage2_shared_free) << alpha_magnitude;
-    end
-    shared_ok = THRESHOLD_W'(stage2_class_shared) < threshold;
-  end
+  assign shared_ok = stage2_scaled_shared < SCALED_W'(stage2_shared_free);
 
   always_comb begin
     decision_valid  = stage2_valid;
@@ -356,50 +381,51 @@ module cht_qm_admit
     end
   end
 
-  // Only last cycle's write can be missing, because this cycle's write is
-  // the free's own.
+  // The read was issued in the previous cycle, so the writes of that cycle
+  // and of this one are still to be merged. No deferred write is pending in
+  // phase 0.
   always_comb begin
     free2_occupancy = occ_rdata;
     if (last_write_enable && last_write_address == stream_index_t'(free2_entry.stream)) begin
       free2_occupancy = last_write_data;
     end
+    if (occ_write_enable && occ_write_address == stream_index_t'(free2_entry.stream)) begin
+      free2_occupancy = occ_wdata;
+    end
   end
 
-  logic          admit_count;
-  logic          free_count_stream;
-  logic          same_stream;
-  logic          deferred_valid;
-  stream_index_t deferred_address;
-  count_t        deferred_data;
+  logic admit_count;
+  logic free_count_stream;
+  logic same_stream;
 
   assign admit_count = decision_admit && stage2_enq.desc.stream_valid;
   assign free_count_stream = free2_valid && free2_entry.stream_valid;
   assign same_stream       = stream_index_t'(stage2_enq.desc.stream) ==
                              stream_index_t'(free2_entry.stream);
 
-  // Admission and free of one slot share the phase 0 write when they meet
-  // on one stream. A free of another stream is written in phase 1.
+  // Admission and free of one slot share one write when they meet on one
+  // stream. A free of another stream is deferred by one cycle.
   always_comb begin
-    occ_write_enable  = 1'b0;
-    occ_write_address = stream_index_t'(stage2_enq.desc.stream);
-    occ_wdata         = stage2_occupancy + 1'b1;
+    next_write_enable  = 1'b0;
+    next_write_address = stream_index_t'(stage2_enq.desc.stream);
+    next_wdata         = stage2_occupancy + 1'b1;
     if (clearing) begin
-      occ_write_enable  = 1'b1;
-      occ_write_address = clear_index;
-      occ_wdata         = '0;
+      next_write_enable  = 1'b1;
+      next_write_address = clear_index;
+      next_wdata         = '0;
     end else if (admit_count) begin
-      occ_write_enable = 1'b1;
+      next_write_enable = 1'b1;
       if (free_count_stream && same_stream) begin
-        occ_wdata = stage2_occupancy;
+        next_wdata = stage2_occupancy;
       end
     end else if (free_count_stream) begin
-      occ_write_enable  = 1'b1;
-      occ_write_address = stream_index_t'(free2_entry.stream);
-      occ_wdata         = free2_occupancy - 1'b1;
+      next_write_enable  = 1'b1;
+      next_write_address = stream_index_t'(free2_entry.stream);
+      next_wdata         = free2_occupancy - 1'b1;
     end else if (deferred_valid) begin
-      occ_write_enable  = 1'b1;
-      occ_write_address = deferred_address;
-      occ_wdata         = deferred_data;
+      next_write_enable  = 1'b1;
+      next_write_address = deferred_address;
+      next_wdata         = deferred_data;
     end
   end
 
@@ -522,13 +548,19 @@ module cht_qm_admit
           if (last_write_enable && last_write_address == table_index) begin
             table_value <= last_write_data;
           end
+          if (occ_write_enable && occ_write_address == table_index) begin
+            table_value <= occ_wdata;
+          end
           table_state <= TABLE_MERGE;
         end
         TABLE_MERGE: begin
           tbl_rsp.done  <= 1'b1;
           tbl_rsp.rdata <= TBL_DATA_W'(table_value);
-          if (last_write_enable && last_write_address == table_index) begin
-            tbl_rsp.rdata <= TBL_DATA_W'(last_write_data);
+          if (occ_write_enable && occ_write_address == table_index) begin
+            tbl_rsp.rdata <= TBL_DATA_W'(occ_wdata);
+          end
+          if (deferred_valid && deferred_address == table_index) begin
+            tbl_rsp.rdata <= TBL_DATA_W'(deferred_data);
           end
           table_state <= TABLE_DONE;
         end
@@ -569,6 +601,9 @@ module cht_qm_admit
   a_no_free_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(free_count_stream && !(admit_count && same_stream)) || free2_occupancy != '0);
+
+  a_deferred_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) !deferred_valid || phase);
 
   a_shared_bound :
   assert property (@(posedge clk) disable iff (!rst_n) shared_used <= COUNT_W'(CFG.descriptors));

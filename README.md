@@ -76,7 +76,7 @@ figures are before layout, with ideal clocks and no wire load.
 | Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops | top_throughput_large |
 | Burst of 2,000 descriptors | 2.0 cycles each | 1.999 per enqueue, 1.995 per release | top_throughput_large |
 | Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early; worst 6 cycles in 600 samples | top_release_latency_large |
-| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 12 cycles, 5 of 2,148 entries above 6 | top_release_flood_large (known issue) |
+| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 10 cycles, 2 entries above 6 | top_release_flood_large (known issue) |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Register-to-register setup slack at 2,083 ps, slow corner | no negative slack | +982 ps (calendar) to +1,352 ps | make -C syn synth-unit |
 | Calendar cells, large build | none | 356,245 cells, 16 macros | make -C syn synth-unit UNIT=cht_calendar |
@@ -91,8 +91,7 @@ netlist have not been run.
 | Profile meter engine, regulators, dampers, CBS, DRR, gates, statistics tables and the two-phase shadow swap are not present | Later work; specified in doc/interface.rst sections 5, 6 and 10 |
 | Isolation, three-hop chain, meter, regulator, damper and swap tests are planned | They need the units above |
 | Drop reasons 6, 7 and 8 cannot occur, and no head is held for a check at the top level | No meter or regulator in this release; the calendar and queue manager paths are covered by unit tests |
-| top_release_flood_large: 5 of 2,148 entries later than 6 cycles, worst 12 | The calendar picks due heads in slot order and pops one per slot, so a head popped after its key leaves late under a line-rate release load |
-| top_release_latency_contention_small: one entry 8 cycles after its key | Same cause as above, under contention |
+| top_release_flood_large: 2 entries later than 6 cycles, worst 10 | Under a line-rate release load a head can be popped after its key, because pops are one per 2-cycle slot and due heads are picked in slot order; not yet analysed further |
 | Coincident keys beyond the pop rate leave late (calendar_coincident: worst 38 cycles) | One pop per 2-cycle slot limits how many heads with one key can be staged before it |
 | Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
 | The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue, so the byte count could drift |
