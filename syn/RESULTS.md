@@ -65,13 +65,15 @@ picoseconds and negative values are misses.
 | cht_tx_select     |   8,856 |      0 |       944.7 |      -28 |               1,139 |      -6 |
 | cht_stream_filter |  11,324 |      8 |    28,335.4 |      -28 |               1,352 |     -12 |
 | cht_regs          |  36,863 |      0 |     4,711.7 |      393 |               1,312 |     -12 |
-| cht_qm            | 161,748 |    120 |   300,273.1 |   -1,024 |              -1,024 |     -12 |
+| cht_qm            | 159,578 |    120 |   299,958   |      112 |                 521 |     -12 |
 | cht_calendar      | 356,245 |     16 |    48,515.9 |      190 |                 982 |      14 |
 
 Each row was measured by `make -C syn synth-unit UNIT=<unit>`. The
+cht_qm row was measured after the admission was re-pipelined; the path that
+missed by 1,024 ps before (stage2_class_ok to stage2_share_fail) is gone, and
+the worst path into or out of the admission registers has +986 ps. The
 cht_calendar row comes from an earlier revision of `cht_calendar.sv` than the
-one committed. The committed revision is refused by the flow, as described in
-section 5.
+one committed, and the committed revision has not been synthesized yet.
 
 ## 4. Worst Paths
 
@@ -95,9 +97,7 @@ logic depth in cells between launch and capture.
 | cht_regs          |   393 |    11 | status[62] (port)         | u_core.u_counters.length_count[223]   |
 | cht_regs          |   393 |    13 | status[54] (port)         | u_core.u_counters.read_count[136]     |
 | cht_regs          |   394 |    12 | status[62] (port)         | u_core.u_counters.drop_count[319]     |
-| cht_qm            | -1024 |    19 | u_admit.stage2_class_ok   | u_admit.stage2_share_fail             |
-| cht_qm            |  -927 |    18 | u_admit.stage2_class_ok   | u_admit.stage2_occupancy[3]           |
-| cht_qm            |  -927 |    18 | u_admit.stage2_class_ok   | u_admit.stage2_occupancy[2]           |
+| cht_qm            |   112 |     - | u_shaper.enqueue1_sq[0]   | cal_update[102] (port)                |
 | cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[76] (port)              |
 | cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[74] (port)              |
 | cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[72] (port)              |
@@ -111,7 +111,7 @@ The worst register-to-register setup path of each unit is listed below.
 | cht_tx_select     | 1,139 |    17 | sized[33]                 | outstanding[219]                    |
 | cht_stream_filter | 1,352 |    10 | lookup_valid              | u_table bank 0 macro addr_in[0]     |
 | cht_regs          | 1,312 |    13 | u_core.kind[4]            | u_core.u_counters.fcs_count[49]     |
-| cht_qm            | -1024 |    19 | u_admit.stage2_class_ok   | u_admit.stage2_share_fail           |
+| cht_qm            |   521 |     - | u_shaper.enqueue2_link    | shaper link RAM macro address pin   |
 | cht_calendar      |   982 |    20 | phase_q[1]                | due_q[594]                          |
 
 ## 5. Known Issues
@@ -120,28 +120,23 @@ The open timing and synthesis issues are listed below.
 
 | Design        | Issue                                                                                           | Measured by                                   |
 |---------------|-------------------------------------------------------------------------------------------------|-----------------------------------------------|
-| cht_qm        | Setup misses 2,083 ps at WC by 1,024 ps on a register-to-register path in the admission stage    | `make -C syn synth-unit UNIT=cht_qm`          |
-| cht_calendar  | The committed revision is refused by the flow, because `key_q` (1,024 x 32 bits) is inferred as a 32,768-bit memory | `make -C syn synth-unit UNIT=cht_calendar` |
-| cht_tm        | The full large build is refused for the same `u_calendar.key_q` memory, so it has no figures    | `make -C syn synth`                           |
+| cht_qm        | 480 max-slew violations before buffering, 66 of them on the occupancy RAM write nets; the occupancy RAM output feeds the share compare without a register | `make -C syn synth-unit UNIT=cht_qm` |
+| cht_calendar  | An earlier revision was refused by the flow because `key_q` (1,024 x 32 bits) was inferred as a 32,768-bit memory; the array is now packed, and the committed revision has not been synthesized | `make -C syn synth-unit UNIT=cht_calendar` |
+| cht_tm        | The full large build has not been synthesized since that change, so it has no figures            | `make -C syn synth`                           |
 | cht_editor    | Port-to-port setup miss of 172 ps from m_axis_tready to mac_bytes at the unit's port budget     | `make -C syn synth-unit UNIT=cht_editor`      |
 | cht_tx_select | Port-to-port setup miss of 28 ps from enable to dequeue_valid at the unit's port budget         | `make -C syn synth-unit UNIT=cht_tx_select`   |
 | cht_stream_filter | Port-to-port setup miss of 28 ps from enable to desc_ready at the unit's port budget        | `make -C syn synth-unit UNIT=cht_stream_filter` |
 | all units but cht_calendar | Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to an output port      | each unit's `synth-unit` run                  |
 | cht_calendar, cht_qm | Both units are past 40,000 cells, and `make -C syn pnr` lays them out at full size, which is not expected to fit the machine | cell counts above |
 
-The cht_qm path runs from the stage 2 admission decision (stage2_class_ok
-through decision_admit and admit_count) into the occupancy write select
-(occ_write_enable, occ_write_address, occ_wdata), then back through the
-stage 1 forwarding compare and the share compare into stage2_share_fail. In
-one cycle it holds the decision, a stream address compare, the occupancy
-increment select and the share compare. The unbuffered write address net
-(fanout 35, 162 fF, mostly RAM macro pins) takes 1,546 ps of it, and the rest
-adds up to about 1,550 ps. Whether buffering in layout closes the path is not
-known. The same run reports 418 max-slew violations before buffering, on the
-occupancy RAM's write address and data nets. No other unit reports one.
+The cht_qm admission path that missed by 1,024 ps held the decision, a
+stream address compare, the occupancy increment select and the share compare
+in one cycle, behind an unbuffered write address net to 32 register-file
+macros. The admission now drives the RAM's write port from flip-flops and
+compares each forwarding candidate with the share in parallel.
 
 The following have not been run:
 
 - `make -C syn pnr`, so there is no layout, routing, DRC or post-layout slack.
-- `make -C syn synth` to completion, because the flow refuses the design.
+- `make -C syn synth` to completion on the committed design.
 - The gate-level test of the synthesized netlist in Icarus.
