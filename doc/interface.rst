@@ -1,0 +1,2287 @@
+##################################
+Chamois-TM interface specification
+##################################
+
+1. Overview
+===========
+
+1.1 Function
+------------
+
+Chamois-TM is the egress traffic manager of a time-sensitive Ethernet
+bridge. It is placed between the forwarding pipeline and the MACs and holds
+descriptors, never frame data. A frame stays in the packet buffer until
+transmission selection picks it. The block then issues a read request, and
+the frame passes through the port's egress editor on its way to the MAC.
+
+Every accepted descriptor takes one of two routes. A frame of a shaped
+latency class is filtered, given an eligibility time and placed in a shaper
+queue. The eligibility calendar moves the head of each shaper queue into its
+transmission queue once its eligibility time has been reached. A frame of an
+unshaped class is filtered and placed straight in its transmission queue.
+Transmission selection serves the eight transmission queues of each port.
+
+Both builds are generated from one configuration. The sizes are listed in the
+following table.
+
+============================================  ===========  ===========
+Parameter                                     Large build  Small build
+============================================  ===========  ===========
+Ports                                         16           8
+Line rate per port                            10 Gb/s      2.5 Gb/s
+Streams and token-bucket regulators           4,096        1,024
+Profile meters                                1,024        256
+Descriptors                                   16,384       4,096
+Shaper queues (egress x ingress x 4 classes)  1,024        256
+Transmission queues (egress x 8 classes)      128          64
+Core clock                                    480 MHz      480 MHz
+============================================  ===========  ===========
+
+1.2 Release contents
+--------------------
+
+The following units are present in this release: time base, register file,
+stream filter, queue manager with buffer admission, eligibility calendar,
+strict-priority transmission selection and the egress editor. The profile
+meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
+deficit round robin, time-aware gates, statistics tables and the two-phase
+shadow swap are specified in sections 5 and 6 and in the relevant unit
+sections but are not present. In this release the eligibility time of every
+frame equals its processing timestamp (t5), no frame is marked, and no head
+is held for a meter check.
+
+1.3 Ports
+---------
+
+The ports of ``cht_tm`` are listed in the following table. All core-side
+ports are synchronous to ``clk``. The descriptor, read-request and discard
+structs are defined in ``cht_pkg`` and passed to the top as type parameters.
+``P`` is the number of ports of the build.
+
+========================  =======  ==============  ====================================
+Port                      Dir      Width           Function
+========================  =======  ==============  ====================================
+clk                       in       1               Core clock
+rst_n                     in       1               Core reset, active low, asynchronous
+desc_valid, desc_ready    in, out  1, 1            Descriptor handshake
+desc                      in       cht_desc_t      Descriptor (table 1.4)
+rdreq_valid, rdreq_ready  out, in  1, 1            Read-request handshake
+rdreq                     out      cht_rdreq_t     Egress port, frame handle, length
+discard_valid, .._ready   out, in  1, 1            Discard handshake
+discard                   out      cht_discard_t   Frame handle, stream, reason
+s_axis_t*                 in       P x AXI4-S      Frame data from the packet buffer
+m_axis_t*                 out      P x AXI4-S      Frame data to the MACs
+local_time                out      32              Local time in ticks
+sync_time                 in       64              Synchronized time in nanoseconds
+sync_time_valid           in       1               Synchronized time is valid
+pclk, presetn             in       1, 1            APB clock and reset, active low
+psel .. pslverr           APB4     16-bit address  Configuration (section 3)
+irq                       out      1               Level interrupt (section 3)
+========================  =======  ==============  ====================================
+
+Each AXI4-Stream port carries ``tvalid``, ``tready``, 64-bit ``tdata``, 8-bit
+``tkeep``, ``tlast`` and ``tuser``. Byte 0 of a frame is carried in
+``tdata[7:0]``. ``tkeep`` is contiguous from bit 0 and only the last beat of
+a frame may be partial. On the input, ``tuser`` reports a read error of the
+packet buffer. On the output, ``tuser`` aborts the frame.
+
+1.4 Descriptor
+--------------
+
+A descriptor carries the fields listed in the following table.
+
+==============  =====  ==========================================================
+Field           Bits   Meaning
+==============  =====  ==========================================================
+stream_valid    1      The stream handle is valid
+stream          12     Stream handle
+ingress_port    4      Ingress port
+egress_port     4      Egress port
+pcp             3      Received priority
+length          14     Frame length in bytes including the FCS
+rx_time         32     Receive timestamp t3, local time in ticks
+proc_time       32     Processing timestamp t5, local time in ticks (arrival)
+handle          16     Frame handle in the packet buffer
+tag_present     1      The frame carries a delay tag (parsed upstream)
+tag_delay       32     Delay field of that tag in ticks
+==============  =====  ==========================================================
+
+The forwarding pipeline stamps descriptors in order, so ``proc_time`` must
+not decrease from one descriptor of an ingress port to the next. The
+calendar relies on this, because eligibility times never decrease along a
+shaper queue. An unshaped frame has no eligibility time. It enters its
+transmission queue when it is accepted, and its t1 is the local time of that
+append.
+
+1.5 Handshakes
+--------------
+
+Every valid/ready port follows the AXI rule. A transfer takes place in a
+cycle in which valid and ready are both high. Once valid is asserted, it and
+the data stay unchanged until the transfer. Ready may depend on valid, and
+valid never depends on ready.
+
+1.6 Frame life
+--------------
+
+Every accepted descriptor ends in exactly one read request or exactly one
+discard. A discard reports the first reason found, in the order of table
+1.6. The packet buffer frees the frame after a discard, and after it has
+streamed the frame for a read request. The order between discards and read
+requests of different frames is free. Read requests of one shaper queue
+leave in the order in which their descriptors were accepted, and so do read
+requests of one unshaped transmission queue.
+
+The drop reasons and their codes are listed in the following table.
+
+====  ===============  ===========================================================
+Code  Name             Cause
+====  ===============  ===========================================================
+1     malformed        Port out of range or length out of range (section 4)
+2     stream           Stream handle out of range or stream disabled
+3     priority         Received priority differs from the stream's
+4     oversize         Length above the stream's maximum SDU
+5     class map        Traffic class of the wrong kind for the frame's route
+6     meter            Meter verdict drop (section 5)
+7     nonconforming    Damped frame later than its damper time (section 6)
+8     residence        Eligibility beyond the maximum residence time
+9     share            Stream holds its whole share of descriptors
+10    buffer           No guaranteed or shared buffer space
+11    head expiry      Held head past its residence deadline (section 9)
+====  ===============  ===========================================================
+
+Codes 6, 7 and 8 are not produced in this release. Every drop before
+admission happens in the stream filter or at buffer admission. Head expiry is
+the only discard after admission.
+
+1.7 Time
+--------
+
+Local time counts ticks of the time base (section 2) and wraps at 2^32. Two
+times a and b are compared by the sign of the 32-bit difference a - b, so any
+two times in flight must be within 2^31 ticks of each other. Every programmed
+duration is limited to less than 2^30 ticks.
+
+1.8 Throughput
+--------------
+
+The block is built around a slot of two core cycles. In every slot it can
+accept one descriptor, release one shaper-queue head into its transmission
+queue, dequeue one frame for transmission and free one descriptor. With all
+ports of the large build at 64-byte line rate the load is 238.1 M frames per
+second against 240 M slots per second.
+
+1.9 Resets and initialization
+-----------------------------
+
+The core (``clk``, ``rst_n``) and the APB interface (``pclk``, ``presetn``)
+are separate reset domains. A core reset alone clears every queue, every
+counter and every configuration register and table. While ``rst_n`` is low,
+and until initialization ends, no core-side port accepts a transfer
+(``desc_ready``, ``rdreq_valid``, ``discard_valid``, every ``s_axis_tready``
+and every ``m_axis_tvalid`` are low). After ``rst_n`` rises the block clears
+its state memories and builds its free list, which takes one cycle per
+descriptor plus a few cycles (about 16,400 cycles in the large build and
+4,100 in the small build). ``rst_n`` is also the ARESETn of every frame
+stream and of the read-request and discard ports. A frame in progress on
+either side at a core reset is abandoned, so the packet buffer drops any
+partial frame it was sending and reclaims every frame it had handed over,
+and the MAC aborts any open frame.
+
+An APB reset alone aborts the APB transfer in progress and leaves the core
+and its configuration running. The register section (section 3) states the
+outcome of every access that meets a reset, and the first access after each
+reset.
+
+2. Time base
+============
+
+The time base (cht_time_base) keeps the 32-bit local time ``now`` in ticks.
+A prescaler schedules one tick every PRESCALE core cycles. A scheduled tick
+first enters a look-ahead copy of local time and reaches ``now`` exactly
+L = 16 cycles later (CFG.lookahead_cycles), so the look-ahead copy always
+shows the value that ``now`` will have L cycles later. Local time drives the
+``local_time`` port and every time comparison of the block. Software can
+load local time and can take a snapshot of local and synchronized time in
+one cycle.
+
+2.1 Signals
+-----------
+
+The time base connects to the register file and to the other units through
+the signals listed in the following table. All of them are synchronous to
+``clk``.
+
+====================  ====  =====  ===============================================
+Signal                Dir   Width  Function
+====================  ====  =====  ===============================================
+prescale              in    16     Core cycles per tick (csr.prescale)
+ctl.time_load         in    1      Load local time, one-cycle command
+ctl.time_value        in    32     Value loaded by ctl.time_load
+ctl.capture           in    1      Take a snapshot, one-cycle command
+sync_time             in    64     Synchronized time in nanoseconds
+sync_time_valid       in    1      Synchronized time is valid
+now                   out   32     Local time in ticks, also ``local_time``
+lookahead             out   32     Local time as it will be L cycles later
+tick                  out   1      ``now`` advanced by one in this cycle
+time_loaded           out   1      ``now`` was loaded in this cycle
+capture_local         out   32     ``now`` at the last capture
+capture_sync          out   64     ``sync_time`` at the last capture
+capture_sync_valid    out   1      ``sync_time_valid`` at the last capture
+====================  ====  =====  ===============================================
+
+2.2 Prescaler
+-------------
+
+The prescaler period P is the value of ``prescale``, and a value of 0 is
+treated as 1. The register file refuses to write 0, so the zero case is only
+reached through a direct connection. The prescaler holds a cycle count g,
+which is 0 after reset. In every cycle a tick is scheduled when g + 1 is
+greater than or equal to P, and g is then set to 0. Otherwise g is
+incremented. With a constant P, a tick is scheduled in every P-th cycle, and
+with P = 1 in every cycle, starting with the first cycle after reset.
+
+A change of ``prescale`` takes effect in the first cycle in which the new
+value is present. It changes only when later ticks are scheduled. When P is
+lowered below g + 1, a tick is scheduled in that cycle. Ticks that are
+already scheduled are not affected, so a change of P reaches ``now`` L cycles
+after it reaches ``lookahead``.
+
+2.3 Local time and look-ahead
+-----------------------------
+
+A tick scheduled in cycle c is added to ``lookahead`` from cycle c + 2 and to
+``now`` from cycle c + 2 + L. The ``tick`` output is asserted in the cycle in
+which ``now`` shows the new value, cycle c + 2 + L. Both counters wrap from
+0xFFFF_FFFF to 0.
+
+The look-ahead time of cycle c equals ``now`` of cycle c + L whenever no time
+load is issued in cycles c to c + L - 1. This holds for every prescale value
+and across prescale changes, because both counters count the same scheduled
+ticks. Users can therefore compare a time with ``lookahead`` to learn L
+cycles in advance that ``now`` will have reached it.
+
+Reset sets ``now``, ``lookahead``, g and the capture outputs to 0, clears
+``tick`` and ``time_loaded`` and discards every scheduled tick. Because the
+first tick needs L + 2 cycles to reach ``now``, ``now`` is 0 for at least
+L + 2 cycles after reset.
+
+2.4 Time load
+-------------
+
+A time load issued in cycle c (``ctl.time_load`` high) sets ``now`` to
+``ctl.time_value`` in cycle c + 1 and asserts ``time_loaded`` for one cycle,
+in cycle c + 1. The prescaler count and the scheduled ticks are kept. A tick
+that would have reached ``now`` in cycle c + 1 is lost, and ``tick`` is not
+asserted in that cycle. ``lookahead`` of cycle c + 1 is ``ctl.time_value``
+plus the number of ticks scheduled in cycles c - L to c - 1, which are the
+ticks that will still reach ``now``. The rule of 2.3 therefore holds again
+from cycle c + 1.
+
+Users with stored times react to ``time_loaded``, for example with the expiry
+sweeps of section 6. The register file accepts a time load only while the
+block is idle (section 3.3.3).
+
+2.5 Snapshot
+------------
+
+A capture issued in cycle c (``ctl.capture`` high) loads ``capture_local``
+with ``now`` of cycle c, and ``capture_sync`` and ``capture_sync_valid`` with
+``sync_time`` and ``sync_time_valid`` of cycle c. The three outputs change
+together in cycle c + 1 and hold their values until the next capture. A
+capture in the same cycle as a time load records the local time from before
+the load. The synchronized time input is synchronous to ``clk`` and is
+sampled without a synchronizer.
+
+3. Register file
+================
+
+The register file (cht_regs) is an APB4 slave in the pclk domain in front
+of a register bank in the core clock domain. Every APB transfer is carried to
+the core by a four-phase request and acknowledge handshake. The request and
+acknowledge bits pass two-stage synchronizers, and the address, write data
+and read data are held stable while they are sampled on the other side. The
+register bank drives the configuration (csr), the single-cycle commands
+(ctl) and the table bus, keeps the event counters and raises the interrupt.
+The C header sw/cht_regs.h contains every address, field and reset value of
+this section.
+
+3.1 APB transfers
+-----------------
+
+Addresses are 16-bit byte addresses of 32-bit registers. A transfer always
+has at least one wait state, and PREADY is asserted for exactly one cycle at
+its end. The access is applied in the core exactly once, when the core side
+executes it, and its response is returned with PREADY. PSLVERR is asserted
+with PREADY for the cases listed below, and a transfer with PSLVERR changes
+no register and issues no command. A read with PSLVERR returns 0.
+
+The following conditions complete a transfer with PSLVERR.
+
+=====================================  ==========================================
+Condition                              Applies to
+=====================================  ==========================================
+Core in reset or init_done low         every transfer
+paddr[1:0] not zero                    every transfer
+Address not in the map                 every transfer (see 3.2)
+pstrb not 4'hF                         writes (partial writes are not supported)
+Register is read-only                  writes
+Field value not allowed                writes to PRESCALE, PORT_EDIT_MODE,
+                                       TBL_SELECT (see 3.3)
+Block not idle                         writes of COMMAND with TIME_LOAD set
+=====================================  ==========================================
+
+pprot is ignored. Reserved bits are written as don't care and read as 0.
+Reads of a write-only register return 0 without error.
+
+Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
+after its access phase starts. A transfer that touches the table window while
+a table operation is in progress waits, with PREADY low, until that operation
+is done (3.6). Transfers are served one at a time in order, so a register
+written by one transfer is seen by the next read.
+
+3.2 Register map
+----------------
+
+The registers are listed in the following table. The port index p runs from
+0 to CFG.ports - 1, the traffic class c from 0 to 7, and the drop reason r from
+0 to 11. Addresses of ports at or above CFG.ports are not mapped. Types are RW
+(read and write), RO (read only, writes give PSLVERR), WO (write only, reads
+return 0) and W1C (write 1 to clear).
+
+================  ==========================  ====  ==========================
+Address           Name                        Type  Reset
+================  ==========================  ====  ==========================
+0x0000            ID                          RO    0x4354_4D01
+0x0004            BUILD_PORTS                 RO    build value
+0x0008            BUILD_LINE_RATE             RO    build value
+0x000C            BUILD_STREAMS               RO    build value
+0x0010            BUILD_METERS                RO    build value
+0x0014            BUILD_DESCRIPTORS           RO    build value
+0x0018            SCRATCH                     RW    0x0000_0000
+0x0020            CONTROL                     RW    0x0000_0001
+0x0024            PRESCALE                    RW    0x0000_0001
+0x0028            TAG_ETHERTYPE               RW    0x0000_88B5
+0x002C            MAX_FRAME                   RW    0x0000_05F2 (1522)
+0x0030            COMMAND                     WO    0
+0x0034            TIME_LOAD_VALUE             RW    0x0000_0000
+0x0040            STATUS                      RO    live
+0x0044            NOW                         RO    live
+0x0048            CAPTURE_LOCAL               RO    live
+0x004C            CAPTURE_SYNC_LOW            RO    live
+0x0050            CAPTURE_SYNC_HIGH           RO    live
+0x0054            CAPTURE_SYNC_VALID          RO    live
+0x0058            FREE_COUNT                  RO    live
+0x0060            IRQ_STATUS                  W1C   0x0000_0000
+0x0064            IRQ_ENABLE                  RW    0x0000_0000
+0x0068            IRQ_DROP_SELECT             RW    0x0000_0FFE
+0x0080            TBL_SELECT                  RW    0x0000_0000
+0x0084            TBL_INDEX                   RW    0x0000_0000
+0x0088 + 4k       TBL_DATA[k], k = 0 to 3     RW    0x0000_0000
+0x0098            TBL_COMMAND                 WO    0
+0x009C            TBL_STATUS                  RO    0x0000_0000
+0x0100 + 4r       DROP_COUNT[r]               RW    0x0000_0000
+0x0200 + 16p      FCS_ERROR_COUNT[p]          RW    0x0000_0000
+0x0204 + 16p      READ_ERROR_COUNT[p]         RW    0x0000_0000
+0x0208 + 16p      LENGTH_ERROR_COUNT[p]       RW    0x0000_0000
+0x1000 + 32p      PORT_EDIT_MODE[p]           RW    0x0000_0000
+0x1004 + 32p      PORT_PCP_TC_MAP[p]          RW    0x006D_2240
+0x1008 + 32p      PORT_LC_TC_MAP[p]           RW    0x0000_0977
+0x100C + 32p      PORT_TC_SHAPED[p]           RW    0x0000_00F0
+0x1010 + 32p      PORT_BYTE_LIMIT[p]          RW    0x0000_00C0 (192)
+0x1014 + 32p      PORT_TICKS_PER_BYTE[p]      RW    see 3.3.5
+0x2000 + 4c       CLASS_MIN[c]                RW    0x0000_0008
+0x2040 + 4p       PORT_MIN[p]                 RW    0x0000_0020
+0x2080            ALPHA                       RW    0x0000_0000
+0x2084            MARKED_ALPHA                RW    0xFFFF_FFFF
+================  ==========================  ====  ==========================
+
+Every other address, including DROP_COUNT[12] to DROP_COUNT[15] and the gaps
+between the listed registers, is not mapped.
+
+3.3 Register descriptions
+-------------------------
+
+3.3.1 Identification
+~~~~~~~~~~~~~~~~~~~~
+
+ID reads 0x4354_4D01. The build registers hold the sizes of the build, given
+in the following table.
+
+==================  ========  ======================  ===========  ===========
+Register            Bits      Field                   Large build  Small build
+==================  ========  ======================  ===========  ===========
+BUILD_PORTS         [7:0]     ports                   16           8
+BUILD_PORTS         [15:8]    latency classes         4            4
+BUILD_PORTS         [23:16]   traffic classes         8            8
+BUILD_LINE_RATE     [31:0]    line rate in Mb/s       10000        2500
+BUILD_STREAMS       [31:0]    streams                 4096         1024
+BUILD_METERS        [31:0]    meters                  1024         256
+BUILD_DESCRIPTORS   [31:0]    descriptors             16384        4096
+==================  ========  ======================  ===========  ===========
+
+SCRATCH is a plain 32-bit register with no effect on the block.
+
+3.3.2 Global configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The global configuration fields drive csr as listed below.
+
+================  =======  ===================  ===============================
+Register          Bits     csr field            Meaning
+================  =======  ===================  ===============================
+CONTROL           [0]      intake_enable        Descriptor intake enabled
+PRESCALE          [15:0]   prescale             Core cycles per tick. Writing 0
+                                                gives PSLVERR.
+TAG_ETHERTYPE     [15:0]   tag_ethertype        EtherType of the delay tag
+MAX_FRAME         [13:0]   max_frame            Largest frame in bytes,
+                                                including FCS
+================  =======  ===================  ===============================
+
+The reset EtherType 0x88B5 is the IEEE 802 local experimental EtherType 1,
+which a network must replace with its own assigned value.
+
+3.3.3 Commands
+~~~~~~~~~~~~~~
+
+A write of COMMAND issues each command whose bit is set, all in the same core
+cycle, as a one-cycle pulse on ctl. The bits are given in the following table.
+
+=====  ===========  ==========================================================
+Bit    Name         Action
+=====  ===========  ==========================================================
+0      TIME_LOAD    ctl.time_load, with ctl.time_value = TIME_LOAD_VALUE
+1      CAPTURE      ctl.capture, snapshot of local and synchronized time
+2      SWAP         ctl.swap, active_bank is inverted (3.5)
+=====  ===========  ==========================================================
+
+A write with TIME_LOAD set is accepted only while the block is idle, which
+means that CONTROL.intake_enable is 0 and the free descriptor count equals
+BUILD_DESCRIPTORS. Otherwise the whole write gives PSLVERR and no command
+is issued. ctl.time_value always carries TIME_LOAD_VALUE.
+
+3.3.4 Status
+~~~~~~~~~~~~
+
+The status registers read live core values at the time the transfer is
+executed, as listed below.
+
+===================  =======  ===============================================
+Register             Bits     Value
+===================  =======  ===============================================
+STATUS               [0]      init_done (reads 1, see 3.8)
+STATUS               [1]      swap_pending (always 0 in this build, see 3.5)
+STATUS               [2]      active_bank
+STATUS               [3]      idle, as defined in 3.3.3
+NOW                  [31:0]   local time in ticks
+CAPTURE_LOCAL        [31:0]   local time at the last capture
+CAPTURE_SYNC_LOW     [31:0]   synchronized time at the last capture, low word
+CAPTURE_SYNC_HIGH    [31:0]   synchronized time at the last capture, high word
+CAPTURE_SYNC_VALID   [0]      synchronized time was valid at the capture
+FREE_COUNT           [14:0]   free descriptors
+===================  =======  ===============================================
+
+The capture values are held by the time base between captures, so the two
+words of the synchronized time always belong to one snapshot.
+
+3.3.5 Port configuration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port p has the registers given in the following table, which drive
+csr.port[p].
+
+======================  =======  ================  ==========================
+Register                Bits     csr field         Meaning
+======================  =======  ================  ==========================
+PORT_EDIT_MODE          [1:0]    edit_mode         0 transparent, 1 insert,
+                                                   2 strip. Writing 3 gives
+                                                   PSLVERR.
+PORT_PCP_TC_MAP         [23:0]   pcp_tc_map        Class of PCP n at
+                                                   bits 3n+2 to 3n
+PORT_LC_TC_MAP          [11:0]   lc_tc_map         Class of latency class l
+                                                   at bits 3l+2 to 3l
+PORT_TC_SHAPED          [7:0]    tc_shaped         Bit c set: class c takes
+                                                   released frames
+PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes not yet
+                                                   accepted by the MAC
+PORT_TICKS_PER_BYTE     [23:0]   ticks_per_byte    Unsigned Q8.16
+======================  =======  ================  ==========================
+
+The reset maps send PCP 0 and 1 to class 0, PCP 2 and 3 to class 1, PCP 4
+and 5 to class 2 and PCP 6 and 7 to class 3, and latency class l to traffic
+class 7 - l. Classes 4 to 7 are shaped at reset. The reset ticks_per_byte is
+the line rate at one tick per 480 MHz cycle, rounded to the nearest Q8.16
+value. It is 0x00_624E (0.384) in the large build and 0x01_8937 (1.536) in
+the small build.
+
+3.3.6 Buffer thresholds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer thresholds are double banked. APB writes and reads the shadow bank,
+csr.buffer[!active_bank], as listed below.
+
+==============  =========================  ======================  ==========
+Register        Bits                       csr field               Reset
+==============  =========================  ======================  ==========
+CLASS_MIN[c]    [14:0]                     class_min[c]            8
+PORT_MIN[p]     [14:0]                     port_min[p]             32
+ALPHA           [4c+3:4c] for class c      alpha[c]                0
+MARKED_ALPHA    [4c+3:4c] for class c      marked_alpha[c]         4'hF
+==============  =========================  ======================  ==========
+
+Both banks take the reset values. The alphas are signed base-2 logarithms,
+so the reset gives each class a factor of 1 and marked frames a factor of
+1/2. The minimums are in descriptors. The sums of all minimums are 1,536 of
+16,384 descriptors in the large build and 768 of 4,096 in the small build,
+which leaves the rest of the buffer to the dynamic thresholds. How the queue
+manager applies these values is specified in its own section.
+
+3.4 Counters and interrupts
+---------------------------
+
+Every counter is a 32-bit register that wraps from 0xFFFF_FFFF to 0. The
+counters count the core events listed below, at most one per counter per core
+cycle.
+
+======================  ==================================================
+Counter                 Event
+======================  ==================================================
+DROP_COUNT[r]           status.drop_event with status.drop_reason = r
+FCS_ERROR_COUNT[p]      status.fcs_error[p]
+READ_ERROR_COUNT[p]     status.read_error[p]
+LENGTH_ERROR_COUNT[p]   status.length_error[p]
+======================  ==================================================
+
+A write loads the counter with the written value. An event in the same core
+cycle as the write is added to the written value, so no event is lost. An
+event becomes visible to reads at most 2 core cycles after it occurs, and a
+drop reason from 12 to 15 is not counted.
+
+IRQ_STATUS holds sticky event flags, which are listed in the following table.
+A flag is set by its event and cleared by writing 1 to its bit. When an event
+and a clear meet in one core cycle, the flag stays set. irq is a level,
+synchronous to clk, equal to the OR of IRQ_STATUS AND IRQ_ENABLE, and it
+follows a change of either register within 2 core cycles.
+
+=====  ============  =========================================================
+Bit    Name          Set by
+=====  ============  =========================================================
+0      DROP          a discard whose reason r has bit r of IRQ_DROP_SELECT set
+1      FCS_ERROR     status.fcs_error of any port
+2      READ_ERROR    status.read_error of any port
+3      LENGTH_ERROR  status.length_error of any port
+4      SWAP_DONE     a bank swap taking effect
+5      TABLE_DONE    the end of a table operation (3.6)
+=====  ============  =========================================================
+
+IRQ_DROP_SELECT has one bit per drop reason, bits 11 to 0. Its reset value
+selects every reason except DROP_NONE.
+
+3.5 Shadow banks
+----------------
+
+The core uses csr.buffer[active_bank] and the active bank of every banked
+table. APB writes and reads the other, shadow bank. A write of COMMAND with
+SWAP set inverts active_bank in the core cycle in which ctl.swap is asserted,
+and sets IRQ_STATUS.SWAP_DONE. After a swap the new shadow bank still holds
+the contents of the bank that was active before.
+
+The two-phase swap is not built. In this build STATUS.swap_pending always
+reads 0, and APB access to the new shadow bank is allowed at once after the
+swap, even while descriptors issued before the swap still use it.
+
+3.6 Table window
+----------------
+
+Tables are read and written through a window of one entry. TBL_SELECT
+bits [3:0] hold the table number, TBL_INDEX bits [15:0] the entry index and
+TBL_DATA[0] to TBL_DATA[3] the 128-bit entry, with TBL_DATA[k] holding bits
+32k+31 to 32k. A write of TBL_COMMAND starts the operation, as a write of the
+entry when bit 0 is 1 and as a read when bit 0 is 0.
+
+The operation is placed on the table bus with table_id = TBL_SELECT, index =
+TBL_INDEX, wdata = TBL_DATA and bank = the shadow bank at the time of the
+command (tables without banks ignore it). The request is held until
+tbl_rsp.done. A read then loads tbl_rsp.rdata into TBL_DATA. TBL_STATUS bit 0
+(busy) is 1 from the command until done, and TABLE_DONE is set at done.
+
+The TBL_COMMAND write itself completes at once. Any later transfer to
+TBL_SELECT, TBL_INDEX, TBL_DATA or TBL_COMMAND waits with PREADY low until
+the operation is done and is then executed, so a read of TBL_DATA after a read
+command returns the entry. TBL_STATUS and every other register stay
+accessible during the operation. The owner of each table answers within 512
+core cycles, which bounds the extra wait of one window transfer to 512 core
+cycles.
+
+Only the tables present in the build can be selected. Writing another table
+number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The tables
+of this build are listed below.
+
+=====  ==============  ========================  =============================
+Table  Name            Owner                     Access
+=====  ==============  ========================  =============================
+0      TBL_STREAM      stream filter             read and write, banked
+5      TBL_OCCUPANCY   queue manager             read only (a write is
+                                                 answered and changes nothing)
+=====  ==============  ========================  =============================
+
+The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
+Software writes them as 0, and the stream table returns them as 0.
+
+=================  ===========  ===================  =======================
+Field              Entry bits   Window word, bits    Width
+=================  ===========  ===================  =======================
+share              [14:0]       TBL_DATA[0] [14:0]   15
+damp               [15]         TBL_DATA[0] [15]     1
+latency_class      [17:16]      TBL_DATA[0] [17:16]  2
+shaped             [18]         TBL_DATA[0] [18]     1
+regulator          [30:19]      TBL_DATA[0] [30:19]  12
+regulator_valid    [31]         TBL_DATA[0] [31]     1
+meter              [41:32]      TBL_DATA[1] [9:0]    10
+meter_valid        [42]         TBL_DATA[1] [10]     1
+max_sdu            [56:43]      TBL_DATA[1] [24:11]  14
+pcp                [59:57]      TBL_DATA[1] [27:25]  3
+pcp_check          [60]         TBL_DATA[1] [28]     1
+enable             [61]         TBL_DATA[1] [29]     1
+=================  ===========  ===================  =======================
+
+3.7 Request order in the core
+-----------------------------
+
+Only one APB transfer is executed at a time, so two transfers never meet on
+one register. A transfer and a core event can meet on a register in one core
+cycle, with the outcomes given below.
+
+=========================================  ==================================
+Meeting                                    Outcome
+=========================================  ==================================
+Counter write and counter event            written value + 1
+IRQ_STATUS clear and event of that flag    flag stays set
+Swap during a table operation              the operation keeps the bank it
+                                           was issued with
+Table done and a waiting window transfer   the transfer is executed after
+                                           TBL_DATA has been loaded
+=========================================  ==================================
+
+The idle condition of a time load is sampled in the core cycle in which the
+write is executed.
+
+3.8 Resets and initialization
+-----------------------------
+
+The two resets are independent. presetn resets only the APB side and rst_n
+resets only the core side, including the whole configuration. presetn must
+stay low for at least 4 clk cycles and rst_n for at least 4 pclk cycles.
+
+A core reset (rst_n low) returns every register to its reset value, clears
+the counters, IRQ_STATUS, the table window and its busy bit, sets active_bank
+to 0 and drops any table request and irq. A transfer in progress when rst_n
+falls completes with PSLVERR, or with its normal response if the core had
+already executed it. A transfer that was waiting when the reset started is
+never executed after it. Every transfer that ends while rst_n is low or
+before init_done rises completes with PSLVERR and changes nothing, including
+one whose access phase starts in the first pclk cycle after rst_n rises. A
+transfer whose access phase starts after init_done has been high for 4 pclk
+cycles is executed normally, and a transfer in between can have either
+outcome.
+
+An APB reset (presetn low) aborts the transfer in progress and deasserts
+PREADY and PSLVERR. The core and its configuration keep running. An aborted
+write is either applied in full or not at all, and an aborted table command
+either runs to completion or is not issued. A transfer whose access phase
+starts in the first pclk cycle after presetn rises is executed normally. It
+may wait up to one pending table operation longer than usual.
+
+Because init_done must be high before any transfer is executed, STATUS bit 0
+always reads 1.
+
+4. Stream filter
+================
+
+The stream filter (cht_stream_filter) is the first stage of the descriptor
+pipeline. It takes each descriptor through a two-entry intake buffer, looks
+up its stream in the stream table, checks it and resolves its traffic class.
+A descriptor that passes every check leaves as an enqueue record for the
+queue manager. A descriptor that fails a check leaves on the discard port
+with the reason of the first failed check. Every accepted descriptor leaves
+exactly once, on one of the two outputs.
+
+4.1 Stream table
+----------------
+
+The stream table has CFG.streams entries in each of two banks (4,096 in the
+large build and 1,024 in the small build). Each bank is a single-port RAM.
+The entry (cht_stream_entry_t, 62 bits) contains the fields listed in the
+following table. Their placement in the table window is given in section 3.6.
+
+================  =====  ======================================================
+Field             Bits   Meaning
+================  =====  ======================================================
+enable            1      The stream is enabled
+pcp_check         1      The received priority must equal pcp
+pcp               3      Expected priority
+max_sdu           14     Largest frame length in bytes, including the FCS
+meter_valid       1      The stream has a profile meter
+meter             10     Meter number
+regulator_valid   1      The stream has a token-bucket regulator
+regulator         12     Regulator number
+shaped            1      The stream takes the shaped route
+latency_class     2      Latency class of a shaped stream
+damp              1      The stream is damped
+share             15     Largest number of descriptors the stream may hold
+================  =====  ======================================================
+
+The bank is the value of ``csr.active_bank`` in the cycle in which the
+descriptor is accepted (``desc_valid`` and ``desc_ready`` high). It is carried
+in the enqueue record, so every later table lookup of the descriptor uses the
+same bank. A swap therefore never splits one descriptor across two banks.
+
+4.2 Checks
+----------
+
+The checks are applied in the order of the following table, and the first
+one that fails gives the discard reason. The port registers named in the
+table are those of the descriptor's egress port, csr.port[egress_port].
+``entry`` is the stream table entry of the descriptor's stream in its bank.
+
+=====  ================  ======================================================
+Order  Reason            The descriptor fails when
+=====  ================  ======================================================
+1      malformed (1)     ingress_port or egress_port is CFG.ports or more,
+                         or length is below 64, or length is above
+                         MAX_FRAME, or edit_mode is insert, tag_present is 0
+                         and length + 8 is above MAX_FRAME
+2      stream (2)        stream_valid is 1 and either stream is CFG.streams
+                         or more or entry.enable is 0
+3      priority (3)      stream_valid is 1, entry.pcp_check is 1 and pcp
+                         differs from entry.pcp
+4      oversize (4)      stream_valid is 1 and length is above entry.max_sdu
+5      class map (5)     bit TC of tc_shaped differs from the route bit S
+=====  ================  ======================================================
+
+The route bit S is 1 when stream_valid and entry.shaped are both 1, which
+selects the shaped route. The traffic class TC of a shaped frame is field
+entry.latency_class of lc_tc_map. The traffic class of an unshaped frame is
+field pcp of pcp_tc_map. A class marked in tc_shaped takes released frames
+only and every other class takes unshaped frames only, so a frame whose class
+has the other kind is dropped with reason class map.
+
+A descriptor with stream_valid = 0 is unshaped best-effort traffic. It has no
+stream entry, no meter, no regulator and a share of 0, which means that no
+share check is made for it. It can fail checks 1 and 5 only.
+
+4.3 Enqueue record
+------------------
+
+A descriptor that passes every check leaves on the enqueue port. The fields
+of the enqueue record (cht_enq_t) are set as listed in the following table.
+Fields that come from the stream entry are 0 when stream_valid is 0.
+
+================  ===========================================================
+Field             Value
+================  ===========================================================
+desc              The descriptor, unchanged
+bank              The bank of 4.1
+shaped            S of 4.2
+latency_class     entry.latency_class when S is 1, otherwise 0
+traffic_class     TC of 4.2
+meter_valid       entry.meter_valid
+meter             entry.meter when entry.meter_valid is 1, otherwise 0
+hold              0
+regulator_valid   entry.regulator_valid
+regulator         entry.regulator when entry.regulator_valid is 1,
+                  otherwise 0
+damp              entry.damp
+share             entry.share
+marked            0
+eligibility       desc.proc_time (t5)
+deadline          desc.proc_time (t5)
+================  ===========================================================
+
+In this release no meter, regulator or damper follows the filter, so the
+eligibility time is the arrival time and no frame is marked or held. The
+discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
+desc.stream unchanged, and the reason of 4.2.
+
+4.4 Timing and order
+--------------------
+
+The filter accepts one descriptor in every two cycles without limit while
+both outputs are ready in every cycle. A descriptor accepted in cycle h
+presents its result in cycle h + 4 or h + 5 when no descriptor is ahead of it
+and both outputs are ready.
+
+Each output presents its results in the order in which the descriptors were
+accepted. The order between the two outputs is free. Each output is placed
+behind a queue of four results. A descriptor enters the lookup only when both
+queues have room for it and for every descriptor ahead of it, so a stalled
+output holds back the other one once four results are waiting. The intake
+buffer then fills, and ``desc_ready`` falls.
+
+MAX_FRAME and the port registers are sampled once for each descriptor, in
+one cycle after its acceptance and before its result is presented. A change
+of these registers while a descriptor of the affected port is in the filter
+may or may not apply to it.
+
+4.5 Table access
+----------------
+
+The APB table window reaches the stream table through the table bus. The
+filter answers requests with table_id = TBL_STREAM and leaves ``tbl_rsp`` at 0
+for every other table. The request selects the bank with ``bank``, the entry
+with ``index`` and carries the packed entry in ``wdata[61:0]``.
+
+The cycles of the filter alternate between lookup cycles and table cycles,
+starting with a lookup cycle in cycle 0 of 4.6. Descriptor lookups read a bank in
+lookup cycles only, and the table bus reads or writes a bank in table cycles
+only, so the two never meet on a RAM. The filter takes a valid table request
+in the first table cycle in which no earlier request is in progress and
+initialization has ended. It asserts ``tbl_rsp.done`` for one cycle, 3 cycles
+after it took the request, which is 3 or 4 cycles after ``tbl_req.valid``
+rose. A read returns the entry in ``rdata[61:0]`` with the upper bits 0, and a
+write returns ``rdata`` = 0. ``rdata`` is 0 in every cycle without done. A
+request that is still valid in the cycle after done is taken as a new
+request.
+
+A write to an index of CFG.streams or more is ignored and a read of such an
+index returns 0, and both are answered as usual.
+
+A write takes effect in the table cycle in which it is taken, and a lookup
+sees every write taken in an earlier cycle. A write answered before a
+descriptor is accepted is seen by that descriptor. A write whose request
+rises after the descriptor's result has been presented is not. For a write
+in between, the outcome is free. Software avoids the case by writing only the
+shadow bank.
+
+4.6 Reset and initialization
+----------------------------
+
+While ``rst_n`` is low, ``desc_ready``, ``enq_valid``, ``discard_valid`` and
+``tbl_rsp.done`` are low. After ``rst_n`` rises the filter writes 0 to every
+entry of both banks, one index of both banks per cycle. Counting the first
+cycle with ``rst_n`` high as cycle 0, index k is written in cycle k and
+``init_done`` rises in cycle CFG.streams. Every stream is therefore disabled until software writes its entry.
+``desc_ready`` stays low until ``init_done`` is high and the ``enable`` input
+(the block's init_done) is high. Table requests wait until ``init_done``.
+
+5. Profile meter engine
+=======================
+
+The profile meter engine is not present in this release. This section fixes
+its arithmetic so that the stream table, the calendar and the reference model
+can be built against it.
+
+5.1 History ring
+----------------
+
+Each meter keeps a ring of 32 cumulative sums and a state word with the
+running sum S and the last granule G in which the meter was touched. Sums
+count bytes (the frame length including the FCS) or frames, as the meter's
+mode selects, and wrap at 2^36. A granule lasts 2^k ticks, with k programmed
+per meter from 0 to 25, so the granule number of a time t is t >> k and no
+division is needed.
+
+Ring entry E[n mod 32] holds the value of S at the end of granule n. The
+value at offset i of the ring, R(i), is S for i = 0 and E[(g - i) mod 32]
+for i from 1 to 32, where g is the current granule number. A window is a
+pair of offsets (a, b) with a < b, and its count is (R(a) - R(b)) mod 2^36,
+the traffic admitted in granules g - b + 1 to g.
+
+A jumping window has a period of 2^j granules (j from 0 to 5). Its near
+offset is 0 and its far offset is (g mod 2^j) + 1, so its count covers the
+granules since the start of the current period.
+
+5.2 Verdict
+-----------
+
+Each of the four windows compares its count plus the frame's contribution
+(its length, or 1 for a frame meter) with its 36-bit threshold. Window w sets
+bit w of a 4-bit index when the sum is greater than the threshold. The index
+selects one of 16 entries of the meter's admit table, each of which is pass,
+mark or drop. A passed or marked frame adds its contribution to S. A dropped
+frame changes nothing and is discarded with reason meter.
+
+The three classic schemes are programs of this table. A leaky bucket of rate
+r and depth d uses one window of 2^m granules with threshold d and drops
+when it is exceeded. A jumping window uses one jumping window. The
+multi-window shift-register scheme uses up to four windows of different
+lengths and drops when any of them is exceeded.
+
+5.3 Lazy update and sweeper
+---------------------------
+
+A ring is brought current when it is checked. When g is later than G, the
+entries for granules G to g - 1 read as S, because nothing was admitted in
+them. When g - G is 32 or more, every entry reads as S. The entries are
+written back in the same check when the frame is admitted, and G becomes g.
+
+A background sweeper visits every meter at least once every 2^(31 - k) - 64
+granules of that meter. When it finds g - G of 32 or more it sets G to
+g - 32, which leaves every count unchanged and keeps the lag from aliasing
+modulo the width of the granule number. The sweeper touches only the state
+word.
+
+5.4 Range of the sums
+---------------------
+
+A window spans at most 32 granules. The programmed k must satisfy
+2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles.
+At 160 Gb/s a core cycle carries at most 41.7 bytes, so no window can
+collect 4.5 x 10^10 bytes or more, and the 36-bit modular difference never
+wraps inside a window. A 24-bit sum would wrap after 16.8 MB, which a 10 Gb/s
+stream collects in 13.4 ms.
+
+5.5 Hold mode
+-------------
+
+A meter in hold mode is not checked at enqueue. Its frames enter their shaper
+queue with the check flag of their head record set and a residence deadline
+equal to the processing timestamp plus the meter's hold limit (less than
+2^30 ticks). When the calendar selects such a head, it sends a head check
+with the head's key as the check time (section 9). A pass or mark verdict
+releases the head. A drop verdict means hold, and the answer carries the
+start of the meter's next granule as the head's new key. A held head is
+never popped from its shaper queue, so no later frame of that queue can pass
+it. When local time has reached the deadline of a head selected for a check,
+the head is discarded with reason head expiry instead.
+
+Head checks of one meter dated within the look-ahead of each other may be
+evaluated in either order, and a check is never dated before the meter's
+last granule.
+
+6. Regulators and dampers
+=========================
+
+The token-bucket regulators and the jitter dampers are not present in this
+release. This section fixes their arithmetic. In this release the eligibility
+time of every frame is its processing timestamp t5.
+
+6.1 Token-bucket regulator
+--------------------------
+
+Each regulator follows the asynchronous traffic shaping algorithm of IEEE
+802.1Qcr. It is programmed with a rate as ticks per byte (unsigned Q8.16),
+a committed burst in bytes and a maximum residence time in ticks (less than
+2^30). Its state is the bucket empty time BET. For a frame of length L that
+arrives at t (its processing timestamp), the durations are rounded up to
+whole ticks:
+
+* length recovery duration LRD = L x ticks per byte,
+* empty-to-full duration EFD = burst x ticks per byte,
+* scheduler eligibility time SET = BET + LRD,
+* bucket full time BFT = BET + EFD.
+
+The frame's eligibility time is the latest of t, SET, the damper time t7 of
+section 6.2 (when the stream is damped) and the group eligibility time GE of
+its shaper queue. When the eligibility time is later than t plus the
+maximum residence time, the frame is discarded with reason residence and BET
+and GE are unchanged. Otherwise GE becomes the eligibility time, and BET
+becomes BET + LRD when the eligibility time is before BFT, or the
+eligibility time minus EFD plus LRD when it is not.
+
+A damped frame whose SET is later than both t and t7 + 2 is discarded with
+reason nonconforming before any update, and BET and GE are unchanged. The
+2-tick allowance covers rounding of the durations. Without this rule a
+stream that exceeds its contract would raise the group eligibility time of
+its shaper queue, and a conforming stream that shares the queue would wait
+past its delta.
+
+6.2 Damper
+----------
+
+The damper holds a frame to t7 = t1 + delta, where t1 is the previous hop's
+transmission-queue entry seen in local time and delta is programmed per
+egress port and latency class. The upstream age of a frame is the saturating
+32-bit sum A = tag delay + link delay of the ingress port + (t5 - t3). A
+missing tag counts as a delay of zero. When A is at least delta, the frame is
+late, it is eligible at t5, and the late-tag counter of its shaper queue
+increments. Otherwise t7 = t5 + (delta - A). No time is ever formed from a
+tag delay modulo 2^32, so a tag of 2^31 + 1 or of all ones gives a late frame
+and never a time far in the future.
+
+6.3 Expiry of stored times
+--------------------------
+
+Bucket empty times and group eligibility times are stored, and after an idle
+period of 2^31 ticks they would compare as future times. An expiry sweep in
+idle slots therefore rewrites any stored time older than now - 2^30 as
+now - 2^30, which changes no outcome. Initialization writes now - 2^30, so
+every bucket starts full. A load of local time expires every stored time in
+one sweep and holds descriptor intake until the sweep ends.
+
+7. Queue manager
+================
+
+The queue manager (cht_qm) owns the descriptor pool. It admits or refuses
+each enqueue record from the stream filter, keeps the shaper queues, moves
+released heads and unshaped frames into the transmission queues (section 8),
+and turns every dequeue from transmission selection into a job for the port's
+editor and a read request for the packet buffer. Frame data never passes it.
+
+The pool has CFG.descriptors entries (16,384 in the large build and 4,096 in
+the small build). An admitted frame holds one descriptor number from its
+admission until its job and read request are issued, or until it is
+discarded as an expired head. The state of the unit is kept in the memories
+listed in the following table.
+
+=================  ================  ========  ===========================================
+Memory             Entries           Type      Contents
+=================  ================  ========  ===========================================
+Free list          CFG.descriptors   1RW       Free descriptor numbers, first in first out
+Descriptor         CFG.descriptors   1RW       Handle, stream, egress port, classes, pool
+Shaper link        CFG.descriptors   1RW       Head record (cht_head_t) of the successor
+Shaper tail        shaper queues     1R1W      Tail descriptor of each shaper queue
+Stream occupancy   CFG.streams       1R1W      Descriptors held by each stream
+=================  ================  ========  ===========================================
+
+The non-empty flag of every shaper queue and the occupancy counters of
+ports and classes are flip-flops. The transmission queues and their link
+RAMs belong to cht_qm_txq and are specified in section 8.
+
+7.1 Ports
+---------
+
+The ports are listed in the following table. Every port is synchronous to
+``clk``. A valid/ready port follows the rule of section 1.
+``cal_update_valid`` has no ready and is asserted for one cycle per update.
+
+==================  ====  ===================  ==================================================
+Port                Dir   Type                 Function
+==================  ====  ===================  ==================================================
+clk, rst_n          in                         Core clock, active-low asynchronous reset
+csr                 in    cht_csr_t            Buffer thresholds (csr.buffer)
+now                 in    time_t               Local time, t1 of unshaped frames
+init_done           out   logic                Free list built, the unit takes transfers
+free_count          out   count_t              Descriptors in the free list
+enq_*               in    cht_enq_t            Enqueue record from the filter, valid/ready
+discard_*           out   cht_discard_t        Refused or expired frame, valid/ready
+cal_update_*        out   cht_cal_update_t     New head or empty queue, valid only
+cal_pop_*           in    cht_cal_pop_t        Head taken by the calendar, valid/ready
+release_*           in    cht_release_t        Staged head to append, valid/ready
+tq_nonempty         out   NUM_TQ bits          From section 8
+tq_head             out   NUM_TQ records       From section 8
+dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
+rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
+tbl_req, tbl_rsp    in,   table bus            Stream occupancy reads
+                    out
+==================  ====  ===================  ==================================================
+
+7.2 Slot timing
+---------------
+
+The unit works in slots of two cycles. A phase bit is 0 in the first cycle
+after ``rst_n`` rises and toggles in every cycle. A cycle with phase 0 is the
+first cycle of a slot. The following table gives the cycle in which each
+operation uses each port of a memory, so that every single-port RAM is
+accessed at most twice per slot.
+
+=================  =============================  =============================
+Memory             Phase 0                        Phase 1
+=================  =============================  =============================
+Free list          Prefetch read (allocation)     Free write
+Descriptor         Enqueue write                  Dequeue or expiry read
+Shaper link        Enqueue write                  Pop read
+Shaper tail        Enqueue read                   Pop read, enqueue write
+Stream occupancy   Enqueue read, second update    Free read, slot update
+=================  =============================  =============================
+
+``enq_ready`` can be asserted only in phase 0 and ``cal_pop_ready`` only in
+phase 1, so at most one enqueue and one pop are accepted per slot. Releases
+and dequeues are passed to section 8 in any cycle, and section 8 limits
+dequeues to one in two cycles.
+
+The latencies of an enqueue accepted in cycle t, a pop accepted in cycle u
+and a descriptor read in cycle r (phase 1) are listed in the following table.
+They are exact when no output is stalled.
+
+==============  ===============================================================
+Cycle           Event
+==============  ===============================================================
+t               Enqueue accepted, stream occupancy read
+t + 1           Admission counters sampled
+t + 2           Decision, allocation, descriptor write, counters updated,
+                unshaped append queued with t1 = ``now`` of cycle t + 2
+t + 3           ``cal_update`` (set = 1) when the shaper queue was empty,
+                unshaped append offered to section 8
+t + 4           Refusal on the discard port
+u + 1           ``cal_update`` answering the pop
+r + 1           Job and read request queued, expiry discard queued
+r + 2           Job and read request offered, free list written
+r + 3           Free applied to the occupancy and admission counters
+                (expiry discard offered on the discard port)
+==============  ===============================================================
+
+7.3 Initialization and reset
+----------------------------
+
+A low ``rst_n`` clears every shaper queue, every counter, every output queue
+and the free list. After ``rst_n`` rises the unit writes descriptor numbers 0
+to CFG.descriptors - 1 into the free list and zero into every stream
+occupancy entry, one of each per cycle, and then fills a prefetch buffer of
+four entries. ``init_done`` rises when this is done, at most
+CFG.descriptors + 16 cycles after ``rst_n`` rises, and stays high until the
+next reset. ``free_count`` then equals CFG.descriptors. Until ``init_done`` is high,
+``enq_ready``, ``cal_pop_ready``, ``release_ready`` and ``dequeue_ready`` are
+low and no output is valid. The descriptor and link RAMs are not cleared,
+because every entry is written before it is read.
+
+7.4 Free list
+-------------
+
+The free list is a FIFO of descriptor numbers. Its head is held in a
+prefetch buffer of four flip-flop entries, refilled from the RAM in phase 0.
+A free in phase 1 is written to the RAM, or straight into the prefetch
+buffer when the RAM part is empty and the buffer has room. An allocation
+takes the oldest entry of the prefetch buffer. ``free_count`` counts every
+entry of the RAM, the prefetch buffer and the refill read in flight. It
+falls by one in the cycle after an allocation and rises by one in the cycle
+after a free, so ``free_count`` plus the number of held descriptors equals
+CFG.descriptors in every cycle after ``init_done``.
+
+7.5 Buffer admission
+--------------------
+
+Each admitted frame is charged to one of three pools: the reserve of its
+egress port and traffic class, the reserve of its egress port, or the shared
+pool. The pool is stored with the descriptor, so the free returns the
+descriptor to the pool it came from whatever the thresholds are by then.
+The counters of the following table hold the charges. They are 15-bit
+flip-flop counters, except the stream occupancy, which is a RAM.
+
+======================  ==============  ===================================================
+Counter                 Index           Counts
+======================  ==============  ===================================================
+occupancy[s]            stream          Held descriptors of stream s (stream_valid = 1)
+class_reserved[p][c]    port, class     Held descriptors charged to the reserve of (p, c)
+port_reserved[p]        port            Held descriptors charged to the reserve of p
+class_shared[p][c]      port, class     Held descriptors of (p, c) charged to the shared pool
+shared_used                             Held descriptors charged to the shared pool
+======================  ==============  ===================================================
+
+For an enqueue record e, let p = e.desc.egress_port, c = e.traffic_class,
+s = e.desc.stream and B = csr.buffer[e.bank]. The size of the shared pool
+and the part of it that is free are
+
+.. code-block:: text
+
+   shared_limit = CFG.descriptors - (sum of B.port_min[q] for q < CFG.ports)
+                                  - CFG.ports * (sum of B.class_min[k] for k < 8)
+   shared_free  = max(0, shared_limit - shared_used)
+
+with signed arithmetic. Every guaranteed minimum that is not yet used is
+therefore kept out of the shared pool, so each minimum can still be reached
+when the pool is exhausted. The threshold of a 4-bit signed base-2 logarithm
+a (-8 to 7) is
+
+.. code-block:: text
+
+   T(a) = shared_free << a      when a >= 0
+   T(a) = shared_free >> (-a)   when a < 0   (rounded down)
+
+and it is compared as an unsigned number of 22 bits. The decision is taken
+by the first rule of the following table that applies.
+
+=====  =======================================================  =================
+Rule   Condition                                                Result
+=====  =======================================================  =================
+1      e.desc.stream_valid = 1, e.share != 0 and                Refused, share
+       occupancy[s] >= e.share
+2      e.marked = 0 and class_reserved[p][c] < B.class_min[c]   Class reserve
+3      e.marked = 0 and port_reserved[p] < B.port_min[p]        Port reserve
+4      e.marked = 0 and class_shared[p][c] < T(B.alpha[c])      Shared pool
+5      e.marked = 1 and class_shared[p][c] <                    Shared pool
+       T(B.marked_alpha[c])
+6      Otherwise                                                Refused, buffer
+=====  =======================================================  =================
+
+A frame admitted by rules 2 to 5 is refused with reason buffer instead when
+``free_count`` is 0 in the decision cycle. This can only happen after the
+minimums of the active bank were raised above the free pool. A share of 0
+means that the stream has no share check. The occupancy of a frame with
+stream_valid = 0 is not counted.
+
+An admission adds one to occupancy[s] (when stream_valid = 1) and to the
+counter of its pool, and to shared_used for the shared pool. A free
+subtracts one from the same counters. A refused frame leaves every counter
+unchanged and is reported on the discard port with reason share (9) or
+buffer (10) and its handle, stream_valid and stream.
+
+The counters used by the decision of an enqueue accepted in cycle t are
+those at the start of cycle t + 1, and the minimums and alphas are those of
+csr.buffer in cycle t + 1. The counters include the admission of the
+enqueue one slot earlier and every free applied up to the end of cycle t. In
+each slot the admission is therefore decided before that slot's free. A free
+is applied in cycle r + 3 of 7.2, which is the cycle after the frame's job is
+first offered when the job port is idle. When the admission and the free of
+one slot are on the same stream, they are applied to its occupancy as one
+update (old value + 1 - 1 for an admitted frame, old value - 1 otherwise), so
+no update is lost. The occupancy RAM is written in the cycle after an update
+is applied, and a free of another stream one cycle later. Back-to-back frames
+of one stream see each other's updates through forwarding of every write
+still in flight.
+
+The unit recomputes shared_limit for both banks continuously, adding one
+minimum per cycle. A change of a minimum therefore reaches shared_limit
+within 2 * (CFG.ports + 8) + 2 cycles (50 in the large build and 34 in the
+small build).
+
+7.6 Shaper queues
+-----------------
+
+There is one shaper queue per (egress port, ingress port, latency class),
+sq = (egress_port * CFG.ports + ingress_port) * 4 + latency_class. A queue is
+a singly linked list of descriptors. The link entry of descriptor X holds the
+head record (cht_head_t) of the frame that follows X, and the ``id`` field of
+that record is the next pointer. The tail of each queue is held in the tail
+RAM and its non-empty flag in a flip-flop. The head itself lives in the
+calendar (section 9), which has exactly one entry for every non-empty queue.
+
+The head record of an admitted shaped frame is formed as listed in the
+following table.
+
+===============  =========================
+Field            Value
+===============  =========================
+id               Allocated descriptor
+key              e.eligibility
+length           e.desc.length
+traffic_class    e.traffic_class
+marked           e.marked
+tag_present      e.desc.tag_present
+check            e.hold
+meter            e.meter
+deadline         e.deadline
+===============  =========================
+
+An enqueue to an empty queue sets its flag and its tail and sends
+``cal_update`` with set = 1 and the new record. An enqueue to a non-empty
+queue writes the new record into the link entry of the old tail and moves
+the tail. No update is sent.
+
+A pop names the queue and its head record. The unit reads the head's link
+entry and the queue's tail. When the tail is the head, the queue becomes
+empty and ``cal_update`` is sent with set = 0 and a zero record. Otherwise it
+is sent with set = 1 and the successor record from the link entry. Every
+accepted pop is answered by exactly one ``cal_update`` for its queue in the
+cycle after it is accepted, so updates answer pops in pop order.
+``cal_update_valid`` has no ready. Updates for enqueues are sent in phase 1
+and answers to pops in phase 0, so at most one update is sent per cycle.
+
+An enqueue and a pop of the same one-element queue can meet in any order.
+The outcome depends only on which one is applied first, as follows.
+
+* The pop is applied first when it is accepted in cycle t + 1 or earlier,
+  with t the cycle in which the enqueue was accepted. The pop empties the
+  queue and is answered with set = 0. The enqueue then finds the queue
+  empty and sends set = 1 with its own record in cycle t + 3.
+* The enqueue is applied first when the pop is accepted in cycle t + 3 or
+  later. The enqueue links its record to the head, and the pop is answered
+  with set = 1 and the enqueued record.
+
+In the first case the calendar sees an empty queue followed by a new head.
+In the second case the enqueued frame becomes the successor. In neither
+case is a descriptor lost or named twice.
+
+7.7 Held-head expiry
+--------------------
+
+A pop with drop = 1 unlinks its head exactly like any other pop and is
+answered in the same way. The head's descriptor is then read in a phase 1
+cycle in which dequeue does not read, freed, and reported on the discard port
+with reason head expiry (11) and the handle, stream_valid and stream of the
+descriptor. Expiry reads take the descriptor RAM before waiting dequeue
+reads. ``cal_pop_ready`` is low while two expired heads are still waiting
+for their descriptor read or for the discard port.
+
+Refusals leave the discard port in enqueue order and expiry discards in pop
+order. The two kinds share the port round robin, and the order between them
+is free.
+
+7.8 Release and unshaped append
+-------------------------------
+
+A release entry from the calendar is passed to the shaped append port of
+section 8 in the same cycle, with tq = egress_port * 8 +
+head.traffic_class and record {head.id, head.key, head.length,
+head.marked, head.tag_present}. The egress port is sq shifted right by
+log2(CFG.ports) + 2. ``release_ready`` is ``shaped_ready`` of section 8 once
+``init_done`` is high.
+
+An admitted unshaped frame is appended to tq = egress_port * 8 +
+traffic_class with t1 = ``now`` of its decision cycle. The appends wait in a
+queue of two entries in front of the unshaped append port of section 8, and
+the admission results wait in a queue of two entries in front of the
+discard port. ``enq_ready`` is low when either queue has no room for the
+enqueue and every enqueue still being decided.
+
+7.9 Dequeue
+-----------
+
+A dequeue is passed to section 8 with tq = port * 8 + traffic_class. Section
+8 answers it with the popped record, which is held in a queue of four
+entries until its descriptor is read in phase 1. The cycle after the read,
+the job and the read request are placed in their own output queues of four
+entries, and the descriptor is freed (7.4, 7.5). The job and read request
+fields are listed in the following table.
+
+=================  =========================================================
+Field              Value
+=================  =========================================================
+job.port           Egress port of the descriptor
+job.handle         Descriptor handle
+job.length         Popped record length
+job.t1             Popped record t1
+job.tag_present    Popped record tag_present
+job.marked         Popped record marked
+job.shaped         Descriptor shaped
+job.latency_class  Descriptor latency class (0 for an unshaped frame)
+job.traffic_class  Descriptor traffic class
+job.stream_valid   Descriptor stream_valid
+job.stream         Descriptor stream
+rdreq.port         job.port
+rdreq.handle       job.handle
+rdreq.length       job.length
+=================  =========================================================
+
+``dequeue_ready`` is low while four dequeues have a job or a read request that
+has not yet left its output queue, so neither output queue can overflow. The
+job and read request of one frame leave independently. Jobs leave in dequeue
+order, and so do read requests.
+
+7.10 Table access
+-----------------
+
+The unit answers table requests with table_id = TBL_OCCUPANCY and leaves
+``tbl_rsp`` at 0 for every other table. A read returns occupancy[index] in
+``rdata[14:0]`` and 0 in every other bit. The RAM is read in a cycle in which
+neither the enqueue nor the free uses its read port, and ``tbl_rsp.done`` is
+asserted for one cycle three cycles later. The value includes every update
+applied up to two cycles before ``done``. When no such cycle has come for 64
+cycles, ``enq_ready`` is held low in the next phase 0 cycle and the read
+takes it, so ``done`` follows the request within 72 cycles. A write, or an
+index of CFG.streams or more, is answered with
+``done`` and rdata = 0 and changes nothing. The requester must drop ``valid``
+in the cycle after ``done`` or present its next request.
+
+7.11 Order and bounds
+---------------------
+
+The following facts bound the outcome of admissions that meet frees, for a
+model that follows the ports only.
+
+* An enqueue is decided exactly two cycles after it is accepted. While the
+  discard port is ready and section 8 accepts unshaped appends,
+  ``enq_ready`` is asserted in every phase 0 cycle after ``init_done``,
+  except in a phase 0 cycle held for a table read (7.10).
+* Frees are applied in the order of the descriptor reads, which is dequeue
+  order with expired heads placed in between. The free of a dequeued frame
+  is applied in cycle r + 3 and its read request is offered from cycle
+  r + 2, so a frame whose read request is accepted in cycle x has been freed
+  by the end of cycle x + 1. At most four frames are freed before their read
+  request is accepted.
+* The read request of a frame accepted in cycle t is offered in cycle t + 9
+  or later.
+* The key of a shaped frame is its e.eligibility, unchanged. The unit does
+  not raise a key to the key of its predecessor, so the keys along a shaper
+  queue do not decrease only when the eligibility times of its frames do not
+  decrease (section 9.9).
+* An unshaped frame is appended at once with t1 = ``now`` of its decision
+  cycle, whatever its e.eligibility.
+
+7.12 Rules for the user
+-----------------------
+
+The following rules must hold. The unit checks the first four with
+assertions, and the calendar checks the last.
+
+* The calendar pops only a queue for which it holds a head, and pops it
+  again only after the update answering the previous pop.
+* The popped head record is the one last sent for that queue.
+* A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
+* CFG.ports is a power of two.
+* Along each shaper queue the eligibility times of admitted frames do not
+  decrease.
+
+7.13 Invariants
+---------------
+
+The unit carries assertions for the properties listed in the following
+table. Each is one clocked expression over the unit's signals and a few
+simulation-only shadow registers, so a formal proof can use it unchanged.
+
+=======================  =====================================================
+Assertion                Property
+=======================  =====================================================
+a_alloc_free_only        A descriptor is allocated only while it is free
+a_free_held_only         A descriptor is freed only while it is held
+a_pool_conserved         free_count plus held descriptors = CFG.descriptors
+a_pop_answered           Every pop is answered in the next cycle, same queue
+a_pop_tail_rule          The answer is set = 0 exactly when the queue held one
+a_pop_successor          The answered successor is the next enqueued frame
+a_enqueue_head           An update for an enqueue names the new descriptor
+a_flag_matches_queue     The non-empty flags match the shadow queue lengths
+a_share_held             No admission raises occupancy above a non-zero share
+=======================  =====================================================
+
+7.14 Verification
+-----------------
+
+The unit testbench (dv/unit/qm) plays the filter, the calendar and
+transmission selection around cht_qm and its transmission queues. Its
+calendar keeps one slot per shaper queue, pops heads at random and presents
+each popped head for release after 1 to 7 cycles in pop order. Its
+transmission selection dequeues random non-empty queues. The testbench keeps
+a list of accepted frames per shaper queue and per transmission queue and
+checks every update, release, job, read request and discard against it,
+including the meeting rule of 7.6 in every answer. In the directed admission
+tests it decides every frame with its own model of 7.5 and checks the reason
+of every refusal and the departure of every admitted frame. In the random
+tests no frame is predicted, because admissions and frees there meet at
+cycle offsets the model does not follow, and only the invariants are
+checked: order, nothing lost or named twice, every stream at or below its
+share in every cycle, and an empty pool with zero occupancy after the drain.
+Each test runs on both builds, and its cases are listed in the following
+table.
+
+==============  ===============================================================
+Test            Case
+==============  ===============================================================
+qm_basic        Random mixed traffic with backpressure on job, read request and
+                discard, occupancy reads after the drain, no answer to
+                another table
+qm_rate         Shaped traffic without backpressure, one enqueue, pop, release
+                and dequeue per slot over 4,000 cycles, occupancy read with both
+                read cycles busy
+qm_meet         Enqueue to a one-element queue and pop of its head at relative
+                offsets of -5 to 7 cycles, both meeting orders required
+qm_stream       Back-to-back frames of one stream and one queue against the
+                share, then admissions and frees of that stream in one slot
+qm_exhaust      Shared pool exhausted by one class and marked frames, then the
+                minimums of every other port and class
+qm_threshold    Alphas from -8 to 4 in both banks, marked frames, exact model
+qm_reset        Every descriptor allocated once, reset in mid-traffic with a
+                descriptor offered from the first cycle after it
+qm_drop         Pops with drop = 1 on a third of the shaped heads
+==============  ===============================================================
+
+8. Transmission queues
+======================
+
+The transmission queues are part of the queue manager (cht_qm_txq inside
+cht_qm). Each egress port has eight queues, one per traffic class, and queue
+tq = egress_port * 8 + traffic_class. The large build has 128 queues and the
+small build 64 (tx_queues(CFG)). A queue is a singly linked list in the
+descriptor space. Its head record, tail descriptor number and state are held
+in flip-flops, so transmission selection sees every head at once.
+
+The links are kept in two link RAMs of CFG.descriptors entries each, one for
+released (shaped) frames and one for unshaped frames. The entry of descriptor
+X holds the record (cht_tx_rec_t) of the frame that follows X in its queue.
+The ``id`` field of that record is the next pointer, so an entry is 62 bits
+wide. A queue's chain lives in the RAM of the kind of frames that feed it.
+Every link write first passes a short append FIFO of its RAM.
+
+8.1 Ports
+---------
+
+The ports are listed in the following table. Records are of type
+cht_tx_rec_t and queue numbers of type tq_t. All ports are synchronous to
+``clk``.
+
+==================  ====  ==============================================================
+Port                Dir   Function
+==================  ====  ==============================================================
+shaped_valid        in    Released frame to append, valid/ready
+shaped_ready        out   Released append accepted
+shaped_tq           in    Queue of the released frame
+shaped_rec          in    Record of the released frame (t1 is its key)
+unshaped_valid      in    Unshaped frame to append, valid/ready
+unshaped_ready      out   Unshaped append accepted
+unshaped_tq         in    Queue of the unshaped frame
+unshaped_rec        in    Record of the unshaped frame (t1 is local time)
+tq_nonempty         out   One bit per queue, its head record is valid
+tq_head             out   Head record of every queue
+dequeue_valid       in    Dequeue request, valid/ready
+dequeue_ready       out   Dequeue accepted
+dequeue_tq          in    Queue to dequeue
+popped_valid        out   One-cycle pulse, a frame left its queue (no backpressure)
+popped_tq           out   Queue of the popped frame
+popped_rec          out   Record of the popped frame
+==================  ====  ==============================================================
+
+8.2 Queue state
+---------------
+
+A queue is in one of three states. It is empty, it has a valid head, or it
+is loading, which means its head has just been dequeued and the successor
+record is on its way into the head flip-flops. ``tq_nonempty`` is asserted
+only in the head state, and ``tq_head`` is meaningful only while
+``tq_nonempty`` is asserted. A queue is occupied in the head and loading
+states. A queue in the head state holds exactly one frame when the head's
+``id`` equals the tail.
+
+8.3 Append
+----------
+
+An append is accepted in the cycle in which its valid and ready are both
+asserted. Its effect depends on the state of the queue in that cycle.
+
+* An append to an empty queue writes the record into the head flip-flops and
+  sets the tail to ``rec.id``. ``tq_nonempty`` is asserted from the next
+  cycle. No link write is made.
+* An append to an occupied queue sets the tail to ``rec.id`` and pushes a
+  link write (address = old tail, data = ``rec``) into the append FIFO of its
+  kind.
+
+``shaped_ready`` and ``unshaped_ready`` are deasserted exactly when the
+append FIFO of that kind holds 8 entries, whether or not the waiting append
+needs a link write. Both kinds can be accepted in the same cycle.
+
+8.4 Dequeue
+-----------
+
+A dequeue of queue q accepted in cycle T has the results given in the
+following table.
+
+===========  ====================================================================
+Cycle        Result
+===========  ====================================================================
+T            ``dequeue_ready`` was asserted and ``tq_nonempty[q]`` must be asserted
+T + 1        ``popped_valid`` pulse with q and the head record of cycle T
+T + 1        ``tq_nonempty[q]`` is deasserted and ``dequeue_ready`` is deasserted
+T + 4        If the queue had a successor, it is the head and ``tq_nonempty[q]``
+             is asserted again. Otherwise the queue stays empty
+===========  ====================================================================
+
+``dequeue_ready`` is deasserted only in the cycle after an accepted dequeue,
+so at most one dequeue is accepted in any two consecutive cycles. The
+successor record is taken from the append FIFO of the queue's kind when its
+link write is still waiting there, and read from the link RAM otherwise. The
+forwarded FIFO entry is removed without a RAM write. The latency is four
+cycles in both cases.
+
+8.5 Operations that meet
+------------------------
+
+Operations in one cycle are resolved as follows.
+
+* An append and a dequeue of a queue that holds one frame: the dequeued
+  frame leaves as in 8.4, and the appended frame becomes its successor
+  without a link write. It is the head in cycle T + 4, and the tail is
+  ``rec.id``.
+* An append to a loading queue is an append to an occupied queue. When the
+  tail is the successor being loaded, the new link entry is written for it
+  as usual.
+* An append and a dequeue of a queue that holds more than one frame are
+  independent. The append writes the link of the old tail.
+* Operations on different queues are independent.
+
+Appends of both kinds to one queue in one cycle are not allowed.
+
+8.6 Link RAM schedule
+---------------------
+
+Each link RAM is single-port and performs one access per cycle. A dequeue
+read has priority, and in every other cycle the oldest waiting link write is
+written. A forwarded FIFO entry leaves the FIFO without using the RAM.
+Because dequeue reads come at most every second cycle, each RAM writes at
+least one link per two cycles, which sustains one append of each kind per
+two cycles. A burst of appends of one kind at one per cycle fills that
+kind's FIFO by one entry every two cycles, so the 8 entries absorb a burst
+of about 16 appends while dequeues run at full rate.
+
+8.7 Reset
+---------
+
+Reset empties every queue and both append FIFOs. The link RAMs are not
+cleared, because an entry is read only after the link write that its
+queue made for it.
+
+8.8 Rules for the user
+----------------------
+
+The following rules must hold. Assertions in the unit check each of them.
+
+* A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
+* A descriptor is in at most one queue, once. An appended ``rec.id`` is
+  not in any queue.
+* A queue is fed by one kind only while it is occupied. The traffic-class
+  kind (csr.port[p].tc_shaped) must therefore change only while the class's
+  queues are empty and no frame of the class waits in a shaper queue.
+* Appends follow the valid/ready rule: valid is held until ready, and the
+  queue and record stay stable meanwhile.
+
+9. Eligibility calendar
+=======================
+
+The eligibility calendar (cht_calendar) holds the head of every non-empty
+shaper queue and hands each head to the queue manager once local time has
+reached the head's eligibility time, its key. It keeps one slot per shaper
+queue, 1,024 in the large build and 256 in the small build
+(shaper_queues(CFG)), and slot s belongs to shaper queue sq = s. Each slot
+holds its key in flip-flops and the head record in a register file.
+
+A scanner compares CFG.scan_lanes keys per cycle with the look-ahead time
+(``lookahead``, local time as it will be 16 cycles later, section 2), so
+every slot is visited once in 8 cycles. A key that is not later than the
+look-ahead time is flagged due. A selector picks one due slot per cycle, and
+the queue manager pops the head of the picked slot from its shaper queue.
+The head then waits in a staging set of 16 entries (CFG.staging_entries)
+until its key is reached and leaves through the release port, at most one
+per cycle, with t1 equal to its key. The queue manager answers every pop
+with an update that gives the slot its next head or empties it.
+
+All times are 32-bit tick counts compared modulo 2^32. Key k is reached at
+time t when t - k, read as a 32-bit two's complement number, is not
+negative (time_reached in cht_pkg). Key a is later than b when b - a is
+negative. The block keeps every key in flight within 2^31 ticks of local
+time (section 6.3).
+
+9.1 Ports
+---------
+
+The ports are listed in the following table. The structs are defined in
+cht_pkg. All ports are synchronous to ``clk``.
+
+=================  ====  ====================  ==============================================
+Port               Dir   Type                  Function
+=================  ====  ====================  ==============================================
+clk                in    1                     Core clock
+rst_n              in    1                     Core reset, active low, asynchronous
+now                in    time_t                Local time
+lookahead          in    time_t                Local time as it will be 16 cycles later
+update_valid       in    1                     Update presented, always accepted
+update             in    cht_cal_update_t      Slot ``sq``: new head (set = 1) or empty
+pop_valid          out   1                     Pop presented, valid/ready
+pop_ready          in    1                     Pop accepted
+pop                out   cht_cal_pop_t         Slot, drop flag and head record
+release_valid      out   1                     Release presented, valid/ready
+release_ready      in    1                     Release accepted
+release_entry      out   cht_release_t         Slot and head record, t1 = head.key
+check_req_valid    out   1                     Head check presented, valid/ready
+check_req_ready    in    1                     Head check accepted
+check_req          out   cht_head_check_req_t  Slot, meter, length and key of a held head
+check_rsp_valid    in    1                     Head check answer, one cycle, no ready
+check_rsp          in    cht_head_check_rsp_t  Slot, pass flag and next key
+=================  ====  ====================  ==============================================
+
+Every head record that leaves the calendar (``pop.head``,
+``release_entry.head``) carries the current key of its slot in
+``head.key``. The remaining fields are the ones written by the last update
+of the slot.
+
+9.2 Slot state
+--------------
+
+Each slot holds the state listed in the following table.
+
+=======  =====  ===============================================================
+Field    Width  Meaning
+=======  =====  ===============================================================
+valid    1      The slot holds the head of its shaper queue
+due      1      The key was found not later than ``lookahead``
+busy     1      The head was picked and waits for a pop answer or a check answer
+passed   1      The head passed its head check and is popped without another
+key      32     Eligibility time of the head
+record   76     Head record (cht_head_t) without its key, in a register file
+=======  =====  ===============================================================
+
+A slot is a candidate when it is valid, due and not busy. Reset clears the
+four flags of every slot, empties the staging set and the pipeline, and
+restarts the scan at phase 0. The key and the record are not reset, because
+they are read only while the slot is valid.
+
+9.3 Updates and the scan
+------------------------
+
+An update presented in cycle c takes effect at the end of cycle c + 1. At
+most one update is presented per cycle, and every update is accepted.
+
+* An update with set = 1 writes ``update.head.key`` and the record, sets
+  valid, clears busy and passed, and sets due when the key is not later than
+  ``lookahead`` in cycle c + 1. This bypass lets a head whose key is already
+  close start at once.
+* An update with set = 0 clears valid, due, busy and passed.
+
+The scan phase counts 0 to 7, starting at 0 in the first cycle after reset
+and advancing by one per cycle. In each cycle the scanner compares the key of
+every valid slot s with s mod 8 equal to the phase against ``lookahead`` and
+sets due at the end of the cycle when the key is not later. A due flag stays
+set until an update or a hold answer of its slot. A key is therefore flagged
+due no more than 8 cycles after ``lookahead`` has reached it.
+
+9.4 Selection and pop
+---------------------
+
+Slots are grouped by 32, so group g holds slots 32g to 32g + 31. The
+selector is a three-stage pipeline. The first stage registers which groups
+hold a candidate. The second picks one of those groups round robin. The
+third picks one candidate of that group, round robin within the group, and
+sets its busy flag at the end of the cycle. The third stage looks at the
+flags of its own cycle, so a slot is never picked twice, and a group whose
+candidates were taken meanwhile gives no pick in that cycle. The order in
+which candidates are picked is otherwise free, and a verifier must not
+depend on it.
+
+The register file is read in the cycle after the pick, and the head is
+routed in the cycle after that, as follows.
+
+* A head whose record has check = 1 while passed = 0 goes to a head check
+  (section 9.6), unless local time has reached ``head.deadline`` in the
+  routing cycle. In that case it is popped with drop = 1.
+* Every other head is popped with drop = 0.
+
+Check requests wait in a 4-entry FIFO and are presented in pick order.
+Pops wait in a 4-entry buffer. A waiting pop counts as reached from the
+cycle after ``now`` has reached its key. The buffer presents the oldest
+reached pop, and when no pop is reached, the pop with the earliest key (the
+oldest of equal keys). Once presented, a pop stays presented and unchanged
+until ``pop_ready`` is asserted, even when another pop would now be chosen.
+The selector picks in round-robin order, and this buffer brings a burst of
+heads that become due together to the staging set in key order. Heads whose
+keys have already passed keep pick order, so a long burst of one key keeps
+its mix of slots. A pop with drop = 0 is presented only while
+the staging set has a free entry. A pop with drop = 1 never enters the
+staging set and is presented regardless. Selection pauses while either the
+buffer or the FIFO could not take every head already in the pipeline. The
+slot stays busy after its pop until the answering update takes effect.
+
+9.5 Staging and release
+-----------------------
+
+A pop with drop = 0 accepted in cycle p places its slot and head in the
+staging set at the end of cycle p. Entries are kept in the order of their
+pops. Each entry has a reached flag, which is set at the end of every cycle
+in which ``now`` has reached the entry's key, from cycle p on, and then stays
+set. An entry is eligible in cycle c when it was staged before cycle c, its
+reached flag is set in cycle c, and no older entry of the same slot is
+staged in cycle c.
+
+In each cycle the calendar presents the oldest eligible entry on the release
+port. Once presented, an entry stays presented and unchanged until
+``release_ready`` is asserted, even when an older entry becomes eligible
+meanwhile. A release accepted in cycle c removes its entry at the end of
+cycle c, so at most one release leaves per cycle.
+
+Along a shaper queue keys never decrease, and a successor is staged after its
+head, so in normal operation the same-slot condition changes nothing. A hold
+(section 9.6) can give a head a key later than its successor's, and the
+condition then keeps the successor behind its head, with its own key as t1.
+With the latencies of section 9.7 a successor reaches the staging set no
+earlier than the cycle in which its head becomes eligible, so the condition
+is a safeguard that does not depend on those latencies.
+
+9.6 Held heads
+--------------
+
+A head with check = 1 is not popped when it is picked. Its check request
+carries the slot, the record's meter and length, and the slot key as the
+check time. The slot stays busy until the answer. The meter answers every
+accepted request exactly once, in a later cycle, with ``check_rsp_valid``
+asserted for one cycle and at most one answer per cycle. Answers for
+different slots may come in any order. An answer presented in cycle c takes
+effect at the end of cycle c + 1.
+
+* Pass clears busy and sets passed. The slot is still due, so it is picked
+  again and popped with drop = 0, without another deadline test.
+* Hold writes ``check_rsp.next_key`` as the key and clears due and busy. The
+  scanner flags the slot again once ``lookahead`` reaches the new key, and
+  the head is then checked again.
+
+Because a held head is never popped, its successor stays in the shaper queue
+and cannot overtake it. A head popped with drop = 1 is discarded by the queue
+manager with reason head expiry, and its slot is answered by an update as
+for any pop.
+
+9.7 Latency
+-----------
+
+The latencies of the calendar are listed in the following table for a slot
+that meets no other slot, with cycle numbers relative to the first event.
+
+=============================================  ================================
+Event                                          Result
+=============================================  ================================
+Update or check answer presented in cycle c    Slot state changed at the end of
+                                               cycle c + 1
+``lookahead`` reaches a key in cycle c         Due set by the end of cycle c + 7
+Slot becomes a candidate in cycle d            Pop or check request presented in
+                                               cycle d + 3, d + 4 or d + 5
+Pop accepted in cycle p, ``now`` first         Release presented in cycle
+reaches the key in cycle k                     max(p, k) + 1
+=============================================  ================================
+
+No release is presented before its key. In every cycle in which
+``release_valid`` is asserted, ``now`` has reached ``release_entry.head.key``.
+
+A head whose update is presented at least 16 cycles before ``now`` first
+reaches its key is presented on the release port in the cycle after that,
+provided no pop or check request of another slot is presented between its
+update and its release, the staging set has a free entry throughout, the
+queue manager accepts its pop within 2 cycles of presentation, no older
+staged entry is eligible and ``release_ready`` is asserted. This leaves the queue manager 5 cycles to enter the head into an
+empty transmission queue within the 6 cycles of the requirements.
+
+Heads with one key are staged in pick order and leave one per cycle in that
+order. A head staged after its key has been reached leaves no earlier than the
+cycle after its pop. Because the queue manager accepts at most one pop per
+2-cycle slot, a burst of heads that become due together can leave later than
+one cycle after the key. The unit test calendar_coincident reports the
+distribution of these delays (make test).
+
+9.8 Operations that meet
+------------------------
+
+Operations in one cycle are resolved as follows.
+
+* An update and the scan of the same slot: the update decides due.
+* A hold answer and the scan of the same slot: due is cleared.
+* An update and a check answer of different slots both take effect. They
+  never concern the same slot (section 9.9).
+* A pick never meets an update or a check answer of its slot, because a
+  picked slot is valid and not busy.
+* A pop and a release accepted in one cycle both take effect. The new entry
+  is not presented before the next cycle.
+* A full staging set holds back pops with drop = 0 until a release frees an
+  entry.
+
+9.9 Rules for the user
+----------------------
+
+The following rules must hold. Assertions in the unit check each of them.
+
+* ``update.sq`` and ``check_rsp.sq`` are less than shaper_queues(CFG).
+* An update for a valid slot is made only to answer a pop of that slot, in a
+  cycle after the pop was accepted, and every pop is answered by exactly one
+  update. An update for an empty slot inserts a new head.
+* A check answer is made only for a slot whose check request was accepted and
+  not yet answered.
+* Along each shaper queue the keys given by updates never decrease, except
+  that a successor may have a key earlier than the new key of a held head.
+* ``pop_valid``, ``release_valid`` and ``check_req_valid`` are held until
+  ready, with their data stable.
+
+The unit also asserts its own guarantees: a slot is picked only when it is a
+candidate, a pop names a valid slot that waits for its pop, no release is
+presented before its key, and the staging set never holds more than 16
+entries.
+
+9.10 Verification
+-----------------
+
+The unit testbench (dv/unit/calendar) plays the queue manager and the meter.
+It keeps a FIFO of head records per shaper queue with non-decreasing keys,
+answers every pop with an update after 1 to 6 cycles, and answers head checks
+with random pass and hold verdicts. It predicts the release port in every
+cycle from the rule of section 9.5 and checks every pop and check request
+against its own copy of the slot. Each test runs on both builds, and its
+cases are listed in the following table.
+
+===========================  ==================================================
+Test                         Case
+===========================  ==================================================
+calendar_random              Random keys and arrivals over all slots
+calendar_wrap                Local time preloaded 3,000 ticks before 2^32
+calendar_coincident          Keys rounded to multiples of 48 ticks
+calendar_full                Every slot valid at once
+calendar_bypass              Every key inside the look-ahead at its update
+calendar_backpressure        Random pop, release and check stalls
+calendar_stall               Release stalled for 400 cycles, staging set full
+calendar_hold                Held heads with pass, hold and deadline drop
+calendar_order               Held head followed by successors with its old key
+calendar_latency             Sparse traffic, release latency against 9.7
+calendar_prescale            One tick every 3 cycles
+===========================  ==================================================
+
+Release latency is counted from the first cycle in which ``now`` reaches the
+key to the cycle in which the release is accepted, for heads whose update
+came at least 16 cycles before that. The results of ``make test`` are given
+in the following table for the large build.
+
+===================  =========  ================  =========  ==================
+Test                 Heads      Within 6 cycles   Maximum    Uncontested heads
+===================  =========  ================  =========  ==================
+calendar_latency     242        242               1          153, all at 1
+calendar_random      3,615      3,614             7          3, all at 1
+calendar_coincident  5,015      2,362             38         1, at 1
+===================  =========  ================  =========  ==================
+
+
+10. Transmission selection
+==========================
+
+Transmission selection (cht_tx_select) chooses the next frame to dequeue.
+Each port has eight traffic classes, and class 7 has the highest strict
+priority. A class is eligible when its transmission queue shows a head
+(``tq_nonempty``). Each port offers its highest eligible class, and one of
+the offering ports wins per two-cycle slot in round-robin order. The winner
+is sent to the queue manager as a dequeue request.
+
+Selection stays close to wire time because a port is offered only while the
+bytes it has dequeued but the MAC has not yet accepted are below its byte
+limit. The unit also keeps, per port, the time at which the wire is
+projected to be free, and it forms the wire length of every dequeued frame.
+Both serve the time-aware gates, credit-based shapers and deficit round robin.
+
+10.1 Ports
+----------
+
+The ports are listed in the following table. All are synchronous to ``clk``.
+
+=================  ====  =====================================================
+Port               Dir   Function
+=================  ====  =====================================================
+enable             in    Selection allowed (initialization done)
+csr                in    Port registers (edit_mode, byte_limit, ticks_per_byte)
+now                in    Local time in ticks
+tq_nonempty        in    Queue shows a head, from the queue manager
+tq_head            in    Head records, from the queue manager
+dequeue_valid      out   Dequeue request, valid/ready
+dequeue_ready      in    Dequeue accepted
+dequeue            out   Port and traffic class of the request (cht_dequeue_t)
+mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
+=================  ====  =====================================================
+
+10.2 Selection
+--------------
+
+A selection is made in cycle c when ``enable`` is asserted, no request is
+pending in c, and at least one port is offered in c. The request is shown on
+``dequeue_valid`` and ``dequeue`` from cycle c + 1 and is held until it is
+accepted. The first cycle in which a new selection can be made is the cycle
+after the acceptance, so at most one dequeue is accepted per two cycles, and
+the queue manager has already cleared the dequeued queue's ``tq_nonempty``
+bit when the next selection looks at it. When ``enable`` is deasserted, no
+selection is made and a pending request is withdrawn.
+
+Port p is offered in cycle c when all of the following hold.
+
+* Some class t of p has ``tq_nonempty[p * 8 + t]`` asserted in c.
+* The outstanding count O(p) held during cycle c - 1 is below
+  ``csr.port[p].byte_limit`` as read in c - 1. A limit of 0 keeps the port
+  from ever being offered.
+* No dequeue of port p was accepted in cycles c - 3, c - 2 or c - 1. This
+  covers the latency of the outstanding count.
+
+The offered port p is given with its highest class t whose queue shows a
+head in c. Among the offered ports, the winner is the first in the order
+w + 1, w + 2, ... (modulo the number of ports), where w is the winner of the
+previous selection. After reset the order starts at port 0.
+
+10.3 Frame lengths
+------------------
+
+Two lengths are formed from the head record of every dequeued frame. Its
+length L includes the FCS. The edited length E is the frame length after the
+port's tag change, and the wire length W adds the 20 bytes of preamble,
+start delimiter and inter-frame gap. The edit mode is read from
+``csr.port[p].edit_mode`` in the cycle after the acceptance. The following
+table gives E.
+
+===============  ==============  ====================
+Edit mode        Tag present     Edited length E
+===============  ==============  ====================
+Transparent      either          L
+Insert           no              L + 8
+Insert           yes             L (tag updated)
+Strip            no              L
+Strip            yes             max(L - 8, 64)
+===============  ==============  ====================
+
+An edit mode value of 3 is treated as transparent. W = E + 20.
+
+10.4 Outstanding bytes
+----------------------
+
+Each port keeps an outstanding count O(p) of 17 bits, which is 0 after
+reset. For a dequeue of port p accepted in cycle H, E is added in cycle
+H + 2, and the bytes reported on ``mac_bytes[p]`` are subtracted in the cycle
+in which they are reported. Written as an update,
+O(p) in cycle k + 1 equals O(p) in cycle k minus ``mac_bytes[p]`` in cycle k,
+plus E when a dequeue of p was accepted in cycle k - 2. The MAC must never
+report bytes of a frame that was not dequeued, so O(p) never goes below 0.
+The limit must cover the loop from selection through the read request and
+the packet buffer to the MAC. Because a port is offered while O(p) is below
+the limit, a port with frames of at least the limit keeps the line busy when
+the loop takes no longer than the limit's transmission time (74 cycles for
+192 bytes at 10 Gb/s). With 64-byte frames three frames are in flight, which
+covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
+rate with 64-byte frames and a packet-buffer latency of 64 cycles
+(``top_line_rate_latency``, ``make test``).
+
+10.5 Projected wire-free time
+-----------------------------
+
+Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
+bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
+F(p) is called stale in a cycle when its integer part minus ``now``, taken
+modulo 2^32, is 2^30 or more. This covers a time behind local time and a
+time left far ahead of it by reset or a time load.
+
+The wire duration of a frame is D = W * ``csr.port[p].ticks_per_byte``, an
+exact product in ticks with 16 fraction bits, computed with the rate read in
+cycle H + 2. For a dequeue of port p accepted in cycle H, the base B is F(p)
+as held in cycle H + 4, or ``now`` of cycle H + 4 with a zero fraction when
+F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
+other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
+fraction, so F(p) never falls behind local time by more than one cycle.
+
+10.6 Rules for the user
+-----------------------
+
+The queue manager must deassert ``tq_nonempty`` of a queue in the cycle
+after it accepts a dequeue of that queue, and keep it deasserted until the
+queue's next head is loaded. ``tq_head`` is read only while ``tq_nonempty``
+is asserted, in the cycle of the acceptance. Assertions in the unit check
+that no queue is dequeued twice without its ``tq_nonempty`` bit having been
+seen deasserted in between, and that O(p) never goes below 0.
+
+11. Egress editor
+=================
+
+Every egress port has its own editor (``cht_editor``) between the packet
+buffer and the MAC. The queue manager hands the editor one job per dequeued
+frame, and the editor pairs each job with the next frame that the packet
+buffer streams on the port. Depending on the port's edit mode, the frame
+passes unchanged, receives the delay tag, has its existing tag updated, or
+loses its tag. In the two editing modes the editor checks the received FCS
+and writes a new one, which is inverted when the frame arrived in error.
+
+11.1 Ports
+----------
+
+The ports of one editor are listed in the following table. All of them are
+synchronous to ``clk``.
+
+================  ====  =====  ==================================================
+Port              Dir   Width  Function
+================  ====  =====  ==================================================
+clk               in    1      Core clock
+rst_n             in    1      Asynchronous reset, active low, ARESETn of both streams
+edit_mode         in    2      Edit mode of the port (csr.port[p].edit_mode)
+tag_ethertype     in    16     EtherType of the delay tag (csr.tag_ethertype)
+now               in    32     Local time in ticks
+job_valid         in    1      Job offered by the queue manager
+job_ready         out   1      Job accepted
+job               in    job_t  Job record (cht_job_t)
+s_axis_tvalid     in    1      Frame data from the packet buffer
+s_axis_tready     out   1
+s_axis_tdata      in    64
+s_axis_tkeep      in    8
+s_axis_tlast      in    1
+s_axis_tuser      in    1      Read error
+m_axis_tvalid     out   1      Frame data to the MAC
+m_axis_tready     in    1
+m_axis_tdata      out   64
+m_axis_tkeep      out   8
+m_axis_tlast      out   1
+m_axis_tuser      out   1      Abort
+mac_bytes         out   4      Bytes of the frame's charge reported in this cycle
+fcs_error         out   1      Event pulse, received FCS wrong
+read_error        out   1      Event pulse, packet buffer read error
+length_error      out   1      Event pulse, received byte count differs from the job
+================  ====  =====  ==================================================
+
+11.2 Frame streams
+------------------
+
+Both frame streams are AXI4-Stream with 64-bit ``tdata``. Byte 0 of a frame
+is carried in ``tdata[7:0]`` of its first beat, byte 1 in ``tdata[15:8]``,
+and so on. ``tkeep`` is contiguous from bit 0 and has at least one bit set.
+Every beat except the last of a frame is full. Frames on both streams include
+the FCS, which is the Ethernet CRC-32 of all bytes before it, sent least
+significant byte first. The received byte count R of a frame is the number
+of ``tkeep`` bits set over all its beats.
+
+On the input stream ``tuser`` marks a read error in the packet buffer. It is
+sampled on every beat, and one marked beat marks the whole frame. On the
+output stream ``tuser`` is the abort flag for the MAC. It is only ever
+asserted on the last beat of a frame.
+
+The editor accepts one input beat and sends one output beat per cycle
+without limit, and both sides can stall at any time.
+
+11.3 Jobs
+---------
+
+The editor holds up to 8 jobs in a FIFO, and ``job_ready`` is high while the
+FIFO has room. Jobs are paired with frames in order, the oldest waiting job
+with the next frame on ``s_axis``. A frame whose job has not yet arrived
+waits, and no output beat of it is sent before its job is present. The editor
+reads the job fields listed in the following table and ignores the others.
+
+=================  =====  ========================================================
+Field              Width  Use
+=================  =====  ========================================================
+length             14     Frame length in bytes including FCS, as stored
+t1                 32     Start of the delay measurement in ticks
+tag_present        1      The stored frame carries a delay tag at byte offset 12
+marked             1      Flags bit 7
+shaped             1      Flags bit 6
+latency_class      2      Flags bits 1:0
+=================  =====  ========================================================
+
+The editor trusts ``tag_present`` and does not inspect the EtherType found
+at byte offset 12. ``edit_mode`` and ``tag_ethertype`` are sampled in the
+cycle in which the first beat of a frame is accepted on ``s_axis`` and apply
+to that whole frame, so a change takes effect from the next frame. The
+``edit_mode`` value 3 acts as transparent.
+
+11.4 Delay tag
+--------------
+
+The delay tag is 8 bytes long and is placed at byte offset 12, where it
+shifts the original EtherType and everything after it by 8 bytes. Its fields
+are given in the following table. Multi-byte fields are big-endian.
+
+=======  ==================================================================
+Bytes    Content
+=======  ==================================================================
+12-13    EtherType, the value of ``tag_ethertype``
+14       Flags: bit 7 marked, bit 6 shaped, bits 1:0 latency class, others 0
+15       Reserved, 0
+16-19    Delay in ticks
+=======  ==================================================================
+
+The delay is formed from two times. t2 is the value of ``now`` in the cycle
+in which the MAC accepts the first output beat of the frame, and t1 comes
+from the job. The editor writes d = (t2 - t1) modulo 2^32 when bit 31 of d
+is clear, and 0xFFFF_FFFF when it is set. A frame that waited 2^31 ticks or
+more, or whose t1 lies after t2, therefore carries the saturated value. The
+delay field lies in the third output beat, which is formed only after the
+first beat has been accepted.
+
+11.5 Edit modes
+---------------
+
+The action taken on a frame depends on the edit mode and on the job's
+``tag_present``. The following table lists the actions and the length of
+the frame that leaves, in which L is the larger of ``job.length`` and 64.
+
+=============  ===========  ================================================  ====================
+Mode           tag_present  Action                                            Output length
+=============  ===========  ================================================  ====================
+Transparent    either       Frame passed byte for byte, FCS untouched         R
+Insert         0            Tag inserted at offset 12, new FCS                L + 8
+Insert         1            Flags, reserved and delay fields rewritten,       L
+                            EtherType kept, new FCS
+Strip          1            8 bytes at offset 12 removed, padded, new FCS     max(L - 8, 64)
+Strip          0            Frame passed with a new FCS                       L
+=============  ===========  ================================================  ====================
+
+In the two editing modes the frame is edited as a sequence of data bytes.
+The received data are the first R - 4 bytes of the frame, or none when R is
+less than 4, and the last four received bytes are the old FCS. The output
+data are built from the received data by the edit of the table, and are then
+cut or extended to the output length minus 4 bytes. Bytes beyond the end of
+the received data read as 0, so a short frame is padded with zero bytes
+before its new FCS, and data beyond the output length are dropped. The output
+length is therefore set by the job and the mode alone. For every job length
+of at least 64 bytes it is the edited length that transmission selection
+uses for the wire length. The new FCS is the CRC-32 of the output data, and
+it is inverted (each bit complemented) when the frame has a FCS, read or
+length error as defined in 11.6.
+
+With these rules a frame too short to hold the tag offset is still edited
+in full. In insert mode the tag is written at offset 12 behind zero bytes,
+and a tag that is stripped or rewritten reads as zeros where the received
+frame ended early. Such a frame always carries a length error unless its
+job length is below 64 bytes, which the stream filter never passes.
+
+11.6 Frame errors
+-----------------
+
+The editor checks every frame in every mode and reports three kinds of
+error, which are defined in the following table.
+
+==============  =======================================================================
+Event           Condition
+==============  =======================================================================
+fcs_error       R is less than 4, or the last four received bytes, least significant
+                byte first, are not the CRC-32 of the R - 4 bytes before them
+read_error      ``s_axis_tuser`` was high on at least one beat of the frame
+length_error    R differs from ``job.length``
+==============  =======================================================================
+
+Each event output is high for exactly one cycle per frame with that error,
+in the cycle after the MAC accepts the last beat of the frame. Several
+outputs can be high in the same cycle.
+
+In insert and strip modes an erroneous frame leaves with its new FCS
+inverted, and ``m_axis_tuser`` stays low. In transparent mode the FCS is not
+touched, so a frame with a bad FCS leaves with it. A transparent frame with
+a read or length error is aborted instead: ``m_axis_tuser`` is high on its
+last beat. No other frame asserts ``m_axis_tuser``.
+
+11.7 Byte reporting
+-------------------
+
+Transmission selection adds the edited length E of every dequeued frame
+(section 10.3) to the outstanding count of its port and subtracts what the
+editor reports on ``mac_bytes``. The editor therefore reports, for every
+frame, a total of exactly its charge C, which is E formed from
+``job.length``, ``job.tag_present`` and the edit mode that the editor
+applies to the frame. The bytes are reported by the following rules.
+
+===============================================  ===================================
+Cycle                                            ``mac_bytes``
+===============================================  ===================================
+MAC accepts a beat of the frame                  The smaller of the beat's ``tkeep``
+                                                 count and the part of C not yet
+                                                 reported
+Shortfall cycle after the last beat (see below)  8, or the remainder of S in the
+                                                 final shortfall cycle
+Any other cycle                                  0
+===============================================  ===================================
+
+When the last beat is accepted with S bytes of C still unreported, the
+shortfall S is reported in the S / 8 cycles (rounded up) that directly
+follow. ``m_axis_tvalid`` is low in these cycles, and the next frame's first
+beat is presented after them. A frame shorter than C leaves only in
+transparent mode, when R is less than ``job.length``. A frame longer than C
+leaves in transparent mode when R is greater than ``job.length``, and in
+insert mode and untagged strip mode when the job length is below 64 bytes,
+because the frame is padded. The bytes beyond C are sent but not reported.
+
+The editor samples the edit mode at the first input beat of the frame,
+whereas transmission selection reads it after the dequeue. The totals agree
+only when ``csr.port[p].edit_mode`` does not change between the two, so the
+mode must be changed only while the port has no frame dequeued and not yet
+sent. Otherwise the outstanding count is left off by up to 8 bytes, in
+either direction, for each frame in flight at the change.
+
+11.8 Throughput and latency
+---------------------------
+
+The editor needs no idle cycle between frames. When the job is present and
+neither stream stalls, a frame occupies the editor for the larger of its
+input and output beat counts, so back-to-back 64-byte frames pass at one
+beat per cycle in transparent and insert modes and for untagged frames in
+strip mode. A 64-byte frame in insert mode without a tag takes 9 cycles, as
+does a 72-byte tagged frame in strip mode. The one exception is a tagged
+frame of 64 bytes or fewer in strip mode. It takes 9 cycles, because the
+editor spends one cycle taking the second beat into the tag gap and one
+cycle forming the padding. This is far below the 32 cycles that a 64-byte
+frame occupies on a 10 Gb/s line. A frame with a shortfall of S bytes
+(section 11.7) occupies the output for S / 8 further cycles, rounded up.
+
+With the job present, a frame's first output beat is presented 4 cycles
+after its first input beat is accepted, provided the second input beat (if
+any) follows in the next cycle and the MAC is ready. Both figures are
+measured by the tests ``editor_b2b_large`` and ``editor_b2b_small``
+(make test), which cover every mode with and without a tag at lengths 64 to
+80 and 1,514 to 1,522 bytes.
+
+11.9 Reset
+----------
+
+``rst_n`` is the ARESETn of both frame streams. While it is low,
+``s_axis_tready``, ``job_ready`` and ``m_axis_tvalid`` are low, the event
+outputs are low and ``mac_bytes`` is 0. Reset discards every job, every
+partial frame held in the editor and any charge not yet reported. The first
+input beat after reset starts a new frame, which is paired with the first
+job accepted after reset, and the first output beat after reset starts a new
+frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
+after ``rst_n`` rises.
+
