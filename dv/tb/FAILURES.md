@@ -17,11 +17,11 @@ The following table describes the case.
 | Tests         | top_release_flood_large |
 | Stimulus      | Every port at 64-byte line rate for 20 us with shaped frames whose t5 lies 9,600 ticks ahead, then 20 us of unshaped frames at line rate while the held frames fall due at about one per slot |
 | Expected      | A released frame enters an empty transmission queue within 6 cycles after its eligibility time (requirements) |
-| Seen          | Seed 151: 5 of 2,148 entries later than 6 cycles, worst 12 cycles. The backlog of reached, unreleased frames never exceeded 3, no frame was released early, intake lost no slot and the model found no mismatch |
+| Seen          | Seed 151: 2 entries later than 6 cycles, worst 10 cycles (5, worst 12, before the calendar's pop buffer released reached heads first). The backlog of reached, unreleased frames never exceeded 3, no frame was released early, intake lost no slot and the model found no mismatch |
 | Specification | Eligibility calendar, sections 9.4 and 9.7 |
-| Decision      | Open, for the lead. The RTL follows the specification, which leaves the pick order free and allows a head popped after its key to leave late. With heads falling due at 99 % of the pop rate, the 6-cycle requirement is missed. The small build (one head per 16 cycles) passes. |
+| Decision      | Open. The RTL follows the specification, which leaves the pick order free and allows a head popped after its key to leave late. With heads falling due at 99 % of the pop rate, the 6-cycle requirement is missed. The small build (one head per 16 cycles) passes. |
 
-The test keeps expect `known` until the calendar or the requirement changes.
+The test keeps expect `known` until the calendar meets the requirement.
 
 ## 2 Closed cases
 
