@@ -3,6 +3,9 @@
 # =============================================================================
 
 set build $::env(CHT_BUILD)
+if {![info exists ::env(FLOW_HOME)]} {
+  set ::env(FLOW_HOME) /opt/orfs/flow
+}
 set define [expr {$build eq "small" ? "CHT_BUILD_SMALL" : "CHT_BUILD_LARGE"}]
 
 set files [list]
