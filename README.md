@@ -102,5 +102,5 @@ netlist have not been run.
 | A flag event and a write-1-to-clear of that flag in the same cycle are not checked | The testbench cannot see the executing cycle from outside |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it |
 | Setup misses on unit port-to-port paths (editor -172 ps, tx select and filter -28 ps) and hold misses of -6 to -12 ps on output flops | Unit budgets split one period between input and output; the real budget is seen only in the full build, not yet timed |
-| `bash .ci/run` took about 13 minutes on 8 cores, against an aim of 10 | Lint, elaboration, 168 checks and 19 mutant builds; the mutant builds dominate |
+| `bash .ci/run` took about 13 minutes on 8 cores, against an aim of 10 | Lint, elaboration, 146 tests and 19 mutant builds run in it |
 | Formal proofs, coverage and layout are not run | Not yet in CI; the proofs need the common blocks' assertions in one-expression form |
