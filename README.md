@@ -79,8 +79,8 @@ figures are before layout, with ideal clocks and no wire load.
 | Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 10 cycles, 2 of 2,155 entries above 6 | top_release_flood_large (known issue) |
 | Intake during that flood, 16 ports at 64-byte line rate | one descriptor per 2 cycles | 0 lost intake slots, 4,762 releases, none early, no discard | top_release_flood_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
-| Register-to-register setup slack at 2,083 ps, slow corner | no negative slack | +521 ps (queue manager) to +1,352 ps; the calendar figure is from an earlier revision | make -C syn synth-unit |
-| Calendar cells, large build (earlier revision) | none | 356,245 cells, 16 macros | make -C syn synth-unit UNIT=cht_calendar |
+| Register-to-register setup slack at 2,083 ps, slow corner | no negative slack | +521 ps (queue manager) to +1,352 ps in every unit | make -C syn synth-unit |
+| Calendar cells, large build | none | 358,002 cells, 16 macros | make -C syn synth-unit UNIT=cht_calendar |
 | Deliberate one-line test bugs of the units present | every one caught or proved equivalent | 19 rows: 17 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make pnr`), the full-size `make synth` and the gate-level test of the

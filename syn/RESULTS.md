@@ -66,14 +66,14 @@ picoseconds and negative values are misses.
 | cht_stream_filter |  11,324 |      8 |    28,335.4 |      -28 |               1,352 |     -12 |
 | cht_regs          |  36,863 |      0 |     4,711.7 |      393 |               1,312 |     -12 |
 | cht_qm            | 159,578 |    120 |   299,958   |      112 |                 521 |     -12 |
-| cht_calendar      | 356,245 |     16 |    48,515.9 |      190 |                 982 |      14 |
+| cht_calendar      | 358,002 |     16 |    48,663.4 |      154 |                 937 |      18 |
 
 Each row was measured by `make -C syn synth-unit UNIT=<unit>`. The
 cht_qm row was measured after the admission was re-pipelined; the path that
 missed by 1,024 ps before (stage2_class_ok to stage2_share_fail) is gone, and
 the worst path into or out of the admission registers has +986 ps. The
-cht_calendar row comes from an earlier revision of `cht_calendar.sv` than the
-one committed, and the committed revision has not been synthesized yet.
+cht_calendar row was measured on the committed revision, with the keys held
+in a packed array of flip-flops.
 
 ## 4. Worst Paths
 
@@ -98,9 +98,9 @@ logic depth in cells between launch and capture.
 | cht_regs          |   393 |    13 | status[54] (port)         | u_core.u_counters.read_count[136]     |
 | cht_regs          |   394 |    12 | status[62] (port)         | u_core.u_counters.drop_count[319]     |
 | cht_qm            |   112 |     - | u_shaper.enqueue1_sq[0]   | cal_update[102] (port)                |
-| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[76] (port)              |
-| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[74] (port)              |
-| cht_calendar      |   190 |    19 | u_staging.valid_q[2]      | release_entry[72] (port)              |
+| cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[86] (port)              |
+| cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[78] (port)              |
+| cht_calendar      |   156 |    20 | u_staging.valid_q[1]      | release_entry[87] (port)              |
 
 The worst register-to-register setup path of each unit is listed below.
 
@@ -112,7 +112,7 @@ The worst register-to-register setup path of each unit is listed below.
 | cht_stream_filter | 1,352 |    10 | lookup_valid              | u_table bank 0 macro addr_in[0]     |
 | cht_regs          | 1,312 |    13 | u_core.kind[4]            | u_core.u_counters.fcs_count[49]     |
 | cht_qm            |   521 |     - | u_shaper.enqueue2_link    | shaper link RAM macro address pin   |
-| cht_calendar      |   982 |    20 | phase_q[1]                | due_q[594]                          |
+| cht_calendar      |   937 |    22 | phase_q[1]                | due_q[631]                          |
 
 ## 5. Known Issues
 
@@ -121,8 +121,7 @@ The open timing and synthesis issues are listed below.
 | Design        | Issue                                                                                           | Measured by                                   |
 |---------------|-------------------------------------------------------------------------------------------------|-----------------------------------------------|
 | cht_qm        | 480 max-slew violations before buffering, 66 of them on the occupancy RAM write nets; the occupancy RAM output feeds the share compare without a register | `make -C syn synth-unit UNIT=cht_qm` |
-| cht_calendar  | An earlier revision was refused by the flow because `key_q` (1,024 x 32 bits) was inferred as a 32,768-bit memory; the array is now packed, and the committed revision has not been synthesized | `make -C syn synth-unit UNIT=cht_calendar` |
-| cht_tm        | The full large build has not been synthesized since that change, so it has no figures            | `make -C syn synth`                           |
+| cht_tm        | The full large build has not been synthesized, so it has no figures                               | `make -C syn synth`                           |
 | cht_editor    | Port-to-port setup miss of 172 ps from m_axis_tready to mac_bytes at the unit's port budget     | `make -C syn synth-unit UNIT=cht_editor`      |
 | cht_tx_select | Port-to-port setup miss of 28 ps from enable to dequeue_valid at the unit's port budget         | `make -C syn synth-unit UNIT=cht_tx_select`   |
 | cht_stream_filter | Port-to-port setup miss of 28 ps from enable to desc_ready at the unit's port budget        | `make -C syn synth-unit UNIT=cht_stream_filter` |
