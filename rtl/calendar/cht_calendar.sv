@@ -84,6 +84,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] due_q;
   logic  [ SLOTS-1:0] busy_q;
   logic  [ SLOTS-1:0] passed_q;
+  logic  [ SLOTS-1:0] head_mark_q;
   time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
 
   logic  [SLOT_W-1:0] update_slot;
@@ -92,6 +93,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] answer_select;
   logic  [ SLOTS-1:0] pass_select;
   logic  [ SLOTS-1:0] hold_select;
+  logic  [ SLOTS-1:0] mark_select;
   logic               update_due;
   logic  [ SLOTS-1:0] scan_set;
   logic  [ SLOTS-1:0] pick_select;
@@ -104,6 +106,7 @@ module cht_calendar
   assign answer_select = answer_valid_q ? (SLOTS'(1) << answer_slot) : '0;
   assign pass_select = answer_q.pass ? answer_select : '0;
   assign hold_select = answer_q.pass ? '0 : answer_select;
+  assign mark_select = answer_q.mark ? pass_select : '0;
 
   // Bypass: a key already inside the look-ahead is due at once
   assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
@@ -116,12 +119,14 @@ module cht_calendar
       due_q    <= '0;
       busy_q   <= '0;
       passed_q <= '0;
+      head_mark_q <= '0;
     end else begin
       valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
       due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
                 | (update_due ? update_select : '0);
       busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
       passed_q <= (passed_q & ~update_select) | pass_select;
+      head_mark_q <= (head_mark_q & ~update_select) | mark_select;
     end
   end
 
@@ -183,6 +188,7 @@ module cht_calendar
   logic  [    SLOT_W-1:0] read_slot_q;
   time_t                  read_key_q;
   logic                   read_passed_q;
+  logic                   read_mark_q;
 
   logic  [FIFO_CNT_W-1:0] pop_count;
   logic  [FIFO_CNT_W-1:0] check_count;
@@ -222,6 +228,7 @@ module cht_calendar
     read_slot_q   <= slot_q;
     read_key_q    <= key_q[slot_q];
     read_passed_q <= passed_q[slot_q];
+    read_mark_q   <= head_mark_q[slot_q];
   end
 
   // ===========================================================================
@@ -274,7 +281,7 @@ module cht_calendar
           key: read_key_q,
           length: read_record.length,
           traffic_class: read_record.traffic_class,
-          marked: read_record.marked,
+          marked: read_record.marked || read_mark_q,
           tag_present: read_record.tag_present,
           check: read_record.check,
           meter: read_record.meter,

@@ -90,7 +90,7 @@ package cht_pkg;
   localparam int PCP_W = 3;
   localparam int LEN_W = 14;
   localparam int HANDLE_W = 16;
-  localparam int SUM_W = 36;
+  localparam int SUM_W = 44;  // meter sums and thresholds
   localparam int RATE_W = 24;  // ticks per byte, unsigned Q8.16
   localparam int LIMIT_W = 16;
   localparam int BANK_W = 1;
@@ -166,9 +166,12 @@ package cht_pkg;
     TBL_METER_RING = 4'd3,
     TBL_GATE       = 4'd4,
     TBL_OCCUPANCY  = 4'd5,
+    TBL_DAMPER     = 4'd6,
+    TBL_SHAPER     = 4'd7,
     TBL_STAT_ADMIT = 4'd8,
     TBL_STAT_SQ    = 4'd9,
-    TBL_STAT_TQ    = 4'd10
+    TBL_STAT_TQ    = 4'd10,
+    TBL_REG_STATE  = 4'd11
   } table_e;
 
   // ===========================================================================
@@ -301,6 +304,7 @@ package cht_pkg;
   typedef struct packed {
     sq_t   sq;
     logic  pass;
+    logic  mark;      // pass with the mark verdict
     time_t next_key;  // next granule boundary on hold
   } cht_head_check_rsp_t;
 
@@ -324,6 +328,23 @@ package cht_pkg;
     logic    stream_valid;
     stream_t stream;
   } cht_job_t;
+
+  // ===========================================================================
+  // Events toward statistics and the bank swap
+  // ===========================================================================
+
+  // Buffer admission decision, one per enqueue record reaching the queue manager
+  typedef struct packed {
+    logic    admitted;
+    logic    bank;
+    logic    stream_valid;
+    stream_t stream;
+    logic    shaped;
+    sq_t     sq;
+    tq_t     tq;
+    len_t    length;
+    logic    marked;
+  } cht_admit_event_t;
 
   // ===========================================================================
   // Registers seen by the core
