@@ -171,6 +171,14 @@ queue, dequeue one frame for transmission and free one descriptor. With all
 ports of the large build at 64-byte line rate the load is 238.1 M frames per
 second against 240 M slots per second.
 
+The meter engine does one operation per slot in each of its two lanes
+(section 5.9). At 64-byte line rate with random meters the enqueue checks
+take about half of the issue cycles of each lane, which leaves about 240 M
+head checks per second for held heads. A head check never takes a pop or a
+release of the calendar, and the engine keeps ``check_req_ready`` low for at
+most 24 cycles at a time, so a full check path holds back only the calendar's
+check FIFO.
+
 1.9 Resets and initialization
 -----------------------------
 
@@ -621,6 +629,10 @@ of this build are listed below.
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
+2      TBL_METER_CFG   meter engine              read and write, banked, four
+                                                 indexes per meter (5.7)
+3      TBL_METER_RING  meter engine              read only, 32 indexes per
+                                                 meter (5.8)
 5      TBL_OCCUPANCY   queue manager             read only (a write is
                                                  answered and changes nothing)
 =====  ==============  ========================  =============================
@@ -798,8 +810,9 @@ eligibility       desc.proc_time (t5)
 deadline          desc.proc_time (t5)
 ================  ===========================================================
 
-In this release no meter, regulator or damper follows the filter, so the
-eligibility time is the arrival time and no frame is marked or held. The
+The meter engine (section 5) sets marked, hold and deadline of metered
+records. In this release no regulator or damper follows it, so the
+eligibility time is the arrival time. The
 discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
 desc.stream unchanged, and the reason of 4.2.
 
@@ -867,87 +880,413 @@ cycle with ``rst_n`` high as cycle 0, index k is written in cycle k and
 5. Profile meter engine
 =======================
 
-The profile meter engine is not present in this release. This section fixes
-its arithmetic so that the stream table, the calendar and the reference model
-can be built against it.
+The profile meter engine (cht_meter) sits between the stream filter and the
+queue manager. It checks every enqueue record whose stream has a meter
+against that meter's recent traffic and passes, marks or discards it. It
+also answers the head checks of the calendar for meters in hold mode.
 
-5.1 History ring
-----------------
+Each meter keeps a history ring of 32 cumulative sums and a state word. The
+rings and state words are split into two lanes by the low bit of the meter
+number, and each lane keeps its meters in its own single-port RAMs, one row
+per meter. A lane performs one operation per 2-cycle slot, which reads the
+meter's row, brings the whole ring current and writes it back. The two lanes
+share one pipeline and take turns in issuing. An operation is an enqueue
+check, a head check, a sweeper visit or a table read of a ring.
 
-Each meter keeps a ring of 32 cumulative sums and a state word with the
-running sum S and the last granule G in which the meter was touched. Sums
-count bytes (the frame length including the FCS) or frames, as the meter's
-mode selects, and wrap at 2^36. A granule lasts 2^k ticks, with k programmed
-per meter from 0 to 25, so the granule number of a time t is t >> k and no
-division is needed.
+5.1 Ports
+---------
 
-Ring entry E[n mod 32] holds the value of S at the end of granule n. The
-value at offset i of the ring, R(i), is S for i = 0 and E[(g - i) mod 32]
-for i from 1 to 32, where g is the current granule number. A window is a
-pair of offsets (a, b) with a < b, and its count is (R(a) - R(b)) mod 2^36,
-the traffic admitted in granules g - b + 1 to g.
+The ports are listed in the following table. All ports are synchronous to
+``clk``. The trace type is defined in ``cht_meter_pkg``.
 
-A jumping window has a period of 2^j granules (j from 0 to 5). Its near
-offset is 0 and its far offset is (g mod 2^j) + 1, so its count covers the
-granules since the start of the current period.
+=================  ====  ====================  ==========================================
+Port               Dir   Type                  Function
+=================  ====  ====================  ==========================================
+clk                in    1                     Core clock
+rst_n              in    1                     Core reset, active low, asynchronous
+csr                in    cht_csr_t             Registers, only ``active_bank`` is used
+now                in    time_t                Local time
+init_done          out   1                     State RAMs cleared after reset
+in_valid           in    1                     Enqueue record from the filter, valid/ready
+in_ready           out   1                     Enqueue record accepted
+in                 in    enq_t                 Enqueue record
+out_valid          out   1                     Enqueue record to the next stage, valid/ready
+out_ready          in    1                     Enqueue record accepted
+out                out   enq_t                 Enqueue record with marked, hold and deadline
+discard_valid      out   1                     Meter drop, valid/ready
+discard_ready      in    1                     Meter drop accepted
+discard            out   discard_t             Handle, stream and reason DROP_METER
+check_req_valid    in    1                     Head check from the calendar, valid/ready
+check_req_ready    out   1                     Head check accepted
+check_req          in    cht_head_check_req_t  Slot, meter, length and key
+check_rsp_valid    out   1                     Head check answer, one cycle, no ready
+check_rsp          out   cht_head_check_rsp_t  Slot, pass, mark and next key
+tbl_req            in    cht_tbl_req_t         Table request (3.6)
+tbl_rsp            out   cht_tbl_rsp_t         Table response, 0 for other tables
+trace_valid        out   1                     One cycle per check or sweeper visit
+trace              out   cht_meter_trace_t     Check record for verification (5.14)
+=================  ====  ====================  ==========================================
 
-5.2 Verdict
------------
+5.2 History ring and state
+--------------------------
 
-Each of the four windows compares its count plus the frame's contribution
-(its length, or 1 for a frame meter) with its 36-bit threshold. Window w sets
-bit w of a 4-bit index when the sum is greater than the threshold. The index
-selects one of 16 entries of the meter's admit table, each of which is pass,
-mark or drop. A passed or marked frame adds its contribution to S. A dropped
-frame changes nothing and is discarded with reason meter.
+Each meter has a ring of 32 entries E[0] to E[31] and a state word with the
+running sum S, the last granule G and the granule exponent kS with which G
+was written. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
+(the frame length including the FCS) or frames, as the meter's mode selects.
+The contribution c of a frame is its length in byte mode and 1 in frame mode.
 
-The three classic schemes are programs of this table. A leaky bucket of rate
-r and depth d uses one window of 2^m granules with threshold d and drops
-when it is exceeded. A jumping window uses one jumping window. The
-multi-window shift-register scheme uses up to four windows of different
-lengths and drops when any of them is exceeded.
+A granule lasts 2^k ticks, with k programmed per meter from 0 to 25. The
+granule number of a time t is g = t >> k, so granule numbers have 32 - k bits
+and wrap with local time. Entry E[n mod 32] holds the value of S at the end of
+granule n. The state word and the ring are stored in separate RAMs, and only
+the state word is read before the check time is known.
 
-5.3 Lazy update and sweeper
----------------------------
+5.3 Check arithmetic
+--------------------
 
-A ring is brought current when it is checked. When g is later than G, the
-entries for granules G to g - 1 read as S, because nothing was admitted in
-them. When g - G is 32 or more, every entry reads as S. The entries are
-written back in the same check when the frame is admitted, and G becomes g.
+The check time t of an enqueue check is the processing timestamp of the
+descriptor (``desc.proc_time``, t5). The check time of a head check is the
+key of the head (``check_req.key``). Neither depends on when the check runs
+in the pipeline, so a reference model predicts every result from the order
+of the checks alone.
 
-A background sweeper visits every meter at least once every 2^(31 - k) - 64
-granules of that meter. When it finds g - G of 32 or more it sets G to
-g - 32, which leaves every count unchanged and keeps the lag from aliasing
-modulo the width of the granule number. The sweeper touches only the state
-word.
+A check first finds its evaluation granule e and the number L of granules
+that have passed since G. Let g = t >> k and let d be (g - G) modulo
+2^(32 - k), read as a two's complement number of 32 - k bits. The cases are
+listed in the following table, and the first one that applies is taken.
+
+=====================  =====  ======  ===================================
+Case                   e      L       Meaning
+=====================  =====  ======  ===================================
+kS differs from k      g      32      The meter restarts, every entry is S
+d <= 0                 G      0       A check dated at or before G is
+                                      evaluated at G
+0 < d < 32             g      d       Granules G to g - 1 have passed
+d >= 32                g      32      The whole ring has passed
+=====================  =====  ======  ===================================
+
+The ring is then brought current. Entry j reads as S when
+(e - 1 - j) mod 32 is less than L, because nothing was admitted in granules G
+to e - 1, and as the stored E[j] otherwise. The value at offset i of the
+ring, R(i), is S for i = 0 and the current entry j = (e - i) mod 32 for i from
+1 to 32, which is the sum at the end of granule e - i.
+
+Each meter has four windows. Window w has a near offset a and a far offset b
+from 0 to 32 (a 6-bit value above 32 reads as 32). A jumping window instead
+takes a = 0 and b = (e mod 2^j) + 1, where the period is 2^j granules and j is
+0 to 5 (a larger value reads as 5), so its count covers the granules since the
+start of the current period. The count of the window is
+
+   count(w) = (R(a) - R(b)) mod 2^44
+
+which is the traffic admitted in granules e - b + 1 to e - a when a < b. Bit
+w of a 4-bit index is 1 when window w is enabled and count(w) + c is greater
+than its 44-bit threshold, with the sum formed without wrap. A disabled
+window gives 0. The index selects one of the 16 entries of the meter's admit
+table, and the entry gives the verdict (0 pass, 1 mark, 2 or 3 drop).
+
+Every check, whatever its verdict, writes the current entries back and sets
+G to e and kS to k. A pass or mark then adds c to S modulo 2^44. A drop adds
+nothing. Because e is never less than G, a check never lowers G, and a check
+dated before G is counted in granule G. Writing back changes no count of any
+later check dated at or after e.
+
+The three classic schemes are programs of the admit table. A leaky bucket of
+depth d over 2^m granules (m at most 5) uses one window with a = 0,
+b = 2^m and threshold d, and drops on index 1. A jumping window uses one
+jumping window. The multi-window shift-register scheme uses up to four
+windows of different lengths and drops when any of them is exceeded.
 
 5.4 Range of the sums
 ---------------------
 
-A window spans at most 32 granules. The programmed k must satisfy
-2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles.
-At 160 Gb/s a core cycle carries at most 41.7 bytes, so no window can
-collect 4.5 x 10^10 bytes or more, and the 36-bit modular difference never
-wraps inside a window. A 24-bit sum would wrap after 16.8 MB, which a 10 Gb/s
-stream collects in 13.4 ms.
+A window spans at most 32 granules, and k must satisfy
+2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles. At
+most one descriptor enters per 2-cycle slot and its length is below 2^14
+bytes, so fewer than 2^13 bytes are charged per core cycle and fewer than
+2^43 per window. The 44-bit difference R(a) - R(b) therefore never wraps
+inside a window, even when replicated descriptors of several streams are
+charged to one meter at the full descriptor rate.
 
-5.5 Hold mode
--------------
+5.5 Hold mode and head checks
+-----------------------------
 
-A meter in hold mode is not checked at enqueue. Its frames enter their shaper
-queue with the check flag of their head record set and a residence deadline
-equal to the processing timestamp plus the meter's hold limit (less than
-2^30 ticks). When the calendar selects such a head, it sends a head check
-with the head's key as the check time (section 9). A pass or mark verdict
-releases the head. A drop verdict means hold, and the answer carries the
-start of the meter's next granule as the head's new key. A held head is
-never popped from its shaper queue, so no later frame of that queue can pass
-it. When local time has reached the deadline of a head selected for a check,
-the head is discarded with reason head expiry instead.
+A meter in hold mode is not checked at enqueue and its state is not
+touched. Its records leave with ``hold`` = 1, which the queue manager places
+in the check flag of the head record, and with ``deadline`` = t5 + the
+meter's hold limit (modulo 2^32). The hold limit must be less than 2^30
+ticks.
 
-Head checks of one meter dated within the look-ahead of each other may be
-evaluated in either order, and a check is never dated before the meter's
-last granule.
+When the calendar selects such a head, it sends a head check (section 9.6)
+with the head's key as check time. The engine evaluates it as in 5.3 with the
+configuration of the bank active when the check is issued, and answers it
+exactly once with ``check_rsp_valid`` high for one cycle. The answers are
+listed in the following table.
+
+=======  ====  ====  ==============================================================
+Verdict  pass  mark  Effect
+=======  ====  ====  ==============================================================
+pass     1     0     The head is released, c is added to S
+mark     1     1     The head is released and marked, c is added to S
+drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the start
+                     of the granule after e
+=======  ====  ====  ==============================================================
+
+A held head is never popped, so no later frame of its shaper queue can pass
+it. A held head therefore delays every frame behind it in its shaper queue by
+up to the hold limit of its meter, after which the calendar discards it with
+reason head expiry. Hold mode must only be used for a stream that is alone
+in its shaper queue (egress port, ingress port and latency class). The block
+does not check this rule. To police a stream that shares its queue, the
+meter is used without hold mode.
+
+A head check is evaluated whether or not its meter is still in hold mode.
+
+5.6 Sweeper
+-----------
+
+A background sweeper visits every meter in turn and keeps its lag from
+aliasing modulo 2^(32 - k). Each lane visits one meter in every window of 32
+of its issue cycles (64 core cycles), in row order, so every meter is visited
+once every 32,768 core cycles in the large build and every 8,192 in the small
+build.
+
+A visit reads the state word with the configuration of the active bank and
+the local time ``now`` at the visit. Let gs = ((now - 2^28) mod 2^32) >> k and
+let ds be (gs - 32 - G) modulo 2^(32 - k), read as a two's complement number
+of 32 - k bits. When kS differs from k or ds is greater than 0, the visit sets
+G to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+visit never touches S or the ring. It acts only on a lag of 33 granules or
+more, counted from the granule of now - 2^28, and never on a negative lag.
+
+Every check is dated within 2^28 ticks of local time (5.13). A check that
+follows a visit is therefore at least 32 granules after the new G, reads
+every entry as S and is evaluated at its own granule, exactly as it would be
+without the visit. Visits change no verdict and no count.
+
+The lag d of every check stays within -2^(29 - k) and
+32 + 2^(29 - k) + 2^(16 - k) + 2, which is less than 2^(31 - k) for every k
+from 0 to 25 (51 against 64 granules at k = 25), so it is never read with
+the wrong sign.
+
+5.7 Configuration table
+-----------------------
+
+The configuration of a meter is double-banked and written through the table
+window as TBL_METER_CFG (table 2). The request bank selects the bank, and
+meter m uses indexes 4m to 4m + 3. An enqueue check reads the bank carried in
+its record. Head checks, sweeper visits and ring reads use the bank active
+when they are issued. The fields of index 4m are listed in the following
+table.
+
+==============  ==========  ===================  ================================
+Field           Entry bits  Window word, bits    Meaning
+==============  ==========  ===================  ================================
+mode            [0]         TBL_DATA[0] [0]      0 bytes, 1 frames
+hold            [1]         TBL_DATA[0] [1]      Hold mode (5.5)
+k               [6:2]       TBL_DATA[0] [6:2]    Granule exponent, above 25 reads
+                                                 as 25
+hold_limit      [36:7]      TBL_DATA[0]          Hold limit in ticks
+                            [31:7], TBL_DATA[1]
+                            [4:0]
+admit           [95:64]     TBL_DATA[2]          Verdict of index x in bits
+                                                 [2x + 1 : 2x]
+==============  ==========  ===================  ================================
+
+Index 4m + 1 holds window 0 in bits [63:0] and window 1 in bits [127:64].
+Index 4m + 2 holds windows 2 and 3 in the same way. The fields of one window,
+relative to its 64-bit half, are listed in the following table.
+
+==========  =========  ====================================================
+Field       Bits       Meaning
+==========  =========  ====================================================
+threshold   [43:0]     Threshold of count + c
+near        [49:44]    Near offset a
+far         [55:50]    Far offset b
+enable      [56]       The window sets its index bit
+jumping     [57]       Jumping window, near and far are ignored
+period      [60:58]    Period exponent j of a jumping window
+==========  =========  ====================================================
+
+Bits not listed and the whole of index 4m + 3 are reserved. Writes to them
+are ignored and reads return 0. A write to an index of 4 x CFG.meters or
+more is ignored and a read of it returns 0.
+
+5.8 Ring table
+--------------
+
+The rings and state words can be read at run time as TBL_METER_RING
+(table 3), which is read only. Meter m uses indexes 32m to 32m + 16. Each read
+is one operation of the meter's lane, issued like a check with check time
+``now`` and the configuration of the active bank, and it returns the ring as
+a check issued in the same cycle would read it. It changes nothing. The
+returned fields are listed in the following table, where slot j is current
+entry j of 5.3 and e is the evaluation granule of the read.
+
+=============  ==========  ====================================================
+Index          Bits        Field
+=============  ==========  ====================================================
+32m + p,       [43:0]      Slot 2p
+p = 0 to 15    [87:44]     Slot 2p + 1
+               [119:88]    e
+32m + 16       [43:0]      S
+               [75:44]     G before the read
+               [107:76]    e
+               [112:108]   kS (31 until the meter's first check or visit)
+=============  ==========  ====================================================
+
+A testbench recounts window w from the slots as
+(R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
+reads of one ring are separate operations, so traffic between them can
+change the ring. Indexes 32m + 17 to 32m + 31 and meters of CFG.meters or
+more return 0. A write is answered and changes nothing.
+
+5.9 Lanes and slots
+-------------------
+
+Meter m belongs to lane m mod 2 and to row (m mod CFG.meters) >> 1 of that
+lane. Only the low log2(CFG.meters) bits of a meter number are used. Counting
+the first cycle with ``rst_n`` high as cycle 0, lane l issues in the cycles c
+with c mod 2 = l. In each of its issue cycles a lane issues at most one
+operation, chosen by the first rule of the following table that applies.
+
+=====  ===============================================================
+Order  Operation issued
+=====  ===============================================================
+1      Sweeper visit, when its window ends in this issue cycle and the
+       lane has made no visit in the window
+2      Head check or ring read, when the lane's loss count is 4
+3      Enqueue check of the intake record, when its meter is in this lane
+4      Head check or ring read
+5      Sweeper visit, when the lane has made no visit in the window
+=====  ===============================================================
+
+Head checks wait in a queue of two entries per lane, in order of
+acceptance. When a head check and a ring read both wait, the one that was
+not issued last time goes first. The loss count of a lane counts its issue
+cycles taken by an enqueue check while a head check or ring read waited, and
+is cleared when one of them issues or none waits. A record of a meter in hold
+mode takes its lane's issue cycle like an enqueue check, because its hold
+limit is read from the configuration. A record without a meter takes no lane
+and is issued in any cycle.
+
+The waits that follow from these rules are listed in the following table.
+
+=========================================  =====================================
+Quantity                                   Bound
+=========================================  =====================================
+Head check, acceptance to answer           56 cycles
+``check_req_ready`` low while the lane     24 consecutive cycles
+queue is full
+Ring read, request to ``tbl_rsp.done``     40 cycles
+Configuration access, request to done      4 cycles
+Enqueue issue cycles taken from a lane     1 in 5 by head checks and ring
+                                           reads, 1 in 32 by the sweeper
+=========================================  =====================================
+
+Rules 1 and 2 take an issue cycle from an enqueue check only when the lane
+has no idle issue cycle, which random traffic over many meters almost never
+causes. When every record goes to one lane and head checks of that lane wait
+all the time, the enqueue rate falls to 4 of 5 slots, less one slot in 32.
+
+5.10 Timing
+-----------
+
+The intake holds one record. ``in_ready`` is high when the intake is empty
+and a record accepted in cycle a is issued in cycle a + 1 or a + 2 when no
+issue cycle is taken from it. The results leave through one queue of eight
+records in acceptance order, and a record is issued only when the queue has
+room for it. A record issued in cycle s is presented on ``out`` or
+``discard`` from cycle s + 10. A stalled output holds back the other one.
+
+A head check accepted in cycle a enters the queue of its lane and can issue
+from cycle a + 1. A head check issued in cycle s is answered in cycle s + 9,
+and ``trace_valid`` of every operation issued in cycle s is high in cycle
+s + 9.
+
+5.11 Operations that meet
+-------------------------
+
+All operations of one meter are applied in issue order, and each one sees
+the full result of every operation issued before it, including those issued
+in the slot before. No slot is lost when checks of one meter follow each
+other. The cases are listed in the following table.
+
+============================================  ================================
+Meeting                                       Outcome
+============================================  ================================
+Two checks of one meter in consecutive slots  The second sees S, G and the
+                                              ring written by the first
+Enqueue check and head check of one meter     Applied in issue order (5.9)
+Check and sweeper visit of one meter          Applied in issue order, and the
+                                              visit changes no count
+Ring read and a check of its meter            The read sees every check issued
+                                              before it
+Configuration write and a check               The check reads the
+                                              configuration at its issue
+                                              cycle, a write takes effect in
+                                              the cycle it is performed
+Bank swap and a waiting head check            The check uses the bank active
+                                              at its issue cycle
+============================================  ================================
+
+5.12 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``check_req_ready``, ``check_rsp_valid``, ``trace_valid`` and
+``tbl_rsp.done`` are low. After ``rst_n`` rises the unit writes row r of
+every RAM in cycle r. It clears both configuration banks, sets every ring
+entry and S to 0, G to 0 and kS to 31, a value that no meter uses, so the
+first check or visit of each meter finds kS different from k and starts
+from an empty ring at its own granule. ``init_done`` rises in cycle
+CFG.meters (1,024 in the large build, 256 in the small). ``in_ready``,
+``check_req_ready`` and table requests wait for ``init_done``. A core reset
+abandons every record, head check and table request in the unit.
+
+5.13 Rules for the user
+-----------------------
+
+The following rules must hold.
+
+* The check time of every check is within 2^28 ticks of local time when the
+  check is issued. For an enqueue check this bounds the age of t5 when the
+  record reaches the meter.
+* k is at most 25 and 2^(k + 5) x PRESCALE is at most 2^30 (5.4).
+* The windows of a meter use a < b. Other values give the count of 5.3.
+* The hold limit is less than 2^30 ticks, and hold mode is used only for a
+  stream alone in its shaper queue (5.5).
+* A change of k through a swap restarts the meter (5.3). A change of mode
+  leaves counts in the old unit until they age out of the windows.
+* ``check_req`` is held until ready, and ``check_req.sq`` comes from the
+  calendar. The engine answers every accepted head check exactly once.
+
+5.14 Trace port
+---------------
+
+The trace port reports every check and sweeper visit for the unit
+testbench. It is left unconnected at the top. ``trace_valid`` is high for
+one cycle per operation, and the fields of ``trace`` are listed in the
+following table.
+
+============  =====  ============================================================
+Field         Bits   Value
+============  =====  ============================================================
+kind          2      0 enqueue check, 1 head check, 2 sweeper visit
+meter         10     Meter number as used (low log2(CFG.meters) bits)
+check_time    32     t of 5.3, or ``now`` at the visit
+granule       32     e of a check, or G after a visit
+sum           44     S before the operation
+count         4x44   count(w) of 5.3 for each window, enabled or not, 0 in a
+                     visit
+index         4      Index of the admit table, 0 in a visit
+verdict       2      Verdict (pass for a visit)
+============  =====  ============================================================
+
+Records of meters in hold mode, records without a meter and ring reads give
+no trace.
+
 
 6. Regulators and dampers
 =========================
