@@ -14,6 +14,10 @@ rtl/regs/cht_regs_core.sv
 rtl/regs/cht_regs.sv
 rtl/stream_filter/cht_stream_filter_table.sv
 rtl/stream_filter/cht_stream_filter.sv
+rtl/meter/cht_meter_pkg.sv
+rtl/meter/cht_meter_lane.sv
+rtl/meter/cht_meter_datapath.sv
+rtl/meter/cht_meter.sv
 rtl/qm/cht_qm_pkg.sv
 rtl/qm/cht_qm_free_list.sv
 rtl/qm/cht_qm_admit.sv

@@ -79,6 +79,7 @@ module cht_tm
   cht_status_t               status;
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
+  cht_tbl_rsp_t              tbl_rsp_meter;
   cht_tbl_rsp_t              tbl_rsp_qm;
   cht_tbl_rsp_t              tbl_rsp;
 
@@ -95,14 +96,16 @@ module cht_tm
   logic                      capture_sync_valid;
 
   logic                      filter_init_done;
+  logic                      meter_init_done;
   logic                      qm_init_done;
   logic                      init_done;
   count_t                    free_count;
 
-  assign init_done = filter_init_done && qm_init_done;
+  assign init_done = filter_init_done && meter_init_done && qm_init_done;
 
   cht_regs #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .TABLES(16'h002D)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -148,8 +151,8 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_meter.done | tbl_rsp_qm.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_meter.rdata | tbl_rsp_qm.rdata;
   end
 
   // ===========================================================================
@@ -188,40 +191,85 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Profile meter engine
+  // ===========================================================================
+
+  logic                            meter_enq_valid;
+  logic                            meter_enq_ready;
+  enq_t                            meter_enq;
+  logic                            meter_discard_valid;
+  logic                            meter_discard_ready;
+  discard_t                        meter_discard;
+
+  logic                            check_req_valid;
+  cht_head_check_req_t             check_req;
+  logic                            check_req_ready;
+  logic                            check_rsp_valid;
+  cht_head_check_rsp_t             check_rsp;
+
+  // The trace port serves the unit testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            meter_trace_valid;
+  cht_meter_pkg::cht_meter_trace_t meter_trace;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cht_meter #(
+      .CFG      (CFG),
+      .enq_t    (enq_t),
+      .discard_t(discard_t)
+  ) u_meter (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr            (csr),
+      .now            (now),
+      .init_done      (meter_init_done),
+      .in_valid       (filter_enq_valid),
+      .in_ready       (filter_enq_ready),
+      .in             (filter_enq),
+      .out_valid      (meter_enq_valid),
+      .out_ready      (meter_enq_ready),
+      .out            (meter_enq),
+      .discard_valid  (meter_discard_valid),
+      .discard_ready  (meter_discard_ready),
+      .discard        (meter_discard),
+      .check_req_valid(check_req_valid),
+      .check_req_ready(check_req_ready),
+      .check_req      (check_req),
+      .check_rsp_valid(check_rsp_valid),
+      .check_rsp      (check_rsp),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp_meter),
+      .trace_valid    (meter_trace_valid),
+      .trace          (meter_trace)
+  );
+
+  // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
 
-  logic                             qm_discard_valid;
-  logic                             qm_discard_ready;
-  discard_t                         qm_discard;
+  logic                         qm_discard_valid;
+  logic                         qm_discard_ready;
+  discard_t                     qm_discard;
 
-  logic                             cal_update_valid;
-  cht_cal_update_t                  cal_update;
-  logic                             cal_pop_valid;
-  logic                             cal_pop_ready;
-  cht_cal_pop_t                     cal_pop;
-  logic                             release_valid;
-  logic                             release_ready;
-  cht_release_t                     release_entry;
+  logic                         cal_update_valid;
+  cht_cal_update_t              cal_update;
+  logic                         cal_pop_valid;
+  logic                         cal_pop_ready;
+  cht_cal_pop_t                 cal_pop;
+  logic                         release_valid;
+  logic                         release_ready;
+  cht_release_t                 release_entry;
 
-  // Head checks go to the meter engine, which this release does not contain
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                             check_req_valid;
-  cht_head_check_req_t              check_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             check_req_ready;
-  logic                             check_rsp_valid;
-  cht_head_check_rsp_t              check_rsp;
 
-  logic                [NUM_TQ-1:0] tq_nonempty;
-  cht_tx_rec_t         [NUM_TQ-1:0] tq_head;
-  logic                             dequeue_valid;
-  logic                             dequeue_ready;
-  cht_dequeue_t                     dequeue;
+  logic            [NUM_TQ-1:0] tq_nonempty;
+  cht_tx_rec_t     [NUM_TQ-1:0] tq_head;
+  logic                         dequeue_valid;
+  logic                         dequeue_ready;
+  cht_dequeue_t                 dequeue;
 
-  logic                             job_valid;
-  logic                             job_ready;
-  job_t                             job;
+  logic                         job_valid;
+  logic                         job_ready;
+  job_t                         job;
 
   cht_qm #(
       .CFG      (CFG),
@@ -236,9 +284,9 @@ module cht_tm
       .now             (now),
       .init_done       (qm_init_done),
       .free_count      (free_count),
-      .enq_valid       (filter_enq_valid),
-      .enq_ready       (filter_enq_ready),
-      .enq             (filter_enq),
+      .enq_valid       (meter_enq_valid),
+      .enq_ready       (meter_enq_ready),
+      .enq             (meter_enq),
       .discard_valid   (qm_discard_valid),
       .discard_ready   (qm_discard_ready),
       .discard         (qm_discard),
@@ -286,11 +334,6 @@ module cht_tm
       .check_rsp_valid(check_rsp_valid),
       .check_rsp      (check_rsp)
   );
-
-  // No meter engine in this build, so no head is ever marked for a check
-  assign check_req_ready = 1'b0;
-  assign check_rsp_valid = 1'b0;
-  assign check_rsp       = '0;
 
   // ===========================================================================
   // Transmission selection
@@ -366,16 +409,17 @@ module cht_tm
   // Discards
   // ===========================================================================
 
-  localparam int DISCARD_SOURCES = 2;
+  localparam int DISCARD_SOURCES = 3;
 
   logic     [DISCARD_SOURCES-1:0] discard_source_valid;
   logic     [DISCARD_SOURCES-1:0] discard_source_ready;
   discard_t [DISCARD_SOURCES-1:0] discard_source;
 
-  assign discard_source_valid = {qm_discard_valid, filter_discard_valid};
-  assign discard_source       = {qm_discard, filter_discard};
+  assign discard_source_valid = {qm_discard_valid, meter_discard_valid, filter_discard_valid};
+  assign discard_source       = {qm_discard, meter_discard, filter_discard};
   assign filter_discard_ready = discard_source_ready[0];
-  assign qm_discard_ready     = discard_source_ready[1];
+  assign meter_discard_ready  = discard_source_ready[1];
+  assign qm_discard_ready     = discard_source_ready[2];
 
   cht_stream_mux #(
       .SOURCES(DISCARD_SOURCES),

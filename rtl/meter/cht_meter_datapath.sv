@@ -1,0 +1,469 @@
+// =============================================================================
+// cht_meter_datapath.sv : check pipeline shared by both lanes
+// =============================================================================
+
+module cht_meter_datapath
+  import cht_pkg::*;
+  import cht_meter_pkg::*;
+#(
+    parameter  cht_cfg_t CFG   = CHT_LARGE,
+    localparam int       ROWS  = CFG.meters / 2,
+    localparam int       ROW_W = $clog2(ROWS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          issue_valid,
+    input cht_meter_op_t issue_op,
+
+    input cht_meter_cfg_t   [1:0] cfg_rdata,
+    input cht_meter_state_t [1:0] state_rdata,
+    input ring_t            [1:0] ring_rdata,
+
+    output logic [      1:0] ring_read,
+    output logic [ROW_W-1:0] ring_read_row,
+
+    output logic             [      1:0] state_write,
+    output logic             [      1:0] ring_write,
+    output logic             [ROW_W-1:0] write_row,
+    output cht_meter_state_t             state_wdata,
+    output ring_t                        ring_wdata,
+
+    output logic              result_valid,
+    output cht_meter_result_t result
+);
+
+  localparam int LAST = 9;
+  localparam int FORWARD_LAST = 15;
+  localparam int SOURCES = 4;
+
+  typedef logic [WINDOWS-1:0][SUM_W-1:0] window_sums_t;
+
+  typedef struct packed {
+    cht_meter_op_t                  op;
+    cht_meter_cfg_t                 cfg;
+    cht_meter_state_t               ram_state;
+    logic [K_W-1:0]                 k;
+    logic                           is_check;
+    logic                           hold_enqueue;
+    sum_t                           contribution;
+    time_t                          granule;
+    time_t                          field_mask;
+    time_t                          sign_bit;
+    time_t                          deadline;
+    logic [WINDOWS-1:0]             threshold_below;
+    window_sums_t                   threshold_less;
+    logic [2:0]                     source;
+    time_t                          lag;
+    time_t                          last_granule;
+    logic [K_W-1:0]                 last_k;
+    time_t                          eval_granule;
+    logic [OFFSET_W-1:0]            passed;
+    time_t                          new_granule;
+    logic [K_W-1:0]                 new_k;
+    logic                           state_write;
+    logic                           ring_write;
+    time_t                          next_key;
+    logic [WINDOWS-1:0][SLOT_W-1:0] near_slot;
+    logic [WINDOWS-1:0][SLOT_W-1:0] far_slot;
+    logic [WINDOWS-1:0]             near_is_sum;
+    logic [WINDOWS-1:0]             far_is_sum;
+    logic [RING_ENTRIES-1:0]        reads_sum;
+    logic [1:0]                     ring_source;
+    window_sums_t                   near_entry;
+    window_sums_t                   far_entry;
+    sum_t                           sum_in;
+    sum_t                           sum_plus;
+    window_sums_t                   count;
+    logic [WINDOWS-1:0]             index;
+    verdict_e                       verdict;
+    sum_t                           sum_out;
+  } stage_t;
+
+  typedef struct packed {
+    meter_t         meter;
+    logic           state_write;
+    time_t          new_granule;
+    logic [K_W-1:0] new_k;
+    sum_t           sum_out;
+  } forward_t;
+
+  // Stage registers, one operation per cycle, lanes alternating
+  logic     [        LAST:1] valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  stage_t   [        LAST:1] stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  stage_t   [        LAST:1] next;
+
+  logic     [FORWARD_LAST:5] forward_valid;
+  forward_t [FORWARD_LAST:5] forward;
+
+  ring_t                     ram_ring;
+  ring_t                     ring_in;
+  ring_t                     merged_ring;
+  ring_t    [          10:8] written_ring;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid         <= '0;
+      forward_valid <= '0;
+    end else begin
+      valid         <= {valid[LAST-1:1], issue_valid};
+      forward_valid <= {forward_valid[FORWARD_LAST-1:5], valid[4]};
+    end
+  end
+
+  // ===========================================================================
+  // Issue and RAM outputs
+  // ===========================================================================
+
+  always_comb begin
+    next[1]    = '0;
+    next[1].op = issue_op;
+  end
+
+  always_comb begin
+    next[2]           = stage[1];
+    next[2].cfg       = cfg_rdata[stage[1].op.lane];
+    next[2].ram_state = state_rdata[stage[1].op.lane];
+  end
+
+  // ===========================================================================
+  // Granule, contribution and thresholds
+  // ===========================================================================
+
+  always_comb begin
+    time_t base;
+
+    next[3] = stage[2];
+    next[3].k = (stage[2].cfg.general.k > K_W'(K_MAX)) ? K_W'(K_MAX) : stage[2].cfg.general.k;
+
+    base = stage[2].op.check_time;
+    if (stage[2].op.kind == KIND_SWEEP) begin
+      base = base - SWEEP_AGE;
+    end
+    next[3].granule    = base >> next[3].k;
+    next[3].field_mask = {TIME_W{1'b1}} >> next[3].k;
+    next[3].sign_bit   = time_t'(32'h8000_0000) >> next[3].k;
+
+    next[3].contribution = stage[2].cfg.general.frames ? sum_t'(1) : sum_t'(stage[2].op.length);
+    for (int w = 0; w < WINDOWS; w++) begin
+      logic [SUM_W:0] difference;
+      difference = {1'b0, stage[2].cfg.window[w].threshold} - {1'b0, next[3].contribution};
+      next[3].threshold_below[w] = difference[SUM_W];
+      next[3].threshold_less[w] = difference[SUM_W-1:0];
+    end
+
+    next[3].deadline = stage[2].op.check_time + time_t'(stage[2].cfg.general.hold_limit);
+    next[3].hold_enqueue = (stage[2].op.kind == KIND_ENQUEUE) && stage[2].cfg.general.hold;
+    next[3].is_check = (stage[2].op.kind == KIND_HEAD)
+                    || ((stage[2].op.kind == KIND_ENQUEUE) && !stage[2].cfg.general.hold);
+  end
+
+  // ===========================================================================
+  // Last granule, forwarded from operations not yet written
+  // ===========================================================================
+  // The state RAM is written 9 cycles after issue, so the four operations of
+  // the lane issued before this one may still be in flight.
+
+  logic [SOURCES:1] state_hit;
+
+  always_comb begin
+    next[4] = stage[3];
+    for (int m = 1; m <= SOURCES; m++) begin
+      state_hit[m] = forward_valid[3+2*m] && forward[3+2*m].state_write
+                  && (forward[3+2*m].meter == stage[3].op.meter);
+    end
+
+    next[4].source       = '0;
+    next[4].last_granule = stage[3].ram_state.granule;
+    next[4].last_k       = stage[3].ram_state.k;
+    for (int m = SOURCES; m >= 1; m--) begin
+      if (state_hit[m]) begin
+        next[4].source       = 3'(m);
+        next[4].last_granule = forward[3+2*m].new_granule;
+        next[4].last_k       = forward[3+2*m].new_k;
+      end
+    end
+    next[4].lag = stage[3].granule - next[4].last_granule;
+  end
+
+  // ===========================================================================
+  // Evaluation granule
+  // ===========================================================================
+
+  time_t lag_field;
+  logic  lag_negative;
+  logic  lag_zero;
+  logic  lag_small;
+  logic  k_changed;
+  logic  sweep_moves;
+
+  always_comb begin
+    next[5]      = stage[4];
+
+    lag_field    = stage[4].lag & stage[4].field_mask;
+    lag_negative = |(stage[4].lag & stage[4].sign_bit);
+    lag_zero     = (lag_field == '0);
+    lag_small    = (lag_field[TIME_W-1:SLOT_W] == '0);
+    k_changed    = (stage[4].last_k != stage[4].k);
+    sweep_moves  = k_changed || (!lag_negative && lag_field > time_t'(RING_ENTRIES));
+
+    if (k_changed) begin
+      next[5].eval_granule = stage[4].granule;
+      next[5].passed       = OFFSET_W'(RING_ENTRIES);
+    end else if (lag_negative || lag_zero) begin
+      next[5].eval_granule = stage[4].last_granule;
+      next[5].passed       = '0;
+    end else if (lag_small) begin
+      next[5].eval_granule = stage[4].granule;
+      next[5].passed       = OFFSET_W'(lag_field[SLOT_W-1:0]);
+    end else begin
+      next[5].eval_granule = stage[4].granule;
+      next[5].passed       = OFFSET_W'(RING_ENTRIES);
+    end
+
+    next[5].ring_write  = stage[4].is_check;
+    next[5].state_write = stage[4].is_check || ((stage[4].op.kind == KIND_SWEEP) && sweep_moves);
+    next[5].new_k       = next[5].state_write ? stage[4].k : stage[4].last_k;
+    if (stage[4].is_check) begin
+      next[5].new_granule = next[5].eval_granule;
+    end else if (next[5].state_write) begin
+      next[5].new_granule = (stage[4].granule - time_t'(RING_ENTRIES)) & stage[4].field_mask;
+    end else begin
+      next[5].new_granule = stage[4].last_granule;
+    end
+  end
+
+  always_comb begin
+    ring_read                   = '0;
+    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check || stage[4].op.kind == KIND_READ);
+    ring_read_row               = stage[4].op.meter[ROW_W:1];
+  end
+
+  // ===========================================================================
+  // Window slots and merge mask
+  // ===========================================================================
+
+  logic [SLOT_W-1:0] granule_slot;
+
+  always_comb begin
+    next[6] = stage[5];
+    granule_slot = stage[5].eval_granule[SLOT_W-1:0];
+    next[6].next_key = (stage[5].eval_granule + 1'b1) << stage[5].k;
+
+    for (int w = 0; w < WINDOWS; w++) begin
+      logic [OFFSET_W-1:0] near;
+      logic [OFFSET_W-1:0] far;
+      logic [PERIOD_W-1:0] period;
+      logic [  SLOT_W-1:0] period_mask;
+      logic [OFFSET_W-1:0] near_offset;
+      logic [OFFSET_W-1:0] far_offset;
+
+      near_offset = stage[5].cfg.window[w].near_offset;
+      far_offset  = stage[5].cfg.window[w].far_offset;
+      period      = stage[5].cfg.window[w].period;
+      if (period > PERIOD_W'(PERIOD_MAX)) begin
+        period = PERIOD_W'(PERIOD_MAX);
+      end
+      period_mask = SLOT_W'((1 << period) - 1);
+      if (stage[5].cfg.window[w].jumping) begin
+        near = '0;
+        far  = OFFSET_W'(granule_slot & period_mask) + 1'b1;
+      end else begin
+        near = (near_offset > OFFSET_W'(RING_ENTRIES)) ? OFFSET_W'(RING_ENTRIES) : near_offset;
+        far  = (far_offset > OFFSET_W'(RING_ENTRIES)) ? OFFSET_W'(RING_ENTRIES) : far_offset;
+      end
+      next[6].near_slot[w]   = granule_slot - near[SLOT_W-1:0];
+      next[6].far_slot[w]    = granule_slot - far[SLOT_W-1:0];
+      next[6].near_is_sum[w] = (near == '0) || (near <= stage[5].passed);
+      next[6].far_is_sum[w]  = (far == '0) || (far <= stage[5].passed);
+    end
+
+    for (int j = 0; j < RING_ENTRIES; j++) begin
+      logic [SLOT_W-1:0] age;
+      age = granule_slot - SLOT_W'(1) - SLOT_W'(j);
+      next[6].reads_sum[j] = (OFFSET_W'(age) < stage[5].passed);
+    end
+
+    next[6].ring_source = '0;
+    if (valid[7] && stage[7].ring_write && stage[7].op.meter == stage[5].op.meter) begin
+      next[6].ring_source = 2'd1;
+    end else if (valid[9] && stage[9].ring_write && stage[9].op.meter == stage[5].op.meter) begin
+      next[6].ring_source = 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ram_ring <= ring_rdata[stage[5].op.lane];
+  end
+
+  // ===========================================================================
+  // Ring forwarding and window entries
+  // ===========================================================================
+  // The ring RAM is written 5 cycles after its read, so the two operations
+  // of the lane issued before this one are taken from their merged rings.
+
+  ring_t ring_current;
+
+  always_comb begin
+    next[7] = stage[6];
+    case (stage[6].ring_source)
+      2'd1:    ring_current = written_ring[8];
+      2'd2:    ring_current = written_ring[10];
+      default: ring_current = ram_ring;
+    endcase
+    for (int w = 0; w < WINDOWS; w++) begin
+      next[7].near_entry[w] = ring_current[stage[6].near_slot[w]];
+      next[7].far_entry[w]  = ring_current[stage[6].far_slot[w]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_in <= ring_current;
+  end
+
+  // ===========================================================================
+  // Counts and merge
+  // ===========================================================================
+
+  sum_t sum_in;
+
+  always_comb begin
+    next[8] = stage[7];
+    sum_in  = stage[7].ram_state.sum;
+    for (int m = 1; m <= SOURCES; m++) begin
+      if (stage[7].source == 3'(m)) begin
+        sum_in = forward[7+2*m].sum_out;
+      end
+    end
+    next[8].sum_in   = sum_in;
+    next[8].sum_plus = sum_in + stage[7].contribution;
+    for (int w = 0; w < WINDOWS; w++) begin
+      sum_t near_value;
+      sum_t far_value;
+      near_value       = stage[7].near_is_sum[w] ? sum_in : stage[7].near_entry[w];
+      far_value        = stage[7].far_is_sum[w] ? sum_in : stage[7].far_entry[w];
+      next[8].count[w] = near_value - far_value;
+    end
+    for (int j = 0; j < RING_ENTRIES; j++) begin
+      merged_ring[j] = stage[7].reads_sum[j] ? sum_in : ring_in[j];
+    end
+  end
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  logic [1:0] admit_entry;
+
+  always_comb begin
+    next[9] = stage[8];
+    for (int w = 0; w < WINDOWS; w++) begin
+      next[9].index[w] = stage[8].cfg.window[w].enable
+                      && (stage[8].threshold_below[w]
+                          || stage[8].count[w] > stage[8].threshold_less[w]);
+    end
+    admit_entry = stage[8].cfg.general.admit[2*next[9].index+:2];
+    case (admit_entry)
+      2'd0:    next[9].verdict = VERDICT_PASS;
+      2'd1:    next[9].verdict = VERDICT_MARK;
+      default: next[9].verdict = VERDICT_DROP;
+    endcase
+    next[9].sum_out = (stage[8].is_check && next[9].verdict != VERDICT_DROP)
+                    ? stage[8].sum_plus : stage[8].sum_in;
+  end
+
+  always_ff @(posedge clk) begin
+    stage            <= next;
+    written_ring[8]  <= merged_ring;
+    written_ring[9]  <= written_ring[8];
+    written_ring[10] <= written_ring[9];
+  end
+
+  // ===========================================================================
+  // State forwarding chain
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    forward[5].meter       <= stage[4].op.meter;
+    forward[5].state_write <= next[5].state_write;
+    forward[5].new_granule <= next[5].new_granule;
+    forward[5].new_k       <= next[5].new_k;
+    forward[5].sum_out     <= '0;
+    for (int n = 6; n <= FORWARD_LAST; n++) begin
+      forward[n] <= forward[n-1];
+    end
+    forward[9].sum_out <= next[9].sum_out;
+  end
+
+  // ===========================================================================
+  // Write-back and results
+  // ===========================================================================
+
+  always_comb begin
+    state_write                   = '0;
+    ring_write                    = '0;
+    state_write[stage[9].op.lane] = valid[9] && stage[9].state_write;
+    ring_write[stage[9].op.lane]  = valid[9] && stage[9].ring_write;
+    write_row                     = stage[9].op.meter[ROW_W:1];
+    state_wdata.k                 = stage[9].new_k;
+    state_wdata.granule           = stage[9].new_granule;
+    state_wdata.sum               = stage[9].sum_out;
+    ring_wdata                    = written_ring[9];
+  end
+
+  logic [TBL_DATA_W-1:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    if (stage[9].op.part == SLOT_W'(RING_STATE_PART)) begin
+      read_data[SUM_W-1:0] = stage[9].sum_in;
+      read_data[75:44]     = stage[9].last_granule;
+      read_data[107:76]    = stage[9].eval_granule;
+      read_data[112:108]   = stage[9].last_k;
+    end else if (stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
+      read_data[SUM_W-1:0] = written_ring[9][{stage[9].op.part[3:0], 1'b0}];
+      read_data[87:44]     = written_ring[9][{stage[9].op.part[3:0], 1'b1}];
+      read_data[119:88]    = stage[9].eval_granule;
+    end
+  end
+
+  always_comb begin
+    result_valid        = valid[9];
+    result.op           = stage[9].op;
+    result.hold         = stage[9].hold_enqueue;
+    result.deadline     = stage[9].deadline;
+    result.next_key     = stage[9].next_key;
+    result.eval_granule = stage[9].eval_granule;
+    result.new_granule  = stage[9].new_granule;
+    result.sum          = stage[9].sum_in;
+    result.count        = stage[9].count;
+    result.index        = stage[9].index;
+    result.verdict      = stage[9].verdict;
+    result.read_data    = read_data;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // Operations two cycles apart come from one lane
+  a_lane_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[1] && valid[3] |-> stage[1].op.lane == stage[3].op.lane);
+
+  a_lanes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[1] && valid[2] |-> stage[1].op.lane != stage[2].op.lane);
+
+  a_no_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_read & (state_write | ring_write)) == '0);
+
+  a_meter_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[1] |-> 32'(stage[1].op.meter) < CFG.meters);
+`endif
+
+endmodule
