@@ -1063,6 +1063,8 @@ tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
+admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
+admit               out   cht_admit_event_t    Fields of that decision (7.5)
 tbl_req, tbl_rsp    in,   table bus            Stream occupancy reads
                     out
 ==================  ====  ===================  ==================================================
@@ -1103,7 +1105,7 @@ t + 1           Admission counters sampled
 t + 2           Decision, allocation, descriptor write, counters updated,
                 unshaped append queued with t1 = ``now`` of cycle t + 2
 t + 3           ``cal_update`` (set = 1) when the shaper queue was empty,
-                unshaped append offered to section 8
+                unshaped append offered to section 8, ``admit_valid``
 t + 4           Refusal on the discard port
 u + 1           ``cal_update`` answering the pop
 r + 1           Job and read request queued, expiry discard queued
@@ -1220,6 +1222,28 @@ no update is lost. The occupancy RAM is written in the cycle after an update
 is applied, and a free of another stream one cycle later. Back-to-back frames
 of one stream see each other's updates through forwarding of every write
 still in flight.
+
+Every enqueue record is reported on the admission event port, admitted or
+refused, whatever the state of the discard port. For an enqueue accepted in
+cycle t, ``admit_valid`` is asserted for one cycle in cycle t + 3, the cycle
+after the decision, and ``admit`` holds the fields of the following table in
+that cycle. Events leave in the order in which the enqueues were accepted,
+and at most one is asserted per slot. The port has no ready, so the receiver
+must take every event.
+
+=============  ===============================================================
+Field          Value
+=============  ===============================================================
+admitted       1 when the frame was admitted, 0 when it was refused
+bank           e.bank
+stream_valid   e.desc.stream_valid
+stream         e.desc.stream
+shaped         e.shaped
+sq             Shaper queue of 7.6 when e.shaped = 1, otherwise 0
+tq             e.desc.egress_port * 8 + e.traffic_class
+length         e.desc.length
+marked         e.marked
+=============  ===============================================================
 
 The unit recomputes shared_limit for both banks continuously, adding one
 minimum per cycle. A change of a minimum therefore reaches shared_limit

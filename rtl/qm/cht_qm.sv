@@ -57,6 +57,10 @@ module cht_qm
     input  logic   rdreq_ready,
     output rdreq_t rdreq,
 
+    // Admission decisions for statistics and the bank swap
+    output logic             admit_valid,
+    output cht_admit_event_t admit,
+
     // Table bus
     input  cht_tbl_req_t tbl_req,
     output cht_tbl_rsp_t tbl_rsp
@@ -330,6 +334,32 @@ module cht_qm
       .expire_valid  (expire_valid),
       .expire_id     (expire_id)
   );
+
+  // ===========================================================================
+  // Admission events
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_valid <= 1'b0;
+    end else begin
+      admit_valid <= decision_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decision_valid) begin
+      admit.admitted     <= decision_admit;
+      admit.bank         <= decision_enq.bank;
+      admit.stream_valid <= decision_enq.desc.stream_valid;
+      admit.stream       <= decision_enq.desc.stream;
+      admit.shaped       <= decision_enq.shaped;
+      admit.sq           <= decision_enq.shaped ? enqueue_sq : '0;
+      admit.tq           <= tq_t'({decision_enq.desc.egress_port, decision_enq.traffic_class});
+      admit.length       <= decision_enq.desc.length;
+      admit.marked       <= decision_enq.marked;
+    end
+  end
 
   // ===========================================================================
   // Transmission queues

@@ -223,6 +223,12 @@ module cht_tm
   logic                             job_ready;
   job_t                             job;
 
+  // Feeds statistics and the bank swap, which are not merged yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             admit_valid;
+  cht_admit_event_t                 admit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cht_qm #(
       .CFG      (CFG),
       .enq_t    (enq_t),
@@ -261,6 +267,8 @@ module cht_tm
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp_qm)
   );

@@ -37,39 +37,41 @@ module cht_qm_tb;
   // Device under test
   // ===========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  cht_csr_t                     csr;
-  time_t                        now;
-  logic                         init_done;
-  count_t                       free_count;
-  logic                         enq_valid;
-  logic                         enq_ready;
-  cht_enq_t                     enq;
-  logic                         discard_valid;
-  logic                         discard_ready;
-  cht_discard_t                 discard;
-  logic                         cal_update_valid;
-  cht_cal_update_t              cal_update;
-  logic                         cal_pop_valid;
-  logic                         cal_pop_ready;
-  cht_cal_pop_t                 cal_pop;
-  logic                         release_valid;
-  logic                         release_ready;
-  cht_release_t                 release_entry;
-  logic            [NUM_TQ-1:0] tq_nonempty;
-  cht_tx_rec_t     [NUM_TQ-1:0] tq_head;
-  logic                         dequeue_valid;
-  logic                         dequeue_ready;
-  cht_dequeue_t                 dequeue;
-  logic                         job_valid;
-  logic                         job_ready;
-  cht_job_t                     job;
-  logic                         rdreq_valid;
-  logic                         rdreq_ready;
-  cht_rdreq_t                   rdreq;
-  cht_tbl_req_t                 tbl_req;
-  cht_tbl_rsp_t                 tbl_rsp;
+  logic                          clk;
+  logic                          rst_n;
+  cht_csr_t                      csr;
+  time_t                         now;
+  logic                          init_done;
+  count_t                        free_count;
+  logic                          enq_valid;
+  logic                          enq_ready;
+  cht_enq_t                      enq;
+  logic                          discard_valid;
+  logic                          discard_ready;
+  cht_discard_t                  discard;
+  logic                          cal_update_valid;
+  cht_cal_update_t               cal_update;
+  logic                          cal_pop_valid;
+  logic                          cal_pop_ready;
+  cht_cal_pop_t                  cal_pop;
+  logic                          release_valid;
+  logic                          release_ready;
+  cht_release_t                  release_entry;
+  logic             [NUM_TQ-1:0] tq_nonempty;
+  cht_tx_rec_t      [NUM_TQ-1:0] tq_head;
+  logic                          dequeue_valid;
+  logic                          dequeue_ready;
+  cht_dequeue_t                  dequeue;
+  logic                          job_valid;
+  logic                          job_ready;
+  cht_job_t                      job;
+  logic                          rdreq_valid;
+  logic                          rdreq_ready;
+  cht_rdreq_t                    rdreq;
+  cht_tbl_req_t                  tbl_req;
+  cht_tbl_rsp_t                  tbl_rsp;
+  logic                          admit_valid;
+  cht_admit_event_t              admit;
 
   cht_qm #(
       .CFG(CFG)
@@ -105,6 +107,8 @@ module cht_qm_tb;
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp)
   );
@@ -162,19 +166,22 @@ module cht_qm_tb;
     bit       done;
     bit       drop_planned;
     bit       expiry_expected;
+    bit       event_seen;
+    bit       event_admitted;
     int       id;
   } frame_t;
 
-  frame_t frames      [      $];
+  frame_t frames       [      $];
   int     epoch_first;
-  int     handle_owner[int];
-  int     id_owner    [int];
+  int     handle_owner [int];
+  int     id_owner     [int];
 
   // Per queue lists of frame numbers in order
-  int     sq_pending  [ NUM_SQ] [$];
-  int     tq_pending  [ NUM_TQ] [$];
+  int     sq_pending   [ NUM_SQ] [$];
+  int     tq_pending   [ NUM_TQ] [$];
 
-  int     stream_share[STREAMS];
+  int     stream_share [STREAMS];
+  int     event_pending[      $];
 
   function automatic int sq_of(cht_enq_t e);
     return (int'(e.desc.egress_port) * PORTS + int'(e.desc.ingress_port)) * NUM_LC +
@@ -625,6 +632,8 @@ module cht_qm_tb;
     e     = frames[serial].enq;
     queue = tq_of(e);
     check(queue == taken.tq, $sformatf("frame %0d left tq %0d", serial, taken.tq));
+    check(frames[serial].event_seen && frames[serial].event_admitted, $sformatf(
+          "frame %0d left without an admitted event", serial));
     forever begin
       int front;
       check(tq_pending[queue].size() != 0, $sformatf(
@@ -723,6 +732,8 @@ module cht_qm_tb;
           int queue_list;
           check(discard.reason == DROP_SHARE || discard.reason == DROP_BUFFER, "discard reason");
           check(!frames[serial].admitted_seen, $sformatf("admitted frame %0d refused", serial));
+          check(frames[serial].event_seen && !frames[serial].event_admitted, $sformatf(
+                "frame %0d refused without a refusal event", serial));
           case (frames[serial].expect_outcome)
             EXPECT_ADMIT: fail($sformatf("frame %0d refused, model admits it", serial));
             EXPECT_SHARE: check(discard.reason == DROP_SHARE, "refusal reason share");
@@ -760,6 +771,7 @@ module cht_qm_tb;
     if (rst_n && enq_valid && enq_ready) begin
       frames[enq_serial].accepted     = 1'b1;
       frames[enq_serial].accept_cycle = cycle;
+      event_pending.push_back(enq_serial);
       if (exact) model_decide(enq_serial);
       if (frames[enq_serial].enq.shaped) begin
         sq_pending[sq_of(frames[enq_serial].enq)].push_back(enq_serial);
@@ -767,6 +779,32 @@ module cht_qm_tb;
         tq_pending[tq_of(frames[enq_serial].enq)].push_back(enq_serial);
       end
       enq_taken = 1'b1;
+    end
+  end
+
+  // Admission events, one per accepted enqueue in acceptance order
+  always @(posedge clk) begin
+    if (rst_n && admit_valid) begin
+      int       serial;
+      cht_enq_t e;
+      check(event_pending.size() != 0, "admission event without an enqueue");
+      serial = event_pending.pop_front();
+      e = frames[serial].enq;
+      check(cycle == frames[serial].accept_cycle + 3, $sformatf(
+            "admission event of frame %0d not in cycle t + 3", serial));
+      check(
+          admit.bank == e.bank && admit.stream_valid == e.desc.stream_valid &&
+            admit.stream == e.desc.stream && admit.shaped == e.shaped &&
+            admit.length == e.desc.length && admit.marked == e.marked &&
+            int'(admit.tq) == tq_of(
+          e) && int'(admit.sq) == (e.shaped ? sq_of(e) : 0), $sformatf(
+          "admission event fields of frame %0d", serial));
+      if (exact) begin
+        check(admit.admitted == (frames[serial].expect_outcome == EXPECT_ADMIT), $sformatf(
+              "admission event verdict of frame %0d", serial));
+      end
+      frames[serial].event_seen     = 1'b1;
+      frames[serial].event_admitted = admit.admitted;
     end
   end
 
@@ -826,6 +864,7 @@ module cht_qm_tb;
     wait_cycles(3);
     enq_list.delete();
     enq_not_before.delete();
+    event_pending.delete();
     pop_script.delete();
     staged.delete();
     dequeued.delete();
