@@ -22,7 +22,7 @@ FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
 STA_EXE    := $(shell command -v sta)
 
-.PHONY: synth synth-unit synth-units pnr pnr-small pnr-units clean
+.PHONY: synth synth-small synth-large synth-unit synth-units pnr pnr-small pnr-units clean
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-layout timing
@@ -38,7 +38,13 @@ define synth_and_time
 	@cat $(BUILD_DIR)/reports/asap7/$(1)_$(2)/base/synth_summary.txt
 endef
 
-synth:
+# The whole design, so every path between units is timed as it is built
+synth: synth-small synth-large
+
+synth-small:
+	$(call synth_and_time,cht_tm,small)
+
+synth-large:
 	$(call synth_and_time,cht_tm,large)
 
 synth-unit:

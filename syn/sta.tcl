@@ -90,11 +90,14 @@ proc worst_slack_text {delay corner} {
 set cell_count  0
 set macro_count 0
 set cell_area   0.0
+set macro_kinds [dict create]
 foreach cell [get_cells *] {
   set lib_cell [get_lib_cells -of_objects $cell]
   incr cell_count
-  if {[string match fake* [get_name $lib_cell]]} {
+  set lib_name [get_name $lib_cell]
+  if {[string match fake* $lib_name]} {
     incr macro_count
+    dict incr macro_kinds $lib_name
   }
   set cell_area [expr {$cell_area + [get_property $lib_cell area]}]
 }
@@ -103,6 +106,9 @@ set summary [open $reports/synth_summary.txt w]
 puts $summary "design            $top ($::env(CHT_BUILD) build)"
 puts $summary "cells             $cell_count"
 puts $summary "RAM macros        $macro_count"
+foreach kind [lsort [dict keys $macro_kinds]] {
+  puts $summary [format "  %-22s  %d" $kind [dict get $macro_kinds $kind]]
+}
 puts $summary [format "area              %.1f um^2" $cell_area]
 foreach corner $::env(CORNERS) {
   puts $summary [format "setup WNS %-3s     %s" $corner [worst_slack_text max $corner]]
