@@ -939,8 +939,7 @@ The contribution c of a frame is its length in byte mode and 1 in frame mode.
 A granule lasts 2^k ticks, with k programmed per meter from 0 to 25. The
 granule number of a time t is g = t >> k, so granule numbers have 32 - k bits
 and wrap with local time. Entry E[n mod 32] holds the value of S at the end of
-granule n. The state word and the ring are stored in separate RAMs, and only
-the state word is read before the check time is known.
+granule n.
 
 5.3 Check arithmetic
 --------------------
@@ -1053,10 +1052,10 @@ once every 32,768 core cycles in the large build and every 8,192 in the small
 build.
 
 A visit reads the state word with the configuration of the active bank and
-the local time ``now`` at the visit. Let gs = ((now - 2^28) mod 2^32) >> k and
-let ds be (gs - 32 - G) modulo 2^(32 - k), read as a two's complement number
-of 32 - k bits. When kS differs from k or ds is greater than 0, the visit sets
-G to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+the local time ``now`` in its issue cycle. Let gs = ((now - 2^28) mod 2^32) >> k
+and let ds be (gs - G) modulo 2^(32 - k), read as a two's complement number of
+32 - k bits. When kS differs from k or ds is greater than 32, the visit sets G
+to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
 visit never touches S or the ring. It acts only on a lag of 33 granules or
 more, counted from the granule of now - 2^28, and never on a negative lag.
 
@@ -1193,12 +1192,14 @@ all the time, the enqueue rate falls to 4 of 5 slots, less one slot in 32.
 5.10 Timing
 -----------
 
-The intake holds one record. ``in_ready`` is high when the intake is empty
-and a record accepted in cycle a is issued in cycle a + 1 or a + 2 when no
-issue cycle is taken from it. The results leave through one queue of eight
-records in acceptance order, and a record is issued only when the queue has
-room for it. A record issued in cycle s is presented on ``out`` or
-``discard`` from cycle s + 10. A stalled output holds back the other one.
+The intake holds one record. ``in_ready`` is high when the intake is empty or
+its record is issued in the same cycle, and a record accepted in cycle a is
+issued in cycle a + 1 or a + 2 when no issue cycle is taken from it. The
+results leave through one queue of eight records in acceptance order, and a
+record is issued only when the queue has room for it. A metered record issued
+in cycle s is presented on ``out`` or ``discard`` from cycle s + 10, and a
+record without a meter from cycle s + 1, in both cases not before the record
+ahead of it has left. A stalled output holds back the other one.
 
 A head check accepted in cycle a enters the queue of its lane and can issue
 from cycle a + 1. A head check issued in cycle s is answered in cycle s + 9,
