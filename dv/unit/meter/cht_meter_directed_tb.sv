@@ -589,6 +589,133 @@ module cht_meter_directed_tb;
     end
   endtask
 
+  // Every record in lane 0 beside waiting head checks and ring reads
+  task automatic case_lane_pressure();
+    logic [63:0] window[4];
+    localparam int RECORDS = 300;
+    localparam int HEADS = 60;
+    localparam int READS = 8;
+    longint accept_cycle[int];
+    int answered;
+    int answer_count[int];
+    longint worst_answer;
+    int low_run;
+    int worst_low;
+    longint worst_read;
+    int first;
+
+    window = '{default: '0};
+    write_meter(16, general_entry(1'b1, 1'b0, 4, 0, '0), window);
+    write_meter(18, general_entry(1'b1, 1'b0, 4, 0, '0), window);
+    write_meter(20, general_entry(1'b1, 1'b1, 4, 100, '0), window);
+
+    now = 7000;
+    first = seen.size();
+    answered = 0;
+    worst_answer = 0;
+    worst_low = 0;
+    low_run = 0;
+    worst_read = 0;
+    fork
+      begin
+        for (int index = 0; index < RECORDS; index++) begin
+          sent.push_back(record_for(1, (index % 2 == 1) ? 18 : 16, 7000, 64));
+        end
+      end
+      begin
+        for (int index = 0; index < HEADS; index++) begin
+          @(negedge clk);
+          check_req_valid  = 1'b1;
+          check_req.sq     = sq_t'(index);
+          check_req.meter  = meter_t'(20);
+          check_req.key    = 7000;
+          check_req.length = 64;
+          do @(posedge clk); while (!check_req_ready);
+          accept_cycle[index] = cycle;
+        end
+        @(negedge clk);
+        check_req_valid = 1'b0;
+      end
+      begin
+        while (answered < HEADS) begin
+          @(posedge clk);
+          if (check_rsp_valid) begin
+            int sq;
+            sq = int'(check_rsp.sq);
+            answer_count[sq] = answer_count.exists(sq) ? answer_count[sq] + 1 : 1;
+            if (cycle - accept_cycle[sq] > worst_answer) worst_answer = cycle - accept_cycle[sq];
+            answered++;
+          end
+          if (check_req_valid && !check_req_ready) begin
+            low_run++;
+          end else begin
+            low_run = 0;
+          end
+          if (low_run > worst_low) worst_low = low_run;
+        end
+      end
+      begin
+        for (int index = 0; index < READS; index++) begin
+          logic [127:0] rdata;
+          longint start;
+          start = cycle;
+          table_access(1'b0, TBL_METER_RING, 32 * 16 + 16, '0, rdata);
+          if (cycle - start > worst_read) worst_read = cycle - start;
+        end
+      end
+    join
+    wait (seen.size() == first + RECORDS);
+
+    for (int index = 0; index < HEADS; index++) begin
+      expect_equal($sformatf("answers of head check %0d", index), answer_count.exists(index
+                   ) ? answer_count[index] : 0, 1);
+    end
+    $display(
+        "lane pressure: worst head answer %0d cycles, worst ready-low run %0d, worst ring read %0d",
+        worst_answer, worst_low, worst_read);
+    checks += 3;
+    if (worst_answer > 56) begin
+      errors++;
+      $display("ERROR head check answered after %0d cycles", worst_answer);
+    end
+    if (worst_low > 24) begin
+      errors++;
+      $display("ERROR check_req_ready low for %0d cycles", worst_low);
+    end
+    if (worst_read > 40) begin
+      errors++;
+      $display("ERROR ring read took %0d cycles", worst_read);
+    end
+  endtask
+
+  // Random meters at one record per slot lose no slot
+  task automatic case_random_rate();
+    logic [63:0] window[4];
+    localparam int RECORDS = 2000;
+    int first;
+    longint start;
+    longint taken;
+
+    window = '{default: '0};
+    for (int meter = 32; meter < 64; meter++) begin
+      write_meter(meter, general_entry(1'b0, 1'b0, 6, 0, '0), window);
+    end
+    now   = 9000;
+    first = seen.size();
+    for (int index = 0; index < RECORDS; index++) begin
+      sent.push_back(record_for(1, 32 + int'($urandom_range(31)), 9000, 64));
+    end
+    start = cycle;
+    wait (seen.size() == first + RECORDS);
+    taken = cycle - start;
+    $display("random rate: %0d records in %0d cycles", RECORDS, taken);
+    checks++;
+    if (taken > 2 * RECORDS + 40) begin
+      errors++;
+      $display("ERROR %0d records took %0d cycles", RECORDS, taken);
+    end
+  endtask
+
   // Configuration read back
   task automatic case_table();
     logic [127:0] rdata;
@@ -649,6 +776,8 @@ module cht_meter_directed_tb;
     case_back_to_back();
     case_sweep_after_lookahead();
     case_sweep_moves();
+    case_lane_pressure();
+    case_random_rate();
 
     repeat (20) @(posedge clk);
     if (traces == 0) begin
