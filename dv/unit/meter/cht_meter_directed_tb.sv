@@ -716,6 +716,63 @@ module cht_meter_directed_tb;
     end
   endtask
 
+  // Core reset in mid-traffic, then a table read in the first cycle of init_done
+  task automatic case_reset();
+    logic [127:0] rdata;
+    longint released;
+    int closed;
+
+    now = 12345;
+    for (int index = 0; index < 40; index++) begin
+      sent.push_back(record_for(1, index % 4, 12345, 64));
+    end
+    repeat (25) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    sent.delete();
+    closed = 0;
+    repeat (4) begin
+      @(posedge clk);
+      closed += (!in_ready && !out_valid && !discard_valid && !check_req_ready
+                 && !check_rsp_valid && !trace_valid && !tbl_rsp.done && !init_done);
+    end
+    expect_equal("closed during reset", closed, 4);
+    @(negedge clk);
+    seen.delete();
+    rst_n = 1'b1;
+    released = cycle;
+    @(posedge init_done);
+    expect_equal("init_done cycle", cycle - released, CFG.meters);
+
+    // Request presented in the first cycle of init_done
+    tbl_req.valid    = 1'b1;
+    tbl_req.write    = 1'b0;
+    tbl_req.table_id = TBL_METER_RING;
+    tbl_req.bank     = 1'b0;
+    tbl_req.index    = 16'(32 * 3 + 16);
+    tbl_req.wdata    = '0;
+    do @(posedge clk); while (!tbl_rsp.done);
+    rdata = tbl_rsp.rdata;
+    @(negedge clk);
+    tbl_req = '0;
+    expect_equal("S after reset", rdata[43:0], 0);
+    expect_equal("G after reset", rdata[75:44], 0);
+    expect_equal("e after reset", rdata[107:76], 12345);
+    expect_equal("kS after reset", rdata[112:108], 31);
+    table_access(1'b0, TBL_METER_CFG, 4 * 3, '0, rdata);
+    expect_equal("configuration cleared", rdata != '0, 0);
+
+    records_after_reset();
+  endtask
+
+  task automatic records_after_reset();
+    cht_enq_t records[$];
+    int verdicts[$];
+    records  = '{record_for(1, 3, 12345, 64), record_for(0, 0, 12345, 64)};
+    verdicts = '{PASS, PASS};
+    run_records(records, verdicts);
+  endtask
+
   // Configuration read back
   task automatic case_table();
     logic [127:0] rdata;
@@ -778,6 +835,7 @@ module cht_meter_directed_tb;
     case_sweep_moves();
     case_lane_pressure();
     case_random_rate();
+    case_reset();
 
     repeat (20) @(posedge clk);
     if (traces == 0) begin
