@@ -1162,7 +1162,8 @@ Order  Operation issued
 =====  ===============================================================
 
 Head checks wait in a queue of two entries per lane, in order of
-acceptance. When a head check and a ring read both wait, the one that was
+acceptance. ``check_req_ready`` is high while both queues have room, so it
+does not depend on ``check_req``. When a head check and a ring read both wait, the one that was
 not issued last time goes first. The loss count of a lane counts its issue
 cycles taken by an enqueue check while a head check or ring read waited, and
 is cleared when one of them issues or none waits. A record of a meter in hold
@@ -1176,7 +1177,7 @@ The waits that follow from these rules are listed in the following table.
 Quantity                                   Bound
 =========================================  =====================================
 Head check, acceptance to answer           56 cycles
-``check_req_ready`` low while the lane     24 consecutive cycles
+``check_req_ready`` low while a lane       24 consecutive cycles
 queue is full
 Ring read, request to ``tbl_rsp.done``     40 cycles
 Configuration access, request to done      4 cycles

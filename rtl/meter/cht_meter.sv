@@ -127,8 +127,9 @@ module cht_meter
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   request_lane;
 
+  // Ready waits for room in both queues, so it does not depend on the request
   assign request_lane    = check_req.meter[0];
-  assign check_req_ready = init_done && head_push_ready[request_lane];
+  assign check_req_ready = init_done && (&head_push_ready);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_head_queue
     cht_fifo #(
