@@ -138,7 +138,7 @@ module cht_meter
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (check_req_valid && init_done && request_lane == 1'(lane)),
+        .in_valid (check_req_valid && check_req_ready && request_lane == 1'(lane)),
         .in_ready (head_push_ready[lane]),
         .in_data  (check_req),
         .out_valid(head_valid[lane]),

@@ -589,7 +589,7 @@ module cht_meter_directed_tb;
     end
   endtask
 
-  // Every record in lane 0 beside waiting head checks and ring reads
+  // Every record in lane 0 beside head checks of both lanes and ring reads
   task automatic case_lane_pressure();
     logic [63:0] window[4];
     localparam int RECORDS = 300;
@@ -608,6 +608,7 @@ module cht_meter_directed_tb;
     write_meter(16, general_entry(1'b1, 1'b0, 4, 0, '0), window);
     write_meter(18, general_entry(1'b1, 1'b0, 4, 0, '0), window);
     write_meter(20, general_entry(1'b1, 1'b1, 4, 100, '0), window);
+    write_meter(21, general_entry(1'b1, 1'b1, 4, 100, '0), window);
 
     now = 7000;
     first = seen.size();
@@ -627,7 +628,7 @@ module cht_meter_directed_tb;
           @(negedge clk);
           check_req_valid  = 1'b1;
           check_req.sq     = sq_t'(index);
-          check_req.meter  = meter_t'(20);
+          check_req.meter  = meter_t'((index % 3 == 2) ? 21 : 20);
           check_req.key    = 7000;
           check_req.length = 64;
           do @(posedge clk); while (!check_req_ready);
