@@ -15,8 +15,8 @@ transmission selection picks it. The block then issues a read request, and
 the frame passes through the port's egress editor on its way to the MAC.
 
 Every accepted descriptor takes one of two routes. A frame of a shaped
-latency class is filtered, given an eligibility time and placed in a shaper
-queue. The eligibility calendar moves the head of each shaper queue into its
+latency class is filtered, given an eligibility time by its regulator,
+damper and shaper queue, and placed in that shaper queue. The eligibility calendar moves the head of each shaper queue into its
 transmission queue once its eligibility time has been reached. A frame of an
 unshaped class is filtered and placed straight in its transmission queue.
 Transmission selection serves the eight transmission queues of each port.
@@ -41,14 +41,13 @@ Core clock                                    480 MHz      480 MHz
 --------------------
 
 The following units are present in this release: time base, register file,
-stream filter, queue manager with buffer admission, eligibility calendar,
-strict-priority transmission selection and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
-deficit round robin, time-aware gates, statistics tables and the two-phase
-shadow swap are specified in sections 5 and 6 and in the relevant unit
-sections but are not present. In this release the eligibility time of every
-frame equals its processing timestamp (t5), no frame is marked, and no head
-is held for a meter check.
+stream filter, token-bucket regulators with jitter dampers, queue manager
+with buffer admission, eligibility calendar, strict-priority transmission
+selection and the egress editor. The profile meter engine, credit-based
+shapers, deficit round robin, time-aware gates, statistics tables and the
+two-phase shadow swap are specified in section 5 and in the relevant unit
+sections but are not present. In this release no frame is marked and no
+head is held for a meter check.
 
 1.3 Ports
 ---------
@@ -106,10 +105,12 @@ tag_present     1      The frame carries a delay tag (parsed upstream)
 tag_delay       32     Delay field of that tag in ticks
 ==============  =====  ==========================================================
 
-The forwarding pipeline stamps descriptors in order, so ``proc_time`` must
-not decrease from one descriptor of an ingress port to the next. The
-calendar relies on this, because eligibility times never decrease along a
-shaper queue. An unshaped frame has no eligibility time. It enters its
+``proc_time`` must lie within 2^28 ticks of ``local_time`` when the
+descriptor is accepted (section 6.10). It need not increase from one
+descriptor to the next. Every shaped frame takes the group eligibility time
+of its shaper queue (section 6.4), so the eligibility times along a shaper
+queue never decrease whatever the timestamps. An unshaped frame has no
+eligibility time. It enters its
 transmission queue when it is accepted, and its t1 is the local time of that
 append.
 
@@ -150,9 +151,9 @@ Code  Name             Cause
 11    head expiry      Held head past its residence deadline (section 9)
 ====  ===============  ===========================================================
 
-Codes 6, 7 and 8 are not produced in this release. Every drop before
-admission happens in the stream filter or at buffer admission. Head expiry is
-the only discard after admission.
+Code 6 is not produced in this release. Every drop before admission happens
+in the stream filter, in the regulator stage or at buffer admission. Head
+expiry is the only discard after admission.
 
 1.7 Time
 --------
@@ -621,7 +622,11 @@ of this build are listed below.
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
+1      TBL_REGULATOR   regulator stage (6.8)     read and write, banked
 5      TBL_OCCUPANCY   queue manager             read only (a write is
+                                                 answered and changes nothing)
+6      TBL_DAMPER      regulator stage (6.8)     read and write, banked
+11     TBL_REG_STATE   regulator stage (6.8)     read only (a write is
                                                  answered and changes nothing)
 =====  ==============  ========================  =============================
 
@@ -798,9 +803,9 @@ eligibility       desc.proc_time (t5)
 deadline          desc.proc_time (t5)
 ================  ===========================================================
 
-In this release no meter, regulator or damper follows the filter, so the
-eligibility time is the arrival time and no frame is marked or held. The
-discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
+The regulator stage of section 6 replaces the eligibility time of every
+shaped frame. No meter follows the filter in this release, so no frame is
+marked or held. The discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
 desc.stream unchanged, and the reason of 4.2.
 
 4.4 Timing and order
@@ -952,62 +957,328 @@ last granule.
 6. Regulators and dampers
 =========================
 
-The token-bucket regulators and the jitter dampers are not present in this
-release. This section fixes their arithmetic. In this release the eligibility
-time of every frame is its processing timestamp t5.
+The regulator stage (cht_regulator) sits in the descriptor pipeline between
+the stream filter and the queue manager. It gives every shaped frame its
+eligibility time and discards the frames that its regulator or damper
+refuses. It contains the damper (cht_damper), the token-bucket regulators
+after the asynchronous traffic shaping algorithm of IEEE 802.1Qcr, and one
+group eligibility time per shaper queue. The stage takes one record per slot
+and passes each one on, or discards it, in the order of acceptance.
 
-6.1 Token-bucket regulator
---------------------------
+The state and configuration of the stage are kept in the memories listed in
+the following table. ``SQ`` is shaper_queues(CFG), 1,024 in the large build
+and 256 in the small build.
 
-Each regulator follows the asynchronous traffic shaping algorithm of IEEE
-802.1Qcr. It is programmed with a rate as ticks per byte (unsigned Q8.16),
-a committed burst in bytes and a maximum residence time in ticks (less than
-2^30). Its state is the bucket empty time BET. For a frame of length L that
-arrives at t (its processing timestamp), the durations are rounded up to
-whole ticks:
+=======================  ===========  ====  ================================================
+Memory                   Entries      Type  Contents
+=======================  ===========  ====  ================================================
+Bucket empty time        CFG.streams  1RW   BET of each regulator, 32 bits
+Group eligibility time   SQ           1RW   GE of each shaper queue, 32 bits
+Regulator, two banks     CFG.streams  1RW   Rate, committed burst and maximum residence time
+Damper delta, two banks  64           1RW   delta per egress port and latency class
+Link delay, two banks    16           1RW   Link delay per ingress port
+=======================  ===========  ====  ================================================
 
-* length recovery duration LRD = L x ticks per byte,
-* empty-to-full duration EFD = burst x ticks per byte,
-* scheduler eligibility time SET = BET + LRD,
-* bucket full time BFT = BET + EFD.
+6.1 Ports
+---------
 
-The frame's eligibility time is the latest of t, SET, the damper time t7 of
-section 6.2 (when the stream is damped) and the group eligibility time GE of
-its shaper queue. When the eligibility time is later than t plus the
-maximum residence time, the frame is discarded with reason residence and BET
-and GE are unchanged. Otherwise GE becomes the eligibility time, and BET
-becomes BET + LRD when the eligibility time is before BFT, or the
-eligibility time minus EFD plus LRD when it is not.
+The ports of cht_regulator are listed in the following table. Every port is
+synchronous to ``clk``, and every valid/ready port follows the rule of
+section 1.5.
 
-A damped frame whose SET is later than both t and t7 + 2 is discarded with
-reason nonconforming before any update, and BET and GE are unchanged. The
-2-tick allowance covers rounding of the durations. Without this rule a
-stream that exceeds its contract would raise the group eligibility time of
-its shaper queue, and a conforming stream that shares the queue would wait
-past its delta.
+==================  ====  ===============  ==================================================
+Port                Dir   Type             Function
+==================  ====  ===============  ==================================================
+clk, rst_n          in                     Core clock, active-low asynchronous reset
+now                 in    time_t           Local time
+time_loaded         in    logic            Local time was loaded in this cycle (section 2.4)
+init_done           out   logic            Initialization has ended
+in_*                in    cht_enq_t        Enqueue record from the previous stage
+out_*               out   cht_enq_t        Enqueue record toward the queue manager
+discard_*           out   cht_discard_t    Discarded frame, reason residence or nonconforming
+late_valid          out   logic            A damped frame was found late, one-cycle pulse
+late_sq             out   sq_t             Shaper queue of that frame
+tbl_req, tbl_rsp    in,   table bus        Tables TBL_REGULATOR, TBL_DAMPER and TBL_REG_STATE
+                    out
+==================  ====  ===============  ==================================================
+
+In the record, ``e.desc.proc_time`` is the arrival t5, ``e.desc.rx_time`` is
+t3, and ``e.bank`` selects the bank of every configuration read made for the
+frame. The shaper queue of a shaped frame is sq = (egress_port x CFG.ports +
+ingress_port) x 4 + latency_class, as in section 7.6.
 
 6.2 Damper
 ----------
 
-The damper holds a frame to t7 = t1 + delta, where t1 is the previous hop's
-transmission-queue entry seen in local time and delta is programmed per
-egress port and latency class. The upstream age of a frame is the saturating
-32-bit sum A = tag delay + link delay of the ingress port + (t5 - t3). A
-missing tag counts as a delay of zero. When A is at least delta, the frame is
-late, it is eligible at t5, and the late-tag counter of its shaper queue
-increments. Otherwise t7 = t5 + (delta - A). No time is ever formed from a
-tag delay modulo 2^32, so a tag of 2^31 + 1 or of all ones gives a late frame
-and never a time far in the future.
+The damper holds a frame to t7 = t1 + delta, where t1 is the time at which
+the frame entered its transmission queue at the previous hop, seen in local
+time, and delta is programmed per egress port and latency class. The frame's
+upstream age is the saturating 32-bit unsigned sum
 
-6.3 Expiry of stored times
+.. code-block:: text
+
+   A = tag + link_delay[ingress_port] + ((t5 - t3) mod 2^32)
+
+where tag is ``desc.tag_delay`` when ``desc.tag_present`` is 1 and 0
+otherwise. Each addition saturates at 0xFFFF_FFFF. With D =
+delta[egress_port][latency_class] the damper time is given by the following
+table.
+
+=========  ============  ====================================================
+Case       Condition     Damper time t7
+=========  ============  ====================================================
+Late       A >= D        t5, and a late event is reported
+In time    A < D         t5 + (D - A), so t7 - t5 lies between 1 and D
+=========  ============  ====================================================
+
+No time is formed from the tag modulo 2^32. A tag of 2^31 + 1 or of all ones
+therefore gives a late frame, never a time far in the future. The damper
+acts only on shaped frames whose record has ``damp`` = 1.
+
+A late event is reported for every damped shaped frame found late, whether
+the stage then passes or discards it. ``late_valid`` is asserted for one
+cycle with ``late_sq`` = sq, in cycle a + 10 of the frame's acceptance cycle
+a (section 6.5).
+
+6.3 Regulator
+-------------
+
+A regulator is programmed with a rate R in ticks per byte (unsigned Q8.16,
+so R / 2^16 ticks per byte), a committed burst B in bytes and a maximum
+residence time M in ticks. A frame uses regulator ``e.regulator`` when
+``e.regulator_valid`` is 1 and the number is below CFG.streams. A frame of
+length L (bytes, including the FCS) gives the durations
+
+.. code-block:: text
+
+   LRD = ceil(L x R / 2^16)      length recovery duration, below 2^22
+   EFD = ceil(B x R / 2^16)      empty-to-full duration, below 2^28
+   SET = BET + LRD               scheduler eligibility time
+   BFT = BET + EFD               bucket full time
+
+with all times taken modulo 2^32 and compared as in section 1.7.
+
+6.4 Eligibility and checks
 --------------------------
 
-Bucket empty times and group eligibility times are stored, and after an idle
-period of 2^31 ticks they would compare as future times. An expiry sweep in
-idle slots therefore rewrites any stored time older than now - 2^30 as
-now - 2^30, which changes no outcome. Initialization writes now - 2^30, so
-every bucket starts full. A load of local time expires every stored time in
-one sweep and holds descriptor intake until the sweep ends.
+The eligibility time E of a shaped frame is the latest of its arrival t5, its
+SET when it has a regulator, its damper time t7 when it is damped, and the
+group eligibility time GE of its shaper queue. Every comparison is made on
+differences from t5, as given below. Under the rules of section 6.10 each
+difference d(x) equals the true distance of x from t5, so the outcome is the
+same as that of a plain comparison of times.
+
+.. code-block:: text
+
+   d(x) = (x - t5) mod 2^32, read as a signed 32-bit number
+   u    = t7 - t5 when the frame is damped, otherwise 0
+   e    = max(u, d(SET), d(GE))     d(SET) left out without a regulator
+   E    = t5 + e
+
+The checks of the following table are made in order, and the first one that
+holds discards the frame. A discarded frame changes neither BET nor GE.
+
+=====  ===================  ====================================================
+Order  Reason               The frame is discarded when
+=====  ===================  ====================================================
+1      nonconforming (7)    it is damped, has a regulator, and d(SET) > u + 2
+2      residence (8)        it has a regulator and e > M
+=====  ===================  ====================================================
+
+The first check discards a damped frame whose SET is later than both t5 and
+t7 + 2, with t7 = t5 for a late frame. The 2-tick allowance covers the
+rounding of the durations. The check stops a stream that exceeds its
+contract from raising the group eligibility time, and with it the
+eligibility, of a conforming stream that shares its shaper queue.
+
+A frame that passes both checks leaves on the output port with
+``eligibility`` = E and every other field unchanged. GE of its queue becomes
+E. When the frame has a regulator, BET is updated as follows, with d(BFT)
+formed like d(x) from (BET + EFD - t5) mod 2^32.
+
+.. code-block:: text
+
+   BET = SET              when e < d(BFT)
+   BET = E - EFD + LRD    otherwise (modulo 2^32)
+
+Every shaped frame, with or without a regulator or a damper, takes and
+updates the group eligibility time of its queue. The eligibility times of
+the frames that leave the stage for one shaper queue therefore never
+decrease, whatever the timestamps of their descriptors.
+
+An unshaped frame (``shaped`` = 0) has no shaper queue. It passes the stage
+unchanged, is never discarded here, reads and writes no state, and reports
+no late event, whatever its ``regulator_valid`` and ``damp`` fields hold.
+
+6.5 Timing and order
+--------------------
+
+The stage works in slots of two cycles. A phase bit is 0 in the first cycle
+after ``rst_n`` rises and toggles in every cycle, and ``in_ready`` can be
+asserted only in phase 0. Once a record is accepted it is never stalled. It
+reaches the output queue or the discard queue 10 cycles later and is offered
+from cycle a + 11, a being the acceptance cycle, when the queue is empty.
+Each of the two queues holds eight records. A record is accepted only when
+both queues have room for it and for every record still inside the stage, so
+a stalled output holds back the other one.
+
+While both outputs are ready, ``in_ready`` is asserted in every phase 0
+cycle after ``init_done``, except in the cycles listed in section 6.6 (a
+forced idle slot) and section 6.7 (a time load). The stage therefore keeps
+one record per slot.
+
+Frames of one regulator or one shaper queue in consecutive slots see each
+other's updates. Each frame's state is read in cycle a + 6 and written in
+cycle a + 11, and a frame accepted up to two slots later takes the value in
+flight. The outcome of any sequence of frames is therefore the one given by
+sections 6.2 to 6.4 applied to the frames one at a time, in acceptance order.
+
+Outputs leave in acceptance order, and so do discards. The order between
+the two outputs is free.
+
+6.6 Expiry of stored times
+--------------------------
+
+A stored BET or GE that is not touched for 2^31 ticks would read as a time
+in the future. To avoid this, the stage visits every stored time and
+rewrites any time x that has expired as now - 2^30, where x has expired when
+the 32-bit difference x - now, read as a signed number, is below -2^30. Under
+the rules of section 6.10 the rewrite changes no outcome.
+
+A slot whose record is not a shaped frame (an empty slot or an unshaped
+frame) is an idle slot for the state memories. Each idle slot is given to a
+pending TBL_REG_STATE read or to one sweep visit. A sweep visit checks BET of
+one regulator and GE of one shaper queue, stepping through BET indexes 0 to
+CFG.streams - 1 and GE indexes 0 to SQ - 1 in turn. When 256 slots have gone
+by without a sweep visit, the next idle slot is a sweep visit, and the stage
+holds ``in_ready`` low in one phase 0 cycle, at most once in every four
+slots, until the visit is made. The same is done when a table read has waited
+64 slots. Under continuous load this costs at most one slot in 256.
+
+Every stored time is therefore visited at least once in every
+CFG.streams x 262 slots, which is 2,146,304 cycles in the large build and
+536,576 cycles in the small build, less than 2^22 cycles in both. Because a
+tick is at least one cycle, no stored time is ever older than
+now - 2^30 - 2^22.
+
+6.7 Time load
+-------------
+
+A time load (``time_loaded``) expires every stored time. From the cycle
+after ``time_loaded``, ``in_ready`` is low. The stage waits until no record
+or sweep visit started before that cycle is still in progress, at most 12
+cycles, and then fills every BET and GE entry with one value V = now - 2^30,
+using ``now`` of the first fill cycle. One index of each memory is written
+per cycle. The fill takes CFG.streams cycles, and ``in_ready`` rises again
+after it. A TBL_REG_STATE read that has not been made when ``time_loaded``
+is asserted is answered with V once the fill has started. The configuration
+tables remain accessible.
+
+A record that is inside the stage when ``time_loaded`` is asserted is
+finished with the state it read. Its outcome is free, and the fill
+overwrites any state it writes.
+
+6.8 Table access
+----------------
+
+The stage answers table requests whose table_id is TBL_REGULATOR (1),
+TBL_DAMPER (6) or TBL_REG_STATE (11), and leaves ``tbl_rsp`` at 0 for every
+other table. It takes one request at a time, once ``init_done`` is high, in a
+phase 0 cycle in which no earlier request is in progress. A request for
+TBL_REGULATOR or TBL_DAMPER is answered with ``tbl_rsp.done`` for one cycle,
+2 cycles after it was taken. A write returns
+``rdata`` = 0, and a read returns the entry with the upper bits 0. ``rdata``
+is 0 in every cycle without done. A write to an index that is not listed is
+ignored, and a read of such an index returns 0. Configuration lookups and
+table accesses use different cycles of the slot, so they never meet on a
+RAM. A write answered before a record is accepted is seen by that record,
+and a write whose request rises after the record's result has been offered
+is not. For a write in between, the outcome is free.
+
+The regulator entry of index r (r below CFG.streams) is placed as follows.
+Every other bit is reserved, written as 0 and read as 0.
+
+=====================  ===================  =====
+Field                  Window word, bits    Width
+=====================  ===================  =====
+rate R (Q8.16)         TBL_DATA[0] [23:0]   24
+committed burst B      TBL_DATA[1] [19:0]   20
+maximum residence M    TBL_DATA[2] [29:0]   30
+=====================  ===================  =====
+
+The damper table holds two kinds of entry in one index space, as follows.
+The value is held in TBL_DATA[0] [29:0], and every other bit is reserved.
+
+==================  ==========================================  =====
+Index               Entry                                       Width
+==================  ==========================================  =====
+4 x p + l           delta of egress port p, latency class l     30
+64 + p              link delay of ingress port p, in ticks      30
+==================  ==========================================  =====
+
+Here p runs from 0 to CFG.ports - 1 and l from 0 to 3. Both tables are
+banked, and ``tbl_req.bank`` selects the bank.
+
+TBL_REG_STATE is read only and has no banks. A read of index k returns BET of
+regulator k in TBL_DATA[0] when k is below CFG.streams, and GE of shaper
+queue k in TBL_DATA[1] when k is below SQ. Each word is 0 otherwise, and so
+are the upper words. A write is answered with done 2 cycles after it was
+taken and changes nothing. A read is made in an idle slot of section 6.6,
+through the same forwarding as a frame, and ``done`` follows the request
+within 200 cycles. It includes the updates of every frame whose result was
+offered before ``tbl_req.valid`` rose, and none of any frame accepted after
+``tbl_rsp.done``. For a frame in between, the outcome is free. Note that a
+sweep visit in between can also replace an expired value.
+
+6.9 Reset and initialization
+----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``late_valid`` and ``tbl_rsp.done`` are low. After ``rst_n`` rises the stage
+fills every BET and GE entry with now - 2^30, using ``now`` of cycle 0, and
+writes 0 into every entry of both banks of the configuration tables, one
+index of each memory per cycle. Counting the first cycle with ``rst_n`` high
+as cycle 0, index k is written in cycle k, and ``init_done`` rises in cycle
+CFG.streams. Every bucket is therefore full, and every regulator has R = 0,
+B = 0 and M = 0 until software writes it. ``in_ready`` stays low until
+``init_done`` is high, and table requests wait until then. A time load
+before ``init_done`` restarts the fill from index 0 with a new value V and
+delays ``init_done`` by as much.
+
+6.10 Rules for the user
+-----------------------
+
+The following rules keep every time comparison of the stage within the
+range of section 1.7.
+
+* ``proc_time`` of a record differs from ``now`` by less than 2^28 ticks in
+  the cycle in which the stage accepts it, in either direction.
+* Every programmed duration (M, delta and link delay) is below 2^30 ticks,
+  which the field widths ensure.
+* Local time is loaded only while no record is inside the stage, which the
+  idle condition of section 3.3.3 gives once the stages ahead are empty.
+
+With these rules every stored time lies between now - 2^30 - 2^22 and
+now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
+
+6.11 Verification
+-----------------
+
+The unit testbench (dv/unit/regulator) drives ``now`` directly and plays the
+previous stage, the queue manager and the table bus. Its expected values are
+worked out by hand from sections 6.2 to 6.4. Each test runs on both builds,
+and its cases are listed in the following table.
+
+===================  ==========================================================
+Test                 Case
+===================  ==========================================================
+regulator_idle       Idle gap of more than 2^31 ticks on a regulated stream
+regulator_tags       Tags of 0, delta - 1, delta, 2^31 + 1 and all ones
+regulator_discard    Residence and nonconforming discards, state read back
+regulator_b2b        Back-to-back frames of one stream and one queue, one per
+                     slot
+regulator_load       Time load between two bursts of one stream
+===================  ==========================================================
 
 7. Queue manager
 ================
@@ -1383,25 +1654,26 @@ model that follows the ports only.
 * The read request of a frame accepted in cycle t is offered in cycle t + 9
   or later.
 * The key of a shaped frame is its e.eligibility, unchanged. The unit does
-  not raise a key to the key of its predecessor, so the keys along a shaper
-  queue do not decrease only when the eligibility times of its frames do not
-  decrease (section 9.9).
+  not raise a key to the key of its predecessor. In the block the regulator
+  stage gives every shaped frame the group eligibility time of its queue
+  (section 6.4), so the keys along a shaper queue never decrease.
 * An unshaped frame is appended at once with t1 = ``now`` of its decision
   cycle, whatever its e.eligibility.
 
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks the first four with
-assertions, and the calendar checks the last.
+The following rules must hold. The unit checks them with assertions.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
-* Along each shaper queue the eligibility times of admitted frames do not
-  decrease.
+
+Eligibility times along a shaper queue need no rule at this port. The
+regulator stage in front of the unit makes them non-decreasing (section
+6.4), and the calendar asserts it on every update.
 
 7.13 Invariants
 ---------------
@@ -1859,6 +2131,8 @@ The following rules must hold. Assertions in the unit check each of them.
   not yet answered.
 * Along each shaper queue the keys given by updates never decrease, except
   that a successor may have a key earlier than the new key of a held head.
+  In the block this holds by construction, because every shaped frame takes
+  the group eligibility time of its shaper queue (section 6.4).
 * ``pop_valid``, ``release_valid`` and ``check_req_valid`` are held until
   ready, with their data stable.
 
