@@ -14,6 +14,9 @@ rtl/regs/cht_regs_core.sv
 rtl/regs/cht_regs.sv
 rtl/stream_filter/cht_stream_filter_table.sv
 rtl/stream_filter/cht_stream_filter.sv
+rtl/regulator/cht_damper.sv
+rtl/regulator/cht_regulator_state.sv
+rtl/regulator/cht_regulator.sv
 rtl/qm/cht_qm_pkg.sv
 rtl/qm/cht_qm_free_list.sv
 rtl/qm/cht_qm_admit.sv

@@ -92,6 +92,8 @@ package cht_pkg;
   localparam int HANDLE_W = 16;
   localparam int SUM_W = 44;  // meter sums and thresholds
   localparam int RATE_W = 24;  // ticks per byte, unsigned Q8.16
+  localparam int BURST_W = 20;  // committed burst in bytes
+  localparam int DURATION_W = 30;  // programmed durations, below 2^30 ticks
   localparam int LIMIT_W = 16;
   localparam int BANK_W = 1;
 

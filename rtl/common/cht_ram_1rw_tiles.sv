@@ -83,7 +83,7 @@ module cht_ram_1rw_tiles #(
           .clk    (clk),
           .enable (enable && row == ROW_W'(row_index)),
           .write  (write),
-          .address(address[TILE_ADDR_W-1:0]),
+          .address(TILE_ADDR_W'(address)),
           .wdata  (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
           .rdata  (row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH])
       );

@@ -79,30 +79,33 @@ module cht_tm
   cht_status_t               status;
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
+  cht_tbl_rsp_t              tbl_rsp_regulator;
   cht_tbl_rsp_t              tbl_rsp_qm;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
   time_t                     lookahead;
 
-  // Taken by the regulator expiry sweep, which this release does not contain
+  // The regulator sweeps every idle slot, so no unit counts ticks
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      tick;
-  logic                      time_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                      time_loaded;
   time_t                     capture_local;
   logic         [SYNC_W-1:0] capture_sync;
   logic                      capture_sync_valid;
 
   logic                      filter_init_done;
+  logic                      regulator_init_done;
   logic                      qm_init_done;
   logic                      init_done;
   count_t                    free_count;
 
-  assign init_done = filter_init_done && qm_init_done;
+  assign init_done = filter_init_done && regulator_init_done && qm_init_done;
 
   cht_regs #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .TABLES(16'h0863)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -148,8 +151,8 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_regulator.done | tbl_rsp_qm.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_regulator.rdata | tbl_rsp_qm.rdata;
   end
 
   // ===========================================================================
@@ -185,6 +188,48 @@ module cht_tm
       .discard_valid(filter_discard_valid),
       .discard_ready(filter_discard_ready),
       .discard      (filter_discard)
+  );
+
+  // ===========================================================================
+  // Regulators and dampers
+  // ===========================================================================
+
+  logic     regulator_enq_valid;
+  logic     regulator_enq_ready;
+  enq_t     regulator_enq;
+  logic     regulator_discard_valid;
+  logic     regulator_discard_ready;
+  discard_t regulator_discard;
+
+  // Late events are counted by the statistics unit, not present in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     late_valid;
+  sq_t      late_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cht_regulator #(
+      .CFG      (CFG),
+      .enq_t    (enq_t),
+      .discard_t(discard_t)
+  ) u_regulator (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .time_loaded  (time_loaded),
+      .init_done    (regulator_init_done),
+      .in_valid     (filter_enq_valid),
+      .in_ready     (filter_enq_ready),
+      .in           (filter_enq),
+      .out_valid    (regulator_enq_valid),
+      .out_ready    (regulator_enq_ready),
+      .out          (regulator_enq),
+      .discard_valid(regulator_discard_valid),
+      .discard_ready(regulator_discard_ready),
+      .discard      (regulator_discard),
+      .late_valid   (late_valid),
+      .late_sq      (late_sq),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_regulator)
   );
 
   // ===========================================================================
@@ -236,9 +281,9 @@ module cht_tm
       .now             (now),
       .init_done       (qm_init_done),
       .free_count      (free_count),
-      .enq_valid       (filter_enq_valid),
-      .enq_ready       (filter_enq_ready),
-      .enq             (filter_enq),
+      .enq_valid       (regulator_enq_valid),
+      .enq_ready       (regulator_enq_ready),
+      .enq             (regulator_enq),
       .discard_valid   (qm_discard_valid),
       .discard_ready   (qm_discard_ready),
       .discard         (qm_discard),
@@ -366,16 +411,17 @@ module cht_tm
   // Discards
   // ===========================================================================
 
-  localparam int DISCARD_SOURCES = 2;
+  localparam int DISCARD_SOURCES = 3;
 
   logic     [DISCARD_SOURCES-1:0] discard_source_valid;
   logic     [DISCARD_SOURCES-1:0] discard_source_ready;
   discard_t [DISCARD_SOURCES-1:0] discard_source;
 
-  assign discard_source_valid = {qm_discard_valid, filter_discard_valid};
-  assign discard_source       = {qm_discard, filter_discard};
+  assign discard_source_valid = {qm_discard_valid, regulator_discard_valid, filter_discard_valid};
+  assign discard_source = {qm_discard, regulator_discard, filter_discard};
   assign filter_discard_ready = discard_source_ready[0];
-  assign qm_discard_ready     = discard_source_ready[1];
+  assign regulator_discard_ready = discard_source_ready[1];
+  assign qm_discard_ready = discard_source_ready[2];
 
   cht_stream_mux #(
       .SOURCES(DISCARD_SOURCES),
