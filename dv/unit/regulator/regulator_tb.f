@@ -1,0 +1,2 @@
+-f rtl/regulator/regulator.f
+dv/unit/regulator/cht_regulator_tb.sv
