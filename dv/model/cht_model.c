@@ -66,6 +66,11 @@ typedef struct record {
     int      released;
     uint64_t append_cycle;
 
+    unsigned version;
+    uint32_t eligibility;
+    unsigned regulate_reason;
+    int      meter_assumed;
+
     uint8_t *data;
     unsigned data_length;
     int      read_error;
@@ -190,6 +195,9 @@ struct cht_model {
     size_t     seen_capacity;
     int        release_probe;
     uint64_t   cycle;
+
+    cht_regulators_t *regulators;
+    size_t            regulate_next;
 
     uint64_t checks;
     uint64_t errors;
@@ -326,8 +334,9 @@ static void epoch_clear(cht_model_t *model)
         free(record->data);
         free(record);
     }
-    model->record_count = 0;
-    model->judge_next   = 0;
+    model->record_count  = 0;
+    model->judge_next    = 0;
+    model->regulate_next = 0;
     memset(model->pending_by_handle, 0, HANDLES * sizeof(record_t *));
     memset(model->data_by_handle, 0, HANDLES * sizeof(record_t *));
     for (q = 0; q < shaper_queues(&model->build); q++) {
@@ -379,6 +388,7 @@ cht_model_t *cht_model_create(int large)
     model->apb_window = APB_WINDOW_DEFAULT;
     cht_config_init(&model->config, &model->build, large);
     counters_layout(model);
+    model->regulators        = cht_regulators_create(&model->build);
     model->held_min          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
     model->held_max          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
     model->pending_by_handle = (record_t **)calloc(HANDLES, sizeof(record_t *));
@@ -414,6 +424,7 @@ void cht_model_destroy(cht_model_t *model)
     while (cht_model_next_message(model))
         ;
     cht_config_free(&model->config, &model->build);
+    cht_regulators_destroy(model->regulators);
     for (q = 0; q < CHT_NUM_REASONS; q++)
         free(model->drop_log[q].cycles);
     for (q = 0; q < 3 * CHT_MAX_PORTS; q++)
@@ -446,6 +457,7 @@ void cht_model_core_reset(cht_model_t *model)
 {
     epoch_clear(model);
     cht_config_reset(&model->config, &model->build, model->large);
+    cht_regulators_reset(model->regulators);
 }
 
 void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
@@ -453,8 +465,16 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
     unsigned index;
 
     advance(model, cycle);
-    if (addr == 0x0030u && (data & 1u))
+    if (addr == 0x0030u && (data & 1u)) {
         model->seen_count = 0;
+        cht_regulators_time_load(model->regulators);
+    }
+    if (addr == 0x0098u && (data & 1u))
+        cht_regulators_table_write(
+            model->regulators, model->config.table_select,
+            cht_config_csr(&model->config, cht_config_latest(&model->config))->active_bank ^ 1u,
+            model->config.table_index, cht_config_latest(&model->config) + 1,
+            model->config.table_data);
     if (addr == 0x0018u)
         model->scratch = data;
     if (addr == 0x0034u)
@@ -579,6 +599,8 @@ void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_
     record->desc  = *desc;
     record->cycle = cycle;
     record->now   = now;
+    record->version     = version;
+    record->eligibility = desc->proc_time;
     time_seen(model, cycle, now);
     cht_config_filter(&model->config, &model->build, desc, version, version, &route);
     set_route(model, record, &route);
@@ -601,6 +623,84 @@ void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_
     }
     message(model, 0, "descriptor handle 0x%04x cycle %llu filter %u %s queue %u", desc->handle,
             (unsigned long long)cycle, route.reason, route.shaped ? "sq" : "tq", record->queue);
+}
+
+/* ==========================================================================
+ * Regulators and dampers
+ * ========================================================================== */
+
+/* Shaped frames pass the regulator in acceptance order. A frame that the
+ * filter or its meter dropped never reaches it. A meter verdict that is not
+ * known yet is taken as a pass, and a later meter discard of that frame is
+ * reported, because every later eligibility would then be wrong. */
+static void regulate(cht_model_t *model, record_t *record)
+{
+    cht_regulator_frame_t frame;
+    cht_stream_entry_t    entry;
+    int                   late;
+
+    if (!record->route_valid || !record->route.shaped)
+        return;
+    if (record->outcome == OUT_DISCARD && record->reason <= CHT_REASON_METER)
+        return;
+    cht_config_entry(&model->config, record->route.bank, record->desc.stream, record->version,
+                     &entry);
+    if (record->outcome == OUT_PENDING && entry.meter_valid)
+        record->meter_assumed = 1;
+
+    memset(&frame, 0, sizeof frame);
+    frame.bank            = record->route.bank;
+    frame.version         = record->version;
+    frame.now             = record->now;
+    frame.regulator_valid = entry.regulator_valid;
+    frame.regulator       = entry.regulator;
+    frame.damp            = entry.damp;
+    frame.shaper_queue    = record->queue;
+    frame.ingress_port    = record->desc.ingress_port;
+    frame.egress_port     = record->desc.egress_port;
+    frame.latency_class   = record->route.latency_class;
+    frame.length          = record->desc.length;
+    frame.t3              = record->desc.rx_time;
+    frame.t5              = record->desc.proc_time;
+    frame.tag_present     = record->desc.tag_present;
+    frame.tag_delay       = record->desc.tag_delay;
+    record->regulate_reason =
+        cht_regulators_frame(model->regulators, &frame, &record->eligibility, &late);
+    message(model, 0, "handle 0x%04x regulator %d/%u damp %d: eligibility %u, verdict %u%s",
+            record->desc.handle, entry.regulator_valid, entry.regulator, entry.damp,
+            record->eligibility, record->regulate_reason, late ? ", late tag" : "");
+}
+
+static void regulate_upto(cht_model_t *model, const record_t *record)
+{
+    while (model->regulate_next <= record->seq && model->regulate_next < model->record_count)
+        regulate(model, model->records[model->regulate_next++]);
+}
+
+int cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *eligibility)
+{
+    record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+
+    *eligibility = 0;
+    if (record == NULL)
+        return 0;
+    regulate_upto(model, record);
+    *eligibility = record->eligibility;
+    return 1;
+}
+
+uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index, int *known)
+{
+    if (model->record_count)
+        regulate_upto(model, model->records[model->record_count - 1]);
+    return cht_regulators_state(model->regulators, group, index, known);
+}
+
+uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue)
+{
+    if (model->record_count)
+        regulate_upto(model, model->records[model->record_count - 1]);
+    return cht_regulators_late(model->regulators, shaper_queue);
 }
 
 /* ==========================================================================
@@ -733,7 +833,7 @@ static range_t held_range(const cht_model_t *model, const record_t *record, unsi
         if (read->seq >= record->seq || !read->judged)
             continue;
         /* A shaped frame stays held until local time reaches its key */
-        if (known && read->route.shaped && cht_time_before(latest, read->desc.proc_time))
+        if (known && read->route.shaped && cht_time_before(latest, read->eligibility))
             continue;
         contribution(model, read, counter, &low, &high);
         range.low -= low;
@@ -889,6 +989,8 @@ static void judge(cht_model_t *model, record_t *record)
     int                 accepting = 0;
     char                text[160];
 
+    regulate_upto(model, record);
+
     /* Frees certainly applied before this enqueue was decided */
     while (model->free_next < model->reads.count) {
         record_t *read = model->reads.items[model->free_next];
@@ -939,6 +1041,10 @@ static void judge(cht_model_t *model, record_t *record)
             cht_config_filter(config, &model->build, &record->desc, bank_version, version, &route);
             if (route.reason != CHT_REASON_NONE) {
                 allowed |= ALLOW(route.reason);
+                continue;
+            }
+            if (route.shaped && record->regulate_reason != CHT_REASON_NONE) {
+                allowed |= ALLOW(record->regulate_reason);
                 continue;
             }
             for (threshold_version = version; threshold_version <= last; threshold_version++) {
@@ -1142,6 +1248,9 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
           stream_valid, stream, record->desc.stream_valid, record->desc.stream);
     CHECK(model, reason != CHT_REASON_NONE && reason < CHT_NUM_REASONS,
           "discard of handle 0x%04x with reason code %u", handle, reason);
+    CHECK(model, !(record->meter_assumed && reason == CHT_REASON_METER),
+          "meter discard of handle 0x%04x came after the eligibility of a later frame had to "
+          "be predicted on the assumption that it passed its meter", handle);
     record->outcome   = OUT_DISCARD;
     record->reason    = reason < CHT_NUM_REASONS ? reason : (uint32_t)CHT_REASON_NONE;
     if (reason != CHT_REASON_NONE && reason < CHT_NUM_REASONS)
@@ -1187,10 +1296,11 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
 
     if (record->route_valid) {
         if (record->route.shaped) {
+            regulate_upto(model, record);
             take_in_order(model, &model->shaper[record->queue], record, "shaper queue");
-            CHECK(model, cht_time_reached(now, record->desc.proc_time),
+            CHECK(model, cht_time_reached(now, record->eligibility),
                   "handle 0x%04x read at time %u before its eligibility time %u", handle, now,
-                  record->desc.proc_time);
+                  record->eligibility);
             if (model->release_probe)
                 CHECK(model, record->released,
                       "handle 0x%04x read without a release of shaper queue %u", handle,
@@ -1230,7 +1340,10 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
         record_t *record = list->items[i];
         if (record == NULL || record->released || record->outcome == OUT_DISCARD)
             continue;
-        if (record->desc.proc_time == t1) {
+        regulate_upto(model, record);
+        if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
+            continue;
+        if (record->eligibility == t1) {
             record->released     = 1;
             record->append_cycle = cycle;
             list->items[i]       = NULL;
@@ -1245,7 +1358,7 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
         }
         CHECK(model, 0, "release of shaper queue %u with t1 %u, but handle 0x%04x with "
               "eligibility %u is the oldest admitted frame", sq, t1, record->desc.handle,
-              record->desc.proc_time);
+              record->eligibility);
         return;
     }
     model->checks++;
@@ -1344,18 +1457,19 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
      * eligibility time. Unshaped frames take the local time of their
      * admission decision, which lies after the descriptor and before its
      * read request. */
-    t1 = record->desc.proc_time;
+    regulate_upto(model, record);
+    t1 = record->eligibility;
     if (cht_config_csr(&model->config, first)->port[port].edit_mode == CHT_MODE_INSERT &&
         length >= CHT_TAG_OFFSET + CHT_TAG_BYTES) {
         uint32_t delay = load_delay(bytes, length);
         uint32_t seen  = t2 - delay;
         if (record->route.shaped) {
-            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->desc.proc_time),
+            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->eligibility),
                   "handle 0x%04x released early: tag gives t1 = %u, eligibility time %u",
-                  record->desc.handle, seen, record->desc.proc_time);
-            CHECK(model, delay == 0xFFFFFFFFu || seen == record->desc.proc_time,
+                  record->desc.handle, seen, record->eligibility);
+            CHECK(model, delay == 0xFFFFFFFFu || seen == record->eligibility,
                   "handle 0x%04x tag gives t1 = %u, eligibility time %u", record->desc.handle,
-                  seen, record->desc.proc_time);
+                  seen, record->eligibility);
         } else if (delay != 0xFFFFFFFFu) {
             CHECK(model, !cht_time_before(seen, record->now) &&
                              !cht_time_before(record->out_now, seen),

@@ -131,6 +131,44 @@ unsigned cht_edit_frame(const cht_edit_job_t *job, const uint8_t *in, unsigned i
                         int read_error, uint8_t *out, int *abort, unsigned *errors);
 uint32_t cht_tag_delay(uint32_t t1, uint32_t t2);
 
+/* Regulator and damper arithmetic of one shaped frame */
+typedef struct {
+    int      tag_present;
+    uint32_t tag_delay;
+    uint32_t link_delay;
+    uint32_t t3;
+    uint32_t t5;
+    uint32_t delta;
+} cht_damper_in_t;
+
+typedef struct {
+    uint32_t        t5;
+    uint32_t        length;
+    int             regulated;
+    uint32_t        ticks_per_byte;
+    uint32_t        burst;
+    uint32_t        residence;
+    int             damped;
+    cht_damper_in_t damper;
+} cht_regulate_in_t;
+
+typedef struct {
+    uint32_t bet;
+    uint32_t ge;
+} cht_regulate_state_t;
+
+typedef struct {
+    unsigned reason;
+    uint32_t eligibility;
+    uint32_t t7;
+    int      late;
+} cht_regulate_out_t;
+
+uint32_t cht_duration(uint32_t bytes, uint32_t ticks_per_byte);
+int      cht_damper_time(const cht_damper_in_t *in, uint32_t *t7);
+unsigned cht_regulate(const cht_regulate_in_t *in, cht_regulate_state_t *state,
+                      cht_regulate_out_t *out);
+
 /* ==========================================================================
  * Scoreboard model
  * ========================================================================== */
@@ -169,6 +207,11 @@ int  cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *t
 void cht_model_stream_entry(const cht_model_t *model, unsigned bank, unsigned stream,
                             cht_stream_entry_t *entry);
 unsigned cht_model_drop_count(const cht_model_t *model, unsigned reason);
+
+/* Regulator predictions. A stored time that has expired reads as unknown. */
+int      cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *eligibility);
+uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index, int *known);
+uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue);
 
 #ifdef __cplusplus
 }

@@ -4,6 +4,7 @@
 
 #include <stdint.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "svdpi.h"
 #include "cht_model.h"
@@ -215,6 +216,66 @@ int cht_dpi_filter(void *model, svBit stream_valid, unsigned stream, unsigned in
     reason = cht_model_filter(MODEL(model), &desc, &route_class, shaped, &latency_class);
     *traffic_class = (int)route_class;
     return reason;
+}
+
+/* ==========================================================================
+ * Regulators and dampers
+ * ========================================================================== */
+
+unsigned cht_dpi_eligibility(void *model, unsigned handle, int *known)
+{
+    uint32_t value;
+
+    *known = cht_model_eligibility(MODEL(model), handle, &value);
+    return value;
+}
+
+unsigned cht_dpi_regulator_state(void *model, int group, unsigned index, int *known)
+{
+    return cht_model_regulator_state(MODEL(model), group, index, known);
+}
+
+uint64_t cht_dpi_late_count(void *model, unsigned shaper_queue)
+{
+    return cht_model_late_count(MODEL(model), shaper_queue);
+}
+
+unsigned cht_dpi_duration(unsigned bytes, unsigned ticks_per_byte)
+{
+    return cht_duration(bytes, ticks_per_byte);
+}
+
+unsigned cht_dpi_regulate(unsigned t5, unsigned length, svBit regulated, unsigned ticks_per_byte,
+                          unsigned burst, unsigned residence, svBit damped, svBit tag_present,
+                          unsigned tag_delay, unsigned link_delay, unsigned t3, unsigned delta,
+                          unsigned *bet, unsigned *ge, unsigned *eligibility, int *late)
+{
+    cht_regulate_in_t    in;
+    cht_regulate_state_t state;
+    cht_regulate_out_t   out;
+
+    memset(&in, 0, sizeof in);
+    in.t5                 = t5;
+    in.length             = length;
+    in.regulated          = regulated;
+    in.ticks_per_byte     = ticks_per_byte;
+    in.burst              = burst;
+    in.residence          = residence;
+    in.damped             = damped;
+    in.damper.tag_present = tag_present;
+    in.damper.tag_delay   = tag_delay;
+    in.damper.link_delay  = link_delay;
+    in.damper.t3          = t3;
+    in.damper.t5          = t5;
+    in.damper.delta       = delta;
+    state.bet             = *bet;
+    state.ge              = *ge;
+    cht_regulate(&in, &state, &out);
+    *bet         = state.bet;
+    *ge          = state.ge;
+    *eligibility = out.eligibility;
+    *late        = out.late;
+    return out.reason;
 }
 
 void cht_dpi_destroy(void *model)

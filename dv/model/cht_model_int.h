@@ -94,6 +94,79 @@ void               cht_config_filter(const cht_config_t *config, const cht_build
                                      const cht_desc_in_t *desc, unsigned bank_version,
                                      unsigned version, cht_filter_t *result);
 
+/* ==========================================================================
+ * Regulators and dampers
+ * ========================================================================== */
+
+/* Entry layouts of TBL_REGULATOR and TBL_DAMPER, as bit positions in the
+ * 128-bit entry */
+#ifndef CHT_TABLE_DAMPER
+#define CHT_TABLE_DAMPER                 6u
+#endif
+#ifndef CHT_TABLE_REG_STATE
+#define CHT_TABLE_REG_STATE              11u
+#endif
+#define CHT_REGULATOR_TICKS_LOW          0u
+#define CHT_REGULATOR_TICKS_WIDTH        24u
+#define CHT_REGULATOR_BURST_LOW          32u
+#define CHT_REGULATOR_BURST_WIDTH        20u
+#define CHT_REGULATOR_RESIDENCE_LOW      64u
+#define CHT_REGULATOR_RESIDENCE_WIDTH    30u
+#define CHT_DAMPER_ENTRIES               (64u + CHT_MAX_PORTS)
+#define CHT_DAMPER_DELTA_INDEX(port, lc) (4u * (port) + (lc))
+#define CHT_DAMPER_LINK_INDEX(port)      (64u + (port))
+#define CHT_DAMPER_VALUE_LOW             0u
+#define CHT_DAMPER_VALUE_WIDTH           30u
+
+typedef struct {
+    uint32_t ticks_per_byte;
+    uint32_t burst;
+    uint32_t residence;
+} cht_regulator_entry_t;
+
+typedef struct {
+    unsigned bank;
+    unsigned version;
+    uint32_t now;
+    int      regulator_valid;
+    unsigned regulator;
+    int      damp;
+    unsigned shaper_queue;
+    unsigned ingress_port;
+    unsigned egress_port;
+    unsigned latency_class;
+    uint32_t length;
+    uint32_t t3;
+    uint32_t t5;
+    int      tag_present;
+    uint32_t tag_delay;
+} cht_regulator_frame_t;
+
+typedef struct cht_regulators cht_regulators_t;
+
+cht_regulators_t *cht_regulators_create(const cht_build_t *build);
+void              cht_regulators_destroy(cht_regulators_t *regs);
+void              cht_regulators_reset(cht_regulators_t *regs);
+void              cht_regulators_time_load(cht_regulators_t *regs);
+void              cht_regulators_table_write(cht_regulators_t *regs, unsigned table,
+                                             unsigned bank, unsigned index, unsigned version,
+                                             const uint32_t words[4]);
+int               cht_regulators_table_read(const cht_regulators_t *regs, unsigned table,
+                                            unsigned bank, unsigned index, unsigned version,
+                                            uint32_t words[4]);
+void              cht_regulator_entry(const cht_regulators_t *regs, unsigned bank,
+                                      unsigned regulator, unsigned version,
+                                      cht_regulator_entry_t *entry);
+uint32_t          cht_damper_delta(const cht_regulators_t *regs, unsigned bank, unsigned port,
+                                   unsigned latency_class, unsigned version);
+uint32_t          cht_damper_link_delay(const cht_regulators_t *regs, unsigned bank,
+                                        unsigned port, unsigned version);
+unsigned          cht_regulators_frame(cht_regulators_t *regs, const cht_regulator_frame_t *frame,
+                                       uint32_t *eligibility, int *late);
+uint32_t          cht_regulators_state(const cht_regulators_t *regs, int group, unsigned index,
+                                       int *known);
+uint64_t          cht_regulators_late(const cht_regulators_t *regs, unsigned shaper_queue);
+
 #ifdef __cplusplus
 }
 #endif
