@@ -111,6 +111,40 @@ module tb_model_selftest;
     output int shaped
   );
 
+  import "DPI-C" function int unsigned cht_dpi_duration(
+    int unsigned bytes,
+    int unsigned ticks_per_byte
+  );
+  import "DPI-C" function int unsigned cht_dpi_regulate(
+    int unsigned t5,
+    int unsigned length,
+    bit regulated,
+    int unsigned ticks_per_byte,
+    int unsigned burst,
+    int unsigned residence,
+    bit damped,
+    bit tag_present,
+    int unsigned tag_delay,
+    int unsigned link_delay,
+    int unsigned t3,
+    int unsigned delta,
+    inout int unsigned bet,
+    inout int unsigned ge,
+    output int unsigned eligibility,
+    output int late
+  );
+  import "DPI-C" function int unsigned cht_dpi_eligibility(
+    chandle model,
+    int unsigned handle,
+    output int known
+  );
+  import "DPI-C" function int unsigned cht_dpi_regulator_state(
+    chandle model,
+    int group,
+    int unsigned index,
+    output int known
+  );
+
   // ===========================================================================
   // Register addresses and values
   // ===========================================================================
@@ -745,6 +779,202 @@ module tb_model_selftest;
   endtask
 
   // ===========================================================================
+  // Regulators and dampers (section 6)
+  // ===========================================================================
+
+  localparam int unsigned TBL_DATA2 = 32'h0090;
+  localparam int unsigned NONCONFORMING = 7;
+  localparam int unsigned RESIDENCE = 8;
+  localparam int unsigned FULL = 32'd10000 - 32'h4000_0000;
+
+  typedef struct {
+    int unsigned reason;
+    int unsigned eligibility;
+    int unsigned bet;
+    int unsigned ge;
+    int          late;
+  } regulate_result_t;
+
+  function automatic regulate_result_t regulate(
+      int unsigned t5, int unsigned length, bit regulated, int unsigned burst,
+      int unsigned residence, bit damped, int unsigned tag_delay, int unsigned bet,
+      int unsigned ge);
+    regulate_result_t result;
+    result.bet = bet;
+    result.ge  = ge;
+    result.reason = cht_dpi_regulate(t5, length, regulated, 32'h1_0000, burst, residence, damped,
+                                     1, tag_delay, 50, t5 - 100, 1000, result.bet, result.ge,
+                                     result.eligibility, result.late);
+    return result;
+  endfunction
+
+  function automatic void expect_regulate(regulate_result_t seen, int unsigned reason,
+                                          int unsigned eligibility, int unsigned bet,
+                                          int unsigned ge, string name);
+    check(seen.reason == reason && (reason != 0 || seen.eligibility == eligibility) &&
+          seen.bet == bet && seen.ge == ge, $sformatf(
+          "%s: reason %0d eligibility %0d BET %0d GE %0d, expected %0d %0d %0d %0d", name,
+          seen.reason, seen.eligibility, seen.bet, seen.ge, reason, eligibility, bet, ge));
+  endfunction
+
+  function automatic void regulator_write(chandle model, int unsigned index, int unsigned rate,
+                                          int unsigned burst, int unsigned residence);
+    cht_dpi_apb_write(model, TBL_SELECT, 1, 0);
+    cht_dpi_apb_write(model, TBL_INDEX, index, 0);
+    cht_dpi_apb_write(model, TBL_DATA0, rate, 0);
+    cht_dpi_apb_write(model, TBL_DATA1, burst, 0);
+    cht_dpi_apb_write(model, TBL_DATA2, residence, 0);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, 0);
+  endfunction
+
+  function automatic void damper_write(chandle model, int unsigned index, int unsigned value);
+    cht_dpi_apb_write(model, TBL_SELECT, 6, 0);
+    cht_dpi_apb_write(model, TBL_INDEX, index, 0);
+    cht_dpi_apb_write(model, TBL_DATA0, value, 0);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, 0);
+  endfunction
+
+  function automatic void send_length(chandle model, int unsigned handle, int unsigned length,
+                                      longint unsigned cycle, int unsigned now);
+    make_frame(length, handle);
+    cht_dpi_read_request(model, 2, handle, length, cycle, now);
+    cht_dpi_frame_data(model, 2, handle, frame_in, length, 0);
+    cht_dpi_mac_frame(model, 2, frame_in, length, 0, now + 20, cycle + 30);
+  endfunction
+
+  function automatic void expect_eligibility(chandle model, int unsigned handle,
+                                             int unsigned wanted, string name);
+    int          known;
+    int unsigned value = cht_dpi_eligibility(model, handle, known);
+    check(known != 0 && value == wanted, $sformatf(
+          "%s: handle %0d eligibility %0d, expected %0d", name, handle, value, wanted));
+  endfunction
+
+  // Stream 7: shaped, class 0, regulator 3 at 1 tick per byte, burst 1,000
+  // bytes, residence 800 ticks. Stream 8: shaped, class 1, damped, no
+  // regulator, delta 1,000 on port 2 class 1, link delay 50 on port 1.
+  function automatic chandle regulator_setup();
+    chandle model = cht_dpi_create(1);
+    stream_write(model, 7, 32'h801C_0000, 32'h202F_9000);
+    stream_write(model, 8, 32'h0005_8000, 32'h202F_9000);
+    regulator_write(model, 3, 32'h1_0000, 1000, 800);
+    damper_write(model, 4 * 2 + 1, 1000);
+    damper_write(model, 64 + 1, 50);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    return model;
+  endfunction
+
+  task automatic test_regulator();
+    regulate_result_t result;
+    chandle           model;
+    int               known;
+
+    // Durations round up to whole ticks
+    check(cht_dpi_duration(64, 32'h624E) == 25, "64 bytes at 0.384 ticks per byte is 25 ticks");
+    check(cht_dpi_duration(1000, 32'h1_8000) == 1500, "1,000 bytes at 1.5 is 1,500 ticks");
+    check(cht_dpi_duration(1, 1) == 1, "one byte at the smallest rate is one tick");
+    check(cht_dpi_duration(0, 32'hFF_FFFF) == 0, "zero bytes take no time");
+
+    // A full bucket of 1,000 bytes passes two 500-byte frames at once, and
+    // the third waits 500 ticks. A fourth exceeds 800 ticks of residence.
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, FULL, FULL);
+    expect_regulate(result, 0, 10000, 9500, 10000, "first frame of a full bucket");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, 0, 10000, 10000, 10000, "second frame empties the bucket");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, 0, 10500, 10500, 10500, "third frame waits for its length");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, RESIDENCE, 0, 10500, 10500, "fourth frame beyond residence");
+
+    // Group eligibility alone holds an unregulated frame behind its queue
+    result = regulate(10000, 64, 0, 0, 0, 0, 0, 0, 10700);
+    expect_regulate(result, 0, 10700, 0, 10700, "unregulated frame takes the group time");
+
+    // Damper: A = 300 + 50 + 100 = 450 against delta 1,000
+    result = regulate(10000, 500, 0, 0, 0, 1, 300, 0, FULL);
+    expect_regulate(result, 0, 10550, 0, 10550, "damped frame held to t1 + delta");
+    check(!result.late, "tag 300 is not late");
+    begin
+      int unsigned tags[5] = '{0, 849, 850, 32'h8000_0001, 32'hFFFF_FFFF};
+      int unsigned times[5] = '{10850, 10001, 10000, 10000, 10000};
+      foreach (tags[i]) begin
+        result = regulate(10000, 500, 0, 0, 0, 1, tags[i], 0, FULL);
+        expect_regulate(result, 0, times[i], 0, times[i], $sformatf("tag %0d", tags[i]));
+        check(result.late == (i >= 2), $sformatf("tag %0d late flag %0d", tags[i], result.late));
+      end
+    end
+
+    // Nonconforming: a late damped frame whose SET is 500 ticks ahead, and
+    // the 2-tick allowance around t7 = 10550
+    result = regulate(10000, 500, 1, 500, 5000, 1, 32'hFFFF_FFFF, 10000, 9000);
+    expect_regulate(result, NONCONFORMING, 0, 10000, 9000, "late frame ahead of its bucket");
+    check(result.late != 0, "the discarded frame still reports its late tag");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10000, 9000);
+    expect_regulate(result, 0, 10550, 10550, 10550, "SET before t7");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10052, 9000);
+    expect_regulate(result, 0, 10552, 10552, 10552, "SET at t7 + 2");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10053, 9000);
+    expect_regulate(result, NONCONFORMING, 0, 10053, 9000, "SET at t7 + 3");
+
+    // Through the scoreboard model: eligibility 10000, 10000, 10500, then a
+    // residence discard that leaves the bucket alone, so a 100-byte frame
+    // is eligible at 10600. Stream 8 is damped to 10550.
+    for (int planted = 0; planted < 5; planted++) begin
+      model = regulator_setup();
+      for (int unsigned i = 0; i < 4; i++)
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 500, 9900, 10000, 40 + i, 0, 0, 100 + 2 * i,
+                         10000);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 100, 9900, 10000, 44, 0, 0, 108, 10000);
+      cht_dpi_descriptor(model, 1, 8, 1, 2, 0, 100, 9900, 10000, 45, 1, 300, 110, 10000);
+      if (planted == 0) begin
+        expect_eligibility(model, 40, 10000, "regulated frame 1");
+        expect_eligibility(model, 41, 10000, "regulated frame 2");
+        expect_eligibility(model, 42, 10500, "regulated frame 3");
+        expect_eligibility(model, 44, 10600, "frame after a residence discard");
+        expect_eligibility(model, 45, 10550, "damped frame");
+      end
+      cht_dpi_discard(model, 43, 1, 7, planted == 3 ? NONCONFORMING : RESIDENCE, 120);
+      send_length(model, 40, 500, 200, 10000);
+      send_length(model, 41, 500, 210, 10000);
+      send_length(model, 42, 500, 300, planted == 1 ? 10499 : 10500);
+      if (planted == 2) cht_dpi_discard(model, 44, 1, 7, RESIDENCE, 310);
+      else send_length(model, 44, 100, 400, 10600);
+      send_length(model, 45, 100, 450, planted == 4 ? 10549 : 10550);
+      if (planted == 0) begin
+        check(cht_dpi_regulator_state(model, 0, 3, known) == 10600 && known != 0,
+              "BET of regulator 3 after the residence discard");
+        check(cht_dpi_regulator_state(model, 1, (2 * 16 + 1) * 4, known) == 10600 && known != 0,
+              "GE of the regulated queue");
+        check(cht_dpi_regulator_state(model, 1, (2 * 16 + 1) * 4 + 1, known) == 10550,
+              "GE of the damped queue");
+      end
+      case (planted)
+        0: expect_clean(model, "regulated and damped frames at their eligibility");
+        1: expect_caught(model, "regulated frame read one tick early");
+        2: expect_caught(model, "frame behind a residence discard discarded");
+        3: expect_caught(model, "residence discard reported as nonconforming");
+        4: expect_caught(model, "damped frame read one tick early");
+        default: ;
+      endcase
+    end
+
+    // A time load expires the bucket, so the next frame finds it full
+    for (int planted = 0; planted < 2; planted++) begin
+      model = regulator_setup();
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 1000, 9900, 10000, 50, 0, 0, 100, 10000);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 600, 9900, 10000, 51, 0, 0, 102, 10000);
+      send_length(model, 50, 1000, 200, 10000);
+      send_length(model, 51, 600, 300, 10600);
+      if (planted == 0) cht_dpi_apb_write(model, COMMAND, 1, 400);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 600, 32'hFFFF_FF00, 32'hFFFF_FF10, 52, 0, 0, 500,
+                         32'hFFFF_FF10);
+      send_length(model, 52, 600, 600, 32'hFFFF_FF10);
+      if (planted) expect_caught(model, "stale bucket after a time load");
+      else expect_clean(model, "bucket full after a time load");
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -760,6 +990,7 @@ module tb_model_selftest;
     test_order();
     test_priority();
     test_registers();
+    test_regulator();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
       $fatal(1, "model self-test failed");
