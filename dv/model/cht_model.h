@@ -132,6 +132,60 @@ unsigned cht_edit_frame(const cht_edit_job_t *job, const uint8_t *in, unsigned i
 uint32_t cht_tag_delay(uint32_t t1, uint32_t t2);
 
 /* ==========================================================================
+ * Profile meter
+ * ========================================================================== */
+
+#define CHT_METER_RING    32
+#define CHT_METER_WINDOWS 4
+#define CHT_SUM_BITS      44
+#define CHT_SUM_MASK      ((UINT64_C(1) << CHT_SUM_BITS) - 1u)
+
+enum cht_verdict {
+    CHT_VERDICT_PASS = 0,
+    CHT_VERDICT_MARK = 1,
+    CHT_VERDICT_DROP = 2
+};
+
+typedef struct {
+    unsigned near;
+    unsigned far;
+    int      jumping;
+    unsigned period_shift;
+    uint64_t threshold;
+} cht_meter_window_t;
+
+typedef struct {
+    int                frames;
+    int                hold;
+    unsigned           granule_shift;
+    uint32_t           hold_limit;
+    cht_meter_window_t window[CHT_METER_WINDOWS];
+    unsigned           admit[16];
+} cht_meter_cfg_t;
+
+typedef struct {
+    uint64_t sum;
+    int64_t  granule;
+    uint64_t ring[CHT_METER_RING];
+} cht_meter_state_t;
+
+typedef struct {
+    unsigned verdict;
+    unsigned index;
+    uint64_t count[CHT_METER_WINDOWS];
+    int64_t  granule;
+    uint32_t next_key;
+} cht_meter_result_t;
+
+void     cht_meter_state_clear(cht_meter_state_t *state);
+void     cht_meter_evaluate(const cht_meter_cfg_t *cfg, const cht_meter_state_t *state,
+                            int64_t time, unsigned length, cht_meter_result_t *result);
+void     cht_meter_commit(const cht_meter_cfg_t *cfg, cht_meter_state_t *state,
+                          const cht_meter_result_t *result, unsigned length);
+unsigned cht_meter_check(const cht_meter_cfg_t *cfg, cht_meter_state_t *state, int64_t time,
+                         unsigned length, cht_meter_result_t *result);
+
+/* ==========================================================================
  * Scoreboard model
  * ========================================================================== */
 

@@ -4,6 +4,7 @@
 
 #include <stdint.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "svdpi.h"
 #include "cht_model.h"
@@ -215,6 +216,86 @@ int cht_dpi_filter(void *model, svBit stream_valid, unsigned stream, unsigned in
     reason = cht_model_filter(MODEL(model), &desc, &route_class, shaped, &latency_class);
     *traffic_class = (int)route_class;
     return reason;
+}
+
+/* ==========================================================================
+ * Profile meter sandbox for the self-test
+ * ========================================================================== */
+
+typedef struct {
+    cht_meter_cfg_t    cfg;
+    cht_meter_state_t  state;
+    cht_meter_result_t result;
+} meter_sandbox_t;
+
+void *cht_dpi_meter_create(void)
+{
+    return calloc(1, sizeof(meter_sandbox_t));
+}
+
+void cht_dpi_meter_destroy(void *sandbox)
+{
+    free(sandbox);
+}
+
+void cht_dpi_meter_config(void *sandbox, svBit frames, unsigned granule_shift, svBit hold)
+{
+    meter_sandbox_t *meter = (meter_sandbox_t *)sandbox;
+
+    memset(meter, 0, sizeof *meter);
+    meter->cfg.frames        = frames;
+    meter->cfg.granule_shift = granule_shift;
+    meter->cfg.hold          = hold;
+}
+
+void cht_dpi_meter_window(void *sandbox, unsigned window, unsigned near, unsigned far,
+                          svBit jumping, unsigned period_shift, uint64_t threshold)
+{
+    cht_meter_window_t *entry = &((meter_sandbox_t *)sandbox)->cfg.window[window & 3u];
+
+    entry->near         = near;
+    entry->far          = far;
+    entry->jumping      = jumping;
+    entry->period_shift = period_shift;
+    entry->threshold    = threshold;
+}
+
+void cht_dpi_meter_admit(void *sandbox, unsigned index, unsigned verdict)
+{
+    ((meter_sandbox_t *)sandbox)->cfg.admit[index & 15u] = verdict;
+}
+
+void cht_dpi_meter_preload(void *sandbox, uint64_t sum, int64_t granule, uint64_t entry)
+{
+    meter_sandbox_t *meter = (meter_sandbox_t *)sandbox;
+    unsigned         i;
+
+    meter->state.sum     = sum & CHT_SUM_MASK;
+    meter->state.granule = granule;
+    for (i = 0; i < CHT_METER_RING; i++)
+        meter->state.ring[i] = entry & CHT_SUM_MASK;
+}
+
+unsigned cht_dpi_meter_check(void *sandbox, int64_t time, unsigned length, uint64_t *count0,
+                             uint64_t *count1, uint64_t *count2, uint64_t *count3,
+                             int64_t *granule, unsigned *next_key)
+{
+    meter_sandbox_t *meter = (meter_sandbox_t *)sandbox;
+    unsigned         verdict;
+
+    verdict   = cht_meter_check(&meter->cfg, &meter->state, time, length, &meter->result);
+    *count0   = meter->result.count[0];
+    *count1   = meter->result.count[1];
+    *count2   = meter->result.count[2];
+    *count3   = meter->result.count[3];
+    *granule  = meter->result.granule;
+    *next_key = meter->result.next_key;
+    return verdict;
+}
+
+uint64_t cht_dpi_meter_sum(void *sandbox)
+{
+    return ((meter_sandbox_t *)sandbox)->state.sum;
 }
 
 void cht_dpi_destroy(void *model)
