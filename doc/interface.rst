@@ -40,13 +40,13 @@ Core clock                                    480 MHz      480 MHz
 1.2 Release contents
 --------------------
 
-The following units are present in this release: time base, register file,
-stream filter, queue manager with buffer admission, eligibility calendar,
-strict-priority transmission selection and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
-deficit round robin, time-aware gates, statistics tables and the two-phase
-shadow swap are specified in sections 5 and 6 and in the relevant unit
-sections but are not present. In this release the eligibility time of every
+The following units are present in this release: time base, register file
+with the two-phase shadow swap, stream filter, queue manager with buffer
+admission, eligibility calendar, strict-priority transmission selection, the
+egress editor and the statistics tables. The profile meter engine,
+token-bucket regulators, jitter dampers, credit-based shapers, deficit round
+robin and time-aware gates are specified in sections 5 and 6 and in the
+relevant unit sections but are not present. In this release the eligibility time of every
 frame equals its processing timestamp (t5), no frame is marked, and no head
 is held for a meter check.
 
@@ -329,13 +329,18 @@ Register is read-only                  writes
 Field value not allowed                writes to PRESCALE, PORT_EDIT_MODE,
                                        TBL_SELECT (see 3.3)
 Block not idle                         writes of COMMAND with TIME_LOAD set
+Swap pending                           writes of COMMAND with SWAP set, reads
+                                       and writes of the buffer thresholds,
+                                       writes of TBL_COMMAND while TBL_SELECT
+                                       holds a banked table (see 3.5)
 =====================================  ==========================================
 
 pprot is ignored. Reserved bits are written as don't care and read as 0.
 Reads of a write-only register return 0 without error.
 
 Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
-after its access phase starts. A transfer that touches the table window while
+after its access phase starts. An access refused because a swap is pending
+ends within the same bound and never waits for the swap. A transfer that touches the table window while
 a table operation is in progress waits, with PREADY low, until that operation
 is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
@@ -457,8 +462,9 @@ Bit    Name         Action
 
 A write with TIME_LOAD set is accepted only while the block is idle, which
 means that CONTROL.intake_enable is 0 and the free descriptor count equals
-BUILD_DESCRIPTORS. Otherwise the whole write gives PSLVERR and no command
-is issued. ctl.time_value always carries TIME_LOAD_VALUE.
+BUILD_DESCRIPTORS. A write with SWAP set is accepted only while no swap is
+pending (STATUS.swap_pending is 0). Otherwise the whole write gives PSLVERR
+and no command is issued. ctl.time_value always carries TIME_LOAD_VALUE.
 
 3.3.4 Status
 ~~~~~~~~~~~~
@@ -470,7 +476,7 @@ executed, as listed below.
 Register             Bits     Value
 ===================  =======  ===============================================
 STATUS               [0]      init_done (reads 1, see 3.8)
-STATUS               [1]      swap_pending (always 0 in this build, see 3.5)
+STATUS               [1]      swap_pending (3.5)
 STATUS               [2]      active_bank
 STATUS               [3]      idle, as defined in 3.3.3
 NOW                  [31:0]   local time in ticks
@@ -518,7 +524,8 @@ the small build.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The buffer thresholds are double banked. APB writes and reads the shadow bank,
-csr.buffer[!active_bank], as listed below.
+csr.buffer[!active_bank], as listed below. While a swap is pending every read
+and write of these registers gives PSLVERR (3.5).
 
 ==============  =========================  ======================  ==========
 Register        Bits                       csr field               Reset
@@ -570,7 +577,7 @@ Bit    Name          Set by
 1      FCS_ERROR     status.fcs_error of any port
 2      READ_ERROR    status.read_error of any port
 3      LENGTH_ERROR  status.length_error of any port
-4      SWAP_DONE     a bank swap taking effect
+4      SWAP_DONE     the end of a pending swap (3.5)
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
@@ -580,15 +587,84 @@ selects every reason except DROP_NONE.
 3.5 Shadow banks
 ----------------
 
-The core uses csr.buffer[active_bank] and the active bank of every banked
-table. APB writes and reads the other, shadow bank. A write of COMMAND with
-SWAP set inverts active_bank in the core cycle in which ctl.swap is asserted,
-and sets IRQ_STATUS.SWAP_DONE. After a swap the new shadow bank still holds
-the contents of the bank that was active before.
+Every banked table and the buffer thresholds hold two banks. The core uses
+the active bank (csr.active_bank) and APB reads and writes the other, shadow
+bank. The banked configuration is listed in the following table.
 
-The two-phase swap is not built. In this build STATUS.swap_pending always
-reads 0, and APB access to the new shadow bank is allowed at once after the
-swap, even while descriptors issued before the swap still use it.
+=============================  ====================  =========================
+Configuration                  Owner                 APB access
+=============================  ====================  =========================
+Stream table                   stream filter         table 0
+Regulator configuration        regulator             table 1
+Meter configuration and admit  meter engine          table 2
+tables
+Gate control lists             transmission select   table 4
+Damper deltas and link delays  regulator (damper)    table 6
+Shaper parameters              transmission select   table 7
+Buffer thresholds              queue manager         CLASS_MIN, PORT_MIN,
+                                                     ALPHA, MARKED_ALPHA
+=============================  ====================  =========================
+
+A descriptor takes the value of active_bank in the cycle in which it is
+accepted, and every table it reads between the stream filter and buffer
+admission comes from that bank. Head checks use the bank that is active when
+they run, and a port's gate control list changes bank only at the start of a
+gate cycle.
+
+3.5.1 Two-phase swap
+~~~~~~~~~~~~~~~~~~~~
+
+A write of COMMAND with SWAP set inverts active_bank in the core cycle in
+which ctl.swap is asserted, and every table flips in that cycle. A descriptor
+accepted in that cycle or later takes the new bank. In the same cycle
+STATUS.swap_pending is set, because descriptors accepted earlier and gate
+cycles started earlier still read the old bank, which is now the shadow bank.
+
+While swap_pending is 1 the shadow bank cannot be reached from APB. The
+following accesses complete with PSLVERR and change nothing:
+
+* a write of TBL_COMMAND (read or write command) while TBL_SELECT holds a
+  banked table (0, 1, 2, 4, 6 or 7),
+* a read or write of CLASS_MIN, PORT_MIN, ALPHA or MARKED_ALPHA,
+* a write of COMMAND with SWAP set (the other bits of that write are not
+  applied either).
+
+Writes of TBL_SELECT, TBL_INDEX and TBL_DATA and table operations on tables
+without banks are served as usual. Software polls STATUS or waits for
+IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
+still holds the contents that were active before the swap.
+
+swap_pending is cleared in the first core cycle in which both of the
+following conditions have been met since the swap:
+
+* Every descriptor accepted before the swap has been discarded by the
+  stream filter, the meter engine or the regulator, or has been decided by
+  buffer admission (admitted or refused).
+* Every port has reported a gate cycle on the new list (``gate_bank[p]``
+  equal to active_bank for every port p).
+
+The block tracks the first condition at the boundaries of its pipeline
+stages, so the clearing can come somewhat later than the last old
+descriptor. The following bounds hold for the first condition. swap_pending
+never clears while a descriptor accepted before the swap can still read a
+banked table. Once the gate condition holds, swap_pending clears at most 6
+core cycles after either of these events:
+
+* the block holds no descriptor between intake and buffer admission,
+* a descriptor accepted after the swap is decided by buffer admission.
+
+While every descriptor is discarded before buffer admission and new
+descriptors keep arriving without a gap, swap_pending can stay set until the
+first gap in the traffic.
+
+IRQ_STATUS.SWAP_DONE is set in the cycle in which swap_pending clears, not
+at the flip of active_bank. A swap therefore always sets SWAP_DONE once, and
+at least 2 core cycles after the flip.
+
+A table operation issued before the swap keeps the bank it was issued with
+(3.7). Frames that are already queued keep the eligibility time they were
+given. Transmission selection of this release has no gate control lists, so
+every port reports the active bank and only the first condition applies.
 
 3.6 Table window
 ----------------
@@ -614,16 +690,31 @@ core cycles, which bounds the extra wait of one window transfer to 512 core
 cycles.
 
 Only the tables present in the build can be selected. Writing another table
-number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The tables
-of this build are listed below.
+number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
+numbers and their owners are listed below. A build contains a table when its
+owner is present (1.2).
 
-=====  ==============  ========================  =============================
-Table  Name            Owner                     Access
-=====  ==============  ========================  =============================
-0      TBL_STREAM      stream filter             read and write, banked
-5      TBL_OCCUPANCY   queue manager             read only (a write is
-                                                 answered and changes nothing)
-=====  ==============  ========================  =============================
+=====  ==============  ====================  ===============================
+Table  Name            Owner                 Access
+=====  ==============  ====================  ===============================
+0      TBL_STREAM      stream filter         read and write, banked
+1      TBL_REGULATOR   regulator             read and write, banked
+2      TBL_METER_CFG   meter engine          read and write, banked
+3      TBL_METER_RING  meter engine          read and write of ring and
+                                             state, not banked
+4      TBL_GATE        transmission select   read and write, banked
+5      TBL_OCCUPANCY   queue manager         read only (a write is
+                                             answered and changes nothing)
+6      TBL_DAMPER      regulator (damper)    read and write, banked
+7      TBL_SHAPER      transmission select   read and write, banked
+8      TBL_STAT_ADMIT  statistics            read and write (section 12)
+9      TBL_STAT_SQ     statistics            read and write (section 12)
+10     TBL_STAT_TQ     statistics            read and write (section 12)
+11     TBL_REG_STATE   regulator             read only
+=====  ==============  ====================  ===============================
+
+Tables 0, 5, 8, 9 and 10 are present in this release. The entries of the
+other tables are specified in the sections of their owners.
 
 The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
 Software writes them as 0, and the stream table returns them as 0.
@@ -659,6 +750,10 @@ Counter write and counter event            written value + 1
 IRQ_STATUS clear and event of that flag    flag stays set
 Swap during a table operation              the operation keeps the bank it
                                            was issued with
+Banked table command while swap pending    PSLVERR, no table request
+Swap pending clears and a waiting access   swap_pending is sampled in the
+                                           cycle in which the access is
+                                           executed
 Table done and a waiting window transfer   the transfer is executed after
                                            TBL_DATA has been loaded
 =========================================  ==================================
@@ -675,7 +770,7 @@ stay low for at least 4 clk cycles and rst_n for at least 4 pclk cycles.
 
 A core reset (rst_n low) returns every register to its reset value, clears
 the counters, IRQ_STATUS, the table window and its busy bit, sets active_bank
-to 0 and drops any table request and irq. A transfer in progress when rst_n
+to 0, clears swap_pending and drops any table request and irq. A transfer in progress when rst_n
 falls completes with PSLVERR, or with its normal response if the core had
 already executed it. A transfer that was waiting when the reset started is
 never executed after it. Every transfer that ends while rst_n is low or
@@ -2285,3 +2380,169 @@ job accepted after reset, and the first output beat after reset starts a new
 frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
 after ``rst_n`` rises.
 
+
+12. Statistics
+==============
+
+The statistics unit (cht_stats) counts events that it observes at the
+boundaries of the other units and keeps the counts in RAMs. Each writing
+path has RAMs of its own, so no counter RAM is asked for two updates in one
+cycle. Software reads and writes the counters through the table window
+(3.6) as tables 8, 9 and 10. Every counter is an unsigned number that wraps
+to 0 at 2^width, so software takes the difference of two reads modulo
+2^width.
+
+12.1 Counters
+-------------
+
+The counters and the events that increment them are listed in the following
+table. A handshake is a cycle in which valid and ready are both high.
+
+==================  ============  ===========================================
+Counter             Increment     Event
+==================  ============  ===========================================
+Admitted frames     1             Admission event (``admit_valid``) with
+                                  admitted = 1 and stream_valid = 1, entry
+                                  ``admit.stream``
+Admitted bytes      admit.length  The same event
+Marked frames       1             The same event with marked = 1
+Dropped frames      1             Handshake on the block's discard port with
+                                  stream_valid = 1, entry ``discard.stream``,
+                                  whatever the reason
+Enqueued            1             Admission event with admitted = 1 and
+                                  shaped = 1, entry ``admit.sq``
+Released            1             Release handshake between calendar and
+                                  queue manager, entry ``release_entry.sq``
+Late tags           1             Late event of the regulator (``late_valid``),
+                                  entry ``late_sq``
+Hold re-checks      1             Head check answer with pass = 0
+                                  (``check_rsp_valid``), entry
+                                  ``check_rsp.sq``
+Dequeued frames     1             Job handshake between queue manager and
+                                  editors, entry job.port * 8 +
+                                  job.traffic_class
+Dequeued bytes      job.length    The same handshake
+==================  ============  ===========================================
+
+An event whose stream is CFG.streams or more is not counted. A refused
+admission (admitted = 0) counts only as a dropped frame, when its discard
+leaves the block. A discard of any reason, including head expiry, counts
+once, in the cycle of its handshake on the discard port. Frame lengths are
+the descriptor lengths in bytes, including the FCS and without the delay tag.
+Late events and hold re-checks come from the regulator and the meter engine,
+so these counters stay at 0 in a build without those units.
+
+12.2 Table entries
+------------------
+
+Each object has one entry of 128 bits, so one table read returns all its
+counters together. The entry layouts are given in the following table.
+Reserved bits read as 0 and are ignored by writes.
+
+==============  =======  =============  ===========  ======================
+Table           Index    Entry bits     Width        Counter
+==============  =======  =============  ===========  ======================
+TBL_STAT_ADMIT  stream   [31:0]         32           Admitted frames
+TBL_STAT_ADMIT  stream   [71:32]        40           Admitted bytes
+TBL_STAT_ADMIT  stream   [99:72]        28           Marked frames
+TBL_STAT_ADMIT  stream   [127:100]      28           Dropped frames
+TBL_STAT_SQ     sq       [31:0]         32           Enqueued
+TBL_STAT_SQ     sq       [63:32]        32           Released
+TBL_STAT_SQ     sq       [95:64]        32           Late tags
+TBL_STAT_SQ     sq       [127:96]       32           Hold re-checks
+TBL_STAT_TQ     tq       [31:0]         32           Dequeued frames
+TBL_STAT_TQ     tq       [79:32]        48           Dequeued bytes
+TBL_STAT_TQ     tq       [127:80]       reserved
+==============  =======  =============  ===========  ======================
+
+The tables have CFG.streams, shaper_queues(CFG) and tx_queues(CFG) entries
+(4,096, 1,024 and 128 in the large build, 1,024, 256 and 64 in the small
+build). Shaper queue sq and transmission queue tq are numbered as in sections
+7 and 8.
+
+The widths are chosen so that no counter wraps in less than about one second
+at the highest sustained rate of its event, which is one event per two-cycle
+slot for every counter of frames (240 M per second), and 20 GB per second of
+admitted or dequeued bytes in the large build. The shortest wrap times are
+then 1.1 s for marked and dropped frames, 8.9 s for hold re-checks at one per
+cycle, 17.9 s for the other frame counters and 55 s for admitted bytes.
+Software must read every entry it follows at least once in each such
+interval.
+
+12.3 Ports
+----------
+
+The ports of cht_stats are listed in the following table. All are
+synchronous to ``clk``. Every event input is a one-cycle pulse that the top
+forms from the handshake or event named in 12.1, so the unit never holds a
+ready low and never stalls the datapath.
+
+=================  ====  ===================  ===================================
+Port               Dir   Type                 Function
+=================  ====  ===================  ===================================
+clk, rst_n         in                         Core clock and reset
+init_done          out   1                    Counters cleared, tables served
+admit_valid        in    1                    Admission event
+admit              in    cht_admit_event_t    Admission decision
+drop_valid         in    1                    Handshake on the discard port
+drop               in    cht_discard_t        Discard record of that handshake
+release_valid      in    1                    Release handshake
+release_sq         in    sq_t                 Shaper queue of the release
+late_valid         in    1                    Late event of the regulator
+late_sq            in    sq_t                 Shaper queue of the late frame
+recheck_valid      in    1                    Head check answer with pass = 0
+recheck_sq         in    sq_t                 Shaper queue of the held head
+job_valid          in    1                    Job handshake
+job                in    cht_job_t            Job of that handshake
+tbl_req, tbl_rsp   in,   table bus            Tables 8, 9 and 10
+                   out
+=================  ====  ===================  ===================================
+
+12.4 Update rate
+----------------
+
+Every path takes one event in every cycle without loss, which covers the
+discard port, releases, head check answers and jobs at one per cycle and
+admission events at one per slot. Events of different paths never meet on a
+RAM, so all events of one cycle are counted, including several events on one
+entry. The paths whose events can come in every cycle keep each counter in
+two RAMs (lanes) and add the two values when the entry is read. The
+admission path, whose events come at most once per slot, has one RAM.
+
+12.5 Table access
+-----------------
+
+The unit answers requests with table_id 8, 9 or 10 and leaves ``tbl_rsp`` at
+0 for every other table. It takes a request in the first cycle in which it
+is valid, initialization has ended and no earlier request is in progress,
+and it asserts ``tbl_rsp.done`` for one cycle at most 8 cycles after
+``tbl_req.valid`` rose. Table requests never wait for traffic and never delay
+an event, so a run-time APB read of a counter waits at most 8 core cycles
+longer than a read of a table that is not busy.
+
+A read returns the entry in ``rdata`` with reserved bits 0. It counts every
+event that occurred before the cycle in which ``tbl_req.valid`` rose and no
+event that occurred after ``done``. An event in between may or may not be
+counted, and the counters of one entry may be taken in different cycles of
+that window. Because TBL_DATA is loaded with the whole entry at ``done``,
+the four APB reads of TBL_DATA return one snapshot, and a wide counter is
+never torn between two reads. Reads do not clear the counters.
+
+A write loads every counter of the entry with its field of ``wdata``. An
+event of that entry that occurs between the rise of ``tbl_req.valid`` and
+``done`` is either added to the written value or lost. Events before the
+rise are overwritten, and events after ``done`` are added. A write answers
+with ``rdata`` = 0. A read or write of an index of the table size or more is
+answered as usual, and the read returns 0 while the write changes nothing.
+
+12.6 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
+``rst_n`` rises the unit writes 0 into one index of every counter RAM per
+cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
+cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
+in the large build and 1,025 in the small build). The block's init_done
+includes it. Events are not counted before ``init_done``, which the block
+guarantees by closing its ports until its own init_done. Table requests wait
+until ``init_done``. An APB reset alone leaves the counters unchanged.
