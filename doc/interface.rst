@@ -42,10 +42,10 @@ Core clock                                    480 MHz      480 MHz
 
 The following units are present in this release: time base, register file,
 stream filter, queue manager with buffer admission, eligibility calendar,
-strict-priority transmission selection and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
-deficit round robin, time-aware gates, statistics tables and the two-phase
-shadow swap are specified in sections 5 and 6 and in the relevant unit
+transmission selection with strict priority, credit-based shapers, deficit
+round robin and time-aware gates, and the egress editor. The profile
+meter engine, token-bucket regulators, jitter dampers, statistics tables and
+the two-phase shadow swap are specified in sections 5 and 6 and in the relevant unit
 sections but are not present. In this release the eligibility time of every
 frame equals its processing timestamp (t5), no frame is marked, and no head
 is held for a meter check.
@@ -621,8 +621,10 @@ of this build are listed below.
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
+4      TBL_GATE        transmission selection    read and write, banked (10.8)
 5      TBL_OCCUPANCY   queue manager             read only (a write is
                                                  answered and changes nothing)
+7      TBL_SHAPER      transmission selection    read and write, banked (10.8)
 =====  ==============  ========================  =============================
 
 The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
@@ -1912,36 +1914,48 @@ calendar_coincident  5,015      2,362             38         1, at 1
 ==========================
 
 Transmission selection (cht_tx_select) chooses the next frame to dequeue.
-Each port has eight traffic classes, and class 7 has the highest strict
-priority. A class is eligible when its transmission queue shows a head
-(``tq_nonempty``). Each port offers its highest eligible class, and one of
-the offering ports wins per two-cycle slot in round-robin order. The winner
-is sent to the queue manager as a dequeue request.
+Each port has eight traffic classes, and class 7 has the highest priority.
+Every class runs one of three algorithms, chosen per port and class in
+TBL_SHAPER: strict priority, credit-based shaper (CBS) or deficit round robin
+(DRR). A time-aware gate per class, driven by the port's gate control list in
+TBL_GATE, decides when the class may send. Each port offers one class, and
+one of the offering ports wins per two-cycle slot in round-robin order. The
+winner is sent to the queue manager as a dequeue request.
 
 Selection stays close to wire time because a port is offered only while the
 bytes it has dequeued but the MAC has not yet accepted are below its byte
-limit. The unit also keeps, per port, the time at which the wire is
-projected to be free, and it forms the wire length of every dequeued frame.
-Both serve the time-aware gates, credit-based shapers and deficit round robin.
+limit. The unit keeps, per port, two projections of the time at which the
+wire will be free, one in local ticks and one in synchronized nanoseconds,
+and it forms the wire length of every frame. The wire length drives the
+gates' guard band, the credits and the deficits.
+
+After reset every class is a strict-priority class and every gate list is
+disabled with all gates open, so the unit selects by strict priority alone.
 
 10.1 Ports
 ----------
 
 The ports are listed in the following table. All are synchronous to ``clk``.
 
-=================  ====  =====================================================
+=================  ====  =========================================================
 Port               Dir   Function
-=================  ====  =====================================================
+=================  ====  =========================================================
 enable             in    Selection allowed (initialization done)
-csr                in    Port registers (edit_mode, byte_limit, ticks_per_byte)
+csr                in    active_bank and the port registers (edit_mode,
+                         byte_limit, ticks_per_byte)
 now                in    Local time in ticks
+sync_time          in    Synchronized time in nanoseconds, 64 bits
+sync_time_valid    in    Synchronized time is valid
 tq_nonempty        in    Queue shows a head, from the queue manager
 tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
 dequeue            out   Port and traffic class of the request (cht_dequeue_t)
 mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
-=================  ====  =====================================================
+tbl_req            in    Table request (section 3.6)
+tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
+gate_bank          out   Per port, the bank of the gate list the port runs
+=================  ====  =========================================================
 
 10.2 Selection
 --------------
@@ -1955,29 +1969,46 @@ the queue manager has already cleared the dequeued queue's ``tq_nonempty``
 bit when the next selection looks at it. When ``enable`` is deasserted, no
 selection is made and a pending request is withdrawn.
 
+Class t of port p (queue q = p * 8 + t) is eligible in cycle c when all of
+the following hold.
+
+* ``tq_nonempty[q]`` is asserted in c.
+* Its gate admits it in c (10.7).
+* If its algorithm is CBS, its credit held in c is 0 or more (10.5).
+
 Port p is offered in cycle c when all of the following hold.
 
-* Some class t of p has ``tq_nonempty[p * 8 + t]`` asserted in c.
+* At least one class of p is eligible in c.
 * The outstanding count O(p) held during cycle c - 1 is below
   ``csr.port[p].byte_limit`` as read in c - 1. A limit of 0 keeps the port
   from ever being offered.
-* No dequeue of port p was accepted in cycles c - 3, c - 2 or c - 1. This
-  covers the latency of the outstanding count.
+* No dequeue of p was accepted in cycles c - 3, c - 2 or c - 1. When the
+  gate view of p in c is in the run state (10.7), no dequeue of p was
+  accepted in cycles c - 8 to c - 1 either. These cover the latency of the
+  outstanding count, the credits and the nanosecond projection.
 
-The offered port p is given with its highest class t whose queue shows a
-head in c. Among the offered ports, the winner is the first in the order
-w + 1, w + 2, ... (modulo the number of ports), where w is the winner of the
-previous selection. After reset the order starts at port 0.
+The offered port p is given with one class, chosen in the following order
+of precedence.
+
+1. The gates, the credits and ``tq_nonempty`` decide which classes are
+   eligible. An ineligible class is never offered.
+2. The highest eligible class whose algorithm is strict priority or CBS.
+   The two algorithms share one priority order by class number.
+3. When no such class is eligible, the DRR class chosen by 10.6 among the
+   eligible DRR classes. DRR classes are served only when no strict or CBS
+   class is eligible.
+
+Among the offered ports, the winner is the first in the order w + 1, w + 2,
+... (modulo the number of ports), where w is the winner of the previous
+selection. After reset the order starts at port 0.
 
 10.3 Frame lengths
 ------------------
 
-Two lengths are formed from the head record of every dequeued frame. Its
-length L includes the FCS. The edited length E is the frame length after the
-port's tag change, and the wire length W adds the 20 bytes of preamble,
-start delimiter and inter-frame gap. The edit mode is read from
-``csr.port[p].edit_mode`` in the cycle after the acceptance. The following
-table gives E.
+Two lengths are formed from the head record of a frame. Its length L includes
+the FCS. The edited length E is the frame length after the port's tag change,
+and the wire length W adds the 20 bytes of preamble, start delimiter and
+inter-frame gap. The following table gives E.
 
 ===============  ==============  ====================
 Edit mode        Tag present     Edited length E
@@ -1989,10 +2020,14 @@ Strip            no              L
 Strip            yes             max(L - 8, 64)
 ===============  ==============  ====================
 
-An edit mode value of 3 is treated as transparent. W = E + 20.
+An edit mode value of 3 is treated as transparent. W = E + 20. For a
+dequeued frame the edit mode is read from ``csr.port[p].edit_mode`` in the
+cycle after the acceptance, and this W is the one charged to credits and
+deficits and added to both projections. The gate check of a waiting head
+(10.7) forms W with the edit mode of the cycle in which it checks.
 
-10.4 Outstanding bytes
-----------------------
+10.4 Outstanding bytes and projected wire-free times
+----------------------------------------------------
 
 Each port keeps an outstanding count O(p) of 17 bits, which is 0 after
 reset. For a dequeue of port p accepted in cycle H, E is added in cycle
@@ -2010,32 +2045,328 @@ covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
 rate with 64-byte frames and a packet-buffer latency of 64 cycles
 (``top_line_rate_latency``, ``make test``).
 
-10.5 Projected wire-free time
------------------------------
-
 Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
 bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
 F(p) is called stale in a cycle when its integer part minus ``now``, taken
 modulo 2^32, is 2^30 or more. This covers a time behind local time and a
 time left far ahead of it by reset or a time load.
 
-The wire duration of a frame is D = W * ``csr.port[p].ticks_per_byte``, an
-exact product in ticks with 16 fraction bits, computed with the rate read in
+The wire duration of a frame in ticks is D = W * ``csr.port[p].ticks_per_byte``,
+an exact product with 16 fraction bits, computed with the rate read in
 cycle H + 2. For a dequeue of port p accepted in cycle H, the base B is F(p)
 as held in cycle H + 4, or ``now`` of cycle H + 4 with a zero fraction when
 F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
 other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
 fraction, so F(p) never falls behind local time by more than one cycle.
 
-10.6 Rules for the user
------------------------
+Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
+synchronized time, 32 bits compared modulo 2^32 with the low word of
+``sync_time`` (written s below). Its value is 0 after reset. The gates use
+G(p), and a frame's nanosecond duration is
+N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
+the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
+For a dequeue accepted in cycle H, G(p) equals max(G(p) as held in cycle
+H + 4, A) + N from cycle H + 6, where A is the start time that the gate check
+formed for the port in the selection that led to the dequeue (10.7). The
+maximum is taken modulo 2^32. G(p) is stale in cycle k when G(p) minus s of
+cycle k, modulo 2^32, is 2^30 or more, and in every cycle without an update a
+stale G(p) is set to s of that cycle. G(p) is kept while ``sync_time_valid``
+is low, and it is updated the same way.
 
-The queue manager must deassert ``tq_nonempty`` of a queue in the cycle
-after it accepts a dequeue of that queue, and keep it deasserted until the
-queue's next head is loaded. ``tq_head`` is read only while ``tq_nonempty``
-is asserted, in the cycle of the acceptance. Assertions in the unit check
-that no queue is dequeued twice without its ``tq_nonempty`` bit having been
-seen deasserted in between, and that O(p) never goes below 0.
+10.5 Credit-based shapers
+-------------------------
+
+A CBS class has a credit C in bytes, a signed number with 18 integer and 16
+fraction bits, which is 0 after reset. Its parameters come from its TBL_SHAPER
+entry in the active bank (``csr.active_bank``): the idle slope I in bytes per
+tick (unsigned Q8.16), hi_credit H and lo_credit L in whole bytes (unsigned,
+16 bits each). The credit accrues whenever local time advances, whether or
+not the port transmits, and a dequeued frame is charged its whole wire length
+W at once. This is the 802.1Q credit rule (IEEE 802.1Q, clause 8.6.8.2)
+integrated over each frame. The send slope is not a separate parameter. Over
+the wire time of a frame the credit falls by W minus the idle accrual of that
+time, which equals the send slope (idle slope minus port rate) integrated
+over that time.
+
+A class is backlogged in cycle k when ``tq_nonempty[q]`` is asserted in k or
+a dequeue of q was accepted in k - 1, k - 2 or k - 3. Local time advances in
+cycle k when ``now`` of cycle k differs from ``now`` of cycle k - 1. In every
+cycle k the credit of a CBS class is updated in two steps, and the result is
+the credit held in cycle k + 1.
+
+1. Accrual. With a = I when local time advances in k and a = 0 otherwise:
+   if the class is backlogged, C1 = min(C + a, H). If not and C is below 0,
+   C1 = min(C + a, 0). Otherwise C1 = 0.
+2. Charge. If a dequeue of q was accepted in cycle k - 2, C2 = max(C1 - W, -L).
+   Otherwise C2 = C1.
+
+A class whose algorithm in the active bank is not CBS holds C = 0. The
+credit is compared with 0 for eligibility in the cycle in which it is held,
+and the charge of a dequeue is seen by every selection from H + 3.
+
+The long-run rate of a CBS class follows its idle slope. Take an interval in
+which the class stays backlogged, its credit never reaches H, L is at least
+the largest W, and the class is not held by its gate, by higher classes or by
+the byte limit for more than the time its credit needs to reach 0. Then the
+wire bytes S dequeued from the class and the number of ticks T in the
+interval satisfy abs(S - I * T) <= H + W_max, with W_max the largest wire length
+in the interval. For example a class of 64-byte frames on an insert-mode port
+(W = 92) with I = 0.5 bytes per tick and a fast MAC is dequeued exactly once
+every 184 ticks (``tx_select_cbs_insert``, ``make test``).
+
+10.6 Deficit round robin
+------------------------
+
+The DRR classes of a port share one level below the strict and CBS classes.
+Each DRR class has a deficit D in bytes, a signed 18-bit integer that
+saturates at -2^17 and 2^17 - 1, and each port has a pointer r to the class
+it serves, both 0 after reset. The quantum Q (unsigned, 16 bits) comes from
+the class's TBL_SHAPER entry in the active bank.
+
+When port p offers a DRR class in cycle c, the class is chosen as follows.
+If class r is an eligible DRR class and D(r) is 0 or more, class r is offered
+and the offer is not a visit. Otherwise the offered class n is the first
+eligible DRR class in the order r + 1, r + 2, ..., r + 8 (modulo 8, so r
+itself comes last), and the offer is a visit.
+
+A dequeue of a DRR class n accepted in cycle H updates the port as follows.
+
+* If the offer was a visit, r becomes n in cycle H + 1 and D(n) becomes
+  D(n) + Q(n).
+* In cycle H + 2 the frame's wire length is subtracted, so D(n) becomes
+  D(n) - W from cycle H + 3.
+
+In every cycle in which a DRR class is not backlogged (10.5), its deficit is
+set to 0. A class whose algorithm is not DRR holds D = 0.
+
+When every quantum is at least the largest wire length, a visited class
+always starts with a deficit of 0 or more and sends at least one frame per
+visit. Over R complete rounds in which a set of DRR classes stays
+backlogged and eligible, the wire bytes of class n are R * Q(n) within one
+largest wire length plus Q(n). For example two classes with quanta of 1,000
+and 3,000 bytes share the port's DRR bandwidth 1 to 3 (``tx_select_drr``,
+``make test``). A quantum smaller than the largest wire length still gives
+one frame per visit, so shares then follow frame counts rather than quanta.
+
+10.7 Time-aware gates
+---------------------
+
+Every port runs a gate control list on synchronized time. A list has 1 to 16
+entries (last_entry + 1 = n). Entry i holds a gate-state mask, whose bit t
+opens the gate of class t, and an interval in nanoseconds. A cycle of the
+list starts at time T0 and lasts the cycle time. Entry i (for i < n - 1) ends
+at its start plus its interval, and the next entry starts there. The last
+entry ends at the end of the cycle (T0 + cycle time), whatever its interval,
+and the next cycle starts at that time. Times below are 64-bit nanoseconds
+for the start of a list, and 32-bit values compared modulo 2^32 with the low
+word s of ``sync_time`` once a list runs.
+
+Each port's gate engine is in one of three states, with the bank b that it
+uses.
+
+=====  ==========================================================================
+State  Behaviour
+=====  ==========================================================================
+idle   No list runs. b follows ``csr.active_bank`` with one cycle of delay.
+       When the list of bank b is enabled and ``sync_time_valid`` is
+       asserted, the engine enters wait with start time T0 = base_time of b.
+wait   Entry 0 of bank b is fetched. When ``sync_time`` (64 bits) is T0 or
+       later and entry 0 is known, the engine enters run with entry 0 as the
+       current entry. A change of ``csr.active_bank`` returns it to idle.
+run    The current entry and its end time E set the gates. When s reaches E
+       (modulo 2^32) and the following entry is known, that entry becomes
+       current.
+=====  ==========================================================================
+
+In every state, ``sync_time_valid`` low returns the engine to idle. In the
+idle and wait states the gates take the port's hold_mask of bank b and no
+guard band applies. ``gate_bank[p]`` is b.
+
+Entering an entry fetches the entry that follows it from the list RAM. After
+entry i < n - 1 the next entry is i + 1 of the same bank. After the last
+entry the next entry is entry 0 of a new cycle, and its bank b' is
+``csr.active_bank`` in the cycle in which the port entered the last entry.
+The new cycle starts at the end of the old one and lasts the cycle time of b'.
+When the list of b' is disabled, the engine returns to idle at the end of the
+old cycle instead. A new list therefore takes effect at the next cycle
+start, and a port's base_time is used only when the port leaves idle. The
+engine leaves idle again at once if the active bank's list is enabled.
+
+The list RAM is shared by all ports and is read once per entry change.
+Fetches take every second cycle of the RAM, one port at a time in round-robin
+order, so the following entry is known at most 2 * CFG.ports + 6 cycles
+after the entry change (38 cycles in the large build, about 80 ns). An entry
+that ends before the entry after it is known stays current until then, while
+the guard band keeps every class of it from starting a frame that ends after
+its end time. The time base of the next entries is not shifted by such a
+delay.
+
+A start time in the past is allowed up to 2^30 ns. The engine then enters run
+at once and steps through the entries already past, one per fetch, and every
+gate check against a past end time fails until it has caught up.
+
+10.7.1 Gate check and guard band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A class is admitted by its gate in cycle c when the gate view of its port in
+c, which is the engine state of cycle c - 4, allows it:
+
+* In the idle and wait states, when bit t of hold_mask is set.
+* In the run state, when bit t of the current entry's mask is set,
+  ``tq_nonempty[q]`` was also asserted in c - 1, and the head W formed in
+  cycle c - 1 is at most the budget of the class formed in c - 1.
+
+The budget of a class is formed from the engine state X of cycle c - 4 and
+s of cycle c - 4, as follows.
+
+1. The start time A = max(G(p) of cycle c - 3, s + lead), modulo 2^32, with
+   lead the port's value of bank b.
+2. The close time is the end of the entry after the current one when that
+   entry is known, has bit t set, and is not a return to idle. Otherwise it
+   is the end E of the current entry. A window that continues past the
+   entry after the current one is therefore seen as closing at the end of
+   that entry.
+3. The remaining time R = close - A modulo 2^32, taken as 0 when bit 31 is
+   set and as 65,535 when above 65,535.
+4. The budget is min(floor(R * bytes_per_ns / 2^12), 65,535) bytes, with
+   bytes_per_ns the port's unsigned Q4.12 value of bank b.
+
+The selection records A of the offered port, and a dequeue uses it in G(p)
+(10.4). When bytes_per_ns * ns_per_byte / 2^28 is at most 1, every frame that
+passes the check has a projected end A + N at or before the close time. The
+guard band is therefore exact for the projection. Frames on the wire also end
+in their window when the projection is not early, which requires lead to
+cover the loop from the selection to the MAC's first byte plus 9 cycles of
+selection latency, and the MAC to send at the port's line rate. The reset
+values are 0.8 ns per byte (ns_per_byte 0x00_CCCC) with 1.25 bytes per ns
+(0x1400) in the large build, and 3.2 ns per byte (0x03_3333) with 0.3125
+bytes per ns (0x0500) in the small build.
+
+10.8 Tables
+-----------
+
+Both tables are banked. Writes and reads use the bank in ``tbl_req.bank``.
+Selection and credits use the active bank ``csr.active_bank``, and a gate
+engine uses its own bank b. The unit answers a request with table_id
+TBL_SHAPER or TBL_GATE and leaves ``tbl_rsp`` at 0 for every other table.
+
+A request is taken in the first cycle in which ``tbl_req.valid`` is asserted
+for one of the two tables and no earlier request is in progress.
+``tbl_rsp.done`` is asserted for one cycle, 3 cycles after the request was
+taken. A read returns the entry with every unused bit 0, and a write returns
+``rdata`` = 0. A write to an index outside the table is ignored and a read of
+such an index returns 0. Both are answered as usual.
+
+The TBL_SHAPER index is p * 8 + t for port p and class t, up to
+CFG.ports * 8 - 1. The entry is placed as follows. Every field is 0 after
+reset, so every class starts as strict priority.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+algorithm         [1:0]        TBL_DATA[0] [1:0]       0 strict, 1 CBS, 2 DRR,
+                                                       3 strict
+idle_slope        [55:32]      TBL_DATA[1] [23:0]      Bytes per tick, Q8.16
+hi_credit         [79:64]      TBL_DATA[2] [15:0]      Bytes
+lo_credit         [95:80]      TBL_DATA[2] [31:16]     Bytes, credit floor -L
+quantum           [111:96]     TBL_DATA[3] [15:0]      Bytes
+================  ===========  ======================  ========================
+
+The TBL_GATE index is p * 32 + k. Indexes k = 0 to 15 hold the list entries,
+index k = 16 the schedule and index k = 17 the port timing. Every other k is
+outside the table. The list entries are placed as follows. They are not
+cleared at reset, and each must be written before a list that uses it is
+enabled.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+mask              [7:0]        TBL_DATA[0] [7:0]       Bit t opens class t
+interval          [63:32]      TBL_DATA[1] [31:0]      Nanoseconds
+================  ===========  ======================  ========================
+
+The schedule entry (k = 16) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+base_time         [63:0]       TBL_DATA[1:0]           0, nanoseconds
+cycle_time        [95:64]      TBL_DATA[2] [31:0]      0, nanoseconds
+last_entry        [99:96]      TBL_DATA[3] [3:0]       0, list of 1 entry
+list_enable       [100]        TBL_DATA[3] [4]         0, list disabled
+================  ===========  ======================  ========================
+
+The port timing entry (k = 17) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+hold_mask         [7:0]        TBL_DATA[0] [7:0]       0xFF, all gates open
+lead              [47:32]      TBL_DATA[1] [15:0]      0, nanoseconds
+ns_per_byte       [87:64]      TBL_DATA[2] [23:0]      build value (10.7.1)
+bytes_per_ns      [111:96]     TBL_DATA[3] [15:0]      build value (10.7.1)
+================  ===========  ======================  ========================
+
+10.9 Operations that meet
+-------------------------
+
+Operations in one cycle are resolved as follows.
+
+* A table write to TBL_SHAPER or to the schedule or port timing of TBL_GATE
+  takes effect in the cycle after it is taken. A selection, credit or
+  deficit update or gate engine step in the cycle in which it is taken uses
+  the old value, and every later one uses the new value.
+* A table write of a list entry and a fetch never meet on the RAM, because
+  table accesses take the cycles that fetches leave free. A fetch issued
+  after the write's ``done`` returns the new entry. A fetch issued between
+  the request and ``done`` may return either.
+* A swap (``csr.active_bank`` inverted) during a table operation leaves the
+  operation on the bank it was issued with. Selection, credits and deficits
+  use the new active bank from the cycle after the swap. Credits and
+  deficits are kept across the swap, and the new H, L and Q apply from that
+  cycle.
+* An acceptance and a charge of one DRR class in one cycle (a visit of a
+  class still being charged for its previous frame) cannot occur, because a
+  port is not offered within 3 cycles of its last acceptance.
+
+10.10 Reset
+-----------
+
+While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
+Reset sets every credit, deficit, pointer, outstanding count and projection
+to 0, every gate engine to idle with b = 0, and every table field to its reset
+value. The list RAM is not cleared. The first table request can be taken in
+the first cycle after ``rst_n`` rises.
+
+10.11 Rules for the user
+------------------------
+
+The following rules must hold.
+
+* The queue manager deasserts ``tq_nonempty`` of a queue in the cycle after
+  it accepts a dequeue of that queue and keeps it deasserted until the
+  queue's next head is loaded. ``tq_head`` is read while ``tq_nonempty`` is
+  asserted. Assertions in the unit check that no queue is dequeued twice
+  without its ``tq_nonempty`` bit having been seen deasserted in between, and
+  that O(p) never goes below 0.
+* A request is accepted within 2 cycles of being shown, as the queue manager
+  does. A longer wait lets time pass after the gate check.
+* Software writes only the shadow bank. A write to the bank in use applies at
+  once, mid-cycle for a running gate list.
+* ``sync_time`` advances by less than 2^20 ns per cycle and never steps back
+  while ``sync_time_valid`` is asserted. A step is made with
+  ``sync_time_valid`` low for at least one cycle, which restarts every list
+  at its base time.
+* cycle_time is below 2^30 ns. Every interval, and the last entry's share of
+  the cycle, is at least 128 ns, so the following entry is known before the
+  current one ends. The intervals of entries 0 to n - 2 add up to less than
+  the cycle time.
+* bytes_per_ns * ns_per_byte / 2^28 is at most 1.
+* A CBS class needs lo_credit of at least the largest wire length, or a
+  large frame's charge is cut at -L and the class sends above its slope.
+  idle_slope must be below the port's rate in bytes per tick.
+* A DRR quantum of at least the largest wire length (1,550 bytes for a
+  1,522-byte frame in insert mode) makes the shares follow the quanta.
 
 11. Egress editor
 =================
