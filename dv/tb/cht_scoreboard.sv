@@ -81,6 +81,21 @@ import "DPI-C" function void cht_dpi_release_seen(
   int unsigned now,
   longint unsigned cycle
 );
+import "DPI-C" function int unsigned cht_dpi_eligibility(
+  chandle model,
+  int unsigned handle,
+  output int known
+);
+import "DPI-C" function int unsigned cht_dpi_regulator_state(
+  chandle model,
+  int group,
+  int unsigned index,
+  output int known
+);
+import "DPI-C" function longint unsigned cht_dpi_late_count(
+  chandle model,
+  int unsigned shaper_queue
+);
 import "DPI-C" function void cht_dpi_final_check(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_checks(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
@@ -220,6 +235,26 @@ class cht_scoreboard;
   function void release_seen(int unsigned sq, int unsigned t1, int unsigned now);
     cht_dpi_release_seen(model, sq, t1, now, cycle_estimate());
     drain();
+  endfunction
+
+  // Eligibility of a frame still waiting for its fate, as the model predicts
+  function int unsigned eligibility(int unsigned handle);
+    int known;
+    int unsigned value = cht_dpi_eligibility(model, handle, known);
+    drain();
+    return value;
+  endfunction
+
+  function int unsigned regulator_state(bit group, int unsigned index, output bit known);
+    int          flag;
+    int unsigned value = cht_dpi_regulator_state(model, int'(group), index, flag);
+    known = flag != 0;
+    drain();
+    return value;
+  endfunction
+
+  function longint unsigned late_count(int unsigned shaper_queue);
+    return cht_dpi_late_count(model, shaper_queue);
   endfunction
 
   function void final_check();

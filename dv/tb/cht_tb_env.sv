@@ -58,6 +58,9 @@ class cht_tb_env;
     bit          shaped;
     int unsigned latency_class;
     int unsigned share;
+    bit          regulator_valid;
+    int unsigned regulator;
+    bit          damp;
   } stream_cfg_t;
 
   stream_cfg_t stream_cfg[int unsigned];
@@ -292,10 +295,11 @@ class cht_tb_env;
     if (frame.expect_reason > 0)
       fail($sformatf(
            "handle 0x%04h was read, expected discard reason %0d", handle, frame.expect_reason));
-    frame.state      = FRAME_READ;
-    frame.read_cycle = cycle;
-    frame.read_time  = vif.local_time;
-    frame.edit_mode  = edit_mode[vif.rdreq.port];
+    frame.state       = FRAME_READ;
+    frame.read_cycle  = cycle;
+    frame.read_time   = vif.local_time;
+    frame.edit_mode   = edit_mode[vif.rdreq.port];
+    frame.eligibility = sb.eligibility(handle);
     read_count++;
     sb.read_request(vif.rdreq, cycle, vif.local_time);
     sb.frame_data(vif.rdreq.port, handle, frame.data, frame.read_error);
@@ -423,11 +427,12 @@ class cht_tb_env;
           latency_class
           ));
 
-    // Shaped frames start the delay at t1 = t5, unshaped ones at their
-    // admission, which lies between acceptance and the read request
+    // Shaped frames start the delay at t1 = their eligibility time from the
+    // model, unshaped ones at their admission, which lies between acceptance
+    // and the read request
     delay = {bytes[TAG_OFFSET+4], bytes[TAG_OFFSET+5], bytes[TAG_OFFSET+6], bytes[TAG_OFFSET+7]};
     if (shaped) begin
-      span_low  = frame.t2 - frame.desc.proc_time;
+      span_low  = frame.t2 - frame.eligibility;
       span_high = span_low;
     end else begin
       span_low  = frame.t2 - frame.read_time;

@@ -53,6 +53,7 @@ class cht_tb_frame;
   longint unsigned    done_cycle;
   int unsigned        reason;
   int unsigned        t2;
+  int unsigned        eligibility;
 
   function new();
     state         = FRAME_QUEUED;

@@ -35,13 +35,16 @@ class cht_tb_tests extends cht_tb_env;
 
   function stream_cfg_t stream_plain(bit shaped, int unsigned latency_class);
     stream_cfg_t entry;
-    entry.enable        = 1;
-    entry.pcp_check     = 0;
-    entry.pcp           = 0;
-    entry.max_sdu       = 1522;
-    entry.shaped        = shaped;
-    entry.latency_class = latency_class;
-    entry.share         = 0;
+    entry.enable          = 1;
+    entry.pcp_check       = 0;
+    entry.pcp             = 0;
+    entry.max_sdu         = 1522;
+    entry.shaped          = shaped;
+    entry.latency_class   = latency_class;
+    entry.share           = 0;
+    entry.regulator_valid = 0;
+    entry.regulator       = 0;
+    entry.damp            = 0;
     return entry;
   endfunction
 
@@ -136,11 +139,11 @@ class cht_tb_tests extends cht_tb_env;
                 entry.max_sdu,
                 0,
                 0,
-                0,
-                0,
+                entry.regulator_valid,
+                entry.regulator,
                 entry.shaped,
                 entry.latency_class,
-                0,
+                entry.damp,
                 entry.share
                 ));
     apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
@@ -159,11 +162,11 @@ class cht_tb_tests extends cht_tb_env;
           entry.max_sdu,
           0,
           0,
-          0,
-          0,
+          entry.regulator_valid,
+          entry.regulator,
           entry.shaped,
           entry.latency_class,
-          0,
+          entry.damp,
           entry.share
       ) : 0;
       apb_read("TBL_DATA", word, data);
@@ -187,11 +190,16 @@ class cht_tb_tests extends cht_tb_env;
       read_back_stream(index, stream_cfg[index]);
       break;
     end
+    commit_tables();
     apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
     shadow_bank = 1 - shadow_bank;
     apb_read("STATUS", 0, data);
     check(((data & cht_tb_const("STATUS_ACTIVE_BANK")) != 0) == (shadow_bank == 0), $sformatf(
           "STATUS 0x%08h after swap, shadow bank %0d", data, shadow_bank));
+  endtask
+
+  // Further banked tables of a test, written to the shadow bank before the swap
+  virtual task commit_tables();
   endtask
 
   task set_edit_mode(int unsigned port, int unsigned mode);
@@ -915,6 +923,8 @@ class cht_tb_tests extends cht_tb_env;
   // Descriptors are offered on a fixed schedule at the line rate of all
   // ports together, round robin over egress ports in random order.
 
+  string throughput_name = "top_throughput";
+
   task test_throughput();
     int unsigned     rounds = 1000;
     real             interval;
@@ -967,9 +977,9 @@ class cht_tb_tests extends cht_tb_env;
     releases = release_count - releases;
     drain(400_000);
     $display(
-        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, top_throughput_%s]",
+        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, %s_%s]",
         P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst, releases,
-        discarded_count, build);
+        discarded_count, throughput_name, build);
     check(discarded_count == 0, $sformatf(
           "%0d conforming frames dropped at line rate", discarded_count));
     // A descriptor that waits more than 64 cycles past its slot in the
@@ -1003,8 +1013,8 @@ class cht_tb_tests extends cht_tb_env;
     last_release   = cycle;
     release_cycles = real'(last_release - first_release) / real'(burst - 1);
     $display(
-        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, top_throughput_%s]",
-        burst, enqueue_cycles, release_cycles, build);
+        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, %s_%s]",
+        burst, enqueue_cycles, release_cycles, throughput_name, build);
     check(enqueue_cycles <= 2.0, $sformatf("%.3f cycles per enqueue", enqueue_cycles));
     check(release_cycles <= 2.0, $sformatf("%.3f cycles per release", release_cycles));
     finish_test(600_000);

@@ -795,26 +795,52 @@ module tb_model_selftest;
     int          late;
   } regulate_result_t;
 
-  function automatic regulate_result_t regulate(
-      int unsigned t5, int unsigned length, bit regulated, int unsigned burst,
-      int unsigned residence, bit damped, int unsigned tag_delay, int unsigned bet,
-      int unsigned ge);
+  function automatic regulate_result_t regulate(int unsigned t5, int unsigned length, bit regulated,
+                                                int unsigned burst, int unsigned residence,
+                                                bit damped, int unsigned tag_delay,
+                                                int unsigned bet, int unsigned ge);
     regulate_result_t result;
     result.bet = bet;
-    result.ge  = ge;
-    result.reason = cht_dpi_regulate(t5, length, regulated, 32'h1_0000, burst, residence, damped,
-                                     1, tag_delay, 50, t5 - 100, 1000, result.bet, result.ge,
-                                     result.eligibility, result.late);
+    result.ge = ge;
+    result.reason = cht_dpi_regulate(
+        t5,
+        length,
+        regulated,
+        32'h1_0000,
+        burst,
+        residence,
+        damped,
+        1,
+        tag_delay,
+        50,
+        t5 - 100,
+        1000,
+        result.bet,
+        result.ge,
+        result.eligibility,
+        result.late
+    );
     return result;
   endfunction
 
   function automatic void expect_regulate(regulate_result_t seen, int unsigned reason,
                                           int unsigned eligibility, int unsigned bet,
                                           int unsigned ge, string name);
-    check(seen.reason == reason && (reason != 0 || seen.eligibility == eligibility) &&
-          seen.bet == bet && seen.ge == ge, $sformatf(
-          "%s: reason %0d eligibility %0d BET %0d GE %0d, expected %0d %0d %0d %0d", name,
-          seen.reason, seen.eligibility, seen.bet, seen.ge, reason, eligibility, bet, ge));
+    check(
+        seen.reason == reason && (reason != 0 || seen.eligibility == eligibility) &&
+          seen.bet == bet && seen.ge == ge,
+        $sformatf(
+        "%s: reason %0d eligibility %0d BET %0d GE %0d, expected %0d %0d %0d %0d",
+        name,
+        seen.reason,
+        seen.eligibility,
+        seen.bet,
+        seen.ge,
+        reason,
+        eligibility,
+        bet,
+        ge
+        ));
   endfunction
 
   function automatic void regulator_write(chandle model, int unsigned index, int unsigned rate,
@@ -895,7 +921,7 @@ module tb_model_selftest;
     expect_regulate(result, 0, 10550, 0, 10550, "damped frame held to t1 + delta");
     check(!result.late, "tag 300 is not late");
     begin
-      int unsigned tags[5] = '{0, 849, 850, 32'h8000_0001, 32'hFFFF_FFFF};
+      int unsigned tags [5] = '{0, 849, 850, 32'h8000_0001, 32'hFFFF_FFFF};
       int unsigned times[5] = '{10850, 10001, 10000, 10000, 10000};
       foreach (tags[i]) begin
         result = regulate(10000, 500, 0, 0, 0, 1, tags[i], 0, FULL);
@@ -922,8 +948,7 @@ module tb_model_selftest;
     for (int planted = 0; planted < 5; planted++) begin
       model = regulator_setup();
       for (int unsigned i = 0; i < 4; i++)
-      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 500, 9900, 10000, 40 + i, 0, 0, 100 + 2 * i,
-                         10000);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 500, 9900, 10000, 40 + i, 0, 0, 100 + 2 * i, 10000);
       cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 100, 9900, 10000, 44, 0, 0, 108, 10000);
       cht_dpi_descriptor(model, 1, 8, 1, 2, 0, 100, 9900, 10000, 45, 1, 300, 110, 10000);
       if (planted == 0) begin

@@ -1,0 +1,390 @@
+// =============================================================================
+// cht_tb_tests_regulator.sv : regulator, damper and isolation tests
+// =============================================================================
+
+class cht_tb_tests_regulator extends cht_tb_tests;
+
+  function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
+               int unsigned seed, cht_tb_frame_lib lib);
+    super.new(vif, cfg, build, test_name, seed, lib);
+  endfunction
+
+  // ===========================================================================
+  // Regulator and damper tables
+  // ===========================================================================
+
+  localparam int unsigned RATE_ONE = 32'h1_0000;  // one tick per byte, Q8.16
+  localparam int unsigned EXPIRY_AGE = 32'h4000_0000;
+  localparam int unsigned DAMPER_LINK_BASE = 64;
+
+  typedef struct {
+    int unsigned rate;
+    int unsigned burst;
+    int unsigned residence;
+  } regulator_cfg_t;
+
+  regulator_cfg_t regulator_cfg[int unsigned];
+  int unsigned    damper_cfg[int unsigned];  // delta at 4p + l, link delay at 64 + p
+
+  // Every frame the test built, for the figures after the drain
+  cht_tb_frame    made                                                               [$];
+
+  virtual task commit_tables();
+    if (regulator_cfg.size() != 0) begin
+      apb_write("TBL_SELECT", 0, 32'(TBL_REGULATOR));
+      foreach (regulator_cfg[index]) begin
+        apb_write("TBL_INDEX", 0, index);
+        apb_write("TBL_DATA", 0, regulator_cfg[index].rate);
+        apb_write("TBL_DATA", 1, regulator_cfg[index].burst);
+        apb_write("TBL_DATA", 2, regulator_cfg[index].residence);
+        apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+      end
+    end
+    if (damper_cfg.size() != 0) begin
+      apb_write("TBL_SELECT", 0, 32'(TBL_DAMPER));
+      foreach (damper_cfg[index]) begin
+        apb_write("TBL_INDEX", 0, index);
+        apb_write("TBL_DATA", 0, damper_cfg[index]);
+        apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+      end
+    end
+  endtask
+
+  function void set_delta(int unsigned port, int unsigned latency_class, int unsigned delta);
+    damper_cfg[4*port+latency_class] = delta;
+  endfunction
+
+  function void set_link_delay(int unsigned port, int unsigned delay);
+    damper_cfg[DAMPER_LINK_BASE+port] = delay;
+  endfunction
+
+  function void regulate_stream(int unsigned stream, int unsigned regulator, int unsigned rate,
+                                int unsigned burst, int unsigned residence, bit damp);
+    stream_cfg[stream].regulator_valid = 1;
+    stream_cfg[stream].regulator       = regulator;
+    stream_cfg[stream].damp            = damp;
+    regulator_cfg[regulator]           = '{rate, burst, residence};
+  endfunction
+
+  function int unsigned shaper_queue(int unsigned egress, int unsigned ingress,
+                                     int unsigned latency_class);
+    return (egress * P + ingress) * 4 + latency_class;
+  endfunction
+
+  // Reads BET of regulator k (group 0) or GE of shaper queue k (group 1)
+  // through TBL_REG_STATE and compares it with the model
+  task reg_state(bit group, int unsigned index, output int unsigned value);
+    bit          known;
+    int unsigned wanted;
+    apb_write("TBL_SELECT", 0, 32'(TBL_REG_STATE));
+    apb_write("TBL_INDEX", 0, index);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_READ"));
+    apb_read("TBL_DATA", group ? 1 : 0, value);
+    wanted = sb.regulator_state(group, index, known);
+    if (known)
+      check(value == wanted, $sformatf(
+            "TBL_REG_STATE %s %0d reads %0d, model %0d",
+            group ? "GE of queue" : "BET of regulator",
+            index,
+            value,
+            wanted
+            ));
+  endtask
+
+  function cht_tb_frame shaped_frame(int unsigned stream, int unsigned ingress, int unsigned egress,
+                                     int unsigned length);
+    frame_spec_t spec = spec_default(ingress, egress);
+    cht_tb_frame frame;
+    spec.stream_valid = 1;
+    spec.stream       = stream;
+    spec.tag          = 0;
+    spec.length_min   = MIN_FRAME;
+    spec.length_max   = 1514;
+    frame             = make_frame(spec);
+    resize_frame(frame, length);
+    made.push_back(frame);
+    return frame;
+  endfunction
+
+  // Frames held past their arrival by a regulator, a damper or their group
+  function int unsigned held_count();
+    int unsigned count = 0;
+    foreach (made[i])
+    if (made[i].state == FRAME_DELIVERED && made[i].eligibility != made[i].desc.proc_time) count++;
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Random regulated and damped traffic
+  // ===========================================================================
+
+  // Shaped streams 0 to 15 get regulators of random rate, burst and residence,
+  // and every third of them is damped. Rates run from a quarter to four
+  // ticks per byte, so a busy stream waits for its bucket.
+  function void random_regulation(int unsigned delta_max);
+    for (int s = 0; s < SHAPED_STREAMS; s++) begin
+      int unsigned rates[5] = '{32'h4000, 32'h8000, RATE_ONE, 32'h2_0000, 32'h4_0000};
+      regulate_stream(s, (s * 37) % cfg.streams, rates[$urandom_range(4)], $urandom_range(
+                      20000, 1600), $urandom_range(400_000, 4000), s % 3 == 0);
+    end
+    for (int p = 0; p < P; p++) begin
+      for (int l = 0; l < 4; l++) set_delta(p, l, $urandom_range(delta_max, 100));
+      set_link_delay(p, $urandom_range(100));
+    end
+  endfunction
+
+  function void queue_regulated(int unsigned count, int unsigned mean_gap);
+    for (int i = 0; i < count; i++) begin
+      route_e      route = $urandom_range(3) == 0 ? random_route() : ROUTE_SHAPED;
+      frame_spec_t spec = spec_route(route, $urandom_range(P - 1), $urandom_range(P - 1));
+      cht_tb_frame frame;
+      spec.gap = $urandom_range(2 * mean_gap);
+      if (route == ROUTE_SHAPED) spec.proc_lead = $urandom_range(200);
+      frame = make_frame(spec);
+      made.push_back(frame);
+      queue_frame(frame);
+    end
+  endfunction
+
+  task report_regulation();
+    $display(
+        "regulation: %0d frames held past arrival, %0d residence and %0d nonconforming discards",
+        held_count(), reason_count[DROP_RESIDENCE], reason_count[DROP_NONCONFORM]);
+    check(held_count() != 0, "no frame was held by a regulator, damper or group time");
+  endtask
+
+  task test_regulator_random();
+    default_streams();
+    random_regulation(3000);
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_INSERT);
+    pbuf.latency_min  = 2;
+    pbuf.latency_max  = 24;
+    mac.stall_percent = 2;
+    queue_regulated(P == 16 ? 4000 : 2500, gap_for_load(400, 60));
+    finish_test(3_000_000);
+    report_regulation();
+  endtask
+
+  // Local time wraps while regulated and damped frames wait
+  task test_regulator_wrap();
+    default_streams();
+    random_regulation(6000);
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_INSERT);
+    load_time(32'hFFFF_FFFF - 5000);
+    queue_regulated(P == 16 ? 2000 : 1200, gap_for_load(400, 60));
+    finish_test(3_000_000);
+    check(vif.local_time < 32'h8000_0000, "local time did not wrap during the test");
+    report_regulation();
+  endtask
+
+  // ===========================================================================
+  // Residence and nonconforming discards
+  // ===========================================================================
+  // Stream 0 has 32 ticks per byte, 1,000 bytes of burst and 8,000 ticks of
+  // residence. Two 500-byte frames empty its bucket, so a third one sent
+  // after the read-back would wait about 14,000 ticks and is discarded. Stream
+  // 1 shares its shaper queue, is damped to 400 ticks and has 200 bytes of
+  // burst, so its second 300-byte frame arrives far ahead of its bucket.
+
+  task check_state_kept(int unsigned regulator, int unsigned queue, int unsigned bet,
+                        int unsigned ge, string when);
+    int unsigned bet_after;
+    int unsigned ge_after;
+    reg_state(0, regulator, bet_after);
+    reg_state(1, queue, ge_after);
+    check(bet_after == bet && ge_after == ge, $sformatf(
+          "%s changed the state: BET %0d to %0d, GE %0d to %0d", when, bet, bet_after, ge, ge_after
+          ));
+  endtask
+
+  task test_regulator_discards();
+    int unsigned ingress = 1;
+    int unsigned egress = 2;
+    int unsigned queue = shaper_queue(egress, ingress, 0);
+    int unsigned bet;
+    int unsigned ge;
+    int unsigned reasons_before;
+
+    default_streams();
+    regulate_stream(0, 5, 32 * RATE_ONE, 1000, 8000, 0);
+    regulate_stream(1, 6, 32 * RATE_ONE, 200, 100_000, 1);
+    stream_cfg[1].latency_class = 0;
+    set_delta(egress, 0, 400);
+    set_link_delay(ingress, 0);
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    for (int round = 0; round < 3; round++) begin
+      // Burst of stream 0 ending in a residence discard
+      for (int i = 0; i < 2; i++) queue_frame(shaped_frame(0, ingress, egress, 500));
+      drain(200_000);
+      reg_state(0, 5, bet);
+      reg_state(1, queue, ge);
+      reasons_before = reason_count[DROP_RESIDENCE];
+      begin
+        cht_tb_frame frame = shaped_frame(0, ingress, egress, 500);
+        frame.expect_reason = DROP_RESIDENCE;
+        queue_frame(frame);
+      end
+      drain(200_000);
+      check(reason_count[DROP_RESIDENCE] == reasons_before + 1, "no residence discard");
+      check_state_kept(5, queue, bet, ge, "a residence discard");
+
+      // A short frame still fits behind it
+      queue_frame(shaped_frame(0, ingress, egress, 100));
+      drain(200_000);
+
+      // Damped stream 1 ahead of its bucket
+      queue_frame(shaped_frame(1, ingress, egress, 300));
+      drain(200_000);
+      reg_state(0, 6, bet);
+      reg_state(1, queue, ge);
+      reasons_before = reason_count[DROP_NONCONFORM];
+      begin
+        cht_tb_frame frame = shaped_frame(1, ingress, egress, 300);
+        frame.expect_reason = DROP_NONCONFORM;
+        queue_frame(frame);
+      end
+      drain(200_000);
+      check(reason_count[DROP_NONCONFORM] == reasons_before + 1, "no nonconforming discard");
+      check_state_kept(6, queue, bet, ge, "a nonconforming discard");
+
+      // Both buckets refill before the next round
+      wait_cycles(40_000);
+    end
+    finish_test(200_000);
+  endtask
+
+  // ===========================================================================
+  // Idle gap beyond 2^31 ticks
+  // ===========================================================================
+  // Two bursts of one stream with a time load near 2^32 between them. A
+  // stored time that did not expire would read as tens of thousands of ticks
+  // ahead, beyond the residence time of 20,000 ticks, and every frame of the
+  // second burst would be discarded.
+
+  task test_regulator_idle();
+    int unsigned ingress = 1;
+    int unsigned egress = 2;
+    int unsigned queue = shaper_queue(egress, ingress, 0);
+    int unsigned load_value = 32'hFFFF_F000;
+    int unsigned value;
+    int unsigned now_after;
+
+    default_streams();
+    regulate_stream(0, 9, RATE_ONE, 3000, 20_000, 0);
+    stream_cfg[0].latency_class = 0;
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    for (int i = 0; i < 10; i++) queue_frame(shaped_frame(0, ingress, egress, 1000));
+    drain(400_000);
+    reg_state(0, 9, value);
+    reg_state(1, queue, value);
+
+    load_time(load_value);
+    apb_write("TBL_SELECT", 0, 32'(TBL_REG_STATE));
+    apb_write("TBL_INDEX", 0, 9);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_READ"));
+    apb_read("TBL_DATA", 0, value);
+    apb_read("NOW", 0, now_after);
+    check(value - (load_value - EXPIRY_AGE) <= now_after - load_value, $sformatf(
+          "BET reads 0x%08h after a time load to 0x%08h, expected now - 2^30 of the fill",
+          value,
+          load_value
+          ));
+
+    for (int i = 0; i < 10; i++) queue_frame(shaped_frame(0, ingress, egress, 1000));
+    finish_test(400_000);
+    check(discarded_count == 0, $sformatf(
+          "%0d frames of the second burst discarded", discarded_count));
+    check(vif.local_time < 32'h8000_0000, "local time did not wrap during the second burst");
+  endtask
+
+  // ===========================================================================
+  // Damper tags
+  // ===========================================================================
+  // With no link delay and t3 = t5 the upstream age is the tag itself, so
+  // tags of 0, delta - 1, delta, 2^31 + 1 and all ones give t5 + delta,
+  // t5 + 1 and three late frames. Frames with a tag of 0 follow each one, so
+  // a far-future group time would freeze the queue.
+
+  task test_damper_tags();
+    int unsigned ingress = 2;
+    int unsigned egress = 3;
+    int unsigned delta = 1000;
+    int unsigned tags[5] = '{0, delta - 1, delta, 32'h8000_0001, 32'hFFFF_FFFF};
+    int unsigned queue = shaper_queue(egress, ingress, 3);
+    int unsigned value;
+
+    default_streams();
+    stream_cfg[3].damp = 1;
+    set_delta(egress, 3, delta);
+    set_link_delay(ingress, 0);
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    for (int round = 0; round < 4; round++) begin
+      foreach (tags[k]) begin
+        for (int follow = 0; follow < 2; follow++) begin
+          frame_spec_t spec = spec_default(ingress, egress);
+          cht_tb_frame frame;
+          spec.stream_valid    = 1;
+          spec.stream          = 3;
+          spec.tag             = 1;
+          spec.length_max      = 600;
+          spec.gap             = round < 2 ? 2 : 1500;
+          frame                = make_frame(spec);
+          frame.rx_age         = 0;
+          frame.desc.tag_delay = follow ? 0 : tags[k];
+          made.push_back(frame);
+          queue_frame(frame);
+        end
+      end
+    end
+    finish_test(400_000);
+    reg_state(1, queue, value);
+    $display("damper: %0d late tags in shaper queue %0d (model), %0d frames held", sb.late_count(
+             queue), queue, held_count());
+    check(sb.late_count(queue) == 12, $sformatf(
+          "model counts %0d late tags, 12 sent", sb.late_count(queue)));
+  endtask
+
+  // ===========================================================================
+  // Line rate with regulators and dampers
+  // ===========================================================================
+  // Every shaped stream has a regulator at twice its offered share of the
+  // line and a bucket that holds the whole burst phase, and is damped to
+  // 200 ticks, so conforming frames wait but none is discarded.
+
+  task test_throughput_regulated();
+    default_streams();
+    for (int s = 0; s < SHAPED_STREAMS; s++)
+      regulate_stream(s, 100 + s, 32'h8000, 16384, 1_000_000, 1);
+    for (int p = 0; p < P; p++) begin
+      for (int l = 0; l < 4; l++) set_delta(p, l, 200);
+      set_link_delay(p, 0);
+    end
+    throughput_name = "top_throughput_regulated";
+    test_throughput();
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  task run_test();
+    case (test_name)
+      "regulator_random":     test_regulator_random();
+      "regulator_wrap":       test_regulator_wrap();
+      "regulator_discards":   test_regulator_discards();
+      "regulator_idle":       test_regulator_idle();
+      "damper_tags":          test_damper_tags();
+      "throughput_regulated": test_throughput_regulated();
+      default:                super.run_test();
+    endcase
+  endtask
+
+endclass
