@@ -61,6 +61,8 @@ class cht_tb_env;
     bit          regulator_valid;
     int unsigned regulator;
     bit          damp;
+    bit          meter_valid;
+    int unsigned meter;
   } stream_cfg_t;
 
   stream_cfg_t stream_cfg[int unsigned];

@@ -45,6 +45,8 @@ class cht_tb_tests extends cht_tb_env;
     entry.regulator_valid = 0;
     entry.regulator       = 0;
     entry.damp            = 0;
+    entry.meter_valid     = 0;
+    entry.meter           = 0;
     return entry;
   endfunction
 
@@ -137,8 +139,8 @@ class cht_tb_tests extends cht_tb_env;
                 entry.pcp_check,
                 entry.pcp,
                 entry.max_sdu,
-                0,
-                0,
+                entry.meter_valid,
+                entry.meter,
                 entry.regulator_valid,
                 entry.regulator,
                 entry.shaped,
@@ -160,8 +162,8 @@ class cht_tb_tests extends cht_tb_env;
           entry.pcp_check,
           entry.pcp,
           entry.max_sdu,
-          0,
-          0,
+          entry.meter_valid,
+          entry.meter,
           entry.regulator_valid,
           entry.regulator,
           entry.shaped,

@@ -30,6 +30,7 @@ class cht_tb_tests_regulator extends cht_tb_tests;
   cht_tb_frame    made                                                               [$];
 
   virtual task commit_tables();
+    police_isolation_meter();
     if (regulator_cfg.size() != 0) begin
       apb_write("TBL_SELECT", 0, 32'(TBL_REGULATOR));
       foreach (regulator_cfg[index]) begin
@@ -92,12 +93,12 @@ class cht_tb_tests_regulator extends cht_tb_tests;
   endtask
 
   function cht_tb_frame shaped_frame(int unsigned stream, int unsigned ingress, int unsigned egress,
-                                     int unsigned length);
+                                     int unsigned length, bit tag = 0);
     frame_spec_t spec = spec_default(ingress, egress);
     cht_tb_frame frame;
     spec.stream_valid = 1;
     spec.stream       = stream;
-    spec.tag          = 0;
+    spec.tag          = tag;
     spec.length_min   = MIN_FRAME;
     spec.length_max   = 1514;
     frame             = make_frame(spec);
@@ -372,6 +373,192 @@ class cht_tb_tests_regulator extends cht_tb_tests;
   endtask
 
   // ===========================================================================
+  // Isolation
+  // ===========================================================================
+  // Egress port 0 carries four shaped streams of 250-byte frames with a
+  // contract of one frame per 3,840 ticks and a burst of two frames. Stream 0
+  // (ingress 1, latency class 0) offers ten times its contract and shares its
+  // shaper queue with conforming stream 1. Streams 2 and 3 come from ports 2
+  // and 3. Ingress port 1 also floods port 0 with best-effort frames at its
+  // line rate. Every conforming frame must be read, and its shaper delay
+  // E - t1 of the previous hop must not exceed delta.
+
+  localparam int unsigned ISOLATION_PERIOD = 3840;
+  localparam int unsigned ISOLATION_LENGTH = 250;
+  localparam int unsigned ISOLATION_METER = 7;
+
+  typedef struct {
+    longint unsigned when;
+    cht_tb_frame     frame;
+  } timed_frame_t;
+
+  timed_frame_t schedule          [$];
+  bit           isolation_metered;
+
+  function void schedule_frame(longint unsigned when, cht_tb_frame frame);
+    frame.not_before = when;
+    schedule.push_back('{when, frame});
+  endfunction
+
+  function void queue_schedule();
+    schedule.sort with (item.when);
+    foreach (schedule[i]) queue_frame(schedule[i].frame);
+    schedule.delete();
+  endfunction
+
+  // Wire time of a frame on a port of the build, in ticks at PRESCALE 1
+  function real wire_ticks(int unsigned length);
+    return real'(length + WIRE_OVERHEAD) * 8.0 * 480.0 / real'(cfg.line_rate_mbps);
+  endfunction
+
+  // Per-hop bound of Equation 7 of the traffic damping paper for a class
+  // whose higher classes hold the bursts and rates given, plus the
+  // transmission of one port byte limit, in ticks at PRESCALE 1
+  function int unsigned equation7_delta(real higher_bursts, real equal_bursts, real higher_rate,
+                                        int unsigned largest_lower);
+    real line = real'(cfg.line_rate_mbps) / (8.0 * 480.0);  // bytes per tick
+    real shortest = real'(MIN_FRAME + WIRE_OVERHEAD);
+    real bound = (higher_bursts + equal_bursts - shortest + real'(largest_lower + WIRE_OVERHEAD)) /
+        (line - higher_rate) + shortest / line;
+    return int'(bound + real'(cht_tb_const("PORT_BYTE_LIMIT_RESET")) / line + 0.999);
+  endfunction
+
+  task test_isolation();
+    bit metered = $test$plusargs("isolation_meter");
+    int unsigned egress = 0;
+    int unsigned ingress[4] = '{1, 1, 2, 3};
+    int unsigned classes[4] = '{0, 0, 0, 1};
+    int unsigned rate = 32'(longint'(ISOLATION_PERIOD) * 65536 / ISOLATION_LENGTH);
+    real burst_wire = 2.0 * real'(ISOLATION_LENGTH + WIRE_OVERHEAD);
+    real contract = real'(ISOLATION_LENGTH + WIRE_OVERHEAD) / ISOLATION_PERIOD;
+    int unsigned delta[2];
+    int unsigned periods = 40;
+    longint unsigned start;
+    longint unsigned flood_time;
+    int worst[4];
+    int unsigned conforming_read;
+    int unsigned misbehaving_read;
+
+    // Class 0 (traffic class 7) holds streams 0 to 2, class 1 stream 3 below it
+    delta[0] = equation7_delta(0.0, 3.0 * burst_wire, 0.0, cht_tb_const("MAX_FRAME_RESET"));
+    delta[1] = equation7_delta(3.0 * burst_wire, burst_wire, 3.0 * contract,
+                               cht_tb_const("MAX_FRAME_RESET"));
+
+    default_streams();
+    for (int s = 0; s < 4; s++) begin
+      stream_cfg[s].latency_class = classes[s];
+      regulate_stream(s, s, rate, 2 * ISOLATION_LENGTH, 1 << 29, 1);
+    end
+    for (int l = 0; l < 2; l++) set_delta(egress, l, delta[l]);
+    for (int p = 1; p < 4; p++) set_link_delay(p, 50);
+    if (metered) begin
+      stream_cfg[0].meter_valid = 1;
+      stream_cfg[0].meter       = ISOLATION_METER;
+    end
+    isolation_metered = metered;
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    // Shaped streams. Stream 0 and stream 1 share one shaper queue and one
+    // upstream transmission queue, so their upstream age is the same fixed
+    // 200 ticks and t1 of the previous hop rises with t5 along the queue.
+    start = cycle + 500;
+    for (int s = 0; s < 4; s++) begin
+      longint unsigned when = start + $urandom_range(ISOLATION_PERIOD);
+      int unsigned count = s == 0 ? 10 * periods : periods;
+      for (int i = 0; i < count; i++) begin
+        cht_tb_frame frame = shaped_frame(s, ingress[s], egress, ISOLATION_LENGTH, 1);
+        frame.rx_age = s < 2 ? 50 : $urandom_range(150, 20);
+        frame.desc.tag_delay = s < 2 ? 100 : $urandom_range(250);
+        frame.expect_reason = s == 0 ? -1 : 0;
+        schedule_frame(when, frame);
+        when += s == 0 ? ISOLATION_PERIOD / 10 : ISOLATION_PERIOD + $urandom_range(160);
+      end
+    end
+
+    // Best-effort flood from ingress port 1 at 95 % of the line rate of port 0,
+    // so the port is overloaded by the shaped streams and its backlog still
+    // drains soon after the test
+    flood_time = start;
+    while (flood_time < start + longint'(periods + 1) * ISOLATION_PERIOD) begin
+      frame_spec_t spec = spec_default(1, egress);
+      cht_tb_frame frame;
+      spec.length_max = 1514;
+      spec.tag        = 0;
+      frame           = make_frame(spec);
+      made.push_back(frame);
+      schedule_frame(flood_time, frame);
+      flood_time += longint'(wire_ticks(frame.data.size()) / 0.95);
+    end
+    queue_schedule();
+    finish_test(2_000_000);
+
+    // Shaper delay of every conforming frame against delta
+    foreach (worst[s]) worst[s] = -1;
+    foreach (made[i]) begin
+      cht_tb_frame frame = made[i];
+      int unsigned stream = frame.desc.stream;
+      int unsigned upstream_t1;
+      int          delay;
+      if (!frame.desc.stream_valid || stream > 3) continue;
+      if (frame.state != FRAME_DELIVERED) continue;
+      if (stream == 0) begin
+        misbehaving_read++;
+        continue;
+      end
+      upstream_t1 = frame.desc.rx_time - frame.desc.tag_delay - 50;
+      delay = int'(frame.eligibility - upstream_t1);
+      if (delay > worst[stream]) worst[stream] = delay;
+      conforming_read++;
+      check(delay <= int'(delta[classes[stream]]), $sformatf(
+            "stream %0d handle 0x%04h: shaper delay %0d ticks, delta %0d",
+            stream,
+            frame.handle,
+            delay,
+            delta[classes[stream]]
+            ));
+    end
+    check(conforming_read == 3 * periods, $sformatf(
+          "%0d conforming frames read, %0d sent", conforming_read, 3 * periods));
+    $display(
+        "MEASURED isolation%s: stream 0 at ten times its contract, %0d of %0d frames read, %0d meter, %0d nonconforming and %0d residence discards; best-effort flood %0d buffer discards [make test, top_isolation%s_%s]",
+        metered ? " with meter" : "", misbehaving_read, 10 * periods, reason_count[DROP_METER],
+        reason_count[DROP_NONCONFORM], reason_count[DROP_RESIDENCE], reason_count[DROP_BUFFER],
+        metered ? "_metered" : "", build);
+    for (int s = 1; s < 4; s++)
+      $display(
+          "MEASURED isolation%s: conforming stream %0d, %0d frames, 0 drops, worst shaper delay %0d ticks against delta %0d [make test, top_isolation%s_%s]",
+          metered ? " with meter" : "",
+          s,
+          periods,
+          worst[s],
+          delta[classes[s]],
+          metered ? "_metered" : "",
+          build
+      );
+  endtask
+
+  // Meter 7 in drop mode: one window of 32 granules of 256 ticks that
+  // admits 500 bytes, about two frames in 8,192 ticks, below the contract
+  task police_isolation_meter();
+    longint unsigned threshold = 2 * ISOLATION_LENGTH;
+    if (!isolation_metered) return;
+    apb_write("TBL_SELECT", 0, 32'(TBL_METER_CFG));
+    apb_write("TBL_INDEX", 0, 4 * ISOLATION_METER);
+    apb_write("TBL_DATA", 0, 8 << 2);
+    apb_write("TBL_DATA", 1, 0);
+    apb_write("TBL_DATA", 2, 2 << 2);
+    apb_write("TBL_DATA", 3, 0);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+    apb_write("TBL_INDEX", 0, 4 * ISOLATION_METER + 1);
+    apb_write("TBL_DATA", 0, 32'(threshold));
+    apb_write("TBL_DATA", 1, 32'(threshold >> 32) | 32 << 18 | 1 << 24);
+    apb_write("TBL_DATA", 2, 0);
+    apb_write("TBL_DATA", 3, 0);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -383,6 +570,7 @@ class cht_tb_tests_regulator extends cht_tb_tests;
       "regulator_idle":       test_regulator_idle();
       "damper_tags":          test_damper_tags();
       "throughput_regulated": test_throughput_regulated();
+      "isolation":            test_isolation();
       default:                super.run_test();
     endcase
   endtask
