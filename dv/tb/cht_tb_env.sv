@@ -107,6 +107,8 @@ class cht_tb_env;
   longint unsigned accepted_count;
   longint unsigned discarded_count;
   longint unsigned delivered_count;
+  bit              keep_delivered;
+  cht_tb_frame     delivered_log      [               $];
   longint unsigned reclaimed_count;
   longint unsigned aborted_count;
   longint unsigned read_count;
@@ -469,6 +471,7 @@ class cht_tb_env;
     check(frame.state == FRAME_SENT, $sformatf(
           "port %0d sent handle 0x%04h before the packet buffer finished it", port, frame.handle));
     frame.t2 = mac.t2[port];
+    frame.t2_cycle = mac.t2_cycle[port];
     sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
 
     // Errors as the editor must see them
@@ -535,6 +538,10 @@ class cht_tb_env;
     frame.state      = FRAME_DELIVERED;
     frame.done_cycle = cycle;
     delivered_count++;
+    if (keep_delivered) begin
+      frame.sent = mac.bytes[port];
+      delivered_log.push_back(frame);
+    end
     live.delete(frame.handle);
   endfunction
 
@@ -647,6 +654,7 @@ class cht_tb_env;
       if (vif.release_valid && vif.release_ready) on_release();
       if (vif.dequeue_valid && vif.dequeue_ready) on_dequeue();
       if (measure_entry) track_entries();
+      mac.cycle = cycle;
       for (int p = 0; p < P; p++) begin
         if (vif.s_axis_tvalid[p] && vif.s_axis_tready[p]) begin
           cht_tb_frame frame = pbuf.beat_taken(p);
@@ -675,9 +683,13 @@ class cht_tb_env;
           gap_count = 0;
           presenting.handle = allocate_handle();
           presenting.desc.handle = handle_t'(presenting.handle);
-          presenting.desc.proc_time =
-              shaper_key(presenting.desc, vif.local_time + presenting.proc_lead);
-          presenting.desc.rx_time = presenting.desc.proc_time - presenting.rx_age;
+          presenting.desc.proc_time = shaper_key(
+              presenting.desc,
+              presenting.fixed_times ? presenting.fixed_proc_time :
+                                       vif.local_time + presenting.proc_lead
+          );
+          presenting.desc.rx_time = presenting.fixed_times ? presenting.fixed_rx_time :
+                                                             presenting.desc.proc_time - presenting.rx_age;
           if (presenting.length_error)
             presenting.desc.length = len_t'(presenting.data.size() + length_offset(presenting));
           live[presenting.handle] = presenting;

@@ -27,7 +27,7 @@ class cht_tb_frame;
   int unsigned        handle;
   int unsigned        lib_index;
   cht_pkg::cht_desc_t desc;
-  byte unsigned       data          [$];
+  byte unsigned       data            [$];
 
   // Injected faults
   bit                 bad_fcs;
@@ -54,6 +54,15 @@ class cht_tb_frame;
   int unsigned        reason;
   int unsigned        t2;
   int unsigned        eligibility;
+
+  // Forwarded between chained instances: arrival times set by the link
+  // model, the frame as the MAC took it, and the talker's send time
+  bit                 fixed_times;
+  int unsigned        fixed_rx_time;
+  int unsigned        fixed_proc_time;
+  int unsigned        origin;
+  longint unsigned    t2_cycle;
+  byte unsigned       sent            [$];
 
   function new();
     state         = FRAME_QUEUED;
@@ -281,6 +290,8 @@ class cht_tb_mac;
   byte unsigned    bytes            [cht_pkg::MAX_PORTS] [$];
   bit              abort            [cht_pkg::MAX_PORTS];
   int unsigned     t2               [cht_pkg::MAX_PORTS];
+  longint unsigned t2_cycle         [cht_pkg::MAX_PORTS];
+  longint unsigned cycle;
   longint unsigned accepted_bytes   [cht_pkg::MAX_PORTS];
   longint unsigned frames           [cht_pkg::MAX_PORTS];
   bit              protocol_error;
@@ -315,6 +326,7 @@ class cht_tb_mac;
       open[port]  = 1;
       abort[port] = 0;
       t2[port]    = now;
+      t2_cycle[port] = cycle;
       bytes[port].delete();
       credit[port] -= PREAMBLE * BYTE_COST;
     end

@@ -1,0 +1,12 @@
+-f rtl/cht_tm.f
+-f dv/model/model.f
+dv/tb/cht_scoreboard.sv
+dv/tb/cht_tb_if.sv
+dv/tb/cht_tb_models.sv
+dv/tb/cht_tb_env.sv
+dv/tb/cht_tb_tests.sv
+dv/tb/cht_tb_tests_regulator.sv
+dv/tb/cht_tb_three_hop.sv
+dv/tb/tb_three_hop.sv
+dv/tb/cht_tb_dpi.c
+-LDFLAGS -lz
