@@ -143,7 +143,7 @@ class cht_tb_three_hop;
     longint unsigned sent = start;
     for (int i = 0; i < periods; i++) begin
       if (i % 5 != 4) begin
-        frame_spec_t spec = hop[bridge].spec_default(ingress, route(bridge, stream));
+        cht_tb_env::frame_spec_t spec = hop[bridge].spec_default(ingress, route(bridge, stream));
         cht_tb_frame frame;
         pending_t    entry;
         spec.stream_valid = 1;
