@@ -420,7 +420,7 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     real shortest = real'(MIN_FRAME + WIRE_OVERHEAD);
     real bound = (higher_bursts + equal_bursts - shortest + real'(largest_lower + WIRE_OVERHEAD)) /
         (line - higher_rate) + shortest / line;
-    return int'(bound + real'(cht_tb_const("PORT_BYTE_LIMIT_RESET")) / line + 0.999);
+    return int'($ceil(bound + real'(cht_tb_const("PORT_BYTE_LIMIT_RESET")) / line));
   endfunction
 
   task test_isolation();

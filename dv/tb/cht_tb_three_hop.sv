@@ -91,7 +91,7 @@ class cht_tb_three_hop;
     real bursts = real'(STREAMS) * real'(FRAME_LENGTH + WIRE_OVERHEAD);
     real bound = (bursts - shortest) / line + shortest / line;
     real limit = real'(cht_tb_const("PORT_BYTE_LIMIT_RESET")) / line;
-    int unsigned chosen = int'(bound + limit + 0.999) + LINK_TICKS + PROCESSING_MAX;
+    int unsigned chosen = int'($ceil(bound + limit)) + LINK_TICKS + PROCESSING_MAX;
     $display(
         "three-hop delta: Equation 7 bound %.1f ticks, port byte limit %.1f ticks, link %0d, processing %0d, delta %0d ticks",
         bound, limit, LINK_TICKS, PROCESSING_MAX, chosen);
