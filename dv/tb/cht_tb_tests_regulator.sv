@@ -438,6 +438,8 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     int worst[4];
     int unsigned conforming_read;
     int unsigned misbehaving_read;
+    string label = "";
+    string suffix = "";
 
     // Class 0 (traffic class 7) holds streams 0 to 2, class 1 stream 3 below it
     delta[0] = equation7_delta(0.0, 3.0 * burst_wire, 0.0, cht_tb_const("MAX_FRAME_RESET"));
@@ -494,6 +496,10 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     finish_test(2_000_000);
 
     // Shaper delay of every conforming frame against delta
+    if (metered) begin
+      label  = " with meter";
+      suffix = "_metered";
+    end
     foreach (worst[s]) worst[s] = -1;
     foreach (made[i]) begin
       cht_tb_frame frame = made[i];
@@ -522,18 +528,18 @@ class cht_tb_tests_regulator extends cht_tb_tests;
           "%0d conforming frames read, %0d sent", conforming_read, 3 * periods));
     $display(
         "MEASURED isolation%s: stream 0 at ten times its contract, %0d of %0d frames read, %0d meter, %0d nonconforming and %0d residence discards; best-effort flood %0d buffer discards [make test, top_isolation%s_%s]",
-        metered ? " with meter" : "", misbehaving_read, 10 * periods, reason_count[DROP_METER],
+        label, misbehaving_read, 10 * periods, reason_count[DROP_METER],
         reason_count[DROP_NONCONFORM], reason_count[DROP_RESIDENCE], reason_count[DROP_BUFFER],
-        metered ? "_metered" : "", build);
+        suffix, build);
     for (int s = 1; s < 4; s++)
       $display(
           "MEASURED isolation%s: conforming stream %0d, %0d frames, 0 drops, worst shaper delay %0d ticks against delta %0d [make test, top_isolation%s_%s]",
-          metered ? " with meter" : "",
+          label,
           s,
           periods,
           worst[s],
           delta[classes[s]],
-          metered ? "_metered" : "",
+          suffix,
           build
       );
   endtask
