@@ -40,14 +40,14 @@ Core clock                                    480 MHz      480 MHz
 1.2 Release contents
 --------------------
 
-The following units are present in this release: time base, register file,
-stream filter, token-bucket regulators with jitter dampers, queue manager
-with buffer admission, eligibility calendar, strict-priority transmission
-selection and the egress editor. The profile meter engine, credit-based
-shapers, deficit round robin, time-aware gates, statistics tables and the
-two-phase shadow swap are specified in section 5 and in the relevant unit
-sections but are not present. In this release no frame is marked and no
-head is held for a meter check.
+The following units are present in this release: time base, register file
+with the two-phase shadow swap, stream filter, token-bucket regulators with
+jitter dampers, queue manager with buffer admission, eligibility calendar,
+transmission selection with strict priority, credit-based shapers, deficit
+round robin and time-aware gates, the egress editor and the statistics
+tables. The profile meter engine is specified in section 5 but is not
+present. In this release no frame is marked and no head is held for a meter
+check.
 
 1.3 Ports
 ---------
@@ -171,6 +171,14 @@ accept one descriptor, release one shaper-queue head into its transmission
 queue, dequeue one frame for transmission and free one descriptor. With all
 ports of the large build at 64-byte line rate the load is 238.1 M frames per
 second against 240 M slots per second.
+
+The meter engine does one operation per slot in each of its two lanes
+(section 5.9). At 64-byte line rate with random meters the enqueue checks
+take about half of the issue cycles of each lane, which leaves about 240 M
+head checks per second for held heads. A head check never takes a pop or a
+release of the calendar, and the engine keeps ``check_req_ready`` low for at
+most 24 cycles at a time, so a full check path holds back only the calendar's
+check FIFO.
 
 1.9 Resets and initialization
 -----------------------------
@@ -330,13 +338,18 @@ Register is read-only                  writes
 Field value not allowed                writes to PRESCALE, PORT_EDIT_MODE,
                                        TBL_SELECT (see 3.3)
 Block not idle                         writes of COMMAND with TIME_LOAD set
+Swap pending                           writes of COMMAND with SWAP set, reads
+                                       and writes of the buffer thresholds,
+                                       writes of TBL_COMMAND while TBL_SELECT
+                                       holds a banked table (see 3.5)
 =====================================  ==========================================
 
 pprot is ignored. Reserved bits are written as don't care and read as 0.
 Reads of a write-only register return 0 without error.
 
 Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
-after its access phase starts. A transfer that touches the table window while
+after its access phase starts. An access refused because a swap is pending
+ends within the same bound and never waits for the swap. A transfer that touches the table window while
 a table operation is in progress waits, with PREADY low, until that operation
 is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
@@ -458,8 +471,9 @@ Bit    Name         Action
 
 A write with TIME_LOAD set is accepted only while the block is idle, which
 means that CONTROL.intake_enable is 0 and the free descriptor count equals
-BUILD_DESCRIPTORS. Otherwise the whole write gives PSLVERR and no command
-is issued. ctl.time_value always carries TIME_LOAD_VALUE.
+BUILD_DESCRIPTORS. A write with SWAP set is accepted only while no swap is
+pending (STATUS.swap_pending is 0). Otherwise the whole write gives PSLVERR
+and no command is issued. ctl.time_value always carries TIME_LOAD_VALUE.
 
 3.3.4 Status
 ~~~~~~~~~~~~
@@ -471,7 +485,7 @@ executed, as listed below.
 Register             Bits     Value
 ===================  =======  ===============================================
 STATUS               [0]      init_done (reads 1, see 3.8)
-STATUS               [1]      swap_pending (always 0 in this build, see 3.5)
+STATUS               [1]      swap_pending (3.5)
 STATUS               [2]      active_bank
 STATUS               [3]      idle, as defined in 3.3.3
 NOW                  [31:0]   local time in ticks
@@ -519,7 +533,8 @@ the small build.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The buffer thresholds are double banked. APB writes and reads the shadow bank,
-csr.buffer[!active_bank], as listed below.
+csr.buffer[!active_bank], as listed below. While a swap is pending every read
+and write of these registers gives PSLVERR (3.5).
 
 ==============  =========================  ======================  ==========
 Register        Bits                       csr field               Reset
@@ -571,7 +586,7 @@ Bit    Name          Set by
 1      FCS_ERROR     status.fcs_error of any port
 2      READ_ERROR    status.read_error of any port
 3      LENGTH_ERROR  status.length_error of any port
-4      SWAP_DONE     a bank swap taking effect
+4      SWAP_DONE     the end of a pending swap (3.5)
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
@@ -581,15 +596,84 @@ selects every reason except DROP_NONE.
 3.5 Shadow banks
 ----------------
 
-The core uses csr.buffer[active_bank] and the active bank of every banked
-table. APB writes and reads the other, shadow bank. A write of COMMAND with
-SWAP set inverts active_bank in the core cycle in which ctl.swap is asserted,
-and sets IRQ_STATUS.SWAP_DONE. After a swap the new shadow bank still holds
-the contents of the bank that was active before.
+Every banked table and the buffer thresholds hold two banks. The core uses
+the active bank (csr.active_bank) and APB reads and writes the other, shadow
+bank. The banked configuration is listed in the following table.
 
-The two-phase swap is not built. In this build STATUS.swap_pending always
-reads 0, and APB access to the new shadow bank is allowed at once after the
-swap, even while descriptors issued before the swap still use it.
+=============================  ====================  =========================
+Configuration                  Owner                 APB access
+=============================  ====================  =========================
+Stream table                   stream filter         table 0
+Regulator configuration        regulator             table 1
+Meter configuration and admit  meter engine          table 2
+tables
+Gate control lists             transmission select   table 4
+Damper deltas and link delays  regulator (damper)    table 6
+Shaper parameters              transmission select   table 7
+Buffer thresholds              queue manager         CLASS_MIN, PORT_MIN,
+                                                     ALPHA, MARKED_ALPHA
+=============================  ====================  =========================
+
+A descriptor takes the value of active_bank in the cycle in which it is
+accepted, and every table it reads between the stream filter and buffer
+admission comes from that bank. Head checks use the bank that is active when
+they run, and a port's gate control list changes bank only at the start of a
+gate cycle.
+
+3.5.1 Two-phase swap
+~~~~~~~~~~~~~~~~~~~~
+
+A write of COMMAND with SWAP set inverts active_bank in the core cycle in
+which ctl.swap is asserted, and every table flips in that cycle. A descriptor
+accepted in that cycle or later takes the new bank. In the same cycle
+STATUS.swap_pending is set, because descriptors accepted earlier and gate
+cycles started earlier still read the old bank, which is now the shadow bank.
+
+While swap_pending is 1 the shadow bank cannot be reached from APB. The
+following accesses complete with PSLVERR and change nothing:
+
+* a write of TBL_COMMAND (read or write command) while TBL_SELECT holds a
+  banked table (0, 1, 2, 4, 6 or 7),
+* a read or write of CLASS_MIN, PORT_MIN, ALPHA or MARKED_ALPHA,
+* a write of COMMAND with SWAP set (the other bits of that write are not
+  applied either).
+
+Writes of TBL_SELECT, TBL_INDEX and TBL_DATA and table operations on tables
+without banks are served as usual. Software polls STATUS or waits for
+IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
+still holds the contents that were active before the swap.
+
+swap_pending is cleared in the first core cycle in which both of the
+following conditions have been met since the swap:
+
+* Every descriptor accepted before the swap has been discarded by the
+  stream filter, the meter engine or the regulator, or has been decided by
+  buffer admission (admitted or refused).
+* Every port has reported a gate cycle on the new list (``gate_bank[p]``
+  equal to active_bank for every port p).
+
+The block tracks the first condition at the boundaries of its pipeline
+stages, so the clearing can come somewhat later than the last old
+descriptor. The following bounds hold for the first condition. swap_pending
+never clears while a descriptor accepted before the swap can still read a
+banked table. Once the gate condition holds, swap_pending clears at most 6
+core cycles after either of these events:
+
+* the block holds no descriptor between intake and buffer admission,
+* a descriptor accepted after the swap is decided by buffer admission.
+
+While every descriptor is discarded before buffer admission and new
+descriptors keep arriving without a gap, swap_pending can stay set until the
+first gap in the traffic.
+
+IRQ_STATUS.SWAP_DONE is set in the cycle in which swap_pending clears, not
+at the flip of active_bank. A swap therefore always sets SWAP_DONE once, and
+at least 2 core cycles after the flip.
+
+A table operation issued before the swap keeps the bank it was issued with
+(3.7). Frames that are already queued keep the eligibility time they were
+given. Transmission selection of this release has no gate control lists, so
+every port reports the active bank and only the first condition applies.
 
 3.6 Table window
 ----------------
@@ -615,20 +699,33 @@ core cycles, which bounds the extra wait of one window transfer to 512 core
 cycles.
 
 Only the tables present in the build can be selected. Writing another table
-number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The tables
-of this build are listed below.
+number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
+numbers and their owners are listed below. A build contains a table when its
+owner is present (1.2).
 
 =====  ==============  ========================  =============================
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
 1      TBL_REGULATOR   regulator stage (6.8)     read and write, banked
+2      TBL_METER_CFG   meter engine              read and write, banked, four
+                                                 indexes per meter (5.7)
+3      TBL_METER_RING  meter engine              read only, 32 indexes per
+                                                 meter (5.8)
+4      TBL_GATE        transmission select       read and write, banked
 5      TBL_OCCUPANCY   queue manager             read only (a write is
                                                  answered and changes nothing)
 6      TBL_DAMPER      regulator stage (6.8)     read and write, banked
+7      TBL_SHAPER      transmission select       read and write, banked
+8      TBL_STAT_ADMIT  statistics                read and write (section 12)
+9      TBL_STAT_SQ     statistics                read and write (section 12)
+10     TBL_STAT_TQ     statistics                read and write (section 12)
 11     TBL_REG_STATE   regulator stage (6.8)     read only (a write is
                                                  answered and changes nothing)
 =====  ==============  ========================  =============================
+
+The entries of the tables other than the stream table are specified in the
+sections of their owners.
 
 The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
 Software writes them as 0, and the stream table returns them as 0.
@@ -664,6 +761,10 @@ Counter write and counter event            written value + 1
 IRQ_STATUS clear and event of that flag    flag stays set
 Swap during a table operation              the operation keeps the bank it
                                            was issued with
+Banked table command while swap pending    PSLVERR, no table request
+Swap pending clears and a waiting access   swap_pending is sampled in the
+                                           cycle in which the access is
+                                           executed
 Table done and a waiting window transfer   the transfer is executed after
                                            TBL_DATA has been loaded
 =========================================  ==================================
@@ -680,7 +781,7 @@ stay low for at least 4 clk cycles and rst_n for at least 4 pclk cycles.
 
 A core reset (rst_n low) returns every register to its reset value, clears
 the counters, IRQ_STATUS, the table window and its busy bit, sets active_bank
-to 0 and drops any table request and irq. A transfer in progress when rst_n
+to 0, clears swap_pending and drops any table request and irq. A transfer in progress when rst_n
 falls completes with PSLVERR, or with its normal response if the core had
 already executed it. A transfer that was waiting when the reset started is
 never executed after it. Every transfer that ends while rst_n is low or
@@ -803,9 +904,10 @@ eligibility       desc.proc_time (t5)
 deadline          desc.proc_time (t5)
 ================  ===========================================================
 
-The regulator stage of section 6 replaces the eligibility time of every
-shaped frame. No meter follows the filter in this release, so no frame is
-marked or held. The discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
+The meter engine (section 5) sets marked, hold and deadline of metered
+records, and the regulator stage of section 6 replaces the eligibility time
+of every shaped frame. The
+discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
 desc.stream unchanged, and the reason of 4.2.
 
 4.4 Timing and order
@@ -872,87 +974,413 @@ cycle with ``rst_n`` high as cycle 0, index k is written in cycle k and
 5. Profile meter engine
 =======================
 
-The profile meter engine is not present in this release. This section fixes
-its arithmetic so that the stream table, the calendar and the reference model
-can be built against it.
+The profile meter engine (cht_meter) sits between the stream filter and the
+queue manager. It checks every enqueue record whose stream has a meter
+against that meter's recent traffic and passes, marks or discards it. It
+also answers the head checks of the calendar for meters in hold mode.
 
-5.1 History ring
-----------------
+Each meter keeps a history ring of 32 cumulative sums and a state word. The
+rings and state words are split into two lanes by the low bit of the meter
+number, and each lane keeps its meters in its own single-port RAMs, one row
+per meter. A lane performs one operation per 2-cycle slot, which reads the
+meter's row, brings the whole ring current and writes it back. The two lanes
+share one pipeline and take turns in issuing. An operation is an enqueue
+check, a head check, a sweeper visit or a table read of a ring.
 
-Each meter keeps a ring of 32 cumulative sums and a state word with the
-running sum S and the last granule G in which the meter was touched. Sums
-count bytes (the frame length including the FCS) or frames, as the meter's
-mode selects, and wrap at 2^36. A granule lasts 2^k ticks, with k programmed
-per meter from 0 to 25, so the granule number of a time t is t >> k and no
-division is needed.
+5.1 Ports
+---------
 
-Ring entry E[n mod 32] holds the value of S at the end of granule n. The
-value at offset i of the ring, R(i), is S for i = 0 and E[(g - i) mod 32]
-for i from 1 to 32, where g is the current granule number. A window is a
-pair of offsets (a, b) with a < b, and its count is (R(a) - R(b)) mod 2^36,
-the traffic admitted in granules g - b + 1 to g.
+The ports are listed in the following table. All ports are synchronous to
+``clk``. The trace type is defined in ``cht_meter_pkg``.
 
-A jumping window has a period of 2^j granules (j from 0 to 5). Its near
-offset is 0 and its far offset is (g mod 2^j) + 1, so its count covers the
-granules since the start of the current period.
+=================  ====  ====================  ==========================================
+Port               Dir   Type                  Function
+=================  ====  ====================  ==========================================
+clk                in    1                     Core clock
+rst_n              in    1                     Core reset, active low, asynchronous
+csr                in    cht_csr_t             Registers, only ``active_bank`` is used
+now                in    time_t                Local time
+init_done          out   1                     State RAMs cleared after reset
+in_valid           in    1                     Enqueue record from the filter, valid/ready
+in_ready           out   1                     Enqueue record accepted
+in                 in    enq_t                 Enqueue record
+out_valid          out   1                     Enqueue record to the next stage, valid/ready
+out_ready          in    1                     Enqueue record accepted
+out                out   enq_t                 Enqueue record with marked, hold and deadline
+discard_valid      out   1                     Meter drop, valid/ready
+discard_ready      in    1                     Meter drop accepted
+discard            out   discard_t             Handle, stream and reason DROP_METER
+check_req_valid    in    1                     Head check from the calendar, valid/ready
+check_req_ready    out   1                     Head check accepted
+check_req          in    cht_head_check_req_t  Slot, meter, length and key
+check_rsp_valid    out   1                     Head check answer, one cycle, no ready
+check_rsp          out   cht_head_check_rsp_t  Slot, pass, mark and next key
+tbl_req            in    cht_tbl_req_t         Table request (3.6)
+tbl_rsp            out   cht_tbl_rsp_t         Table response, 0 for other tables
+trace_valid        out   1                     One cycle per check or sweeper visit
+trace              out   cht_meter_trace_t     Check record for verification (5.14)
+=================  ====  ====================  ==========================================
 
-5.2 Verdict
------------
+5.2 History ring and state
+--------------------------
 
-Each of the four windows compares its count plus the frame's contribution
-(its length, or 1 for a frame meter) with its 36-bit threshold. Window w sets
-bit w of a 4-bit index when the sum is greater than the threshold. The index
-selects one of 16 entries of the meter's admit table, each of which is pass,
-mark or drop. A passed or marked frame adds its contribution to S. A dropped
-frame changes nothing and is discarded with reason meter.
+Each meter has a ring of 32 entries E[0] to E[31] and a state word with the
+running sum S, the last granule G and the granule exponent kS with which G
+was written. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
+(the frame length including the FCS) or frames, as the meter's mode selects.
+The contribution c of a frame is its length in byte mode and 1 in frame mode.
 
-The three classic schemes are programs of this table. A leaky bucket of rate
-r and depth d uses one window of 2^m granules with threshold d and drops
-when it is exceeded. A jumping window uses one jumping window. The
-multi-window shift-register scheme uses up to four windows of different
-lengths and drops when any of them is exceeded.
+A granule lasts 2^k ticks, with k programmed per meter from 0 to 25. The
+granule number of a time t is g = t >> k, so granule numbers have 32 - k bits
+and wrap with local time. Entry E[n mod 32] holds the value of S at the end of
+granule n. The state word and the ring are stored in separate RAMs, and only
+the state word is read before the check time is known.
 
-5.3 Lazy update and sweeper
----------------------------
+5.3 Check arithmetic
+--------------------
 
-A ring is brought current when it is checked. When g is later than G, the
-entries for granules G to g - 1 read as S, because nothing was admitted in
-them. When g - G is 32 or more, every entry reads as S. The entries are
-written back in the same check when the frame is admitted, and G becomes g.
+The check time t of an enqueue check is the processing timestamp of the
+descriptor (``desc.proc_time``, t5). The check time of a head check is the
+key of the head (``check_req.key``). Neither depends on when the check runs
+in the pipeline, so a reference model predicts every result from the order
+of the checks alone.
 
-A background sweeper visits every meter at least once every 2^(31 - k) - 64
-granules of that meter. When it finds g - G of 32 or more it sets G to
-g - 32, which leaves every count unchanged and keeps the lag from aliasing
-modulo the width of the granule number. The sweeper touches only the state
-word.
+A check first finds its evaluation granule e and the number L of granules
+that have passed since G. Let g = t >> k and let d be (g - G) modulo
+2^(32 - k), read as a two's complement number of 32 - k bits. The cases are
+listed in the following table, and the first one that applies is taken.
+
+=====================  =====  ======  ===================================
+Case                   e      L       Meaning
+=====================  =====  ======  ===================================
+kS differs from k      g      32      The meter restarts, every entry is S
+d <= 0                 G      0       A check dated at or before G is
+                                      evaluated at G
+0 < d < 32             g      d       Granules G to g - 1 have passed
+d >= 32                g      32      The whole ring has passed
+=====================  =====  ======  ===================================
+
+The ring is then brought current. Entry j reads as S when
+(e - 1 - j) mod 32 is less than L, because nothing was admitted in granules G
+to e - 1, and as the stored E[j] otherwise. The value at offset i of the
+ring, R(i), is S for i = 0 and the current entry j = (e - i) mod 32 for i from
+1 to 32, which is the sum at the end of granule e - i.
+
+Each meter has four windows. Window w has a near offset a and a far offset b
+from 0 to 32 (a 6-bit value above 32 reads as 32). A jumping window instead
+takes a = 0 and b = (e mod 2^j) + 1, where the period is 2^j granules and j is
+0 to 5 (a larger value reads as 5), so its count covers the granules since the
+start of the current period. The count of the window is
+
+   count(w) = (R(a) - R(b)) mod 2^44
+
+which is the traffic admitted in granules e - b + 1 to e - a when a < b. Bit
+w of a 4-bit index is 1 when window w is enabled and count(w) + c is greater
+than its 44-bit threshold, with the sum formed without wrap. A disabled
+window gives 0. The index selects one of the 16 entries of the meter's admit
+table, and the entry gives the verdict (0 pass, 1 mark, 2 or 3 drop).
+
+Every check, whatever its verdict, writes the current entries back and sets
+G to e and kS to k. A pass or mark then adds c to S modulo 2^44. A drop adds
+nothing. Because e is never less than G, a check never lowers G, and a check
+dated before G is counted in granule G. Writing back changes no count of any
+later check dated at or after e.
+
+The three classic schemes are programs of the admit table. A leaky bucket of
+depth d over 2^m granules (m at most 5) uses one window with a = 0,
+b = 2^m and threshold d, and drops on index 1. A jumping window uses one
+jumping window. The multi-window shift-register scheme uses up to four
+windows of different lengths and drops when any of them is exceeded.
 
 5.4 Range of the sums
 ---------------------
 
-A window spans at most 32 granules. The programmed k must satisfy
-2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles.
-At 160 Gb/s a core cycle carries at most 41.7 bytes, so no window can
-collect 4.5 x 10^10 bytes or more, and the 36-bit modular difference never
-wraps inside a window. A 24-bit sum would wrap after 16.8 MB, which a 10 Gb/s
-stream collects in 13.4 ms.
+A window spans at most 32 granules, and k must satisfy
+2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles. At
+most one descriptor enters per 2-cycle slot and its length is below 2^14
+bytes, so fewer than 2^13 bytes are charged per core cycle and fewer than
+2^43 per window. The 44-bit difference R(a) - R(b) therefore never wraps
+inside a window, even when replicated descriptors of several streams are
+charged to one meter at the full descriptor rate.
 
-5.5 Hold mode
--------------
+5.5 Hold mode and head checks
+-----------------------------
 
-A meter in hold mode is not checked at enqueue. Its frames enter their shaper
-queue with the check flag of their head record set and a residence deadline
-equal to the processing timestamp plus the meter's hold limit (less than
-2^30 ticks). When the calendar selects such a head, it sends a head check
-with the head's key as the check time (section 9). A pass or mark verdict
-releases the head. A drop verdict means hold, and the answer carries the
-start of the meter's next granule as the head's new key. A held head is
-never popped from its shaper queue, so no later frame of that queue can pass
-it. When local time has reached the deadline of a head selected for a check,
-the head is discarded with reason head expiry instead.
+A meter in hold mode is not checked at enqueue and its state is not
+touched. Its records leave with ``hold`` = 1, which the queue manager places
+in the check flag of the head record, and with ``deadline`` = t5 + the
+meter's hold limit (modulo 2^32). The hold limit must be less than 2^30
+ticks.
 
-Head checks of one meter dated within the look-ahead of each other may be
-evaluated in either order, and a check is never dated before the meter's
-last granule.
+When the calendar selects such a head, it sends a head check (section 9.6)
+with the head's key as check time. The engine evaluates it as in 5.3 with the
+configuration of the bank active when the check is issued, and answers it
+exactly once with ``check_rsp_valid`` high for one cycle. The answers are
+listed in the following table.
+
+=======  ====  ====  ==============================================================
+Verdict  pass  mark  Effect
+=======  ====  ====  ==============================================================
+pass     1     0     The head is released, c is added to S
+mark     1     1     The head is released and marked, c is added to S
+drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the start
+                     of the granule after e
+=======  ====  ====  ==============================================================
+
+A held head is never popped, so no later frame of its shaper queue can pass
+it. A held head therefore delays every frame behind it in its shaper queue by
+up to the hold limit of its meter, after which the calendar discards it with
+reason head expiry. Hold mode must only be used for a stream that is alone
+in its shaper queue (egress port, ingress port and latency class). The block
+does not check this rule. To police a stream that shares its queue, the
+meter is used without hold mode.
+
+A head check is evaluated whether or not its meter is still in hold mode.
+
+5.6 Sweeper
+-----------
+
+A background sweeper visits every meter in turn and keeps its lag from
+aliasing modulo 2^(32 - k). Each lane visits one meter in every window of 32
+of its issue cycles (64 core cycles), in row order, so every meter is visited
+once every 32,768 core cycles in the large build and every 8,192 in the small
+build.
+
+A visit reads the state word with the configuration of the active bank and
+the local time ``now`` at the visit. Let gs = ((now - 2^28) mod 2^32) >> k and
+let ds be (gs - 32 - G) modulo 2^(32 - k), read as a two's complement number
+of 32 - k bits. When kS differs from k or ds is greater than 0, the visit sets
+G to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+visit never touches S or the ring. It acts only on a lag of 33 granules or
+more, counted from the granule of now - 2^28, and never on a negative lag.
+
+Every check is dated within 2^28 ticks of local time (5.13). A check that
+follows a visit is therefore at least 32 granules after the new G, reads
+every entry as S and is evaluated at its own granule, exactly as it would be
+without the visit. Visits change no verdict and no count.
+
+The lag d of every check stays within -2^(29 - k) and
+32 + 2^(29 - k) + 2^(16 - k) + 2, which is less than 2^(31 - k) for every k
+from 0 to 25 (51 against 64 granules at k = 25), so it is never read with
+the wrong sign.
+
+5.7 Configuration table
+-----------------------
+
+The configuration of a meter is double-banked and written through the table
+window as TBL_METER_CFG (table 2). The request bank selects the bank, and
+meter m uses indexes 4m to 4m + 3. An enqueue check reads the bank carried in
+its record. Head checks, sweeper visits and ring reads use the bank active
+when they are issued. The fields of index 4m are listed in the following
+table.
+
+==============  ==========  ===================  ================================
+Field           Entry bits  Window word, bits    Meaning
+==============  ==========  ===================  ================================
+mode            [0]         TBL_DATA[0] [0]      0 bytes, 1 frames
+hold            [1]         TBL_DATA[0] [1]      Hold mode (5.5)
+k               [6:2]       TBL_DATA[0] [6:2]    Granule exponent, above 25 reads
+                                                 as 25
+hold_limit      [36:7]      TBL_DATA[0]          Hold limit in ticks
+                            [31:7], TBL_DATA[1]
+                            [4:0]
+admit           [95:64]     TBL_DATA[2]          Verdict of index x in bits
+                                                 [2x + 1 : 2x]
+==============  ==========  ===================  ================================
+
+Index 4m + 1 holds window 0 in bits [63:0] and window 1 in bits [127:64].
+Index 4m + 2 holds windows 2 and 3 in the same way. The fields of one window,
+relative to its 64-bit half, are listed in the following table.
+
+==========  =========  ====================================================
+Field       Bits       Meaning
+==========  =========  ====================================================
+threshold   [43:0]     Threshold of count + c
+near        [49:44]    Near offset a
+far         [55:50]    Far offset b
+enable      [56]       The window sets its index bit
+jumping     [57]       Jumping window, near and far are ignored
+period      [60:58]    Period exponent j of a jumping window
+==========  =========  ====================================================
+
+Bits not listed and the whole of index 4m + 3 are reserved. Writes to them
+are ignored and reads return 0. A write to an index of 4 x CFG.meters or
+more is ignored and a read of it returns 0.
+
+5.8 Ring table
+--------------
+
+The rings and state words can be read at run time as TBL_METER_RING
+(table 3), which is read only. Meter m uses indexes 32m to 32m + 16. Each read
+is one operation of the meter's lane, issued like a check with check time
+``now`` and the configuration of the active bank, and it returns the ring as
+a check issued in the same cycle would read it. It changes nothing. The
+returned fields are listed in the following table, where slot j is current
+entry j of 5.3 and e is the evaluation granule of the read.
+
+=============  ==========  ====================================================
+Index          Bits        Field
+=============  ==========  ====================================================
+32m + p,       [43:0]      Slot 2p
+p = 0 to 15    [87:44]     Slot 2p + 1
+               [119:88]    e
+32m + 16       [43:0]      S
+               [75:44]     G before the read
+               [107:76]    e
+               [112:108]   kS (31 until the meter's first check or visit)
+=============  ==========  ====================================================
+
+A testbench recounts window w from the slots as
+(R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
+reads of one ring are separate operations, so traffic between them can
+change the ring. Indexes 32m + 17 to 32m + 31 and meters of CFG.meters or
+more return 0. A write is answered and changes nothing.
+
+5.9 Lanes and slots
+-------------------
+
+Meter m belongs to lane m mod 2 and to row (m mod CFG.meters) >> 1 of that
+lane. Only the low log2(CFG.meters) bits of a meter number are used. Counting
+the first cycle with ``rst_n`` high as cycle 0, lane l issues in the cycles c
+with c mod 2 = l. In each of its issue cycles a lane issues at most one
+operation, chosen by the first rule of the following table that applies.
+
+=====  ===============================================================
+Order  Operation issued
+=====  ===============================================================
+1      Sweeper visit, when its window ends in this issue cycle and the
+       lane has made no visit in the window
+2      Head check or ring read, when the lane's loss count is 4
+3      Enqueue check of the intake record, when its meter is in this lane
+4      Head check or ring read
+5      Sweeper visit, when the lane has made no visit in the window
+=====  ===============================================================
+
+Head checks wait in a queue of two entries per lane, in order of
+acceptance. When a head check and a ring read both wait, the one that was
+not issued last time goes first. The loss count of a lane counts its issue
+cycles taken by an enqueue check while a head check or ring read waited, and
+is cleared when one of them issues or none waits. A record of a meter in hold
+mode takes its lane's issue cycle like an enqueue check, because its hold
+limit is read from the configuration. A record without a meter takes no lane
+and is issued in any cycle.
+
+The waits that follow from these rules are listed in the following table.
+
+=========================================  =====================================
+Quantity                                   Bound
+=========================================  =====================================
+Head check, acceptance to answer           56 cycles
+``check_req_ready`` low while the lane     24 consecutive cycles
+queue is full
+Ring read, request to ``tbl_rsp.done``     40 cycles
+Configuration access, request to done      4 cycles
+Enqueue issue cycles taken from a lane     1 in 5 by head checks and ring
+                                           reads, 1 in 32 by the sweeper
+=========================================  =====================================
+
+Rules 1 and 2 take an issue cycle from an enqueue check only when the lane
+has no idle issue cycle, which random traffic over many meters almost never
+causes. When every record goes to one lane and head checks of that lane wait
+all the time, the enqueue rate falls to 4 of 5 slots, less one slot in 32.
+
+5.10 Timing
+-----------
+
+The intake holds one record. ``in_ready`` is high when the intake is empty
+and a record accepted in cycle a is issued in cycle a + 1 or a + 2 when no
+issue cycle is taken from it. The results leave through one queue of eight
+records in acceptance order, and a record is issued only when the queue has
+room for it. A record issued in cycle s is presented on ``out`` or
+``discard`` from cycle s + 10. A stalled output holds back the other one.
+
+A head check accepted in cycle a enters the queue of its lane and can issue
+from cycle a + 1. A head check issued in cycle s is answered in cycle s + 9,
+and ``trace_valid`` of every operation issued in cycle s is high in cycle
+s + 9.
+
+5.11 Operations that meet
+-------------------------
+
+All operations of one meter are applied in issue order, and each one sees
+the full result of every operation issued before it, including those issued
+in the slot before. No slot is lost when checks of one meter follow each
+other. The cases are listed in the following table.
+
+============================================  ================================
+Meeting                                       Outcome
+============================================  ================================
+Two checks of one meter in consecutive slots  The second sees S, G and the
+                                              ring written by the first
+Enqueue check and head check of one meter     Applied in issue order (5.9)
+Check and sweeper visit of one meter          Applied in issue order, and the
+                                              visit changes no count
+Ring read and a check of its meter            The read sees every check issued
+                                              before it
+Configuration write and a check               The check reads the
+                                              configuration at its issue
+                                              cycle, a write takes effect in
+                                              the cycle it is performed
+Bank swap and a waiting head check            The check uses the bank active
+                                              at its issue cycle
+============================================  ================================
+
+5.12 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``check_req_ready``, ``check_rsp_valid``, ``trace_valid`` and
+``tbl_rsp.done`` are low. After ``rst_n`` rises the unit writes row r of
+every RAM in cycle r. It clears both configuration banks, sets every ring
+entry and S to 0, G to 0 and kS to 31, a value that no meter uses, so the
+first check or visit of each meter finds kS different from k and starts
+from an empty ring at its own granule. ``init_done`` rises in cycle
+CFG.meters (1,024 in the large build, 256 in the small). ``in_ready``,
+``check_req_ready`` and table requests wait for ``init_done``. A core reset
+abandons every record, head check and table request in the unit.
+
+5.13 Rules for the user
+-----------------------
+
+The following rules must hold.
+
+* The check time of every check is within 2^28 ticks of local time when the
+  check is issued. For an enqueue check this bounds the age of t5 when the
+  record reaches the meter.
+* k is at most 25 and 2^(k + 5) x PRESCALE is at most 2^30 (5.4).
+* The windows of a meter use a < b. Other values give the count of 5.3.
+* The hold limit is less than 2^30 ticks, and hold mode is used only for a
+  stream alone in its shaper queue (5.5).
+* A change of k through a swap restarts the meter (5.3). A change of mode
+  leaves counts in the old unit until they age out of the windows.
+* ``check_req`` is held until ready, and ``check_req.sq`` comes from the
+  calendar. The engine answers every accepted head check exactly once.
+
+5.14 Trace port
+---------------
+
+The trace port reports every check and sweeper visit for the unit
+testbench. It is left unconnected at the top. ``trace_valid`` is high for
+one cycle per operation, and the fields of ``trace`` are listed in the
+following table.
+
+============  =====  ============================================================
+Field         Bits   Value
+============  =====  ============================================================
+kind          2      0 enqueue check, 1 head check, 2 sweeper visit
+meter         10     Meter number as used (low log2(CFG.meters) bits)
+check_time    32     t of 5.3, or ``now`` at the visit
+granule       32     e of a check, or G after a visit
+sum           44     S before the operation
+count         4x44   count(w) of 5.3 for each window, enabled or not, 0 in a
+                     visit
+index         4      Index of the admit table, 0 in a visit
+verdict       2      Verdict (pass for a visit)
+============  =====  ============================================================
+
+Records of meters in hold mode, records without a meter and ring reads give
+no trace.
+
 
 6. Regulators and dampers
 =========================
@@ -2186,36 +2614,48 @@ calendar_coincident  5,015      2,362             38         1, at 1
 ==========================
 
 Transmission selection (cht_tx_select) chooses the next frame to dequeue.
-Each port has eight traffic classes, and class 7 has the highest strict
-priority. A class is eligible when its transmission queue shows a head
-(``tq_nonempty``). Each port offers its highest eligible class, and one of
-the offering ports wins per two-cycle slot in round-robin order. The winner
-is sent to the queue manager as a dequeue request.
+Each port has eight traffic classes, and class 7 has the highest priority.
+Every class runs one of three algorithms, chosen per port and class in
+TBL_SHAPER: strict priority, credit-based shaper (CBS) or deficit round robin
+(DRR). A time-aware gate per class, driven by the port's gate control list in
+TBL_GATE, decides when the class may send. Each port offers one class, and
+one of the offering ports wins per two-cycle slot in round-robin order. The
+winner is sent to the queue manager as a dequeue request.
 
 Selection stays close to wire time because a port is offered only while the
 bytes it has dequeued but the MAC has not yet accepted are below its byte
-limit. The unit also keeps, per port, the time at which the wire is
-projected to be free, and it forms the wire length of every dequeued frame.
-Both serve the time-aware gates, credit-based shapers and deficit round robin.
+limit. The unit keeps, per port, two projections of the time at which the
+wire will be free, one in local ticks and one in synchronized nanoseconds,
+and it forms the wire length of every frame. The wire length drives the
+gates' guard band, the credits and the deficits.
+
+After reset every class is a strict-priority class and every gate list is
+disabled with all gates open, so the unit selects by strict priority alone.
 
 10.1 Ports
 ----------
 
 The ports are listed in the following table. All are synchronous to ``clk``.
 
-=================  ====  =====================================================
+=================  ====  =========================================================
 Port               Dir   Function
-=================  ====  =====================================================
+=================  ====  =========================================================
 enable             in    Selection allowed (initialization done)
-csr                in    Port registers (edit_mode, byte_limit, ticks_per_byte)
+csr                in    active_bank and the port registers (edit_mode,
+                         byte_limit, ticks_per_byte)
 now                in    Local time in ticks
+sync_time          in    Synchronized time in nanoseconds, 64 bits
+sync_time_valid    in    Synchronized time is valid
 tq_nonempty        in    Queue shows a head, from the queue manager
 tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
 dequeue            out   Port and traffic class of the request (cht_dequeue_t)
 mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
-=================  ====  =====================================================
+tbl_req            in    Table request (section 3.6)
+tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
+gate_bank          out   Per port, the bank of the gate list the port runs
+=================  ====  =========================================================
 
 10.2 Selection
 --------------
@@ -2229,29 +2669,46 @@ the queue manager has already cleared the dequeued queue's ``tq_nonempty``
 bit when the next selection looks at it. When ``enable`` is deasserted, no
 selection is made and a pending request is withdrawn.
 
+Class t of port p (queue q = p * 8 + t) is eligible in cycle c when all of
+the following hold.
+
+* ``tq_nonempty[q]`` is asserted in c.
+* Its gate admits it in c (10.7).
+* If its algorithm is CBS, its credit held in c is 0 or more (10.5).
+
 Port p is offered in cycle c when all of the following hold.
 
-* Some class t of p has ``tq_nonempty[p * 8 + t]`` asserted in c.
+* At least one class of p is eligible in c.
 * The outstanding count O(p) held during cycle c - 1 is below
   ``csr.port[p].byte_limit`` as read in c - 1. A limit of 0 keeps the port
   from ever being offered.
-* No dequeue of port p was accepted in cycles c - 3, c - 2 or c - 1. This
-  covers the latency of the outstanding count.
+* No dequeue of p was accepted in cycles c - 3, c - 2 or c - 1. When the
+  gate view of p in c is in the run state (10.7), no dequeue of p was
+  accepted in cycles c - 8 to c - 1 either. These cover the latency of the
+  outstanding count, the credits and the nanosecond projection.
 
-The offered port p is given with its highest class t whose queue shows a
-head in c. Among the offered ports, the winner is the first in the order
-w + 1, w + 2, ... (modulo the number of ports), where w is the winner of the
-previous selection. After reset the order starts at port 0.
+The offered port p is given with one class, chosen in the following order
+of precedence.
+
+1. The gates, the credits and ``tq_nonempty`` decide which classes are
+   eligible. An ineligible class is never offered.
+2. The highest eligible class whose algorithm is strict priority or CBS.
+   The two algorithms share one priority order by class number.
+3. When no such class is eligible, the DRR class chosen by 10.6 among the
+   eligible DRR classes. DRR classes are served only when no strict or CBS
+   class is eligible.
+
+Among the offered ports, the winner is the first in the order w + 1, w + 2,
+... (modulo the number of ports), where w is the winner of the previous
+selection. After reset the order starts at port 0.
 
 10.3 Frame lengths
 ------------------
 
-Two lengths are formed from the head record of every dequeued frame. Its
-length L includes the FCS. The edited length E is the frame length after the
-port's tag change, and the wire length W adds the 20 bytes of preamble,
-start delimiter and inter-frame gap. The edit mode is read from
-``csr.port[p].edit_mode`` in the cycle after the acceptance. The following
-table gives E.
+Two lengths are formed from the head record of a frame. Its length L includes
+the FCS. The edited length E is the frame length after the port's tag change,
+and the wire length W adds the 20 bytes of preamble, start delimiter and
+inter-frame gap. The following table gives E.
 
 ===============  ==============  ====================
 Edit mode        Tag present     Edited length E
@@ -2263,10 +2720,14 @@ Strip            no              L
 Strip            yes             max(L - 8, 64)
 ===============  ==============  ====================
 
-An edit mode value of 3 is treated as transparent. W = E + 20.
+An edit mode value of 3 is treated as transparent. W = E + 20. For a
+dequeued frame the edit mode is read from ``csr.port[p].edit_mode`` in the
+cycle after the acceptance, and this W is the one charged to credits and
+deficits and added to both projections. The gate check of a waiting head
+(10.7) forms W with the edit mode of the cycle in which it checks.
 
-10.4 Outstanding bytes
-----------------------
+10.4 Outstanding bytes and projected wire-free times
+----------------------------------------------------
 
 Each port keeps an outstanding count O(p) of 17 bits, which is 0 after
 reset. For a dequeue of port p accepted in cycle H, E is added in cycle
@@ -2284,32 +2745,328 @@ covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
 rate with 64-byte frames and a packet-buffer latency of 64 cycles
 (``top_line_rate_latency``, ``make test``).
 
-10.5 Projected wire-free time
------------------------------
-
 Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
 bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
 F(p) is called stale in a cycle when its integer part minus ``now``, taken
 modulo 2^32, is 2^30 or more. This covers a time behind local time and a
 time left far ahead of it by reset or a time load.
 
-The wire duration of a frame is D = W * ``csr.port[p].ticks_per_byte``, an
-exact product in ticks with 16 fraction bits, computed with the rate read in
+The wire duration of a frame in ticks is D = W * ``csr.port[p].ticks_per_byte``,
+an exact product with 16 fraction bits, computed with the rate read in
 cycle H + 2. For a dequeue of port p accepted in cycle H, the base B is F(p)
 as held in cycle H + 4, or ``now`` of cycle H + 4 with a zero fraction when
 F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
 other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
 fraction, so F(p) never falls behind local time by more than one cycle.
 
-10.6 Rules for the user
------------------------
+Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
+synchronized time, 32 bits compared modulo 2^32 with the low word of
+``sync_time`` (written s below). Its value is 0 after reset. The gates use
+G(p), and a frame's nanosecond duration is
+N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
+the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
+For a dequeue accepted in cycle H, G(p) equals max(G(p) as held in cycle
+H + 4, A) + N from cycle H + 6, where A is the start time that the gate check
+formed for the port in the selection that led to the dequeue (10.7). The
+maximum is taken modulo 2^32. G(p) is stale in cycle k when G(p) minus s of
+cycle k, modulo 2^32, is 2^30 or more, and in every cycle without an update a
+stale G(p) is set to s of that cycle. G(p) is kept while ``sync_time_valid``
+is low, and it is updated the same way.
 
-The queue manager must deassert ``tq_nonempty`` of a queue in the cycle
-after it accepts a dequeue of that queue, and keep it deasserted until the
-queue's next head is loaded. ``tq_head`` is read only while ``tq_nonempty``
-is asserted, in the cycle of the acceptance. Assertions in the unit check
-that no queue is dequeued twice without its ``tq_nonempty`` bit having been
-seen deasserted in between, and that O(p) never goes below 0.
+10.5 Credit-based shapers
+-------------------------
+
+A CBS class has a credit C in bytes, a signed number with 18 integer and 16
+fraction bits, which is 0 after reset. Its parameters come from its TBL_SHAPER
+entry in the active bank (``csr.active_bank``): the idle slope I in bytes per
+tick (unsigned Q8.16), hi_credit H and lo_credit L in whole bytes (unsigned,
+16 bits each). The credit accrues whenever local time advances, whether or
+not the port transmits, and a dequeued frame is charged its whole wire length
+W at once. This is the 802.1Q credit rule (IEEE 802.1Q, clause 8.6.8.2)
+integrated over each frame. The send slope is not a separate parameter. Over
+the wire time of a frame the credit falls by W minus the idle accrual of that
+time, which equals the send slope (idle slope minus port rate) integrated
+over that time.
+
+A class is backlogged in cycle k when ``tq_nonempty[q]`` is asserted in k or
+a dequeue of q was accepted in k - 1, k - 2 or k - 3. Local time advances in
+cycle k when ``now`` of cycle k differs from ``now`` of cycle k - 1. In every
+cycle k the credit of a CBS class is updated in two steps, and the result is
+the credit held in cycle k + 1.
+
+1. Accrual. With a = I when local time advances in k and a = 0 otherwise:
+   if the class is backlogged, C1 = min(C + a, H). If not and C is below 0,
+   C1 = min(C + a, 0). Otherwise C1 = 0.
+2. Charge. If a dequeue of q was accepted in cycle k - 2, C2 = max(C1 - W, -L).
+   Otherwise C2 = C1.
+
+A class whose algorithm in the active bank is not CBS holds C = 0. The
+credit is compared with 0 for eligibility in the cycle in which it is held,
+and the charge of a dequeue is seen by every selection from H + 3.
+
+The long-run rate of a CBS class follows its idle slope. Take an interval in
+which the class stays backlogged, its credit never reaches H, L is at least
+the largest W, and the class is not held by its gate, by higher classes or by
+the byte limit for more than the time its credit needs to reach 0. Then the
+wire bytes S dequeued from the class and the number of ticks T in the
+interval satisfy abs(S - I * T) <= H + W_max, with W_max the largest wire length
+in the interval. For example a class of 64-byte frames on an insert-mode port
+(W = 92) with I = 0.5 bytes per tick and a fast MAC is dequeued exactly once
+every 184 ticks (``tx_select_cbs_insert``, ``make test``).
+
+10.6 Deficit round robin
+------------------------
+
+The DRR classes of a port share one level below the strict and CBS classes.
+Each DRR class has a deficit D in bytes, a signed 18-bit integer that
+saturates at -2^17 and 2^17 - 1, and each port has a pointer r to the class
+it serves, both 0 after reset. The quantum Q (unsigned, 16 bits) comes from
+the class's TBL_SHAPER entry in the active bank.
+
+When port p offers a DRR class in cycle c, the class is chosen as follows.
+If class r is an eligible DRR class and D(r) is 0 or more, class r is offered
+and the offer is not a visit. Otherwise the offered class n is the first
+eligible DRR class in the order r + 1, r + 2, ..., r + 8 (modulo 8, so r
+itself comes last), and the offer is a visit.
+
+A dequeue of a DRR class n accepted in cycle H updates the port as follows.
+
+* If the offer was a visit, r becomes n in cycle H + 1 and D(n) becomes
+  D(n) + Q(n).
+* In cycle H + 2 the frame's wire length is subtracted, so D(n) becomes
+  D(n) - W from cycle H + 3.
+
+In every cycle in which a DRR class is not backlogged (10.5), its deficit is
+set to 0. A class whose algorithm is not DRR holds D = 0.
+
+When every quantum is at least the largest wire length, a visited class
+always starts with a deficit of 0 or more and sends at least one frame per
+visit. Over R complete rounds in which a set of DRR classes stays
+backlogged and eligible, the wire bytes of class n are R * Q(n) within one
+largest wire length plus Q(n). For example two classes with quanta of 1,000
+and 3,000 bytes share the port's DRR bandwidth 1 to 3 (``tx_select_drr``,
+``make test``). A quantum smaller than the largest wire length still gives
+one frame per visit, so shares then follow frame counts rather than quanta.
+
+10.7 Time-aware gates
+---------------------
+
+Every port runs a gate control list on synchronized time. A list has 1 to 16
+entries (last_entry + 1 = n). Entry i holds a gate-state mask, whose bit t
+opens the gate of class t, and an interval in nanoseconds. A cycle of the
+list starts at time T0 and lasts the cycle time. Entry i (for i < n - 1) ends
+at its start plus its interval, and the next entry starts there. The last
+entry ends at the end of the cycle (T0 + cycle time), whatever its interval,
+and the next cycle starts at that time. Times below are 64-bit nanoseconds
+for the start of a list, and 32-bit values compared modulo 2^32 with the low
+word s of ``sync_time`` once a list runs.
+
+Each port's gate engine is in one of three states, with the bank b that it
+uses.
+
+=====  ==========================================================================
+State  Behaviour
+=====  ==========================================================================
+idle   No list runs. b follows ``csr.active_bank`` with one cycle of delay.
+       When the list of bank b is enabled and ``sync_time_valid`` is
+       asserted, the engine enters wait with start time T0 = base_time of b.
+wait   Entry 0 of bank b is fetched. When ``sync_time`` (64 bits) is T0 or
+       later and entry 0 is known, the engine enters run with entry 0 as the
+       current entry. A change of ``csr.active_bank`` returns it to idle.
+run    The current entry and its end time E set the gates. When s reaches E
+       (modulo 2^32) and the following entry is known, that entry becomes
+       current.
+=====  ==========================================================================
+
+In every state, ``sync_time_valid`` low returns the engine to idle. In the
+idle and wait states the gates take the port's hold_mask of bank b and no
+guard band applies. ``gate_bank[p]`` is b.
+
+Entering an entry fetches the entry that follows it from the list RAM. After
+entry i < n - 1 the next entry is i + 1 of the same bank. After the last
+entry the next entry is entry 0 of a new cycle, and its bank b' is
+``csr.active_bank`` in the cycle in which the port entered the last entry.
+The new cycle starts at the end of the old one and lasts the cycle time of b'.
+When the list of b' is disabled, the engine returns to idle at the end of the
+old cycle instead. A new list therefore takes effect at the next cycle
+start, and a port's base_time is used only when the port leaves idle. The
+engine leaves idle again at once if the active bank's list is enabled.
+
+The list RAM is shared by all ports and is read once per entry change.
+Fetches take every second cycle of the RAM, one port at a time in round-robin
+order, so the following entry is known at most 2 * CFG.ports + 6 cycles
+after the entry change (38 cycles in the large build, about 80 ns). An entry
+that ends before the entry after it is known stays current until then, while
+the guard band keeps every class of it from starting a frame that ends after
+its end time. The time base of the next entries is not shifted by such a
+delay.
+
+A start time in the past is allowed up to 2^30 ns. The engine then enters run
+at once and steps through the entries already past, one per fetch, and every
+gate check against a past end time fails until it has caught up.
+
+10.7.1 Gate check and guard band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A class is admitted by its gate in cycle c when the gate view of its port in
+c, which is the engine state of cycle c - 4, allows it:
+
+* In the idle and wait states, when bit t of hold_mask is set.
+* In the run state, when bit t of the current entry's mask is set,
+  ``tq_nonempty[q]`` was also asserted in c - 1, and the head W formed in
+  cycle c - 1 is at most the budget of the class formed in c - 1.
+
+The budget of a class is formed from the engine state X of cycle c - 4 and
+s of cycle c - 4, as follows.
+
+1. The start time A = max(G(p) of cycle c - 3, s + lead), modulo 2^32, with
+   lead the port's value of bank b.
+2. The close time is the end of the entry after the current one when that
+   entry is known, has bit t set, and is not a return to idle. Otherwise it
+   is the end E of the current entry. A window that continues past the
+   entry after the current one is therefore seen as closing at the end of
+   that entry.
+3. The remaining time R = close - A modulo 2^32, taken as 0 when bit 31 is
+   set and as 65,535 when above 65,535.
+4. The budget is min(floor(R * bytes_per_ns / 2^12), 65,535) bytes, with
+   bytes_per_ns the port's unsigned Q4.12 value of bank b.
+
+The selection records A of the offered port, and a dequeue uses it in G(p)
+(10.4). When bytes_per_ns * ns_per_byte / 2^28 is at most 1, every frame that
+passes the check has a projected end A + N at or before the close time. The
+guard band is therefore exact for the projection. Frames on the wire also end
+in their window when the projection is not early, which requires lead to
+cover the loop from the selection to the MAC's first byte plus 9 cycles of
+selection latency, and the MAC to send at the port's line rate. The reset
+values are 0.8 ns per byte (ns_per_byte 0x00_CCCC) with 1.25 bytes per ns
+(0x1400) in the large build, and 3.2 ns per byte (0x03_3333) with 0.3125
+bytes per ns (0x0500) in the small build.
+
+10.8 Tables
+-----------
+
+Both tables are banked. Writes and reads use the bank in ``tbl_req.bank``.
+Selection and credits use the active bank ``csr.active_bank``, and a gate
+engine uses its own bank b. The unit answers a request with table_id
+TBL_SHAPER or TBL_GATE and leaves ``tbl_rsp`` at 0 for every other table.
+
+A request is taken in the first cycle in which ``tbl_req.valid`` is asserted
+for one of the two tables and no earlier request is in progress.
+``tbl_rsp.done`` is asserted for one cycle, 3 cycles after the request was
+taken. A read returns the entry with every unused bit 0, and a write returns
+``rdata`` = 0. A write to an index outside the table is ignored and a read of
+such an index returns 0. Both are answered as usual.
+
+The TBL_SHAPER index is p * 8 + t for port p and class t, up to
+CFG.ports * 8 - 1. The entry is placed as follows. Every field is 0 after
+reset, so every class starts as strict priority.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+algorithm         [1:0]        TBL_DATA[0] [1:0]       0 strict, 1 CBS, 2 DRR,
+                                                       3 strict
+idle_slope        [55:32]      TBL_DATA[1] [23:0]      Bytes per tick, Q8.16
+hi_credit         [79:64]      TBL_DATA[2] [15:0]      Bytes
+lo_credit         [95:80]      TBL_DATA[2] [31:16]     Bytes, credit floor -L
+quantum           [111:96]     TBL_DATA[3] [15:0]      Bytes
+================  ===========  ======================  ========================
+
+The TBL_GATE index is p * 32 + k. Indexes k = 0 to 15 hold the list entries,
+index k = 16 the schedule and index k = 17 the port timing. Every other k is
+outside the table. The list entries are placed as follows. They are not
+cleared at reset, and each must be written before a list that uses it is
+enabled.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+mask              [7:0]        TBL_DATA[0] [7:0]       Bit t opens class t
+interval          [63:32]      TBL_DATA[1] [31:0]      Nanoseconds
+================  ===========  ======================  ========================
+
+The schedule entry (k = 16) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+base_time         [63:0]       TBL_DATA[1:0]           0, nanoseconds
+cycle_time        [95:64]      TBL_DATA[2] [31:0]      0, nanoseconds
+last_entry        [99:96]      TBL_DATA[3] [3:0]       0, list of 1 entry
+list_enable       [100]        TBL_DATA[3] [4]         0, list disabled
+================  ===========  ======================  ========================
+
+The port timing entry (k = 17) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+hold_mask         [7:0]        TBL_DATA[0] [7:0]       0xFF, all gates open
+lead              [47:32]      TBL_DATA[1] [15:0]      0, nanoseconds
+ns_per_byte       [87:64]      TBL_DATA[2] [23:0]      build value (10.7.1)
+bytes_per_ns      [111:96]     TBL_DATA[3] [15:0]      build value (10.7.1)
+================  ===========  ======================  ========================
+
+10.9 Operations that meet
+-------------------------
+
+Operations in one cycle are resolved as follows.
+
+* A table write to TBL_SHAPER or to the schedule or port timing of TBL_GATE
+  takes effect in the cycle after it is taken. A selection, credit or
+  deficit update or gate engine step in the cycle in which it is taken uses
+  the old value, and every later one uses the new value.
+* A table write of a list entry and a fetch never meet on the RAM, because
+  table accesses take the cycles that fetches leave free. A fetch issued
+  after the write's ``done`` returns the new entry. A fetch issued between
+  the request and ``done`` may return either.
+* A swap (``csr.active_bank`` inverted) during a table operation leaves the
+  operation on the bank it was issued with. Selection, credits and deficits
+  use the new active bank from the cycle after the swap. Credits and
+  deficits are kept across the swap, and the new H, L and Q apply from that
+  cycle.
+* An acceptance and a charge of one DRR class in one cycle (a visit of a
+  class still being charged for its previous frame) cannot occur, because a
+  port is not offered within 3 cycles of its last acceptance.
+
+10.10 Reset
+-----------
+
+While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
+Reset sets every credit, deficit, pointer, outstanding count and projection
+to 0, every gate engine to idle with b = 0, and every table field to its reset
+value. The list RAM is not cleared. The first table request can be taken in
+the first cycle after ``rst_n`` rises.
+
+10.11 Rules for the user
+------------------------
+
+The following rules must hold.
+
+* The queue manager deasserts ``tq_nonempty`` of a queue in the cycle after
+  it accepts a dequeue of that queue and keeps it deasserted until the
+  queue's next head is loaded. ``tq_head`` is read while ``tq_nonempty`` is
+  asserted. Assertions in the unit check that no queue is dequeued twice
+  without its ``tq_nonempty`` bit having been seen deasserted in between, and
+  that O(p) never goes below 0.
+* A request is accepted within 2 cycles of being shown, as the queue manager
+  does. A longer wait lets time pass after the gate check.
+* Software writes only the shadow bank. A write to the bank in use applies at
+  once, mid-cycle for a running gate list.
+* ``sync_time`` advances by less than 2^20 ns per cycle and never steps back
+  while ``sync_time_valid`` is asserted. A step is made with
+  ``sync_time_valid`` low for at least one cycle, which restarts every list
+  at its base time.
+* cycle_time is below 2^30 ns. Every interval, and the last entry's share of
+  the cycle, is at least 128 ns, so the following entry is known before the
+  current one ends. The intervals of entries 0 to n - 2 add up to less than
+  the cycle time.
+* bytes_per_ns * ns_per_byte / 2^28 is at most 1.
+* A CBS class needs lo_credit of at least the largest wire length, or a
+  large frame's charge is cut at -L and the class sends above its slope.
+  idle_slope must be below the port's rate in bytes per tick.
+* A DRR quantum of at least the largest wire length (1,550 bytes for a
+  1,522-byte frame in insert mode) makes the shares follow the quanta.
 
 11. Egress editor
 =================
@@ -2559,3 +3316,169 @@ job accepted after reset, and the first output beat after reset starts a new
 frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
 after ``rst_n`` rises.
 
+
+12. Statistics
+==============
+
+The statistics unit (cht_stats) counts events that it observes at the
+boundaries of the other units and keeps the counts in RAMs. Each writing
+path has RAMs of its own, so no counter RAM is asked for two updates in one
+cycle. Software reads and writes the counters through the table window
+(3.6) as tables 8, 9 and 10. Every counter is an unsigned number that wraps
+to 0 at 2^width, so software takes the difference of two reads modulo
+2^width.
+
+12.1 Counters
+-------------
+
+The counters and the events that increment them are listed in the following
+table. A handshake is a cycle in which valid and ready are both high.
+
+==================  ============  ===========================================
+Counter             Increment     Event
+==================  ============  ===========================================
+Admitted frames     1             Admission event (``admit_valid``) with
+                                  admitted = 1 and stream_valid = 1, entry
+                                  ``admit.stream``
+Admitted bytes      admit.length  The same event
+Marked frames       1             The same event with marked = 1
+Dropped frames      1             Handshake on the block's discard port with
+                                  stream_valid = 1, entry ``discard.stream``,
+                                  whatever the reason
+Enqueued            1             Admission event with admitted = 1 and
+                                  shaped = 1, entry ``admit.sq``
+Released            1             Release handshake between calendar and
+                                  queue manager, entry ``release_entry.sq``
+Late tags           1             Late event of the regulator (``late_valid``),
+                                  entry ``late_sq``
+Hold re-checks      1             Head check answer with pass = 0
+                                  (``check_rsp_valid``), entry
+                                  ``check_rsp.sq``
+Dequeued frames     1             Job handshake between queue manager and
+                                  editors, entry job.port * 8 +
+                                  job.traffic_class
+Dequeued bytes      job.length    The same handshake
+==================  ============  ===========================================
+
+An event whose stream is CFG.streams or more is not counted. A refused
+admission (admitted = 0) counts only as a dropped frame, when its discard
+leaves the block. A discard of any reason, including head expiry, counts
+once, in the cycle of its handshake on the discard port. Frame lengths are
+the descriptor lengths in bytes, including the FCS and without the delay tag.
+Late events and hold re-checks come from the regulator and the meter engine,
+so these counters stay at 0 in a build without those units.
+
+12.2 Table entries
+------------------
+
+Each object has one entry of 128 bits, so one table read returns all its
+counters together. The entry layouts are given in the following table.
+Reserved bits read as 0 and are ignored by writes.
+
+==============  =======  =============  ===========  ======================
+Table           Index    Entry bits     Width        Counter
+==============  =======  =============  ===========  ======================
+TBL_STAT_ADMIT  stream   [31:0]         32           Admitted frames
+TBL_STAT_ADMIT  stream   [71:32]        40           Admitted bytes
+TBL_STAT_ADMIT  stream   [99:72]        28           Marked frames
+TBL_STAT_ADMIT  stream   [127:100]      28           Dropped frames
+TBL_STAT_SQ     sq       [31:0]         32           Enqueued
+TBL_STAT_SQ     sq       [63:32]        32           Released
+TBL_STAT_SQ     sq       [95:64]        32           Late tags
+TBL_STAT_SQ     sq       [127:96]       32           Hold re-checks
+TBL_STAT_TQ     tq       [31:0]         32           Dequeued frames
+TBL_STAT_TQ     tq       [79:32]        48           Dequeued bytes
+TBL_STAT_TQ     tq       [127:80]       reserved
+==============  =======  =============  ===========  ======================
+
+The tables have CFG.streams, shaper_queues(CFG) and tx_queues(CFG) entries
+(4,096, 1,024 and 128 in the large build, 1,024, 256 and 64 in the small
+build). Shaper queue sq and transmission queue tq are numbered as in sections
+7 and 8.
+
+The widths are chosen so that no counter wraps in less than about one second
+at the highest sustained rate of its event, which is one event per two-cycle
+slot for every counter of frames (240 M per second), and 20 GB per second of
+admitted or dequeued bytes in the large build. The shortest wrap times are
+then 1.1 s for marked and dropped frames, 8.9 s for hold re-checks at one per
+cycle, 17.9 s for the other frame counters and 55 s for admitted bytes.
+Software must read every entry it follows at least once in each such
+interval.
+
+12.3 Ports
+----------
+
+The ports of cht_stats are listed in the following table. All are
+synchronous to ``clk``. Every event input is a one-cycle pulse that the top
+forms from the handshake or event named in 12.1, so the unit never holds a
+ready low and never stalls the datapath.
+
+=================  ====  ===================  ===================================
+Port               Dir   Type                 Function
+=================  ====  ===================  ===================================
+clk, rst_n         in                         Core clock and reset
+init_done          out   1                    Counters cleared, tables served
+admit_valid        in    1                    Admission event
+admit              in    cht_admit_event_t    Admission decision
+drop_valid         in    1                    Handshake on the discard port
+drop               in    cht_discard_t        Discard record of that handshake
+release_valid      in    1                    Release handshake
+release_sq         in    sq_t                 Shaper queue of the release
+late_valid         in    1                    Late event of the regulator
+late_sq            in    sq_t                 Shaper queue of the late frame
+recheck_valid      in    1                    Head check answer with pass = 0
+recheck_sq         in    sq_t                 Shaper queue of the held head
+job_valid          in    1                    Job handshake
+job                in    cht_job_t            Job of that handshake
+tbl_req, tbl_rsp   in,   table bus            Tables 8, 9 and 10
+                   out
+=================  ====  ===================  ===================================
+
+12.4 Update rate
+----------------
+
+Every path takes one event in every cycle without loss, which covers the
+discard port, releases, head check answers and jobs at one per cycle and
+admission events at one per slot. Events of different paths never meet on a
+RAM, so all events of one cycle are counted, including several events on one
+entry. The paths whose events can come in every cycle keep each counter in
+two RAMs (lanes) and add the two values when the entry is read. The
+admission path, whose events come at most once per slot, has one RAM.
+
+12.5 Table access
+-----------------
+
+The unit answers requests with table_id 8, 9 or 10 and leaves ``tbl_rsp`` at
+0 for every other table. It takes a request in the first cycle in which it
+is valid, initialization has ended and no earlier request is in progress,
+and it asserts ``tbl_rsp.done`` for one cycle at most 8 cycles after
+``tbl_req.valid`` rose. Table requests never wait for traffic and never delay
+an event, so a run-time APB read of a counter waits at most 8 core cycles
+longer than a read of a table that is not busy.
+
+A read returns the entry in ``rdata`` with reserved bits 0. It counts every
+event that occurred before the cycle in which ``tbl_req.valid`` rose and no
+event that occurred after ``done``. An event in between may or may not be
+counted, and the counters of one entry may be taken in different cycles of
+that window. Because TBL_DATA is loaded with the whole entry at ``done``,
+the four APB reads of TBL_DATA return one snapshot, and a wide counter is
+never torn between two reads. Reads do not clear the counters.
+
+A write loads every counter of the entry with its field of ``wdata``. An
+event of that entry that occurs between the rise of ``tbl_req.valid`` and
+``done`` is either added to the written value or lost. Events before the
+rise are overwritten, and events after ``done`` are added. A write answers
+with ``rdata`` = 0. A read or write of an index of the table size or more is
+answered as usual, and the read returns 0 while the write changes nothing.
+
+12.6 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
+``rst_n`` rises the unit writes 0 into one index of every counter RAM per
+cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
+cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
+in the large build and 1,025 in the small build). The block's init_done
+includes it. Events are not counted before ``init_done``, which the block
+guarantees by closing its ports until its own init_done. Table requests wait
+until ``init_done``. An APB reset alone leaves the counters unchanged.

@@ -58,6 +58,11 @@ class cht_tb_env;
     bit          shaped;
     int unsigned latency_class;
     int unsigned share;
+    bit          regulator_valid;
+    int unsigned regulator;
+    bit          damp;
+    bit          meter_valid;
+    int unsigned meter;
   } stream_cfg_t;
 
   stream_cfg_t stream_cfg[int unsigned];
@@ -102,6 +107,8 @@ class cht_tb_env;
   longint unsigned accepted_count;
   longint unsigned discarded_count;
   longint unsigned delivered_count;
+  bit              keep_delivered;
+  cht_tb_frame     delivered_log      [               $];
   longint unsigned reclaimed_count;
   longint unsigned aborted_count;
   longint unsigned read_count;
@@ -292,10 +299,11 @@ class cht_tb_env;
     if (frame.expect_reason > 0)
       fail($sformatf(
            "handle 0x%04h was read, expected discard reason %0d", handle, frame.expect_reason));
-    frame.state      = FRAME_READ;
-    frame.read_cycle = cycle;
-    frame.read_time  = vif.local_time;
-    frame.edit_mode  = edit_mode[vif.rdreq.port];
+    frame.state       = FRAME_READ;
+    frame.read_cycle  = cycle;
+    frame.read_time   = vif.local_time;
+    frame.edit_mode   = edit_mode[vif.rdreq.port];
+    frame.eligibility = sb.eligibility(handle);
     read_count++;
     sb.read_request(vif.rdreq, cycle, vif.local_time);
     sb.frame_data(vif.rdreq.port, handle, frame.data, frame.read_error);
@@ -423,11 +431,12 @@ class cht_tb_env;
           latency_class
           ));
 
-    // Shaped frames start the delay at t1 = t5, unshaped ones at their
-    // admission, which lies between acceptance and the read request
+    // Shaped frames start the delay at t1 = their eligibility time from the
+    // model, unshaped ones at their admission, which lies between acceptance
+    // and the read request
     delay = {bytes[TAG_OFFSET+4], bytes[TAG_OFFSET+5], bytes[TAG_OFFSET+6], bytes[TAG_OFFSET+7]};
     if (shaped) begin
-      span_low  = frame.t2 - frame.desc.proc_time;
+      span_low  = frame.t2 - frame.eligibility;
       span_high = span_low;
     end else begin
       span_low  = frame.t2 - frame.read_time;
@@ -462,6 +471,7 @@ class cht_tb_env;
     check(frame.state == FRAME_SENT, $sformatf(
           "port %0d sent handle 0x%04h before the packet buffer finished it", port, frame.handle));
     frame.t2 = mac.t2[port];
+    frame.t2_cycle = mac.t2_cycle[port];
     sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
 
     // Errors as the editor must see them
@@ -528,6 +538,10 @@ class cht_tb_env;
     frame.state      = FRAME_DELIVERED;
     frame.done_cycle = cycle;
     delivered_count++;
+    if (keep_delivered) begin
+      frame.sent = mac.bytes[port];
+      delivered_log.push_back(frame);
+    end
     live.delete(frame.handle);
   endfunction
 
@@ -640,6 +654,7 @@ class cht_tb_env;
       if (vif.release_valid && vif.release_ready) on_release();
       if (vif.dequeue_valid && vif.dequeue_ready) on_dequeue();
       if (measure_entry) track_entries();
+      mac.cycle = cycle;
       for (int p = 0; p < P; p++) begin
         if (vif.s_axis_tvalid[p] && vif.s_axis_tready[p]) begin
           cht_tb_frame frame = pbuf.beat_taken(p);
@@ -668,9 +683,13 @@ class cht_tb_env;
           gap_count = 0;
           presenting.handle = allocate_handle();
           presenting.desc.handle = handle_t'(presenting.handle);
-          presenting.desc.proc_time =
-              shaper_key(presenting.desc, vif.local_time + presenting.proc_lead);
-          presenting.desc.rx_time = presenting.desc.proc_time - presenting.rx_age;
+          presenting.desc.proc_time = shaper_key(
+              presenting.desc,
+              presenting.fixed_times ? presenting.fixed_proc_time :
+                                       vif.local_time + presenting.proc_lead
+          );
+          presenting.desc.rx_time = presenting.fixed_times ? presenting.fixed_rx_time :
+                                                             presenting.desc.proc_time - presenting.rx_age;
           if (presenting.length_error)
             presenting.desc.length = len_t'(presenting.data.size() + length_offset(presenting));
           live[presenting.handle] = presenting;
