@@ -15,8 +15,8 @@ transmission selection picks it. The block then issues a read request, and
 the frame passes through the port's egress editor on its way to the MAC.
 
 Every accepted descriptor takes one of two routes. A frame of a shaped
-latency class is filtered, given an eligibility time and placed in a shaper
-queue. The eligibility calendar moves the head of each shaper queue into its
+latency class is filtered, given an eligibility time by its regulator,
+damper and shaper queue, and placed in that shaper queue. The eligibility calendar moves the head of each shaper queue into its
 transmission queue once its eligibility time has been reached. A frame of an
 unshaped class is filtered and placed straight in its transmission queue.
 Transmission selection serves the eight transmission queues of each port.
@@ -40,15 +40,14 @@ Core clock                                    480 MHz      480 MHz
 1.2 Release contents
 --------------------
 
-The following units are present in this release: time base, register file,
-stream filter, queue manager with buffer admission, eligibility calendar,
-strict-priority transmission selection and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
-deficit round robin, time-aware gates, statistics tables and the two-phase
-shadow swap are specified in sections 5 and 6 and in the relevant unit
-sections but are not present. In this release the eligibility time of every
-frame equals its processing timestamp (t5), no frame is marked, and no head
-is held for a meter check.
+The following units are present in this release: time base, register file
+with the two-phase shadow swap, stream filter, token-bucket regulators with
+jitter dampers, queue manager with buffer admission, eligibility calendar,
+transmission selection with strict priority, credit-based shapers, deficit
+round robin and time-aware gates, the egress editor and the statistics
+tables. The profile meter engine is specified in section 5 but is not
+present. In this release no frame is marked and no head is held for a meter
+check.
 
 1.3 Ports
 ---------
@@ -106,10 +105,12 @@ tag_present     1      The frame carries a delay tag (parsed upstream)
 tag_delay       32     Delay field of that tag in ticks
 ==============  =====  ==========================================================
 
-The forwarding pipeline stamps descriptors in order, so ``proc_time`` must
-not decrease from one descriptor of an ingress port to the next. The
-calendar relies on this, because eligibility times never decrease along a
-shaper queue. An unshaped frame has no eligibility time. It enters its
+``proc_time`` must lie within 2^28 ticks of ``local_time`` when the
+descriptor is accepted (section 6.10). It need not increase from one
+descriptor to the next. Every shaped frame takes the group eligibility time
+of its shaper queue (section 6.4), so the eligibility times along a shaper
+queue never decrease whatever the timestamps. An unshaped frame has no
+eligibility time. It enters its
 transmission queue when it is accepted, and its t1 is the local time of that
 append.
 
@@ -150,9 +151,9 @@ Code  Name             Cause
 11    head expiry      Held head past its residence deadline (section 9)
 ====  ===============  ===========================================================
 
-Codes 6, 7 and 8 are not produced in this release. Every drop before
-admission happens in the stream filter or at buffer admission. Head expiry is
-the only discard after admission.
+Code 6 is not produced in this release. Every drop before admission happens
+in the stream filter, in the regulator stage or at buffer admission. Head
+expiry is the only discard after admission.
 
 1.7 Time
 --------
@@ -337,13 +338,18 @@ Register is read-only                  writes
 Field value not allowed                writes to PRESCALE, PORT_EDIT_MODE,
                                        TBL_SELECT (see 3.3)
 Block not idle                         writes of COMMAND with TIME_LOAD set
+Swap pending                           writes of COMMAND with SWAP set, reads
+                                       and writes of the buffer thresholds,
+                                       writes of TBL_COMMAND while TBL_SELECT
+                                       holds a banked table (see 3.5)
 =====================================  ==========================================
 
 pprot is ignored. Reserved bits are written as don't care and read as 0.
 Reads of a write-only register return 0 without error.
 
 Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
-after its access phase starts. A transfer that touches the table window while
+after its access phase starts. An access refused because a swap is pending
+ends within the same bound and never waits for the swap. A transfer that touches the table window while
 a table operation is in progress waits, with PREADY low, until that operation
 is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
@@ -465,8 +471,9 @@ Bit    Name         Action
 
 A write with TIME_LOAD set is accepted only while the block is idle, which
 means that CONTROL.intake_enable is 0 and the free descriptor count equals
-BUILD_DESCRIPTORS. Otherwise the whole write gives PSLVERR and no command
-is issued. ctl.time_value always carries TIME_LOAD_VALUE.
+BUILD_DESCRIPTORS. A write with SWAP set is accepted only while no swap is
+pending (STATUS.swap_pending is 0). Otherwise the whole write gives PSLVERR
+and no command is issued. ctl.time_value always carries TIME_LOAD_VALUE.
 
 3.3.4 Status
 ~~~~~~~~~~~~
@@ -478,7 +485,7 @@ executed, as listed below.
 Register             Bits     Value
 ===================  =======  ===============================================
 STATUS               [0]      init_done (reads 1, see 3.8)
-STATUS               [1]      swap_pending (always 0 in this build, see 3.5)
+STATUS               [1]      swap_pending (3.5)
 STATUS               [2]      active_bank
 STATUS               [3]      idle, as defined in 3.3.3
 NOW                  [31:0]   local time in ticks
@@ -526,7 +533,8 @@ the small build.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The buffer thresholds are double banked. APB writes and reads the shadow bank,
-csr.buffer[!active_bank], as listed below.
+csr.buffer[!active_bank], as listed below. While a swap is pending every read
+and write of these registers gives PSLVERR (3.5).
 
 ==============  =========================  ======================  ==========
 Register        Bits                       csr field               Reset
@@ -578,7 +586,7 @@ Bit    Name          Set by
 1      FCS_ERROR     status.fcs_error of any port
 2      READ_ERROR    status.read_error of any port
 3      LENGTH_ERROR  status.length_error of any port
-4      SWAP_DONE     a bank swap taking effect
+4      SWAP_DONE     the end of a pending swap (3.5)
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
@@ -588,15 +596,84 @@ selects every reason except DROP_NONE.
 3.5 Shadow banks
 ----------------
 
-The core uses csr.buffer[active_bank] and the active bank of every banked
-table. APB writes and reads the other, shadow bank. A write of COMMAND with
-SWAP set inverts active_bank in the core cycle in which ctl.swap is asserted,
-and sets IRQ_STATUS.SWAP_DONE. After a swap the new shadow bank still holds
-the contents of the bank that was active before.
+Every banked table and the buffer thresholds hold two banks. The core uses
+the active bank (csr.active_bank) and APB reads and writes the other, shadow
+bank. The banked configuration is listed in the following table.
 
-The two-phase swap is not built. In this build STATUS.swap_pending always
-reads 0, and APB access to the new shadow bank is allowed at once after the
-swap, even while descriptors issued before the swap still use it.
+=============================  ====================  =========================
+Configuration                  Owner                 APB access
+=============================  ====================  =========================
+Stream table                   stream filter         table 0
+Regulator configuration        regulator             table 1
+Meter configuration and admit  meter engine          table 2
+tables
+Gate control lists             transmission select   table 4
+Damper deltas and link delays  regulator (damper)    table 6
+Shaper parameters              transmission select   table 7
+Buffer thresholds              queue manager         CLASS_MIN, PORT_MIN,
+                                                     ALPHA, MARKED_ALPHA
+=============================  ====================  =========================
+
+A descriptor takes the value of active_bank in the cycle in which it is
+accepted, and every table it reads between the stream filter and buffer
+admission comes from that bank. Head checks use the bank that is active when
+they run, and a port's gate control list changes bank only at the start of a
+gate cycle.
+
+3.5.1 Two-phase swap
+~~~~~~~~~~~~~~~~~~~~
+
+A write of COMMAND with SWAP set inverts active_bank in the core cycle in
+which ctl.swap is asserted, and every table flips in that cycle. A descriptor
+accepted in that cycle or later takes the new bank. In the same cycle
+STATUS.swap_pending is set, because descriptors accepted earlier and gate
+cycles started earlier still read the old bank, which is now the shadow bank.
+
+While swap_pending is 1 the shadow bank cannot be reached from APB. The
+following accesses complete with PSLVERR and change nothing:
+
+* a write of TBL_COMMAND (read or write command) while TBL_SELECT holds a
+  banked table (0, 1, 2, 4, 6 or 7),
+* a read or write of CLASS_MIN, PORT_MIN, ALPHA or MARKED_ALPHA,
+* a write of COMMAND with SWAP set (the other bits of that write are not
+  applied either).
+
+Writes of TBL_SELECT, TBL_INDEX and TBL_DATA and table operations on tables
+without banks are served as usual. Software polls STATUS or waits for
+IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
+still holds the contents that were active before the swap.
+
+swap_pending is cleared in the first core cycle in which both of the
+following conditions have been met since the swap:
+
+* Every descriptor accepted before the swap has been discarded by the
+  stream filter, the meter engine or the regulator, or has been decided by
+  buffer admission (admitted or refused).
+* Every port has reported a gate cycle on the new list (``gate_bank[p]``
+  equal to active_bank for every port p).
+
+The block tracks the first condition at the boundaries of its pipeline
+stages, so the clearing can come somewhat later than the last old
+descriptor. The following bounds hold for the first condition. swap_pending
+never clears while a descriptor accepted before the swap can still read a
+banked table. Once the gate condition holds, swap_pending clears at most 6
+core cycles after either of these events:
+
+* the block holds no descriptor between intake and buffer admission,
+* a descriptor accepted after the swap is decided by buffer admission.
+
+While every descriptor is discarded before buffer admission and new
+descriptors keep arriving without a gap, swap_pending can stay set until the
+first gap in the traffic.
+
+IRQ_STATUS.SWAP_DONE is set in the cycle in which swap_pending clears, not
+at the flip of active_bank. A swap therefore always sets SWAP_DONE once, and
+at least 2 core cycles after the flip.
+
+A table operation issued before the swap keeps the bank it was issued with
+(3.7). Frames that are already queued keep the eligibility time they were
+given. Transmission selection of this release has no gate control lists, so
+every port reports the active bank and only the first condition applies.
 
 3.6 Table window
 ----------------
@@ -622,20 +699,33 @@ core cycles, which bounds the extra wait of one window transfer to 512 core
 cycles.
 
 Only the tables present in the build can be selected. Writing another table
-number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The tables
-of this build are listed below.
+number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
+numbers and their owners are listed below. A build contains a table when its
+owner is present (1.2).
 
 =====  ==============  ========================  =============================
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
+1      TBL_REGULATOR   regulator stage (6.8)     read and write, banked
 2      TBL_METER_CFG   meter engine              read and write, banked, four
                                                  indexes per meter (5.7)
 3      TBL_METER_RING  meter engine              read only, 32 indexes per
                                                  meter (5.8)
+4      TBL_GATE        transmission select       read and write, banked
 5      TBL_OCCUPANCY   queue manager             read only (a write is
                                                  answered and changes nothing)
+6      TBL_DAMPER      regulator stage (6.8)     read and write, banked
+7      TBL_SHAPER      transmission select       read and write, banked
+8      TBL_STAT_ADMIT  statistics                read and write (section 12)
+9      TBL_STAT_SQ     statistics                read and write (section 12)
+10     TBL_STAT_TQ     statistics                read and write (section 12)
+11     TBL_REG_STATE   regulator stage (6.8)     read only (a write is
+                                                 answered and changes nothing)
 =====  ==============  ========================  =============================
+
+The entries of the tables other than the stream table are specified in the
+sections of their owners.
 
 The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
 Software writes them as 0, and the stream table returns them as 0.
@@ -671,6 +761,10 @@ Counter write and counter event            written value + 1
 IRQ_STATUS clear and event of that flag    flag stays set
 Swap during a table operation              the operation keeps the bank it
                                            was issued with
+Banked table command while swap pending    PSLVERR, no table request
+Swap pending clears and a waiting access   swap_pending is sampled in the
+                                           cycle in which the access is
+                                           executed
 Table done and a waiting window transfer   the transfer is executed after
                                            TBL_DATA has been loaded
 =========================================  ==================================
@@ -687,7 +781,7 @@ stay low for at least 4 clk cycles and rst_n for at least 4 pclk cycles.
 
 A core reset (rst_n low) returns every register to its reset value, clears
 the counters, IRQ_STATUS, the table window and its busy bit, sets active_bank
-to 0 and drops any table request and irq. A transfer in progress when rst_n
+to 0, clears swap_pending and drops any table request and irq. A transfer in progress when rst_n
 falls completes with PSLVERR, or with its normal response if the core had
 already executed it. A transfer that was waiting when the reset started is
 never executed after it. Every transfer that ends while rst_n is low or
@@ -811,8 +905,8 @@ deadline          desc.proc_time (t5)
 ================  ===========================================================
 
 The meter engine (section 5) sets marked, hold and deadline of metered
-records. In this release no regulator or damper follows it, so the
-eligibility time is the arrival time. The
+records, and the regulator stage of section 6 replaces the eligibility time
+of every shaped frame. The
 discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
 desc.stream unchanged, and the reason of 4.2.
 
@@ -1293,62 +1387,328 @@ no trace.
 6. Regulators and dampers
 =========================
 
-The token-bucket regulators and the jitter dampers are not present in this
-release. This section fixes their arithmetic. In this release the eligibility
-time of every frame is its processing timestamp t5.
+The regulator stage (cht_regulator) sits in the descriptor pipeline between
+the stream filter and the queue manager. It gives every shaped frame its
+eligibility time and discards the frames that its regulator or damper
+refuses. It contains the damper (cht_damper), the token-bucket regulators
+after the asynchronous traffic shaping algorithm of IEEE 802.1Qcr, and one
+group eligibility time per shaper queue. The stage takes one record per slot
+and passes each one on, or discards it, in the order of acceptance.
 
-6.1 Token-bucket regulator
---------------------------
+The state and configuration of the stage are kept in the memories listed in
+the following table. ``SQ`` is shaper_queues(CFG), 1,024 in the large build
+and 256 in the small build.
 
-Each regulator follows the asynchronous traffic shaping algorithm of IEEE
-802.1Qcr. It is programmed with a rate as ticks per byte (unsigned Q8.16),
-a committed burst in bytes and a maximum residence time in ticks (less than
-2^30). Its state is the bucket empty time BET. For a frame of length L that
-arrives at t (its processing timestamp), the durations are rounded up to
-whole ticks:
+=======================  ===========  ====  ================================================
+Memory                   Entries      Type  Contents
+=======================  ===========  ====  ================================================
+Bucket empty time        CFG.streams  1RW   BET of each regulator, 32 bits
+Group eligibility time   SQ           1RW   GE of each shaper queue, 32 bits
+Regulator, two banks     CFG.streams  1RW   Rate, committed burst and maximum residence time
+Damper delta, two banks  64           1RW   delta per egress port and latency class
+Link delay, two banks    16           1RW   Link delay per ingress port
+=======================  ===========  ====  ================================================
 
-* length recovery duration LRD = L x ticks per byte,
-* empty-to-full duration EFD = burst x ticks per byte,
-* scheduler eligibility time SET = BET + LRD,
-* bucket full time BFT = BET + EFD.
+6.1 Ports
+---------
 
-The frame's eligibility time is the latest of t, SET, the damper time t7 of
-section 6.2 (when the stream is damped) and the group eligibility time GE of
-its shaper queue. When the eligibility time is later than t plus the
-maximum residence time, the frame is discarded with reason residence and BET
-and GE are unchanged. Otherwise GE becomes the eligibility time, and BET
-becomes BET + LRD when the eligibility time is before BFT, or the
-eligibility time minus EFD plus LRD when it is not.
+The ports of cht_regulator are listed in the following table. Every port is
+synchronous to ``clk``, and every valid/ready port follows the rule of
+section 1.5.
 
-A damped frame whose SET is later than both t and t7 + 2 is discarded with
-reason nonconforming before any update, and BET and GE are unchanged. The
-2-tick allowance covers rounding of the durations. Without this rule a
-stream that exceeds its contract would raise the group eligibility time of
-its shaper queue, and a conforming stream that shares the queue would wait
-past its delta.
+==================  ====  ===============  ==================================================
+Port                Dir   Type             Function
+==================  ====  ===============  ==================================================
+clk, rst_n          in                     Core clock, active-low asynchronous reset
+now                 in    time_t           Local time
+time_loaded         in    logic            Local time was loaded in this cycle (section 2.4)
+init_done           out   logic            Initialization has ended
+in_*                in    cht_enq_t        Enqueue record from the previous stage
+out_*               out   cht_enq_t        Enqueue record toward the queue manager
+discard_*           out   cht_discard_t    Discarded frame, reason residence or nonconforming
+late_valid          out   logic            A damped frame was found late, one-cycle pulse
+late_sq             out   sq_t             Shaper queue of that frame
+tbl_req, tbl_rsp    in,   table bus        Tables TBL_REGULATOR, TBL_DAMPER and TBL_REG_STATE
+                    out
+==================  ====  ===============  ==================================================
+
+In the record, ``e.desc.proc_time`` is the arrival t5, ``e.desc.rx_time`` is
+t3, and ``e.bank`` selects the bank of every configuration read made for the
+frame. The shaper queue of a shaped frame is sq = (egress_port x CFG.ports +
+ingress_port) x 4 + latency_class, as in section 7.6.
 
 6.2 Damper
 ----------
 
-The damper holds a frame to t7 = t1 + delta, where t1 is the previous hop's
-transmission-queue entry seen in local time and delta is programmed per
-egress port and latency class. The upstream age of a frame is the saturating
-32-bit sum A = tag delay + link delay of the ingress port + (t5 - t3). A
-missing tag counts as a delay of zero. When A is at least delta, the frame is
-late, it is eligible at t5, and the late-tag counter of its shaper queue
-increments. Otherwise t7 = t5 + (delta - A). No time is ever formed from a
-tag delay modulo 2^32, so a tag of 2^31 + 1 or of all ones gives a late frame
-and never a time far in the future.
+The damper holds a frame to t7 = t1 + delta, where t1 is the time at which
+the frame entered its transmission queue at the previous hop, seen in local
+time, and delta is programmed per egress port and latency class. The frame's
+upstream age is the saturating 32-bit unsigned sum
 
-6.3 Expiry of stored times
+.. code-block:: text
+
+   A = tag + link_delay[ingress_port] + ((t5 - t3) mod 2^32)
+
+where tag is ``desc.tag_delay`` when ``desc.tag_present`` is 1 and 0
+otherwise. Each addition saturates at 0xFFFF_FFFF. With D =
+delta[egress_port][latency_class] the damper time is given by the following
+table.
+
+=========  ============  ====================================================
+Case       Condition     Damper time t7
+=========  ============  ====================================================
+Late       A >= D        t5, and a late event is reported
+In time    A < D         t5 + (D - A), so t7 - t5 lies between 1 and D
+=========  ============  ====================================================
+
+No time is formed from the tag modulo 2^32. A tag of 2^31 + 1 or of all ones
+therefore gives a late frame, never a time far in the future. The damper
+acts only on shaped frames whose record has ``damp`` = 1.
+
+A late event is reported for every damped shaped frame found late, whether
+the stage then passes or discards it. ``late_valid`` is asserted for one
+cycle with ``late_sq`` = sq, in cycle a + 10 of the frame's acceptance cycle
+a (section 6.5).
+
+6.3 Regulator
+-------------
+
+A regulator is programmed with a rate R in ticks per byte (unsigned Q8.16,
+so R / 2^16 ticks per byte), a committed burst B in bytes and a maximum
+residence time M in ticks. A frame uses regulator ``e.regulator`` when
+``e.regulator_valid`` is 1 and the number is below CFG.streams. A frame of
+length L (bytes, including the FCS) gives the durations
+
+.. code-block:: text
+
+   LRD = ceil(L x R / 2^16)      length recovery duration, below 2^22
+   EFD = ceil(B x R / 2^16)      empty-to-full duration, below 2^28
+   SET = BET + LRD               scheduler eligibility time
+   BFT = BET + EFD               bucket full time
+
+with all times taken modulo 2^32 and compared as in section 1.7.
+
+6.4 Eligibility and checks
 --------------------------
 
-Bucket empty times and group eligibility times are stored, and after an idle
-period of 2^31 ticks they would compare as future times. An expiry sweep in
-idle slots therefore rewrites any stored time older than now - 2^30 as
-now - 2^30, which changes no outcome. Initialization writes now - 2^30, so
-every bucket starts full. A load of local time expires every stored time in
-one sweep and holds descriptor intake until the sweep ends.
+The eligibility time E of a shaped frame is the latest of its arrival t5, its
+SET when it has a regulator, its damper time t7 when it is damped, and the
+group eligibility time GE of its shaper queue. Every comparison is made on
+differences from t5, as given below. Under the rules of section 6.10 each
+difference d(x) equals the true distance of x from t5, so the outcome is the
+same as that of a plain comparison of times.
+
+.. code-block:: text
+
+   d(x) = (x - t5) mod 2^32, read as a signed 32-bit number
+   u    = t7 - t5 when the frame is damped, otherwise 0
+   e    = max(u, d(SET), d(GE))     d(SET) left out without a regulator
+   E    = t5 + e
+
+The checks of the following table are made in order, and the first one that
+holds discards the frame. A discarded frame changes neither BET nor GE.
+
+=====  ===================  ====================================================
+Order  Reason               The frame is discarded when
+=====  ===================  ====================================================
+1      nonconforming (7)    it is damped, has a regulator, and d(SET) > u + 2
+2      residence (8)        it has a regulator and e > M
+=====  ===================  ====================================================
+
+The first check discards a damped frame whose SET is later than both t5 and
+t7 + 2, with t7 = t5 for a late frame. The 2-tick allowance covers the
+rounding of the durations. The check stops a stream that exceeds its
+contract from raising the group eligibility time, and with it the
+eligibility, of a conforming stream that shares its shaper queue.
+
+A frame that passes both checks leaves on the output port with
+``eligibility`` = E and every other field unchanged. GE of its queue becomes
+E. When the frame has a regulator, BET is updated as follows, with d(BFT)
+formed like d(x) from (BET + EFD - t5) mod 2^32.
+
+.. code-block:: text
+
+   BET = SET              when e < d(BFT)
+   BET = E - EFD + LRD    otherwise (modulo 2^32)
+
+Every shaped frame, with or without a regulator or a damper, takes and
+updates the group eligibility time of its queue. The eligibility times of
+the frames that leave the stage for one shaper queue therefore never
+decrease, whatever the timestamps of their descriptors.
+
+An unshaped frame (``shaped`` = 0) has no shaper queue. It passes the stage
+unchanged, is never discarded here, reads and writes no state, and reports
+no late event, whatever its ``regulator_valid`` and ``damp`` fields hold.
+
+6.5 Timing and order
+--------------------
+
+The stage works in slots of two cycles. A phase bit is 0 in the first cycle
+after ``rst_n`` rises and toggles in every cycle, and ``in_ready`` can be
+asserted only in phase 0. Once a record is accepted it is never stalled. It
+reaches the output queue or the discard queue 10 cycles later and is offered
+from cycle a + 11, a being the acceptance cycle, when the queue is empty.
+Each of the two queues holds eight records. A record is accepted only when
+both queues have room for it and for every record still inside the stage, so
+a stalled output holds back the other one.
+
+While both outputs are ready, ``in_ready`` is asserted in every phase 0
+cycle after ``init_done``, except in the cycles listed in section 6.6 (a
+forced idle slot) and section 6.7 (a time load). The stage therefore keeps
+one record per slot.
+
+Frames of one regulator or one shaper queue in consecutive slots see each
+other's updates. Each frame's state is read in cycle a + 6 and written in
+cycle a + 11, and a frame accepted up to two slots later takes the value in
+flight. The outcome of any sequence of frames is therefore the one given by
+sections 6.2 to 6.4 applied to the frames one at a time, in acceptance order.
+
+Outputs leave in acceptance order, and so do discards. The order between
+the two outputs is free.
+
+6.6 Expiry of stored times
+--------------------------
+
+A stored BET or GE that is not touched for 2^31 ticks would read as a time
+in the future. To avoid this, the stage visits every stored time and
+rewrites any time x that has expired as now - 2^30, where x has expired when
+the 32-bit difference x - now, read as a signed number, is below -2^30. Under
+the rules of section 6.10 the rewrite changes no outcome.
+
+A slot whose record is not a shaped frame (an empty slot or an unshaped
+frame) is an idle slot for the state memories. Each idle slot is given to a
+pending TBL_REG_STATE read or to one sweep visit. A sweep visit checks BET of
+one regulator and GE of one shaper queue, stepping through BET indexes 0 to
+CFG.streams - 1 and GE indexes 0 to SQ - 1 in turn. When 256 slots have gone
+by without a sweep visit, the next idle slot is a sweep visit, and the stage
+holds ``in_ready`` low in one phase 0 cycle, at most once in every four
+slots, until the visit is made. The same is done when a table read has waited
+64 slots. Under continuous load this costs at most one slot in 256.
+
+Every stored time is therefore visited at least once in every
+CFG.streams x 262 slots, which is 2,146,304 cycles in the large build and
+536,576 cycles in the small build, less than 2^22 cycles in both. Because a
+tick is at least one cycle, no stored time is ever older than
+now - 2^30 - 2^22.
+
+6.7 Time load
+-------------
+
+A time load (``time_loaded``) expires every stored time. From the cycle
+after ``time_loaded``, ``in_ready`` is low. The stage waits until no record
+or sweep visit started before that cycle is still in progress, at most 12
+cycles, and then fills every BET and GE entry with one value V = now - 2^30,
+using ``now`` of the first fill cycle. One index of each memory is written
+per cycle. The fill takes CFG.streams cycles, and ``in_ready`` rises again
+after it. A TBL_REG_STATE read that has not been made when ``time_loaded``
+is asserted is answered with V once the fill has started. The configuration
+tables remain accessible.
+
+A record that is inside the stage when ``time_loaded`` is asserted is
+finished with the state it read. Its outcome is free, and the fill
+overwrites any state it writes.
+
+6.8 Table access
+----------------
+
+The stage answers table requests whose table_id is TBL_REGULATOR (1),
+TBL_DAMPER (6) or TBL_REG_STATE (11), and leaves ``tbl_rsp`` at 0 for every
+other table. It takes one request at a time, once ``init_done`` is high, in a
+phase 0 cycle in which no earlier request is in progress. A request for
+TBL_REGULATOR or TBL_DAMPER is answered with ``tbl_rsp.done`` for one cycle,
+2 cycles after it was taken. A write returns
+``rdata`` = 0, and a read returns the entry with the upper bits 0. ``rdata``
+is 0 in every cycle without done. A write to an index that is not listed is
+ignored, and a read of such an index returns 0. Configuration lookups and
+table accesses use different cycles of the slot, so they never meet on a
+RAM. A write answered before a record is accepted is seen by that record,
+and a write whose request rises after the record's result has been offered
+is not. For a write in between, the outcome is free.
+
+The regulator entry of index r (r below CFG.streams) is placed as follows.
+Every other bit is reserved, written as 0 and read as 0.
+
+=====================  ===================  =====
+Field                  Window word, bits    Width
+=====================  ===================  =====
+rate R (Q8.16)         TBL_DATA[0] [23:0]   24
+committed burst B      TBL_DATA[1] [19:0]   20
+maximum residence M    TBL_DATA[2] [29:0]   30
+=====================  ===================  =====
+
+The damper table holds two kinds of entry in one index space, as follows.
+The value is held in TBL_DATA[0] [29:0], and every other bit is reserved.
+
+==================  ==========================================  =====
+Index               Entry                                       Width
+==================  ==========================================  =====
+4 x p + l           delta of egress port p, latency class l     30
+64 + p              link delay of ingress port p, in ticks      30
+==================  ==========================================  =====
+
+Here p runs from 0 to CFG.ports - 1 and l from 0 to 3. Both tables are
+banked, and ``tbl_req.bank`` selects the bank.
+
+TBL_REG_STATE is read only and has no banks. A read of index k returns BET of
+regulator k in TBL_DATA[0] when k is below CFG.streams, and GE of shaper
+queue k in TBL_DATA[1] when k is below SQ. Each word is 0 otherwise, and so
+are the upper words. A write is answered with done 2 cycles after it was
+taken and changes nothing. A read is made in an idle slot of section 6.6,
+through the same forwarding as a frame, and ``done`` follows the request
+within 200 cycles. It includes the updates of every frame whose result was
+offered before ``tbl_req.valid`` rose, and none of any frame accepted after
+``tbl_rsp.done``. For a frame in between, the outcome is free. Note that a
+sweep visit in between can also replace an expired value.
+
+6.9 Reset and initialization
+----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``late_valid`` and ``tbl_rsp.done`` are low. After ``rst_n`` rises the stage
+fills every BET and GE entry with now - 2^30, using ``now`` of cycle 0, and
+writes 0 into every entry of both banks of the configuration tables, one
+index of each memory per cycle. Counting the first cycle with ``rst_n`` high
+as cycle 0, index k is written in cycle k, and ``init_done`` rises in cycle
+CFG.streams. Every bucket is therefore full, and every regulator has R = 0,
+B = 0 and M = 0 until software writes it. ``in_ready`` stays low until
+``init_done`` is high, and table requests wait until then. A time load
+before ``init_done`` restarts the fill from index 0 with a new value V and
+delays ``init_done`` by as much.
+
+6.10 Rules for the user
+-----------------------
+
+The following rules keep every time comparison of the stage within the
+range of section 1.7.
+
+* ``proc_time`` of a record differs from ``now`` by less than 2^28 ticks in
+  the cycle in which the stage accepts it, in either direction.
+* Every programmed duration (M, delta and link delay) is below 2^30 ticks,
+  which the field widths ensure.
+* Local time is loaded only while no record is inside the stage, which the
+  idle condition of section 3.3.3 gives once the stages ahead are empty.
+
+With these rules every stored time lies between now - 2^30 - 2^22 and
+now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
+
+6.11 Verification
+-----------------
+
+The unit testbench (dv/unit/regulator) drives ``now`` directly and plays the
+previous stage, the queue manager and the table bus. Its expected values are
+worked out by hand from sections 6.2 to 6.4. Each test runs on both builds,
+and its cases are listed in the following table.
+
+===================  ==========================================================
+Test                 Case
+===================  ==========================================================
+regulator_idle       Idle gap of more than 2^31 ticks on a regulated stream
+regulator_tags       Tags of 0, delta - 1, delta, 2^31 + 1 and all ones
+regulator_discard    Residence and nonconforming discards, state read back
+regulator_b2b        Back-to-back frames of one stream and one queue, one per
+                     slot
+regulator_load       Time load between two bursts of one stream
+===================  ==========================================================
 
 7. Queue manager
 ================
@@ -1748,25 +2108,26 @@ model that follows the ports only.
 * The read request of a frame accepted in cycle t is offered in cycle t + 9
   or later.
 * The key of a shaped frame is its e.eligibility, unchanged. The unit does
-  not raise a key to the key of its predecessor, so the keys along a shaper
-  queue do not decrease only when the eligibility times of its frames do not
-  decrease (section 9.9).
+  not raise a key to the key of its predecessor. In the block the regulator
+  stage gives every shaped frame the group eligibility time of its queue
+  (section 6.4), so the keys along a shaper queue never decrease.
 * An unshaped frame is appended at once with t1 = ``now`` of its decision
   cycle, whatever its e.eligibility.
 
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks the first four with
-assertions, and the calendar checks the last.
+The following rules must hold. The unit checks them with assertions.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
-* Along each shaper queue the eligibility times of admitted frames do not
-  decrease.
+
+Eligibility times along a shaper queue need no rule at this port. The
+regulator stage in front of the unit makes them non-decreasing (section
+6.4), and the calendar asserts it on every update.
 
 7.13 Invariants
 ---------------
@@ -2224,6 +2585,8 @@ The following rules must hold. Assertions in the unit check each of them.
   not yet answered.
 * Along each shaper queue the keys given by updates never decrease, except
   that a successor may have a key earlier than the new key of a held head.
+  In the block this holds by construction, because every shaped frame takes
+  the group eligibility time of its shaper queue (section 6.4).
 * ``pop_valid``, ``release_valid`` and ``check_req_valid`` are held until
   ready, with their data stable.
 
@@ -2277,36 +2640,48 @@ calendar_coincident  5,015      2,362             38         1, at 1
 ==========================
 
 Transmission selection (cht_tx_select) chooses the next frame to dequeue.
-Each port has eight traffic classes, and class 7 has the highest strict
-priority. A class is eligible when its transmission queue shows a head
-(``tq_nonempty``). Each port offers its highest eligible class, and one of
-the offering ports wins per two-cycle slot in round-robin order. The winner
-is sent to the queue manager as a dequeue request.
+Each port has eight traffic classes, and class 7 has the highest priority.
+Every class runs one of three algorithms, chosen per port and class in
+TBL_SHAPER: strict priority, credit-based shaper (CBS) or deficit round robin
+(DRR). A time-aware gate per class, driven by the port's gate control list in
+TBL_GATE, decides when the class may send. Each port offers one class, and
+one of the offering ports wins per two-cycle slot in round-robin order. The
+winner is sent to the queue manager as a dequeue request.
 
 Selection stays close to wire time because a port is offered only while the
 bytes it has dequeued but the MAC has not yet accepted are below its byte
-limit. The unit also keeps, per port, the time at which the wire is
-projected to be free, and it forms the wire length of every dequeued frame.
-Both serve the time-aware gates, credit-based shapers and deficit round robin.
+limit. The unit keeps, per port, two projections of the time at which the
+wire will be free, one in local ticks and one in synchronized nanoseconds,
+and it forms the wire length of every frame. The wire length drives the
+gates' guard band, the credits and the deficits.
+
+After reset every class is a strict-priority class and every gate list is
+disabled with all gates open, so the unit selects by strict priority alone.
 
 10.1 Ports
 ----------
 
 The ports are listed in the following table. All are synchronous to ``clk``.
 
-=================  ====  =====================================================
+=================  ====  =========================================================
 Port               Dir   Function
-=================  ====  =====================================================
+=================  ====  =========================================================
 enable             in    Selection allowed (initialization done)
-csr                in    Port registers (edit_mode, byte_limit, ticks_per_byte)
+csr                in    active_bank and the port registers (edit_mode,
+                         byte_limit, ticks_per_byte)
 now                in    Local time in ticks
+sync_time          in    Synchronized time in nanoseconds, 64 bits
+sync_time_valid    in    Synchronized time is valid
 tq_nonempty        in    Queue shows a head, from the queue manager
 tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
 dequeue            out   Port and traffic class of the request (cht_dequeue_t)
 mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
-=================  ====  =====================================================
+tbl_req            in    Table request (section 3.6)
+tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
+gate_bank          out   Per port, the bank of the gate list the port runs
+=================  ====  =========================================================
 
 10.2 Selection
 --------------
@@ -2320,29 +2695,46 @@ the queue manager has already cleared the dequeued queue's ``tq_nonempty``
 bit when the next selection looks at it. When ``enable`` is deasserted, no
 selection is made and a pending request is withdrawn.
 
+Class t of port p (queue q = p * 8 + t) is eligible in cycle c when all of
+the following hold.
+
+* ``tq_nonempty[q]`` is asserted in c.
+* Its gate admits it in c (10.7).
+* If its algorithm is CBS, its credit held in c is 0 or more (10.5).
+
 Port p is offered in cycle c when all of the following hold.
 
-* Some class t of p has ``tq_nonempty[p * 8 + t]`` asserted in c.
+* At least one class of p is eligible in c.
 * The outstanding count O(p) held during cycle c - 1 is below
   ``csr.port[p].byte_limit`` as read in c - 1. A limit of 0 keeps the port
   from ever being offered.
-* No dequeue of port p was accepted in cycles c - 3, c - 2 or c - 1. This
-  covers the latency of the outstanding count.
+* No dequeue of p was accepted in cycles c - 3, c - 2 or c - 1. When the
+  gate view of p in c is in the run state (10.7), no dequeue of p was
+  accepted in cycles c - 8 to c - 1 either. These cover the latency of the
+  outstanding count, the credits and the nanosecond projection.
 
-The offered port p is given with its highest class t whose queue shows a
-head in c. Among the offered ports, the winner is the first in the order
-w + 1, w + 2, ... (modulo the number of ports), where w is the winner of the
-previous selection. After reset the order starts at port 0.
+The offered port p is given with one class, chosen in the following order
+of precedence.
+
+1. The gates, the credits and ``tq_nonempty`` decide which classes are
+   eligible. An ineligible class is never offered.
+2. The highest eligible class whose algorithm is strict priority or CBS.
+   The two algorithms share one priority order by class number.
+3. When no such class is eligible, the DRR class chosen by 10.6 among the
+   eligible DRR classes. DRR classes are served only when no strict or CBS
+   class is eligible.
+
+Among the offered ports, the winner is the first in the order w + 1, w + 2,
+... (modulo the number of ports), where w is the winner of the previous
+selection. After reset the order starts at port 0.
 
 10.3 Frame lengths
 ------------------
 
-Two lengths are formed from the head record of every dequeued frame. Its
-length L includes the FCS. The edited length E is the frame length after the
-port's tag change, and the wire length W adds the 20 bytes of preamble,
-start delimiter and inter-frame gap. The edit mode is read from
-``csr.port[p].edit_mode`` in the cycle after the acceptance. The following
-table gives E.
+Two lengths are formed from the head record of a frame. Its length L includes
+the FCS. The edited length E is the frame length after the port's tag change,
+and the wire length W adds the 20 bytes of preamble, start delimiter and
+inter-frame gap. The following table gives E.
 
 ===============  ==============  ====================
 Edit mode        Tag present     Edited length E
@@ -2354,10 +2746,14 @@ Strip            no              L
 Strip            yes             max(L - 8, 64)
 ===============  ==============  ====================
 
-An edit mode value of 3 is treated as transparent. W = E + 20.
+An edit mode value of 3 is treated as transparent. W = E + 20. For a
+dequeued frame the edit mode is read from ``csr.port[p].edit_mode`` in the
+cycle after the acceptance, and this W is the one charged to credits and
+deficits and added to both projections. The gate check of a waiting head
+(10.7) forms W with the edit mode of the cycle in which it checks.
 
-10.4 Outstanding bytes
-----------------------
+10.4 Outstanding bytes and projected wire-free times
+----------------------------------------------------
 
 Each port keeps an outstanding count O(p) of 17 bits, which is 0 after
 reset. For a dequeue of port p accepted in cycle H, E is added in cycle
@@ -2375,32 +2771,328 @@ covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
 rate with 64-byte frames and a packet-buffer latency of 64 cycles
 (``top_line_rate_latency``, ``make test``).
 
-10.5 Projected wire-free time
------------------------------
-
 Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
 bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
 F(p) is called stale in a cycle when its integer part minus ``now``, taken
 modulo 2^32, is 2^30 or more. This covers a time behind local time and a
 time left far ahead of it by reset or a time load.
 
-The wire duration of a frame is D = W * ``csr.port[p].ticks_per_byte``, an
-exact product in ticks with 16 fraction bits, computed with the rate read in
+The wire duration of a frame in ticks is D = W * ``csr.port[p].ticks_per_byte``,
+an exact product with 16 fraction bits, computed with the rate read in
 cycle H + 2. For a dequeue of port p accepted in cycle H, the base B is F(p)
 as held in cycle H + 4, or ``now`` of cycle H + 4 with a zero fraction when
 F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
 other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
 fraction, so F(p) never falls behind local time by more than one cycle.
 
-10.6 Rules for the user
------------------------
+Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
+synchronized time, 32 bits compared modulo 2^32 with the low word of
+``sync_time`` (written s below). Its value is 0 after reset. The gates use
+G(p), and a frame's nanosecond duration is
+N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
+the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
+For a dequeue accepted in cycle H, G(p) equals max(G(p) as held in cycle
+H + 4, A) + N from cycle H + 6, where A is the start time that the gate check
+formed for the port in the selection that led to the dequeue (10.7). The
+maximum is taken modulo 2^32. G(p) is stale in cycle k when G(p) minus s of
+cycle k, modulo 2^32, is 2^30 or more, and in every cycle without an update a
+stale G(p) is set to s of that cycle. G(p) is kept while ``sync_time_valid``
+is low, and it is updated the same way.
 
-The queue manager must deassert ``tq_nonempty`` of a queue in the cycle
-after it accepts a dequeue of that queue, and keep it deasserted until the
-queue's next head is loaded. ``tq_head`` is read only while ``tq_nonempty``
-is asserted, in the cycle of the acceptance. Assertions in the unit check
-that no queue is dequeued twice without its ``tq_nonempty`` bit having been
-seen deasserted in between, and that O(p) never goes below 0.
+10.5 Credit-based shapers
+-------------------------
+
+A CBS class has a credit C in bytes, a signed number with 18 integer and 16
+fraction bits, which is 0 after reset. Its parameters come from its TBL_SHAPER
+entry in the active bank (``csr.active_bank``): the idle slope I in bytes per
+tick (unsigned Q8.16), hi_credit H and lo_credit L in whole bytes (unsigned,
+16 bits each). The credit accrues whenever local time advances, whether or
+not the port transmits, and a dequeued frame is charged its whole wire length
+W at once. This is the 802.1Q credit rule (IEEE 802.1Q, clause 8.6.8.2)
+integrated over each frame. The send slope is not a separate parameter. Over
+the wire time of a frame the credit falls by W minus the idle accrual of that
+time, which equals the send slope (idle slope minus port rate) integrated
+over that time.
+
+A class is backlogged in cycle k when ``tq_nonempty[q]`` is asserted in k or
+a dequeue of q was accepted in k - 1, k - 2 or k - 3. Local time advances in
+cycle k when ``now`` of cycle k differs from ``now`` of cycle k - 1. In every
+cycle k the credit of a CBS class is updated in two steps, and the result is
+the credit held in cycle k + 1.
+
+1. Accrual. With a = I when local time advances in k and a = 0 otherwise:
+   if the class is backlogged, C1 = min(C + a, H). If not and C is below 0,
+   C1 = min(C + a, 0). Otherwise C1 = 0.
+2. Charge. If a dequeue of q was accepted in cycle k - 2, C2 = max(C1 - W, -L).
+   Otherwise C2 = C1.
+
+A class whose algorithm in the active bank is not CBS holds C = 0. The
+credit is compared with 0 for eligibility in the cycle in which it is held,
+and the charge of a dequeue is seen by every selection from H + 3.
+
+The long-run rate of a CBS class follows its idle slope. Take an interval in
+which the class stays backlogged, its credit never reaches H, L is at least
+the largest W, and the class is not held by its gate, by higher classes or by
+the byte limit for more than the time its credit needs to reach 0. Then the
+wire bytes S dequeued from the class and the number of ticks T in the
+interval satisfy abs(S - I * T) <= H + W_max, with W_max the largest wire length
+in the interval. For example a class of 64-byte frames on an insert-mode port
+(W = 92) with I = 0.5 bytes per tick and a fast MAC is dequeued exactly once
+every 184 ticks (``tx_select_cbs_insert``, ``make test``).
+
+10.6 Deficit round robin
+------------------------
+
+The DRR classes of a port share one level below the strict and CBS classes.
+Each DRR class has a deficit D in bytes, a signed 18-bit integer that
+saturates at -2^17 and 2^17 - 1, and each port has a pointer r to the class
+it serves, both 0 after reset. The quantum Q (unsigned, 16 bits) comes from
+the class's TBL_SHAPER entry in the active bank.
+
+When port p offers a DRR class in cycle c, the class is chosen as follows.
+If class r is an eligible DRR class and D(r) is 0 or more, class r is offered
+and the offer is not a visit. Otherwise the offered class n is the first
+eligible DRR class in the order r + 1, r + 2, ..., r + 8 (modulo 8, so r
+itself comes last), and the offer is a visit.
+
+A dequeue of a DRR class n accepted in cycle H updates the port as follows.
+
+* If the offer was a visit, r becomes n in cycle H + 1 and D(n) becomes
+  D(n) + Q(n).
+* In cycle H + 2 the frame's wire length is subtracted, so D(n) becomes
+  D(n) - W from cycle H + 3.
+
+In every cycle in which a DRR class is not backlogged (10.5), its deficit is
+set to 0. A class whose algorithm is not DRR holds D = 0.
+
+When every quantum is at least the largest wire length, a visited class
+always starts with a deficit of 0 or more and sends at least one frame per
+visit. Over R complete rounds in which a set of DRR classes stays
+backlogged and eligible, the wire bytes of class n are R * Q(n) within one
+largest wire length plus Q(n). For example two classes with quanta of 1,000
+and 3,000 bytes share the port's DRR bandwidth 1 to 3 (``tx_select_drr``,
+``make test``). A quantum smaller than the largest wire length still gives
+one frame per visit, so shares then follow frame counts rather than quanta.
+
+10.7 Time-aware gates
+---------------------
+
+Every port runs a gate control list on synchronized time. A list has 1 to 16
+entries (last_entry + 1 = n). Entry i holds a gate-state mask, whose bit t
+opens the gate of class t, and an interval in nanoseconds. A cycle of the
+list starts at time T0 and lasts the cycle time. Entry i (for i < n - 1) ends
+at its start plus its interval, and the next entry starts there. The last
+entry ends at the end of the cycle (T0 + cycle time), whatever its interval,
+and the next cycle starts at that time. Times below are 64-bit nanoseconds
+for the start of a list, and 32-bit values compared modulo 2^32 with the low
+word s of ``sync_time`` once a list runs.
+
+Each port's gate engine is in one of three states, with the bank b that it
+uses.
+
+=====  ==========================================================================
+State  Behaviour
+=====  ==========================================================================
+idle   No list runs. b follows ``csr.active_bank`` with one cycle of delay.
+       When the list of bank b is enabled and ``sync_time_valid`` is
+       asserted, the engine enters wait with start time T0 = base_time of b.
+wait   Entry 0 of bank b is fetched. When ``sync_time`` (64 bits) is T0 or
+       later and entry 0 is known, the engine enters run with entry 0 as the
+       current entry. A change of ``csr.active_bank`` returns it to idle.
+run    The current entry and its end time E set the gates. When s reaches E
+       (modulo 2^32) and the following entry is known, that entry becomes
+       current.
+=====  ==========================================================================
+
+In every state, ``sync_time_valid`` low returns the engine to idle. In the
+idle and wait states the gates take the port's hold_mask of bank b and no
+guard band applies. ``gate_bank[p]`` is b.
+
+Entering an entry fetches the entry that follows it from the list RAM. After
+entry i < n - 1 the next entry is i + 1 of the same bank. After the last
+entry the next entry is entry 0 of a new cycle, and its bank b' is
+``csr.active_bank`` in the cycle in which the port entered the last entry.
+The new cycle starts at the end of the old one and lasts the cycle time of b'.
+When the list of b' is disabled, the engine returns to idle at the end of the
+old cycle instead. A new list therefore takes effect at the next cycle
+start, and a port's base_time is used only when the port leaves idle. The
+engine leaves idle again at once if the active bank's list is enabled.
+
+The list RAM is shared by all ports and is read once per entry change.
+Fetches take every second cycle of the RAM, one port at a time in round-robin
+order, so the following entry is known at most 2 * CFG.ports + 6 cycles
+after the entry change (38 cycles in the large build, about 80 ns). An entry
+that ends before the entry after it is known stays current until then, while
+the guard band keeps every class of it from starting a frame that ends after
+its end time. The time base of the next entries is not shifted by such a
+delay.
+
+A start time in the past is allowed up to 2^30 ns. The engine then enters run
+at once and steps through the entries already past, one per fetch, and every
+gate check against a past end time fails until it has caught up.
+
+10.7.1 Gate check and guard band
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A class is admitted by its gate in cycle c when the gate view of its port in
+c, which is the engine state of cycle c - 4, allows it:
+
+* In the idle and wait states, when bit t of hold_mask is set.
+* In the run state, when bit t of the current entry's mask is set,
+  ``tq_nonempty[q]`` was also asserted in c - 1, and the head W formed in
+  cycle c - 1 is at most the budget of the class formed in c - 1.
+
+The budget of a class is formed from the engine state X of cycle c - 4 and
+s of cycle c - 4, as follows.
+
+1. The start time A = max(G(p) of cycle c - 3, s + lead), modulo 2^32, with
+   lead the port's value of bank b.
+2. The close time is the end of the entry after the current one when that
+   entry is known, has bit t set, and is not a return to idle. Otherwise it
+   is the end E of the current entry. A window that continues past the
+   entry after the current one is therefore seen as closing at the end of
+   that entry.
+3. The remaining time R = close - A modulo 2^32, taken as 0 when bit 31 is
+   set and as 65,535 when above 65,535.
+4. The budget is min(floor(R * bytes_per_ns / 2^12), 65,535) bytes, with
+   bytes_per_ns the port's unsigned Q4.12 value of bank b.
+
+The selection records A of the offered port, and a dequeue uses it in G(p)
+(10.4). When bytes_per_ns * ns_per_byte / 2^28 is at most 1, every frame that
+passes the check has a projected end A + N at or before the close time. The
+guard band is therefore exact for the projection. Frames on the wire also end
+in their window when the projection is not early, which requires lead to
+cover the loop from the selection to the MAC's first byte plus 9 cycles of
+selection latency, and the MAC to send at the port's line rate. The reset
+values are 0.8 ns per byte (ns_per_byte 0x00_CCCC) with 1.25 bytes per ns
+(0x1400) in the large build, and 3.2 ns per byte (0x03_3333) with 0.3125
+bytes per ns (0x0500) in the small build.
+
+10.8 Tables
+-----------
+
+Both tables are banked. Writes and reads use the bank in ``tbl_req.bank``.
+Selection and credits use the active bank ``csr.active_bank``, and a gate
+engine uses its own bank b. The unit answers a request with table_id
+TBL_SHAPER or TBL_GATE and leaves ``tbl_rsp`` at 0 for every other table.
+
+A request is taken in the first cycle in which ``tbl_req.valid`` is asserted
+for one of the two tables and no earlier request is in progress.
+``tbl_rsp.done`` is asserted for one cycle, 3 cycles after the request was
+taken. A read returns the entry with every unused bit 0, and a write returns
+``rdata`` = 0. A write to an index outside the table is ignored and a read of
+such an index returns 0. Both are answered as usual.
+
+The TBL_SHAPER index is p * 8 + t for port p and class t, up to
+CFG.ports * 8 - 1. The entry is placed as follows. Every field is 0 after
+reset, so every class starts as strict priority.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+algorithm         [1:0]        TBL_DATA[0] [1:0]       0 strict, 1 CBS, 2 DRR,
+                                                       3 strict
+idle_slope        [55:32]      TBL_DATA[1] [23:0]      Bytes per tick, Q8.16
+hi_credit         [79:64]      TBL_DATA[2] [15:0]      Bytes
+lo_credit         [95:80]      TBL_DATA[2] [31:16]     Bytes, credit floor -L
+quantum           [111:96]     TBL_DATA[3] [15:0]      Bytes
+================  ===========  ======================  ========================
+
+The TBL_GATE index is p * 32 + k. Indexes k = 0 to 15 hold the list entries,
+index k = 16 the schedule and index k = 17 the port timing. Every other k is
+outside the table. The list entries are placed as follows. They are not
+cleared at reset, and each must be written before a list that uses it is
+enabled.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Meaning
+================  ===========  ======================  ========================
+mask              [7:0]        TBL_DATA[0] [7:0]       Bit t opens class t
+interval          [63:32]      TBL_DATA[1] [31:0]      Nanoseconds
+================  ===========  ======================  ========================
+
+The schedule entry (k = 16) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+base_time         [63:0]       TBL_DATA[1:0]           0, nanoseconds
+cycle_time        [95:64]      TBL_DATA[2] [31:0]      0, nanoseconds
+last_entry        [99:96]      TBL_DATA[3] [3:0]       0, list of 1 entry
+list_enable       [100]        TBL_DATA[3] [4]         0, list disabled
+================  ===========  ======================  ========================
+
+The port timing entry (k = 17) is placed as follows.
+
+================  ===========  ======================  ========================
+Field             Entry bits   Window word, bits       Reset
+================  ===========  ======================  ========================
+hold_mask         [7:0]        TBL_DATA[0] [7:0]       0xFF, all gates open
+lead              [47:32]      TBL_DATA[1] [15:0]      0, nanoseconds
+ns_per_byte       [87:64]      TBL_DATA[2] [23:0]      build value (10.7.1)
+bytes_per_ns      [111:96]     TBL_DATA[3] [15:0]      build value (10.7.1)
+================  ===========  ======================  ========================
+
+10.9 Operations that meet
+-------------------------
+
+Operations in one cycle are resolved as follows.
+
+* A table write to TBL_SHAPER or to the schedule or port timing of TBL_GATE
+  takes effect in the cycle after it is taken. A selection, credit or
+  deficit update or gate engine step in the cycle in which it is taken uses
+  the old value, and every later one uses the new value.
+* A table write of a list entry and a fetch never meet on the RAM, because
+  table accesses take the cycles that fetches leave free. A fetch issued
+  after the write's ``done`` returns the new entry. A fetch issued between
+  the request and ``done`` may return either.
+* A swap (``csr.active_bank`` inverted) during a table operation leaves the
+  operation on the bank it was issued with. Selection, credits and deficits
+  use the new active bank from the cycle after the swap. Credits and
+  deficits are kept across the swap, and the new H, L and Q apply from that
+  cycle.
+* An acceptance and a charge of one DRR class in one cycle (a visit of a
+  class still being charged for its previous frame) cannot occur, because a
+  port is not offered within 3 cycles of its last acceptance.
+
+10.10 Reset
+-----------
+
+While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
+Reset sets every credit, deficit, pointer, outstanding count and projection
+to 0, every gate engine to idle with b = 0, and every table field to its reset
+value. The list RAM is not cleared. The first table request can be taken in
+the first cycle after ``rst_n`` rises.
+
+10.11 Rules for the user
+------------------------
+
+The following rules must hold.
+
+* The queue manager deasserts ``tq_nonempty`` of a queue in the cycle after
+  it accepts a dequeue of that queue and keeps it deasserted until the
+  queue's next head is loaded. ``tq_head`` is read while ``tq_nonempty`` is
+  asserted. Assertions in the unit check that no queue is dequeued twice
+  without its ``tq_nonempty`` bit having been seen deasserted in between, and
+  that O(p) never goes below 0.
+* A request is accepted within 2 cycles of being shown, as the queue manager
+  does. A longer wait lets time pass after the gate check.
+* Software writes only the shadow bank. A write to the bank in use applies at
+  once, mid-cycle for a running gate list.
+* ``sync_time`` advances by less than 2^20 ns per cycle and never steps back
+  while ``sync_time_valid`` is asserted. A step is made with
+  ``sync_time_valid`` low for at least one cycle, which restarts every list
+  at its base time.
+* cycle_time is below 2^30 ns. Every interval, and the last entry's share of
+  the cycle, is at least 128 ns, so the following entry is known before the
+  current one ends. The intervals of entries 0 to n - 2 add up to less than
+  the cycle time.
+* bytes_per_ns * ns_per_byte / 2^28 is at most 1.
+* A CBS class needs lo_credit of at least the largest wire length, or a
+  large frame's charge is cut at -L and the class sends above its slope.
+  idle_slope must be below the port's rate in bytes per tick.
+* A DRR quantum of at least the largest wire length (1,550 bytes for a
+  1,522-byte frame in insert mode) makes the shares follow the quanta.
 
 11. Egress editor
 =================
@@ -2650,3 +3342,169 @@ job accepted after reset, and the first output beat after reset starts a new
 frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
 after ``rst_n`` rises.
 
+
+12. Statistics
+==============
+
+The statistics unit (cht_stats) counts events that it observes at the
+boundaries of the other units and keeps the counts in RAMs. Each writing
+path has RAMs of its own, so no counter RAM is asked for two updates in one
+cycle. Software reads and writes the counters through the table window
+(3.6) as tables 8, 9 and 10. Every counter is an unsigned number that wraps
+to 0 at 2^width, so software takes the difference of two reads modulo
+2^width.
+
+12.1 Counters
+-------------
+
+The counters and the events that increment them are listed in the following
+table. A handshake is a cycle in which valid and ready are both high.
+
+==================  ============  ===========================================
+Counter             Increment     Event
+==================  ============  ===========================================
+Admitted frames     1             Admission event (``admit_valid``) with
+                                  admitted = 1 and stream_valid = 1, entry
+                                  ``admit.stream``
+Admitted bytes      admit.length  The same event
+Marked frames       1             The same event with marked = 1
+Dropped frames      1             Handshake on the block's discard port with
+                                  stream_valid = 1, entry ``discard.stream``,
+                                  whatever the reason
+Enqueued            1             Admission event with admitted = 1 and
+                                  shaped = 1, entry ``admit.sq``
+Released            1             Release handshake between calendar and
+                                  queue manager, entry ``release_entry.sq``
+Late tags           1             Late event of the regulator (``late_valid``),
+                                  entry ``late_sq``
+Hold re-checks      1             Head check answer with pass = 0
+                                  (``check_rsp_valid``), entry
+                                  ``check_rsp.sq``
+Dequeued frames     1             Job handshake between queue manager and
+                                  editors, entry job.port * 8 +
+                                  job.traffic_class
+Dequeued bytes      job.length    The same handshake
+==================  ============  ===========================================
+
+An event whose stream is CFG.streams or more is not counted. A refused
+admission (admitted = 0) counts only as a dropped frame, when its discard
+leaves the block. A discard of any reason, including head expiry, counts
+once, in the cycle of its handshake on the discard port. Frame lengths are
+the descriptor lengths in bytes, including the FCS and without the delay tag.
+Late events and hold re-checks come from the regulator and the meter engine,
+so these counters stay at 0 in a build without those units.
+
+12.2 Table entries
+------------------
+
+Each object has one entry of 128 bits, so one table read returns all its
+counters together. The entry layouts are given in the following table.
+Reserved bits read as 0 and are ignored by writes.
+
+==============  =======  =============  ===========  ======================
+Table           Index    Entry bits     Width        Counter
+==============  =======  =============  ===========  ======================
+TBL_STAT_ADMIT  stream   [31:0]         32           Admitted frames
+TBL_STAT_ADMIT  stream   [71:32]        40           Admitted bytes
+TBL_STAT_ADMIT  stream   [99:72]        28           Marked frames
+TBL_STAT_ADMIT  stream   [127:100]      28           Dropped frames
+TBL_STAT_SQ     sq       [31:0]         32           Enqueued
+TBL_STAT_SQ     sq       [63:32]        32           Released
+TBL_STAT_SQ     sq       [95:64]        32           Late tags
+TBL_STAT_SQ     sq       [127:96]       32           Hold re-checks
+TBL_STAT_TQ     tq       [31:0]         32           Dequeued frames
+TBL_STAT_TQ     tq       [79:32]        48           Dequeued bytes
+TBL_STAT_TQ     tq       [127:80]       reserved
+==============  =======  =============  ===========  ======================
+
+The tables have CFG.streams, shaper_queues(CFG) and tx_queues(CFG) entries
+(4,096, 1,024 and 128 in the large build, 1,024, 256 and 64 in the small
+build). Shaper queue sq and transmission queue tq are numbered as in sections
+7 and 8.
+
+The widths are chosen so that no counter wraps in less than about one second
+at the highest sustained rate of its event, which is one event per two-cycle
+slot for every counter of frames (240 M per second), and 20 GB per second of
+admitted or dequeued bytes in the large build. The shortest wrap times are
+then 1.1 s for marked and dropped frames, 8.9 s for hold re-checks at one per
+cycle, 17.9 s for the other frame counters and 55 s for admitted bytes.
+Software must read every entry it follows at least once in each such
+interval.
+
+12.3 Ports
+----------
+
+The ports of cht_stats are listed in the following table. All are
+synchronous to ``clk``. Every event input is a one-cycle pulse that the top
+forms from the handshake or event named in 12.1, so the unit never holds a
+ready low and never stalls the datapath.
+
+=================  ====  ===================  ===================================
+Port               Dir   Type                 Function
+=================  ====  ===================  ===================================
+clk, rst_n         in                         Core clock and reset
+init_done          out   1                    Counters cleared, tables served
+admit_valid        in    1                    Admission event
+admit              in    cht_admit_event_t    Admission decision
+drop_valid         in    1                    Handshake on the discard port
+drop               in    cht_discard_t        Discard record of that handshake
+release_valid      in    1                    Release handshake
+release_sq         in    sq_t                 Shaper queue of the release
+late_valid         in    1                    Late event of the regulator
+late_sq            in    sq_t                 Shaper queue of the late frame
+recheck_valid      in    1                    Head check answer with pass = 0
+recheck_sq         in    sq_t                 Shaper queue of the held head
+job_valid          in    1                    Job handshake
+job                in    cht_job_t            Job of that handshake
+tbl_req, tbl_rsp   in,   table bus            Tables 8, 9 and 10
+                   out
+=================  ====  ===================  ===================================
+
+12.4 Update rate
+----------------
+
+Every path takes one event in every cycle without loss, which covers the
+discard port, releases, head check answers and jobs at one per cycle and
+admission events at one per slot. Events of different paths never meet on a
+RAM, so all events of one cycle are counted, including several events on one
+entry. The paths whose events can come in every cycle keep each counter in
+two RAMs (lanes) and add the two values when the entry is read. The
+admission path, whose events come at most once per slot, has one RAM.
+
+12.5 Table access
+-----------------
+
+The unit answers requests with table_id 8, 9 or 10 and leaves ``tbl_rsp`` at
+0 for every other table. It takes a request in the first cycle in which it
+is valid, initialization has ended and no earlier request is in progress,
+and it asserts ``tbl_rsp.done`` for one cycle at most 8 cycles after
+``tbl_req.valid`` rose. Table requests never wait for traffic and never delay
+an event, so a run-time APB read of a counter waits at most 8 core cycles
+longer than a read of a table that is not busy.
+
+A read returns the entry in ``rdata`` with reserved bits 0. It counts every
+event that occurred before the cycle in which ``tbl_req.valid`` rose and no
+event that occurred after ``done``. An event in between may or may not be
+counted, and the counters of one entry may be taken in different cycles of
+that window. Because TBL_DATA is loaded with the whole entry at ``done``,
+the four APB reads of TBL_DATA return one snapshot, and a wide counter is
+never torn between two reads. Reads do not clear the counters.
+
+A write loads every counter of the entry with its field of ``wdata``. An
+event of that entry that occurs between the rise of ``tbl_req.valid`` and
+``done`` is either added to the written value or lost. Events before the
+rise are overwritten, and events after ``done`` are added. A write answers
+with ``rdata`` = 0. A read or write of an index of the table size or more is
+answered as usual, and the read returns 0 while the write changes nothing.
+
+12.6 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
+``rst_n`` rises the unit writes 0 into one index of every counter RAM per
+cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
+cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
+in the large build and 1,025 in the small build). The block's init_done
+includes it. Events are not counted before ``init_done``, which the block
+guarantees by closing its ports until its own init_done. Table requests wait
+until ``init_done``. An APB reset alone leaves the counters unchanged.

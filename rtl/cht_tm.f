@@ -18,6 +18,9 @@ rtl/meter/cht_meter_pkg.sv
 rtl/meter/cht_meter_lane.sv
 rtl/meter/cht_meter_datapath.sv
 rtl/meter/cht_meter.sv
+rtl/regulator/cht_damper.sv
+rtl/regulator/cht_regulator_state.sv
+rtl/regulator/cht_regulator.sv
 rtl/qm/cht_qm_pkg.sv
 rtl/qm/cht_qm_free_list.sv
 rtl/qm/cht_qm_admit.sv

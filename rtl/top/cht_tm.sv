@@ -80,32 +80,34 @@ module cht_tm
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
   cht_tbl_rsp_t              tbl_rsp_meter;
+  cht_tbl_rsp_t              tbl_rsp_regulator;
   cht_tbl_rsp_t              tbl_rsp_qm;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
   time_t                     lookahead;
 
-  // Taken by the regulator expiry sweep, which this release does not contain
+  // The regulator sweeps every idle slot, so no unit counts ticks
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      tick;
-  logic                      time_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                      time_loaded;
   time_t                     capture_local;
   logic         [SYNC_W-1:0] capture_sync;
   logic                      capture_sync_valid;
 
   logic                      filter_init_done;
   logic                      meter_init_done;
+  logic                      regulator_init_done;
   logic                      qm_init_done;
   logic                      init_done;
   count_t                    free_count;
 
-  assign init_done = filter_init_done && meter_init_done && qm_init_done;
+  assign init_done = filter_init_done && meter_init_done && regulator_init_done && qm_init_done;
 
   cht_regs #(
       .CFG   (CFG),
-      .TABLES(16'h002D)
+      .TABLES(16'h086F)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -151,8 +153,10 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_meter.done | tbl_rsp_qm.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_meter.rdata | tbl_rsp_qm.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_meter.done | tbl_rsp_regulator.done
+                  | tbl_rsp_qm.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_meter.rdata | tbl_rsp_regulator.rdata
+                  | tbl_rsp_qm.rdata;
   end
 
   // ===========================================================================
@@ -244,37 +248,79 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Regulators and dampers
+  // ===========================================================================
+
+  logic     regulator_enq_valid;
+  logic     regulator_enq_ready;
+  enq_t     regulator_enq;
+  logic     regulator_discard_valid;
+  logic     regulator_discard_ready;
+  discard_t regulator_discard;
+
+  // Late events are counted by the statistics unit, not present in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     late_valid;
+  sq_t      late_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cht_regulator #(
+      .CFG      (CFG),
+      .enq_t    (enq_t),
+      .discard_t(discard_t)
+  ) u_regulator (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .time_loaded  (time_loaded),
+      .init_done    (regulator_init_done),
+      .in_valid     (meter_enq_valid),
+      .in_ready     (meter_enq_ready),
+      .in           (meter_enq),
+      .out_valid    (regulator_enq_valid),
+      .out_ready    (regulator_enq_ready),
+      .out          (regulator_enq),
+      .discard_valid(regulator_discard_valid),
+      .discard_ready(regulator_discard_ready),
+      .discard      (regulator_discard),
+      .late_valid   (late_valid),
+      .late_sq      (late_sq),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_regulator)
+  );
+
+  // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
 
-  logic                         qm_discard_valid;
-  logic                         qm_discard_ready;
-  discard_t                     qm_discard;
+  logic                          qm_discard_valid;
+  logic                          qm_discard_ready;
+  discard_t                      qm_discard;
 
-  logic                         cal_update_valid;
-  cht_cal_update_t              cal_update;
-  logic                         cal_pop_valid;
-  logic                         cal_pop_ready;
-  cht_cal_pop_t                 cal_pop;
-  logic                         release_valid;
-  logic                         release_ready;
-  cht_release_t                 release_entry;
+  logic                          cal_update_valid;
+  cht_cal_update_t               cal_update;
+  logic                          cal_pop_valid;
+  logic                          cal_pop_ready;
+  cht_cal_pop_t                  cal_pop;
+  logic                          release_valid;
+  logic                          release_ready;
+  cht_release_t                  release_entry;
 
 
-  logic            [NUM_TQ-1:0] tq_nonempty;
-  cht_tx_rec_t     [NUM_TQ-1:0] tq_head;
-  logic                         dequeue_valid;
-  logic                         dequeue_ready;
-  cht_dequeue_t                 dequeue;
+  logic             [NUM_TQ-1:0] tq_nonempty;
+  cht_tx_rec_t      [NUM_TQ-1:0] tq_head;
+  logic                          dequeue_valid;
+  logic                          dequeue_ready;
+  cht_dequeue_t                  dequeue;
 
-  logic                         job_valid;
-  logic                         job_ready;
-  job_t                         job;
+  logic                          job_valid;
+  logic                          job_ready;
+  job_t                          job;
 
   // Feeds statistics and the bank swap, which are not merged yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             admit_valid;
-  cht_admit_event_t                 admit;
+  logic                          admit_valid;
+  cht_admit_event_t              admit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cht_qm #(
@@ -290,9 +336,9 @@ module cht_tm
       .now             (now),
       .init_done       (qm_init_done),
       .free_count      (free_count),
-      .enq_valid       (meter_enq_valid),
-      .enq_ready       (meter_enq_ready),
-      .enq             (meter_enq),
+      .enq_valid       (regulator_enq_valid),
+      .enq_ready       (regulator_enq_ready),
+      .enq             (regulator_enq),
       .discard_valid   (qm_discard_valid),
       .discard_ready   (qm_discard_ready),
       .discard         (qm_discard),
@@ -417,17 +463,20 @@ module cht_tm
   // Discards
   // ===========================================================================
 
-  localparam int DISCARD_SOURCES = 3;
+  localparam int DISCARD_SOURCES = 4;
 
   logic     [DISCARD_SOURCES-1:0] discard_source_valid;
   logic     [DISCARD_SOURCES-1:0] discard_source_ready;
   discard_t [DISCARD_SOURCES-1:0] discard_source;
 
-  assign discard_source_valid = {qm_discard_valid, meter_discard_valid, filter_discard_valid};
-  assign discard_source       = {qm_discard, meter_discard, filter_discard};
+  assign discard_source_valid = {
+    qm_discard_valid, regulator_discard_valid, meter_discard_valid, filter_discard_valid
+  };
+  assign discard_source = {qm_discard, regulator_discard, meter_discard, filter_discard};
   assign filter_discard_ready = discard_source_ready[0];
-  assign meter_discard_ready  = discard_source_ready[1];
-  assign qm_discard_ready     = discard_source_ready[2];
+  assign meter_discard_ready = discard_source_ready[1];
+  assign regulator_discard_ready = discard_source_ready[2];
+  assign qm_discard_ready = discard_source_ready[3];
 
   cht_stream_mux #(
       .SOURCES(DISCARD_SOURCES),
