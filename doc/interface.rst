@@ -1577,17 +1577,17 @@ A slot whose record is not a shaped frame (an empty slot or an unshaped
 frame) is an idle slot for the state memories. Each idle slot is given to a
 pending TBL_REG_STATE read or to one sweep visit. A sweep visit checks BET of
 one regulator and GE of one shaper queue, stepping through BET indexes 0 to
-CFG.streams - 1 and GE indexes 0 to SQ - 1 in turn. When 256 slots have gone
-by without a sweep visit, the next idle slot is a sweep visit, and the stage
-holds ``in_ready`` low in one phase 0 cycle, at most once in every four
-slots, until the visit is made. The same is done when a table read has waited
-64 slots. Under continuous load this costs at most one slot in 256.
+CFG.streams - 1 and GE indexes 0 to SQ - 1 in turn. When 16,384 slots have
+gone by without a sweep visit, the next idle slot is a sweep visit, and the
+stage holds ``in_ready`` low in one phase 0 cycle, at most once in every
+four slots, until the visit is made. The same is done when a table read has
+waited 64 slots. Under continuous shaped load the sweep therefore costs at
+most one slot in 16,384.
 
-Every stored time is therefore visited at least once in every
-CFG.streams x 262 slots, which is 2,146,304 cycles in the large build and
-536,576 cycles in the small build, less than 2^22 cycles in both. Because a
-tick is at least one cycle, no stored time is ever older than
-now - 2^30 - 2^22.
+Every stored time is visited at least once in every CFG.streams x 16,390
+slots, which is 134,266,880 cycles in the large build and 33,566,720 cycles
+in the small build, less than 2^28 cycles in both. Because a tick is at least
+one cycle, no stored time is ever older than now - 2^30 - 2^28.
 
 6.7 Time load
 -------------
@@ -1686,7 +1686,7 @@ range of section 1.7.
 * Local time is loaded only while no record is inside the stage, which the
   idle condition of section 3.3.3 gives once the stages ahead are empty.
 
-With these rules every stored time lies between now - 2^30 - 2^22 and
+With these rules every stored time lies between now - 2^30 - 2^28 and
 now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
 
 6.11 Verification
@@ -1706,6 +1706,8 @@ regulator_discard    Residence and nonconforming discards, state read back
 regulator_b2b        Back-to-back frames of one stream and one queue, one per
                      slot
 regulator_load       Time load between two bursts of one stream
+regulator_busy       20,000 shaped frames back to back, one slot taken by the
+                     sweep
 ===================  ==========================================================
 
 7. Queue manager

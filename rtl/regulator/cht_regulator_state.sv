@@ -53,7 +53,7 @@ module cht_regulator_state
   localparam int BET_ADDR_W = $clog2(REGULATORS);
   localparam int GE_ADDR_W = $clog2(QUEUES);
 
-  localparam int SWEEP_LIMIT = 256;  // slots without a sweep visit
+  localparam int SWEEP_LIMIT = 16384;  // slots without a sweep visit
   localparam int TABLE_LIMIT = 64;  // slots a table read may wait
   localparam int FORCE_SPACING = 4;  // slots between forced idle slots
 

@@ -175,8 +175,7 @@ module cht_regulator_tb;
   endtask
 
   task automatic table_access(table_e table_id, bit write, bit bank, int index,
-                              logic [TBL_DATA_W-1:0] wdata,
-                              output logic [TBL_DATA_W-1:0] rdata);
+                              logic [TBL_DATA_W-1:0] wdata, output logic [TBL_DATA_W-1:0] rdata);
     int unsigned waited;
     @(negedge clk);
     tbl_req          = '0;
@@ -190,7 +189,8 @@ module cht_regulator_tb;
     do begin
       @(posedge clk);
       waited++;
-      if (waited > TABLE_BOUND) fail($sformatf("table %0d index %0d not answered", table_id, index));
+      if (waited > TABLE_BOUND)
+        fail($sformatf("table %0d index %0d not answered", table_id, index));
     end while (!tbl_rsp.done);
     rdata = tbl_rsp.rdata;
     @(negedge clk);
@@ -200,10 +200,10 @@ module cht_regulator_tb;
   task automatic write_regulator(int index, logic [RATE_W-1:0] rate, int burst, int residence);
     logic [TBL_DATA_W-1:0] entry;
     logic [TBL_DATA_W-1:0] readback;
-    entry                    = '0;
-    entry[RATE_W-1:0]        = rate;
-    entry[32+:BURST_W]       = BURST_W'(burst);
-    entry[64+:DURATION_W]    = DURATION_W'(residence);
+    entry                 = '0;
+    entry[RATE_W-1:0]     = rate;
+    entry[32+:BURST_W]    = BURST_W'(burst);
+    entry[64+:DURATION_W] = DURATION_W'(residence);
     table_access(TBL_REGULATOR, 1'b1, 1'b0, index, entry, readback);
     check(readback == '0, "regulator write returns rdata 0");
     table_access(TBL_REGULATOR, 1'b0, 1'b0, index, '0, readback);
@@ -259,15 +259,15 @@ module cht_regulator_tb;
     cht_discard_t want;
     cht_enq_t     record;
     check(dropped.size() != 0, $sformatf("frame %0d is discarded", handle));
-    record              = sent.pop_front();
-    want                = '0;
-    want.handle         = record.desc.handle;
-    want.stream_valid   = record.desc.stream_valid;
-    want.stream         = record.desc.stream;
-    want.reason         = reason;
+    record            = sent.pop_front();
+    want              = '0;
+    want.handle       = record.desc.handle;
+    want.stream_valid = record.desc.stream_valid;
+    want.stream       = record.desc.stream;
+    want.reason       = reason;
     check(int'(record.desc.handle) == handle, $sformatf("accepted frame %0d in order", handle));
-    check(dropped[0] == want, $sformatf("discard of %0d\n  got  %p\n  want %p", handle, dropped[0],
-                                        want));
+    check(dropped[0] == want, $sformatf(
+          "discard of %0d\n  got  %p\n  want %p", handle, dropped[0], want));
     void'(dropped.pop_front());
   endtask
 
@@ -278,11 +278,11 @@ module cht_regulator_tb;
   endtask
 
   task automatic expect_late(sq_t queues[$]);
-    check(late_seen.size() == queues.size(),
-          $sformatf("%0d late events, want %0d", late_seen.size(), queues.size()));
+    check(late_seen.size() == queues.size(), $sformatf(
+          "%0d late events, want %0d", late_seen.size(), queues.size()));
     foreach (queues[index]) begin
-      check(late_seen[index] == queues[index], $sformatf("late event %0d on queue %0d", index,
-                                                         late_seen[index]));
+      check(late_seen[index] == queues[index], $sformatf(
+            "late event %0d on queue %0d", index, late_seen[index]));
     end
     late_seen.delete();
   endtask
@@ -370,15 +370,15 @@ module cht_regulator_tb;
     send(record);  // late, E = t5
 
     // Ingress 3: link delay 100, t5 - t3 = 40, so A = tag + 140
-    now = 60000;
-    record = frame(16, 0, 0, 1, 2, 3, 1, 64, 60000);
+    now                     = 60000;
+    record                  = frame(16, 0, 0, 1, 2, 3, 1, 64, 60000);
     record.desc.rx_time     = 60000 - 40;
     record.desc.tag_present = 1'b0;
     record.desc.tag_delay   = '1;
     send(record);  // missing tag counts 0, A = 140, t7 = 64860
     now = 70000;
     record = frame(17, 0, 0, 1, 2, 3, 1, 64, 70000);
-    record.desc.rx_time   = 70000 - 40;
+    record.desc.rx_time = 70000 - 40;
     record.desc.tag_delay = 32'hFFFF_FFC0;
     send(record);  // sum saturates, late, E = t5
     now = 80000;
@@ -482,7 +482,7 @@ module cht_regulator_tb;
 
   // Back-to-back frames of one stream and of one queue, one per slot (DR-3)
   task automatic test_b2b();
-    cht_enq_t    burst[$];
+    cht_enq_t    burst [$];
     sq_t         queue;
     time_t       want;
     int unsigned first;
@@ -536,6 +536,35 @@ module cht_regulator_tb;
     foreach (accept_cycles[index]) begin
       check(accept_cycles[index] == accept_cycles[0] + 2 * index, "one frame per slot");
     end
+    accept_cycles.delete();
+    expect_drained();
+  endtask
+
+  // Shaped frames in every slot: the sweep takes one slot after 16,384
+  task automatic test_busy();
+    cht_enq_t    burst[$];
+    int unsigned gaps;
+    int unsigned frames;
+
+    frames = 20000;
+    now    = 600000;
+    for (int index = 0; index < frames; index++) begin
+      burst.push_back(frame(1000 + index, 0, 0, 0, 6, 2, 0, 64, 600000));
+    end
+    send_burst(burst);
+    settle();
+    for (int index = 0; index < frames; index++) begin
+      expect_pass(1000 + index, 600000);
+    end
+    gaps = 0;
+    for (int index = 1; index < frames; index++) begin
+      if (accept_cycles[index] != accept_cycles[index-1] + 2) begin
+        gaps++;
+        check(accept_cycles[index] == accept_cycles[index-1] + 4, $sformatf(
+              "intake gap of %0d cycles", accept_cycles[index] - accept_cycles[index-1]));
+      end
+    end
+    check(gaps == 1, $sformatf("%0d slots taken from %0d frames, want 1", gaps, frames));
     accept_cycles.delete();
     expect_drained();
   endtask
@@ -647,6 +676,7 @@ module cht_regulator_tb;
       "discard": test_discard();
       "b2b":     test_b2b();
       "load":    test_load();
+      "busy":    test_busy();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
