@@ -40,6 +40,9 @@ Shaper tail                1,024    1R1W  Enqueue and pop read, one write
 Stream occupancy           4,096    1R1W  Admission and free, one combined update
 Stream table, two banks    4,096    1RW   Pipeline read, table access
 Calendar head records      1,024    1R1W  Pop read, update write
+Bucket empty time          4,096    1RW   Frame or sweep read, write-back
+Group eligibility time     1,024    1RW   Frame or sweep read, write-back
+Regulator, two banks       4,096    1RW   Pipeline read, table access
 =========================  =======  ====  ===========================================
 
 2. Departures from the plan
@@ -107,3 +110,41 @@ past its delta, which defeats isolation when the misbehaving stream has no
 meter of its own. A damped frame whose bucket time is later than both its
 arrival and its damper time plus 2 ticks is discarded before any state
 update.
+
+2.6 Group eligibility for every shaped frame
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The plan took the group eligibility time only where a regulator was
+present, and left the order of keys along a shaper queue to the timestamps
+of the forwarding pipeline. Every shaped frame now reads and updates the
+group eligibility time of its queue, with or without a regulator or damper,
+so keys along a queue never decrease whatever the descriptors carry. The
+damper runs inside the regulator stage, so one stage owns every input of the
+eligibility time and the pipeline keeps one discard port per stage.
+
+2.7 One-slot state loop
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Back-to-back frames of one regulator or queue must see each other's state in
+the next slot, so the read-modify-write of BET and GE closes in two cycles.
+Everything that does not depend on the stored times is formed before the
+state read: the durations, the damper offset, and the differences of the
+frame's constants from its arrival t5. The first loop cycle makes one add per
+candidate (SET, BFT and GE as offsets from t5, and each candidate minus the
+burst gap). The second cycle makes one signed comparison per pair of
+candidates, two bits wider than a time, and selects the results. The result
+is forwarded to the next two slots, whose RAM reads were made before the
+write-back. Synthesis of the unit at 480 MHz closes the loop with positive
+slack (``make -C syn synth-unit UNIT=cht_regulator``).
+
+2.8 Sweep slots
+^^^^^^^^^^^^^^^
+
+The single-port state memories have no spare access in a slot that carries a
+regulated frame, so the expiry sweep uses slots without a shaped frame. At
+line rate such slots are frequent, because unshaped frames and the 0.8 %
+margin of the two-cycle slot leave them. Only after 16,384 slots without a
+visit does the stage take a slot at intake. A limit of 256 slots gave 2.006
+cycles per enqueue in a burst of 2,000 shaped frames (``make test``,
+top_throughput_regulated_large), against a target of 2.0.
+
