@@ -96,10 +96,50 @@ A meter untouched for longer than its ring      planned (meter engine)
 5. Choice of delta
 ------------------
 
-When the damper is present, the per-hop delta of each latency class is
-chosen from Equation 7 of the traffic damping paper, plus the transmission
-time of one port byte limit, because a frame can wait behind the bytes
-already handed to the MAC as well as behind one lower-priority frame.
+The per-hop delta of each latency class is the bound of Equation 7 of the
+traffic damping paper plus the transmission time of one port byte limit
+(PORT_BYTE_LIMIT, 192 bytes at reset), because a frame can wait behind the
+bytes already handed to the MAC as well as behind one lower-priority frame.
+Bursts and frame lengths are counted in wire bytes, which add 20 bytes of
+preamble, start delimiter and gap to each frame, so the shortest frame is 84
+wire bytes and the largest lower-priority frame is MAX_FRAME + 20. The sum is
+rounded up to whole ticks. The damper's upstream age also contains the link
+delay and the processing time, which the bound leaves out. Where a test
+varies them, both are added to delta at their largest.
+
+The values used by the tests are listed in the following table. The line
+rate r is in bytes per tick, the bursts and frames in wire bytes, and the
+times in ticks.
+
+=====================  ========  ======  =====  ===========  ============  ======  =====  =====  =====
+Test                   PRESCALE  r       Class  Equal        Higher        Lower   Eq. 7  Limit  delta
+                                                bursts       bursts, rate  frame
+=====================  ========  ======  =====  ===========  ============  ======  =====  =====  =====
+top_isolation_small    1         0.651   0      3 x 540      none          1,542   4,857  295    5,152
+top_isolation_small    1         0.651   1      540          1,620, 0.211  1,542   8,350  295    8,645
+top_three_hop_small    16        10.42   0      7 x 270      none          none    181.4  18.4   207
+=====================  ========  ======  =====  ===========  ============  ======  =====  =====  =====
+
+In the isolation test every stream has a contract of one 250-byte frame per
+3,840 ticks and a burst of two frames. Class 0 of the egress port holds three
+streams and class 1 one stream below them, and a best-effort flood supplies
+the largest lower-priority frame.
+
+The three-hop test follows the second topology of the paper's evaluation
+(section IV), in which the interfering streams share the links between the
+bridges with the observed stream and leave the last bridge by other ports.
+It takes the paper's 250-byte frames, inter-arrival times drawn uniformly
+from 240 to 260 us with every fifth frame skipped, and processing times drawn
+uniformly from 1 to 5 us. The paper's microseconds are used as ticks, and
+PRESCALE is set to 16, so a tick lasts 16 core cycles (33.3 ns) and the test
+runs 30 times faster than the paper's time. On a 2.5 Gb/s port of the small
+build a 270-byte wire frame then takes 26 ticks, and the seven streams of
+the busiest link load it to 73 %, against 85 % on the paper's last link.
+There is no lower-priority traffic, as in the paper's scenario. The bound
+for the busiest link is 181.4 ticks, the byte limit adds 18.4 ticks and the
+sum rounds up to 200 ticks. The link delay of 2 ticks and the largest
+processing time of 5 ticks give delta = 207 ticks, which every bridge uses
+on every port.
 
 6. Mutants
 ----------
