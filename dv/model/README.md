@@ -24,6 +24,7 @@ The files are listed in the following table.
 | cht_model_config.c | Register map, stream table, stream filter |
 | cht_model.c | Descriptor fates, admission, queue order, release and frame checks |
 | cht_model_edit.c | Egress editor and CRC-32 (zlib) |
+| cht_model_regulator.c | Token-bucket regulators, group eligibility times, dampers, expiry of stored times, regulator and damper tables |
 | cht_model_dpi.c | DPI-C entry points |
 | model.f | Verilator file list of the C sources and the zlib link flag |
 | test/ | Self-test against hand-worked examples |
@@ -74,6 +75,19 @@ the small build), so an admission in that time is judged against both the
 old and the new size.
 
 The questions behind these rules are kept in SPEC_QUESTIONS.md.
+
+Shaped frames pass the regulator stage in acceptance order, and the model
+works out the eligibility time of each one from the frames ahead of it. A
+frame that its meter drops never reaches the regulator, but a meter discard
+can be seen after a later frame of the stream has already been read. When
+the model needs an eligibility time while the meter verdict of an earlier
+frame is still open, it takes that frame as passed, and a meter discard of
+it that arrives afterwards is reported as a mismatch. The regulator and
+damper tables are read at the configuration in force when the descriptor
+was taken, so a table write under traffic is not judged. Stored times that
+have expired, or that were written before the last time load or core reset,
+read as now - 2^30 at the frame's acceptance, which gives the same outcome
+as the sweep of the specification.
 
 ## 4 Self-test
 
