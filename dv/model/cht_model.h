@@ -147,6 +147,7 @@ enum cht_verdict {
 };
 
 typedef struct {
+    int      enable;
     unsigned near;
     unsigned far;
     int      jumping;
@@ -166,6 +167,7 @@ typedef struct {
 typedef struct {
     uint64_t sum;
     int64_t  granule;
+    unsigned shift;
     uint64_t ring[CHT_METER_RING];
 } cht_meter_state_t;
 
@@ -174,6 +176,7 @@ typedef struct {
     unsigned index;
     uint64_t count[CHT_METER_WINDOWS];
     int64_t  granule;
+    unsigned passed;
     uint32_t next_key;
 } cht_meter_result_t;
 

@@ -243,16 +243,23 @@ void cht_dpi_meter_config(void *sandbox, svBit frames, unsigned granule_shift, s
     meter_sandbox_t *meter = (meter_sandbox_t *)sandbox;
 
     memset(meter, 0, sizeof *meter);
+    cht_meter_state_clear(&meter->state);
     meter->cfg.frames        = frames;
     meter->cfg.granule_shift = granule_shift;
     meter->cfg.hold          = hold;
 }
 
-void cht_dpi_meter_window(void *sandbox, unsigned window, unsigned near, unsigned far,
-                          svBit jumping, unsigned period_shift, uint64_t threshold)
+void cht_dpi_meter_shift(void *sandbox, unsigned granule_shift)
+{
+    ((meter_sandbox_t *)sandbox)->cfg.granule_shift = granule_shift;
+}
+
+void cht_dpi_meter_window(void *sandbox, unsigned window, svBit enable, unsigned near,
+                          unsigned far, svBit jumping, unsigned period_shift, uint64_t threshold)
 {
     cht_meter_window_t *entry = &((meter_sandbox_t *)sandbox)->cfg.window[window & 3u];
 
+    entry->enable       = enable;
     entry->near         = near;
     entry->far          = far;
     entry->jumping      = jumping;
@@ -272,6 +279,7 @@ void cht_dpi_meter_preload(void *sandbox, uint64_t sum, int64_t granule, uint64_
 
     meter->state.sum     = sum & CHT_SUM_MASK;
     meter->state.granule = granule;
+    meter->state.shift   = meter->cfg.granule_shift;
     for (i = 0; i < CHT_METER_RING; i++)
         meter->state.ring[i] = entry & CHT_SUM_MASK;
 }

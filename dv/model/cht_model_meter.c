@@ -11,82 +11,109 @@
  * Ring arithmetic
  * ========================================================================== */
 
+#define GRANULE_SHIFT_MAX 25u
+#define OFFSET_MAX        32u
+#define PERIOD_SHIFT_MAX  5u
+/* kS of a meter that no check or visit has touched since reset */
+#define SHIFT_NONE        31u
+
 static uint64_t sum_wrap(uint64_t value)
 {
     return value & CHT_SUM_MASK;
 }
 
+static unsigned clamp(unsigned value, unsigned limit)
+{
+    return value > limit ? limit : value;
+}
+
 void cht_meter_state_clear(cht_meter_state_t *state)
 {
     memset(state, 0, sizeof *state);
+    state->shift = SHIFT_NONE;
+}
+
+static unsigned granule_shift(const cht_meter_cfg_t *cfg)
+{
+    return clamp(cfg->granule_shift, GRANULE_SHIFT_MAX);
+}
+
+/* R(i) of a ring brought current at granule e with L granules passed since
+ * the last check: offsets 1 to L read as the running sum */
+static uint64_t ring_value(const cht_meter_state_t *state, int64_t e, unsigned passed,
+                           unsigned offset)
+{
+    if (offset == 0 || offset <= passed)
+        return state->sum;
+    return state->ring[(uint64_t)(e - (int64_t)offset) % CHT_METER_RING];
+}
+
+static void window_offsets(const cht_meter_cfg_t *cfg, unsigned w, int64_t e, unsigned *near,
+                           unsigned *far)
+{
+    const cht_meter_window_t *window = &cfg->window[w];
+
+    if (window->jumping) {
+        *near = 0;
+        *far  = (unsigned)((uint64_t)e & ((1u << clamp(window->period_shift, PERIOD_SHIFT_MAX)) -
+                                          1u)) + 1u;
+    } else {
+        *near = clamp(window->near, OFFSET_MAX);
+        *far  = clamp(window->far, OFFSET_MAX);
+    }
 }
 
 /* Granule numbers are kept unwrapped. The sweeper of the specification keeps
- * the lag of the design from aliasing, so an exact lag is what the design
- * must match. */
-static int64_t granule_of(const cht_meter_cfg_t *cfg, int64_t time)
-{
-    return time >> cfg->granule_shift;
-}
-
-/* R(i) at granule g of a ring last touched in granule G: entries of
- * granules G to g - 1 read as the running sum */
-static uint64_t ring_value(const cht_meter_state_t *state, int64_t g, unsigned offset)
-{
-    int64_t n = g - (int64_t)offset;
-
-    if (offset == 0 || n >= state->granule)
-        return state->sum;
-    return state->ring[(uint64_t)n % CHT_METER_RING];
-}
-
-static unsigned far_offset(const cht_meter_cfg_t *cfg, unsigned w, int64_t g)
-{
-    if (cfg->window[w].jumping)
-        return (unsigned)((uint64_t)g & ((1u << cfg->window[w].period_shift) - 1u)) + 1u;
-    return cfg->window[w].far;
-}
-
-static unsigned near_offset(const cht_meter_cfg_t *cfg, unsigned w)
-{
-    return cfg->window[w].jumping ? 0u : cfg->window[w].near;
-}
-
+ * the lag of the design from aliasing and changes no count, so the exact lag
+ * is what the design must match. */
 void cht_meter_evaluate(const cht_meter_cfg_t *cfg, const cht_meter_state_t *state, int64_t time,
                         unsigned length, cht_meter_result_t *result)
 {
-    int64_t  g            = granule_of(cfg, time);
+    unsigned k            = granule_shift(cfg);
+    int64_t  g            = time >> k;
     uint64_t contribution = cfg->frames ? 1u : length;
     unsigned w;
 
     memset(result, 0, sizeof *result);
-    /* A check dated at or before the last granule is evaluated there */
-    if (g < state->granule)
-        g = state->granule;
-    result->granule = g;
+    if (state->shift != k) {
+        result->granule = g;
+        result->passed  = CHT_METER_RING;
+    } else if (g <= state->granule) {
+        result->granule = state->granule;
+        result->passed  = 0;
+    } else {
+        result->granule = g;
+        result->passed  = g - state->granule >= CHT_METER_RING ? CHT_METER_RING
+                                                               : (unsigned)(g - state->granule);
+    }
     for (w = 0; w < CHT_METER_WINDOWS; w++) {
-        uint64_t high = ring_value(state, g, near_offset(cfg, w));
-        uint64_t low  = ring_value(state, g, far_offset(cfg, w, g));
+        unsigned near;
+        unsigned far;
 
-        result->count[w] = sum_wrap(high - low);
-        if (result->count[w] + contribution > cfg->window[w].threshold)
+        window_offsets(cfg, w, result->granule, &near, &far);
+        result->count[w] = sum_wrap(ring_value(state, result->granule, result->passed, near) -
+                                    ring_value(state, result->granule, result->passed, far));
+        if (cfg->window[w].enable && result->count[w] + contribution > cfg->window[w].threshold)
             result->index |= 1u << w;
     }
     result->verdict  = cfg->admit[result->index] & 3u;
-    result->next_key = (uint32_t)((uint64_t)(g + 1) << cfg->granule_shift);
+    if (result->verdict == 3u)
+        result->verdict = CHT_VERDICT_DROP;
+    result->next_key = (uint32_t)((uint64_t)(result->granule + 1) << k);
 }
 
+/* Every check brings the ring current and moves G, whatever its verdict */
 void cht_meter_commit(const cht_meter_cfg_t *cfg, cht_meter_state_t *state,
                       const cht_meter_result_t *result, unsigned length)
 {
-    int64_t n;
+    unsigned i;
 
-    if (result->verdict == CHT_VERDICT_DROP)
-        return;
-    for (n = state->granule; n < result->granule && n < state->granule + CHT_METER_RING; n++)
-        state->ring[(uint64_t)n % CHT_METER_RING] = state->sum;
-    state->sum     = sum_wrap(state->sum + (cfg->frames ? 1u : length));
+    for (i = 1; i <= result->passed; i++)
+        state->ring[(uint64_t)(result->granule - (int64_t)i) % CHT_METER_RING] = state->sum;
     state->granule = result->granule;
+    state->shift   = granule_shift(cfg);
+    if (result->verdict != CHT_VERDICT_DROP)
+        state->sum = sum_wrap(state->sum + (cfg->frames ? 1u : length));
 }
 
 unsigned cht_meter_check(const cht_meter_cfg_t *cfg, cht_meter_state_t *state, int64_t time,

@@ -12,9 +12,14 @@ module tb_model_meter_selftest;
     int unsigned granule_shift,
     bit hold
   );
+  import "DPI-C" function void cht_dpi_meter_shift(
+    chandle meter,
+    int unsigned granule_shift
+  );
   import "DPI-C" function void cht_dpi_meter_window(
     chandle meter,
     int unsigned window,
+    bit enable,
     int unsigned near_offset,
     int unsigned far_offset,
     bit jumping,
@@ -82,7 +87,7 @@ module tb_model_meter_selftest;
   endfunction
 
   function automatic void unused_windows(chandle meter, int unsigned first);
-    for (int unsigned w = first; w < 4; w++) cht_dpi_meter_window(meter, w, 0, 1, 0, 0, NEVER);
+    for (int unsigned w = first; w < 4; w++) cht_dpi_meter_window(meter, w, 0, 0, 1, 0, 0, 0);
   endfunction
 
   // ===========================================================================
@@ -94,7 +99,7 @@ module tb_model_meter_selftest;
   task automatic test_sliding();
     chandle meter = cht_dpi_meter_create();
     cht_dpi_meter_config(meter, 1, 4, 0);
-    cht_dpi_meter_window(meter, 0, 0, 4, 0, 0, 3);
+    cht_dpi_meter_window(meter, 0, 1, 0, 4, 0, 0, 3);
     unused_windows(meter, 1);
     for (int unsigned i = 0; i < 16; i++) cht_dpi_meter_admit(meter, i, (i & 1) ? DROP : PASS);
 
@@ -119,8 +124,8 @@ module tb_model_meter_selftest;
   task automatic test_jumping();
     chandle meter = cht_dpi_meter_create();
     cht_dpi_meter_config(meter, 0, 0, 0);
-    cht_dpi_meter_window(meter, 0, 0, 0, 1, 2, 1000);
-    cht_dpi_meter_window(meter, 1, 0, 8, 0, 0, 1500);
+    cht_dpi_meter_window(meter, 0, 1, 0, 0, 1, 2, 1000);
+    cht_dpi_meter_window(meter, 1, 1, 0, 8, 0, 0, 1500);
     unused_windows(meter, 2);
     for (int unsigned i = 0; i < 16; i++)
     cht_dpi_meter_admit(meter, i, (i & 2) ? DROP : (i & 1) ? MARK : PASS);
@@ -143,7 +148,7 @@ module tb_model_meter_selftest;
   task automatic test_wrap();
     chandle meter = cht_dpi_meter_create();
     cht_dpi_meter_config(meter, 0, 0, 0);
-    cht_dpi_meter_window(meter, 0, 0, 2, 0, 0, 1000);
+    cht_dpi_meter_window(meter, 0, 1, 0, 2, 0, 0, 1000);
     unused_windows(meter, 1);
     for (int unsigned i = 0; i < 16; i++) cht_dpi_meter_admit(meter, i, (i & 1) ? DROP : PASS);
     cht_dpi_meter_preload(meter, SUM_LIMIT - 100, 10, SUM_LIMIT - 100);
@@ -154,6 +159,31 @@ module tb_model_meter_selftest;
           "wrap: running sum %0d after crossing 2^44, expected 28", cht_dpi_meter_sum(meter)));
     step(meter, "wrap t=12", 12, 64, PASS, 64);
     step(meter, "wrap t=12 over", 12, 1000, DROP, 128);
+    cht_dpi_meter_destroy(meter);
+  endtask
+
+  // ===========================================================================
+  // Restart, reversed window, disabled window and verdict 3
+  // ===========================================================================
+
+  task automatic test_restart();
+    chandle meter = cht_dpi_meter_create();
+    cht_dpi_meter_config(meter, 1, 4, 0);
+    cht_dpi_meter_window(meter, 0, 1, 0, 4, 0, 0, 2);
+    cht_dpi_meter_window(meter, 1, 0, 4, 0, 0, 0, 0);  // reversed and disabled
+    unused_windows(meter, 2);
+    for (int unsigned i = 0; i < 16; i++) cht_dpi_meter_admit(meter, i, (i & 1) ? 3 : PASS);
+
+    step(meter, "restart t=160", 160, 64, PASS, 0, 0);  // first check, kS = 31
+    step(meter, "restart t=161", 161, 64, PASS, 1, NEVER);
+    step(meter, "restart t=177", 177, 64, DROP, 2, NEVER - 1);  // verdict 3 reads as drop
+    // The drop moved G to granule 11, so a check dated in granule 10 counts there
+    step(meter, "restart t=170 dated before G", 170, 64, DROP, 2, NEVER - 1);
+    step(meter, "restart t=240", 240, 64, PASS, 0, 0);
+    // A new k restarts the ring at the check's own granule, here 241 >> 3
+    cht_dpi_meter_shift(meter, 3);
+    step(meter, "restart t=241 k=3", 241, 64, PASS, 0, 0);
+    step(meter, "restart t=250 k=3", 250, 64, PASS, 1, NEVER);
     cht_dpi_meter_destroy(meter);
   endtask
 
@@ -180,7 +210,11 @@ module tb_model_meter_selftest;
     longint          time_value;
     longint          last_granule;
     longint unsigned sum;
+    longint unsigned threshold    [4];
+    int unsigned     admit        [16];
+    bit        [3:0] index;
     int unsigned     mismatches;
+    int unsigned     wrong_verdicts;
 
     void'($urandom(seed));
     meter  = cht_dpi_meter_create();
@@ -192,10 +226,14 @@ module tb_model_meter_selftest;
       far_offset[w]          = $urandom_range(near_offset[w] + 1, 32);
       jumping[w]      = $urandom_range(0, 3) == 0;
       period_shift[w] = $urandom_range(0, 5);
-      cht_dpi_meter_window(meter, w, near_offset[w], far_offset[w], jumping[w], period_shift[w],
-                           frames ? $urandom_range(2, 12) : $urandom_range(500, 9000));
+      threshold[w]    = frames ? $urandom_range(2, 12) : $urandom_range(500, 9000);
+      cht_dpi_meter_window(meter, w, 1, near_offset[w], far_offset[w], jumping[w],
+                           period_shift[w], threshold[w]);
     end
-    for (int unsigned i = 0; i < 16; i++) cht_dpi_meter_admit(meter, i, $urandom_range(0, 2));
+    for (int unsigned i = 0; i < 16; i++) begin
+      admit[i] = $urandom_range(0, 3);
+      cht_dpi_meter_admit(meter, i, admit[i]);
+    end
     sum = SUM_LIMIT - 5000;
     cht_dpi_meter_preload(meter, sum, 0, sum);
     history.push_back('{granule: -1000, amount: 0});
@@ -203,6 +241,7 @@ module tb_model_meter_selftest;
     time_value   = 0;
     last_granule = 0;
     mismatches   = 0;
+    wrong_verdicts = 0;
     for (int unsigned frame = 0; frame < 4000; frame++) begin
       longint unsigned seen     [4];
       longint unsigned recount  [4];
@@ -241,15 +280,21 @@ module tb_model_meter_selftest;
           recount[w] += history[i].amount;
         if (seen[w] != recount[w]) mismatches++;
       end
+      index = 0;
+      for (int unsigned w = 0; w < 4; w++)
+      if (recount[w] + (frames ? 1 : length) > threshold[w]) index |= 4'(1 << w);
+      if (verdict != (admit[index] == 3 ? DROP : admit[index])) wrong_verdicts++;
+      last_granule = g;
       if (verdict != DROP) begin
         history.push_back('{granule: g, amount: frames ? 1 : length});
-        last_granule = g;
-        sum          = (sum + (frames ? 1 : length)) % SUM_LIMIT;
+        sum = (sum + (frames ? 1 : length)) % SUM_LIMIT;
       end
       while (history.size() > 1 && history[0].granule < last_granule - 40) void'(history.pop_front());
     end
     check(mismatches == 0, $sformatf("recount seed %0d: %0d window counts differ", seed,
                                      mismatches));
+    check(wrong_verdicts == 0, $sformatf("recount seed %0d: %0d verdicts differ", seed,
+                                         wrong_verdicts));
     check(cht_dpi_meter_sum(meter) == sum, $sformatf(
           "recount seed %0d: running sum %0d, expected %0d", seed, cht_dpi_meter_sum(meter), sum));
     cht_dpi_meter_destroy(meter);
@@ -265,6 +310,7 @@ module tb_model_meter_selftest;
     test_sliding();
     test_jumping();
     test_wrap();
+    test_restart();
     for (int unsigned seed = 1; seed <= 8; seed++) test_recount(seed);
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
