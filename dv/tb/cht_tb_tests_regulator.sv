@@ -565,6 +565,67 @@ class cht_tb_tests_regulator extends cht_tb_tests;
   endtask
 
   // ===========================================================================
+  // Isolation within the nonconforming allowance
+  // ===========================================================================
+  // Streams 0 and 1 share a shaper queue and an upstream transmission queue,
+  // with delta 1,000 and 100-byte frames at one tick per byte and a burst of
+  // one frame. Frame 2 of stream 0 left the upstream queue 100 - s ticks after
+  // frame 1, s ticks ahead of its contract, so its SET is s ticks past its
+  // t7 and it passes. Stream 1 entered the upstream queue in the same tick
+  // and follows it here, so it takes the group time t7 + s. The test sends
+  // s = 1 and s = 2 and checks the shaper delay of stream 1 against delta.
+
+  task test_isolation_allowance();
+    int unsigned ingress = 1;
+    int unsigned egress = 2;
+    int unsigned delta = 1000;
+    int          worst = 0;
+
+    default_streams();
+    regulate_stream(0, 20, RATE_ONE, 100, 100_000, 1);
+    regulate_stream(1, 21, RATE_ONE, 100, 100_000, 1);
+    stream_cfg[1].latency_class = 0;
+    set_delta(egress, 0, delta);
+    set_link_delay(ingress, 0);
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    for (int slack = 1; slack <= 2; slack++) begin
+      int unsigned upstream = vif.local_time + 100;
+      int unsigned upstream_t1[3];
+      int unsigned streams[3] = '{0, 0, 1};
+      cht_tb_frame frames[3];
+      upstream_t1[0] = upstream;
+      upstream_t1[1] = upstream + 100 - slack;
+      upstream_t1[2] = upstream + 100 - slack;
+      foreach (frames[i]) begin
+        frames[i]                 = shaped_frame(streams[i], ingress, egress, 100, 1);
+        frames[i].fixed_times     = 1;
+        frames[i].fixed_rx_time   = upstream_t1[i];
+        frames[i].fixed_proc_time = upstream_t1[i] + 10 + 2 * i;
+        frames[i].desc.tag_delay  = 0;
+        frames[i].expect_reason   = 0;
+        queue_frame(frames[i]);
+      end
+      drain(100_000);
+      begin
+        int delay = int'(frames[2].eligibility - upstream_t1[2]);
+        $display(
+            "allowance %0d: stream 0 eligible %0d ticks after its t7, stream 1 shaper delay %0d ticks, delta %0d",
+            slack, int'(frames[1].eligibility - upstream_t1[1]) - int'(delta), delay, delta);
+        if (delay > worst) worst = delay;
+      end
+      wait_cycles(2000);
+    end
+    finish_test(100_000);
+    $display(
+        "MEASURED conforming queue-mate behind a stream within the 2-tick allowance: worst shaper delay %0d ticks against delta %0d [make test, top_isolation_allowance_%s]",
+        worst, delta, build);
+    check(worst <= int'(delta), $sformatf(
+          "conforming stream waited %0d ticks, delta %0d", worst, delta));
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -577,6 +638,7 @@ class cht_tb_tests_regulator extends cht_tb_tests;
       "damper_tags":          test_damper_tags();
       "throughput_regulated": test_throughput_regulated();
       "isolation":            test_isolation();
+      "isolation_allowance":  test_isolation_allowance();
       default:                super.run_test();
     endcase
   endtask
