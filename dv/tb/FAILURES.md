@@ -23,6 +23,48 @@ The following table describes the case.
 
 The test keeps expect `known` until the calendar meets the requirement.
 
+### 1.2 Burst intake with the regulator stage in place
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_throughput_large, top_throughput_regulated_large |
+| Stimulus      | After the sustained 64-byte phase, 2,000 back-to-back shaped 64-byte descriptors from random ingress ports to all 16 egress ports, all with one eligibility time |
+| Expected      | One enqueue every 2.0 cycles over the burst (the test's bound, from the requirement of one enqueue per two cycles) |
+| Seen          | Seeds 111 and 251: 2.006 cycles per enqueue. The sustained phase keeps up (0.496 descriptors per cycle, lag 0, no discard), and releases run at 2.000 and 1.999 cycles |
+| Specification | Regulators and dampers, section 6.6 |
+| Decision      | Open. The regulator stage follows its section, which takes one forced sweep slot in 256 when no slot is idle, about 2.008 cycles per enqueue at worst. The burst bound of the test and the requirement allow no lost slot. |
+
+top_throughput_large passed before the regulator stage was placed and now
+fails. top_throughput_regulated_large keeps expect `known`.
+
+### 1.3 Conforming queue-mate behind a stream within the nonconforming allowance
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_isolation_allowance_small |
+| Stimulus      | Streams 0 and 1 share a shaper queue, are damped to 1,000 ticks and have regulators of one tick per byte and a burst of one 100-byte frame. Frame 2 of stream 0 left the upstream transmission queue s ticks ahead of its contract, and frame 1 of stream 1 left that queue in the same tick and follows it, for s = 1 and 2 |
+| Expected      | The conforming stream sees a delay within its delta (requirements, isolation target) |
+| Seen          | Stream 0 passes with its eligibility s ticks after its t7, and stream 1 takes it as its group time, so its shaper delay is 1,001 and 1,002 ticks. The model agrees with the RTL |
+| Specification | Regulators and dampers, section 6.4 |
+| Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
+
+### 1.4 Isolation with a meter on the misbehaving stream
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_isolation_metered_small |
+| Stimulus      | top_isolation_small with a drop-mode meter (one window of 32 granules of 256 ticks, 500 bytes) on the stream at ten times its contract |
+| Expected      | Zero drops and a delay within delta for every conforming stream |
+| Seen          | Not run to the end: the top holds the regulator stage but not the meter engine, so the write of TBL_SELECT = 2 ends with PSLVERR |
+| Specification | Profile meter engine, section 5.7 |
+| Decision      | Open until the meter engine and the regulator stage are placed in one top. |
+
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
