@@ -379,8 +379,8 @@ class cht_tb_tests_regulator extends cht_tb_tests;
   // contract of one frame per 3,840 ticks and a burst of two frames. Stream 0
   // (ingress 1, latency class 0) offers ten times its contract and shares its
   // shaper queue with conforming stream 1. Streams 2 and 3 come from ports 2
-  // and 3. Ingress port 1 also floods port 0 with best-effort frames at its
-  // line rate. Every conforming frame must be read, and its shaper delay
+  // and 3. Ingress port 1 also floods port 0 with best-effort frames at 95 %
+  // of its line rate. Every conforming frame must be read, and its shaper delay
   // E - t1 of the previous hop must not exceed delta.
 
   localparam int unsigned ISOLATION_PERIOD = 3840;
