@@ -1139,7 +1139,7 @@ class cht_tb_tests extends cht_tb_env;
     apb_refused(1, cht_tb_reg("FREE_COUNT", 0), 0, "FREE_COUNT write");
     apb_refused(1, cht_tb_reg("PRESCALE", 0), 0, "PRESCALE write of 0");
     apb_refused(1, cht_tb_reg("PORT_EDIT_MODE", 0), 3, "PORT_EDIT_MODE write of 3");
-    apb_refused(1, cht_tb_reg("TBL_SELECT", 0), 1, "TBL_SELECT of an absent table");
+    apb_refused(1, cht_tb_reg("TBL_SELECT", 0), 15, "TBL_SELECT of an absent table");
     if (P < MAX_PORTS) apb_refused(0, cht_tb_reg("PORT_EDIT_MODE", P), 0, "port beyond the build");
     apb_expect("SCRATCH", 0, 32'hDEAD_BEEF);
     apb_expect("PRESCALE", 0, cht_tb_const("PRESCALE_RESET"));
