@@ -23,23 +23,7 @@ The following table describes the case.
 
 The test keeps expect `known` until the calendar meets the requirement.
 
-### 1.2 Burst intake with the regulator stage in place
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_throughput_large, top_throughput_regulated_large |
-| Stimulus      | After the sustained 64-byte phase, 2,000 back-to-back shaped 64-byte descriptors from random ingress ports to all 16 egress ports, all with one eligibility time |
-| Expected      | One enqueue every 2.0 cycles over the burst (the test's bound, from the requirement of one enqueue per two cycles) |
-| Seen          | Seeds 111 and 251: 2.006 cycles per enqueue. The sustained phase keeps up (0.496 descriptors per cycle, lag 0, no discard), and releases run at 2.000 and 1.999 cycles |
-| Specification | Regulators and dampers, section 6.6 |
-| Decision      | Open. The regulator stage follows its section, which takes one forced sweep slot in 256 when no slot is idle, about 2.008 cycles per enqueue at worst. The burst bound of the test and the requirement allow no lost slot. |
-
-top_throughput_large passed before the regulator stage was placed and now
-fails. top_throughput_regulated_large keeps expect `known`.
-
-### 1.3 Conforming queue-mate behind a stream within the nonconforming allowance
+### 1.2 Conforming queue-mate behind a stream within the nonconforming allowance
 
 The following table describes the case.
 
@@ -52,7 +36,7 @@ The following table describes the case.
 | Specification | Regulators and dampers, section 6.4 |
 | Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
 
-### 1.4 Isolation with a meter on the misbehaving stream
+### 1.3 Isolation with a meter on the misbehaving stream
 
 The following table describes the case.
 
@@ -83,3 +67,16 @@ The following table describes the case.
 The top now gates every `s_axis_tready` and `s_axis_tvalid` with
 `init_done`, and both tests pass. Every test checks all five port signals
 during reset and initialization.
+
+### 2.2 Burst intake with the regulator stage in place
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_throughput_large, top_throughput_regulated_large |
+| Stimulus      | After the sustained 64-byte phase, 2,000 back-to-back shaped 64-byte descriptors from random ingress ports to all 16 egress ports, all with one eligibility time |
+| Expected      | One enqueue every 2.0 cycles over the burst (the test's bound, from the requirement of one enqueue per two cycles) |
+| Seen          | Seeds 111 and 251: 2.006 cycles per enqueue. The sustained phase keeps up (0.496 descriptors per cycle, lag 0, no discard), and releases run at 2.000 and 1.999 cycles |
+| Specification | Regulators and dampers, section 6.6 |
+| Decision      | Closed. The regulator stage took one forced sweep slot in 256 when no slot was idle. Section 6.6 now takes it only after 16,384 slots without a visit, and both tests pass with 2.000 cycles per enqueue. |
