@@ -253,8 +253,10 @@ class cht_tb_three_hop;
     int              high;
     longint          low_cycles;
     longint          high_cycles;
-    int unsigned     loads       [HOPS] = '{0, 32'h1234_5678, 32'hFFFF_FFFF - 6000};
+    int unsigned     loads        [HOPS] = '{0, 32'h1234_5678, 32'hFFFF_FFFF - 6000};
+    string           variant = "";
 
+    void'($value$plusargs("variant=%s", variant));
     delta = choose_delta();
     for (int h = 0; h < HOPS; h++) configure(h);
     fork
@@ -300,9 +302,9 @@ class cht_tb_three_hop;
       if (delay_cycles[i] > high_cycles) high_cycles = delay_cycles[i];
     end
     $display(
-        "MEASURED three-hop end-to-end delay of the observed stream: %0d frames, %0d to %0d ticks, spread %0d ticks (target %0d), %0d to %0d cycles, delta %0d ticks per hop, %0d interfering frames at other listeners [make test, top_three_hop_%s]",
+        "MEASURED three-hop end-to-end delay of the observed stream: %0d frames, %0d to %0d ticks, spread %0d ticks (target %0d), %0d to %0d cycles, delta %0d ticks per hop, %0d interfering frames at other listeners [make test, top_three_hop%s_%s]",
         delay_ticks.size(), low, high, high - low, SPREAD_LIMIT, low_cycles, high_cycles, delta,
-        interferers_delivered, build);
+        interferers_delivered, variant, build);
     check(high - low <= SPREAD_LIMIT, $sformatf(
           "end-to-end delay spread %0d ticks, target %0d", high - low, SPREAD_LIMIT));
   endtask
