@@ -98,7 +98,12 @@ including padding, saturation and error FCS, the share and buffer admission
 limits (for example 8 + 32 + 57 admissions of one class with an alpha of -8
 in the large build), the free timing of section 7.5, the delay of the
 shared pool size, queue order, release keys, strict priority and register
-read-back. Each example that carries a planted fault must
+read-back. The regulator examples round durations up to whole ticks, pass
+two 500-byte frames through a full 1,000-byte bucket and hold the third for
+its length, discard a fourth beyond its residence time without touching the
+bucket, give damper times for tags of 0, delta - 1, delta, 2^31 + 1 and all
+ones, test the nonconforming rule at t7 + 2 and t7 + 3, and find a full
+bucket after a time load. Each example that carries a planted fault must
 be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
