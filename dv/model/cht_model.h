@@ -185,6 +185,7 @@ enum cht_verdict {
 };
 
 typedef struct {
+    int      enable;
     unsigned near;
     unsigned far;
     int      jumping;
@@ -204,6 +205,7 @@ typedef struct {
 typedef struct {
     uint64_t sum;
     int64_t  granule;
+    unsigned shift;
     uint64_t ring[CHT_METER_RING];
 } cht_meter_state_t;
 
@@ -212,6 +214,7 @@ typedef struct {
     unsigned index;
     uint64_t count[CHT_METER_WINDOWS];
     int64_t  granule;
+    unsigned passed;
     uint32_t next_key;
 } cht_meter_result_t;
 

@@ -24,6 +24,7 @@ The files are listed in the following table.
 | cht_model_config.c | Register map, stream table, stream filter |
 | cht_model.c | Descriptor fates, admission, queue order, release and frame checks |
 | cht_model_edit.c | Egress editor and CRC-32 (zlib) |
+| cht_model_regulator.c | Token-bucket regulators, group eligibility times, dampers, expiry of stored times, regulator and damper tables |
 | cht_model_dpi.c | DPI-C entry points |
 | model.f | Verilator file list of the C sources and the zlib link flag |
 | test/ | Self-test against hand-worked examples |
@@ -75,6 +76,19 @@ old and the new size.
 
 The questions behind these rules are kept in SPEC_QUESTIONS.md.
 
+Shaped frames pass the regulator stage in acceptance order, and the model
+works out the eligibility time of each one from the frames ahead of it. A
+frame that its meter drops never reaches the regulator, but a meter discard
+can be seen after a later frame of the stream has already been read. When
+the model needs an eligibility time while the meter verdict of an earlier
+frame is still open, it takes that frame as passed, and a meter discard of
+it that arrives afterwards is reported as a mismatch. The regulator and
+damper tables are read at the configuration in force when the descriptor
+was taken, so a table write under traffic is not judged. Stored times that
+have expired, or that were written before the last time load or core reset,
+read as now - 2^30 at the frame's acceptance, which gives the same outcome
+as the sweep of the specification.
+
 ## 4 Self-test
 
 The self-test (test/tb_model_selftest.sv) drives the model through DPI with
@@ -84,7 +98,12 @@ including padding, saturation and error FCS, the share and buffer admission
 limits (for example 8 + 32 + 57 admissions of one class with an alpha of -8
 in the large build), the free timing of section 7.5, the delay of the
 shared pool size, queue order, release keys, strict priority and register
-read-back. Each example that carries a planted fault must
+read-back. The regulator examples round durations up to whole ticks, pass
+two 500-byte frames through a full 1,000-byte bucket and hold the third for
+its length, discard a fourth beyond its residence time without touching the
+bucket, give damper times for tags of 0, delta - 1, delta, 2^31 + 1 and all
+ones, test the nonconforming rule at t7 + 2 and t7 + 3, and find a full
+bucket after a time load. Each example that carries a planted fault must
 be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
