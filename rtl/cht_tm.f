@@ -24,6 +24,10 @@ rtl/qm/cht_qm.sv
 rtl/calendar/cht_calendar_selector.sv
 rtl/calendar/cht_calendar_staging.sv
 rtl/calendar/cht_calendar.sv
+rtl/tx_select/cht_tx_select_pkg.sv
+rtl/tx_select/cht_tx_select_tables.sv
+rtl/tx_select/cht_tx_select_shaper.sv
+rtl/tx_select/cht_tx_select_gate.sv
 rtl/tx_select/cht_tx_select.sv
 rtl/editor/cht_editor_pkg.sv
 rtl/editor/cht_editor_crc.sv

@@ -80,6 +80,7 @@ module cht_tm
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
   cht_tbl_rsp_t              tbl_rsp_qm;
+  cht_tbl_rsp_t              tbl_rsp_tx_select;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
@@ -101,8 +102,10 @@ module cht_tm
 
   assign init_done = filter_init_done && qm_init_done;
 
+  // Tables present: stream, gate lists, occupancy and shapers
   cht_regs #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .TABLES(16'h00B1)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -148,8 +151,8 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_tx_select.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_tx_select.rdata;
   end
 
   // ===========================================================================
@@ -298,20 +301,30 @@ module cht_tm
 
   logic [CFG.ports-1:0][3:0] mac_bytes;
 
+  // Taken by the two-phase swap, which this release does not contain
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CFG.ports-1:0]      gate_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cht_tx_select #(
       .CFG(CFG)
   ) u_tx_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (init_done),
-      .csr          (csr),
-      .now          (now),
-      .tq_nonempty  (tq_nonempty),
-      .tq_head      (tq_head),
-      .dequeue_valid(dequeue_valid),
-      .dequeue_ready(dequeue_ready),
-      .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (init_done),
+      .csr            (csr),
+      .now            (now),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp_tx_select),
+      .gate_bank      (gate_bank)
   );
 
   // ===========================================================================

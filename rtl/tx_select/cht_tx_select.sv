@@ -4,6 +4,7 @@
 
 module cht_tx_select
   import cht_pkg::*;
+  import cht_tx_select_pkg::*;
 #(
     parameter  cht_cfg_t CFG    = CHT_LARGE,
     localparam int       NUM_TQ = tx_queues(CFG)
@@ -11,10 +12,14 @@ module cht_tx_select
     input logic     clk,
     input logic     rst_n,
     input logic     enable,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the port fields are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only the port fields and the bank are used
     input cht_csr_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     input time_t    now,
+
+    // Synchronized time for the gates
+    input logic [SYNC_W-1:0] sync_time,
+    input logic              sync_time_valid,
 
     // Queue heads from the queue manager
     input logic        [NUM_TQ-1:0] tq_nonempty,
@@ -26,7 +31,14 @@ module cht_tx_select
     output cht_dequeue_t dequeue,
 
     // Bytes accepted by each MAC
-    input logic [CFG.ports-1:0][3:0] mac_bytes
+    input logic [CFG.ports-1:0][3:0] mac_bytes,
+
+    // Shaper and gate tables
+    input  cht_tbl_req_t tbl_req,
+    output cht_tbl_rsp_t tbl_rsp,
+
+    // Bank of the gate list each port runs
+    output logic [CFG.ports-1:0] gate_bank
 );
 
   localparam int PORTS = CFG.ports;
@@ -39,6 +51,12 @@ module cht_tx_select
   localparam int PARTIAL_W = WIRE_W + RATE_HALF_W;
   localparam int PRODUCT_W = WIRE_W + RATE_W;
   localparam int WHOLE_W = PRODUCT_W - FRACTION_W;
+  localparam int NS_HALF_W = NS_PER_BYTE_W / 2;
+  localparam int NS_PARTIAL_W = WIRE_W + NS_HALF_W;
+  localparam int NS_PRODUCT_W = WIRE_W + NS_PER_BYTE_W + 1;
+  localparam int GATED_HOLD = 8;
+  localparam int HOLD_W = $clog2(GATED_HOLD + 1);
+  localparam int QUEUE_INDEX_W = $clog2(NUM_TQ);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
@@ -52,25 +70,228 @@ module cht_tx_select
   endfunction
 
   // ===========================================================================
+  // Dequeue pipeline
+  // ===========================================================================
+  // issued: head fields taken in the cycle of the acceptance
+  // sized: edited and wire lengths
+  // counted: outstanding count holds the frame, port_open follows next cycle
+  // aged: last cycle in which the queue counts as backlogged
+
+  typedef struct packed {
+    port_index_t               port;
+    logic [QUEUE_INDEX_W-1:0]  tq;
+    time_t                     start;
+    len_t                      length;
+    logic                      tag_present;
+  } issued_t;
+
+  typedef struct packed {
+    port_index_t               port;
+    logic [QUEUE_INDEX_W-1:0]  tq;
+    time_t                     start;
+    wire_len_t                 edited_bytes;
+    wire_len_t                 wire_bytes;
+  } sized_t;
+
+  logic        [INDEX_W-1:0] dequeue_index;
+  logic                      issued_valid;
+  issued_t                   issued;
+  logic                      sized_valid;
+  sized_t                    sized;
+  logic                      counted_valid;
+  port_index_t               counted_port;
+  logic        [QUEUE_INDEX_W-1:0] counted_queue;
+  logic                      aged_valid;
+  logic        [QUEUE_INDEX_W-1:0] aged_queue;
+  logic        [        1:0] edit_mode;
+  wire_len_t                 edited_length;
+  wire_len_t                 wire_length;
+
+  // ===========================================================================
+  // Tables, shapers and gates
+  // ===========================================================================
+
+  logic                                   active_bank;
+  time_t                                  now_previous;
+  logic                                   advance;
+  logic           [NUM_TQ-1:0]            nonempty_previous;
+  logic           [NUM_TQ-1:0]            backlogged;
+
+  shaper_entry_t  [NUM_TQ-1:0]            shaper;
+  gate_schedule_t [     1:0][PORTS-1:0]   schedule;
+  gate_timing_t   [     1:0][PORTS-1:0]   timing;
+  logic                                   fetch_slot;
+  logic                                   fetch_valid;
+  logic           [$clog2(PORTS*2*GATE_ENTRIES)-1:0] fetch_address;
+  gate_entry_t                            fetch_data;
+
+  logic           [NUM_TQ-1:0]            credit_ok;
+  logic           [NUM_TQ-1:0]            deficit_ok;
+  tc_t            [ PORTS-1:0]            pointer;
+  logic           [NUM_TQ-1:0]            gate_open;
+  logic           [ PORTS-1:0]            view_running;
+  time_t          [ PORTS-1:0]            start_view;
+  time_t                                  sync_now;
+  time_t          [ PORTS-1:0]            projected_ns;
+
+  logic                                   visit_valid;
+  logic           [QUEUE_INDEX_W-1:0]     visit_queue;
+  logic                                   charge_valid;
+  logic           [QUEUE_INDEX_W-1:0]     charge_queue;
+
+  // Local time advances are seen one cycle late, like the bank
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_bank       <= 1'b0;
+      now_previous      <= '0;
+      advance           <= 1'b0;
+      nonempty_previous <= '0;
+    end else begin
+      active_bank       <= csr.active_bank;
+      now_previous      <= now;
+      advance           <= now != now_previous;
+      nonempty_previous <= tq_nonempty;
+    end
+  end
+
+  cht_tx_select_tables #(
+      .CFG(CFG)
+  ) u_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .active_bank  (active_bank),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp),
+      .shaper       (shaper),
+      .schedule     (schedule),
+      .timing       (timing),
+      .fetch_slot   (fetch_slot),
+      .fetch_valid  (fetch_valid),
+      .fetch_address(fetch_address),
+      .fetch_data   (fetch_data)
+  );
+
+  cht_tx_select_shaper #(
+      .CFG(CFG)
+  ) u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .shaper      (shaper),
+      .backlogged  (backlogged),
+      .advance     (advance),
+      .visit_valid (visit_valid),
+      .visit_queue (visit_queue),
+      .charge_valid(charge_valid),
+      .charge_queue(charge_queue),
+      .charge_bytes(sized.wire_bytes),
+      .credit_ok   (credit_ok),
+      .deficit_ok  (deficit_ok),
+      .pointer     (pointer)
+  );
+
+  logic [MAX_PORTS-1:0][1:0] edit_modes;
+
+  always_comb begin
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      edit_modes[port] = csr.port[port].edit_mode;
+    end
+  end
+
+  cht_tx_select_gate #(
+      .CFG(CFG)
+  ) u_gate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .active_bank    (active_bank),
+      .schedule       (schedule),
+      .timing         (timing),
+      .projected      (projected_ns),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .edit_mode      (edit_modes),
+      .fetch_slot     (fetch_slot),
+      .fetch_valid    (fetch_valid),
+      .fetch_address  (fetch_address),
+      .fetch_data     (fetch_data),
+      .gate_open      (gate_open),
+      .view_running   (view_running),
+      .start_view     (start_view),
+      .gate_bank      (gate_bank),
+      .sync_now       (sync_now)
+  );
+
+  // ===========================================================================
   // Class eligibility
   // ===========================================================================
-  // Gates and shaper credits will be ANDed into class_eligible.
 
   logic [PORTS-1:0][NUM_TC-1:0] class_eligible;
+  logic [PORTS-1:0][NUM_TC-1:0] drr_eligible;
   tc_t  [PORTS-1:0]             best_class;
+  logic [PORTS-1:0]             best_visit;
   logic [PORTS-1:0]             port_has_class;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      class_eligible[port] = tq_nonempty[port*NUM_TC+:NUM_TC];
-      port_has_class[port] = (class_eligible[port] != '0);
-      best_class[port]     = '0;
+      logic strict_found;
+      logic drr_found;
+      tc_t  strict_class;
+      tc_t  drr_class;
+      tc_t  current;
+
       for (int class_index = 0; class_index < NUM_TC; class_index++) begin
-        if (class_eligible[port][class_index]) begin
-          best_class[port] = tc_t'(class_index);
+        int queue;
+        queue = port * NUM_TC + class_index;
+        class_eligible[port][class_index] = tq_nonempty[queue] && gate_open[queue]
+            && (shaper[queue].algorithm != ALG_CBS || credit_ok[queue]);
+        drr_eligible[port][class_index] = class_eligible[port][class_index]
+            && shaper[queue].algorithm == ALG_DRR;
+      end
+      port_has_class[port] = (class_eligible[port] != '0);
+
+      // Strict and CBS classes by priority
+      strict_found = 1'b0;
+      strict_class = '0;
+      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+        if (class_eligible[port][class_index] && !drr_eligible[port][class_index]) begin
+          strict_found = 1'b1;
+          strict_class = tc_t'(class_index);
         end
       end
+
+      // Round robin from the pointer, the pointer itself last
+      current   = pointer[port];
+      drr_found = 1'b0;
+      drr_class = current;
+      for (int offset = 1; offset <= NUM_TC; offset++) begin
+        tc_t candidate;
+        candidate = current + tc_t'(offset);
+        if (!drr_found && drr_eligible[port][candidate]) begin
+          drr_found = 1'b1;
+          drr_class = candidate;
+        end
+      end
+
+      if (strict_found) begin
+        best_class[port] = strict_class;
+        best_visit[port] = 1'b0;
+      end else if (drr_eligible[port][current] && deficit_ok[port*NUM_TC+int'(current)]) begin
+        best_class[port] = current;
+        best_visit[port] = 1'b0;
+      end else begin
+        best_class[port] = drr_class;
+        best_visit[port] = 1'b1;
+      end
     end
+  end
+
+  // Backlog for credits and deficits, one cycle behind the queue manager
+  always_comb begin
+    backlogged = nonempty_previous;
+    if (sized_valid) backlogged[sized.tq] = 1'b1;
+    if (counted_valid) backlogged[counted_queue] = 1'b1;
+    if (aged_valid) backlogged[aged_queue] = 1'b1;
   end
 
   // ===========================================================================
@@ -91,8 +312,11 @@ module cht_tx_select
   logic                    select;
   logic                    accept;
 
+  logic [PORTS-1:0] port_held;
+
   assign can_select   = enable && !pending;
-  assign port_request = can_select ? (port_has_class & port_open & ~port_settling) : '0;
+  assign port_request = can_select ? (port_has_class & port_open & ~port_settling & ~port_held)
+                                   : '0;
   assign select       = can_select && grant_valid;
 
   cht_rr_arb #(
@@ -120,45 +344,47 @@ module cht_tx_select
     end
   end
 
+  logic  request_visit;
+  time_t request_start;
+
   always_ff @(posedge clk) begin
     if (select) begin
       dequeue.port          <= port_t'(grant_index);
       dequeue.traffic_class <= best_class[grant_index];
+      request_visit         <= best_visit[grant_index];
+      request_start         <= start_view[grant_index];
     end
   end
 
   assign dequeue_valid = pending && enable;
   assign accept        = dequeue_valid && dequeue_ready;
 
+  // A running gate list waits for the nanosecond projection of the last frame
+  logic [PORTS-1:0][HOLD_W-1:0] hold_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (accept && dequeue.port == port_t'(port)) begin
+          hold_count[port] <= HOLD_W'(GATED_HOLD);
+        end else if (hold_count[port] != '0) begin
+          hold_count[port] <= hold_count[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_held[port] = view_running[port] && hold_count[port] != '0;
+    end
+  end
+
   // ===========================================================================
   // Dequeued frame lengths
   // ===========================================================================
-  // issued: head fields taken in the cycle of the acceptance
-  // sized: edited and wire lengths
-  // counted: outstanding count holds the frame, port_open follows next cycle
-
-  typedef struct packed {
-    port_index_t port;
-    len_t        length;
-    logic        tag_present;
-  } issued_t;
-
-  typedef struct packed {
-    port_index_t port;
-    wire_len_t   edited_bytes;
-    wire_len_t   wire_bytes;
-  } sized_t;
-
-  logic        [INDEX_W-1:0] dequeue_index;
-  logic                      issued_valid;
-  issued_t                   issued;
-  logic                      sized_valid;
-  sized_t                    sized;
-  logic                      counted_valid;
-  port_index_t               counted_port;
-  logic        [        1:0] edit_mode;
-  wire_len_t                 edited_length;
-  wire_len_t                 wire_length;
 
   assign dequeue_index = INDEX_W'(dequeue.port * NUM_TC) + INDEX_W'(dequeue.traffic_class);
 
@@ -167,10 +393,12 @@ module cht_tx_select
       issued_valid  <= 1'b0;
       sized_valid   <= 1'b0;
       counted_valid <= 1'b0;
+      aged_valid    <= 1'b0;
     end else begin
       issued_valid  <= accept;
       sized_valid   <= issued_valid;
       counted_valid <= sized_valid;
+      aged_valid    <= counted_valid;
     end
   end
 
@@ -208,18 +436,33 @@ module cht_tx_select
   always_ff @(posedge clk) begin
     if (accept) begin
       issued.port        <= port_index_t'(dequeue.port);
+      issued.tq       <= dequeue_index;
+      issued.start       <= request_start;
       issued.length      <= tq_head[dequeue_index].length;
       issued.tag_present <= tq_head[dequeue_index].tag_present;
     end
     if (issued_valid) begin
-      sized.port <= issued.port;
+      sized.port         <= issued.port;
+      sized.tq        <= issued.tq;
+      sized.start        <= issued.start;
       sized.edited_bytes <= edited_length;
-      sized.wire_bytes <= wire_length;
+      sized.wire_bytes   <= wire_length;
     end
     if (sized_valid) begin
-      counted_port <= sized.port;
+      counted_port  <= sized.port;
+      counted_queue <= sized.tq;
+    end
+    if (counted_valid) begin
+      aged_queue <= counted_queue;
     end
   end
+
+  // Visits at acceptance, charges once the wire length is known
+  assign visit_valid  = accept && request_visit
+      && shaper[dequeue_index].algorithm == ALG_DRR;
+  assign visit_queue  = dequeue_index;
+  assign charge_valid = sized_valid;
+  assign charge_queue = sized.tq;
 
   // A port stays out of the arbitration until its outstanding count and
   // port_open both include the frame it has just dequeued
@@ -265,14 +508,19 @@ module cht_tx_select
   // each stage holds one narrow multiply or one add.
 
   typedef struct packed {
-    port_index_t          port;
-    logic [PARTIAL_W-1:0] low;
-    logic [PARTIAL_W-1:0] high;
+    port_index_t             port;
+    logic [PARTIAL_W-1:0]    low;
+    logic [PARTIAL_W-1:0]    high;
+    logic [NS_PARTIAL_W-1:0] ns_low;
+    logic [NS_PARTIAL_W-1:0] ns_high;
+    time_t                   start;
   } partial_t;
 
   typedef struct packed {
     port_index_t          port;
     logic [PRODUCT_W-1:0] scaled;
+    time_t                nanoseconds;
+    time_t                start;
   } duration_t;
 
   typedef struct packed {
@@ -280,6 +528,8 @@ module cht_tx_select
     time_t              base;
     logic [WHOLE_W-1:0] whole;
     fraction_sum_t      fraction;
+    time_t              base_ns;
+    time_t              nanoseconds;
   } based_t;
 
   logic                                   partial_valid;
@@ -294,8 +544,18 @@ module cht_tx_select
   time_t     [ PORTS-1:0]                 free_time;
   logic      [ PORTS-1:0][FRACTION_W-1:0] free_fraction;
 
+  logic [NS_PER_BYTE_W-1:0] ns_rate;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fraction only feeds the round-up carry
+  logic [NS_PRODUCT_W-1:0]  ns_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign rate = csr.port[sized.port].ticks_per_byte;
   assign base_stale = stale(free_time[duration.port], now);
+  assign ns_rate = timing[gate_bank[sized.port]][sized.port].ns_per_byte;
+
+  // Whole nanoseconds, rounded up
+  assign ns_scaled = NS_PRODUCT_W'(partial.ns_low) + (NS_PRODUCT_W'(partial.ns_high) << NS_HALF_W)
+                     + NS_PRODUCT_W'({FRACTION_W{1'b1}});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,13 +574,22 @@ module cht_tx_select
       partial.port <= sized.port;
       partial.low  <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
       partial.high <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_W-1:RATE_HALF_W]);
+      partial.ns_low <= NS_PARTIAL_W'(sized.wire_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
+      partial.ns_high <= NS_PARTIAL_W'(sized.wire_bytes)
+                         * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
+      partial.start <= sized.start;
     end
     if (partial_valid) begin
-      duration.port   <= partial.port;
-      duration.scaled <= PRODUCT_W'(partial.low) + (PRODUCT_W'(partial.high) << RATE_HALF_W);
+      duration.port        <= partial.port;
+      duration.scaled      <= PRODUCT_W'(partial.low) + (PRODUCT_W'(partial.high) << RATE_HALF_W);
+      duration.nanoseconds <= time_t'(ns_scaled[NS_PRODUCT_W-1:FRACTION_W]);
+      duration.start       <= partial.start;
     end
     if (duration_valid) begin
       based.port <= duration.port;
+      based.nanoseconds <= duration.nanoseconds;
+      based.base_ns <= time_before(projected_ns[duration.port], duration.start)
+                       ? duration.start : projected_ns[duration.port];
       based.base <= base_stale ? now : free_time[duration.port];
       based.whole <= duration.scaled[PRODUCT_W-1:FRACTION_W];
       based.fraction <= fraction_sum_t'(duration.scaled[FRACTION_W-1:0])
@@ -331,6 +600,20 @@ module cht_tx_select
   // A stored time base_stale local time, or 2^30 ticks or more ahead of it, is
   // replaced by local time. The second case only arises after reset or a
   // time load, because the byte limit keeps a real projection far closer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      projected_ns <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (based_valid && based.port == port_index_t'(port)) begin
+          projected_ns[port] <= based.base_ns + based.nanoseconds;
+        end else if (stale(projected_ns[port], sync_now)) begin
+          projected_ns[port] <= sync_now;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_time     <= '0;

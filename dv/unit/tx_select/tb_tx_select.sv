@@ -26,6 +26,11 @@ module tb_tx_select;
   logic                           dequeue_ready;
   cht_dequeue_t                   dequeue;
   logic         [ PORTS-1:0][3:0] mac_bytes;
+  logic         [SYNC_W-1:0]      sync_time;
+  logic                           sync_time_valid;
+  cht_tbl_req_t                   tbl_req;
+  cht_tbl_rsp_t                   tbl_rsp;
+  logic         [ PORTS-1:0]      gate_bank;
 
   cht_tx_select #(
       .CFG(CFG)
@@ -40,7 +45,12 @@ module tb_tx_select;
       .dequeue_valid(dequeue_valid),
       .dequeue_ready(dequeue_ready),
       .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .mac_bytes    (mac_bytes),
+      .sync_time    (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp),
+      .gate_bank    (gate_bank)
   );
 
   initial clk = 1'b0;
@@ -459,6 +469,9 @@ module tb_tx_select;
     tq_head       = '0;
     dequeue_ready = 1'b1;
     mac_bytes     = '0;
+    sync_time     = 64'd1_000_000;
+    sync_time_valid = 1'b0;
+    tbl_req       = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
