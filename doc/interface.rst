@@ -1932,6 +1932,11 @@ gates' guard band, the credits and the deficits.
 After reset every class is a strict-priority class and every gate list is
 disabled with all gates open, so the unit selects by strict priority alone.
 
+The unit registers three inputs before use. In this section the active bank
+of cycle k is ``csr.active_bank`` of cycle k - 1, and s and the valid bit of
+cycle k are the low word of ``sync_time`` and ``sync_time_valid`` of cycle
+k - 1.
+
 10.1 Ports
 ----------
 
@@ -2061,7 +2066,7 @@ fraction, so F(p) never falls behind local time by more than one cycle.
 
 Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
 synchronized time, 32 bits compared modulo 2^32 with the low word of
-``sync_time`` (written s below). Its value is 0 after reset. The gates use
+``sync_time`` (s, see above). Its value is 0 after reset. The gates use
 G(p), and a frame's nanosecond duration is
 N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
 the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
@@ -2078,7 +2083,7 @@ is low, and it is updated the same way.
 
 A CBS class has a credit C in bytes, a signed number with 18 integer and 16
 fraction bits, which is 0 after reset. Its parameters come from its TBL_SHAPER
-entry in the active bank (``csr.active_bank``): the idle slope I in bytes per
+entry in the active bank: the idle slope I in bytes per
 tick (unsigned Q8.16), hi_credit H and lo_credit L in whole bytes (unsigned,
 16 bits each). The credit accrues whenever local time advances, whether or
 not the port transmits, and a dequeued frame is charged its whole wire length
@@ -2088,17 +2093,18 @@ the wire time of a frame the credit falls by W minus the idle accrual of that
 time, which equals the send slope (idle slope minus port rate) integrated
 over that time.
 
-A class is backlogged in cycle k when ``tq_nonempty[q]`` is asserted in k or
-a dequeue of q was accepted in k - 1, k - 2 or k - 3. Local time advances in
-cycle k when ``now`` of cycle k differs from ``now`` of cycle k - 1. In every
-cycle k the credit of a CBS class is updated in two steps, and the result is
-the credit held in cycle k + 1.
+A class is backlogged in cycle k when ``tq_nonempty[q]`` was asserted in
+k - 1 or a dequeue of q was accepted in k - 2, k - 3 or k - 4. Local time
+advances in cycle k when ``now`` of cycle k - 1 differs from ``now`` of cycle
+k - 2. Let a = I when local time advances in k and a = 0 otherwise. The
+credit C held in cycle k gives the credit held in cycle k + 1 by the first
+rule that applies.
 
-1. Accrual. With a = I when local time advances in k and a = 0 otherwise:
-   if the class is backlogged, C1 = min(C + a, H). If not and C is below 0,
-   C1 = min(C + a, 0). Otherwise C1 = 0.
-2. Charge. If a dequeue of q was accepted in cycle k - 2, C2 = max(C1 - W, -L).
-   Otherwise C2 = C1.
+1. Charge. If a dequeue of q was accepted in cycle k - 2, the result is
+   max(C + a - W, -L). The hi_credit limit is not applied in this cycle.
+2. Backlogged. The result is min(C + a, H).
+3. Not backlogged and C below 0. The result is min(C + a, 0).
+4. Otherwise the result is 0.
 
 A class whose algorithm in the active bank is not CBS holds C = 0. The
 credit is compared with 0 for eligibility in the cycle in which it is held,
@@ -2167,29 +2173,33 @@ uses.
 =====  ==========================================================================
 State  Behaviour
 =====  ==========================================================================
-idle   No list runs. b follows ``csr.active_bank`` with one cycle of delay.
-       When the list of bank b is enabled and ``sync_time_valid`` is
-       asserted, the engine enters wait with start time T0 = base_time of b.
-wait   Entry 0 of bank b is fetched. When ``sync_time`` (64 bits) is T0 or
-       later and entry 0 is known, the engine enters run with entry 0 as the
-       current entry. A change of ``csr.active_bank`` returns it to idle.
+idle   No list runs. b follows the active bank with one cycle of delay.
+       When the list of bank b is enabled, the valid bit is set and no fetch
+       of the port is in flight, the engine enters wait with start time
+       T0 = base_time of b.
+wait   Entry 0 of bank b is fetched. When the registered ``sync_time``
+       (64 bits) is T0 or later and entry 0 is known, the engine enters run
+       with entry 0 as the current entry. An active bank other than b returns
+       it to idle.
 run    The current entry and its end time E set the gates. When s reaches E
        (modulo 2^32) and the following entry is known, that entry becomes
        current.
 =====  ==========================================================================
 
-In every state, ``sync_time_valid`` low returns the engine to idle. In the
+In every state, a clear valid bit returns the engine to idle. In the
 idle and wait states the gates take the port's hold_mask of bank b and no
 guard band applies. ``gate_bank[p]`` is b.
 
 Entering an entry fetches the entry that follows it from the list RAM. After
 entry i < n - 1 the next entry is i + 1 of the same bank. After the last
-entry the next entry is entry 0 of a new cycle, and its bank b' is
-``csr.active_bank`` in the cycle in which the port entered the last entry.
+entry the next entry is entry 0 of a new cycle, and its bank b' is the
+active bank of the cycle in which the port entered the last entry.
 The new cycle starts at the end of the old one and lasts the cycle time of b'.
 When the list of b' is disabled, the engine returns to idle at the end of the
-old cycle instead. A new list therefore takes effect at the next cycle
-start, and a port's base_time is used only when the port leaves idle. The
+old cycle instead. A swap before the port enters the last entry of its cycle
+therefore takes effect at the next cycle start, and a swap during the last
+entry at the cycle start after it. A port's base_time is used only when the
+port leaves idle. The
 engine leaves idle again at once if the active bank's list is enabled.
 
 The list RAM is shared by all ports and is read once per entry change.
@@ -2246,8 +2256,8 @@ bytes per ns (0x0500) in the small build.
 -----------
 
 Both tables are banked. Writes and reads use the bank in ``tbl_req.bank``.
-Selection and credits use the active bank ``csr.active_bank``, and a gate
-engine uses its own bank b. The unit answers a request with table_id
+Selection, credits and deficits use the active bank, and a gate engine uses
+its own bank b. The unit answers a request with table_id
 TBL_SHAPER or TBL_GATE and leaves ``tbl_rsp`` at 0 for every other table.
 
 A request is taken in the first cycle in which ``tbl_req.valid`` is asserted
@@ -2322,7 +2332,7 @@ Operations in one cycle are resolved as follows.
   the request and ``done`` may return either.
 * A swap (``csr.active_bank`` inverted) during a table operation leaves the
   operation on the bank it was issued with. Selection, credits and deficits
-  use the new active bank from the cycle after the swap. Credits and
+  use the new bank from the cycle after ``csr.active_bank`` changes. Credits and
   deficits are kept across the swap, and the new H, L and Q apply from that
   cycle.
 * An acceptance and a charge of one DRR class in one cycle (a visit of a

@@ -78,66 +78,66 @@ module cht_tx_select
   // aged: last cycle in which the queue counts as backlogged
 
   typedef struct packed {
-    port_index_t               port;
-    logic [QUEUE_INDEX_W-1:0]  tq;
-    time_t                     start;
-    len_t                      length;
-    logic                      tag_present;
+    port_index_t              port;
+    logic [QUEUE_INDEX_W-1:0] tq;
+    time_t                    start;
+    len_t                     length;
+    logic                     tag_present;
   } issued_t;
 
   typedef struct packed {
-    port_index_t               port;
-    logic [QUEUE_INDEX_W-1:0]  tq;
-    time_t                     start;
-    wire_len_t                 edited_bytes;
-    wire_len_t                 wire_bytes;
+    port_index_t              port;
+    logic [QUEUE_INDEX_W-1:0] tq;
+    time_t                    start;
+    wire_len_t                edited_bytes;
+    wire_len_t                wire_bytes;
   } sized_t;
 
-  logic        [INDEX_W-1:0] dequeue_index;
-  logic                      issued_valid;
-  issued_t                   issued;
-  logic                      sized_valid;
-  sized_t                    sized;
-  logic                      counted_valid;
-  port_index_t               counted_port;
-  logic        [QUEUE_INDEX_W-1:0] counted_queue;
-  logic                      aged_valid;
-  logic        [QUEUE_INDEX_W-1:0] aged_queue;
-  logic        [        1:0] edit_mode;
-  wire_len_t                 edited_length;
-  wire_len_t                 wire_length;
+  logic           [                     INDEX_W-1:0]            dequeue_index;
+  logic                                                         issued_valid;
+  issued_t                                                      issued;
+  logic                                                         sized_valid;
+  sized_t                                                       sized;
+  logic                                                         counted_valid;
+  port_index_t                                                  counted_port;
+  logic           [               QUEUE_INDEX_W-1:0]            counted_queue;
+  logic                                                         aged_valid;
+  logic           [               QUEUE_INDEX_W-1:0]            aged_queue;
+  logic           [                             1:0]            edit_mode;
+  wire_len_t                                                    edited_length;
+  wire_len_t                                                    wire_length;
 
   // ===========================================================================
   // Tables, shapers and gates
   // ===========================================================================
 
-  logic                                   active_bank;
-  time_t                                  now_previous;
-  logic                                   advance;
-  logic           [NUM_TQ-1:0]            nonempty_previous;
-  logic           [NUM_TQ-1:0]            backlogged;
+  logic                                                         active_bank;
+  time_t                                                        now_previous;
+  logic                                                         advance;
+  logic           [                      NUM_TQ-1:0]            nonempty_previous;
+  logic           [                      NUM_TQ-1:0]            backlogged;
 
-  shaper_entry_t  [NUM_TQ-1:0]            shaper;
-  gate_schedule_t [     1:0][PORTS-1:0]   schedule;
-  gate_timing_t   [     1:0][PORTS-1:0]   timing;
-  logic                                   fetch_slot;
-  logic                                   fetch_valid;
-  logic           [$clog2(PORTS*2*GATE_ENTRIES)-1:0] fetch_address;
-  gate_entry_t                            fetch_data;
+  shaper_entry_t  [                      NUM_TQ-1:0]            shaper;
+  gate_schedule_t [                             1:0][PORTS-1:0] schedule;
+  gate_timing_t   [                             1:0][PORTS-1:0] timing;
+  logic                                                         fetch_slot;
+  logic                                                         fetch_valid;
+  logic           [$clog2(PORTS*2*GATE_ENTRIES)-1:0]            fetch_address;
+  gate_entry_t                                                  fetch_data;
 
-  logic           [NUM_TQ-1:0]            credit_ok;
-  logic           [NUM_TQ-1:0]            deficit_ok;
-  tc_t            [ PORTS-1:0]            pointer;
-  logic           [NUM_TQ-1:0]            gate_open;
-  logic           [ PORTS-1:0]            view_running;
-  time_t          [ PORTS-1:0]            start_view;
-  time_t                                  sync_now;
-  time_t          [ PORTS-1:0]            projected_ns;
+  logic           [                      NUM_TQ-1:0]            credit_ok;
+  logic           [                      NUM_TQ-1:0]            deficit_ok;
+  tc_t            [                       PORTS-1:0]            pointer;
+  logic           [                      NUM_TQ-1:0]            gate_open;
+  logic           [                       PORTS-1:0]            view_running;
+  time_t          [                       PORTS-1:0]            start_view;
+  time_t                                                        sync_now;
+  time_t          [                       PORTS-1:0]            projected_ns;
 
-  logic                                   visit_valid;
-  logic           [QUEUE_INDEX_W-1:0]     visit_queue;
-  logic                                   charge_valid;
-  logic           [QUEUE_INDEX_W-1:0]     charge_queue;
+  logic                                                         visit_valid;
+  logic           [               QUEUE_INDEX_W-1:0]            visit_queue;
+  logic                                                         charge_valid;
+  logic           [               QUEUE_INDEX_W-1:0]            charge_queue;
 
   // Local time advances are seen one cycle late, like the bank
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,12 +312,12 @@ module cht_tx_select
   logic                    select;
   logic                    accept;
 
-  logic [PORTS-1:0] port_held;
+  logic        [PORTS-1:0] port_held;
 
-  assign can_select   = enable && !pending;
+  assign can_select = enable && !pending;
   assign port_request = can_select ? (port_has_class & port_open & ~port_settling & ~port_held)
                                    : '0;
-  assign select       = can_select && grant_valid;
+  assign select = can_select && grant_valid;
 
   cht_rr_arb #(
       .REQUESTERS(PORTS)
@@ -436,14 +436,14 @@ module cht_tx_select
   always_ff @(posedge clk) begin
     if (accept) begin
       issued.port        <= port_index_t'(dequeue.port);
-      issued.tq       <= dequeue_index;
+      issued.tq          <= dequeue_index;
       issued.start       <= request_start;
       issued.length      <= tq_head[dequeue_index].length;
       issued.tag_present <= tq_head[dequeue_index].tag_present;
     end
     if (issued_valid) begin
       sized.port         <= issued.port;
-      sized.tq        <= issued.tq;
+      sized.tq           <= issued.tq;
       sized.start        <= issued.start;
       sized.edited_bytes <= edited_length;
       sized.wire_bytes   <= wire_length;
@@ -458,8 +458,7 @@ module cht_tx_select
   end
 
   // Visits at acceptance, charges once the wire length is known
-  assign visit_valid  = accept && request_visit
-      && shaper[dequeue_index].algorithm == ALG_DRR;
+  assign visit_valid  = accept && request_visit && shaper[dequeue_index].algorithm == ALG_DRR;
   assign visit_queue  = dequeue_index;
   assign charge_valid = sized_valid;
   assign charge_queue = sized.tq;
@@ -532,21 +531,21 @@ module cht_tx_select
     time_t              nanoseconds;
   } based_t;
 
-  logic                                   partial_valid;
-  partial_t                               partial;
-  logic                                   duration_valid;
-  duration_t                              duration;
-  logic                                   based_valid;
-  based_t                                 based;
-  logic      [RATE_W-1:0]                 rate;
-  logic                                   base_stale;
+  logic                                          partial_valid;
+  partial_t                                      partial;
+  logic                                          duration_valid;
+  duration_t                                     duration;
+  logic                                          based_valid;
+  based_t                                        based;
+  logic      [       RATE_W-1:0]                 rate;
+  logic                                          base_stale;
 
-  time_t     [ PORTS-1:0]                 free_time;
-  logic      [ PORTS-1:0][FRACTION_W-1:0] free_fraction;
+  time_t     [        PORTS-1:0]                 free_time;
+  logic      [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
 
-  logic [NS_PER_BYTE_W-1:0] ns_rate;
+  logic      [NS_PER_BYTE_W-1:0]                 ns_rate;
   /* verilator lint_off UNUSEDSIGNAL */  // the fraction only feeds the round-up carry
-  logic [NS_PRODUCT_W-1:0]  ns_scaled;
+  logic      [ NS_PRODUCT_W-1:0]                 ns_scaled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rate = csr.port[sized.port].ticks_per_byte;
@@ -572,7 +571,7 @@ module cht_tx_select
   always_ff @(posedge clk) begin
     if (sized_valid) begin
       partial.port <= sized.port;
-      partial.low  <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
+      partial.low <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
       partial.high <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_W-1:RATE_HALF_W]);
       partial.ns_low <= NS_PARTIAL_W'(sized.wire_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
       partial.ns_high <= NS_PARTIAL_W'(sized.wire_bytes)
@@ -588,8 +587,9 @@ module cht_tx_select
     if (duration_valid) begin
       based.port <= duration.port;
       based.nanoseconds <= duration.nanoseconds;
-      based.base_ns <= time_before(projected_ns[duration.port], duration.start)
-                       ? duration.start : projected_ns[duration.port];
+      based.base_ns <= time_before(
+          projected_ns[duration.port], duration.start
+      ) ? duration.start : projected_ns[duration.port];
       based.base <= base_stale ? now : free_time[duration.port];
       based.whole <= duration.scaled[PRODUCT_W-1:FRACTION_W];
       based.fraction <= fraction_sum_t'(duration.scaled[FRACTION_W-1:0])

@@ -24,15 +24,15 @@ module cht_tx_select_gate
     // Projected wire-free time in nanoseconds, per port
     input time_t [PORTS-1:0] projected,
 
-    input logic        [ NUM_TQ-1:0]      tq_nonempty,
-    input cht_tx_rec_t [ NUM_TQ-1:0]      tq_head,
+    input logic        [   NUM_TQ-1:0]      tq_nonempty,
+    input cht_tx_rec_t [   NUM_TQ-1:0]      tq_head,
     input logic        [MAX_PORTS-1:0][1:0] edit_mode,
 
     // List fetches
-    input  logic                   fetch_slot,
-    output logic                   fetch_valid,
-    output logic [LIST_ADDR_W-1:0] fetch_address,
-    input  gate_entry_t            fetch_data,
+    input  logic                          fetch_slot,
+    output logic                          fetch_valid,
+    output logic        [LIST_ADDR_W-1:0] fetch_address,
+    input  gate_entry_t                   fetch_data,
 
     // Gate view of the selection cycle
     output logic  [NUM_TQ-1:0] gate_open,
@@ -76,9 +76,9 @@ module cht_tx_select_gate
   // Synchronized time
   // ===========================================================================
 
-  logic [SYNC_W-1:0] sync_q;
-  logic              sync_valid_q;
-  time_t             sync_low;
+  logic  [SYNC_W-1:0] sync_q;
+  logic               sync_valid_q;
+  time_t              sync_low;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,20 +150,20 @@ module cht_tx_select_gate
   // Fetched entry times
   // ===========================================================================
 
-  gate_state_e    [PORTS-1:0] state;
-  logic           [PORTS-1:0] bank;
-  logic           [SYNC_W-1:0] start_time [PORTS];
-  slot_t          [PORTS-1:0] current;
-  slot_t          [PORTS-1:0] upcoming;
-  logic           [PORTS-1:0] upcoming_valid;
+  gate_state_e [       PORTS-1:0] state;
+  logic        [       PORTS-1:0] bank;
+  logic        [      SYNC_W-1:0] start_time         [PORTS];
+  slot_t       [       PORTS-1:0] current;
+  slot_t       [       PORTS-1:0] upcoming;
+  logic        [       PORTS-1:0] upcoming_valid;
 
-  slot_t                   fetched_slot;
-  logic [INTERVAL_W-1:0]   fetched_cycle_time;
-  logic [GATE_INDEX_W-1:0] fetched_last;
-  time_t                   cycle_start;
+  slot_t                          fetched_slot;
+  logic        [  INTERVAL_W-1:0] fetched_cycle_time;
+  logic        [GATE_INDEX_W-1:0] fetched_last;
+  time_t                          cycle_start;
 
   assign fetched_cycle_time = schedule[fetch[fetched_port].bank][fetched_port].cycle_time;
-  assign fetched_last       = schedule[fetch[fetched_port].bank][fetched_port].last_entry;
+  assign fetched_last = schedule[fetch[fetched_port].bank][fetched_port].last_entry;
   assign cycle_start = fetch[fetched_port].first ? start_time[fetched_port][TIME_W-1:0]
                                                  : current[fetched_port].cycle_end;
 
@@ -232,14 +232,14 @@ module cht_tx_select_gate
           GATE_IDLE: begin
             bank[port] <= active_bank;
             if (sync_valid_q && schedule[bank[port]][port].list_enable && !in_flight[port]) begin
-              state[port]         <= GATE_WAIT;
-              start_time[port]    <= schedule[bank[port]][port].base_time;
-              upcoming_valid[port] <= 1'b0;
-              fetch_pending[port] <= 1'b1;
-              fetch[port].index   <= '0;
-              fetch[port].bank    <= bank[port];
+              state[port]           <= GATE_WAIT;
+              start_time[port]      <= schedule[bank[port]][port].base_time;
+              upcoming_valid[port]  <= 1'b0;
+              fetch_pending[port]   <= 1'b1;
+              fetch[port].index     <= '0;
+              fetch[port].bank      <= bank[port];
               fetch[port].new_cycle <= 1'b0;
-              fetch[port].first   <= 1'b1;
+              fetch[port].first     <= 1'b1;
             end
           end
           GATE_WAIT: begin
@@ -303,25 +303,25 @@ module cht_tx_select_gate
     logic [MASK_W-1:0] extend;
   } view_t;
 
-  view_t   [PORTS-1:0]                       snap_view;
-  time_t   [PORTS-1:0]                       snap_current_end;
-  time_t   [PORTS-1:0]                       snap_upcoming_end;
-  time_t   [PORTS-1:0]                       snap_lead_time;
-  logic    [PORTS-1:0][BYTES_PER_NS_W-1:0]   snap_rate;
+  view_t   [ PORTS-1:0]                     snap_view;
+  time_t   [ PORTS-1:0]                     snap_current_end;
+  time_t   [ PORTS-1:0]                     snap_upcoming_end;
+  time_t   [ PORTS-1:0]                     snap_lead_time;
+  logic    [ PORTS-1:0][BYTES_PER_NS_W-1:0] snap_rate;
 
-  view_t   [PORTS-1:0]                       remain_view;
-  time_t   [PORTS-1:0]                       remain_start;
-  budget_t [PORTS-1:0]                       remain_current;
-  budget_t [PORTS-1:0]                       remain_upcoming;
-  logic    [PORTS-1:0][BYTES_PER_NS_W-1:0]   remain_rate;
+  view_t   [ PORTS-1:0]                     remain_view;
+  time_t   [ PORTS-1:0]                     remain_start;
+  budget_t [ PORTS-1:0]                     remain_current;
+  budget_t [ PORTS-1:0]                     remain_upcoming;
+  logic    [ PORTS-1:0][BYTES_PER_NS_W-1:0] remain_rate;
 
-  view_t   [PORTS-1:0]                       budget_view;
-  time_t   [PORTS-1:0]                       budget_start;
-  budget_t [PORTS-1:0]                       budget_current;
-  budget_t [PORTS-1:0]                       budget_upcoming;
+  view_t   [ PORTS-1:0]                     budget_view;
+  time_t   [ PORTS-1:0]                     budget_start;
+  budget_t [ PORTS-1:0]                     budget_current;
+  budget_t [ PORTS-1:0]                     budget_upcoming;
 
-  view_t   [PORTS-1:0]                       final_view;
-  logic    [NUM_TQ-1:0]                      fits;
+  view_t   [ PORTS-1:0]                     final_view;
+  logic    [NUM_TQ-1:0]                     fits;
 
   function automatic budget_t clamp_remaining(time_t remaining);
     if (remaining[TIME_W-1]) return '0;
@@ -350,17 +350,17 @@ module cht_tx_select_gate
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         snap_view[port].running <= state[port] == GATE_RUN;
-        snap_view[port].mask    <= current[port].mask;
-        snap_view[port].hold    <= timing[bank[port]][port].hold_mask;
+        snap_view[port].mask <= current[port].mask;
+        snap_view[port].hold <= timing[bank[port]][port].hold_mask;
         snap_view[port].extend  <= (upcoming_valid[port] && !upcoming[port].stop)
                                    ? upcoming[port].mask : '0;
-        remain_view[port]       <= snap_view[port];
-        budget_view[port]       <= remain_view[port];
-        final_view[port]        <= budget_view[port];
+        remain_view[port] <= snap_view[port];
+        budget_view[port] <= remain_view[port];
+        final_view[port] <= budget_view[port];
         for (int class_index = 0; class_index < NUM_TC; class_index++) begin
           int      queue;
           budget_t budget;
-          queue  = port * NUM_TC + class_index;
+          queue = port * NUM_TC + class_index;
           budget = budget_view[port].extend[class_index] ? budget_upcoming[port]
                                                          : budget_current[port];
           fits[queue] <= tq_nonempty[queue] && (BUDGET_W'(frame_wire_length(
@@ -376,25 +376,27 @@ module cht_tx_select_gate
       logic projected_later;
 
       // Snapshot of the engine
-      snap_current_end[port]   <= current[port].end_time;
-      snap_upcoming_end[port]  <= upcoming[port].end_time;
-      snap_lead_time[port]     <= sync_low + time_t'(timing[bank[port]][port].lead);
-      snap_rate[port]          <= timing[bank[port]][port].bytes_per_ns;
+      snap_current_end[port]  <= current[port].end_time;
+      snap_upcoming_end[port] <= upcoming[port].end_time;
+      snap_lead_time[port]    <= sync_low + time_t'(timing[bank[port]][port].lead);
+      snap_rate[port]         <= timing[bank[port]][port].bytes_per_ns;
 
       // Start and remaining time
       projected_later = time_before(snap_lead_time[port], projected[port]);
-      remain_rate[port]  <= snap_rate[port];
+      remain_rate[port] <= snap_rate[port];
       remain_start[port] <= projected_later ? projected[port] : snap_lead_time[port];
       remain_current[port] <= clamp_remaining(
           projected_later ? snap_current_end[port] - projected[port]
-                          : snap_current_end[port] - snap_lead_time[port]);
+                          : snap_current_end[port] - snap_lead_time[port]
+      );
       remain_upcoming[port] <= clamp_remaining(
           projected_later ? snap_upcoming_end[port] - projected[port]
-                          : snap_upcoming_end[port] - snap_lead_time[port]);
+                          : snap_upcoming_end[port] - snap_lead_time[port]
+      );
 
       // Budget in bytes
-      budget_start[port]    <= remain_start[port];
-      budget_current[port]  <= scale_budget(remain_current[port], remain_rate[port]);
+      budget_start[port] <= remain_start[port];
+      budget_current[port] <= scale_budget(remain_current[port], remain_rate[port]);
       budget_upcoming[port] <= scale_budget(remain_upcoming[port], remain_rate[port]);
 
       // Start of the offered frame
@@ -430,8 +432,7 @@ module cht_tx_select_gate
   assert property (@(posedge clk) disable iff (!rst_n) fetch_overlap == '0);
 
   a_fetch_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_valid |-> fetch_pending[fetch_port]);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> fetch_pending[fetch_port]);
 `endif
 
 endmodule

@@ -36,10 +36,10 @@ package cht_tx_select_pkg;
   } shaper_entry_t;
 
   typedef struct packed {
-    logic [SYNC_W-1:0]     base_time;
-    logic [INTERVAL_W-1:0] cycle_time;
+    logic [SYNC_W-1:0]       base_time;
+    logic [INTERVAL_W-1:0]   cycle_time;
     logic [GATE_INDEX_W-1:0] last_entry;
-    logic                  list_enable;
+    logic                    list_enable;
   } gate_schedule_t;
 
   typedef struct packed {
@@ -65,11 +65,12 @@ package cht_tx_select_pkg;
 
   // Edited length plus wire overhead, as the editor sends the frame
   function automatic logic [LEN_W:0] frame_wire_length(len_t length, logic tag_present,
-                                                 logic [1:0] edit_mode);
+                                                       logic [1:0] edit_mode);
     logic [LEN_W:0] wide;
     wide = (LEN_W + 1)'(length);
     case (edit_mode)
-      EDIT_INSERT: return tag_present ? wide + (LEN_W + 1)'(WIRE_OVERHEAD)
+      EDIT_INSERT:
+      return tag_present ? wide + (LEN_W + 1)'(WIRE_OVERHEAD)
                                       : wide + (LEN_W + 1)'(TAG_BYTES + WIRE_OVERHEAD);
       EDIT_STRIP: begin
         if (!tag_present) return wide + (LEN_W + 1)'(WIRE_OVERHEAD);

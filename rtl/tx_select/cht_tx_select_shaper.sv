@@ -23,11 +23,11 @@ module cht_tx_select_shaper
     input logic [QUEUE_INDEX_W-1:0] visit_queue,
     input logic                     charge_valid,
     input logic [QUEUE_INDEX_W-1:0] charge_queue,
-    input logic [        LEN_W:0]   charge_bytes,
+    input logic [          LEN_W:0] charge_bytes,
 
-    output logic [NUM_TQ-1:0]      credit_ok,
-    output logic [NUM_TQ-1:0]      deficit_ok,
-    output tc_t  [ PORTS-1:0]      pointer
+    output logic [NUM_TQ-1:0] credit_ok,
+    output logic [NUM_TQ-1:0] deficit_ok,
+    output tc_t  [ PORTS-1:0] pointer
 );
 
   localparam int FRACTION_W = 16;
@@ -50,7 +50,7 @@ module cht_tx_select_shaper
   // The charge cycle skips the hi_credit clamp, so it needs one add and one
   // compare like the accrual. A class is backlogged in every charge cycle.
 
-  credit_t [NUM_TQ-1:0] credit_next;
+  credit_t  [NUM_TQ-1:0] credit_next;
 
   always_comb begin
     for (int queue = 0; queue < NUM_TQ; queue++) begin

@@ -6,11 +6,11 @@ module cht_tx_select_tables
   import cht_pkg::*;
   import cht_tx_select_pkg::*;
 #(
-    parameter  cht_cfg_t CFG          = CHT_LARGE,
-    localparam int       PORTS        = CFG.ports,
-    localparam int       NUM_TQ       = tx_queues(CFG),
-    localparam int       LIST_DEPTH   = PORTS * 2 * GATE_ENTRIES,
-    localparam int       LIST_ADDR_W  = $clog2(LIST_DEPTH)
+    parameter  cht_cfg_t CFG         = CHT_LARGE,
+    localparam int       PORTS       = CFG.ports,
+    localparam int       NUM_TQ      = tx_queues(CFG),
+    localparam int       LIST_DEPTH  = PORTS * 2 * GATE_ENTRIES,
+    localparam int       LIST_ADDR_W = $clog2(LIST_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,15 +21,15 @@ module cht_tx_select_tables
     output cht_tbl_rsp_t tbl_rsp,
 
     // Configuration in use
-    output shaper_entry_t  [NUM_TQ-1:0]          shaper,
-    output gate_schedule_t [     1:0][PORTS-1:0] schedule,
-    output gate_timing_t   [     1:0][PORTS-1:0] timing,
+    output shaper_entry_t  [NUM_TQ-1:0]            shaper,
+    output gate_schedule_t [       1:0][PORTS-1:0] schedule,
+    output gate_timing_t   [       1:0][PORTS-1:0] timing,
 
     // List fetches
-    output logic                   fetch_slot,
-    input  logic                   fetch_valid,
-    input  logic [LIST_ADDR_W-1:0] fetch_address,
-    output gate_entry_t            fetch_data
+    output logic                          fetch_slot,
+    input  logic                          fetch_valid,
+    input  logic        [LIST_ADDR_W-1:0] fetch_address,
+    output gate_entry_t                   fetch_data
 );
 
   localparam int PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
@@ -60,31 +60,31 @@ module cht_tx_select_tables
     TARGET_TIMING
   } target_e;
 
-  logic        [             1:0] stage;
-  logic                           phase;
-  logic                           mine;
-  logic                           taken;
-  target_e                        target;
+  logic        [              1:0] stage;
+  logic                            phase;
+  logic                            mine;
+  logic                            taken;
+  target_e                         target;
   logic        [CLASS_INDEX_W-1:0] class_index;
   logic        [ PORT_INDEX_W-1:0] port_index;
-  logic        [             4:0] slot;
-  logic                           write_q;
-  logic        [ TBL_DATA_W-1:0]  rdata_q;
-  logic                           entry_wait;
-  logic                           table_access;
-  logic                           table_read_q;
-  logic        [ LIST_ADDR_W-1:0] table_address;
-  logic        [ LIST_ADDR_W-1:0] table_address_q;
+  logic        [              4:0] slot;
+  logic                            write_q;
+  logic        [   TBL_DATA_W-1:0] rdata_q;
+  logic                            entry_wait;
+  logic                            table_access;
+  logic                            table_read_q;
+  logic        [  LIST_ADDR_W-1:0] table_address;
+  logic        [  LIST_ADDR_W-1:0] table_address_q;
   /* verilator lint_off UNUSEDSIGNAL */  // no field reaches bit 112
-  logic        [ TBL_DATA_W-1:0]  wdata;
+  logic        [   TBL_DATA_W-1:0] wdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                   ram_enable;
-  logic                   ram_write;
-  logic [LIST_ADDR_W-1:0] ram_address;
-  gate_entry_t            ram_wdata;
+  logic                            ram_enable;
+  logic                            ram_write;
+  logic        [  LIST_ADDR_W-1:0] ram_address;
+  gate_entry_t                     ram_wdata;
 
-  assign mine  = tbl_req.valid && (tbl_req.table_id == TBL_SHAPER || tbl_req.table_id == TBL_GATE);
+  assign mine = tbl_req.valid && (tbl_req.table_id == TBL_SHAPER || tbl_req.table_id == TBL_GATE);
   assign taken = mine && stage == '0;
   assign wdata = tbl_req.wdata;
   assign class_index = tbl_req.index[CLASS_INDEX_W-1:0];
@@ -205,10 +205,10 @@ module cht_tx_select_tables
           rdata_q[96+:QUANTUM_W]      <= read_shaper.quantum;
         end
         TARGET_SCHEDULE: begin
-          rdata_q[0+:SYNC_W]           <= read_schedule.base_time;
-          rdata_q[64+:INTERVAL_W]      <= read_schedule.cycle_time;
-          rdata_q[96+:GATE_INDEX_W]    <= read_schedule.last_entry;
-          rdata_q[100]                 <= read_schedule.list_enable;
+          rdata_q[0+:SYNC_W]        <= read_schedule.base_time;
+          rdata_q[64+:INTERVAL_W]   <= read_schedule.cycle_time;
+          rdata_q[96+:GATE_INDEX_W] <= read_schedule.last_entry;
+          rdata_q[100]              <= read_schedule.list_enable;
         end
         TARGET_TIMING: begin
           rdata_q[0+:MASK_W]          <= read_timing.hold_mask;
@@ -226,8 +226,8 @@ module cht_tx_select_tables
   end
 
   always_comb begin
-    tbl_rsp       = '0;
-    tbl_rsp.done  = stage == 2'(DONE_STAGE);
+    tbl_rsp      = '0;
+    tbl_rsp.done = stage == 2'(DONE_STAGE);
     if (tbl_rsp.done && !write_q) tbl_rsp.rdata = rdata_q;
   end
 
@@ -236,9 +236,9 @@ module cht_tx_select_tables
   // ===========================================================================
 
   always_comb begin
-    ram_enable    = 1'b0;
-    ram_write     = 1'b0;
-    ram_address   = fetch_address;
+    ram_enable         = 1'b0;
+    ram_write          = 1'b0;
+    ram_address        = fetch_address;
     ram_wdata.mask     = wdata[0+:MASK_W];
     ram_wdata.interval = wdata[32+:INTERVAL_W];
     if (table_access) begin
@@ -276,8 +276,7 @@ module cht_tx_select_tables
   assert property (@(posedge clk) disable iff (!rst_n) table_access |-> !fetch_slot);
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stage != '0 |-> tbl_req.valid && mine);
+  assert property (@(posedge clk) disable iff (!rst_n) stage != '0 |-> tbl_req.valid && mine);
 
   a_done_follows_take :
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> ##3 tbl_rsp.done);

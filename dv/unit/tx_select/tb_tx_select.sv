@@ -35,22 +35,22 @@ module tb_tx_select;
   cht_tx_select #(
       .CFG(CFG)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .csr          (csr),
-      .now          (now),
-      .tq_nonempty  (tq_nonempty),
-      .tq_head      (tq_head),
-      .dequeue_valid(dequeue_valid),
-      .dequeue_ready(dequeue_ready),
-      .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes),
-      .sync_time    (sync_time),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .csr            (csr),
+      .now            (now),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .sync_time      (sync_time),
       .sync_time_valid(sync_time_valid),
-      .tbl_req      (tbl_req),
-      .tbl_rsp      (tbl_rsp),
-      .gate_bank    (gate_bank)
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp),
+      .gate_bank      (gate_bank)
   );
 
   initial clk = 1'b0;
@@ -462,16 +462,16 @@ module tb_tx_select;
     for (int queue = 0; queue < NUM_TQ; queue++) hide_until[queue] = 0;
 
     // Local time starts close to the wrap
-    rst_n         = 1'b0;
-    enable        = 1'b0;
-    now           = 32'hFFFF_F000;
-    tq_nonempty   = '0;
-    tq_head       = '0;
-    dequeue_ready = 1'b1;
-    mac_bytes     = '0;
-    sync_time     = 64'd1_000_000;
+    rst_n           = 1'b0;
+    enable          = 1'b0;
+    now             = 32'hFFFF_F000;
+    tq_nonempty     = '0;
+    tq_head         = '0;
+    dequeue_ready   = 1'b1;
+    mac_bytes       = '0;
+    sync_time       = 64'd1_000_000;
     sync_time_valid = 1'b0;
-    tbl_req       = '0;
+    tbl_req         = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -1,0 +1,613 @@
+// =============================================================================
+// tb_tx_select_features.sv : directed shaper, DRR and gate cases
+// =============================================================================
+
+module tb_tx_select_features;
+  import cht_pkg::*;
+
+  localparam cht_cfg_t CFG = CHT_BUILD;
+  localparam int NUM_TQ = tx_queues(CFG);
+  localparam int PORTS = CFG.ports;
+  localparam int WATCHDOG = 200000;
+  localparam int NS_PER_CYCLE = 2;
+  localparam int QM_HIDE = 3;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           enable;
+  cht_csr_t                       csr;
+  time_t                          now;
+  logic         [NUM_TQ-1:0]      tq_nonempty;
+  cht_tx_rec_t  [NUM_TQ-1:0]      tq_head;
+  logic                           dequeue_valid;
+  logic                           dequeue_ready;
+  cht_dequeue_t                   dequeue;
+  logic         [ PORTS-1:0][3:0] mac_bytes;
+  logic         [SYNC_W-1:0]      sync_time;
+  logic                           sync_time_valid;
+  cht_tbl_req_t                   tbl_req;
+  cht_tbl_rsp_t                   tbl_rsp;
+  logic         [ PORTS-1:0]      gate_bank;
+
+  cht_tx_select #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .csr            (csr),
+      .now            (now),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp),
+      .gate_bank      (gate_bank)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ===========================================================================
+  // Queue manager and MAC models
+  // ===========================================================================
+  // Each queue holds frames of one length and tag state. A dequeued head
+  // hides for three cycles, as the queue manager's successor load does.
+
+  typedef struct {
+    int port;
+    int traffic_class;
+    int cycle;
+    longint sync_ns;
+    int length;
+  } record_t;
+
+  int          backlog     [NUM_TQ];
+  int          frame_length[NUM_TQ];
+  logic        frame_tagged[NUM_TQ];
+  int          hide_until  [NUM_TQ];
+  int          owed        [ PORTS];
+  int          owed_from   [ PORTS] [$];
+  int          owed_bytes  [ PORTS] [$];
+  record_t     records     [     $];
+  int unsigned checks;
+  int          cycle;
+  string       test_name;
+  logic        debug;
+
+  task automatic fail(input string message);
+    $display("TEST FAILED cycle=%0d %s", cycle, message);
+    $fatal(1, "tb_tx_select_features: %s", message);
+  endtask
+
+  task automatic check(input logic condition, input string message);
+    if (!condition) fail(message);
+    checks++;
+  endtask
+
+  function automatic int edited(input int port, input int queue);
+    int length = frame_length[queue];
+    case (csr.port[port].edit_mode)
+      EDIT_INSERT: return frame_tagged[queue] ? length : length + 8;
+      EDIT_STRIP: begin
+        if (!frame_tagged[queue]) return length;
+        return (length - 8 < 64) ? 64 : length - 8;
+      end
+      default: return length;
+    endcase
+  endfunction
+
+  task automatic step();
+    logic        [NUM_TQ-1:0]      shown;
+    cht_tx_rec_t [NUM_TQ-1:0]      heads;
+    logic        [ PORTS-1:0][3:0] beats;
+
+    cycle++;
+    if (cycle > WATCHDOG) fail("cycle watchdog expired");
+
+    if (dequeue_valid && dequeue_ready) begin
+      record_t record;
+      int      queue;
+      queue = int'(dequeue.port) * NUM_TC + int'(dequeue.traffic_class);
+      if (backlog[queue] == 0 || cycle < hide_until[queue]) begin
+        fail($sformatf("dequeue of queue %0d without a head", queue));
+      end
+      if (backlog[queue] > 0) backlog[queue]--;
+      hide_until[queue]    = cycle + 1 + QM_HIDE;
+      record.port          = int'(dequeue.port);
+      record.traffic_class = int'(dequeue.traffic_class);
+      record.cycle         = cycle;
+      record.sync_ns       = longint'(sync_time);
+      record.length        = frame_length[queue];
+      records.push_back(record);
+      owed_from[record.port].push_back(cycle + 3);
+      owed_bytes[record.port].push_back(edited(record.port, queue));
+    end
+
+    // The MAC drains each port at 8 bytes a cycle once the count holds them
+    beats = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      while (owed_from[port].size() != 0 && owed_from[port][0] <= cycle) begin
+        owed[port] += owed_bytes[port].pop_front();
+        void'(owed_from[port].pop_front());
+      end
+      beats[port] = 4'((owed[port] < 8) ? owed[port] : 8);
+      owed[port] -= int'(beats[port]);
+    end
+    mac_bytes <= beats;
+
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      shown[queue]             = backlog[queue] != 0 && cycle + 1 >= hide_until[queue];
+      heads[queue]             = '0;
+      heads[queue].id          = desc_id_t'(queue);
+      heads[queue].length      = len_t'(frame_length[queue]);
+      heads[queue].tag_present = frame_tagged[queue];
+    end
+    tq_nonempty <= shown;
+    tq_head     <= heads;
+    now         <= now + 1'b1;
+    sync_time   <= sync_time + SYNC_W'(NS_PER_CYCLE);
+  endtask
+
+  task automatic run_cycles(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      step();
+    end
+  endtask
+
+  // ===========================================================================
+  // Table bus
+  // ===========================================================================
+
+  task automatic table_write(input table_e table_id, input logic bank, input int index,
+                             input logic [TBL_DATA_W-1:0] data);
+    int           waited;
+    cht_tbl_req_t request;
+    request.valid    = 1'b1;
+    request.write    = 1'b1;
+    request.table_id = table_id;
+    request.bank     = bank;
+    request.index    = TBL_INDEX_W'(index);
+    request.wdata    = data;
+    tbl_req <= request;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      step();
+      waited++;
+      if (waited > 10) fail("table write not answered");
+    end while (!tbl_rsp.done);
+    tbl_req <= '0;
+    @(posedge clk);
+    step();
+  endtask
+
+  task automatic table_read(input table_e table_id, input logic bank, input int index,
+                            output logic [TBL_DATA_W-1:0] data);
+    int           waited;
+    cht_tbl_req_t request;
+    request.valid    = 1'b1;
+    request.write    = 1'b0;
+    request.table_id = table_id;
+    request.bank     = bank;
+    request.index    = TBL_INDEX_W'(index);
+    request.wdata    = '0;
+    tbl_req <= request;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      data = tbl_rsp.rdata;
+      step();
+      waited++;
+      if (waited > 10) fail("table read not answered");
+    end while (!tbl_rsp.done);
+    tbl_req <= '0;
+    @(posedge clk);
+    step();
+  endtask
+
+  function automatic logic [TBL_DATA_W-1:0] shaper_word(input int algorithm, input int slope,
+                                                        input int hi_credit, input int lo_credit,
+                                                        input int quantum);
+    logic [TBL_DATA_W-1:0] word;
+    word         = '0;
+    word[1:0]    = 2'(algorithm);
+    word[55:32]  = 24'(slope);
+    word[79:64]  = 16'(hi_credit);
+    word[95:80]  = 16'(lo_credit);
+    word[111:96] = 16'(quantum);
+    return word;
+  endfunction
+
+  function automatic logic [TBL_DATA_W-1:0] entry_word(input int mask, input int interval);
+    logic [TBL_DATA_W-1:0] word;
+    word        = '0;
+    word[7:0]   = 8'(mask);
+    word[63:32] = 32'(interval);
+    return word;
+  endfunction
+
+  function automatic logic [TBL_DATA_W-1:0] schedule_word(
+      input longint base_time, input int cycle_time, input int last_entry, input logic list_enable);
+    logic [TBL_DATA_W-1:0] word;
+    word        = '0;
+    word[63:0]  = 64'(base_time);
+    word[95:64] = 32'(cycle_time);
+    word[99:96] = 4'(last_entry);
+    word[100]   = list_enable;
+    return word;
+  endfunction
+
+  function automatic logic [TBL_DATA_W-1:0] timing_word(input int hold_mask, input int lead);
+    logic [TBL_DATA_W-1:0] word;
+    word         = '0;
+    word[7:0]    = 8'(hold_mask);
+    word[47:32]  = 16'(lead);
+    word[87:64]  = (CFG.line_rate_mbps >= 10000) ? 24'h00_CCCC : 24'h03_3333;
+    word[111:96] = (CFG.line_rate_mbps >= 10000) ? 16'h1400 : 16'h0500;
+    return word;
+  endfunction
+
+  function automatic int count_records(input int port, input int traffic_class,
+                                       input int first_cycle, input int last_cycle);
+    int total = 0;
+    foreach (records[index]) begin
+      if (records[index].port == port && records[index].traffic_class == traffic_class
+          && records[index].cycle >= first_cycle && records[index].cycle <= last_cycle) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+  // Every expected figure below is worked out by hand from the rules of the
+  // specification, not read back from the design.
+
+  // 64-byte untagged frames, I = 0.5 byte per tick. Insert mode charges
+  // W = 64 + 8 + 20 = 92 bytes, so one frame every 92 / 0.5 = 184 ticks.
+  // Transparent mode charges 84 bytes, one frame every 168 ticks. The first
+  // frame is selected in the cycle its head appears, which is not yet a
+  // backlogged cycle, so the first gap is one tick longer.
+  task automatic case_cbs_insert();
+    int intervals[2];
+    int previous;
+    int seen;
+    int gap;
+    csr.port[0].edit_mode = EDIT_INSERT;
+    csr.port[1].edit_mode = EDIT_TRANSPARENT;
+    intervals = '{184, 168};
+    for (int port = 0; port < 2; port++) begin
+      table_write(TBL_SHAPER, 1'b0, port * NUM_TC + 5, shaper_word(1, 32'h00_8000, 4000, 2000, 0));
+      frame_length[port*NUM_TC+5] = 64;
+      frame_tagged[port*NUM_TC+5] = 1'b0;
+      backlog[port*NUM_TC+5]      = -1;
+    end
+    run_cycles(6000);
+    for (int port = 0; port < 2; port++) begin
+      previous = -1;
+      seen     = 0;
+      foreach (records[index]) begin
+        if (records[index].port == port) begin
+          if (debug) $display("port %0d dequeue at %0d", port, records[index].cycle);
+          if (previous >= 0) begin
+            gap = (seen == 1) ? intervals[port] + 1 : intervals[port];
+            check(records[index].cycle - previous == gap, $sformatf(
+                  "port %0d dequeues %0d cycles apart, expected %0d",
+                  port,
+                  records[index].cycle - previous,
+                  gap
+                  ));
+          end
+          previous = records[index].cycle;
+          seen++;
+        end
+      end
+      // 6000 ticks at one frame per interval, the first frame at once
+      check(seen >= 6000 / intervals[port] - 1 && seen <= 6000 / intervals[port] + 1, $sformatf(
+            "port %0d sent %0d frames", port, seen));
+    end
+  endtask
+
+  // Quanta 1,000 and 3,000 bytes, 84-byte wire lengths. Class 0 sends one
+  // frame without a visit (deficit 0), then the pointer visits class 1,
+  // which sends 36 frames (3,000 - 35 * 84 = 60 is still 0 or more), class 0
+  // sends 11 (916 - 10 * 84 = 76), class 1 36 again (2,976 - 35 * 84 = 36).
+  task automatic case_drr();
+    int expected_runs[4];
+    int run_class[4];
+    int index;
+    int bytes[2];
+    expected_runs         = '{1, 36, 11, 36};
+    run_class             = '{0, 1, 0, 1};
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_SHAPER, 1'b0, 0, shaper_word(2, 0, 0, 0, 1000));
+    table_write(TBL_SHAPER, 1'b0, 1, shaper_word(2, 0, 0, 0, 3000));
+    for (int class_index = 0; class_index < 2; class_index++) begin
+      frame_length[class_index] = 64;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+    run_cycles(20000);
+    index = 0;
+    for (int run = 0; run < 4; run++) begin
+      for (int frame = 0; frame < expected_runs[run]; frame++) begin
+        check(records[index].traffic_class == run_class[run], $sformatf(
+              "dequeue %0d is class %0d, expected class %0d (run %0d)",
+              index,
+              records[index].traffic_class,
+              run_class[run],
+              run
+              ));
+        index++;
+      end
+    end
+    bytes = '{0, 0};
+    foreach (records[record_index]) bytes[records[record_index].traffic_class] += 84;
+    // Each class is within one quantum plus one frame of R * Q
+    check(
+        bytes[1] - 3 * bytes[0] <= 3 * (1000 + 84) + (3000 + 84)
+          && 3 * bytes[0] - bytes[1] <= 3 * (1000 + 84) + (3000 + 84),
+        $sformatf("DRR bytes %0d and %0d do not follow quanta 1:3", bytes[0], bytes[1]));
+    $display("drr: class 0 %0d bytes, class 1 %0d bytes", bytes[0], bytes[1]);
+  endtask
+
+  // Class 0 is open from T0 to T0 + 2,000 ns of every 4,000 ns cycle, with
+  // a lead of 100 ns. Two 1,500-byte frames wait (W = 1,520, 1,216 ns at
+  // 0.8 ns per byte, 4,864 ns at 3.2). The first starts at T0 + 100 at the
+  // earliest. In the large build it ends by T0 + 1,316, so the second, which
+  // cannot start before that, would end after T0 + 2,000 and must wait for
+  // T0 + 4,000. The small build opens 8,000 ns of a 16,000 ns cycle: the
+  // first frame ends by T0 + 4,964 and the second would end after 9,828.
+  task automatic case_gate_guard();
+    longint t0;
+    int     window;
+    int     cycle_time;
+    int     duration;
+    t0                    = 20000;
+    window                = (CFG.line_rate_mbps >= 10000) ? 2000 : 8000;
+    cycle_time            = (CFG.line_rate_mbps >= 10000) ? 4000 : 16000;
+    duration              = (CFG.line_rate_mbps >= 10000) ? 1216 : 4864;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h01, window));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h80, cycle_time - window));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, 100));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, cycle_time, 1, 1'b1));
+    frame_length[0] = 1500;
+    frame_tagged[0] = 1'b0;
+    backlog[0]      = 2;
+    while (longint'(sync_time) < t0 + 3 * cycle_time) run_cycles(1);
+    check(records.size() == 2, $sformatf("%0d frames sent, expected 2", records.size()));
+    // First frame in the first window, early enough to end in it
+    check(records[0].sync_ns >= t0 && records[0].sync_ns + 100 + duration <= t0 + window, $sformatf(
+          "first frame dequeued at %0d ns", records[0].sync_ns));
+    // Second frame only in the next window
+    check(
+        records[1].sync_ns >= t0 + cycle_time
+          && records[1].sync_ns + 100 + duration <= t0 + cycle_time + window,
+        $sformatf(
+        "second frame dequeued at %0d ns, expected in [%0d, %0d)",
+        records[1].sync_ns,
+        t0 + cycle_time,
+        t0 + cycle_time + window
+        ));
+    check(gate_bank[0] == 1'b0, "gate_bank of port 0 is not bank 0");
+  endtask
+
+  // Bank 0 opens class 0 and bank 1 class 1, both for the whole 2,000 ns
+  // cycle of two entries (1,000 ns each). The swap falls 300 ns into a
+  // cycle, before the last entry, so the new list starts at the next cycle
+  // boundary T: no class 1 frame before T, and no class 0 frame after T,
+  // because an 84-byte frame needs 68 ns before the gate closes.
+  // A port fits at least 2,000 / N - 1 frames of N ns into each cycle, with
+  // N = 68 ns for 84 wire bytes at 0.8 ns per byte and 269 ns at 3.2.
+  task automatic case_list_swap();
+    longint t0;
+    longint boundary;
+    int     swap_cycle;
+    int     flip_cycle;
+    int     per_cycle;
+    t0                    = 20000;
+    per_cycle             = 2000 / ((CFG.line_rate_mbps >= 10000) ? 68 : 269) - 1;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    for (int bank = 0; bank < 2; bank++) begin
+      int mask = (bank == 0) ? 8'h01 : 8'h02;
+      table_write(TBL_GATE, 1'(bank), 0, entry_word(mask, 1000));
+      table_write(TBL_GATE, 1'(bank), 1, entry_word(mask, 1000));
+      table_write(TBL_GATE, 1'(bank), 17, timing_word(8'h00, 0));
+      table_write(TBL_GATE, 1'(bank), 16, schedule_word(t0, 2000, 1, 1'b1));
+    end
+    for (int class_index = 0; class_index < 2; class_index++) begin
+      frame_length[class_index] = 64;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+    while (longint'(sync_time) < t0 + 3 * 2000 + 300) run_cycles(1);
+    @(negedge clk);
+    csr.active_bank = 1'b1;
+    swap_cycle      = cycle;
+    boundary        = t0 + 4 * 2000;
+    flip_cycle      = -1;
+    while (longint'(sync_time) < t0 + 6 * 2000) begin
+      run_cycles(1);
+      if (flip_cycle < 0 && gate_bank[0] == 1'b1) flip_cycle = cycle;
+    end
+    check(count_records(0, 0, 0, swap_cycle) >= 3 * per_cycle, $sformatf(
+          "class 0 sent %0d frames before the swap", count_records(0, 0, 0, swap_cycle)));
+    foreach (records[index]) begin
+      if (records[index].traffic_class == 1) begin
+        check(records[index].sync_ns >= boundary, $sformatf(
+              "class 1 dequeued at %0d ns, before the cycle start at %0d",
+              records[index].sync_ns,
+              boundary
+              ));
+      end else begin
+        check(records[index].sync_ns < boundary, $sformatf(
+              "class 0 dequeued at %0d ns, after the cycle start at %0d",
+              records[index].sync_ns,
+              boundary
+              ));
+      end
+    end
+    check(count_records(0, 1, 0, cycle) >= 2 * per_cycle, $sformatf(
+          "class 1 sent %0d frames after the swap", count_records(0, 1, 0, cycle)));
+    // The engine sees s one cycle late and enters the entry when s reaches it
+    check(flip_cycle >= 0, "gate_bank never showed bank 1");
+    $display("list_swap: gate_bank flipped %0d cycles after the swap", flip_cycle - swap_cycle);
+    check(
+        (longint'(flip_cycle - swap_cycle) * NS_PER_CYCLE + t0 + 3 * 2000 + 300 >= boundary)
+          && (longint'(flip_cycle - swap_cycle) * NS_PER_CYCLE + t0 + 3 * 2000 + 300
+              <= boundary + 3 * NS_PER_CYCLE),
+        "gate_bank did not flip at the cycle start");
+  endtask
+
+  // Every class of every port backlogged with 64-byte frames. Classes 0 to 3
+  // are DRR and 4 to 7 CBS at 0.25 byte per tick, so both levels send.
+  // Every port runs a one-entry list with all gates open. Each port
+  // gets a slot every 2 * ports cycles, beyond its 8-cycle gated hold, so a
+  // dequeue must be accepted in exactly every second cycle.
+  task automatic case_slot();
+    int first_cycle;
+    int accepted;
+    for (int port = 0; port < PORTS; port++) begin
+      csr.port[port].edit_mode = EDIT_TRANSPARENT;
+      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+        int queue = port * NUM_TC + class_index;
+        int algorithm = (class_index < 4) ? 2 : 1;
+        table_write(TBL_SHAPER, 1'b0, queue, shaper_word(algorithm, 24'h00_4000, 4000, 2000, 200));
+        frame_length[queue] = 64;
+        frame_tagged[queue] = 1'b0;
+        backlog[queue]      = -1;
+      end
+      table_write(TBL_GATE, 1'b0, port * 32, entry_word(8'hFF, 1000000));
+      table_write(TBL_GATE, 1'b0, port * 32 + 17, timing_word(8'h00, 50));
+      table_write(TBL_GATE, 1'b0, port * 32 + 16, schedule_word(
+                  longint'(sync_time) + 200, 100_000_000, 0, 1'b1));
+    end
+    run_cycles(400);
+    first_cycle = cycle;
+    records.delete();
+    run_cycles(4000);
+    accepted = records.size();
+    check(accepted == 2000, $sformatf("%0d dequeues in 4,000 cycles, expected 2,000", accepted));
+    for (int index = 1; index < records.size(); index++) begin
+      check(records[index].cycle - records[index-1].cycle == 2, $sformatf(
+            "dequeues %0d cycles apart at cycle %0d",
+            records[index].cycle - records[index-1].cycle,
+            records[index].cycle
+            ));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      check(dut.view_running[port], $sformatf("gate list of port %0d is not running", port));
+    end
+    check(count_records(0, 0, 0, cycle) > 0 && count_records(0, 7, 0, cycle) > 0,
+          "port 0 did not serve both DRR and CBS classes");
+    $display("slot: %0d dequeues from cycle %0d", accepted, first_cycle);
+  endtask
+
+  // Entries read back as written, in both banks, and other tables unanswered
+  task automatic case_tables();
+    logic [TBL_DATA_W-1:0] data;
+    logic [TBL_DATA_W-1:0] expected;
+    expected = shaper_word(1, 24'hAB_CDEF, 1234, 4321, 777);
+    table_write(TBL_SHAPER, 1'b1, NUM_TQ - 1, expected);
+    table_read(TBL_SHAPER, 1'b1, NUM_TQ - 1, data);
+    check(data == expected, $sformatf("shaper entry read %h", data));
+    table_read(TBL_SHAPER, 1'b0, NUM_TQ - 1, data);
+    check(data == '0, "shaper entry of the other bank changed");
+    expected = entry_word(8'h5A, 32'h1234_5678);
+    table_write(TBL_GATE, 1'b1, (PORTS - 1) * 32 + 15, expected);
+    table_read(TBL_GATE, 1'b1, (PORTS - 1) * 32 + 15, data);
+    check(data == expected, $sformatf("gate entry read %h", data));
+    expected = schedule_word(64'h0123_4567_89AB_CDEF, 32'h0765_4321, 9, 1'b0);
+    table_write(TBL_GATE, 1'b0, 16, expected);
+    table_read(TBL_GATE, 1'b0, 16, data);
+    check(data == expected, $sformatf("schedule read %h", data));
+    table_read(TBL_GATE, 1'b1, 17, data);
+    check(data == timing_word(8'hFF, 0), $sformatf("timing reset value read %h", data));
+    table_read(TBL_GATE, 1'b0, 18, data);
+    check(data == '0, "index outside the table read non-zero");
+    tbl_req <= '{
+        valid: 1'b1,
+        write: 1'b0,
+        table_id: TBL_STREAM,
+        bank: 1'b0,
+        index: '0,
+        wdata: '0
+    };
+    repeat (8) begin
+      @(posedge clk);
+      check(!tbl_rsp.done && tbl_rsp.rdata == '0, "answered a table it does not own");
+      step();
+    end
+    tbl_req <= '0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "cbs_insert";
+    debug = $test$plusargs("debug");
+
+    checks = 0;
+    cycle  = 0;
+    csr    = '0;
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      csr.port[port].byte_limit     = 16'd4000;
+      csr.port[port].ticks_per_byte = (CFG.line_rate_mbps >= 10000) ? 24'h00_624E : 24'h01_8937;
+    end
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      backlog[queue]      = 0;
+      frame_length[queue] = 64;
+      frame_tagged[queue] = 1'b0;
+      hide_until[queue]   = 0;
+    end
+    for (int port = 0; port < PORTS; port++) owed[port] = 0;
+
+    rst_n           = 1'b0;
+    enable          = 1'b0;
+    now             = '0;
+    sync_time       = 64'd1000;
+    sync_time_valid = 1'b1;
+    tq_nonempty     = '0;
+    tq_head         = '0;
+    dequeue_ready   = 1'b1;
+    mac_bytes       = '0;
+    tbl_req         = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    run_cycles(4);
+    @(negedge clk);
+    enable = 1'b1;
+
+    case (test_name)
+      "cbs_insert": case_cbs_insert();
+      "drr":        case_drr();
+      "gate_guard": case_gate_guard();
+      "list_swap":  case_list_swap();
+      "slot":       case_slot();
+      "tables":     case_tables();
+      default:      fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (checks == 0) fail("no checks made");
+    $display("TEST PASSED checks=%0d", checks);
+    $finish;
+  end
+
+endmodule
