@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "cht_model_int.h"
+#include "cht_model_select.h"
 
 /* ==========================================================================
  * Timing constants of the specification
@@ -214,6 +215,8 @@ struct cht_model {
     char    *messages[MESSAGES_MAX];
     unsigned message_head;
     unsigned message_count;
+
+    cht_select_t *select;
 };
 
 static unsigned shaper_queues(const cht_build_t *build)
@@ -390,6 +393,7 @@ cht_model_t *cht_model_create(int large)
     model->appended          = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
     model->last_read         = (uint64_t *)calloc(model->build.ports * CHT_NUM_TC,
                                                   sizeof(uint64_t));
+    model->select            = cht_select_create(&model->build);
     return model;
 }
 
@@ -428,12 +432,14 @@ void cht_model_destroy(cht_model_t *model)
     free(model->shaper);
     free(model->releases);
     free(model->transmission);
+    cht_select_destroy(model->select);
     free(model);
 }
 
 void cht_model_set_apb_window(cht_model_t *model, unsigned cycles)
 {
     model->apb_window = cycles;
+    cht_select_set_apb_window(model->select, cycles);
 }
 
 static void advance(cht_model_t *model, uint64_t cycle)
@@ -442,9 +448,35 @@ static void advance(cht_model_t *model, uint64_t cycle)
         model->cycle = cycle;
 }
 
+cht_select_t *cht_model_select(cht_model_t *model)
+{
+    return model->select;
+}
+
+/* Selection and statistics hook for every fate */
+static void select_fate(cht_model_t *model, const record_t *record)
+{
+    cht_fate_t fate;
+
+    fate.stream_valid  = record->desc.stream_valid;
+    fate.stream        = record->desc.stream;
+    fate.routed        = record->route_valid;
+    fate.shaped        = record->route.shaped;
+    fate.sq            = record->route.shaped ? record->queue : 0;
+    fate.port          = record->desc.egress_port;
+    fate.traffic_class = record->route.traffic_class;
+    fate.length        = record->desc.length;
+    fate.bank          = record->route.bank;
+    fate.read          = record->outcome == OUT_READ;
+    fate.reason        = record->reason;
+    fate.marked        = 0;
+    cht_select_fate(model->select, &fate);
+}
+
 void cht_model_core_reset(cht_model_t *model)
 {
     epoch_clear(model);
+    cht_select_reset(model->select);
     cht_config_reset(&model->config, &model->build, model->large);
 }
 
@@ -470,6 +502,11 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
         if (addr >= 0x0200u + 16 * index && addr < 0x020Cu + 16 * index)
             event_load(&model->error_log[(addr - 0x0200u - 16 * index) / 4][index], data);
     cht_config_write(&model->config, &model->build, addr, data, cycle);
+    cht_select_apb_write(model->select, addr, data, cycle,
+                         cht_config_csr(&model->config, cht_config_latest(&model->config))
+                             ->active_bank,
+                         model->config.table_select, model->config.table_index,
+                         model->config.table_data);
 }
 
 /* ==========================================================================
@@ -1148,6 +1185,7 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
         event_add(&model->drop_log[reason], cycle);
     record->out_cycle = cycle;
     model->discards[record->reason]++;
+    select_fate(model, record);
     if (record->route_valid) {
         if (record->route.shaped) {
             drop_from_queue(&model->shaper[record->queue]);
@@ -1202,6 +1240,7 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     }
 
     check_priority(model, record, cycle);
+    select_fate(model, record);
     if (record->route_valid && port < model->build.ports)
         model->last_read[port * CHT_NUM_TC + record->route.traffic_class] = cycle;
     list_push(&model->reads, record);
@@ -1323,6 +1362,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
         return;
     record = list->items[list->head++];
     record->delivered = 1;
+    cht_select_mac_frame(model->select, port, record->route.traffic_class, record->desc.length);
     CHECK(model, record->has_data, "frame for handle 0x%04x on port %u left without frame data "
           "from the packet buffer", record->desc.handle, port);
     if (!record->has_data)
@@ -1469,7 +1509,7 @@ void cht_model_apb_read(cht_model_t *model, uint32_t addr, uint32_t data, uint64
     case 0x2080: value = csr->buffer[shadow].alpha; break;
     case 0x2084: value = csr->buffer[shadow].marked_alpha; break;
     case 0x0040:
-        CHECK(model, (data & 1u) && ((data >> 2) & 1u) == csr->active_bank && !(data & 2u),
+        CHECK(model, (data & 1u) && ((data >> 2) & 1u) == csr->active_bank,
               "STATUS reads 0x%08x, active bank %u", data, csr->active_bank);
         return;
     default:

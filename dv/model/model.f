@@ -2,4 +2,6 @@ dv/model/cht_model.c
 dv/model/cht_model_config.c
 dv/model/cht_model_edit.c
 dv/model/cht_model_dpi.c
+dv/model/cht_model_select.c
+dv/model/cht_model_stats.c
 -LDFLAGS -lz

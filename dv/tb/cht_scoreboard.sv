@@ -87,6 +87,58 @@ import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
 import "DPI-C" function string cht_dpi_next_message(chandle model);
 import "DPI-C" function string cht_dpi_summary(chandle model);
 
+// Selection, gates and statistics (dv/model/cht_model_select.c)
+import "DPI-C" function void cht_dpi_select_clock(
+  chandle model,
+  longint unsigned cycle,
+  longint unsigned sync_time
+);
+import "DPI-C" function int cht_dpi_gate_frame(
+  chandle model,
+  int unsigned port,
+  longint unsigned first,
+  longint unsigned last
+);
+import "DPI-C" function string cht_dpi_gate_text();
+import "DPI-C" function longint unsigned cht_dpi_new_cycle_start(
+  chandle model,
+  int unsigned port,
+  int late
+);
+import "DPI-C" function real cht_dpi_expected_share(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  int unsigned backlogged,
+  int unsigned ticks_per_byte
+);
+import "DPI-C" function void cht_dpi_shaper(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  output int algorithm,
+  output real idle,
+  output int hi_credit,
+  output int quantum
+);
+import "DPI-C" function int unsigned cht_dpi_stats_expect(
+  chandle model,
+  int unsigned table_id,
+  int unsigned index,
+  int unsigned word,
+  output int known
+);
+import "DPI-C" function int unsigned cht_dpi_stats_mask(
+  chandle model,
+  int unsigned table_id,
+  int unsigned word
+);
+import "DPI-C" function int unsigned cht_dpi_stats_used(
+  chandle model,
+  int unsigned table_id,
+  int unsigned k
+);
+
 class cht_scoreboard;
 
   localparam int unsigned FRAME_BYTES = 16400;

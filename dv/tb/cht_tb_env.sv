@@ -338,6 +338,11 @@ class cht_tb_env;
   // Every byte is compared except the delay tag fields, which are checked
   // against the frame's own times. The FCS is checked through zlib.
 
+  // Gate check at the MAC, synchronized time of each frame's first beat
+  longint unsigned mac_first_sync[MAX_PORTS];
+  longint unsigned gate_checked;
+  longint unsigned gate_exempt;
+
   longint unsigned fcs_events[MAX_PORTS];
   longint unsigned read_events[MAX_PORTS];
   longint unsigned length_events[MAX_PORTS];
@@ -463,6 +468,7 @@ class cht_tb_env;
           "port %0d sent handle 0x%04h before the packet buffer finished it", port, frame.handle));
     frame.t2 = mac.t2[port];
     sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
+    gate_frame(port);
 
     // Errors as the editor must see them
     fcs_error      = !cht_tb_fcs_good(frame.data);
@@ -529,6 +535,14 @@ class cht_tb_env;
     frame.done_cycle = cycle;
     delivered_count++;
     live.delete(frame.handle);
+  endfunction
+
+  // Every frame against the gate schedule of its port, as the model sees it
+  function void gate_frame(int unsigned port);
+    int verdict = cht_dpi_gate_frame(sb.model, port, mac_first_sync[port], vif.sync_time);
+    if (verdict < 0) gate_exempt++;
+    else gate_checked++;
+    check(verdict <= 0, $sformatf("gate: %s", cht_dpi_gate_text()));
   endfunction
 
   // ===========================================================================
@@ -640,12 +654,14 @@ class cht_tb_env;
       if (vif.release_valid && vif.release_ready) on_release();
       if (vif.dequeue_valid && vif.dequeue_ready) on_dequeue();
       if (measure_entry) track_entries();
+      cht_dpi_select_clock(sb.model, cycle, vif.sync_time);
       for (int p = 0; p < P; p++) begin
         if (vif.s_axis_tvalid[p] && vif.s_axis_tready[p]) begin
           cht_tb_frame frame = pbuf.beat_taken(p);
           if (frame != null) frame.state = FRAME_SENT;
         end
         if (vif.m_axis_tvalid[p] && vif.m_axis_tready[p]) begin
+          if (!mac.open[p]) mac_first_sync[p] = vif.sync_time;
           if (mac.beat(
                   p,
                   vif.m_axis_tdata[p],

@@ -175,7 +175,7 @@ class cht_tb_tests extends cht_tb_env;
   // Streams and thresholds go to the shadow bank, then one swap makes them
   // active. Port registers are not banked and are written directly.
   task commit_config();
-    int unsigned data;
+    longint unsigned swap_cycles;
     apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
     foreach (stream_cfg[index]) write_stream(index, stream_cfg[index]);
     if (thresholds_changed) begin
@@ -187,11 +187,7 @@ class cht_tb_tests extends cht_tb_env;
       read_back_stream(index, stream_cfg[index]);
       break;
     end
-    apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
-    shadow_bank = 1 - shadow_bank;
-    apb_read("STATUS", 0, data);
-    check(((data & cht_tb_const("STATUS_ACTIVE_BANK")) != 0) == (shadow_bank == 0), $sformatf(
-          "STATUS 0x%08h after swap, shadow bank %0d", data, shadow_bank));
+    swap_banks(swap_cycles);
   endtask
 
   task set_edit_mode(int unsigned port, int unsigned mode);
@@ -207,7 +203,9 @@ class cht_tb_tests extends cht_tb_env;
     tag_ethertype = lib.tag_ethertype;
     apb_write("IRQ_ENABLE", 0, cht_tb_const("IRQ_ALL"));
     if (stream_cfg.size() == 0) default_streams();
+    select_program();
     commit_config();
+    select_settle();
   endtask
 
   // ===========================================================================
@@ -310,6 +308,7 @@ class cht_tb_tests extends cht_tb_env;
   // Counters and free count against the testbench's own tally since reset
   task check_counters();
     int unsigned data;
+    check_statistics();
     apb_expect("FREE_COUNT", 0, cfg.descriptors);
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
       apb_read("DROP_COUNT", r, data);
@@ -1681,6 +1680,8 @@ class cht_tb_tests extends cht_tb_env;
     finish_test(200_000);
   endtask
 
+  `include "cht_tb_tests_select.svh"
+
   task run_test();
     case (test_name)
       "smoke":             test_smoke();
@@ -1701,6 +1702,11 @@ class cht_tb_tests extends cht_tb_env;
       "release_flood":     test_release_flood();
       "same_stream":       test_same_stream();
       "largest_frame":     test_largest_frame();
+      "shares":            test_shares();
+      "gates":             test_gates();
+      "swap_stall":        test_swap_stall();
+      "swap_traffic":      test_swap_traffic();
+      "throughput_shaped": test_throughput_shaped();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

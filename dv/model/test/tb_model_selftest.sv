@@ -111,6 +111,86 @@ module tb_model_selftest;
     output int shaped
   );
 
+  // Selection, gates and statistics
+  import "DPI-C" function real cht_dpi_cbs_credit_after(
+    real credit,
+    real idle,
+    real waiting,
+    real sending
+  );
+  import "DPI-C" function real cht_dpi_port_run(
+    input int unsigned kind[],
+    input int unsigned idle[],
+    input int unsigned quantum[],
+    input int unsigned wire_length[],
+    int unsigned backlogged,
+    real horizon,
+    int unsigned traffic_class
+  );
+
+  function automatic void port_run(int unsigned kind[8], int unsigned idle[8],
+                                   int unsigned quantum[8], int unsigned wire_length[8],
+                                   int unsigned backlogged, real horizon, output real bytes[8]);
+    for (int c = 0; c < 8; c++)
+    bytes[c] = cht_dpi_port_run(kind, idle, quantum, wire_length, backlogged, horizon, c);
+  endfunction
+  import "DPI-C" function int unsigned cht_dpi_gate_mask_at(
+    input int unsigned masks[],
+    input longint unsigned intervals[],
+    int unsigned count,
+    longint unsigned base,
+    longint unsigned cycle,
+    longint unsigned time_ns,
+    output longint unsigned next_change
+  );
+  import "DPI-C" function int cht_dpi_gate_span_open(
+    input int unsigned masks[],
+    input longint unsigned intervals[],
+    int unsigned count,
+    longint unsigned base,
+    longint unsigned cycle,
+    int unsigned traffic_class,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function void cht_dpi_select_clock(
+    chandle model,
+    longint unsigned cycle,
+    longint unsigned sync_time
+  );
+  import "DPI-C" function void cht_dpi_select_mac_frame(
+    chandle model,
+    int unsigned port,
+    int unsigned traffic_class,
+    int unsigned length
+  );
+  import "DPI-C" function int cht_dpi_gate_frame(
+    chandle model,
+    int unsigned port,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function string cht_dpi_gate_text();
+  import "DPI-C" function longint unsigned cht_dpi_new_cycle_start(
+    chandle model,
+    int unsigned port,
+    int late
+  );
+  import "DPI-C" function real cht_dpi_expected_share(
+    chandle model,
+    int unsigned port,
+    int unsigned traffic_class,
+    int unsigned backlogged,
+    int unsigned ticks_per_byte
+  );
+  import "DPI-C" function int unsigned cht_dpi_stats_expect(
+    chandle model,
+    int unsigned table_id,
+    int unsigned index,
+    int unsigned word,
+    output int known
+  );
+
   // ===========================================================================
   // Register addresses and values
   // ===========================================================================
@@ -745,6 +825,198 @@ module tb_model_selftest;
   endtask
 
   // ===========================================================================
+  // Shapers, round robin and gates
+  // ===========================================================================
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  task automatic test_select_algorithms();
+    int unsigned     kind       [8];
+    int unsigned     idle       [8];
+    int unsigned     quantum    [8];
+    int unsigned     wire_length[8];
+    real             bytes      [8];
+    int unsigned     masks      [2] = '{8'h01, 8'hFE};
+    longint unsigned intervals  [2] = '{300, 700};
+    longint unsigned next;
+
+    // Half slope, 100 bytes sent from 0 credit, then 100 bytes of waiting
+    check(cht_dpi_cbs_credit_after(0.0, 0.5, 0.0, 100.0) == -50.0, "CBS credit after a frame");
+    check(cht_dpi_cbs_credit_after(-50.0, 0.5, 100.0, 0.0) == 0.0, "CBS credit after waiting");
+
+    // CBS class 3 at a quarter of the port over a strict class 0, 84-byte
+    // wire lengths: each frame leaves -63, which takes three class 0 frames
+    // to recover, so class 3 has exactly one frame in four
+    foreach (kind[c]) begin
+      kind[c]    = 0;
+      idle[c]    = 0;
+      quantum[c] = 0;
+      wire_length[c]    = 84;
+    end
+    kind[3] = 1;
+    idle[3] = 250_000;
+    port_run(kind, idle, quantum, wire_length, 8'h09, 84.0 * 4000.0, bytes);
+    check(bytes[3] == 84.0 * 1000.0 && bytes[0] == 84.0 * 3000.0, $sformatf(
+          "CBS quarter slope: class 3 %0.0f, class 0 %0.0f bytes", bytes[3], bytes[0]));
+
+    // DRR quanta 3000 and 1000 with 100-byte frames: class 0 goes first
+    // without a visit, then rounds of 30 and 10 frames after the first
+    kind[3] = 0;
+    idle[3] = 0;
+    kind[0] = 2;
+    kind[1] = 2;
+    quantum[0] = 1000;
+    quantum[1] = 3000;
+    wire_length[0] = 100;
+    wire_length[1] = 100;
+    port_run(kind, idle, quantum, wire_length, 8'h03, 100.0 * (1 + 31 + 10 + 40 * 50), bytes);
+    check(bytes[1] == 100.0 * (31 + 30 * 50) && bytes[0] == 100.0 * (1 + 10 * 51), $sformatf(
+          "DRR 3 to 1: class 1 %0.0f, class 0 %0.0f bytes", bytes[1], bytes[0]));
+
+    // Fluid shares: CBS 20 % and 10 %, DRR 3 to 1 of the remaining 70 %
+    kind[3] = 1;
+    idle[3] = 200_000;
+    kind[2] = 1;
+    idle[2] = 100_000;
+    port_run(kind, idle, quantum, wire_length, 8'h0F, 0.0, bytes);
+    check(magnitude(bytes[3] - 0.2) < 1e-9 && magnitude(bytes[2] - 0.1) < 1e-9 && magnitude(
+          bytes[1] - 0.525) < 1e-9 && magnitude(bytes[0] - 0.175) < 1e-9, $sformatf(
+          "fluid shares %0.3f %0.3f %0.3f %0.3f", bytes[3], bytes[2], bytes[1], bytes[0]));
+
+    // Gate list from 1000 ns: class 0 for 300 ns, the others for 700 ns
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 500, next) == 8'hFF && next == 1000,
+          "gates open before the base");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 1299, next
+          ) == 8'h01 && next == 1300, "entry 0 at its last nanosecond");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 1300, next
+          ) == 8'hFE && next == 2000, "entry 1 at its first nanosecond");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 2000, next) == 8'h01,
+          "entry 0 of the second cycle");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1500, 2200, next
+          ) == 8'hFE && next == 2500, "last entry runs to the end of a longer cycle");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 0, 1100, 1299) == 1,
+          "class 0 frame inside its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 0, 1100, 1300) == 0,
+          "class 0 frame one nanosecond past its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 1, 1300, 1999) == 1,
+          "class 1 frame inside its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 1, 1300, 2000) == 0,
+          "class 1 frame into the next cycle");
+  endtask
+
+  // Writes one 128-bit table entry through the window of the model
+  function automatic void table_write(chandle model, int unsigned table_id, int unsigned index,
+                                      int unsigned word0, int unsigned word1, int unsigned word2,
+                                      int unsigned word3, longint unsigned cycle);
+    cht_dpi_apb_write(model, TBL_SELECT, table_id, cycle);
+    cht_dpi_apb_write(model, TBL_INDEX, index, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0, word0, cycle);
+    cht_dpi_apb_write(model, TBL_DATA1, word1, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0 + 8, word2, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0 + 12, word3, cycle);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, cycle);
+  endfunction
+
+  task automatic test_select_tables();
+    chandle model = cht_dpi_create(1);
+    int     verdict;
+
+    // 2.083 ns per cycle from cycle 1000 at 1,000,000 ns
+    cht_dpi_select_clock(model, 1000, 1_000_000);
+    cht_dpi_select_clock(model, 101_000, 1_208_300);
+
+    // Port 0 list A from 1,100,000 ns: class 0 for 3000 ns, class 1 for
+    // 2000 ns, cycle 5000 ns
+    table_write(model, 4, 0, 8'h01, 3000, 0, 0, 2000);
+    table_write(model, 4, 1, 8'h02, 2000, 0, 0, 2000);
+    table_write(model, 4, 16, 1_100_000, 0, 5000, 32'h11, 2000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 2000);
+
+    // Idle slope 0.5 bytes per tick at 0.384 ticks per byte is 19.2 % of
+    // the port
+    table_write(model, 7, 3, 1, 32'h0000_8000, 600, 0, 2000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 3000);
+    check(magnitude(cht_dpi_expected_share(model, 0, 3, 8'h09, 32'h624E) - 0.5 * 25166.0 / 65536.0
+          ) < 1e-9, "CBS share from the shaper table");
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 4000);
+
+    // A frame 10 us after the start runs in entry 0, one that crosses its
+    // end is caught, and class 1 fits entry 1
+    cht_dpi_select_mac_frame(model, 0, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_110_000, 1_111_000);
+    check(verdict == 0, $sformatf(
+          "class 0 frame in its window: %0d %s", verdict, cht_dpi_gate_text()));
+    cht_dpi_select_mac_frame(model, 0, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_112_500, 1_113_100);
+    check(verdict == 1, "planted fault: class 0 frame past its window not reported");
+    cht_dpi_select_mac_frame(model, 0, 1, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_113_000, 1_114_999);
+    check(verdict == 0, $sformatf(
+          "class 1 frame in its window: %0d %s", verdict, cht_dpi_gate_text()));
+
+    // List B in the shadow bank, swapped at cycle 100,000 (1,206,217 ns,
+    // at the earliest 64 cycles before). The cycle of list A from 1,205,000
+    // enters its last entry at 1,208,000, after the swap, so list B starts
+    // at 1,210,000 in both cases.
+    table_write(model, 4, 0, 8'h04, 4000, 0, 0, 90_000);
+    table_write(model, 4, 16, 0, 0, 4000, 32'h10, 90_000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 100_000);
+    check(cht_dpi_new_cycle_start(model, 0, 0) == 1_210_000 && cht_dpi_new_cycle_start(model, 0, 1
+          ) == 1_210_000, $sformatf(
+          "list B starts at %0d to %0d ns, expected 1,210,000",
+          cht_dpi_new_cycle_start(
+              model, 0, 0
+          ),
+          cht_dpi_new_cycle_start(
+              model, 0, 1
+          )
+          ));
+    cht_dpi_select_mac_frame(model, 0, 1, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_208_000, 1_209_000) == 0,
+          "class 1 in the last entry of list A before the change");
+    cht_dpi_select_mac_frame(model, 0, 2, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_210_100, 1_211_000) == 0, "class 2 in list B");
+    cht_dpi_select_mac_frame(model, 0, 2, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_209_000, 1_209_500) == 1,
+          "planted fault: class 2 before list B starts not reported");
+    cht_dpi_destroy(model);
+  endtask
+
+  // Three frames of stream 5 read and two refused, as in test_share. Stream
+  // 5 is shaped from port 1 to port 2 in latency class 0, so shaper queue
+  // (2 * 16 + 1) * 4 = 132 and transmission queue 2 * 8 + 7 = 23.
+  task automatic test_select_statistics();
+    chandle model = share_setup();
+    int known;
+    int unsigned words[3][4] = '{'{3, 300, 0, 32'h20}, '{3, 3, 0, 0}, '{3, 300, 0, 0}};
+    int unsigned tables[3] = '{8, 9, 10};
+    int unsigned indexes[3] = '{5, 132, 23};
+
+    for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+    cht_dpi_discard(model, 19, 1, 5, SHARE, 120);
+    cht_dpi_discard(model, 20, 1, 5, SHARE, 122);
+    for (int unsigned i = 0; i < 3; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+    foreach (tables[t])
+      for (int w = 0; w < 4; w++)
+        check(cht_dpi_stats_expect(model, tables[t], indexes[t], w, known
+              ) == words[t][w] && known == 1, $sformatf(
+              "statistics table %0d entry %0d word %0d: 0x%08h, expected 0x%08h",
+              tables[t],
+              indexes[t],
+              w,
+              cht_dpi_stats_expect(
+                  model, tables[t], indexes[t], w, known
+              ),
+              words[t][w]
+              ));
+    check(cht_dpi_stats_expect(model, 8, 6, 0, known) == 0, "untouched stream counts nothing");
+    expect_clean(model, "statistics");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -760,6 +1032,9 @@ module tb_model_selftest;
     test_order();
     test_priority();
     test_registers();
+    test_select_algorithms();
+    test_select_tables();
+    test_select_statistics();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
       $fatal(1, "model self-test failed");

@@ -1,0 +1,903 @@
+/* =============================================================================
+ * cht_model_select.c : shapers, round robin and gate schedules
+ * ========================================================================== */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cht_model_select.h"
+#include "cht_model_select_int.h"
+#include "svdpi.h"
+
+/* ==========================================================================
+ * Gate control lists
+ * ========================================================================== */
+
+uint64_t cht_gate_cycle_length(const cht_gate_list_t *list)
+{
+    uint64_t total = 0;
+    unsigned i;
+
+    if (list->cycle != 0)
+        return list->cycle;
+    for (i = 0; i < list->count; i++)
+        total += list->interval[i];
+    return total;
+}
+
+/* Start of the cycle that holds time. Before the base the first cycle
+ * starts at the base. */
+uint64_t cht_gate_cycle_start(const cht_gate_list_t *list, uint64_t time)
+{
+    uint64_t length = cht_gate_cycle_length(list);
+
+    if (length == 0 || time < list->base)
+        return list->base;
+    return list->base + (time - list->base) / length * length;
+}
+
+uint64_t cht_gate_next_cycle_start(const cht_gate_list_t *list, uint64_t time)
+{
+    uint64_t length = cht_gate_cycle_length(list);
+    uint64_t start  = cht_gate_cycle_start(list, time);
+
+    if (length == 0 || time < list->base)
+        return list->base;
+    return start == time ? start : start + length;
+}
+
+/* Mask in force at time and the time of the next change. Entries past the
+ * cycle length are cut, and a cycle longer than the entries keeps the last
+ * entry's mask. */
+unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *next_change)
+{
+    uint64_t length = cht_gate_cycle_length(list);
+    uint64_t start;
+    uint64_t offset;
+    uint64_t edge = 0;
+    unsigned i;
+
+    if (list->count == 0 || length == 0 || time < list->base) {
+        if (next_change)
+            *next_change = list->count == 0 || length == 0 ? UINT64_MAX : list->base;
+        return 0xFFu;
+    }
+    start  = cht_gate_cycle_start(list, time);
+    offset = time - start;
+    for (i = 0; i < list->count; i++) {
+        edge += list->interval[i];
+        if (offset < edge || i + 1 == list->count) {
+            if (next_change)
+                *next_change = start + (edge < length && offset < edge ? edge : length);
+            return list->mask[i];
+        }
+    }
+    if (next_change)
+        *next_change = start + length;
+    return list->mask[list->count - 1];
+}
+
+/* Class open at every time from first to last inclusive */
+int cht_gate_span_open(const cht_gate_list_t *list, unsigned traffic_class, uint64_t first,
+                       uint64_t last)
+{
+    uint64_t time = first;
+
+    for (;;) {
+        uint64_t next;
+        unsigned mask = cht_gate_mask_at(list, time, &next);
+
+        if (!((mask >> traffic_class) & 1u))
+            return 0;
+        if (next > last)
+            return 1;
+        time = next;
+    }
+}
+
+/* ==========================================================================
+ * Credit-based shaper
+ * ========================================================================== */
+
+/* Credit in wire bytes after a class has waited and then sent, with the
+ * port rate as one byte per unit of time */
+double cht_cbs_credit_after(double credit, double idle, double waiting, double sending)
+{
+    return credit + idle * waiting + (idle - 1.0) * sending;
+}
+
+/* ==========================================================================
+ * Expected shares, fluid model
+ * ========================================================================== */
+/* Strict and shaped classes are served from the highest class down, each
+ * taking what it offers up to its slope. The round-robin classes then share
+ * what is left in proportion to their quanta, as water filling over their
+ * offered loads. Shares are fractions of the port rate. */
+
+void cht_select_fluid_shares(const cht_port_sched_t *sched, const double offered[CHT_NUM_TC],
+                             double share[CHT_NUM_TC])
+{
+    double   remaining = 1.0;
+    int      active[CHT_NUM_TC];
+    unsigned tc;
+    int      changed;
+
+    for (tc = 0; tc < CHT_NUM_TC; tc++)
+        share[tc] = 0.0;
+    for (tc = CHT_NUM_TC; tc-- > 0;) {
+        double take;
+
+        if (sched->kind[tc] == CHT_KIND_DRR)
+            continue;
+        take = offered[tc];
+        if (sched->kind[tc] == CHT_KIND_CBS && take > sched->idle[tc])
+            take = sched->idle[tc];
+        if (take > remaining)
+            take = remaining;
+        share[tc] = take;
+        remaining -= take;
+    }
+
+    for (tc = 0; tc < CHT_NUM_TC; tc++)
+        active[tc] = sched->kind[tc] == CHT_KIND_DRR && offered[tc] > 0.0 &&
+                     sched->quantum[tc] > 0;
+    do {
+        double weight = 0.0;
+
+        changed = 0;
+        for (tc = 0; tc < CHT_NUM_TC; tc++)
+            if (active[tc])
+                weight += sched->quantum[tc];
+        if (weight == 0.0)
+            break;
+        for (tc = 0; tc < CHT_NUM_TC; tc++) {
+            if (active[tc] && offered[tc] <= remaining * sched->quantum[tc] / weight) {
+                share[tc] = offered[tc];
+                remaining -= offered[tc];
+                active[tc] = 0;
+                changed    = 1;
+            }
+        }
+        if (!changed)
+            for (tc = 0; tc < CHT_NUM_TC; tc++)
+                if (active[tc])
+                    share[tc] = remaining * sched->quantum[tc] / weight;
+    } while (changed);
+}
+
+/* ==========================================================================
+ * Port run, frame by frame
+ * ========================================================================== */
+/* Every backlogged class always has a head of its fixed wire length, and
+ * time is in wire bytes. Credits accrue at the idle slope for every shaped
+ * class and a sent frame is charged at once. The round-robin pointer stays
+ * on a class while its deficit is 0 or more, and a visit adds one quantum
+ * before the frame is charged. */
+
+void cht_select_port_run(const cht_port_sched_t *sched, const unsigned wire_length[CHT_NUM_TC],
+                         const int backlogged[CHT_NUM_TC], double horizon,
+                         double bytes[CHT_NUM_TC])
+{
+    double   credit[CHT_NUM_TC];
+    double   deficit[CHT_NUM_TC];
+    double   now     = 0.0;
+    unsigned pointer = 0;
+    unsigned tc;
+
+    for (tc = 0; tc < CHT_NUM_TC; tc++) {
+        credit[tc]  = 0.0;
+        deficit[tc] = 0.0;
+        bytes[tc]   = 0.0;
+    }
+
+    while (now < horizon) {
+        int    chosen = -1;
+        double length;
+
+        /* Strict and shaped classes */
+        for (tc = CHT_NUM_TC; tc-- > 0;) {
+            if (!backlogged[tc] || sched->kind[tc] == CHT_KIND_DRR)
+                continue;
+            if (sched->kind[tc] == CHT_KIND_CBS && credit[tc] < 0.0)
+                continue;
+            chosen = (int)tc;
+            break;
+        }
+
+        /* Round robin below them */
+        if (chosen < 0) {
+            if (backlogged[pointer] && sched->kind[pointer] == CHT_KIND_DRR &&
+                deficit[pointer] >= 0.0) {
+                chosen = (int)pointer;
+            } else {
+                unsigned step;
+                for (step = 1; step <= CHT_NUM_TC; step++) {
+                    unsigned next = (pointer + step) % CHT_NUM_TC;
+                    if (backlogged[next] && sched->kind[next] == CHT_KIND_DRR) {
+                        pointer = next;
+                        deficit[next] += sched->quantum[next];
+                        chosen = (int)next;
+                        break;
+                    }
+                }
+            }
+            if (chosen >= 0)
+                deficit[chosen] -= wire_length[chosen];
+        }
+
+        /* Idle until the first shaped credit is back to zero */
+        if (chosen < 0) {
+            double wait = horizon - now;
+            for (tc = 0; tc < CHT_NUM_TC; tc++)
+                if (backlogged[tc] && sched->kind[tc] == CHT_KIND_CBS && sched->idle[tc] > 0.0 &&
+                    -credit[tc] / sched->idle[tc] < wait)
+                    wait = -credit[tc] / sched->idle[tc];
+            for (tc = 0; tc < CHT_NUM_TC; tc++)
+                if (backlogged[tc] && sched->kind[tc] == CHT_KIND_CBS) {
+                    credit[tc] = cht_cbs_credit_after(credit[tc], sched->idle[tc], wait, 0.0);
+                    if (fabs(credit[tc]) < 1e-9)
+                        credit[tc] = 0.0;
+                }
+            now += wait;
+            continue;
+        }
+
+        length = wire_length[chosen];
+        for (tc = 0; tc < CHT_NUM_TC; tc++) {
+            if (!backlogged[tc] || sched->kind[tc] != CHT_KIND_CBS)
+                continue;
+            if ((int)tc == chosen)
+                credit[tc] = cht_cbs_credit_after(credit[tc], sched->idle[tc], 0.0, length);
+            else
+                credit[tc] = cht_cbs_credit_after(credit[tc], sched->idle[tc], length, 0.0);
+        }
+        bytes[chosen] += length;
+        now += length;
+    }
+}
+
+/* ==========================================================================
+ * Tables as programmed
+ * ========================================================================== */
+
+static void bank_reset(bank_t *bank, const cht_build_t *build)
+{
+    unsigned port;
+
+    memset(bank->shaper, 0, sizeof bank->shaper);
+    for (port = 0; port < CHT_MAX_PORTS; port++) {
+        port_gate_t *gate = &bank->gate[port];
+        memset(gate, 0, sizeof *gate);
+        gate->hold_mask    = 0xFFu;
+        gate->ns_per_byte  = build->ports == 16 ? 0x00CCCCu : 0x033333u;
+        gate->bytes_per_ns = build->ports == 16 ? 0x1400u : 0x0500u;
+    }
+}
+
+cht_select_t *cht_select_create(const cht_build_t *build)
+{
+    cht_select_t *select = (cht_select_t *)calloc(1, sizeof(cht_select_t));
+
+    select->build        = *build;
+    select->swaps        = (swap_t *)calloc(SWAPS_MAX, sizeof(swap_t));
+    select->stream       = (stream_stats_t *)calloc(build->streams, sizeof(stream_stats_t));
+    select->sq           = (sq_stats_t *)calloc(sq_count(build), sizeof(sq_stats_t));
+    select->tq           = (tq_stats_t *)calloc(build->ports * CHT_NUM_TC, sizeof(tq_stats_t));
+    select->stream_used  = (uint8_t *)calloc(build->streams, 1);
+    select->sq_used      = (uint8_t *)calloc(sq_count(build), 1);
+    select->tq_used      = (uint8_t *)calloc(build->ports * CHT_NUM_TC, 1);
+    select->ns_per_cycle = 2.083;
+    select->apb_window   = 64;
+    cht_select_reset(select);
+    return select;
+}
+
+void cht_select_destroy(cht_select_t *select)
+{
+    if (select == NULL)
+        return;
+    free(select->swaps);
+    free(select->stream);
+    free(select->sq);
+    free(select->tq);
+    free(select->stream_used);
+    free(select->sq_used);
+    free(select->tq_used);
+    free(select);
+}
+
+/* List entries are not cleared by a reset, everything else is */
+void cht_select_reset(cht_select_t *select)
+{
+    const cht_build_t *build = &select->build;
+    list_entry_t       lists[2][CHT_MAX_PORTS][LIST_ENTRIES];
+    unsigned           b;
+
+    for (b = 0; b < 2; b++)
+        memcpy(lists[b], select->bank[b].list, sizeof lists[b]);
+    for (b = 0; b < 2; b++) {
+        bank_reset(&select->bank[b], build);
+        memcpy(select->bank[b].list, lists[b], sizeof lists[b]);
+    }
+    select->active_bank             = 0;
+    select->swap_count              = 1;
+    select->swaps[0].earliest       = 0;
+    select->swaps[0].latest         = 0;
+    select->swaps[0].bank           = 0;
+    select->swaps[0].contents       = select->bank[0];
+    memset(select->mac_head, 0, sizeof select->mac_head);
+    memset(select->mac_count, 0, sizeof select->mac_count);
+    memset(select->stream, 0, build->streams * sizeof(stream_stats_t));
+    memset(select->sq, 0, sq_count(build) * sizeof(sq_stats_t));
+    memset(select->tq, 0, build->ports * CHT_NUM_TC * sizeof(tq_stats_t));
+    select->unpredicted_marks = 0;
+}
+
+void cht_select_clock(cht_select_t *select, uint64_t cycle, uint64_t sync_time)
+{
+    if (select->sync_cycle != 0 && cycle > select->sync_cycle + 1000)
+        select->ns_per_cycle = (double)(sync_time - select->sync_time) /
+                               (double)(cycle - select->sync_cycle);
+    if (select->sync_cycle == 0 || cycle > select->sync_cycle + 1000) {
+        select->sync_cycle = cycle;
+        select->sync_time  = sync_time;
+    }
+}
+
+static uint64_t sync_at(const cht_select_t *select, uint64_t cycle)
+{
+    double offset = ((double)cycle - (double)select->sync_cycle) * select->ns_per_cycle;
+
+    if (select->sync_cycle == 0)
+        return 0;
+    return (uint64_t)((double)select->sync_time + offset);
+}
+
+static uint64_t field(const uint32_t words[4], unsigned low, unsigned width)
+{
+    uint64_t value = 0;
+    unsigned bit;
+
+    for (bit = 0; bit < width; bit++)
+        value |= (uint64_t)((words[(low + bit) / 32] >> ((low + bit) % 32)) & 1u) << bit;
+    return value;
+}
+
+static void table_write(cht_select_t *select, unsigned bank_number, unsigned table,
+                        unsigned index, const uint32_t words[4])
+{
+    bank_t  *bank  = &select->bank[bank_number];
+    unsigned ports = select->build.ports;
+
+    if (table == TABLE_SHAPER && index < ports * CHT_NUM_TC) {
+        shaper_entry_t *entry = &bank->shaper[index];
+        entry->algorithm  = (unsigned)field(words, 0, 2);
+        entry->idle_slope = (uint32_t)field(words, 32, 24);
+        entry->hi_credit  = (unsigned)field(words, 64, 16);
+        entry->lo_credit  = (unsigned)field(words, 80, 16);
+        entry->quantum    = (unsigned)field(words, 96, 16);
+    } else if (table == TABLE_GATE && index / GATE_STRIDE < ports) {
+        unsigned     port = index / GATE_STRIDE;
+        unsigned     k    = index % GATE_STRIDE;
+        port_gate_t *gate = &bank->gate[port];
+        if (k < LIST_ENTRIES) {
+            bank->list[port][k].mask     = (unsigned)field(words, 0, 8);
+            bank->list[port][k].interval = (uint32_t)field(words, 32, 32);
+        } else if (k == GATE_SCHEDULE) {
+            gate->base_time  = field(words, 0, 64);
+            gate->cycle_time = (uint32_t)field(words, 64, 32);
+            gate->last_entry = (unsigned)field(words, 96, 4);
+            gate->enable     = (int)field(words, 100, 1);
+        } else if (k == GATE_TIMING) {
+            gate->hold_mask    = (unsigned)field(words, 0, 8);
+            gate->lead         = (unsigned)field(words, 32, 16);
+            gate->ns_per_byte  = (uint32_t)field(words, 64, 24);
+            gate->bytes_per_ns = (unsigned)field(words, 96, 16);
+        }
+    }
+}
+
+static void stats_write(cht_select_t *select, unsigned table, unsigned index,
+                        const uint32_t words[4])
+{
+    if (table == TABLE_STAT_ADMIT && index < select->build.streams) {
+        stream_stats_t *stats = &select->stream[index];
+        stats->admitted       = field(words, 0, 32);
+        stats->admitted_bytes = field(words, 32, 40);
+        stats->marked         = field(words, 72, 28);
+        stats->dropped        = field(words, 100, 28);
+        select->stream_used[index] = 1;
+    } else if (table == TABLE_STAT_SQ && index < sq_count(&select->build)) {
+        sq_stats_t *stats = &select->sq[index];
+        stats->enqueued   = field(words, 0, 32);
+        stats->released   = field(words, 32, 32);
+        stats->late       = field(words, 64, 32);
+        stats->rechecks   = field(words, 96, 32);
+        select->sq_used[index] = 1;
+    } else if (table == TABLE_STAT_TQ && index < select->build.ports * CHT_NUM_TC) {
+        tq_stats_t *stats = &select->tq[index];
+        stats->frames     = field(words, 0, 32);
+        stats->bytes      = field(words, 32, 48);
+        select->tq_used[index] = 1;
+    }
+}
+
+/* Called for every APB write that completed without PSLVERR, after the
+ * register model has taken it */
+void cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data, uint64_t cycle,
+                          unsigned active_bank, unsigned table_select, unsigned table_index,
+                          const uint32_t table_data[4])
+{
+    if (addr == ADDR_TBL_COMMAND && (data & 1u)) {
+        table_write(select, active_bank ^ 1u, table_select, table_index, table_data);
+        stats_write(select, table_select, table_index, table_data);
+    }
+    if (addr == ADDR_COMMAND && (data & COMMAND_SWAP) && select->swap_count < SWAPS_MAX) {
+        swap_t  *swap   = &select->swaps[select->swap_count++];
+        uint64_t window = (uint64_t)(select->apb_window * select->ns_per_cycle) + 4;
+        uint64_t done   = sync_at(select, cycle);
+
+        swap->latest   = done;
+        swap->earliest = done > window ? done - window : 0;
+        swap->bank     = active_bank;
+        swap->contents = select->bank[active_bank];
+        select->active_bank = active_bank;
+    }
+}
+
+void cht_select_set_apb_window(cht_select_t *select, unsigned cycles)
+{
+    select->apb_window = cycles;
+}
+
+/* ==========================================================================
+ * Gate engine timeline
+ * ========================================================================== */
+/* The engine of one port is rebuilt from the swap history for each check.
+ * A running list changes bank at the end of the cycle in whose last entry
+ * the swap was not yet seen, and an idle or waiting engine takes the new
+ * bank at once. Each swap is known only within the APB window, so the
+ * timeline is built once with every swap at its earliest time and once at
+ * its latest. */
+
+#define SEGMENTS_MAX (SWAPS_MAX * 2 + 4)
+
+typedef struct {
+    uint64_t           from;
+    uint64_t           to;
+    int                run;
+    unsigned           hold_mask;
+    const bank_t      *bank;
+    uint64_t           cycle_start;
+    uint64_t           cycle_time;
+} segment_t;
+
+static uint64_t list_prefix(const bank_t *bank, unsigned port, unsigned entries)
+{
+    uint64_t total = 0;
+    unsigned i;
+
+    for (i = 0; i < entries && i < LIST_ENTRIES; i++)
+        total += bank->list[port][i].interval;
+    return total;
+}
+
+static unsigned timeline(const cht_select_t *select, unsigned port, int late,
+                         segment_t *segments)
+{
+    unsigned count   = 0;
+    unsigned current = 0;
+    uint64_t time    = 0;
+    int      running = 0;
+    uint64_t start   = 0;
+    unsigned run_swap = 0;
+
+    for (;;) {
+        const bank_t      *bank = &select->swaps[current].contents;
+        const port_gate_t *gate = &bank->gate[port];
+        uint64_t           next = UINT64_MAX;
+        segment_t         *segment;
+
+        if (count + 2 >= SEGMENTS_MAX)
+            break;
+        if (current + 1 < select->swap_count)
+            next = late ? select->swaps[current + 1].latest : select->swaps[current + 1].earliest;
+        if (next < time)
+            next = time;
+
+        if (!running) {
+            uint64_t base = gate->base_time > time ? gate->base_time : time;
+            segment            = &segments[count++];
+            segment->from      = time;
+            segment->run       = 0;
+            segment->hold_mask = gate->hold_mask;
+            segment->bank      = bank;
+            if (!gate->enable || next <= base) {
+                segment->to = next;
+                if (next == UINT64_MAX)
+                    break;
+                time = next;
+                current++;
+                continue;
+            }
+            segment->to = base;
+            running     = 1;
+            run_swap    = current;
+            start       = base;
+            time        = base;
+        }
+
+        {
+            const bank_t *run_bank   = &select->swaps[run_swap].contents;
+            uint64_t      cycle_time = run_bank->gate[port].cycle_time;
+            unsigned      entries    = run_bank->gate[port].last_entry + 1;
+            uint64_t      change;
+
+            segment              = &segments[count++];
+            segment->from        = time;
+            segment->run         = 1;
+            segment->bank        = run_bank;
+            segment->hold_mask   = run_bank->gate[port].hold_mask;
+            segment->cycle_start = start;
+            segment->cycle_time  = cycle_time;
+            if (next == UINT64_MAX || cycle_time == 0) {
+                segment->to = UINT64_MAX;
+                break;
+            }
+            {
+                uint64_t cycle_begin = next < start ? start
+                                                    : start + (next - start) / cycle_time * cycle_time;
+                uint64_t last_begin  = cycle_begin + list_prefix(run_bank, port, entries - 1);
+                change = next < last_begin ? cycle_begin + cycle_time
+                                           : cycle_begin + 2 * cycle_time;
+            }
+            segment->to = change;
+            time        = change;
+            current++;
+            if (select->swaps[current].contents.gate[port].enable) {
+                run_swap = current;
+                start    = change;
+            } else {
+                running = 0;
+            }
+        }
+    }
+    return count;
+}
+
+/* Mask of a segment at a time and the time of its next change */
+static unsigned segment_mask(const segment_t *segment, unsigned port, uint64_t time,
+                             uint64_t *change)
+{
+    cht_gate_list_t list;
+    unsigned        i;
+    uint64_t        next;
+    unsigned        mask;
+
+    if (!segment->run) {
+        *change = segment->to;
+        return segment->hold_mask;
+    }
+    memset(&list, 0, sizeof list);
+    list.count = segment->bank->gate[port].last_entry + 1;
+    for (i = 0; i < list.count; i++) {
+        list.mask[i]     = (uint8_t)segment->bank->list[port][i].mask;
+        list.interval[i] = segment->bank->list[port][i].interval;
+    }
+    list.base  = segment->cycle_start;
+    list.cycle = segment->cycle_time;
+    mask       = cht_gate_mask_at(&list, time, &next);
+    *change    = next < segment->to ? next : segment->to;
+    return mask;
+}
+
+/* 0 when the class is open over the span, and the first closed time */
+static int span_check(const segment_t *segments, unsigned count, unsigned port,
+                      unsigned traffic_class, uint64_t first, uint64_t last, uint64_t exempt,
+                      uint64_t *closed_at, int *exempted)
+{
+    uint64_t time = first;
+    unsigned s;
+
+    *exempted = 0;
+    for (s = 0; s + 1 < count; s++) {
+        if (segments[s].run || !segments[s + 1].run)
+            continue;
+        if (segments[s].to + exempt > first && segments[s].to <= last) {
+            *exempted = 1;
+            return 0;
+        }
+    }
+    for (s = 0; s < count && time <= last; s++) {
+        while (time >= segments[s].from && time < segments[s].to && time <= last) {
+            uint64_t change;
+            unsigned mask = segment_mask(&segments[s], port, time, &change);
+            if (!((mask >> traffic_class) & 1u)) {
+                *closed_at = time;
+                return 1;
+            }
+            time = change;
+        }
+    }
+    return 0;
+}
+
+int cht_select_gate_frame(cht_select_t *select, unsigned port, uint64_t first, uint64_t last,
+                          char *text, unsigned size)
+{
+    segment_t  segments[SEGMENTS_MAX];
+    mac_item_t item;
+    unsigned   count;
+    uint64_t   closed_early = 0;
+    uint64_t   closed_late  = 0;
+    uint64_t   exempt;
+    int        exempted;
+    int        bad_early;
+    int        bad_late;
+    const port_gate_t *gate;
+
+    text[0] = 0;
+    if (port >= select->build.ports || select->mac_count[port] == 0) {
+        snprintf(text, size, "port %u: gate check without a frame seen by the model", port);
+        return 1;
+    }
+    item = select->mac_queue[port][select->mac_head[port]];
+    select->mac_head[port] = (select->mac_head[port] + 1) % MAC_QUEUE_MAX;
+    select->mac_count[port]--;
+
+    /* A frame picked under the hold mask may run into the list */
+    gate   = &select->swaps[select->swap_count - 1].contents.gate[port];
+    exempt = gate->lead + (uint64_t)((192.0 + 2.0 * 1550.0) * gate->ns_per_byte / 65536.0) + 64;
+
+    count     = timeline(select, port, 0, segments);
+    bad_early = span_check(segments, count, port, item.traffic_class, first, last, exempt,
+                           &closed_early, &exempted);
+    if (exempted)
+        return -1;
+    if (!bad_early)
+        return 0;
+    count    = timeline(select, port, 1, segments);
+    bad_late = span_check(segments, count, port, item.traffic_class, first, last, exempt,
+                          &closed_late, &exempted);
+    if (exempted)
+        return -1;
+    if (!bad_late)
+        return 0;
+    snprintf(text, size, "port %u class %u frame of %u bytes on the wire from %llu to %llu ns, "
+             "gate closed at %llu ns", port, item.traffic_class, item.length,
+             (unsigned long long)first, (unsigned long long)last,
+             (unsigned long long)(closed_early > closed_late ? closed_early : closed_late));
+    return 1;
+}
+
+/* Time at which the port's gate engine takes the newest bank, which is the
+ * next cycle start of a running list and the swap itself otherwise */
+uint64_t cht_select_new_cycle_start(const cht_select_t *select, unsigned port, int late)
+{
+    segment_t segments[SEGMENTS_MAX];
+    unsigned  count = timeline(select, port, late, segments);
+    unsigned  s;
+    const bank_t *newest = &select->swaps[select->swap_count - 1].contents;
+
+    for (s = 0; s < count; s++)
+        if (segments[s].bank == newest)
+            return segments[s].from;
+    return 0;
+}
+
+void cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_class,
+                          unsigned length)
+{
+    unsigned tail;
+
+    if (port >= CHT_MAX_PORTS || select->mac_count[port] == MAC_QUEUE_MAX)
+        return;
+    tail = (select->mac_head[port] + select->mac_count[port]) % MAC_QUEUE_MAX;
+    select->mac_queue[port][tail].traffic_class = traffic_class;
+    select->mac_queue[port][tail].length        = length;
+    select->mac_count[port]++;
+}
+
+/* ==========================================================================
+ * Expected shares of the active bank
+ * ========================================================================== */
+
+/* Shares of the port rate for the classes in the backlogged mask, with the
+ * rate in bytes per tick from ticks_per_byte (Q8.16) */
+double cht_select_expected_share(const cht_select_t *select, unsigned port,
+                                 unsigned traffic_class, unsigned backlogged,
+                                 uint32_t ticks_per_byte)
+{
+    const bank_t    *bank = &select->swaps[select->swap_count - 1].contents;
+    cht_port_sched_t sched;
+    double           offered[CHT_NUM_TC];
+    double           share[CHT_NUM_TC];
+    double           rate = 65536.0 / (double)ticks_per_byte;
+    unsigned         tc;
+
+    for (tc = 0; tc < CHT_NUM_TC; tc++) {
+        const shaper_entry_t *entry = &bank->shaper[port * CHT_NUM_TC + tc];
+        sched.kind[tc]    = entry->algorithm == 1 ? CHT_KIND_CBS
+                            : entry->algorithm == 2 ? CHT_KIND_DRR
+                                                    : CHT_KIND_STRICT;
+        sched.idle[tc]    = entry->idle_slope / 65536.0 / rate;
+        sched.quantum[tc] = entry->quantum;
+        offered[tc]       = (backlogged >> tc) & 1u ? 1.0 : 0.0;
+    }
+    cht_select_fluid_shares(&sched, offered, share);
+    return share[traffic_class];
+}
+
+/* Idle slope in bytes per tick and hi_credit of the active bank */
+void cht_select_shaper(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                       unsigned *algorithm, double *idle, unsigned *hi_credit,
+                       unsigned *quantum)
+{
+    const bank_t         *bank  = &select->swaps[select->swap_count - 1].contents;
+    const shaper_entry_t *entry = &bank->shaper[port * CHT_NUM_TC + traffic_class];
+
+    *algorithm = entry->algorithm;
+    *idle      = entry->idle_slope / 65536.0;
+    *hi_credit = entry->hi_credit;
+    *quantum   = entry->quantum;
+}
+
+/* ==========================================================================
+ * DPI-C entry points
+ * ========================================================================== */
+
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SELECT(handle) cht_model_select((cht_model_t *)(handle))
+
+static char gate_text[256];
+
+void cht_dpi_select_clock(void *model, uint64_t cycle, uint64_t sync_time)
+{
+    cht_select_clock(SELECT(model), cycle, sync_time);
+}
+
+int cht_dpi_gate_frame(void *model, unsigned port, uint64_t first, uint64_t last)
+{
+    return cht_select_gate_frame(SELECT(model), port, first, last, gate_text, sizeof gate_text);
+}
+
+const char *cht_dpi_gate_text(void)
+{
+    return gate_text;
+}
+
+void cht_dpi_select_mac_frame(void *model, unsigned port, unsigned traffic_class,
+                              unsigned length)
+{
+    cht_select_mac_frame(SELECT(model), port, traffic_class, length);
+}
+
+uint64_t cht_dpi_new_cycle_start(void *model, unsigned port, int late)
+{
+    return cht_select_new_cycle_start(SELECT(model), port, late);
+}
+
+double cht_dpi_expected_share(void *model, unsigned port, unsigned traffic_class,
+                              unsigned backlogged, unsigned ticks_per_byte)
+{
+    return cht_select_expected_share(SELECT(model), port, traffic_class, backlogged,
+                                     ticks_per_byte);
+}
+
+void cht_dpi_shaper(void *model, unsigned port, unsigned traffic_class, int *algorithm,
+                    double *idle, int *hi_credit, int *quantum)
+{
+    unsigned kind;
+    unsigned hi;
+    unsigned q;
+
+    cht_select_shaper(SELECT(model), port, traffic_class, &kind, idle, &hi, &q);
+    *algorithm = (int)kind;
+    *hi_credit = (int)hi;
+    *quantum   = (int)q;
+}
+
+unsigned cht_dpi_stats_expect(void *model, unsigned table, unsigned index, unsigned word,
+                              int *known)
+{
+    return cht_stats_expect(SELECT(model), table, index, word, known);
+}
+
+unsigned cht_dpi_stats_mask(void *model, unsigned table, unsigned word)
+{
+    return cht_stats_mask(SELECT(model), table, word);
+}
+
+/* Index number k of the entries the traffic touched, or all ones past the end */
+unsigned cht_dpi_stats_used(void *model, unsigned table, unsigned k)
+{
+    static unsigned indexes[4096];
+    unsigned        count = cht_stats_used(SELECT(model), table, indexes, 4096);
+
+    return k < count ? indexes[k] : 0xFFFFFFFFu;
+}
+
+/* Pure functions for the self-test */
+
+double cht_dpi_cbs_credit_after(double credit, double idle, double waiting, double sending)
+{
+    return cht_cbs_credit_after(credit, idle, waiting, sending);
+}
+
+static void gate_list_from(cht_gate_list_t *list, const svOpenArrayHandle masks,
+                           const svOpenArrayHandle intervals, unsigned count, uint64_t base,
+                           uint64_t cycle)
+{
+    unsigned i;
+
+    memset(list, 0, sizeof *list);
+    list->count = count < CHT_GATE_ENTRIES_MAX ? count : CHT_GATE_ENTRIES_MAX;
+    for (i = 0; i < list->count; i++) {
+        list->mask[i]     = (uint8_t)*(const unsigned *)svGetArrElemPtr1(masks, svLow(masks, 1) + (int)i);
+        list->interval[i] =
+            *(const uint64_t *)svGetArrElemPtr1(intervals, svLow(intervals, 1) + (int)i);
+    }
+    list->base  = base;
+    list->cycle = cycle;
+}
+
+unsigned cht_dpi_gate_mask_at(const svOpenArrayHandle masks, const svOpenArrayHandle intervals,
+                              unsigned count, uint64_t base, uint64_t cycle, uint64_t time,
+                              uint64_t *next_change)
+{
+    cht_gate_list_t list;
+
+    gate_list_from(&list, masks, intervals, count, base, cycle);
+    return cht_gate_mask_at(&list, time, next_change);
+}
+
+int cht_dpi_gate_span_open(const svOpenArrayHandle masks, const svOpenArrayHandle intervals,
+                           unsigned count, uint64_t base, uint64_t cycle, unsigned traffic_class,
+                           uint64_t first, uint64_t last)
+{
+    cht_gate_list_t list;
+
+    gate_list_from(&list, masks, intervals, count, base, cycle);
+    return cht_gate_span_open(&list, traffic_class, first, last);
+}
+
+/* Bytes of one class from the port run, or its fluid share for a horizon
+ * of 0, with kind, idle (parts per million of the port rate), quantum and
+ * wire length given per class */
+double cht_dpi_port_run(const svOpenArrayHandle kind, const svOpenArrayHandle idle,
+                        const svOpenArrayHandle quantum, const svOpenArrayHandle wire,
+                        unsigned backlogged, double horizon, unsigned traffic_class)
+{
+    cht_port_sched_t sched;
+    unsigned         wire_length[CHT_NUM_TC];
+    int              busy[CHT_NUM_TC];
+    double           result[CHT_NUM_TC];
+    double           offered[CHT_NUM_TC];
+    unsigned         tc;
+
+    for (tc = 0; tc < CHT_NUM_TC; tc++) {
+        sched.kind[tc]    = *(const unsigned *)svGetArrElemPtr1(kind, svLow(kind, 1) + (int)tc);
+        sched.idle[tc] =
+            *(const unsigned *)svGetArrElemPtr1(idle, svLow(idle, 1) + (int)tc) / 1.0e6;
+        sched.quantum[tc] =
+            *(const unsigned *)svGetArrElemPtr1(quantum, svLow(quantum, 1) + (int)tc);
+        wire_length[tc] = *(const unsigned *)svGetArrElemPtr1(wire, svLow(wire, 1) + (int)tc);
+        busy[tc]        = (backlogged >> tc) & 1u;
+        offered[tc]     = busy[tc] ? 1.0 : 0.0;
+    }
+    if (horizon > 0.0)
+        cht_select_port_run(&sched, wire_length, busy, horizon, result);
+    else
+        cht_select_fluid_shares(&sched, offered, result);
+    return result[traffic_class % CHT_NUM_TC];
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,119 @@
+/* =============================================================================
+ * cht_model_select.h : transmission selection, statistics and swap model
+ * ========================================================================== */
+
+#ifndef CHT_MODEL_SELECT_H
+#define CHT_MODEL_SELECT_H
+
+#include <stdint.h>
+
+#include "cht_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ==========================================================================
+ * Selection algorithms
+ * ========================================================================== */
+
+#define CHT_GATE_ENTRIES_MAX 64
+
+enum cht_class_kind {
+    CHT_KIND_STRICT = 0,
+    CHT_KIND_CBS    = 1,
+    CHT_KIND_DRR    = 2
+};
+
+/* Idle slope as a fraction of the port rate, quantum in wire bytes */
+typedef struct {
+    unsigned kind[CHT_NUM_TC];
+    double   idle[CHT_NUM_TC];
+    unsigned quantum[CHT_NUM_TC];
+} cht_port_sched_t;
+
+/* Times in nanoseconds of synchronized time */
+typedef struct {
+    unsigned count;
+    uint8_t  mask[CHT_GATE_ENTRIES_MAX];
+    uint64_t interval[CHT_GATE_ENTRIES_MAX];
+    uint64_t base;
+    uint64_t cycle;
+} cht_gate_list_t;
+
+uint64_t cht_gate_cycle_length(const cht_gate_list_t *list);
+uint64_t cht_gate_cycle_start(const cht_gate_list_t *list, uint64_t time);
+uint64_t cht_gate_next_cycle_start(const cht_gate_list_t *list, uint64_t time);
+unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *next_change);
+int      cht_gate_span_open(const cht_gate_list_t *list, unsigned traffic_class, uint64_t first,
+                            uint64_t last);
+
+double cht_cbs_credit_after(double credit, double idle, double waiting, double sending);
+void   cht_select_fluid_shares(const cht_port_sched_t *sched, const double offered[CHT_NUM_TC],
+                               double share[CHT_NUM_TC]);
+void   cht_select_port_run(const cht_port_sched_t *sched, const unsigned wire_length[CHT_NUM_TC],
+                           const int backlogged[CHT_NUM_TC], double horizon,
+                           double bytes[CHT_NUM_TC]);
+
+/* ==========================================================================
+ * Hooks from the scoreboard model
+ * ========================================================================== */
+
+typedef struct cht_select cht_select_t;
+
+/* One fate of a descriptor as the ports show it */
+typedef struct {
+    int      stream_valid;
+    uint32_t stream;
+    int      routed;
+    int      shaped;
+    unsigned sq;
+    unsigned port;
+    unsigned traffic_class;
+    unsigned length;
+    unsigned bank;
+    int      read;
+    unsigned reason;
+    int      marked;
+} cht_fate_t;
+
+cht_select_t *cht_select_create(const cht_build_t *build);
+void          cht_select_destroy(cht_select_t *select);
+void          cht_select_reset(cht_select_t *select);
+void          cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data,
+                                   uint64_t cycle, unsigned active_bank, unsigned table_select,
+                                   unsigned table_index, const uint32_t table_data[4]);
+void          cht_select_fate(cht_select_t *select, const cht_fate_t *fate);
+void          cht_select_clock(cht_select_t *select, uint64_t cycle, uint64_t sync_time);
+void          cht_select_set_apb_window(cht_select_t *select, unsigned cycles);
+void          cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_class,
+                                   unsigned length);
+
+/* Statistics expected after the traffic has drained. known is 0 for a word
+ * that the model cannot predict. */
+uint32_t cht_stats_expect(const cht_select_t *select, unsigned table, unsigned index,
+                          unsigned word, int *known);
+uint32_t cht_stats_mask(const cht_select_t *select, unsigned table, unsigned word);
+unsigned cht_stats_used(const cht_select_t *select, unsigned table, unsigned *indexes,
+                        unsigned capacity);
+
+/* Gate check of one frame seen at the MAC. Returns 0 when the frame lies
+ * in an open window of its class and writes the reason otherwise. */
+int      cht_select_gate_frame(cht_select_t *select, unsigned port, uint64_t first,
+                               uint64_t last, char *text, unsigned size);
+uint64_t cht_select_new_cycle_start(const cht_select_t *select, unsigned port, int late);
+double   cht_select_expected_share(const cht_select_t *select, unsigned port,
+                                   unsigned traffic_class, unsigned backlogged,
+                                   uint32_t ticks_per_byte);
+void     cht_select_shaper(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                           unsigned *algorithm, double *idle, unsigned *hi_credit,
+                           unsigned *quantum);
+
+/* The selection state of a scoreboard model */
+cht_select_t *cht_model_select(cht_model_t *model);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

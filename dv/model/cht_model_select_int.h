@@ -1,0 +1,121 @@
+/* =============================================================================
+ * cht_model_select_int.h : selection and statistics model state
+ * ========================================================================== */
+
+#ifndef CHT_MODEL_SELECT_INT_H
+#define CHT_MODEL_SELECT_INT_H
+
+#include <stdint.h>
+
+#include "cht_model_select.h"
+
+#define TABLE_GATE        4u
+#define TABLE_SHAPER      7u
+#define TABLE_STAT_ADMIT  8u
+#define TABLE_STAT_SQ     9u
+#define TABLE_STAT_TQ     10u
+#define GATE_SCHEDULE     16u
+#define GATE_TIMING       17u
+#define GATE_STRIDE       32u
+#define LIST_ENTRIES      16u
+#define SWAPS_MAX         64u
+#define MAC_QUEUE_MAX     4096u
+
+#define ADDR_COMMAND      0x0030u
+#define ADDR_TBL_COMMAND  0x0098u
+#define COMMAND_SWAP      4u
+
+typedef struct {
+    unsigned algorithm;
+    uint32_t idle_slope;
+    unsigned hi_credit;
+    unsigned lo_credit;
+    unsigned quantum;
+} shaper_entry_t;
+
+typedef struct {
+    unsigned mask;
+    uint32_t interval;
+} list_entry_t;
+
+typedef struct {
+    uint64_t base_time;
+    uint32_t cycle_time;
+    unsigned last_entry;
+    int      enable;
+    unsigned hold_mask;
+    unsigned lead;
+    uint32_t ns_per_byte;
+    unsigned bytes_per_ns;
+} port_gate_t;
+
+typedef struct {
+    shaper_entry_t shaper[CHT_MAX_PORTS * CHT_NUM_TC];
+    list_entry_t   list[CHT_MAX_PORTS][LIST_ENTRIES];
+    port_gate_t    gate[CHT_MAX_PORTS];
+} bank_t;
+
+/* A swap executed in the core between two synchronized times, with the
+ * contents of the bank that became active */
+typedef struct {
+    uint64_t earliest;
+    uint64_t latest;
+    unsigned bank;
+    bank_t   contents;
+} swap_t;
+
+typedef struct {
+    unsigned traffic_class;
+    unsigned length;
+} mac_item_t;
+
+typedef struct {
+    uint64_t admitted;
+    uint64_t admitted_bytes;
+    uint64_t marked;
+    uint64_t dropped;
+} stream_stats_t;
+
+typedef struct {
+    uint64_t enqueued;
+    uint64_t released;
+    uint64_t late;
+    uint64_t rechecks;
+} sq_stats_t;
+
+typedef struct {
+    uint64_t frames;
+    uint64_t bytes;
+} tq_stats_t;
+
+struct cht_select {
+    cht_build_t build;
+    bank_t      bank[2];
+    unsigned    active_bank;
+
+    swap_t  *swaps;
+    unsigned swap_count;
+    uint64_t sync_cycle;
+    uint64_t sync_time;
+    double   ns_per_cycle;
+    unsigned apb_window;
+
+    mac_item_t mac_queue[CHT_MAX_PORTS][MAC_QUEUE_MAX];
+    unsigned   mac_head[CHT_MAX_PORTS];
+    unsigned   mac_count[CHT_MAX_PORTS];
+
+    stream_stats_t *stream;
+    sq_stats_t     *sq;
+    tq_stats_t     *tq;
+    uint8_t        *stream_used;
+    uint8_t        *sq_used;
+    uint8_t        *tq_used;
+    int             unpredicted_marks;
+};
+
+static inline unsigned sq_count(const cht_build_t *build)
+{
+    return build->ports * build->ports * CHT_NUM_LC;
+}
+
+#endif
