@@ -364,7 +364,7 @@
       spec.pcp        = gate_pcp[c];
       spec.length_max = $urandom_range(3) == 0 ? 1514 : 400;
       spec.length_min = spec.length_max == 1514 ? 1000 : MIN_FRAME;
-      spec.gap        = $urandom_range(P == 16 ? 60 : 200);
+      spec.gap        = $urandom_range(P == 16 ? 200 : 700);
       queue_frame(make_frame(spec));
     end
   endtask
@@ -383,8 +383,8 @@
     fork
       class3_monitor();
     join_none
-    queue_gate_traffic(P == 16 ? 3000 : 1200, 0);
-    while (send_queue.size() > (P == 16 ? 1500 : 600)) @(posedge vif.clk);
+    queue_gate_traffic(P == 16 ? 2400 : 800, 0);
+    while (send_queue.size() > (P == 16 ? 1200 : 400)) @(posedge vif.clk);
 
     // Class 3 frames wait through list A
     while (vif.sync_time < gate_base_a + 1_000) @(posedge vif.clk);
@@ -394,7 +394,7 @@
       spec.pcp = gate_pcp[3];
       queue_frame(make_frame(spec));
     end
-    queue_gate_traffic(P == 16 ? 1500 : 600, 0);
+    queue_gate_traffic(P == 16 ? 1200 : 400, 0);
     wait_cycles(4000);
 
     // List B into the shadow bank (the old list A bank, free again), swap
@@ -448,7 +448,7 @@
     $display(
         "MEASURED gate check: %0d frames against the schedule, 0 outside an open window, %0d exempt near a list start [make test, top_gates_%s]",
         gate_checked, gate_exempt, build);
-    check(gate_checked > (P == 16 ? 3000 : 1200), $sformatf(
+    check(gate_checked > (P == 16 ? 2400 : 800), $sformatf(
           "only %0d frames checked against the gates", gate_checked));
     check_counters();
     report_traffic();

@@ -25,6 +25,9 @@ The files are listed in the following table.
 | cht_model.c | Descriptor fates, admission, queue order, release and frame checks |
 | cht_model_edit.c | Egress editor and CRC-32 (zlib) |
 | cht_model_dpi.c | DPI-C entry points |
+| cht_model_select.c | Shaper, round-robin and gate algorithms, shaper and gate tables by bank, gate engine timeline, DPI-C entry points of this part |
+| cht_model_stats.c | Expected statistics table entries |
+| cht_model_select.h, cht_model_select_int.h | Interface and state of the two files above |
 | model.f | Verilator file list of the C sources and the zlib link flag |
 | test/ | Self-test against hand-worked examples |
 
@@ -75,7 +78,45 @@ old and the new size.
 
 The questions behind these rules are kept in SPEC_QUESTIONS.md.
 
-## 4 Self-test
+## 4 Selection, statistics and the swap
+
+The model keeps TBL_SHAPER and TBL_GATE of both banks from the table writes
+it sees, and freezes the contents of a bank when a swap makes it active. The
+testbench reports synchronized time every cycle, so an APB write reported in
+cycle c is placed in synchronized time. Because the write was executed up to
+the APB window before c, every swap is known only within that window.
+
+The gate engine of each port is rebuilt from the swap history for each
+check. An idle or waiting engine takes the new bank at the swap. A running
+list changes bank at the end of the first cycle whose last entry began after
+the swap (section 10.7). The timeline is built once with every swap at its
+earliest time and once at its latest, and a frame passes when either allows
+it. Every frame at the MAC is checked from the synchronized time of its first
+beat to that of its last beat against the window of its class. A frame that
+ends within `lead + (192 + 3,100) * ns_per_byte` after a change from the hold
+mask to a running list is counted as exempt, because the hold mask has no
+guard band and such a frame may have been selected before the list started.
+
+The expected shares follow section 10.5 and 10.6. A CBS class that stays
+backlogged sends I * T wire bytes within hi_credit plus one wire length, and
+the DRR classes share what the strict and CBS classes leave in proportion to
+their quanta. The self-test checks these rules on a frame-by-frame run of one
+port, written from the same sections.
+
+Statistics are predicted from the fates that the ports show, as section 12.1
+counts them. A read frame was admitted, dequeued and, when shaped, enqueued
+and released. A discard of a stream below CFG.streams counts as a dropped
+frame whatever its reason, and a head expiry also counts as an admission. Late
+tags and hold re-checks stay 0, because the units that raise them are not in
+this build. The expected entries are exact only after the traffic has
+drained. A table write loads the counters, which is exact only when no event
+of that entry is in flight.
+
+The following rules are not modelled: the catch-up of a list whose start time
+lies in the past, entries shorter than the fetch time (section 10.7), and a
+second swap before the first has cleared (the register file refuses it).
+
+## 5 Self-test
 
 The self-test (test/tb_model_selftest.sv) drives the model through DPI with
 examples worked out by hand from the figures of the specification: the
@@ -83,8 +124,9 @@ CRC-32 check value, the filter order and reset maps, every editor mode
 including padding, saturation and error FCS, the share and buffer admission
 limits (for example 8 + 32 + 57 admissions of one class with an alpha of -8
 in the large build), the free timing of section 7.5, the delay of the
-shared pool size, queue order, release keys, strict priority and register
-read-back. Each example that carries a planted fault must
+shared pool size, queue order, release keys, strict priority, register
+read-back, CBS credits and shares, DRR rounds, gate windows, the bank change
+of a running list after a swap, and statistics entries. Each example that carries a planted fault must
 be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
