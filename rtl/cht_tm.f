@@ -11,6 +11,7 @@ rtl/time_base/cht_time_base.sv
 rtl/regs/cht_regs_apb.sv
 rtl/regs/cht_regs_counters.sv
 rtl/regs/cht_regs_core.sv
+rtl/regs/cht_regs_swap.sv
 rtl/regs/cht_regs.sv
 rtl/stream_filter/cht_stream_filter_table.sv
 rtl/stream_filter/cht_stream_filter.sv
@@ -31,4 +32,7 @@ rtl/editor/cht_editor_rx.sv
 rtl/editor/cht_editor_tag.sv
 rtl/editor/cht_editor_tx.sv
 rtl/editor/cht_editor.sv
+rtl/stats/cht_stats_lane.sv
+rtl/stats/cht_stats_path.sv
+rtl/stats/cht_stats.sv
 rtl/top/cht_tm.sv

@@ -35,6 +35,12 @@ module cht_ram_1r1w_tiles #(
   logic                                                  read_done;
   logic [             WIDTH-1:0]                         held_rdata;
   logic [             WIDTH-1:0]                         fresh_rdata;
+  logic [       TILE_ADDR_W-1:0]                         tile_read_address;
+  logic [       TILE_ADDR_W-1:0]                         tile_write_address;
+
+  // A RAM shallower than one tile leaves the upper tile address bits at 0
+  assign tile_read_address = TILE_ADDR_W'(read_address[ADDR_W-1:0]);
+  assign tile_write_address = TILE_ADDR_W'(write_address[ADDR_W-1:0]);
 
   assign wide_wdata = {{(COLUMNS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
@@ -52,10 +58,10 @@ module cht_ram_1r1w_tiles #(
           .rclk     (clk),
           .wclk     (clk),
           .ren_in   (read_enable && read_row_select == ROW_W'(row_index)),
-          .raddr_in (read_address[TILE_ADDR_W-1:0]),
+          .raddr_in (tile_read_address),
           .rdata_out(row_rdata[row_index][column*TILE_WIDTH+:TILE_WIDTH]),
           .wen_in   (write_enable && write_row_select == ROW_W'(row_index)),
-          .waddr_in (write_address[TILE_ADDR_W-1:0]),
+          .waddr_in (tile_write_address),
           .wdata_in (wide_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
           .wmask_in ({TILE_WIDTH{1'b1}})
       );

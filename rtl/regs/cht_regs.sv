@@ -6,7 +6,8 @@ module cht_regs
   import cht_pkg::*;
 #(
     parameter cht_cfg_t    CFG    = CHT_LARGE,
-    parameter logic [15:0] TABLES = 16'h0021
+    parameter logic [15:0] TABLES = 16'h0021,
+    parameter logic [15:0] BANKED = 16'h00D7
 ) (
     // APB4, pclk domain
     input  logic                    pclk,
@@ -105,7 +106,8 @@ module cht_regs
 
   cht_regs_core #(
       .CFG   (CFG),
-      .TABLES(TABLES)
+      .TABLES(TABLES),
+      .BANKED(BANKED)
   ) u_core (
       .clk       (clk),
       .rst_n     (rst_n),

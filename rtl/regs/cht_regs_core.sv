@@ -6,7 +6,8 @@ module cht_regs_core
   import cht_pkg::*;
 #(
     parameter cht_cfg_t        CFG    = CHT_LARGE,
-    parameter logic     [15:0] TABLES = 16'h0021
+    parameter logic     [15:0] TABLES = 16'h0021,
+    parameter logic     [15:0] BANKED = 16'h00D7
 ) (
     input logic clk,
     input logic rst_n,
@@ -164,6 +165,8 @@ module cht_regs_core
   logic                                                   fire;
   logic                                                   idle;
   logic                                                   time_load_refused;
+  logic                                                   swap_refused;
+  logic                                                   swap_pending_q;
   logic                                                   error;
   logic                                                   apply;
   logic            [      APB_DATA_W-1:0]                 read_value;
@@ -402,8 +405,15 @@ module cht_regs_core
   // ===========================================================================
 
   assign time_load_refused = kind == R_COMMAND && cmd_write && cmd_wdata[CMD_TIME_LOAD] && !idle;
-  assign error             = decode_error || !status.init_done || time_load_refused;
-  assign apply             = fire && cmd_write && !error;
+
+  // The old bank stays closed to APB until the swap has drained
+  assign swap_refused = status.swap_pending && (
+      (kind == R_COMMAND && cmd_write && cmd_wdata[CMD_SWAP]) ||
+      (kind == R_TBL_COMMAND && cmd_write && BANKED[tbl_select]) ||
+      kind inside {R_CLASS_MIN, R_PORT_MIN, R_ALPHA, R_MARKED_ALPHA});
+
+  assign error = decode_error || !status.init_done || time_load_refused || swap_refused;
+  assign apply = fire && cmd_write && !error;
 
   // Read data
   always_comb begin
@@ -652,7 +662,7 @@ module cht_regs_core
     irq_set[IRQ_FCS_ERROR] = |fcs_error_q;
     irq_set[IRQ_READ_ERROR] = |read_error_q;
     irq_set[IRQ_LENGTH_ERROR] = |length_error_q;
-    irq_set[IRQ_SWAP_DONE] = apply && kind == R_COMMAND && cmd_wdata[CMD_SWAP];
+    irq_set[IRQ_SWAP_DONE] = swap_pending_q && !status.swap_pending;
     irq_set[IRQ_TABLE_DONE] = tbl_done;
 
     irq_clear = (apply && kind == R_IRQ_STATUS) ? cmd_wdata[IRQ_BITS-1:0] : '0;
@@ -660,11 +670,13 @@ module cht_regs_core
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status <= '0;
-      irq        <= 1'b0;
+      irq_status     <= '0;
+      irq            <= 1'b0;
+      swap_pending_q <= 1'b0;
     end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
-      irq        <= |(irq_status & irq_enable);
+      irq_status     <= (irq_status & ~irq_clear) | irq_set;
+      irq            <= |(irq_status & irq_enable);
+      swap_pending_q <= status.swap_pending;
     end
   end
 
@@ -694,6 +706,9 @@ module cht_regs_core
 
   a_no_apply_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !status.init_done |-> !apply);
+
+  a_pending_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl.swap |-> status.swap_pending);
 
   a_swap_flips_bank :
   assert property (@(posedge clk) disable iff (!rst_n) ctl.swap |-> active_bank != $past(

@@ -80,6 +80,7 @@ module cht_tm
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
   cht_tbl_rsp_t              tbl_rsp_qm;
+  cht_tbl_rsp_t              tbl_rsp_stats;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
@@ -96,13 +97,16 @@ module cht_tm
 
   logic                      filter_init_done;
   logic                      qm_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
   count_t                    free_count;
+  logic                      swap_pending;
 
-  assign init_done = filter_init_done && qm_init_done;
+  assign init_done = filter_init_done && qm_init_done && stats_init_done;
 
   cht_regs #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .TABLES(16'h0721)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -148,8 +152,8 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_stats.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_stats.rdata;
   end
 
   // ===========================================================================
@@ -392,12 +396,116 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  // Admission events and regulator late events arrive with those units
+  logic             admit_valid;
+  cht_admit_event_t admit;
+  logic             late_valid;
+  sq_t              late_sq;
+
+  assign admit_valid = 1'b0;
+  assign admit       = '0;
+  assign late_valid  = 1'b0;
+  assign late_sq     = '0;
+
+  cht_stats #(
+      .CFG      (CFG),
+      .admit_t  (cht_admit_event_t),
+      .discard_t(discard_t),
+      .job_t    (job_t)
+  ) u_stats (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (stats_init_done),
+      .admit_valid  (admit_valid),
+      .admit        (admit),
+      .drop_valid   (discard_valid && discard_ready),
+      .drop         (discard),
+      .release_valid(release_valid && release_ready),
+      .release_sq   (release_entry.sq),
+      .late_valid   (late_valid),
+      .late_sq      (late_sq),
+      .recheck_valid(check_rsp_valid && !check_rsp.pass),
+      .recheck_sq   (check_rsp.sq),
+      .job_valid    (job_valid && job_ready),
+      .job          (job),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_stats)
+  );
+
+  // ===========================================================================
+  // Bank swap tracking
+  // ===========================================================================
+  // Stages in pipeline order: filter, meter, regulator, buffer admission.
+  // The meter and regulator slots pass records straight through until those
+  // units are in the pipeline.
+
+  localparam int SWAP_STAGES = 4;
+  localparam int QM_DECIDE_CYCLES = 2;
+
+  logic [     SWAP_STAGES-1:0] stage_pass_valid;
+  logic [     SWAP_STAGES-1:0] stage_pass_bank;
+  logic [     SWAP_STAGES-1:0] stage_drop_valid;
+  logic [QM_DECIDE_CYCLES-1:0] qm_decide_valid;
+  logic [QM_DECIDE_CYCLES-1:0] qm_decide_bank;
+  logic [       CFG.ports-1:0] gate_bank;
+
+  // Buffer admission decides an enqueue exactly two cycles after taking it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qm_decide_valid <= '0;
+      qm_decide_bank  <= '0;
+    end else begin
+      qm_decide_valid <= {
+        qm_decide_valid[QM_DECIDE_CYCLES-2:0], filter_enq_valid && filter_enq_ready
+      };
+      qm_decide_bank <= {qm_decide_bank[QM_DECIDE_CYCLES-2:0], filter_enq.bank};
+    end
+  end
+
+  always_comb begin
+    stage_pass_valid[0] = filter_enq_valid && filter_enq_ready;
+    stage_pass_bank[0]  = filter_enq.bank;
+    stage_drop_valid[0] = filter_discard_valid && filter_discard_ready;
+    for (int stage = 1; stage < SWAP_STAGES - 1; stage++) begin
+      stage_pass_valid[stage] = stage_pass_valid[0];
+      stage_pass_bank[stage]  = stage_pass_bank[0];
+      stage_drop_valid[stage] = 1'b0;
+    end
+    stage_pass_valid[SWAP_STAGES-1] = qm_decide_valid[QM_DECIDE_CYCLES-1];
+    stage_pass_bank[SWAP_STAGES-1]  = qm_decide_bank[QM_DECIDE_CYCLES-1];
+    stage_drop_valid[SWAP_STAGES-1] = 1'b0;
+  end
+
+  // No gate control lists yet, so every port runs on the active bank
+  assign gate_bank = {CFG.ports{csr.active_bank}};
+
+  cht_regs_swap #(
+      .STAGES(SWAP_STAGES),
+      .PORTS (CFG.ports)
+  ) u_swap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_bank (csr.active_bank),
+      .swap        (ctl.swap),
+      .accept      (desc_valid && desc_ready),
+      .pass_valid  (stage_pass_valid),
+      .pass_bank   (stage_pass_bank),
+      .drop_valid  (stage_drop_valid),
+      .gate_bank   (gate_bank),
+      .swap_pending(swap_pending)
+  );
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
   always_comb begin
     status                             = '0;
     status.init_done                   = init_done;
+    status.swap_pending                = swap_pending;
     status.now                         = now;
     status.capture_local               = capture_local;
     status.capture_sync                = capture_sync;

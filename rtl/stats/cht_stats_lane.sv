@@ -1,0 +1,172 @@
+// =============================================================================
+// cht_stats_lane.sv : counter RAM with read-modify-write pipeline
+// =============================================================================
+
+module cht_stats_lane #(
+    parameter  int                  ENTRIES = 1024,
+    parameter  int                  WIDTH   = 32,
+    parameter  int                  FIELDS  = 1,
+    parameter  logic [FIELDS*8-1:0] FIELD_W = 8'd32,
+    localparam int                  INDEX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               clear_valid,
+    input logic [INDEX_W-1:0] clear_index,
+
+    // Lane command: 0 none, 1 add, 2 read, 3 load
+    input logic [        1:0] cmd_kind,
+    input logic [INDEX_W-1:0] cmd_index,
+    input logic [  WIDTH-1:0] cmd_data,
+
+    // Read or load finished, value valid for a read
+    output logic             read_valid,
+    output logic [WIDTH-1:0] read_value
+);
+
+  localparam logic [1:0] CMD_NONE = 2'd0;
+  localparam logic [1:0] CMD_ADD = 2'd1;
+  localparam logic [1:0] CMD_READ = 2'd2;
+  localparam logic [1:0] CMD_LOAD = 2'd3;
+
+  function automatic logic [WIDTH-1:0] lane_field_mask(int field);
+    logic [WIDTH-1:0] mask;
+    int               lsb;
+    lsb = 0;
+    for (int k = 0; k < field; k++) lsb += int'(FIELD_W[k*8+:8]);
+    mask = '0;
+    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      if (bit_index >= lsb && bit_index < lsb + int'(FIELD_W[field*8+:8])) begin
+        mask[bit_index] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Counters sit side by side in one word, so each is added on its own
+  function automatic logic [WIDTH-1:0] lane_field_add(logic [WIDTH-1:0] a, logic [WIDTH-1:0] b);
+    logic [WIDTH-1:0] sum;
+    sum = '0;
+    for (int field = 0; field < FIELDS; field++) begin
+      sum = sum |
+          (((a & lane_field_mask(field)) + (b & lane_field_mask(field))) & lane_field_mask(field));
+    end
+    return sum;
+  endfunction
+
+  // ===========================================================================
+  // Pipeline registers
+  // ===========================================================================
+  // s0 reads the RAM, s1 registers its output, s2 forwards and adds, s3
+  // writes. The three writes that the s2 read missed are kept for forwarding.
+
+  logic [        1:0] kind1;
+  logic [INDEX_W-1:0] index1;
+  logic [  WIDTH-1:0] data1;
+  logic [        1:0] kind2;
+  logic [INDEX_W-1:0] index2;
+  logic [  WIDTH-1:0] data2;
+  logic [  WIDTH-1:0] ram_data2;
+  logic [        2:0] forward2;
+  logic               write3;
+  logic [INDEX_W-1:0] index3;
+  logic [  WIDTH-1:0] value3;
+  logic               history1_valid;
+  logic [INDEX_W-1:0] history1_index;
+  logic [  WIDTH-1:0] history1_value;
+  logic [  WIDTH-1:0] history2_value;
+
+  logic [  WIDTH-1:0] ram_rdata;
+  logic [  WIDTH-1:0] base2;
+  logic [  WIDTH-1:0] result2;
+  logic               writes2;
+  logic [        2:0] forward1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind1          <= CMD_NONE;
+      kind2          <= CMD_NONE;
+      write3         <= 1'b0;
+      history1_valid <= 1'b0;
+    end else begin
+      kind1          <= cmd_kind;
+      kind2          <= kind1;
+      write3         <= writes2;
+      history1_valid <= write3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index1         <= cmd_index;
+    data1          <= cmd_data;
+    index2         <= index1;
+    data2          <= data1;
+    ram_data2      <= ram_rdata;
+    forward2       <= forward1;
+    index3         <= index2;
+    value3         <= result2;
+    history1_index <= index3;
+    history1_value <= value3;
+    history2_value <= history1_value;
+  end
+
+  // ===========================================================================
+  // Forwarding and update
+  // ===========================================================================
+
+  // Matches are found one stage early, so s2 holds only a mux and the adds
+  always_comb begin
+    forward1[0] = (kind2 == CMD_ADD || kind2 == CMD_LOAD) && index2 == index1;
+    forward1[1] = write3 && index3 == index1;
+    forward1[2] = history1_valid && history1_index == index1;
+  end
+
+  always_comb begin
+    if (forward2[0]) begin
+      base2 = value3;
+    end else if (forward2[1]) begin
+      base2 = history1_value;
+    end else if (forward2[2]) begin
+      base2 = history2_value;
+    end else begin
+      base2 = ram_data2;
+    end
+  end
+
+  assign writes2    = (kind2 == CMD_ADD) || (kind2 == CMD_LOAD);
+  assign result2    = (kind2 == CMD_LOAD) ? data2 : lane_field_add(base2, data2);
+  assign read_valid = (kind2 == CMD_READ) || (kind2 == CMD_LOAD);
+  assign read_value = base2;
+
+  // ===========================================================================
+  // RAM
+  // ===========================================================================
+
+  cht_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk          (clk),
+      .read_enable  (cmd_kind == CMD_ADD || cmd_kind == CMD_READ),
+      .read_address (cmd_index),
+      .rdata        (ram_rdata),
+      .write_enable (clear_valid || write3),
+      .write_address(clear_valid ? clear_index : index3),
+      .wdata        (clear_valid ? '0 : value3)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !write3);
+
+  a_command_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_kind != CMD_NONE |-> 32'(cmd_index) < ENTRIES);
+`endif
+
+endmodule
