@@ -112,14 +112,11 @@ module cht_regs_swap #(
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_check
     a_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      occupancy[stage] == '0 |-> !(pass_valid[stage] || drop_valid[stage]) || enter[stage]);
+      32'(occupancy[stage]) + 32'(enter[stage]) >= 32'(pass_valid[stage]) + 32'(drop_valid[stage]));
 
     a_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
       &occupancy[stage] |-> !enter[stage] || pass_valid[stage] || drop_valid[stage]);
-
-    a_pass_or_drop :
-    assert property (@(posedge clk) disable iff (!rst_n) !(pass_valid[stage] && drop_valid[stage]));
   end
 
   a_no_swap_while_pending :

@@ -984,12 +984,267 @@ package regs_env_pkg;
     endtask
 
     // ===========================================================================
-    // Sequence
+    // Two-phase swap
     // ===========================================================================
 
-    // =========================================================================
+    localparam int SWAP_STAGES = 4;
+    localparam int SWAP_CLEAR_BOUND = 6;
+
+    // One record in the tracked pipeline. A record is processed in order
+    // inside its stage and then waits for its handshake on the pass or drop
+    // side, each side in order.
+    typedef struct {
+      bit bank;
+      bit drop;
+      bit processed;
+    } record_t;
+
+    record_t     stage_records[SWAP_STAGES][$];
+    bit          pipeline_on;
+    int unsigned pass_chance;
+    int unsigned drop_chance;
+    int unsigned accept_chance;
+    longint      quiet_since;
+    longint      new_decided_at;
+    longint      cycle_count;
+    int unsigned swap_checks_pending;
+    int unsigned swap_checks_clear;
+
+    // An old record can still read a banked table while it is unprocessed,
+    // or processed for passing and not yet handed to the next stage
+    function automatic bit old_in_use(bit old_bank);
+      for (int stage = 0; stage < SWAP_STAGES; stage++) begin
+        foreach (stage_records[stage][k]) begin
+          if (stage_records[stage][k].bank == old_bank &&
+              (!stage_records[stage][k].processed || !stage_records[stage][k].drop)) begin
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    function automatic bit pipeline_empty();
+      for (int stage = 0; stage < SWAP_STAGES; stage++) begin
+        if (stage_records[stage].size() != 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Drives one cycle of pipeline events at the negedge, and checks the
+    // pending output against the rules of the specification
+    task automatic run_pipeline();
+      forever begin
+        bit [SWAP_STAGES-1:0] pass;
+        bit [SWAP_STAGES-1:0] pass_bank;
+        bit [SWAP_STAGES-1:0] drop;
+        bit                   accept;
+        record_t              moving[SWAP_STAGES];
+
+        @(negedge vif.clk);
+        cycle_count++;
+        pass   = '0;
+        drop   = '0;
+        accept = 1'b0;
+        pass_bank = '0;
+
+        if (vif.rst_n && pipeline_on) begin
+          // Handshakes of processed records, last stage first
+          for (int stage = SWAP_STAGES - 1; stage >= 0; stage--) begin
+            int first_pass;
+            int first_drop;
+            first_pass = -1;
+            first_drop = -1;
+            foreach (stage_records[stage][k]) begin
+              if (first_pass < 0 && !stage_records[stage][k].drop) first_pass = k;
+              if (first_drop < 0 && stage_records[stage][k].drop) first_drop = k;
+            end
+            if (first_pass >= 0 && stage_records[stage][first_pass].processed &&
+                $urandom_range(99) < pass_chance) begin
+              pass[stage] = 1'b1;
+              pass_bank[stage] = stage_records[stage][first_pass].bank;
+              moving[stage] = stage_records[stage][first_pass];
+              stage_records[stage].delete(first_pass);
+              if (first_drop > first_pass) first_drop--;
+            end
+            if (first_drop >= 0 && stage_records[stage][first_drop].processed &&
+                $urandom_range(99) < drop_chance) begin
+              drop[stage] = 1'b1;
+              stage_records[stage].delete(first_drop);
+            end
+          end
+
+          // Records move on after this cycle's handshakes
+          for (int stage = 0; stage < SWAP_STAGES; stage++) begin
+            if (pass[stage]) begin
+              if (stage < SWAP_STAGES - 1) begin
+                record_t next;
+                next = '{bank: moving[stage].bank, processed: 1'b0,
+                         drop: ($urandom_range(3) == 0) && stage < SWAP_STAGES - 2};
+                stage_records[stage+1].push_back(next);
+              end else if (moving[stage].bank == vif.csr.active_bank) begin
+                new_decided_at = cycle_count;
+              end
+            end
+          end
+
+          // Processing in order, at most one record per stage and cycle
+          for (int stage = 0; stage < SWAP_STAGES; stage++) begin
+            foreach (stage_records[stage][k]) begin
+              if (!stage_records[stage][k].processed) begin
+                if ($urandom_range(1) == 0) stage_records[stage][k].processed = 1'b1;
+                break;
+              end
+            end
+          end
+
+          if ($urandom_range(99) < accept_chance && stage_records[0].size() < 12) begin
+            accept = 1'b1;
+            stage_records[0].push_back('{bank: vif.csr.active_bank, processed: 1'b0,
+                                         drop: $urandom_range(3) == 0});
+          end
+        end
+
+        vif.accept     = accept;
+        vif.pass_valid = pass;
+        vif.pass_bank  = pass_bank;
+        vif.drop_valid = drop;
+
+        if (!pipeline_empty()) quiet_since = cycle_count + 1;
+
+        // Checked one cycle later, at the next negedge, on registered state
+        if (vif.rst_n && pipeline_on && swap_checks_armed) begin
+          bit old_bank;
+          old_bank = !vif.csr.active_bank;
+          if (old_in_use(old_bank) || vif.gate_hold) begin
+            check(vif.swap_pending, "swap_pending cleared while the old bank is in use");
+            swap_checks_pending++;
+          end else if (cycle_count >= gate_free_at + SWAP_CLEAR_BOUND &&
+                       (cycle_count >= quiet_since + SWAP_CLEAR_BOUND ||
+                        (new_decided_at > swap_at && cycle_count >= new_decided_at + SWAP_CLEAR_BOUND))) begin
+            check(!vif.swap_pending, $sformatf(
+                  "swap_pending still set at cycle %0d, quiet since %0d, new decided at %0d",
+                  cycle_count, quiet_since, new_decided_at));
+            swap_checks_clear++;
+          end
+        end
+      end
+    endtask
+
+    bit     swap_checks_armed;
+    longint swap_at;
+    longint gate_free_at;
+
+    task automatic swap_access_rules();
+      // Shadow thresholds, command and banked table commands are refused
+      for (int c = 0; c < 8; c++) write_reg(A_CLASS_MIN + 4 * c, $urandom);
+      read_reg(A_CLASS_MIN + 4 * $urandom_range(7));
+      read_reg(A_PORT_MIN + 4 * $urandom_range(CFG.ports - 1));
+      write_reg(A_PORT_MIN, $urandom);
+      read_reg(A_ALPHA);
+      write_reg(A_ALPHA, $urandom);
+      read_reg(A_MARKED_ALPHA);
+      write_reg(A_MARKED_ALPHA, $urandom);
+      write_reg(A_COMMAND, 32'h4);
+      write_reg(A_COMMAND, 32'h6);
+      write_reg(A_TBL_SELECT, 0);
+      write_reg(A_TBL_INDEX, $urandom);
+      write_reg(A_TBL_DATA, $urandom);
+      write_reg(A_TBL_COMMAND, 1);
+      write_reg(A_TBL_COMMAND, 0);
+      read_reg(A_TBL_SELECT);
+
+      // Tables without banks and other registers are served
+      write_reg(A_TBL_SELECT, 5);
+      write_reg(A_TBL_COMMAND, 0);
+      wait_table_idle();
+      read_reg(A_TBL_DATA);
+      write_reg(A_TBL_SELECT, 0);
+      write_reg(A_COMMAND, 32'h2);
+      write_reg(A_SCRATCH, $urandom);
+      read_reg(A_STATUS);
+      read_reg(A_IRQ_STATUS);
+    endtask
+
+    task automatic test_swap(int rounds);
+      write_reg(A_IRQ_ENABLE, 32'h10);
+      fork
+        run_pipeline();
+      join_none
+
+      for (int round = 0; round < rounds; round++) begin
+        int unsigned waited;
+
+        // Fill the shadow bank, then open the pipeline and swap under traffic
+        for (int c = 0; c < 8; c++) write_reg(A_CLASS_MIN + 4 * c, $urandom);
+        write_reg(A_ALPHA, $urandom);
+        pass_chance   = 20 + $urandom_range(60);
+        drop_chance   = 20 + $urandom_range(60);
+        accept_chance = (round % 3 == 0) ? 0 : 20 + $urandom_range(40);
+        pipeline_on   = 1'b1;
+        repeat (40) @(negedge vif.clk);
+
+        // Even rounds hold the gates, so the swap stays pending for the
+        // access checks. Some rounds also stall every handshake.
+        vif.gate_hold   = (round % 2 == 0);
+        model.swap_hold = vif.gate_hold;
+        if (round % 4 < 2) pass_chance = 0;
+        gate_free_at = vif.gate_hold ? 64'h7FFF_FFFF_FFFF : cycle_count;
+        write_reg(A_COMMAND, 32'h4);
+        swap_at = cycle_count;
+        swap_checks_armed = 1'b1;
+
+        if (model.swap_hold) begin
+          check(vif.swap_pending, "swap_pending low after a swap with the gates held");
+          check_irq();
+          swap_access_rules();
+        end
+
+        // Release the gates and the stalls, and wait for the end of pending
+        pass_chance   = 30 + $urandom_range(60);
+        vif.gate_hold = 1'b0;
+        gate_free_at  = cycle_count;
+        waited        = 0;
+        while (vif.swap_pending) begin
+          @(negedge vif.clk);
+          waited++;
+          check(waited < 100000, "swap_pending never cleared");
+        end
+        repeat (20) @(negedge vif.clk);
+        swap_checks_armed = 1'b0;
+        if (model.swap_hold) begin
+          model.swap_pending = 1'b0;
+          model.swap_hold    = 1'b0;
+          model.irq_event(IRQ_SWAP_DONE);
+        end
+        $display("swap round %0d: pending for %0d cycles after release", round, waited);
+
+        read_reg(A_STATUS);
+        read_reg(A_IRQ_STATUS);
+        check_irq();
+        for (int c = 0; c < 8; c++) read_reg(A_CLASS_MIN + 4 * c);
+        read_reg(A_ALPHA);
+        write_reg(A_TBL_COMMAND, 1);
+        wait_table_idle();
+        write_reg(A_IRQ_STATUS, 32'h10);
+        check_irq();
+
+        // Drain the pipeline before the next round
+        accept_chance = 0;
+        pass_chance   = 100;
+        drop_chance   = 100;
+        while (!pipeline_empty()) @(negedge vif.clk);
+        repeat (4) @(negedge vif.clk);
+        pipeline_on = 1'b0;
+      end
+      $display("swap checks: %0d while pending, %0d after the bound", swap_checks_pending,
+               swap_checks_clear);
+      check(swap_checks_pending > 0 && swap_checks_clear > 0, "swap rules never exercised");
+    endtask
+
+    // ===========================================================================
     // Sequence
-    // =========================================================================
+    // ===========================================================================
 
     task automatic run(string test_name, int unsigned seed);
       if (!$value$plusargs("table_delay=%d", table_delay_max)) table_delay_max = 64;
@@ -999,6 +1254,11 @@ package regs_env_pkg;
       vif.tbl_rsp      = '0;
       model.free_count = '0;
       events_on        = 1'b0;
+      vif.accept       = 1'b0;
+      vif.pass_valid   = '0;
+      vif.pass_bank    = '0;
+      vif.drop_valid   = '0;
+      vif.gate_hold    = 1'b0;
 
       fork
         run_core_environment();
@@ -1041,6 +1301,7 @@ package regs_env_pkg;
         "commands":   test_commands();
         "core_reset": test_core_reset(12);
         "apb_reset":  test_apb_reset(30);
+        "swap":       test_swap(12);
         "all": begin
           test_reset_values();
           test_read_write(200);

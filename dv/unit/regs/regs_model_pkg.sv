@@ -96,6 +96,11 @@ package regs_model_pkg;
     bit              capture_sync_valid;
     bit              table_busy;
 
+    // Swap: pending as the testbench expects it, and whether the testbench
+    // holds the swap open (otherwise it ends before the next access)
+    bit              swap_pending;
+    bit              swap_hold;
+
     function new(cht_cfg_t cfg);
       this.cfg = cfg;
       tables_present = 16'h0021;
@@ -169,8 +174,9 @@ package regs_model_pkg;
         bank_value[0][addr] = reset_value[addr];
         bank_value[1][addr] = reset_value[addr];
       end
-      active_bank = 0;
-      table_busy  = 0;
+      active_bank  = 0;
+      table_busy   = 0;
+      swap_pending = 0;
     endfunction
 
     function bit mapped(int addr);
@@ -181,6 +187,14 @@ package regs_model_pkg;
       if (addr >= A_DROP_COUNT && addr < A_DROP_COUNT + 4 * DROP_REASONS) return 1;
       return addr >= A_PORT_COUNT && addr < A_PORT_COUNT + 16 * int'(cfg.ports) &&
              (addr % 16) != 12;
+    endfunction
+
+    function bit is_threshold(int addr);
+      return addr >= A_CLASS_MIN && addr <= A_MARKED_ALPHA && banked.exists(addr) && banked[addr];
+    endfunction
+
+    function bit is_banked_table(bit [3:0] table_id);
+      return table_id inside {0, 1, 2, 4, 6, 7};
     endfunction
 
     function bit idle();
@@ -215,6 +229,11 @@ package regs_model_pkg;
         return 1;
       if (addr == A_TBL_SELECT && !tables_present[data[3:0]]) return 1;
       if (addr == A_COMMAND && data[0] && !idle()) return 1;
+      if (swap_pending) begin
+        if (addr == A_COMMAND && data[2]) return 1;
+        if (is_threshold(addr)) return 1;
+        if (addr == A_TBL_COMMAND && is_banked_table(value[A_TBL_SELECT][3:0])) return 1;
+      end
       return 0;
     endfunction
 
@@ -230,7 +249,8 @@ package regs_model_pkg;
             commands = data[2:0];
             if (data[2]) begin
               active_bank = !active_bank;
-              value[A_IRQ_STATUS][IRQ_SWAP_DONE] = 1;
+              if (swap_hold) swap_pending = 1;
+              else value[A_IRQ_STATUS][IRQ_SWAP_DONE] = 1;
             end
           end
         end
@@ -241,7 +261,8 @@ package regs_model_pkg;
 
     function bit read_error(int addr);
       if (!init_done) return 1;
-      return addr[1:0] != 0 || !mapped(addr & ~3);
+      if (addr[1:0] != 0 || !mapped(addr & ~3)) return 1;
+      return swap_pending && is_threshold(addr);
     endfunction
 
     // Expected read data of a register that is not live
@@ -253,7 +274,7 @@ package regs_model_pkg;
     // Live read data except NOW and TBL_STATUS, which the testbench ranges
     function bit [31:0] read_live(int addr);
       unique case (addr)
-        A_STATUS:             return {28'd0, idle(), active_bank, 1'b0, init_done};
+        A_STATUS:             return {28'd0, idle(), active_bank, swap_pending, init_done};
         A_CAPTURE_LOCAL:      return capture_local;
         A_CAPTURE_SYNC_LOW:   return capture_sync[31:0];
         A_CAPTURE_SYNC_HIGH:  return capture_sync[63:32];

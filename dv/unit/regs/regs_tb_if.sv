@@ -30,4 +30,12 @@ interface regs_tb_if
   cht_status_t                     status;
   logic                            irq;
 
+  // Swap tracking: pipeline events and gate banks driven by the testbench
+  logic                            accept;
+  logic         [             3:0] pass_valid;
+  logic         [             3:0] pass_bank;
+  logic         [             3:0] drop_valid;
+  logic                            gate_hold;
+  logic                            swap_pending;
+
 endinterface

@@ -24,6 +24,33 @@ module tb_cht_regs;
       .pclk(pclk)
   );
 
+  cht_status_t                 dut_status;
+  logic        [CFG.ports-1:0] gate_bank;
+
+  // The swap tracker sits beside the register file, as at the top
+  always_comb begin
+    dut_status              = bus.status;
+    dut_status.swap_pending = bus.swap_pending;
+  end
+
+  assign gate_bank = {CFG.ports{bus.gate_hold ^ bus.csr.active_bank}};
+
+  cht_regs_swap #(
+      .STAGES(4),
+      .PORTS (CFG.ports)
+  ) tracker (
+      .clk         (clk),
+      .rst_n       (bus.rst_n),
+      .active_bank (bus.csr.active_bank),
+      .swap        (bus.ctl.swap),
+      .accept      (bus.accept),
+      .pass_valid  (bus.pass_valid),
+      .pass_bank   (bus.pass_bank),
+      .drop_valid  (bus.drop_valid),
+      .gate_bank   (gate_bank),
+      .swap_pending(bus.swap_pending)
+  );
+
   cht_regs #(
       .CFG(CFG)
   ) dut (
@@ -45,7 +72,7 @@ module tb_cht_regs;
       .ctl    (bus.ctl),
       .tbl_req(bus.tbl_req),
       .tbl_rsp(bus.tbl_rsp),
-      .status (bus.status),
+      .status (dut_status),
       .irq    (bus.irq)
   );
 
