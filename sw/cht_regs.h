@@ -118,15 +118,47 @@
 #define CHT_TABLE_METER_RING        3u
 #define CHT_TABLE_GATE              4u
 #define CHT_TABLE_OCCUPANCY         5u
+#define CHT_TABLE_DAMPER            6u
+#define CHT_TABLE_SHAPER            7u
 #define CHT_TABLE_STAT_ADMIT        8u
 #define CHT_TABLE_STAT_SQ           9u
 #define CHT_TABLE_STAT_TQ           10u
+#define CHT_TABLE_REG_STATE         11u
 
 /* Tables present in this build */
-#define CHT_TABLES_PRESENT          ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_OCCUPANCY))
+#define CHT_TABLES_PRESENT          ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_OCCUPANCY) | \
+                                     (1u << CHT_TABLE_STAT_ADMIT) | (1u << CHT_TABLE_STAT_SQ) | \
+                                     (1u << CHT_TABLE_STAT_TQ))
+
+/* Banked tables, closed to commands while a swap is pending */
+#define CHT_TABLES_BANKED           ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_REGULATOR) | \
+                                     (1u << CHT_TABLE_METER_CFG) | (1u << CHT_TABLE_GATE) |    \
+                                     (1u << CHT_TABLE_DAMPER) | (1u << CHT_TABLE_SHAPER))
 
 /* Occupancy table entry, read only */
 #define CHT_OCCUPANCY_MASK          0x00007FFFu
+
+/* Statistics entries: least significant bit within the 128-bit entry
+ * (TBL_DATA[0] holds bits 31 to 0) and width of each counter */
+#define CHT_STAT_ADMIT_FRAMES_LSB        0u
+#define CHT_STAT_ADMIT_FRAMES_W          32u
+#define CHT_STAT_ADMIT_BYTES_LSB         32u
+#define CHT_STAT_ADMIT_BYTES_W           40u
+#define CHT_STAT_ADMIT_MARKED_LSB        72u
+#define CHT_STAT_ADMIT_MARKED_W          28u
+#define CHT_STAT_ADMIT_DROPPED_LSB       100u
+#define CHT_STAT_ADMIT_DROPPED_W         28u
+
+#define CHT_STAT_SQ_ENQUEUED_LSB         0u
+#define CHT_STAT_SQ_RELEASED_LSB         32u
+#define CHT_STAT_SQ_LATE_LSB             64u
+#define CHT_STAT_SQ_RECHECK_LSB          96u
+#define CHT_STAT_SQ_COUNTER_W            32u
+
+#define CHT_STAT_TQ_FRAMES_LSB           0u
+#define CHT_STAT_TQ_FRAMES_W             32u
+#define CHT_STAT_TQ_BYTES_LSB            32u
+#define CHT_STAT_TQ_BYTES_W              48u
 
 /* Stream table entry, as word and bit position within TBL_DATA */
 #define CHT_STREAM_SHARE_WORD            0u
