@@ -171,7 +171,7 @@ module cht_stats
       if (take) begin
         busy         <= 1'b1;
         path_waiting <= path_used;
-      end else if (busy) begin
+      end else if (busy && !tbl_rsp.done) begin
         path_waiting <= path_waiting & ~path_done;
         if ((path_waiting & ~path_done) == '0) begin
           tbl_rsp.done  <= 1'b1;
