@@ -1061,6 +1061,8 @@ release_*           in    cht_release_t        Staged head to append, valid/read
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
+port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
 admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
@@ -1373,6 +1375,18 @@ has not yet left its output queue, so neither output queue can overflow. The
 job and read request of one frame leave independently. Jobs leave in dequeue
 order, and so do read requests.
 
+The jobs of all ports share one output queue, and the job at its head waits
+for the ready of its own port's editor, which holds 8 jobs (section 11.3).
+To keep one stalled MAC from holding back the jobs of other ports, the unit
+counts per port the frames in flight, which are the frames dequeued and not
+yet reported on ``frame_sent``. The count rises in the cycle after a
+dequeue of the port is accepted and falls in the cycle after a
+``frame_sent`` pulse of the port. ``port_allow[p]`` is asserted while
+``init_done`` is high and the count of port p is below 8. Transmission
+selection offers port p only while ``port_allow[p]`` is asserted (section
+10.2), so a port never has more than 8 frames in flight, and the editor of
+the head job always has room for it. This holds for every byte limit.
+
 7.10 Table access
 -----------------
 
@@ -1416,14 +1430,24 @@ model that follows the ports only.
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks the first four with
-assertions, and the calendar checks the last.
+The following rules must hold. The unit checks the first six with
+assertions, the fifth only in that no port reports more frames than it
+dequeued. The calendar checks the last. The rule on the packet buffer is not
+checked inside the block.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
+* ``frame_sent[p]`` is asserted exactly once for every dequeued frame of port
+  p, in the cycle in which the MAC accepts its last beat. At the top it is
+  formed from ``m_axis_tvalid``, ``m_axis_tready`` and ``m_axis_tlast``.
+* A dequeue of port p is accepted only while ``port_allow[p]`` is asserted.
+* The packet buffer accepts the read requests of every port while the frame
+  stream of another port is stalled. Because a port has at most 8 frames in
+  flight, a buffer that holds 8 pending requests per port never has to
+  refuse one.
 * Along each shaper queue the eligibility times of admitted frames do not
   decrease.
 
@@ -1455,7 +1479,12 @@ The unit testbench (dv/unit/qm) plays the filter, the calendar and
 transmission selection around cht_qm and its transmission queues. Its
 calendar keeps one slot per shaper queue, pops heads at random and presents
 each popped head for release after 1 to 7 cycles in pop order. Its
-transmission selection dequeues random non-empty queues. The testbench keeps
+transmission selection dequeues random non-empty queues of ports whose
+``port_allow`` bit is asserted, and its editors report each frame on
+``frame_sent`` 1 to 20 cycles after its job, in job order per port. The
+testbench checks ``port_allow`` against its own count of frames in flight
+in every cycle, and checks every admission event against the accepted
+enqueue records in order and against the later refusal or job. The testbench keeps
 a list of accepted frames per shaper queue and per transmission queue and
 checks every update, release, job, read request and discard against it,
 including the meeting rule of 7.6 in every answer. In the directed admission
@@ -1965,6 +1994,7 @@ dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
 dequeue            out   Port and traffic class of the request (cht_dequeue_t)
 mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
+port_allow         in    Per port, the queue manager can take a frame (7.9)
 =================  ====  =====================================================
 
 10.2 Selection
@@ -1987,6 +2017,8 @@ Port p is offered in cycle c when all of the following hold.
   from ever being offered.
 * No dequeue of port p was accepted in cycles c - 3, c - 2 or c - 1. This
   covers the latency of the outstanding count.
+* ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
+  the port has 8 frames in flight (section 7.9).
 
 The offered port p is given with its highest class t whose queue shows a
 head in c. Among the offered ports, the winner is the first in the order

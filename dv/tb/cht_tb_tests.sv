@@ -1681,6 +1681,86 @@ class cht_tb_tests extends cht_tb_env;
     finish_test(200_000);
   endtask
 
+  // ===========================================================================
+  // One MAC stalled beside line-rate ports
+  // ===========================================================================
+  // Port 0 has the largest byte limit and its MAC holds tready low while every
+  // port is offered 64-byte frames at line rate. The other ports must keep
+  // their line rate and lose nothing, and port 0 must drain once its MAC runs.
+
+  task test_port_stall();
+    int unsigned     rounds = P == 16 ? 500 : 160;
+    real             interval;
+    real             wire_cycles;
+    real             worst;
+    longint unsigned start;
+    longint unsigned stall_end;
+    longint unsigned window_start;
+    longint unsigned frames_before                [MAX_PORTS];
+    longint unsigned stalled_sent;
+    int unsigned     worst_port;
+
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    apb_write("PORT_BYTE_LIMIT", 0, 32'h0000_FFFF);
+    interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
+               real'(cfg.line_rate_mbps) / real'(P);
+    wire_cycles = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
+                  real'(cfg.line_rate_mbps);
+    start = cycle + 200;
+    stall_end = start + longint'(0.6 * real'(rounds * P) * interval);
+    for (int r = 0; r < rounds; r++) begin
+      int unsigned order[$];
+      for (int p = 0; p < P; p++) order.push_back(p);
+      order.shuffle();
+      foreach (order[k]) begin
+        route_e      route = $urandom_range(1) ? ROUTE_SHAPED : ROUTE_BEST_EFFORT;
+        frame_spec_t spec = spec_route(route, $urandom_range(P - 1), order[k]);
+        cht_tb_frame frame;
+        spec.length_max    = MIN_FRAME;
+        spec.tag           = 0;
+        spec.expect_reason = 0;
+        if (route == ROUTE_BEST_EFFORT) spec.pcp = $urandom_range(7);
+        frame            = make_frame(spec);
+        frame.not_before = start + longint'(real'(r * P + k) * interval);
+        queue_frame(frame);
+      end
+    end
+
+    // Port 0 stalls from before its first frame to stall_end
+    mac.stall[0] = int'(stall_end - cycle);
+    window_start = start + 1000;
+    while (cycle < window_start) @(posedge vif.clk);
+    for (int p = 0; p < P; p++) frames_before[p] = mac.frames[p];
+    while (cycle < stall_end - 10) @(posedge vif.clk);
+    stalled_sent = mac.frames[0];
+    worst = 1.0;
+    worst_port = 1;
+    for (int p = 1; p < P; p++) begin
+      real utilization = real'(mac.frames[p] - frames_before[p]) * wire_cycles /
+                         real'(cycle - window_start);
+      if (utilization < worst) begin
+        worst      = utilization;
+        worst_port = p;
+      end
+    end
+    $display(
+        "MEASURED port 0 stalled for %0d cycles: lowest line rate of the other ports %.2f %% (port %0d), port 0 sent %0d frames [make test, top_port_stall_%s]",
+        stall_end - start + 200, 100.0 * worst, worst_port, stalled_sent, build);
+    check(stalled_sent == 0, "port 0 sent frames while its MAC stalled");
+    check(worst >= 0.97, $sformatf(
+          "port %0d reaches %.2f %% of line rate beside the stalled port", worst_port, 100.0 * worst
+          ));
+
+    // Port 0 resumes and drains its backlog
+    while (cycle < stall_end + longint'(4.0 * wire_cycles)) @(posedge vif.clk);
+    check(mac.frames[0] > stalled_sent, "port 0 did not resume after its MAC did");
+    drain(600_000);
+    check(discarded_count == 0, $sformatf("%0d frames discarded", discarded_count));
+    check_counters();
+    report_traffic();
+  endtask
+
   task run_test();
     case (test_name)
       "smoke":             test_smoke();
@@ -1701,6 +1781,7 @@ class cht_tb_tests extends cht_tb_env;
       "release_flood":     test_release_flood();
       "same_stream":       test_same_stream();
       "largest_frame":     test_largest_frame();
+      "port_stall":        test_port_stall();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

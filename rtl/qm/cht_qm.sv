@@ -49,6 +49,10 @@ module cht_qm
     output logic                      dequeue_ready,
     input  cht_dequeue_t              dequeue,
 
+    // Frames in flight per port
+    input  logic [CFG.ports-1:0] frame_sent,
+    output logic [CFG.ports-1:0] port_allow,
+
     // Editors and packet buffer
     output logic   job_valid,
     input  logic   job_ready,
@@ -74,6 +78,8 @@ module cht_qm
   localparam int OUTPUT_DEPTH = 4;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int OUTPUT_CNT_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int PORT_FRAMES = 8;  // jobs that one editor holds
+  localparam int PORT_FRAMES_W = $clog2(PORT_FRAMES + 1);
 
   typedef logic [ADDR_W-1:0] desc_address_t;
 
@@ -420,6 +426,37 @@ module cht_qm
   );
 
   // ===========================================================================
+  // Frames in flight per port
+  // ===========================================================================
+  // The jobs of all ports share one output queue, whose head waits for its
+  // own editor. A port is therefore held to as many frames between dequeue
+  // and the end of transmission as its editor can queue, so the editor of
+  // the head always has room and a stalled MAC stops only its own port.
+
+  logic [CFG.ports-1:0][PORT_FRAMES_W-1:0] port_frames;
+  logic                                    dequeue_fire;
+
+  assign dequeue_fire = dequeue_valid && dequeue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_frames <= '0;
+    end else begin
+      for (int port = 0; port < CFG.ports; port++) begin
+        port_frames[port] <= port_frames[port]
+            + PORT_FRAMES_W'(dequeue_fire && 32'(dequeue.port) == port)
+            - PORT_FRAMES_W'(frame_sent[port]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < CFG.ports; port++) begin
+      port_allow[port] = init_done && (port_frames[port] < PORT_FRAMES_W'(PORT_FRAMES));
+    end
+  end
+
+  // ===========================================================================
   // Popped frames and expired heads
   // ===========================================================================
 
@@ -669,6 +706,26 @@ module cht_qm
   a_expiry_discard_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     !expiry_discard_push || expiry_discard_ready);
+
+  a_dequeue_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dequeue_fire || port_allow[PORT_BITS'(dequeue.port)]);
+
+  // A port never sends more frames than it dequeued
+  logic [CFG.ports-1:0] port_holds_frame;
+
+  always_comb begin
+    for (int port = 0; port < CFG.ports; port++) begin
+      port_holds_frame[port] = (port_frames[port] != '0);
+    end
+  end
+
+  a_frame_sent_dequeued :
+  assert property (@(posedge clk) disable iff (!rst_n) (frame_sent & ~port_holds_frame) == '0);
+
+  a_port_frames_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dequeue_fire || port_frames[PORT_BITS'(dequeue.port)] < PORT_FRAMES_W'(PORT_FRAMES));
 
   a_dequeue_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -187,6 +187,12 @@ module cht_tm
       .discard      (filter_discard)
   );
 
+  // Frames between dequeue and the last beat at the MAC, counted per port
+  logic [CFG.ports-1:0] frame_sent;
+  logic [CFG.ports-1:0] port_allow;
+
+  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+
   // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
@@ -261,6 +267,8 @@ module cht_tm
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
@@ -319,7 +327,8 @@ module cht_tm
       .dequeue_valid(dequeue_valid),
       .dequeue_ready(dequeue_ready),
       .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .mac_bytes    (mac_bytes),
+      .port_allow   (port_allow)
   );
 
   // ===========================================================================

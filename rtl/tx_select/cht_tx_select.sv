@@ -26,7 +26,10 @@ module cht_tx_select
     output cht_dequeue_t dequeue,
 
     // Bytes accepted by each MAC
-    input logic [CFG.ports-1:0][3:0] mac_bytes
+    input logic [CFG.ports-1:0][3:0] mac_bytes,
+
+    // Ports the queue manager can take a frame for
+    input logic [CFG.ports-1:0] port_allow
 );
 
   localparam int PORTS = CFG.ports;
@@ -91,9 +94,9 @@ module cht_tx_select
   logic                    select;
   logic                    accept;
 
-  assign can_select   = enable && !pending;
-  assign port_request = can_select ? (port_has_class & port_open & ~port_settling) : '0;
-  assign select       = can_select && grant_valid;
+  assign can_select = enable && !pending;
+  assign port_request = can_select ? (port_has_class & port_open & ~port_settling & port_allow) : '0;
+  assign select = can_select && grant_valid;
 
   cht_rr_arb #(
       .REQUESTERS(PORTS)

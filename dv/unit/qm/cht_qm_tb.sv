@@ -72,6 +72,8 @@ module cht_qm_tb;
   cht_tbl_rsp_t                  tbl_rsp;
   logic                          admit_valid;
   cht_admit_event_t              admit;
+  logic             [ PORTS-1:0] frame_sent;
+  logic             [ PORTS-1:0] port_allow;
 
   cht_qm #(
       .CFG(CFG)
@@ -101,6 +103,8 @@ module cht_qm_tb;
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
@@ -615,7 +619,7 @@ module cht_qm_tb;
         for (int step = 0; step < NUM_TQ; step++) begin
           int queue;
           queue = (start + step) % NUM_TQ;
-          if (tq_nonempty[queue]) begin
+          if (tq_nonempty[queue] && port_allow[queue/NUM_TC]) begin
             dequeue.port          <= port_t'(queue / NUM_TC);
             dequeue.traffic_class <= tc_t'(queue % NUM_TC);
             dequeue_valid         <= 1'b1;
@@ -779,6 +783,52 @@ module cht_qm_tb;
         tq_pending[tq_of(frames[enq_serial].enq)].push_back(enq_serial);
       end
       enq_taken = 1'b1;
+    end
+  end
+
+  // Editor and MAC: a job's frame is sent 1 to sent_delay_max cycles after the
+  // job, at most one per cycle and in job order per port. A port takes at most 8 frames between dequeue
+  // and sending.
+  localparam int PORT_FRAMES = 8;
+
+  int sent_delay_max;
+  int sent_due       [PORTS] [$];
+  int port_frames    [PORTS];
+
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      frame_sent[port] <= 1'b0;
+      if (rst_n && sent_due[port].size() != 0 && sent_due[port][0] <= cycle) begin
+        frame_sent[port] <= 1'b1;
+        void'(sent_due[port].pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        sent_due[port].delete();
+        port_frames[port] = 0;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (init_done) begin
+          check(port_allow[port] == (port_frames[port] < PORT_FRAMES), $sformatf(
+                "port_allow[%0d] with %0d frames in flight", port, port_frames[port]));
+        end
+        if (frame_sent[port]) port_frames[port]--;
+      end
+      if (dequeue_valid && dequeue_ready) port_frames[int'(dequeue.port)]++;
+      if (job_valid && job_ready) begin
+        int last;
+        int port;
+        int due;
+        port = int'(job.port);
+        last = (sent_due[port].size() != 0) ? sent_due[port][$] + 1 : 0;
+        due  = cycle + $urandom_range(1, sent_delay_max);
+        sent_due[port].push_back(last > due ? last : due);
+      end
     end
   end
 
@@ -952,6 +1002,7 @@ module cht_qm_tb;
     job_ready_percent     = 100;
     rdreq_ready_percent   = 100;
     discard_ready_percent = 100;
+    sent_delay_max        = 20;
   endtask
 
   // Random mixed traffic on a few ports so queues grow

@@ -40,7 +40,8 @@ module tb_tx_select;
       .dequeue_valid(dequeue_valid),
       .dequeue_ready(dequeue_ready),
       .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .mac_bytes    (mac_bytes),
+      .port_allow   ('1)
   );
 
   initial clk = 1'b0;
