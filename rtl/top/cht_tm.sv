@@ -191,6 +191,12 @@ module cht_tm
       .discard      (filter_discard)
   );
 
+  // Frames between dequeue and the last beat at the MAC, counted per port
+  logic [CFG.ports-1:0] frame_sent;
+  logic [CFG.ports-1:0] port_allow;
+
+  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+
   // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
@@ -227,6 +233,12 @@ module cht_tm
   logic                             job_ready;
   job_t                             job;
 
+  // Feeds statistics and the bank swap, which are not merged yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             admit_valid;
+  cht_admit_event_t                 admit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cht_qm #(
       .CFG      (CFG),
       .enq_t    (enq_t),
@@ -259,12 +271,16 @@ module cht_tm
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp_qm)
   );
@@ -315,7 +331,8 @@ module cht_tm
       .dequeue_valid(dequeue_valid),
       .dequeue_ready(dequeue_ready),
       .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .mac_bytes    (mac_bytes),
+      .port_allow   (port_allow)
   );
 
   // ===========================================================================

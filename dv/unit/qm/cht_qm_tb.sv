@@ -37,39 +37,43 @@ module cht_qm_tb;
   // Device under test
   // ===========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  cht_csr_t                     csr;
-  time_t                        now;
-  logic                         init_done;
-  count_t                       free_count;
-  logic                         enq_valid;
-  logic                         enq_ready;
-  cht_enq_t                     enq;
-  logic                         discard_valid;
-  logic                         discard_ready;
-  cht_discard_t                 discard;
-  logic                         cal_update_valid;
-  cht_cal_update_t              cal_update;
-  logic                         cal_pop_valid;
-  logic                         cal_pop_ready;
-  cht_cal_pop_t                 cal_pop;
-  logic                         release_valid;
-  logic                         release_ready;
-  cht_release_t                 release_entry;
-  logic            [NUM_TQ-1:0] tq_nonempty;
-  cht_tx_rec_t     [NUM_TQ-1:0] tq_head;
-  logic                         dequeue_valid;
-  logic                         dequeue_ready;
-  cht_dequeue_t                 dequeue;
-  logic                         job_valid;
-  logic                         job_ready;
-  cht_job_t                     job;
-  logic                         rdreq_valid;
-  logic                         rdreq_ready;
-  cht_rdreq_t                   rdreq;
-  cht_tbl_req_t                 tbl_req;
-  cht_tbl_rsp_t                 tbl_rsp;
+  logic                          clk;
+  logic                          rst_n;
+  cht_csr_t                      csr;
+  time_t                         now;
+  logic                          init_done;
+  count_t                        free_count;
+  logic                          enq_valid;
+  logic                          enq_ready;
+  cht_enq_t                      enq;
+  logic                          discard_valid;
+  logic                          discard_ready;
+  cht_discard_t                  discard;
+  logic                          cal_update_valid;
+  cht_cal_update_t               cal_update;
+  logic                          cal_pop_valid;
+  logic                          cal_pop_ready;
+  cht_cal_pop_t                  cal_pop;
+  logic                          release_valid;
+  logic                          release_ready;
+  cht_release_t                  release_entry;
+  logic             [NUM_TQ-1:0] tq_nonempty;
+  cht_tx_rec_t      [NUM_TQ-1:0] tq_head;
+  logic                          dequeue_valid;
+  logic                          dequeue_ready;
+  cht_dequeue_t                  dequeue;
+  logic                          job_valid;
+  logic                          job_ready;
+  cht_job_t                      job;
+  logic                          rdreq_valid;
+  logic                          rdreq_ready;
+  cht_rdreq_t                    rdreq;
+  cht_tbl_req_t                  tbl_req;
+  cht_tbl_rsp_t                  tbl_rsp;
+  logic                          admit_valid;
+  cht_admit_event_t              admit;
+  logic             [ PORTS-1:0] frame_sent;
+  logic             [ PORTS-1:0] port_allow;
 
   cht_qm #(
       .CFG(CFG)
@@ -99,12 +103,16 @@ module cht_qm_tb;
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp)
   );
@@ -162,19 +170,22 @@ module cht_qm_tb;
     bit       done;
     bit       drop_planned;
     bit       expiry_expected;
+    bit       event_seen;
+    bit       event_admitted;
     int       id;
   } frame_t;
 
-  frame_t frames      [      $];
+  frame_t frames       [      $];
   int     epoch_first;
-  int     handle_owner[int];
-  int     id_owner    [int];
+  int     handle_owner [int];
+  int     id_owner     [int];
 
   // Per queue lists of frame numbers in order
-  int     sq_pending  [ NUM_SQ] [$];
-  int     tq_pending  [ NUM_TQ] [$];
+  int     sq_pending   [ NUM_SQ] [$];
+  int     tq_pending   [ NUM_TQ] [$];
 
-  int     stream_share[STREAMS];
+  int     stream_share [STREAMS];
+  int     event_pending[      $];
 
   function automatic int sq_of(cht_enq_t e);
     return (int'(e.desc.egress_port) * PORTS + int'(e.desc.ingress_port)) * NUM_LC +
@@ -608,7 +619,7 @@ module cht_qm_tb;
         for (int step = 0; step < NUM_TQ; step++) begin
           int queue;
           queue = (start + step) % NUM_TQ;
-          if (tq_nonempty[queue]) begin
+          if (tq_nonempty[queue] && port_allow[queue/NUM_TC]) begin
             dequeue.port          <= port_t'(queue / NUM_TC);
             dequeue.traffic_class <= tc_t'(queue % NUM_TC);
             dequeue_valid         <= 1'b1;
@@ -625,6 +636,8 @@ module cht_qm_tb;
     e     = frames[serial].enq;
     queue = tq_of(e);
     check(queue == taken.tq, $sformatf("frame %0d left tq %0d", serial, taken.tq));
+    check(frames[serial].event_seen && frames[serial].event_admitted, $sformatf(
+          "frame %0d left without an admitted event", serial));
     forever begin
       int front;
       check(tq_pending[queue].size() != 0, $sformatf(
@@ -723,6 +736,8 @@ module cht_qm_tb;
           int queue_list;
           check(discard.reason == DROP_SHARE || discard.reason == DROP_BUFFER, "discard reason");
           check(!frames[serial].admitted_seen, $sformatf("admitted frame %0d refused", serial));
+          check(frames[serial].event_seen && !frames[serial].event_admitted, $sformatf(
+                "frame %0d refused without a refusal event", serial));
           case (frames[serial].expect_outcome)
             EXPECT_ADMIT: fail($sformatf("frame %0d refused, model admits it", serial));
             EXPECT_SHARE: check(discard.reason == DROP_SHARE, "refusal reason share");
@@ -760,6 +775,7 @@ module cht_qm_tb;
     if (rst_n && enq_valid && enq_ready) begin
       frames[enq_serial].accepted     = 1'b1;
       frames[enq_serial].accept_cycle = cycle;
+      event_pending.push_back(enq_serial);
       if (exact) model_decide(enq_serial);
       if (frames[enq_serial].enq.shaped) begin
         sq_pending[sq_of(frames[enq_serial].enq)].push_back(enq_serial);
@@ -767,6 +783,78 @@ module cht_qm_tb;
         tq_pending[tq_of(frames[enq_serial].enq)].push_back(enq_serial);
       end
       enq_taken = 1'b1;
+    end
+  end
+
+  // Editor and MAC: a job's frame is sent 1 to sent_delay_max cycles after the
+  // job, at most one per cycle and in job order per port. A port takes at most 8 frames between dequeue
+  // and sending.
+  localparam int PORT_FRAMES = 8;
+
+  int sent_delay_max;
+  int sent_due       [PORTS] [$];
+  int port_frames    [PORTS];
+
+  always @(negedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      frame_sent[port] <= 1'b0;
+      if (rst_n && sent_due[port].size() != 0 && sent_due[port][0] <= cycle) begin
+        frame_sent[port] <= 1'b1;
+        void'(sent_due[port].pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        sent_due[port].delete();
+        port_frames[port] = 0;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (init_done) begin
+          check(port_allow[port] == (port_frames[port] < PORT_FRAMES), $sformatf(
+                "port_allow[%0d] with %0d frames in flight", port, port_frames[port]));
+        end
+        if (frame_sent[port]) port_frames[port]--;
+      end
+      if (dequeue_valid && dequeue_ready) port_frames[int'(dequeue.port)]++;
+      if (job_valid && job_ready) begin
+        int last;
+        int port;
+        int due;
+        port = int'(job.port);
+        last = (sent_due[port].size() != 0) ? sent_due[port][$] + 1 : 0;
+        due  = cycle + $urandom_range(1, sent_delay_max);
+        sent_due[port].push_back(last > due ? last : due);
+      end
+    end
+  end
+
+  // Admission events, one per accepted enqueue in acceptance order
+  always @(posedge clk) begin
+    if (rst_n && admit_valid) begin
+      int       serial;
+      cht_enq_t e;
+      check(event_pending.size() != 0, "admission event without an enqueue");
+      serial = event_pending.pop_front();
+      e = frames[serial].enq;
+      check(cycle == frames[serial].accept_cycle + 3, $sformatf(
+            "admission event of frame %0d not in cycle t + 3", serial));
+      check(
+          admit.bank == e.bank && admit.stream_valid == e.desc.stream_valid &&
+            admit.stream == e.desc.stream && admit.shaped == e.shaped &&
+            admit.length == e.desc.length && admit.marked == e.marked &&
+            int'(admit.tq) == tq_of(
+          e) && int'(admit.sq) == (e.shaped ? sq_of(e) : 0), $sformatf(
+          "admission event fields of frame %0d", serial));
+      if (exact) begin
+        check(admit.admitted == (frames[serial].expect_outcome == EXPECT_ADMIT), $sformatf(
+              "admission event verdict of frame %0d", serial));
+      end
+      frames[serial].event_seen     = 1'b1;
+      frames[serial].event_admitted = admit.admitted;
     end
   end
 
@@ -826,6 +914,7 @@ module cht_qm_tb;
     wait_cycles(3);
     enq_list.delete();
     enq_not_before.delete();
+    event_pending.delete();
     pop_script.delete();
     staged.delete();
     dequeued.delete();
@@ -913,6 +1002,7 @@ module cht_qm_tb;
     job_ready_percent     = 100;
     rdreq_ready_percent   = 100;
     discard_ready_percent = 100;
+    sent_delay_max        = 20;
   endtask
 
   // Random mixed traffic on a few ports so queues grow
