@@ -233,11 +233,9 @@ module cht_tm
   logic                             job_ready;
   job_t                             job;
 
-  // Feeds statistics and the bank swap, which are not merged yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Buffer admission decisions, for statistics and the bank swap
   logic                             admit_valid;
   cht_admit_event_t                 admit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cht_qm #(
       .CFG      (CFG),
@@ -416,16 +414,12 @@ module cht_tm
   // Statistics
   // ===========================================================================
 
-  // Admission events and regulator late events arrive with those units
-  logic             admit_valid;
-  cht_admit_event_t admit;
-  logic             late_valid;
-  sq_t              late_sq;
+  // Late events come from the regulator, which is not in this pipeline yet
+  logic late_valid;
+  sq_t  late_sq;
 
-  assign admit_valid = 1'b0;
-  assign admit       = '0;
-  assign late_valid  = 1'b0;
-  assign late_sq     = '0;
+  assign late_valid = 1'b0;
+  assign late_sq    = '0;
 
   cht_stats #(
       .CFG      (CFG),
@@ -460,28 +454,13 @@ module cht_tm
   // units are in the pipeline.
 
   localparam int SWAP_STAGES = 4;
-  localparam int QM_DECIDE_CYCLES = 2;
 
-  logic [     SWAP_STAGES-1:0] stage_pass_valid;
-  logic [     SWAP_STAGES-1:0] stage_pass_bank;
-  logic [     SWAP_STAGES-1:0] stage_drop_valid;
-  logic [QM_DECIDE_CYCLES-1:0] qm_decide_valid;
-  logic [QM_DECIDE_CYCLES-1:0] qm_decide_bank;
-  logic [       CFG.ports-1:0] gate_bank;
+  logic [SWAP_STAGES-1:0] stage_pass_valid;
+  logic [SWAP_STAGES-1:0] stage_pass_bank;
+  logic [SWAP_STAGES-1:0] stage_drop_valid;
+  logic [  CFG.ports-1:0] gate_bank;
 
-  // Buffer admission decides an enqueue exactly two cycles after taking it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qm_decide_valid <= '0;
-      qm_decide_bank  <= '0;
-    end else begin
-      qm_decide_valid <= {
-        qm_decide_valid[QM_DECIDE_CYCLES-2:0], filter_enq_valid && filter_enq_ready
-      };
-      qm_decide_bank <= {qm_decide_bank[QM_DECIDE_CYCLES-2:0], filter_enq.bank};
-    end
-  end
-
+  // Refusals are decisions of the last stage, so its discards are not counted
   always_comb begin
     stage_pass_valid[0] = filter_enq_valid && filter_enq_ready;
     stage_pass_bank[0]  = filter_enq.bank;
@@ -491,8 +470,8 @@ module cht_tm
       stage_pass_bank[stage]  = stage_pass_bank[0];
       stage_drop_valid[stage] = 1'b0;
     end
-    stage_pass_valid[SWAP_STAGES-1] = qm_decide_valid[QM_DECIDE_CYCLES-1];
-    stage_pass_bank[SWAP_STAGES-1]  = qm_decide_bank[QM_DECIDE_CYCLES-1];
+    stage_pass_valid[SWAP_STAGES-1] = admit_valid;
+    stage_pass_bank[SWAP_STAGES-1]  = admit.bank;
     stage_drop_valid[SWAP_STAGES-1] = 1'b0;
   end
 
