@@ -1782,8 +1782,12 @@ release_*           in    cht_release_t        Staged head to append, valid/read
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
+port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
+admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
+admit               out   cht_admit_event_t    Fields of that decision (7.5)
 tbl_req, tbl_rsp    in,   table bus            Stream occupancy reads
                     out
 ==================  ====  ===================  ==================================================
@@ -1824,7 +1828,7 @@ t + 1           Admission counters sampled
 t + 2           Decision, allocation, descriptor write, counters updated,
                 unshaped append queued with t1 = ``now`` of cycle t + 2
 t + 3           ``cal_update`` (set = 1) when the shaper queue was empty,
-                unshaped append offered to section 8
+                unshaped append offered to section 8, ``admit_valid``
 t + 4           Refusal on the discard port
 u + 1           ``cal_update`` answering the pop
 r + 1           Job and read request queued, expiry discard queued
@@ -1941,6 +1945,28 @@ no update is lost. The occupancy RAM is written in the cycle after an update
 is applied, and a free of another stream one cycle later. Back-to-back frames
 of one stream see each other's updates through forwarding of every write
 still in flight.
+
+Every enqueue record is reported on the admission event port, admitted or
+refused, whatever the state of the discard port. For an enqueue accepted in
+cycle t, ``admit_valid`` is asserted for one cycle in cycle t + 3, the cycle
+after the decision, and ``admit`` holds the fields of the following table in
+that cycle. Events leave in the order in which the enqueues were accepted,
+and at most one is asserted per slot. The port has no ready, so the receiver
+must take every event.
+
+=============  ===============================================================
+Field          Value
+=============  ===============================================================
+admitted       1 when the frame was admitted, 0 when it was refused
+bank           e.bank
+stream_valid   e.desc.stream_valid
+stream         e.desc.stream
+shaped         e.shaped
+sq             Shaper queue of 7.6 when e.shaped = 1, otherwise 0
+tq             e.desc.egress_port * 8 + e.traffic_class
+length         e.desc.length
+marked         e.marked
+=============  ===============================================================
 
 The unit recomputes shared_limit for both banks continuously, adding one
 minimum per cycle. A change of a minimum therefore reaches shared_limit
@@ -2070,6 +2096,18 @@ has not yet left its output queue, so neither output queue can overflow. The
 job and read request of one frame leave independently. Jobs leave in dequeue
 order, and so do read requests.
 
+The jobs of all ports share one output queue, and the job at its head waits
+for the ready of its own port's editor, which holds 8 jobs (section 11.3).
+To keep one stalled MAC from holding back the jobs of other ports, the unit
+counts per port the frames in flight, which are the frames dequeued and not
+yet reported on ``frame_sent``. The count rises in the cycle after a
+dequeue of the port is accepted and falls in the cycle after a
+``frame_sent`` pulse of the port. ``port_allow[p]`` is asserted while
+``init_done`` is high and the count of port p is below 8. Transmission
+selection offers port p only while ``port_allow[p]`` is asserted (section
+10.2), so a port never has more than 8 frames in flight, and the editor of
+the head job always has room for it. This holds for every byte limit.
+
 7.10 Table access
 -----------------
 
@@ -2113,17 +2151,26 @@ model that follows the ports only.
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks them with assertions.
+The following rules must hold. The unit checks the first six with
+assertions, the fifth only in that no port reports more frames than it
+dequeued. The calendar checks the last. The rule on the packet buffer is not
+checked inside the block.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
-
-Eligibility times along a shaper queue need no rule at this port. The
-regulator stage in front of the unit makes them non-decreasing (section
-6.4), and the calendar asserts it on every update.
+* ``frame_sent[p]`` is asserted exactly once for every dequeued frame of port
+  p, in the cycle in which the MAC accepts its last beat. At the top it is
+  formed from ``m_axis_tvalid``, ``m_axis_tready`` and ``m_axis_tlast``.
+* A dequeue of port p is accepted only while ``port_allow[p]`` is asserted.
+* The packet buffer accepts the read requests of every port while the frame
+  stream of another port is stalled. Because a port has at most 8 frames in
+  flight, a buffer that holds 8 pending requests per port never has to
+  refuse one.
+* Along each shaper queue the eligibility times of admitted frames do not
+  decrease.
 
 7.13 Invariants
 ---------------
@@ -2153,7 +2200,12 @@ The unit testbench (dv/unit/qm) plays the filter, the calendar and
 transmission selection around cht_qm and its transmission queues. Its
 calendar keeps one slot per shaper queue, pops heads at random and presents
 each popped head for release after 1 to 7 cycles in pop order. Its
-transmission selection dequeues random non-empty queues. The testbench keeps
+transmission selection dequeues random non-empty queues of ports whose
+``port_allow`` bit is asserted, and its editors report each frame on
+``frame_sent`` 1 to 20 cycles after its job, in job order per port. The
+testbench checks ``port_allow`` against its own count of frames in flight
+in every cycle, and checks every admission event against the accepted
+enqueue records in order and against the later refusal or job. The testbench keeps
 a list of accepted frames per shaper queue and per transmission queue and
 checks every update, release, job, read request and discard against it,
 including the meeting rule of 7.6 in every answer. In the directed admission
@@ -2677,6 +2729,7 @@ mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
 gate_bank          out   Per port, the bank of the gate list the port runs
+port_allow         in    Per port, the queue manager can take a frame (7.9)
 =================  ====  =========================================================
 
 10.2 Selection
@@ -2708,6 +2761,8 @@ Port p is offered in cycle c when all of the following hold.
   gate view of p in c is in the run state (10.7), no dequeue of p was
   accepted in cycles c - 8 to c - 1 either. These cover the latency of the
   outstanding count, the credits and the nanosecond projection.
+* ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
+  the port has 8 frames in flight (section 7.9).
 
 The offered port p is given with one class, chosen in the following order
 of precedence.

@@ -181,7 +181,7 @@
   int unsigned     share_length          [4] = '{512, 128, 256, 64};
   real             share_fraction        [4] = '{0.0, 0.0, 0.10, 0.20};
   int unsigned     share_quantum         [4] = '{1000, 3000, 0, 0};
-  real             share_offered         [4] = '{0.60, 0.60, 0.15, 0.30};
+  real             share_offered         [4] = '{0.60, 0.90, 0.15, 0.30};
   longint unsigned share_dequeues        [8];
   bit              share_counting;
 
@@ -259,7 +259,7 @@
     fork
       share_monitor();
     join_none
-    wait_cycles(30_000);
+    wait_cycles(40_000);
     start_time     = vif.local_time;
     share_counting = 1;
     wait_cycles(window_cycles);

@@ -191,6 +191,12 @@ module cht_tm
       .discard      (filter_discard)
   );
 
+  // Frames between dequeue and the last beat at the MAC, counted per port
+  logic [CFG.ports-1:0] frame_sent;
+  logic [CFG.ports-1:0] port_allow;
+
+  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+
   // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
@@ -227,6 +233,10 @@ module cht_tm
   logic                             job_ready;
   job_t                             job;
 
+  // Buffer admission decisions, for statistics and the bank swap
+  logic                             admit_valid;
+  cht_admit_event_t                 admit;
+
   cht_qm #(
       .CFG      (CFG),
       .enq_t    (enq_t),
@@ -259,12 +269,16 @@ module cht_tm
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp_qm)
   );
@@ -315,7 +329,8 @@ module cht_tm
       .dequeue_valid(dequeue_valid),
       .dequeue_ready(dequeue_ready),
       .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .mac_bytes    (mac_bytes),
+      .port_allow   (port_allow)
   );
 
   // ===========================================================================
@@ -399,16 +414,12 @@ module cht_tm
   // Statistics
   // ===========================================================================
 
-  // Admission events and regulator late events arrive with those units
-  logic             admit_valid;
-  cht_admit_event_t admit;
-  logic             late_valid;
-  sq_t              late_sq;
+  // Late events come from the regulator, which is not in this pipeline yet
+  logic late_valid;
+  sq_t  late_sq;
 
-  assign admit_valid = 1'b0;
-  assign admit       = '0;
-  assign late_valid  = 1'b0;
-  assign late_sq     = '0;
+  assign late_valid = 1'b0;
+  assign late_sq    = '0;
 
   cht_stats #(
       .CFG      (CFG),
@@ -443,28 +454,13 @@ module cht_tm
   // units are in the pipeline.
 
   localparam int SWAP_STAGES = 4;
-  localparam int QM_DECIDE_CYCLES = 2;
 
-  logic [     SWAP_STAGES-1:0] stage_pass_valid;
-  logic [     SWAP_STAGES-1:0] stage_pass_bank;
-  logic [     SWAP_STAGES-1:0] stage_drop_valid;
-  logic [QM_DECIDE_CYCLES-1:0] qm_decide_valid;
-  logic [QM_DECIDE_CYCLES-1:0] qm_decide_bank;
-  logic [       CFG.ports-1:0] gate_bank;
+  logic [SWAP_STAGES-1:0] stage_pass_valid;
+  logic [SWAP_STAGES-1:0] stage_pass_bank;
+  logic [SWAP_STAGES-1:0] stage_drop_valid;
+  logic [  CFG.ports-1:0] gate_bank;
 
-  // Buffer admission decides an enqueue exactly two cycles after taking it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qm_decide_valid <= '0;
-      qm_decide_bank  <= '0;
-    end else begin
-      qm_decide_valid <= {
-        qm_decide_valid[QM_DECIDE_CYCLES-2:0], filter_enq_valid && filter_enq_ready
-      };
-      qm_decide_bank <= {qm_decide_bank[QM_DECIDE_CYCLES-2:0], filter_enq.bank};
-    end
-  end
-
+  // Refusals are decisions of the last stage, so its discards are not counted
   always_comb begin
     stage_pass_valid[0] = filter_enq_valid && filter_enq_ready;
     stage_pass_bank[0]  = filter_enq.bank;
@@ -474,8 +470,8 @@ module cht_tm
       stage_pass_bank[stage]  = stage_pass_bank[0];
       stage_drop_valid[stage] = 1'b0;
     end
-    stage_pass_valid[SWAP_STAGES-1] = qm_decide_valid[QM_DECIDE_CYCLES-1];
-    stage_pass_bank[SWAP_STAGES-1]  = qm_decide_bank[QM_DECIDE_CYCLES-1];
+    stage_pass_valid[SWAP_STAGES-1] = admit_valid;
+    stage_pass_bank[SWAP_STAGES-1]  = admit.bank;
     stage_drop_valid[SWAP_STAGES-1] = 1'b0;
   end
 
