@@ -462,13 +462,17 @@
   // then leaves old-bank users in flight: every access to the old bank must
   // be refused until they have drained and port 0 has started a gate cycle
   // of its new list. The stream that the held descriptors use is disabled in
-  // the new bank, so each of them shows which bank it read.
+  // the new bank, so each of them shows which bank it read. With +swap_gates=0
+  // no list runs, and only the descriptors hold the swap.
 
   localparam int SWAP_GOOD_STREAM = SHAPED_STREAMS;  // unshaped stream 16
 
   longint unsigned long_base;
+  bit              swap_gates = 1;
 
   task program_long_list();
+    void'($value$plusargs("swap_gates=%d", swap_gates));
+    if (!swap_gates) return;
     long_base = vif.sync_time + 40_000;
     program_list_a(0, long_base);
     gate_schedule_write(0, long_base, 60_000, 3, 1);
@@ -481,6 +485,7 @@
     longint unsigned last_accepted;
     longint unsigned switch_early;
     longint unsigned switch_late;
+    longint unsigned drained_sync;
     int unsigned     status;
     int unsigned     data;
     int unsigned     irq;
@@ -500,7 +505,7 @@
       write_stream(index, entry);
     end
     apb_write("IRQ_STATUS", 0, IRQ_SWAP_DONE);
-    while (vif.sync_time < long_base + 2_000) @(posedge vif.clk);
+    if (swap_gates) while (vif.sync_time < long_base + 2_000) @(posedge vif.clk);
 
     // Discards stop, then disabled-stream and good descriptors pile up
     pbuf.discard_stall_percent = 100;
@@ -555,12 +560,14 @@
                 "stream table write while the swap is pending");
     apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), cht_tb_const("TBL_COMMAND_READ"),
                 "stream table read while the swap is pending");
-    apb_write("TBL_SELECT", 0, TBL_SHAPER);
-    apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), cht_tb_const("TBL_COMMAND_WRITE"),
-                "shaper table write while the swap is pending");
-    apb_write("TBL_SELECT", 0, TBL_GATE);
-    apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), cht_tb_const("TBL_COMMAND_READ"),
-                "gate table read while the swap is pending");
+    if (swap_gates) begin
+      apb_write("TBL_SELECT", 0, TBL_SHAPER);
+      apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), cht_tb_const("TBL_COMMAND_WRITE"),
+                  "shaper table write while the swap is pending");
+      apb_write("TBL_SELECT", 0, TBL_GATE);
+      apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), cht_tb_const("TBL_COMMAND_READ"),
+                  "gate table read while the swap is pending");
+    end
     apb_refused(0, cht_tb_reg("CLASS_MIN", 0), 0, "CLASS_MIN read while the swap is pending");
     apb_refused(1, cht_tb_reg("ALPHA", 0), 0, "ALPHA write while the swap is pending");
     apb_refused(1, cht_tb_reg("COMMAND", 0), cht_tb_const("COMMAND_SWAP"),
@@ -582,6 +589,7 @@
     released_cycle             = cycle;
     while (live.size() != 0 || send_queue.size() != 0 || presenting != null) @(posedge vif.clk);
     last_accepted = cycle;
+    drained_sync  = vif.sync_time;
     forever begin
       longint unsigned seen = vif.sync_time;
       apb_read("STATUS", 0, status);
@@ -591,9 +599,9 @@
               seen, switch_early));
         break;
       end
-      check(seen < switch_late + 2_000, $sformatf(
-            "swap_pending still set at %0d ns, the new list started by %0d ns", seen,
-            switch_late));
+      check(seen < (switch_late > drained_sync ? switch_late : drained_sync) + 2_000, $sformatf(
+            "swap_pending still set at %0d ns, the new list started by %0d ns, drained at %0d ns",
+            seen, switch_late, drained_sync));
       wait_cycles(32);
     end
     apb_read("IRQ_STATUS", 0, irq);

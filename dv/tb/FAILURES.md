@@ -23,19 +23,6 @@ The following table describes the case.
 
 The test keeps expect `known` until the calendar meets the requirement.
 
-### 1.2 Statistics table read stops on a register-file assertion
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | Every top-level test, at its end-of-test statistics check (first seen with top_directed_small and the smoke test, seed 3) |
-| Stimulus      | After initialization and a few frames, APB writes TBL_SELECT = 8 (TBL_STAT_ADMIT), TBL_INDEX = 0, then TBL_COMMAND = 0 (read) |
-| Expected      | One table request, answered with one tbl_rsp.done within 8 core cycles, TBL_DATA loaded with the entry (sections 3.6 and 12.5) |
-| Seen          | a_tbl_done_only_when_asked in cht_regs_core fails about 50 ns after the TBL_COMMAND write, and the simulation stops |
-| Specification | Register file, section 3.6, and statistics, section 12.5 |
-| Decision      | Open, with the statistics unit and its register-file changes. |
-
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
@@ -54,3 +41,16 @@ The following table describes the case.
 The top now gates every `s_axis_tready` and `s_axis_tvalid` with
 `init_done`, and both tests pass. Every test checks all five port signals
 during reset and initialization.
+
+### 2.2 Statistics table read stops on a register-file assertion
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | Every top-level test, at its end-of-test statistics check (first seen with top_directed_small and the smoke test, seed 3) |
+| Stimulus      | After initialization and a few frames, APB writes TBL_SELECT = 8 (TBL_STAT_ADMIT), TBL_INDEX = 0, then TBL_COMMAND = 0 (read) |
+| Expected      | One table request, answered with one tbl_rsp.done within 8 core cycles, TBL_DATA loaded with the entry (sections 3.6 and 12.5) |
+| Seen          | a_tbl_done_only_when_asked in cht_regs_core fails about 50 ns after the TBL_COMMAND write, and the simulation stops |
+| Specification | Register file, section 3.6, and statistics, section 12.5 |
+| Decision      | Closed. The statistics unit now answers each table request with exactly one done, and the end-of-test check passes on the small-build tests that were run. |
