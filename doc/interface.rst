@@ -15,8 +15,8 @@ transmission selection picks it. The block then issues a read request, and
 the frame passes through the port's egress editor on its way to the MAC.
 
 Every accepted descriptor takes one of two routes. A frame of a shaped
-latency class is filtered, given an eligibility time and placed in a shaper
-queue. The eligibility calendar moves the head of each shaper queue into its
+latency class is filtered, given an eligibility time by its regulator,
+damper and shaper queue, and placed in that shaper queue. The eligibility calendar moves the head of each shaper queue into its
 transmission queue once its eligibility time has been reached. A frame of an
 unshaped class is filtered and placed straight in its transmission queue.
 Transmission selection serves the eight transmission queues of each port.
@@ -40,15 +40,14 @@ Core clock                                    480 MHz      480 MHz
 1.2 Release contents
 --------------------
 
-The following units are present in this release: time base, register file,
-stream filter, queue manager with buffer admission, eligibility calendar,
+The following units are present in this release: time base, register file
+with the two-phase shadow swap, stream filter, token-bucket regulators with
+jitter dampers, queue manager with buffer admission, eligibility calendar,
 transmission selection with strict priority, credit-based shapers, deficit
-round robin and time-aware gates, and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, statistics tables and
-the two-phase shadow swap are specified in sections 5 and 6 and in the relevant unit
-sections but are not present. In this release the eligibility time of every
-frame equals its processing timestamp (t5), no frame is marked, and no head
-is held for a meter check.
+round robin and time-aware gates, the egress editor and the statistics
+tables. The profile meter engine is specified in section 5 but is not
+present. In this release no frame is marked and no head is held for a meter
+check.
 
 1.3 Ports
 ---------
@@ -106,10 +105,12 @@ tag_present     1      The frame carries a delay tag (parsed upstream)
 tag_delay       32     Delay field of that tag in ticks
 ==============  =====  ==========================================================
 
-The forwarding pipeline stamps descriptors in order, so ``proc_time`` must
-not decrease from one descriptor of an ingress port to the next. The
-calendar relies on this, because eligibility times never decrease along a
-shaper queue. An unshaped frame has no eligibility time. It enters its
+``proc_time`` must lie within 2^28 ticks of ``local_time`` when the
+descriptor is accepted (section 6.10). It need not increase from one
+descriptor to the next. Every shaped frame takes the group eligibility time
+of its shaper queue (section 6.4), so the eligibility times along a shaper
+queue never decrease whatever the timestamps. An unshaped frame has no
+eligibility time. It enters its
 transmission queue when it is accepted, and its t1 is the local time of that
 append.
 
@@ -150,9 +151,9 @@ Code  Name             Cause
 11    head expiry      Held head past its residence deadline (section 9)
 ====  ===============  ===========================================================
 
-Codes 6, 7 and 8 are not produced in this release. Every drop before
-admission happens in the stream filter or at buffer admission. Head expiry is
-the only discard after admission.
+Code 6 is not produced in this release. Every drop before admission happens
+in the stream filter, in the regulator stage or at buffer admission. Head
+expiry is the only discard after admission.
 
 1.7 Time
 --------
@@ -170,6 +171,14 @@ accept one descriptor, release one shaper-queue head into its transmission
 queue, dequeue one frame for transmission and free one descriptor. With all
 ports of the large build at 64-byte line rate the load is 238.1 M frames per
 second against 240 M slots per second.
+
+The meter engine does one operation per slot in each of its two lanes
+(section 5.9). At 64-byte line rate with random meters the enqueue checks
+take about half of the issue cycles of each lane, which leaves about 240 M
+head checks per second for held heads. A head check never takes a pop or a
+release of the calendar, and the engine keeps ``check_req_ready`` low for at
+most 24 cycles at a time, so a full check path holds back only the calendar's
+check FIFO.
 
 1.9 Resets and initialization
 -----------------------------
@@ -329,13 +338,18 @@ Register is read-only                  writes
 Field value not allowed                writes to PRESCALE, PORT_EDIT_MODE,
                                        TBL_SELECT (see 3.3)
 Block not idle                         writes of COMMAND with TIME_LOAD set
+Swap pending                           writes of COMMAND with SWAP set, reads
+                                       and writes of the buffer thresholds,
+                                       writes of TBL_COMMAND while TBL_SELECT
+                                       holds a banked table (see 3.5)
 =====================================  ==========================================
 
 pprot is ignored. Reserved bits are written as don't care and read as 0.
 Reads of a write-only register return 0 without error.
 
 Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
-after its access phase starts. A transfer that touches the table window while
+after its access phase starts. An access refused because a swap is pending
+ends within the same bound and never waits for the swap. A transfer that touches the table window while
 a table operation is in progress waits, with PREADY low, until that operation
 is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
@@ -457,8 +471,9 @@ Bit    Name         Action
 
 A write with TIME_LOAD set is accepted only while the block is idle, which
 means that CONTROL.intake_enable is 0 and the free descriptor count equals
-BUILD_DESCRIPTORS. Otherwise the whole write gives PSLVERR and no command
-is issued. ctl.time_value always carries TIME_LOAD_VALUE.
+BUILD_DESCRIPTORS. A write with SWAP set is accepted only while no swap is
+pending (STATUS.swap_pending is 0). Otherwise the whole write gives PSLVERR
+and no command is issued. ctl.time_value always carries TIME_LOAD_VALUE.
 
 3.3.4 Status
 ~~~~~~~~~~~~
@@ -470,7 +485,7 @@ executed, as listed below.
 Register             Bits     Value
 ===================  =======  ===============================================
 STATUS               [0]      init_done (reads 1, see 3.8)
-STATUS               [1]      swap_pending (always 0 in this build, see 3.5)
+STATUS               [1]      swap_pending (3.5)
 STATUS               [2]      active_bank
 STATUS               [3]      idle, as defined in 3.3.3
 NOW                  [31:0]   local time in ticks
@@ -518,7 +533,8 @@ the small build.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The buffer thresholds are double banked. APB writes and reads the shadow bank,
-csr.buffer[!active_bank], as listed below.
+csr.buffer[!active_bank], as listed below. While a swap is pending every read
+and write of these registers gives PSLVERR (3.5).
 
 ==============  =========================  ======================  ==========
 Register        Bits                       csr field               Reset
@@ -570,7 +586,7 @@ Bit    Name          Set by
 1      FCS_ERROR     status.fcs_error of any port
 2      READ_ERROR    status.read_error of any port
 3      LENGTH_ERROR  status.length_error of any port
-4      SWAP_DONE     a bank swap taking effect
+4      SWAP_DONE     the end of a pending swap (3.5)
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
@@ -580,15 +596,84 @@ selects every reason except DROP_NONE.
 3.5 Shadow banks
 ----------------
 
-The core uses csr.buffer[active_bank] and the active bank of every banked
-table. APB writes and reads the other, shadow bank. A write of COMMAND with
-SWAP set inverts active_bank in the core cycle in which ctl.swap is asserted,
-and sets IRQ_STATUS.SWAP_DONE. After a swap the new shadow bank still holds
-the contents of the bank that was active before.
+Every banked table and the buffer thresholds hold two banks. The core uses
+the active bank (csr.active_bank) and APB reads and writes the other, shadow
+bank. The banked configuration is listed in the following table.
 
-The two-phase swap is not built. In this build STATUS.swap_pending always
-reads 0, and APB access to the new shadow bank is allowed at once after the
-swap, even while descriptors issued before the swap still use it.
+=============================  ====================  =========================
+Configuration                  Owner                 APB access
+=============================  ====================  =========================
+Stream table                   stream filter         table 0
+Regulator configuration        regulator             table 1
+Meter configuration and admit  meter engine          table 2
+tables
+Gate control lists             transmission select   table 4
+Damper deltas and link delays  regulator (damper)    table 6
+Shaper parameters              transmission select   table 7
+Buffer thresholds              queue manager         CLASS_MIN, PORT_MIN,
+                                                     ALPHA, MARKED_ALPHA
+=============================  ====================  =========================
+
+A descriptor takes the value of active_bank in the cycle in which it is
+accepted, and every table it reads between the stream filter and buffer
+admission comes from that bank. Head checks use the bank that is active when
+they run, and a port's gate control list changes bank only at the start of a
+gate cycle.
+
+3.5.1 Two-phase swap
+~~~~~~~~~~~~~~~~~~~~
+
+A write of COMMAND with SWAP set inverts active_bank in the core cycle in
+which ctl.swap is asserted, and every table flips in that cycle. A descriptor
+accepted in that cycle or later takes the new bank. In the same cycle
+STATUS.swap_pending is set, because descriptors accepted earlier and gate
+cycles started earlier still read the old bank, which is now the shadow bank.
+
+While swap_pending is 1 the shadow bank cannot be reached from APB. The
+following accesses complete with PSLVERR and change nothing:
+
+* a write of TBL_COMMAND (read or write command) while TBL_SELECT holds a
+  banked table (0, 1, 2, 4, 6 or 7),
+* a read or write of CLASS_MIN, PORT_MIN, ALPHA or MARKED_ALPHA,
+* a write of COMMAND with SWAP set (the other bits of that write are not
+  applied either).
+
+Writes of TBL_SELECT, TBL_INDEX and TBL_DATA and table operations on tables
+without banks are served as usual. Software polls STATUS or waits for
+IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
+still holds the contents that were active before the swap.
+
+swap_pending is cleared in the first core cycle in which both of the
+following conditions have been met since the swap:
+
+* Every descriptor accepted before the swap has been discarded by the
+  stream filter, the meter engine or the regulator, or has been decided by
+  buffer admission (admitted or refused).
+* Every port has reported a gate cycle on the new list (``gate_bank[p]``
+  equal to active_bank for every port p).
+
+The block tracks the first condition at the boundaries of its pipeline
+stages, so the clearing can come somewhat later than the last old
+descriptor. The following bounds hold for the first condition. swap_pending
+never clears while a descriptor accepted before the swap can still read a
+banked table. Once the gate condition holds, swap_pending clears at most 6
+core cycles after either of these events:
+
+* the block holds no descriptor between intake and buffer admission,
+* a descriptor accepted after the swap is decided by buffer admission.
+
+While every descriptor is discarded before buffer admission and new
+descriptors keep arriving without a gap, swap_pending can stay set until the
+first gap in the traffic.
+
+IRQ_STATUS.SWAP_DONE is set in the cycle in which swap_pending clears, not
+at the flip of active_bank. A swap therefore always sets SWAP_DONE once, and
+at least 2 core cycles after the flip.
+
+A table operation issued before the swap keeps the bank it was issued with
+(3.7). Frames that are already queued keep the eligibility time they were
+given. Transmission selection of this release has no gate control lists, so
+every port reports the active bank and only the first condition applies.
 
 3.6 Table window
 ----------------
@@ -614,18 +699,55 @@ core cycles, which bounds the extra wait of one window transfer to 512 core
 cycles.
 
 Only the tables present in the build can be selected. Writing another table
-number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The tables
-of this build are listed below.
+number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
+numbers and their owners are listed below. A build contains a table when its
+owner is present (1.2).
 
+Table  Name            Owner                 Access
+=====  ==============  ====================  ===============================
+0      TBL_STREAM      stream filter         read and write, banked
+1      TBL_REGULATOR   regulator             read and write, banked
+2      TBL_METER_CFG   meter engine          read and write, banked, four
+                                             indexes per meter (5.7)
+3      TBL_METER_RING  meter engine          read only, 32 indexes per
+                                             meter (5.8)
+4      TBL_GATE        transmission select   read and write, banked
+5      TBL_OCCUPANCY   queue manager         read only (a write is
+                                             answered and changes nothing)
+6      TBL_DAMPER      regulator (damper)    read and write, banked
+7      TBL_SHAPER      transmission select   read and write, banked
+8      TBL_STAT_ADMIT  statistics            read and write (section 12)
+9      TBL_STAT_SQ     statistics            read and write (section 12)
+10     TBL_STAT_TQ     statistics            read and write (section 12)
+11     TBL_REG_STATE   regulator             read only
+=====  ==============  ====================  ===============================
+
+Tables 0, 4, 5, 7, 8, 9 and 10 are present in this release. The entries of the
+other tables are specified in the sections of their owners.
+=======
 =====  ==============  ========================  =============================
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
 0      TBL_STREAM      stream filter             read and write, banked
-4      TBL_GATE        transmission selection    read and write, banked (10.8)
+1      TBL_REGULATOR   regulator stage (6.8)     read and write, banked
+2      TBL_METER_CFG   meter engine              read and write, banked, four
+                                                 indexes per meter (5.7)
+3      TBL_METER_RING  meter engine              read only, 32 indexes per
+                                                 meter (5.8)
+4      TBL_GATE        transmission select       read and write, banked
 5      TBL_OCCUPANCY   queue manager             read only (a write is
                                                  answered and changes nothing)
-7      TBL_SHAPER      transmission selection    read and write, banked (10.8)
+6      TBL_DAMPER      regulator stage (6.8)     read and write, banked
+7      TBL_SHAPER      transmission select       read and write, banked
+8      TBL_STAT_ADMIT  statistics                read and write (section 12)
+9      TBL_STAT_SQ     statistics                read and write (section 12)
+10     TBL_STAT_TQ     statistics                read and write (section 12)
+11     TBL_REG_STATE   regulator stage (6.8)     read only (a write is
+                                                 answered and changes nothing)
 =====  ==============  ========================  =============================
+
+The entries of the tables other than the stream table are specified in the
+sections of their owners.
 
 The stream table entry (cht_stream_entry_t) is placed as follows. Bits 127 to 62 are reserved.
 Software writes them as 0, and the stream table returns them as 0.
@@ -661,6 +783,10 @@ Counter write and counter event            written value + 1
 IRQ_STATUS clear and event of that flag    flag stays set
 Swap during a table operation              the operation keeps the bank it
                                            was issued with
+Banked table command while swap pending    PSLVERR, no table request
+Swap pending clears and a waiting access   swap_pending is sampled in the
+                                           cycle in which the access is
+                                           executed
 Table done and a waiting window transfer   the transfer is executed after
                                            TBL_DATA has been loaded
 =========================================  ==================================
@@ -677,7 +803,7 @@ stay low for at least 4 clk cycles and rst_n for at least 4 pclk cycles.
 
 A core reset (rst_n low) returns every register to its reset value, clears
 the counters, IRQ_STATUS, the table window and its busy bit, sets active_bank
-to 0 and drops any table request and irq. A transfer in progress when rst_n
+to 0, clears swap_pending and drops any table request and irq. A transfer in progress when rst_n
 falls completes with PSLVERR, or with its normal response if the core had
 already executed it. A transfer that was waiting when the reset started is
 never executed after it. Every transfer that ends while rst_n is low or
@@ -800,8 +926,9 @@ eligibility       desc.proc_time (t5)
 deadline          desc.proc_time (t5)
 ================  ===========================================================
 
-In this release no meter, regulator or damper follows the filter, so the
-eligibility time is the arrival time and no frame is marked or held. The
+The meter engine (section 5) sets marked, hold and deadline of metered
+records, and the regulator stage of section 6 replaces the eligibility time
+of every shaped frame. The
 discard record (cht_discard_t) carries desc.handle, desc.stream_valid and
 desc.stream unchanged, and the reason of 4.2.
 
@@ -869,147 +996,739 @@ cycle with ``rst_n`` high as cycle 0, index k is written in cycle k and
 5. Profile meter engine
 =======================
 
-The profile meter engine is not present in this release. This section fixes
-its arithmetic so that the stream table, the calendar and the reference model
-can be built against it.
+The profile meter engine (cht_meter) sits between the stream filter and the
+queue manager. It checks every enqueue record whose stream has a meter
+against that meter's recent traffic and passes, marks or discards it. It
+also answers the head checks of the calendar for meters in hold mode.
 
-5.1 History ring
-----------------
+Each meter keeps a history ring of 32 cumulative sums and a state word. The
+rings and state words are split into two lanes by the low bit of the meter
+number, and each lane keeps its meters in its own single-port RAMs, one row
+per meter. A lane performs one operation per 2-cycle slot, which reads the
+meter's row, brings the whole ring current and writes it back. The two lanes
+share one pipeline and take turns in issuing. An operation is an enqueue
+check, a head check, a sweeper visit or a table read of a ring.
 
-Each meter keeps a ring of 32 cumulative sums and a state word with the
-running sum S and the last granule G in which the meter was touched. Sums
-count bytes (the frame length including the FCS) or frames, as the meter's
-mode selects, and wrap at 2^36. A granule lasts 2^k ticks, with k programmed
-per meter from 0 to 25, so the granule number of a time t is t >> k and no
-division is needed.
+5.1 Ports
+---------
 
-Ring entry E[n mod 32] holds the value of S at the end of granule n. The
-value at offset i of the ring, R(i), is S for i = 0 and E[(g - i) mod 32]
-for i from 1 to 32, where g is the current granule number. A window is a
-pair of offsets (a, b) with a < b, and its count is (R(a) - R(b)) mod 2^36,
-the traffic admitted in granules g - b + 1 to g.
+The ports are listed in the following table. All ports are synchronous to
+``clk``. The trace type is defined in ``cht_meter_pkg``.
 
-A jumping window has a period of 2^j granules (j from 0 to 5). Its near
-offset is 0 and its far offset is (g mod 2^j) + 1, so its count covers the
-granules since the start of the current period.
+=================  ====  ====================  ==========================================
+Port               Dir   Type                  Function
+=================  ====  ====================  ==========================================
+clk                in    1                     Core clock
+rst_n              in    1                     Core reset, active low, asynchronous
+csr                in    cht_csr_t             Registers, only ``active_bank`` is used
+now                in    time_t                Local time
+init_done          out   1                     State RAMs cleared after reset
+in_valid           in    1                     Enqueue record from the filter, valid/ready
+in_ready           out   1                     Enqueue record accepted
+in                 in    enq_t                 Enqueue record
+out_valid          out   1                     Enqueue record to the next stage, valid/ready
+out_ready          in    1                     Enqueue record accepted
+out                out   enq_t                 Enqueue record with marked, hold and deadline
+discard_valid      out   1                     Meter drop, valid/ready
+discard_ready      in    1                     Meter drop accepted
+discard            out   discard_t             Handle, stream and reason DROP_METER
+check_req_valid    in    1                     Head check from the calendar, valid/ready
+check_req_ready    out   1                     Head check accepted
+check_req          in    cht_head_check_req_t  Slot, meter, length and key
+check_rsp_valid    out   1                     Head check answer, one cycle, no ready
+check_rsp          out   cht_head_check_rsp_t  Slot, pass, mark and next key
+tbl_req            in    cht_tbl_req_t         Table request (3.6)
+tbl_rsp            out   cht_tbl_rsp_t         Table response, 0 for other tables
+trace_valid        out   1                     One cycle per check or sweeper visit
+trace              out   cht_meter_trace_t     Check record for verification (5.14)
+=================  ====  ====================  ==========================================
 
-5.2 Verdict
------------
+5.2 History ring and state
+--------------------------
 
-Each of the four windows compares its count plus the frame's contribution
-(its length, or 1 for a frame meter) with its 36-bit threshold. Window w sets
-bit w of a 4-bit index when the sum is greater than the threshold. The index
-selects one of 16 entries of the meter's admit table, each of which is pass,
-mark or drop. A passed or marked frame adds its contribution to S. A dropped
-frame changes nothing and is discarded with reason meter.
+Each meter has a ring of 32 entries E[0] to E[31] and a state word with the
+running sum S, the last granule G and the granule exponent kS with which G
+was written. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
+(the frame length including the FCS) or frames, as the meter's mode selects.
+The contribution c of a frame is its length in byte mode and 1 in frame mode.
 
-The three classic schemes are programs of this table. A leaky bucket of rate
-r and depth d uses one window of 2^m granules with threshold d and drops
-when it is exceeded. A jumping window uses one jumping window. The
-multi-window shift-register scheme uses up to four windows of different
-lengths and drops when any of them is exceeded.
+A granule lasts 2^k ticks, with k programmed per meter from 0 to 25. The
+granule number of a time t is g = t >> k, so granule numbers have 32 - k bits
+and wrap with local time. Entry E[n mod 32] holds the value of S at the end of
+granule n. The state word and the ring are stored in separate RAMs, and only
+the state word is read before the check time is known.
 
-5.3 Lazy update and sweeper
----------------------------
+5.3 Check arithmetic
+--------------------
 
-A ring is brought current when it is checked. When g is later than G, the
-entries for granules G to g - 1 read as S, because nothing was admitted in
-them. When g - G is 32 or more, every entry reads as S. The entries are
-written back in the same check when the frame is admitted, and G becomes g.
+The check time t of an enqueue check is the processing timestamp of the
+descriptor (``desc.proc_time``, t5). The check time of a head check is the
+key of the head (``check_req.key``). Neither depends on when the check runs
+in the pipeline, so a reference model predicts every result from the order
+of the checks alone.
 
-A background sweeper visits every meter at least once every 2^(31 - k) - 64
-granules of that meter. When it finds g - G of 32 or more it sets G to
-g - 32, which leaves every count unchanged and keeps the lag from aliasing
-modulo the width of the granule number. The sweeper touches only the state
-word.
+A check first finds its evaluation granule e and the number L of granules
+that have passed since G. Let g = t >> k and let d be (g - G) modulo
+2^(32 - k), read as a two's complement number of 32 - k bits. The cases are
+listed in the following table, and the first one that applies is taken.
+
+=====================  =====  ======  ===================================
+Case                   e      L       Meaning
+=====================  =====  ======  ===================================
+kS differs from k      g      32      The meter restarts, every entry is S
+d <= 0                 G      0       A check dated at or before G is
+                                      evaluated at G
+0 < d < 32             g      d       Granules G to g - 1 have passed
+d >= 32                g      32      The whole ring has passed
+=====================  =====  ======  ===================================
+
+The ring is then brought current. Entry j reads as S when
+(e - 1 - j) mod 32 is less than L, because nothing was admitted in granules G
+to e - 1, and as the stored E[j] otherwise. The value at offset i of the
+ring, R(i), is S for i = 0 and the current entry j = (e - i) mod 32 for i from
+1 to 32, which is the sum at the end of granule e - i.
+
+Each meter has four windows. Window w has a near offset a and a far offset b
+from 0 to 32 (a 6-bit value above 32 reads as 32). A jumping window instead
+takes a = 0 and b = (e mod 2^j) + 1, where the period is 2^j granules and j is
+0 to 5 (a larger value reads as 5), so its count covers the granules since the
+start of the current period. The count of the window is
+
+   count(w) = (R(a) - R(b)) mod 2^44
+
+which is the traffic admitted in granules e - b + 1 to e - a when a < b. Bit
+w of a 4-bit index is 1 when window w is enabled and count(w) + c is greater
+than its 44-bit threshold, with the sum formed without wrap. A disabled
+window gives 0. The index selects one of the 16 entries of the meter's admit
+table, and the entry gives the verdict (0 pass, 1 mark, 2 or 3 drop).
+
+Every check, whatever its verdict, writes the current entries back and sets
+G to e and kS to k. A pass or mark then adds c to S modulo 2^44. A drop adds
+nothing. Because e is never less than G, a check never lowers G, and a check
+dated before G is counted in granule G. Writing back changes no count of any
+later check dated at or after e.
+
+The three classic schemes are programs of the admit table. A leaky bucket of
+depth d over 2^m granules (m at most 5) uses one window with a = 0,
+b = 2^m and threshold d, and drops on index 1. A jumping window uses one
+jumping window. The multi-window shift-register scheme uses up to four
+windows of different lengths and drops when any of them is exceeded.
 
 5.4 Range of the sums
 ---------------------
 
-A window spans at most 32 granules. The programmed k must satisfy
-2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles.
-At 160 Gb/s a core cycle carries at most 41.7 bytes, so no window can
-collect 4.5 x 10^10 bytes or more, and the 36-bit modular difference never
-wraps inside a window. A 24-bit sum would wrap after 16.8 MB, which a 10 Gb/s
-stream collects in 13.4 ms.
+A window spans at most 32 granules, and k must satisfy
+2^(k + 5) x PRESCALE <= 2^30, so a window spans at most 2^30 core cycles. At
+most one descriptor enters per 2-cycle slot and its length is below 2^14
+bytes, so fewer than 2^13 bytes are charged per core cycle and fewer than
+2^43 per window. The 44-bit difference R(a) - R(b) therefore never wraps
+inside a window, even when replicated descriptors of several streams are
+charged to one meter at the full descriptor rate.
 
-5.5 Hold mode
--------------
+5.5 Hold mode and head checks
+-----------------------------
 
-A meter in hold mode is not checked at enqueue. Its frames enter their shaper
-queue with the check flag of their head record set and a residence deadline
-equal to the processing timestamp plus the meter's hold limit (less than
-2^30 ticks). When the calendar selects such a head, it sends a head check
-with the head's key as the check time (section 9). A pass or mark verdict
-releases the head. A drop verdict means hold, and the answer carries the
-start of the meter's next granule as the head's new key. A held head is
-never popped from its shaper queue, so no later frame of that queue can pass
-it. When local time has reached the deadline of a head selected for a check,
-the head is discarded with reason head expiry instead.
+A meter in hold mode is not checked at enqueue and its state is not
+touched. Its records leave with ``hold`` = 1, which the queue manager places
+in the check flag of the head record, and with ``deadline`` = t5 + the
+meter's hold limit (modulo 2^32). The hold limit must be less than 2^30
+ticks.
 
-Head checks of one meter dated within the look-ahead of each other may be
-evaluated in either order, and a check is never dated before the meter's
-last granule.
+When the calendar selects such a head, it sends a head check (section 9.6)
+with the head's key as check time. The engine evaluates it as in 5.3 with the
+configuration of the bank active when the check is issued, and answers it
+exactly once with ``check_rsp_valid`` high for one cycle. The answers are
+listed in the following table.
+
+=======  ====  ====  ==============================================================
+Verdict  pass  mark  Effect
+=======  ====  ====  ==============================================================
+pass     1     0     The head is released, c is added to S
+mark     1     1     The head is released and marked, c is added to S
+drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the start
+                     of the granule after e
+=======  ====  ====  ==============================================================
+
+A held head is never popped, so no later frame of its shaper queue can pass
+it. A held head therefore delays every frame behind it in its shaper queue by
+up to the hold limit of its meter, after which the calendar discards it with
+reason head expiry. Hold mode must only be used for a stream that is alone
+in its shaper queue (egress port, ingress port and latency class). The block
+does not check this rule. To police a stream that shares its queue, the
+meter is used without hold mode.
+
+A head check is evaluated whether or not its meter is still in hold mode.
+
+5.6 Sweeper
+-----------
+
+A background sweeper visits every meter in turn and keeps its lag from
+aliasing modulo 2^(32 - k). Each lane visits one meter in every window of 32
+of its issue cycles (64 core cycles), in row order, so every meter is visited
+once every 32,768 core cycles in the large build and every 8,192 in the small
+build.
+
+A visit reads the state word with the configuration of the active bank and
+the local time ``now`` at the visit. Let gs = ((now - 2^28) mod 2^32) >> k and
+let ds be (gs - 32 - G) modulo 2^(32 - k), read as a two's complement number
+of 32 - k bits. When kS differs from k or ds is greater than 0, the visit sets
+G to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+visit never touches S or the ring. It acts only on a lag of 33 granules or
+more, counted from the granule of now - 2^28, and never on a negative lag.
+
+Every check is dated within 2^28 ticks of local time (5.13). A check that
+follows a visit is therefore at least 32 granules after the new G, reads
+every entry as S and is evaluated at its own granule, exactly as it would be
+without the visit. Visits change no verdict and no count.
+
+The lag d of every check stays within -2^(29 - k) and
+32 + 2^(29 - k) + 2^(16 - k) + 2, which is less than 2^(31 - k) for every k
+from 0 to 25 (51 against 64 granules at k = 25), so it is never read with
+the wrong sign.
+
+5.7 Configuration table
+-----------------------
+
+The configuration of a meter is double-banked and written through the table
+window as TBL_METER_CFG (table 2). The request bank selects the bank, and
+meter m uses indexes 4m to 4m + 3. An enqueue check reads the bank carried in
+its record. Head checks, sweeper visits and ring reads use the bank active
+when they are issued. The fields of index 4m are listed in the following
+table.
+
+==============  ==========  ===================  ================================
+Field           Entry bits  Window word, bits    Meaning
+==============  ==========  ===================  ================================
+mode            [0]         TBL_DATA[0] [0]      0 bytes, 1 frames
+hold            [1]         TBL_DATA[0] [1]      Hold mode (5.5)
+k               [6:2]       TBL_DATA[0] [6:2]    Granule exponent, above 25 reads
+                                                 as 25
+hold_limit      [36:7]      TBL_DATA[0]          Hold limit in ticks
+                            [31:7], TBL_DATA[1]
+                            [4:0]
+admit           [95:64]     TBL_DATA[2]          Verdict of index x in bits
+                                                 [2x + 1 : 2x]
+==============  ==========  ===================  ================================
+
+Index 4m + 1 holds window 0 in bits [63:0] and window 1 in bits [127:64].
+Index 4m + 2 holds windows 2 and 3 in the same way. The fields of one window,
+relative to its 64-bit half, are listed in the following table.
+
+==========  =========  ====================================================
+Field       Bits       Meaning
+==========  =========  ====================================================
+threshold   [43:0]     Threshold of count + c
+near        [49:44]    Near offset a
+far         [55:50]    Far offset b
+enable      [56]       The window sets its index bit
+jumping     [57]       Jumping window, near and far are ignored
+period      [60:58]    Period exponent j of a jumping window
+==========  =========  ====================================================
+
+Bits not listed and the whole of index 4m + 3 are reserved. Writes to them
+are ignored and reads return 0. A write to an index of 4 x CFG.meters or
+more is ignored and a read of it returns 0.
+
+5.8 Ring table
+--------------
+
+The rings and state words can be read at run time as TBL_METER_RING
+(table 3), which is read only. Meter m uses indexes 32m to 32m + 16. Each read
+is one operation of the meter's lane, issued like a check with check time
+``now`` and the configuration of the active bank, and it returns the ring as
+a check issued in the same cycle would read it. It changes nothing. The
+returned fields are listed in the following table, where slot j is current
+entry j of 5.3 and e is the evaluation granule of the read.
+
+=============  ==========  ====================================================
+Index          Bits        Field
+=============  ==========  ====================================================
+32m + p,       [43:0]      Slot 2p
+p = 0 to 15    [87:44]     Slot 2p + 1
+               [119:88]    e
+32m + 16       [43:0]      S
+               [75:44]     G before the read
+               [107:76]    e
+               [112:108]   kS (31 until the meter's first check or visit)
+=============  ==========  ====================================================
+
+A testbench recounts window w from the slots as
+(R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
+reads of one ring are separate operations, so traffic between them can
+change the ring. Indexes 32m + 17 to 32m + 31 and meters of CFG.meters or
+more return 0. A write is answered and changes nothing.
+
+5.9 Lanes and slots
+-------------------
+
+Meter m belongs to lane m mod 2 and to row (m mod CFG.meters) >> 1 of that
+lane. Only the low log2(CFG.meters) bits of a meter number are used. Counting
+the first cycle with ``rst_n`` high as cycle 0, lane l issues in the cycles c
+with c mod 2 = l. In each of its issue cycles a lane issues at most one
+operation, chosen by the first rule of the following table that applies.
+
+=====  ===============================================================
+Order  Operation issued
+=====  ===============================================================
+1      Sweeper visit, when its window ends in this issue cycle and the
+       lane has made no visit in the window
+2      Head check or ring read, when the lane's loss count is 4
+3      Enqueue check of the intake record, when its meter is in this lane
+4      Head check or ring read
+5      Sweeper visit, when the lane has made no visit in the window
+=====  ===============================================================
+
+Head checks wait in a queue of two entries per lane, in order of
+acceptance. When a head check and a ring read both wait, the one that was
+not issued last time goes first. The loss count of a lane counts its issue
+cycles taken by an enqueue check while a head check or ring read waited, and
+is cleared when one of them issues or none waits. A record of a meter in hold
+mode takes its lane's issue cycle like an enqueue check, because its hold
+limit is read from the configuration. A record without a meter takes no lane
+and is issued in any cycle.
+
+The waits that follow from these rules are listed in the following table.
+
+=========================================  =====================================
+Quantity                                   Bound
+=========================================  =====================================
+Head check, acceptance to answer           56 cycles
+``check_req_ready`` low while the lane     24 consecutive cycles
+queue is full
+Ring read, request to ``tbl_rsp.done``     40 cycles
+Configuration access, request to done      4 cycles
+Enqueue issue cycles taken from a lane     1 in 5 by head checks and ring
+                                           reads, 1 in 32 by the sweeper
+=========================================  =====================================
+
+Rules 1 and 2 take an issue cycle from an enqueue check only when the lane
+has no idle issue cycle, which random traffic over many meters almost never
+causes. When every record goes to one lane and head checks of that lane wait
+all the time, the enqueue rate falls to 4 of 5 slots, less one slot in 32.
+
+5.10 Timing
+-----------
+
+The intake holds one record. ``in_ready`` is high when the intake is empty
+and a record accepted in cycle a is issued in cycle a + 1 or a + 2 when no
+issue cycle is taken from it. The results leave through one queue of eight
+records in acceptance order, and a record is issued only when the queue has
+room for it. A record issued in cycle s is presented on ``out`` or
+``discard`` from cycle s + 10. A stalled output holds back the other one.
+
+A head check accepted in cycle a enters the queue of its lane and can issue
+from cycle a + 1. A head check issued in cycle s is answered in cycle s + 9,
+and ``trace_valid`` of every operation issued in cycle s is high in cycle
+s + 9.
+
+5.11 Operations that meet
+-------------------------
+
+All operations of one meter are applied in issue order, and each one sees
+the full result of every operation issued before it, including those issued
+in the slot before. No slot is lost when checks of one meter follow each
+other. The cases are listed in the following table.
+
+============================================  ================================
+Meeting                                       Outcome
+============================================  ================================
+Two checks of one meter in consecutive slots  The second sees S, G and the
+                                              ring written by the first
+Enqueue check and head check of one meter     Applied in issue order (5.9)
+Check and sweeper visit of one meter          Applied in issue order, and the
+                                              visit changes no count
+Ring read and a check of its meter            The read sees every check issued
+                                              before it
+Configuration write and a check               The check reads the
+                                              configuration at its issue
+                                              cycle, a write takes effect in
+                                              the cycle it is performed
+Bank swap and a waiting head check            The check uses the bank active
+                                              at its issue cycle
+============================================  ================================
+
+5.12 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``check_req_ready``, ``check_rsp_valid``, ``trace_valid`` and
+``tbl_rsp.done`` are low. After ``rst_n`` rises the unit writes row r of
+every RAM in cycle r. It clears both configuration banks, sets every ring
+entry and S to 0, G to 0 and kS to 31, a value that no meter uses, so the
+first check or visit of each meter finds kS different from k and starts
+from an empty ring at its own granule. ``init_done`` rises in cycle
+CFG.meters (1,024 in the large build, 256 in the small). ``in_ready``,
+``check_req_ready`` and table requests wait for ``init_done``. A core reset
+abandons every record, head check and table request in the unit.
+
+5.13 Rules for the user
+-----------------------
+
+The following rules must hold.
+
+* The check time of every check is within 2^28 ticks of local time when the
+  check is issued. For an enqueue check this bounds the age of t5 when the
+  record reaches the meter.
+* k is at most 25 and 2^(k + 5) x PRESCALE is at most 2^30 (5.4).
+* The windows of a meter use a < b. Other values give the count of 5.3.
+* The hold limit is less than 2^30 ticks, and hold mode is used only for a
+  stream alone in its shaper queue (5.5).
+* A change of k through a swap restarts the meter (5.3). A change of mode
+  leaves counts in the old unit until they age out of the windows.
+* ``check_req`` is held until ready, and ``check_req.sq`` comes from the
+  calendar. The engine answers every accepted head check exactly once.
+
+5.14 Trace port
+---------------
+
+The trace port reports every check and sweeper visit for the unit
+testbench. It is left unconnected at the top. ``trace_valid`` is high for
+one cycle per operation, and the fields of ``trace`` are listed in the
+following table.
+
+============  =====  ============================================================
+Field         Bits   Value
+============  =====  ============================================================
+kind          2      0 enqueue check, 1 head check, 2 sweeper visit
+meter         10     Meter number as used (low log2(CFG.meters) bits)
+check_time    32     t of 5.3, or ``now`` at the visit
+granule       32     e of a check, or G after a visit
+sum           44     S before the operation
+count         4x44   count(w) of 5.3 for each window, enabled or not, 0 in a
+                     visit
+index         4      Index of the admit table, 0 in a visit
+verdict       2      Verdict (pass for a visit)
+============  =====  ============================================================
+
+Records of meters in hold mode, records without a meter and ring reads give
+no trace.
+
 
 6. Regulators and dampers
 =========================
 
-The token-bucket regulators and the jitter dampers are not present in this
-release. This section fixes their arithmetic. In this release the eligibility
-time of every frame is its processing timestamp t5.
+The regulator stage (cht_regulator) sits in the descriptor pipeline between
+the stream filter and the queue manager. It gives every shaped frame its
+eligibility time and discards the frames that its regulator or damper
+refuses. It contains the damper (cht_damper), the token-bucket regulators
+after the asynchronous traffic shaping algorithm of IEEE 802.1Qcr, and one
+group eligibility time per shaper queue. The stage takes one record per slot
+and passes each one on, or discards it, in the order of acceptance.
 
-6.1 Token-bucket regulator
---------------------------
+The state and configuration of the stage are kept in the memories listed in
+the following table. ``SQ`` is shaper_queues(CFG), 1,024 in the large build
+and 256 in the small build.
 
-Each regulator follows the asynchronous traffic shaping algorithm of IEEE
-802.1Qcr. It is programmed with a rate as ticks per byte (unsigned Q8.16),
-a committed burst in bytes and a maximum residence time in ticks (less than
-2^30). Its state is the bucket empty time BET. For a frame of length L that
-arrives at t (its processing timestamp), the durations are rounded up to
-whole ticks:
+=======================  ===========  ====  ================================================
+Memory                   Entries      Type  Contents
+=======================  ===========  ====  ================================================
+Bucket empty time        CFG.streams  1RW   BET of each regulator, 32 bits
+Group eligibility time   SQ           1RW   GE of each shaper queue, 32 bits
+Regulator, two banks     CFG.streams  1RW   Rate, committed burst and maximum residence time
+Damper delta, two banks  64           1RW   delta per egress port and latency class
+Link delay, two banks    16           1RW   Link delay per ingress port
+=======================  ===========  ====  ================================================
 
-* length recovery duration LRD = L x ticks per byte,
-* empty-to-full duration EFD = burst x ticks per byte,
-* scheduler eligibility time SET = BET + LRD,
-* bucket full time BFT = BET + EFD.
+6.1 Ports
+---------
 
-The frame's eligibility time is the latest of t, SET, the damper time t7 of
-section 6.2 (when the stream is damped) and the group eligibility time GE of
-its shaper queue. When the eligibility time is later than t plus the
-maximum residence time, the frame is discarded with reason residence and BET
-and GE are unchanged. Otherwise GE becomes the eligibility time, and BET
-becomes BET + LRD when the eligibility time is before BFT, or the
-eligibility time minus EFD plus LRD when it is not.
+The ports of cht_regulator are listed in the following table. Every port is
+synchronous to ``clk``, and every valid/ready port follows the rule of
+section 1.5.
 
-A damped frame whose SET is later than both t and t7 + 2 is discarded with
-reason nonconforming before any update, and BET and GE are unchanged. The
-2-tick allowance covers rounding of the durations. Without this rule a
-stream that exceeds its contract would raise the group eligibility time of
-its shaper queue, and a conforming stream that shares the queue would wait
-past its delta.
+==================  ====  ===============  ==================================================
+Port                Dir   Type             Function
+==================  ====  ===============  ==================================================
+clk, rst_n          in                     Core clock, active-low asynchronous reset
+now                 in    time_t           Local time
+time_loaded         in    logic            Local time was loaded in this cycle (section 2.4)
+init_done           out   logic            Initialization has ended
+in_*                in    cht_enq_t        Enqueue record from the previous stage
+out_*               out   cht_enq_t        Enqueue record toward the queue manager
+discard_*           out   cht_discard_t    Discarded frame, reason residence or nonconforming
+late_valid          out   logic            A damped frame was found late, one-cycle pulse
+late_sq             out   sq_t             Shaper queue of that frame
+tbl_req, tbl_rsp    in,   table bus        Tables TBL_REGULATOR, TBL_DAMPER and TBL_REG_STATE
+                    out
+==================  ====  ===============  ==================================================
+
+In the record, ``e.desc.proc_time`` is the arrival t5, ``e.desc.rx_time`` is
+t3, and ``e.bank`` selects the bank of every configuration read made for the
+frame. The shaper queue of a shaped frame is sq = (egress_port x CFG.ports +
+ingress_port) x 4 + latency_class, as in section 7.6.
 
 6.2 Damper
 ----------
 
-The damper holds a frame to t7 = t1 + delta, where t1 is the previous hop's
-transmission-queue entry seen in local time and delta is programmed per
-egress port and latency class. The upstream age of a frame is the saturating
-32-bit sum A = tag delay + link delay of the ingress port + (t5 - t3). A
-missing tag counts as a delay of zero. When A is at least delta, the frame is
-late, it is eligible at t5, and the late-tag counter of its shaper queue
-increments. Otherwise t7 = t5 + (delta - A). No time is ever formed from a
-tag delay modulo 2^32, so a tag of 2^31 + 1 or of all ones gives a late frame
-and never a time far in the future.
+The damper holds a frame to t7 = t1 + delta, where t1 is the time at which
+the frame entered its transmission queue at the previous hop, seen in local
+time, and delta is programmed per egress port and latency class. The frame's
+upstream age is the saturating 32-bit unsigned sum
 
-6.3 Expiry of stored times
+.. code-block:: text
+
+   A = tag + link_delay[ingress_port] + ((t5 - t3) mod 2^32)
+
+where tag is ``desc.tag_delay`` when ``desc.tag_present`` is 1 and 0
+otherwise. Each addition saturates at 0xFFFF_FFFF. With D =
+delta[egress_port][latency_class] the damper time is given by the following
+table.
+
+=========  ============  ====================================================
+Case       Condition     Damper time t7
+=========  ============  ====================================================
+Late       A >= D        t5, and a late event is reported
+In time    A < D         t5 + (D - A), so t7 - t5 lies between 1 and D
+=========  ============  ====================================================
+
+No time is formed from the tag modulo 2^32. A tag of 2^31 + 1 or of all ones
+therefore gives a late frame, never a time far in the future. The damper
+acts only on shaped frames whose record has ``damp`` = 1.
+
+A late event is reported for every damped shaped frame found late, whether
+the stage then passes or discards it. ``late_valid`` is asserted for one
+cycle with ``late_sq`` = sq, in cycle a + 10 of the frame's acceptance cycle
+a (section 6.5).
+
+6.3 Regulator
+-------------
+
+A regulator is programmed with a rate R in ticks per byte (unsigned Q8.16,
+so R / 2^16 ticks per byte), a committed burst B in bytes and a maximum
+residence time M in ticks. A frame uses regulator ``e.regulator`` when
+``e.regulator_valid`` is 1 and the number is below CFG.streams. A frame of
+length L (bytes, including the FCS) gives the durations
+
+.. code-block:: text
+
+   LRD = ceil(L x R / 2^16)      length recovery duration, below 2^22
+   EFD = ceil(B x R / 2^16)      empty-to-full duration, below 2^28
+   SET = BET + LRD               scheduler eligibility time
+   BFT = BET + EFD               bucket full time
+
+with all times taken modulo 2^32 and compared as in section 1.7.
+
+6.4 Eligibility and checks
 --------------------------
 
-Bucket empty times and group eligibility times are stored, and after an idle
-period of 2^31 ticks they would compare as future times. An expiry sweep in
-idle slots therefore rewrites any stored time older than now - 2^30 as
-now - 2^30, which changes no outcome. Initialization writes now - 2^30, so
-every bucket starts full. A load of local time expires every stored time in
-one sweep and holds descriptor intake until the sweep ends.
+The eligibility time E of a shaped frame is the latest of its arrival t5, its
+SET when it has a regulator, its damper time t7 when it is damped, and the
+group eligibility time GE of its shaper queue. Every comparison is made on
+differences from t5, as given below. Under the rules of section 6.10 each
+difference d(x) equals the true distance of x from t5, so the outcome is the
+same as that of a plain comparison of times.
+
+.. code-block:: text
+
+   d(x) = (x - t5) mod 2^32, read as a signed 32-bit number
+   u    = t7 - t5 when the frame is damped, otherwise 0
+   e    = max(u, d(SET), d(GE))     d(SET) left out without a regulator
+   E    = t5 + e
+
+The checks of the following table are made in order, and the first one that
+holds discards the frame. A discarded frame changes neither BET nor GE.
+
+=====  ===================  ====================================================
+Order  Reason               The frame is discarded when
+=====  ===================  ====================================================
+1      nonconforming (7)    it is damped, has a regulator, and d(SET) > u + 2
+2      residence (8)        it has a regulator and e > M
+=====  ===================  ====================================================
+
+The first check discards a damped frame whose SET is later than both t5 and
+t7 + 2, with t7 = t5 for a late frame. The 2-tick allowance covers the
+rounding of the durations. The check stops a stream that exceeds its
+contract from raising the group eligibility time, and with it the
+eligibility, of a conforming stream that shares its shaper queue.
+
+A frame that passes both checks leaves on the output port with
+``eligibility`` = E and every other field unchanged. GE of its queue becomes
+E. When the frame has a regulator, BET is updated as follows, with d(BFT)
+formed like d(x) from (BET + EFD - t5) mod 2^32.
+
+.. code-block:: text
+
+   BET = SET              when e < d(BFT)
+   BET = E - EFD + LRD    otherwise (modulo 2^32)
+
+Every shaped frame, with or without a regulator or a damper, takes and
+updates the group eligibility time of its queue. The eligibility times of
+the frames that leave the stage for one shaper queue therefore never
+decrease, whatever the timestamps of their descriptors.
+
+An unshaped frame (``shaped`` = 0) has no shaper queue. It passes the stage
+unchanged, is never discarded here, reads and writes no state, and reports
+no late event, whatever its ``regulator_valid`` and ``damp`` fields hold.
+
+6.5 Timing and order
+--------------------
+
+The stage works in slots of two cycles. A phase bit is 0 in the first cycle
+after ``rst_n`` rises and toggles in every cycle, and ``in_ready`` can be
+asserted only in phase 0. Once a record is accepted it is never stalled. It
+reaches the output queue or the discard queue 10 cycles later and is offered
+from cycle a + 11, a being the acceptance cycle, when the queue is empty.
+Each of the two queues holds eight records. A record is accepted only when
+both queues have room for it and for every record still inside the stage, so
+a stalled output holds back the other one.
+
+While both outputs are ready, ``in_ready`` is asserted in every phase 0
+cycle after ``init_done``, except in the cycles listed in section 6.6 (a
+forced idle slot) and section 6.7 (a time load). The stage therefore keeps
+one record per slot.
+
+Frames of one regulator or one shaper queue in consecutive slots see each
+other's updates. Each frame's state is read in cycle a + 6 and written in
+cycle a + 11, and a frame accepted up to two slots later takes the value in
+flight. The outcome of any sequence of frames is therefore the one given by
+sections 6.2 to 6.4 applied to the frames one at a time, in acceptance order.
+
+Outputs leave in acceptance order, and so do discards. The order between
+the two outputs is free.
+
+6.6 Expiry of stored times
+--------------------------
+
+A stored BET or GE that is not touched for 2^31 ticks would read as a time
+in the future. To avoid this, the stage visits every stored time and
+rewrites any time x that has expired as now - 2^30, where x has expired when
+the 32-bit difference x - now, read as a signed number, is below -2^30. Under
+the rules of section 6.10 the rewrite changes no outcome.
+
+A slot whose record is not a shaped frame (an empty slot or an unshaped
+frame) is an idle slot for the state memories. Each idle slot is given to a
+pending TBL_REG_STATE read or to one sweep visit. A sweep visit checks BET of
+one regulator and GE of one shaper queue, stepping through BET indexes 0 to
+CFG.streams - 1 and GE indexes 0 to SQ - 1 in turn. When 256 slots have gone
+by without a sweep visit, the next idle slot is a sweep visit, and the stage
+holds ``in_ready`` low in one phase 0 cycle, at most once in every four
+slots, until the visit is made. The same is done when a table read has waited
+64 slots. Under continuous load this costs at most one slot in 256.
+
+Every stored time is therefore visited at least once in every
+CFG.streams x 262 slots, which is 2,146,304 cycles in the large build and
+536,576 cycles in the small build, less than 2^22 cycles in both. Because a
+tick is at least one cycle, no stored time is ever older than
+now - 2^30 - 2^22.
+
+6.7 Time load
+-------------
+
+A time load (``time_loaded``) expires every stored time. From the cycle
+after ``time_loaded``, ``in_ready`` is low. The stage waits until no record
+or sweep visit started before that cycle is still in progress, at most 12
+cycles, and then fills every BET and GE entry with one value V = now - 2^30,
+using ``now`` of the first fill cycle. One index of each memory is written
+per cycle. The fill takes CFG.streams cycles, and ``in_ready`` rises again
+after it. A TBL_REG_STATE read that has not been made when ``time_loaded``
+is asserted is answered with V once the fill has started. The configuration
+tables remain accessible.
+
+A record that is inside the stage when ``time_loaded`` is asserted is
+finished with the state it read. Its outcome is free, and the fill
+overwrites any state it writes.
+
+6.8 Table access
+----------------
+
+The stage answers table requests whose table_id is TBL_REGULATOR (1),
+TBL_DAMPER (6) or TBL_REG_STATE (11), and leaves ``tbl_rsp`` at 0 for every
+other table. It takes one request at a time, once ``init_done`` is high, in a
+phase 0 cycle in which no earlier request is in progress. A request for
+TBL_REGULATOR or TBL_DAMPER is answered with ``tbl_rsp.done`` for one cycle,
+2 cycles after it was taken. A write returns
+``rdata`` = 0, and a read returns the entry with the upper bits 0. ``rdata``
+is 0 in every cycle without done. A write to an index that is not listed is
+ignored, and a read of such an index returns 0. Configuration lookups and
+table accesses use different cycles of the slot, so they never meet on a
+RAM. A write answered before a record is accepted is seen by that record,
+and a write whose request rises after the record's result has been offered
+is not. For a write in between, the outcome is free.
+
+The regulator entry of index r (r below CFG.streams) is placed as follows.
+Every other bit is reserved, written as 0 and read as 0.
+
+=====================  ===================  =====
+Field                  Window word, bits    Width
+=====================  ===================  =====
+rate R (Q8.16)         TBL_DATA[0] [23:0]   24
+committed burst B      TBL_DATA[1] [19:0]   20
+maximum residence M    TBL_DATA[2] [29:0]   30
+=====================  ===================  =====
+
+The damper table holds two kinds of entry in one index space, as follows.
+The value is held in TBL_DATA[0] [29:0], and every other bit is reserved.
+
+==================  ==========================================  =====
+Index               Entry                                       Width
+==================  ==========================================  =====
+4 x p + l           delta of egress port p, latency class l     30
+64 + p              link delay of ingress port p, in ticks      30
+==================  ==========================================  =====
+
+Here p runs from 0 to CFG.ports - 1 and l from 0 to 3. Both tables are
+banked, and ``tbl_req.bank`` selects the bank.
+
+TBL_REG_STATE is read only and has no banks. A read of index k returns BET of
+regulator k in TBL_DATA[0] when k is below CFG.streams, and GE of shaper
+queue k in TBL_DATA[1] when k is below SQ. Each word is 0 otherwise, and so
+are the upper words. A write is answered with done 2 cycles after it was
+taken and changes nothing. A read is made in an idle slot of section 6.6,
+through the same forwarding as a frame, and ``done`` follows the request
+within 200 cycles. It includes the updates of every frame whose result was
+offered before ``tbl_req.valid`` rose, and none of any frame accepted after
+``tbl_rsp.done``. For a frame in between, the outcome is free. Note that a
+sweep visit in between can also replace an expired value.
+
+6.9 Reset and initialization
+----------------------------
+
+While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
+``late_valid`` and ``tbl_rsp.done`` are low. After ``rst_n`` rises the stage
+fills every BET and GE entry with now - 2^30, using ``now`` of cycle 0, and
+writes 0 into every entry of both banks of the configuration tables, one
+index of each memory per cycle. Counting the first cycle with ``rst_n`` high
+as cycle 0, index k is written in cycle k, and ``init_done`` rises in cycle
+CFG.streams. Every bucket is therefore full, and every regulator has R = 0,
+B = 0 and M = 0 until software writes it. ``in_ready`` stays low until
+``init_done`` is high, and table requests wait until then. A time load
+before ``init_done`` restarts the fill from index 0 with a new value V and
+delays ``init_done`` by as much.
+
+6.10 Rules for the user
+-----------------------
+
+The following rules keep every time comparison of the stage within the
+range of section 1.7.
+
+* ``proc_time`` of a record differs from ``now`` by less than 2^28 ticks in
+  the cycle in which the stage accepts it, in either direction.
+* Every programmed duration (M, delta and link delay) is below 2^30 ticks,
+  which the field widths ensure.
+* Local time is loaded only while no record is inside the stage, which the
+  idle condition of section 3.3.3 gives once the stages ahead are empty.
+
+With these rules every stored time lies between now - 2^30 - 2^22 and
+now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
+
+6.11 Verification
+-----------------
+
+The unit testbench (dv/unit/regulator) drives ``now`` directly and plays the
+previous stage, the queue manager and the table bus. Its expected values are
+worked out by hand from sections 6.2 to 6.4. Each test runs on both builds,
+and its cases are listed in the following table.
+
+===================  ==========================================================
+Test                 Case
+===================  ==========================================================
+regulator_idle       Idle gap of more than 2^31 ticks on a regulated stream
+regulator_tags       Tags of 0, delta - 1, delta, 2^31 + 1 and all ones
+regulator_discard    Residence and nonconforming discards, state read back
+regulator_b2b        Back-to-back frames of one stream and one queue, one per
+                     slot
+regulator_load       Time load between two bursts of one stream
+===================  ==========================================================
 
 7. Queue manager
 ================
@@ -1063,8 +1782,12 @@ release_*           in    cht_release_t        Staged head to append, valid/read
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
+port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
+admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
+admit               out   cht_admit_event_t    Fields of that decision (7.5)
 tbl_req, tbl_rsp    in,   table bus            Stream occupancy reads
                     out
 ==================  ====  ===================  ==================================================
@@ -1105,7 +1828,7 @@ t + 1           Admission counters sampled
 t + 2           Decision, allocation, descriptor write, counters updated,
                 unshaped append queued with t1 = ``now`` of cycle t + 2
 t + 3           ``cal_update`` (set = 1) when the shaper queue was empty,
-                unshaped append offered to section 8
+                unshaped append offered to section 8, ``admit_valid``
 t + 4           Refusal on the discard port
 u + 1           ``cal_update`` answering the pop
 r + 1           Job and read request queued, expiry discard queued
@@ -1222,6 +1945,28 @@ no update is lost. The occupancy RAM is written in the cycle after an update
 is applied, and a free of another stream one cycle later. Back-to-back frames
 of one stream see each other's updates through forwarding of every write
 still in flight.
+
+Every enqueue record is reported on the admission event port, admitted or
+refused, whatever the state of the discard port. For an enqueue accepted in
+cycle t, ``admit_valid`` is asserted for one cycle in cycle t + 3, the cycle
+after the decision, and ``admit`` holds the fields of the following table in
+that cycle. Events leave in the order in which the enqueues were accepted,
+and at most one is asserted per slot. The port has no ready, so the receiver
+must take every event.
+
+=============  ===============================================================
+Field          Value
+=============  ===============================================================
+admitted       1 when the frame was admitted, 0 when it was refused
+bank           e.bank
+stream_valid   e.desc.stream_valid
+stream         e.desc.stream
+shaped         e.shaped
+sq             Shaper queue of 7.6 when e.shaped = 1, otherwise 0
+tq             e.desc.egress_port * 8 + e.traffic_class
+length         e.desc.length
+marked         e.marked
+=============  ===============================================================
 
 The unit recomputes shared_limit for both banks continuously, adding one
 minimum per cycle. A change of a minimum therefore reaches shared_limit
@@ -1351,6 +2096,18 @@ has not yet left its output queue, so neither output queue can overflow. The
 job and read request of one frame leave independently. Jobs leave in dequeue
 order, and so do read requests.
 
+The jobs of all ports share one output queue, and the job at its head waits
+for the ready of its own port's editor, which holds 8 jobs (section 11.3).
+To keep one stalled MAC from holding back the jobs of other ports, the unit
+counts per port the frames in flight, which are the frames dequeued and not
+yet reported on ``frame_sent``. The count rises in the cycle after a
+dequeue of the port is accepted and falls in the cycle after a
+``frame_sent`` pulse of the port. ``port_allow[p]`` is asserted while
+``init_done`` is high and the count of port p is below 8. Transmission
+selection offers port p only while ``port_allow[p]`` is asserted (section
+10.2), so a port never has more than 8 frames in flight, and the editor of
+the head job always has room for it. This holds for every byte limit.
+
 7.10 Table access
 -----------------
 
@@ -1385,23 +2142,33 @@ model that follows the ports only.
 * The read request of a frame accepted in cycle t is offered in cycle t + 9
   or later.
 * The key of a shaped frame is its e.eligibility, unchanged. The unit does
-  not raise a key to the key of its predecessor, so the keys along a shaper
-  queue do not decrease only when the eligibility times of its frames do not
-  decrease (section 9.9).
+  not raise a key to the key of its predecessor. In the block the regulator
+  stage gives every shaped frame the group eligibility time of its queue
+  (section 6.4), so the keys along a shaper queue never decrease.
 * An unshaped frame is appended at once with t1 = ``now`` of its decision
   cycle, whatever its e.eligibility.
 
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks the first four with
-assertions, and the calendar checks the last.
+The following rules must hold. The unit checks the first six with
+assertions, the fifth only in that no port reports more frames than it
+dequeued. The calendar checks the last. The rule on the packet buffer is not
+checked inside the block.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
+* ``frame_sent[p]`` is asserted exactly once for every dequeued frame of port
+  p, in the cycle in which the MAC accepts its last beat. At the top it is
+  formed from ``m_axis_tvalid``, ``m_axis_tready`` and ``m_axis_tlast``.
+* A dequeue of port p is accepted only while ``port_allow[p]`` is asserted.
+* The packet buffer accepts the read requests of every port while the frame
+  stream of another port is stalled. Because a port has at most 8 frames in
+  flight, a buffer that holds 8 pending requests per port never has to
+  refuse one.
 * Along each shaper queue the eligibility times of admitted frames do not
   decrease.
 
@@ -1433,7 +2200,12 @@ The unit testbench (dv/unit/qm) plays the filter, the calendar and
 transmission selection around cht_qm and its transmission queues. Its
 calendar keeps one slot per shaper queue, pops heads at random and presents
 each popped head for release after 1 to 7 cycles in pop order. Its
-transmission selection dequeues random non-empty queues. The testbench keeps
+transmission selection dequeues random non-empty queues of ports whose
+``port_allow`` bit is asserted, and its editors report each frame on
+``frame_sent`` 1 to 20 cycles after its job, in job order per port. The
+testbench checks ``port_allow`` against its own count of frames in flight
+in every cycle, and checks every admission event against the accepted
+enqueue records in order and against the later refusal or job. The testbench keeps
 a list of accepted frames per shaper queue and per transmission queue and
 checks every update, release, job, read request and discard against it,
 including the meeting rule of 7.6 in every answer. In the directed admission
@@ -1861,6 +2633,8 @@ The following rules must hold. Assertions in the unit check each of them.
   not yet answered.
 * Along each shaper queue the keys given by updates never decrease, except
   that a successor may have a key earlier than the new key of a held head.
+  In the block this holds by construction, because every shaped frame takes
+  the group eligibility time of its shaper queue (section 6.4).
 * ``pop_valid``, ``release_valid`` and ``check_req_valid`` are held until
   ready, with their data stable.
 
@@ -1960,6 +2734,7 @@ mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
 gate_bank          out   Per port, the bank of the gate list the port runs
+port_allow         in    Per port, the queue manager can take a frame (7.9)
 =================  ====  =========================================================
 
 10.2 Selection
@@ -1991,6 +2766,8 @@ Port p is offered in cycle c when all of the following hold.
   gate view of p in c is in the run state (10.7), no dequeue of p was
   accepted in cycles c - 8 to c - 1 either. These cover the latency of the
   outstanding count, the credits and the nanosecond projection.
+* ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
+  the port has 8 frames in flight (section 7.9).
 
 The offered port p is given with one class, chosen in the following order
 of precedence.
@@ -2626,3 +3403,169 @@ job accepted after reset, and the first output beat after reset starts a new
 frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
 after ``rst_n`` rises.
 
+
+12. Statistics
+==============
+
+The statistics unit (cht_stats) counts events that it observes at the
+boundaries of the other units and keeps the counts in RAMs. Each writing
+path has RAMs of its own, so no counter RAM is asked for two updates in one
+cycle. Software reads and writes the counters through the table window
+(3.6) as tables 8, 9 and 10. Every counter is an unsigned number that wraps
+to 0 at 2^width, so software takes the difference of two reads modulo
+2^width.
+
+12.1 Counters
+-------------
+
+The counters and the events that increment them are listed in the following
+table. A handshake is a cycle in which valid and ready are both high.
+
+==================  ============  ===========================================
+Counter             Increment     Event
+==================  ============  ===========================================
+Admitted frames     1             Admission event (``admit_valid``) with
+                                  admitted = 1 and stream_valid = 1, entry
+                                  ``admit.stream``
+Admitted bytes      admit.length  The same event
+Marked frames       1             The same event with marked = 1
+Dropped frames      1             Handshake on the block's discard port with
+                                  stream_valid = 1, entry ``discard.stream``,
+                                  whatever the reason
+Enqueued            1             Admission event with admitted = 1 and
+                                  shaped = 1, entry ``admit.sq``
+Released            1             Release handshake between calendar and
+                                  queue manager, entry ``release_entry.sq``
+Late tags           1             Late event of the regulator (``late_valid``),
+                                  entry ``late_sq``
+Hold re-checks      1             Head check answer with pass = 0
+                                  (``check_rsp_valid``), entry
+                                  ``check_rsp.sq``
+Dequeued frames     1             Job handshake between queue manager and
+                                  editors, entry job.port * 8 +
+                                  job.traffic_class
+Dequeued bytes      job.length    The same handshake
+==================  ============  ===========================================
+
+An event whose stream is CFG.streams or more is not counted. A refused
+admission (admitted = 0) counts only as a dropped frame, when its discard
+leaves the block. A discard of any reason, including head expiry, counts
+once, in the cycle of its handshake on the discard port. Frame lengths are
+the descriptor lengths in bytes, including the FCS and without the delay tag.
+Late events and hold re-checks come from the regulator and the meter engine,
+so these counters stay at 0 in a build without those units.
+
+12.2 Table entries
+------------------
+
+Each object has one entry of 128 bits, so one table read returns all its
+counters together. The entry layouts are given in the following table.
+Reserved bits read as 0 and are ignored by writes.
+
+==============  =======  =============  ===========  ======================
+Table           Index    Entry bits     Width        Counter
+==============  =======  =============  ===========  ======================
+TBL_STAT_ADMIT  stream   [31:0]         32           Admitted frames
+TBL_STAT_ADMIT  stream   [71:32]        40           Admitted bytes
+TBL_STAT_ADMIT  stream   [99:72]        28           Marked frames
+TBL_STAT_ADMIT  stream   [127:100]      28           Dropped frames
+TBL_STAT_SQ     sq       [31:0]         32           Enqueued
+TBL_STAT_SQ     sq       [63:32]        32           Released
+TBL_STAT_SQ     sq       [95:64]        32           Late tags
+TBL_STAT_SQ     sq       [127:96]       32           Hold re-checks
+TBL_STAT_TQ     tq       [31:0]         32           Dequeued frames
+TBL_STAT_TQ     tq       [79:32]        48           Dequeued bytes
+TBL_STAT_TQ     tq       [127:80]       reserved
+==============  =======  =============  ===========  ======================
+
+The tables have CFG.streams, shaper_queues(CFG) and tx_queues(CFG) entries
+(4,096, 1,024 and 128 in the large build, 1,024, 256 and 64 in the small
+build). Shaper queue sq and transmission queue tq are numbered as in sections
+7 and 8.
+
+The widths are chosen so that no counter wraps in less than about one second
+at the highest sustained rate of its event, which is one event per two-cycle
+slot for every counter of frames (240 M per second), and 20 GB per second of
+admitted or dequeued bytes in the large build. The shortest wrap times are
+then 1.1 s for marked and dropped frames, 8.9 s for hold re-checks at one per
+cycle, 17.9 s for the other frame counters and 55 s for admitted bytes.
+Software must read every entry it follows at least once in each such
+interval.
+
+12.3 Ports
+----------
+
+The ports of cht_stats are listed in the following table. All are
+synchronous to ``clk``. Every event input is a one-cycle pulse that the top
+forms from the handshake or event named in 12.1, so the unit never holds a
+ready low and never stalls the datapath.
+
+=================  ====  ===================  ===================================
+Port               Dir   Type                 Function
+=================  ====  ===================  ===================================
+clk, rst_n         in                         Core clock and reset
+init_done          out   1                    Counters cleared, tables served
+admit_valid        in    1                    Admission event
+admit              in    cht_admit_event_t    Admission decision
+drop_valid         in    1                    Handshake on the discard port
+drop               in    cht_discard_t        Discard record of that handshake
+release_valid      in    1                    Release handshake
+release_sq         in    sq_t                 Shaper queue of the release
+late_valid         in    1                    Late event of the regulator
+late_sq            in    sq_t                 Shaper queue of the late frame
+recheck_valid      in    1                    Head check answer with pass = 0
+recheck_sq         in    sq_t                 Shaper queue of the held head
+job_valid          in    1                    Job handshake
+job                in    cht_job_t            Job of that handshake
+tbl_req, tbl_rsp   in,   table bus            Tables 8, 9 and 10
+                   out
+=================  ====  ===================  ===================================
+
+12.4 Update rate
+----------------
+
+Every path takes one event in every cycle without loss, which covers the
+discard port, releases, head check answers and jobs at one per cycle and
+admission events at one per slot. Events of different paths never meet on a
+RAM, so all events of one cycle are counted, including several events on one
+entry. The paths whose events can come in every cycle keep each counter in
+two RAMs (lanes) and add the two values when the entry is read. The
+admission path, whose events come at most once per slot, has one RAM.
+
+12.5 Table access
+-----------------
+
+The unit answers requests with table_id 8, 9 or 10 and leaves ``tbl_rsp`` at
+0 for every other table. It takes a request in the first cycle in which it
+is valid, initialization has ended and no earlier request is in progress,
+and it asserts ``tbl_rsp.done`` for one cycle at most 8 cycles after
+``tbl_req.valid`` rose. Table requests never wait for traffic and never delay
+an event, so a run-time APB read of a counter waits at most 8 core cycles
+longer than a read of a table that is not busy.
+
+A read returns the entry in ``rdata`` with reserved bits 0. It counts every
+event that occurred before the cycle in which ``tbl_req.valid`` rose and no
+event that occurred after ``done``. An event in between may or may not be
+counted, and the counters of one entry may be taken in different cycles of
+that window. Because TBL_DATA is loaded with the whole entry at ``done``,
+the four APB reads of TBL_DATA return one snapshot, and a wide counter is
+never torn between two reads. Reads do not clear the counters.
+
+A write loads every counter of the entry with its field of ``wdata``. An
+event of that entry that occurs between the rise of ``tbl_req.valid`` and
+``done`` is either added to the written value or lost. Events before the
+rise are overwritten, and events after ``done`` are added. A write answers
+with ``rdata`` = 0. A read or write of an index of the table size or more is
+answered as usual, and the read returns 0 while the write changes nothing.
+
+12.6 Reset and initialization
+-----------------------------
+
+While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
+``rst_n`` rises the unit writes 0 into one index of every counter RAM per
+cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
+cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
+in the large build and 1,025 in the small build). The block's init_done
+includes it. Events are not counted before ``init_done``, which the block
+guarantees by closing its ports until its own init_done. Table requests wait
+until ``init_done``. An APB reset alone leaves the counters unchanged.

@@ -81,11 +81,78 @@ import "DPI-C" function void cht_dpi_release_seen(
   int unsigned now,
   longint unsigned cycle
 );
+import "DPI-C" function int unsigned cht_dpi_eligibility(
+  chandle model,
+  int unsigned handle,
+  output int known
+);
+import "DPI-C" function int unsigned cht_dpi_regulator_state(
+  chandle model,
+  int group,
+  int unsigned index,
+  output int known
+);
+import "DPI-C" function longint unsigned cht_dpi_late_count(
+  chandle model,
+  int unsigned shaper_queue
+);
 import "DPI-C" function void cht_dpi_final_check(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_checks(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
 import "DPI-C" function string cht_dpi_next_message(chandle model);
 import "DPI-C" function string cht_dpi_summary(chandle model);
+
+// Selection, gates and statistics (dv/model/cht_model_select.c)
+import "DPI-C" function void cht_dpi_select_clock(
+  chandle model,
+  longint unsigned cycle,
+  longint unsigned sync_time
+);
+import "DPI-C" function int cht_dpi_gate_frame(
+  chandle model,
+  int unsigned port,
+  longint unsigned first,
+  longint unsigned last
+);
+import "DPI-C" function string cht_dpi_gate_text();
+import "DPI-C" function longint unsigned cht_dpi_new_cycle_start(
+  chandle model,
+  int unsigned port,
+  int late
+);
+import "DPI-C" function real cht_dpi_expected_share(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  int unsigned backlogged,
+  int unsigned ticks_per_byte
+);
+import "DPI-C" function void cht_dpi_shaper(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  output int algorithm,
+  output real idle,
+  output int hi_credit,
+  output int quantum
+);
+import "DPI-C" function int unsigned cht_dpi_stats_expect(
+  chandle model,
+  int unsigned table_id,
+  int unsigned index,
+  int unsigned word,
+  output int known
+);
+import "DPI-C" function int unsigned cht_dpi_stats_mask(
+  chandle model,
+  int unsigned table_id,
+  int unsigned word
+);
+import "DPI-C" function int unsigned cht_dpi_stats_used(
+  chandle model,
+  int unsigned table_id,
+  int unsigned k
+);
 
 class cht_scoreboard;
 
@@ -220,6 +287,26 @@ class cht_scoreboard;
   function void release_seen(int unsigned sq, int unsigned t1, int unsigned now);
     cht_dpi_release_seen(model, sq, t1, now, cycle_estimate());
     drain();
+  endfunction
+
+  // Eligibility of a frame still waiting for its fate, as the model predicts
+  function int unsigned eligibility(int unsigned handle);
+    int known;
+    int unsigned value = cht_dpi_eligibility(model, handle, known);
+    drain();
+    return value;
+  endfunction
+
+  function int unsigned regulator_state(bit group, int unsigned index, output bit known);
+    int          flag;
+    int unsigned value = cht_dpi_regulator_state(model, int'(group), index, flag);
+    known = flag != 0;
+    drain();
+    return value;
+  endfunction
+
+  function longint unsigned late_count(int unsigned shaper_queue);
+    return cht_dpi_late_count(model, shaper_queue);
   endfunction
 
   function void final_check();

@@ -80,6 +80,7 @@ module cht_tm
   cht_tbl_req_t              tbl_req;
   cht_tbl_rsp_t              tbl_rsp_filter;
   cht_tbl_rsp_t              tbl_rsp_qm;
+  cht_tbl_rsp_t              tbl_rsp_stats;
   cht_tbl_rsp_t              tbl_rsp_tx_select;
   cht_tbl_rsp_t              tbl_rsp;
 
@@ -97,15 +98,17 @@ module cht_tm
 
   logic                      filter_init_done;
   logic                      qm_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
   count_t                    free_count;
+  logic                      swap_pending;
 
-  assign init_done = filter_init_done && qm_init_done;
+  assign init_done = filter_init_done && qm_init_done && stats_init_done;
 
-  // Tables present: stream, gate lists, occupancy and shapers
+  // Gate lists (4) and shapers (7) join the tables of the other units
   cht_regs #(
       .CFG   (CFG),
-      .TABLES(16'h00B1)
+      .TABLES(16'h07B1)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -151,8 +154,10 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_tx_select.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_tx_select.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_stats.done
+                    | tbl_rsp_tx_select.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_stats.rdata
+                    | tbl_rsp_tx_select.rdata;
   end
 
   // ===========================================================================
@@ -190,6 +195,12 @@ module cht_tm
       .discard      (filter_discard)
   );
 
+  // Frames between dequeue and the last beat at the MAC, counted per port
+  logic [CFG.ports-1:0] frame_sent;
+  logic [CFG.ports-1:0] port_allow;
+
+  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+
   // ===========================================================================
   // Queue manager and calendar
   // ===========================================================================
@@ -226,6 +237,10 @@ module cht_tm
   logic                             job_ready;
   job_t                             job;
 
+  // Buffer admission decisions, for statistics and the bank swap
+  logic                             admit_valid;
+  cht_admit_event_t                 admit;
+
   cht_qm #(
       .CFG      (CFG),
       .enq_t    (enq_t),
@@ -258,12 +273,16 @@ module cht_tm
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
       .rdreq_valid     (rdreq_valid),
       .rdreq_ready     (rdreq_ready),
       .rdreq           (rdreq),
+      .admit_valid     (admit_valid),
+      .admit           (admit),
       .tbl_req         (tbl_req),
       .tbl_rsp         (tbl_rsp_qm)
   );
@@ -301,10 +320,7 @@ module cht_tm
 
   logic [CFG.ports-1:0][3:0] mac_bytes;
 
-  // Taken by the two-phase swap, which this release does not contain
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [CFG.ports-1:0]      gate_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cht_tx_select #(
       .CFG(CFG)
@@ -322,6 +338,7 @@ module cht_tm
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
+      .port_allow     (port_allow),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp_tx_select),
       .gate_bank      (gate_bank)
@@ -405,12 +422,94 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  // Late events come from the regulator, which is not in this pipeline yet
+  logic late_valid;
+  sq_t  late_sq;
+
+  assign late_valid = 1'b0;
+  assign late_sq    = '0;
+
+  cht_stats #(
+      .CFG      (CFG),
+      .admit_t  (cht_admit_event_t),
+      .discard_t(discard_t),
+      .job_t    (job_t)
+  ) u_stats (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (stats_init_done),
+      .admit_valid  (admit_valid),
+      .admit        (admit),
+      .drop_valid   (discard_valid && discard_ready),
+      .drop         (discard),
+      .release_valid(release_valid && release_ready),
+      .release_sq   (release_entry.sq),
+      .late_valid   (late_valid),
+      .late_sq      (late_sq),
+      .recheck_valid(check_rsp_valid && !check_rsp.pass),
+      .recheck_sq   (check_rsp.sq),
+      .job_valid    (job_valid && job_ready),
+      .job          (job),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_stats)
+  );
+
+  // ===========================================================================
+  // Bank swap tracking
+  // ===========================================================================
+  // Stages in pipeline order: filter, meter, regulator, buffer admission.
+  // The meter and regulator slots pass records straight through until those
+  // units are in the pipeline.
+
+  localparam int SWAP_STAGES = 4;
+
+  logic [SWAP_STAGES-1:0] stage_pass_valid;
+  logic [SWAP_STAGES-1:0] stage_pass_bank;
+  logic [SWAP_STAGES-1:0] stage_drop_valid;
+
+  // Refusals are decisions of the last stage, so its discards are not counted
+  always_comb begin
+    stage_pass_valid[0] = filter_enq_valid && filter_enq_ready;
+    stage_pass_bank[0]  = filter_enq.bank;
+    stage_drop_valid[0] = filter_discard_valid && filter_discard_ready;
+    for (int stage = 1; stage < SWAP_STAGES - 1; stage++) begin
+      stage_pass_valid[stage] = stage_pass_valid[0];
+      stage_pass_bank[stage]  = stage_pass_bank[0];
+      stage_drop_valid[stage] = 1'b0;
+    end
+    stage_pass_valid[SWAP_STAGES-1] = admit_valid;
+    stage_pass_bank[SWAP_STAGES-1]  = admit.bank;
+    stage_drop_valid[SWAP_STAGES-1] = 1'b0;
+  end
+
+
+  cht_regs_swap #(
+      .STAGES(SWAP_STAGES),
+      .PORTS (CFG.ports)
+  ) u_swap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_bank (csr.active_bank),
+      .swap        (ctl.swap),
+      .accept      (desc_valid && desc_ready),
+      .pass_valid  (stage_pass_valid),
+      .pass_bank   (stage_pass_bank),
+      .drop_valid  (stage_drop_valid),
+      .gate_bank   (gate_bank),
+      .swap_pending(swap_pending)
+  );
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
   always_comb begin
     status                             = '0;
     status.init_done                   = init_done;
+    status.swap_pending                = swap_pending;
     status.now                         = now;
     status.capture_local               = capture_local;
     status.capture_sync                = capture_sync;

@@ -33,6 +33,9 @@ module cht_tx_select
     // Bytes accepted by each MAC
     input logic [CFG.ports-1:0][3:0] mac_bytes,
 
+    // Ports the queue manager can take a frame for
+    input logic [CFG.ports-1:0] port_allow,
+
     // Shaper and gate tables
     input  cht_tbl_req_t tbl_req,
     output cht_tbl_rsp_t tbl_rsp,
@@ -315,8 +318,8 @@ module cht_tx_select
   logic        [PORTS-1:0] port_held;
 
   assign can_select = enable && !pending;
-  assign port_request = can_select ? (port_has_class & port_open & ~port_settling & ~port_held)
-                                   : '0;
+  assign port_request = can_select
+      ? (port_has_class & port_open & ~port_settling & ~port_held & port_allow) : '0;
   assign select = can_select && grant_valid;
 
   cht_rr_arb #(

@@ -46,6 +46,7 @@ module tb_tx_select;
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
+      .port_allow     ('1),
       .sync_time      (sync_time),
       .sync_time_valid(sync_time_valid),
       .tbl_req        (tbl_req),

@@ -49,6 +49,7 @@ module tb_tx_select_features;
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
+      .port_allow     ('1),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp),
       .gate_bank      (gate_bank)
