@@ -703,6 +703,28 @@ number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
 numbers and their owners are listed below. A build contains a table when its
 owner is present (1.2).
 
+Table  Name            Owner                 Access
+=====  ==============  ====================  ===============================
+0      TBL_STREAM      stream filter         read and write, banked
+1      TBL_REGULATOR   regulator             read and write, banked
+2      TBL_METER_CFG   meter engine          read and write, banked, four
+                                             indexes per meter (5.7)
+3      TBL_METER_RING  meter engine          read only, 32 indexes per
+                                             meter (5.8)
+4      TBL_GATE        transmission select   read and write, banked
+5      TBL_OCCUPANCY   queue manager         read only (a write is
+                                             answered and changes nothing)
+6      TBL_DAMPER      regulator (damper)    read and write, banked
+7      TBL_SHAPER      transmission select   read and write, banked
+8      TBL_STAT_ADMIT  statistics            read and write (section 12)
+9      TBL_STAT_SQ     statistics            read and write (section 12)
+10     TBL_STAT_TQ     statistics            read and write (section 12)
+11     TBL_REG_STATE   regulator             read only
+=====  ==============  ====================  ===============================
+
+Tables 0, 4, 5, 7, 8, 9 and 10 are present in this release. The entries of the
+other tables are specified in the sections of their owners.
+=======
 =====  ==============  ========================  =============================
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================
@@ -1764,6 +1786,8 @@ release_*           in    cht_release_t        Staged head to append, valid/read
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
+port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
 admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
@@ -2076,6 +2100,18 @@ has not yet left its output queue, so neither output queue can overflow. The
 job and read request of one frame leave independently. Jobs leave in dequeue
 order, and so do read requests.
 
+The jobs of all ports share one output queue, and the job at its head waits
+for the ready of its own port's editor, which holds 8 jobs (section 11.3).
+To keep one stalled MAC from holding back the jobs of other ports, the unit
+counts per port the frames in flight, which are the frames dequeued and not
+yet reported on ``frame_sent``. The count rises in the cycle after a
+dequeue of the port is accepted and falls in the cycle after a
+``frame_sent`` pulse of the port. ``port_allow[p]`` is asserted while
+``init_done`` is high and the count of port p is below 8. Transmission
+selection offers port p only while ``port_allow[p]`` is asserted (section
+10.2), so a port never has more than 8 frames in flight, and the editor of
+the head job always has room for it. This holds for every byte limit.
+
 7.10 Table access
 -----------------
 
@@ -2119,17 +2155,26 @@ model that follows the ports only.
 7.12 Rules for the user
 -----------------------
 
-The following rules must hold. The unit checks them with assertions.
+The following rules must hold. The unit checks the first six with
+assertions, the fifth only in that no port reports more frames than it
+dequeued. The calendar checks the last. The rule on the packet buffer is not
+checked inside the block.
 
 * The calendar pops only a queue for which it holds a head, and pops it
   again only after the update answering the previous pop.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
-
-Eligibility times along a shaper queue need no rule at this port. The
-regulator stage in front of the unit makes them non-decreasing (section
-6.4), and the calendar asserts it on every update.
+* ``frame_sent[p]`` is asserted exactly once for every dequeued frame of port
+  p, in the cycle in which the MAC accepts its last beat. At the top it is
+  formed from ``m_axis_tvalid``, ``m_axis_tready`` and ``m_axis_tlast``.
+* A dequeue of port p is accepted only while ``port_allow[p]`` is asserted.
+* The packet buffer accepts the read requests of every port while the frame
+  stream of another port is stalled. Because a port has at most 8 frames in
+  flight, a buffer that holds 8 pending requests per port never has to
+  refuse one.
+* Along each shaper queue the eligibility times of admitted frames do not
+  decrease.
 
 7.13 Invariants
 ---------------
@@ -2159,7 +2204,12 @@ The unit testbench (dv/unit/qm) plays the filter, the calendar and
 transmission selection around cht_qm and its transmission queues. Its
 calendar keeps one slot per shaper queue, pops heads at random and presents
 each popped head for release after 1 to 7 cycles in pop order. Its
-transmission selection dequeues random non-empty queues. The testbench keeps
+transmission selection dequeues random non-empty queues of ports whose
+``port_allow`` bit is asserted, and its editors report each frame on
+``frame_sent`` 1 to 20 cycles after its job, in job order per port. The
+testbench checks ``port_allow`` against its own count of frames in flight
+in every cycle, and checks every admission event against the accepted
+enqueue records in order and against the later refusal or job. The testbench keeps
 a list of accepted frames per shaper queue and per transmission queue and
 checks every update, release, job, read request and discard against it,
 including the meeting rule of 7.6 in every answer. In the directed admission
@@ -2660,6 +2710,11 @@ gates' guard band, the credits and the deficits.
 After reset every class is a strict-priority class and every gate list is
 disabled with all gates open, so the unit selects by strict priority alone.
 
+The unit registers three inputs before use. In this section the active bank
+of cycle k is ``csr.active_bank`` of cycle k - 1, and s and the valid bit of
+cycle k are the low word of ``sync_time`` and ``sync_time_valid`` of cycle
+k - 1.
+
 10.1 Ports
 ----------
 
@@ -2683,6 +2738,7 @@ mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
 gate_bank          out   Per port, the bank of the gate list the port runs
+port_allow         in    Per port, the queue manager can take a frame (7.9)
 =================  ====  =========================================================
 
 10.2 Selection
@@ -2714,6 +2770,8 @@ Port p is offered in cycle c when all of the following hold.
   gate view of p in c is in the run state (10.7), no dequeue of p was
   accepted in cycles c - 8 to c - 1 either. These cover the latency of the
   outstanding count, the credits and the nanosecond projection.
+* ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
+  the port has 8 frames in flight (section 7.9).
 
 The offered port p is given with one class, chosen in the following order
 of precedence.
@@ -2789,7 +2847,7 @@ fraction, so F(p) never falls behind local time by more than one cycle.
 
 Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
 synchronized time, 32 bits compared modulo 2^32 with the low word of
-``sync_time`` (written s below). Its value is 0 after reset. The gates use
+``sync_time`` (s, see above). Its value is 0 after reset. The gates use
 G(p), and a frame's nanosecond duration is
 N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
 the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
@@ -2806,7 +2864,7 @@ is low, and it is updated the same way.
 
 A CBS class has a credit C in bytes, a signed number with 18 integer and 16
 fraction bits, which is 0 after reset. Its parameters come from its TBL_SHAPER
-entry in the active bank (``csr.active_bank``): the idle slope I in bytes per
+entry in the active bank: the idle slope I in bytes per
 tick (unsigned Q8.16), hi_credit H and lo_credit L in whole bytes (unsigned,
 16 bits each). The credit accrues whenever local time advances, whether or
 not the port transmits, and a dequeued frame is charged its whole wire length
@@ -2816,17 +2874,18 @@ the wire time of a frame the credit falls by W minus the idle accrual of that
 time, which equals the send slope (idle slope minus port rate) integrated
 over that time.
 
-A class is backlogged in cycle k when ``tq_nonempty[q]`` is asserted in k or
-a dequeue of q was accepted in k - 1, k - 2 or k - 3. Local time advances in
-cycle k when ``now`` of cycle k differs from ``now`` of cycle k - 1. In every
-cycle k the credit of a CBS class is updated in two steps, and the result is
-the credit held in cycle k + 1.
+A class is backlogged in cycle k when ``tq_nonempty[q]`` was asserted in
+k - 1 or a dequeue of q was accepted in k - 2, k - 3 or k - 4. Local time
+advances in cycle k when ``now`` of cycle k - 1 differs from ``now`` of cycle
+k - 2. Let a = I when local time advances in k and a = 0 otherwise. The
+credit C held in cycle k gives the credit held in cycle k + 1 by the first
+rule that applies.
 
-1. Accrual. With a = I when local time advances in k and a = 0 otherwise:
-   if the class is backlogged, C1 = min(C + a, H). If not and C is below 0,
-   C1 = min(C + a, 0). Otherwise C1 = 0.
-2. Charge. If a dequeue of q was accepted in cycle k - 2, C2 = max(C1 - W, -L).
-   Otherwise C2 = C1.
+1. Charge. If a dequeue of q was accepted in cycle k - 2, the result is
+   max(C + a - W, -L). The hi_credit limit is not applied in this cycle.
+2. Backlogged. The result is min(C + a, H).
+3. Not backlogged and C below 0. The result is min(C + a, 0).
+4. Otherwise the result is 0.
 
 A class whose algorithm in the active bank is not CBS holds C = 0. The
 credit is compared with 0 for eligibility in the cycle in which it is held,
@@ -2895,29 +2954,33 @@ uses.
 =====  ==========================================================================
 State  Behaviour
 =====  ==========================================================================
-idle   No list runs. b follows ``csr.active_bank`` with one cycle of delay.
-       When the list of bank b is enabled and ``sync_time_valid`` is
-       asserted, the engine enters wait with start time T0 = base_time of b.
-wait   Entry 0 of bank b is fetched. When ``sync_time`` (64 bits) is T0 or
-       later and entry 0 is known, the engine enters run with entry 0 as the
-       current entry. A change of ``csr.active_bank`` returns it to idle.
+idle   No list runs. b follows the active bank with one cycle of delay.
+       When the list of bank b is enabled, the valid bit is set and no fetch
+       of the port is in flight, the engine enters wait with start time
+       T0 = base_time of b.
+wait   Entry 0 of bank b is fetched. When the registered ``sync_time``
+       (64 bits) is T0 or later and entry 0 is known, the engine enters run
+       with entry 0 as the current entry. An active bank other than b returns
+       it to idle.
 run    The current entry and its end time E set the gates. When s reaches E
        (modulo 2^32) and the following entry is known, that entry becomes
        current.
 =====  ==========================================================================
 
-In every state, ``sync_time_valid`` low returns the engine to idle. In the
+In every state, a clear valid bit returns the engine to idle. In the
 idle and wait states the gates take the port's hold_mask of bank b and no
 guard band applies. ``gate_bank[p]`` is b.
 
 Entering an entry fetches the entry that follows it from the list RAM. After
 entry i < n - 1 the next entry is i + 1 of the same bank. After the last
-entry the next entry is entry 0 of a new cycle, and its bank b' is
-``csr.active_bank`` in the cycle in which the port entered the last entry.
+entry the next entry is entry 0 of a new cycle, and its bank b' is the
+active bank of the cycle in which the port entered the last entry.
 The new cycle starts at the end of the old one and lasts the cycle time of b'.
 When the list of b' is disabled, the engine returns to idle at the end of the
-old cycle instead. A new list therefore takes effect at the next cycle
-start, and a port's base_time is used only when the port leaves idle. The
+old cycle instead. A swap before the port enters the last entry of its cycle
+therefore takes effect at the next cycle start, and a swap during the last
+entry at the cycle start after it. A port's base_time is used only when the
+port leaves idle. The
 engine leaves idle again at once if the active bank's list is enabled.
 
 The list RAM is shared by all ports and is read once per entry change.
@@ -2974,8 +3037,8 @@ bytes per ns (0x0500) in the small build.
 -----------
 
 Both tables are banked. Writes and reads use the bank in ``tbl_req.bank``.
-Selection and credits use the active bank ``csr.active_bank``, and a gate
-engine uses its own bank b. The unit answers a request with table_id
+Selection, credits and deficits use the active bank, and a gate engine uses
+its own bank b. The unit answers a request with table_id
 TBL_SHAPER or TBL_GATE and leaves ``tbl_rsp`` at 0 for every other table.
 
 A request is taken in the first cycle in which ``tbl_req.valid`` is asserted
@@ -3050,7 +3113,7 @@ Operations in one cycle are resolved as follows.
   the request and ``done`` may return either.
 * A swap (``csr.active_bank`` inverted) during a table operation leaves the
   operation on the bank it was issued with. Selection, credits and deficits
-  use the new active bank from the cycle after the swap. Credits and
+  use the new bank from the cycle after ``csr.active_bank`` changes. Credits and
   deficits are kept across the swap, and the new H, L and Q apply from that
   cycle.
 * An acceptance and a charge of one DRR class in one cycle (a visit of a

@@ -11,6 +11,7 @@ rtl/time_base/cht_time_base.sv
 rtl/regs/cht_regs_apb.sv
 rtl/regs/cht_regs_counters.sv
 rtl/regs/cht_regs_core.sv
+rtl/regs/cht_regs_swap.sv
 rtl/regs/cht_regs.sv
 rtl/stream_filter/cht_stream_filter_table.sv
 rtl/stream_filter/cht_stream_filter.sv
@@ -31,6 +32,10 @@ rtl/qm/cht_qm.sv
 rtl/calendar/cht_calendar_selector.sv
 rtl/calendar/cht_calendar_staging.sv
 rtl/calendar/cht_calendar.sv
+rtl/tx_select/cht_tx_select_pkg.sv
+rtl/tx_select/cht_tx_select_tables.sv
+rtl/tx_select/cht_tx_select_shaper.sv
+rtl/tx_select/cht_tx_select_gate.sv
 rtl/tx_select/cht_tx_select.sv
 rtl/editor/cht_editor_pkg.sv
 rtl/editor/cht_editor_crc.sv
@@ -38,4 +43,7 @@ rtl/editor/cht_editor_rx.sv
 rtl/editor/cht_editor_tag.sv
 rtl/editor/cht_editor_tx.sv
 rtl/editor/cht_editor.sv
+rtl/stats/cht_stats_lane.sv
+rtl/stats/cht_stats_path.sv
+rtl/stats/cht_stats.sv
 rtl/top/cht_tm.sv

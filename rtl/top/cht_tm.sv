@@ -82,6 +82,8 @@ module cht_tm
   cht_tbl_rsp_t              tbl_rsp_meter;
   cht_tbl_rsp_t              tbl_rsp_regulator;
   cht_tbl_rsp_t              tbl_rsp_qm;
+  cht_tbl_rsp_t              tbl_rsp_stats;
+  cht_tbl_rsp_t              tbl_rsp_tx_select;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
@@ -100,14 +102,18 @@ module cht_tm
   logic                      meter_init_done;
   logic                      regulator_init_done;
   logic                      qm_init_done;
+  logic                      stats_init_done;
   logic                      init_done;
   count_t                    free_count;
+  logic                      swap_pending;
 
-  assign init_done = filter_init_done && meter_init_done && regulator_init_done && qm_init_done;
+  assign init_done = filter_init_done && meter_init_done && regulator_init_done && qm_init_done
+                   && stats_init_done;
 
+  // Gate lists (4) and shapers (7) join the tables of the other units
   cht_regs #(
       .CFG   (CFG),
-      .TABLES(16'h086F)
+      .TABLES(16'h0FFF)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -154,9 +160,9 @@ module cht_tm
   // Table responses are exclusive, one owner per table number
   always_comb begin
     tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_meter.done | tbl_rsp_regulator.done
-                  | tbl_rsp_qm.done;
+                  | tbl_rsp_qm.done | tbl_rsp_stats.done | tbl_rsp_tx_select.done;
     tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_meter.rdata | tbl_rsp_regulator.rdata
-                  | tbl_rsp_qm.rdata;
+                  | tbl_rsp_qm.rdata | tbl_rsp_stats.rdata | tbl_rsp_tx_select.rdata;
   end
 
   // ===========================================================================
@@ -193,6 +199,12 @@ module cht_tm
       .discard_ready(filter_discard_ready),
       .discard      (filter_discard)
   );
+
+  // Frames between dequeue and the last beat at the MAC, counted per port
+  logic [CFG.ports-1:0] frame_sent;
+  logic [CFG.ports-1:0] port_allow;
+
+  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
 
   // ===========================================================================
   // Profile meter engine
@@ -258,11 +270,8 @@ module cht_tm
   logic     regulator_discard_ready;
   discard_t regulator_discard;
 
-  // Late events are counted by the statistics unit, not present in this release
-  /* verilator lint_off UNUSEDSIGNAL */
   logic     late_valid;
   sq_t      late_sq;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cht_regulator #(
       .CFG      (CFG),
@@ -317,11 +326,9 @@ module cht_tm
   logic                          job_ready;
   job_t                          job;
 
-  // Feeds statistics and the bank swap, which are not merged yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Buffer admission decisions, for statistics and the bank swap
   logic                          admit_valid;
   cht_admit_event_t              admit;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cht_qm #(
       .CFG      (CFG),
@@ -355,6 +362,8 @@ module cht_tm
       .dequeue_valid   (dequeue_valid),
       .dequeue_ready   (dequeue_ready),
       .dequeue         (dequeue),
+      .frame_sent      (frame_sent),
+      .port_allow      (port_allow),
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job),
@@ -395,20 +404,28 @@ module cht_tm
 
   logic [CFG.ports-1:0][3:0] mac_bytes;
 
+  logic [CFG.ports-1:0]      gate_bank;
+
   cht_tx_select #(
       .CFG(CFG)
   ) u_tx_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (init_done),
-      .csr          (csr),
-      .now          (now),
-      .tq_nonempty  (tq_nonempty),
-      .tq_head      (tq_head),
-      .dequeue_valid(dequeue_valid),
-      .dequeue_ready(dequeue_ready),
-      .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (init_done),
+      .csr            (csr),
+      .now            (now),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .port_allow     (port_allow),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp_tx_select),
+      .gate_bank      (gate_bank)
   );
 
   // ===========================================================================
@@ -493,12 +510,86 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  cht_stats #(
+      .CFG      (CFG),
+      .admit_t  (cht_admit_event_t),
+      .discard_t(discard_t),
+      .job_t    (job_t)
+  ) u_stats (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (stats_init_done),
+      .admit_valid  (admit_valid),
+      .admit        (admit),
+      .drop_valid   (discard_valid && discard_ready),
+      .drop         (discard),
+      .release_valid(release_valid && release_ready),
+      .release_sq   (release_entry.sq),
+      .late_valid   (late_valid),
+      .late_sq      (late_sq),
+      .recheck_valid(check_rsp_valid && !check_rsp.pass),
+      .recheck_sq   (check_rsp.sq),
+      .job_valid    (job_valid && job_ready),
+      .job          (job),
+      .tbl_req      (tbl_req),
+      .tbl_rsp      (tbl_rsp_stats)
+  );
+
+  // ===========================================================================
+  // Bank swap tracking
+  // ===========================================================================
+  // Stages in pipeline order: filter, meter, regulator, buffer admission
+
+  localparam int SWAP_STAGES = 4;
+
+  logic [SWAP_STAGES-1:0] stage_pass_valid;
+  logic [SWAP_STAGES-1:0] stage_pass_bank;
+  logic [SWAP_STAGES-1:0] stage_drop_valid;
+
+  // Refusals are decisions of the last stage, so its discards are not counted
+  always_comb begin
+    stage_pass_valid[0] = filter_enq_valid && filter_enq_ready;
+    stage_pass_bank[0] = filter_enq.bank;
+    stage_drop_valid[0] = filter_discard_valid && filter_discard_ready;
+    stage_pass_valid[1] = meter_enq_valid && meter_enq_ready;
+    stage_pass_bank[1] = meter_enq.bank;
+    stage_drop_valid[1] = meter_discard_valid && meter_discard_ready;
+    stage_pass_valid[2] = regulator_enq_valid && regulator_enq_ready;
+    stage_pass_bank[2] = regulator_enq.bank;
+    stage_drop_valid[2] = regulator_discard_valid && regulator_discard_ready;
+    stage_pass_valid[SWAP_STAGES-1] = admit_valid;
+    stage_pass_bank[SWAP_STAGES-1] = admit.bank;
+    stage_drop_valid[SWAP_STAGES-1] = 1'b0;
+  end
+
+
+  cht_regs_swap #(
+      .STAGES(SWAP_STAGES),
+      .PORTS (CFG.ports)
+  ) u_swap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .active_bank (csr.active_bank),
+      .swap        (ctl.swap),
+      .accept      (desc_valid && desc_ready),
+      .pass_valid  (stage_pass_valid),
+      .pass_bank   (stage_pass_bank),
+      .drop_valid  (stage_drop_valid),
+      .gate_bank   (gate_bank),
+      .swap_pending(swap_pending)
+  );
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
   always_comb begin
     status                             = '0;
     status.init_done                   = init_done;
+    status.swap_pending                = swap_pending;
     status.now                         = now;
     status.capture_local               = capture_local;
     status.capture_sync                = capture_sync;

@@ -70,6 +70,8 @@ during reset and initialization.
 
 ### 2.2 Burst intake with the regulator stage in place
 
+### 2.3 Statistics table read stops on a register-file assertion
+
 The following table describes the case.
 
 | Item          | Value |
@@ -80,3 +82,9 @@ The following table describes the case.
 | Seen          | Seeds 111 and 251: 2.006 cycles per enqueue. The sustained phase keeps up (0.496 descriptors per cycle, lag 0, no discard), and releases run at 2.000 and 1.999 cycles |
 | Specification | Regulators and dampers, section 6.6 |
 | Decision      | Closed. The regulator stage took one forced sweep slot in 256 when no slot was idle. Section 6.6 now takes it only after 16,384 slots without a visit, and both tests pass with 2.000 cycles per enqueue. |
+| Tests         | Every top-level test, at its end-of-test statistics check (first seen with top_directed_small and the smoke test, seed 3) |
+| Stimulus      | After initialization and a few frames, APB writes TBL_SELECT = 8 (TBL_STAT_ADMIT), TBL_INDEX = 0, then TBL_COMMAND = 0 (read) |
+| Expected      | One table request, answered with one tbl_rsp.done within 8 core cycles, TBL_DATA loaded with the entry (sections 3.6 and 12.5) |
+| Seen          | a_tbl_done_only_when_asked in cht_regs_core fails about 50 ns after the TBL_COMMAND write, and the simulation stops |
+| Specification | Register file, section 3.6, and statistics, section 12.5 |
+| Decision      | Closed. The statistics unit now answers each table request with exactly one done, and the end-of-test check passes on the small-build tests that were run. |
