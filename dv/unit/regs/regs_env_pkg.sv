@@ -999,7 +999,7 @@ package regs_env_pkg;
       bit processed;
     } record_t;
 
-    record_t     stage_records[SWAP_STAGES][$];
+    record_t     stage_records       [SWAP_STAGES][$];
     bit          pipeline_on;
     int unsigned pass_chance;
     int unsigned drop_chance;
@@ -1035,16 +1035,16 @@ package regs_env_pkg;
     // pending output against the rules of the specification
     task automatic run_pipeline();
       forever begin
-        bit [SWAP_STAGES-1:0] pass;
-        bit [SWAP_STAGES-1:0] pass_bank;
-        bit [SWAP_STAGES-1:0] drop;
-        bit                   accept;
-        record_t              moving[SWAP_STAGES];
+        bit      [SWAP_STAGES-1:0] pass;
+        bit      [SWAP_STAGES-1:0] pass_bank;
+        bit      [SWAP_STAGES-1:0] drop;
+        bit                        accept;
+        record_t                   moving    [SWAP_STAGES];
 
         @(negedge vif.clk);
         cycle_count++;
-        pass   = '0;
-        drop   = '0;
+        pass = '0;
+        drop = '0;
         accept = 1'b0;
         pass_bank = '0;
 
@@ -1059,16 +1059,18 @@ package regs_env_pkg;
               if (first_pass < 0 && !stage_records[stage][k].drop) first_pass = k;
               if (first_drop < 0 && stage_records[stage][k].drop) first_drop = k;
             end
-            if (first_pass >= 0 && stage_records[stage][first_pass].processed &&
-                $urandom_range(99) < pass_chance) begin
+            if (first_pass >= 0 && stage_records[stage][first_pass].processed && $urandom_range(
+                    99
+                ) < pass_chance) begin
               pass[stage] = 1'b1;
               pass_bank[stage] = stage_records[stage][first_pass].bank;
               moving[stage] = stage_records[stage][first_pass];
               stage_records[stage].delete(first_pass);
               if (first_drop > first_pass) first_drop--;
             end
-            if (first_drop >= 0 && stage_records[stage][first_drop].processed &&
-                $urandom_range(99) < drop_chance) begin
+            if (first_drop >= 0 && stage_records[stage][first_drop].processed && $urandom_range(
+                    99
+                ) < drop_chance) begin
               drop[stage] = 1'b1;
               stage_records[stage].delete(first_drop);
             end
@@ -1079,8 +1081,11 @@ package regs_env_pkg;
             if (pass[stage]) begin
               if (stage < SWAP_STAGES - 1) begin
                 record_t next;
-                next = '{bank: moving[stage].bank, processed: 1'b0,
-                         drop: ($urandom_range(3) == 0) && stage < SWAP_STAGES - 2};
+                next = '{
+                    bank: moving[stage].bank,
+                    processed: 1'b0,
+                    drop: ($urandom_range(3) == 0) && stage < SWAP_STAGES - 2
+                };
                 stage_records[stage+1].push_back(next);
               end else if (moving[stage].bank == vif.csr.active_bank) begin
                 new_decided_at = cycle_count;
@@ -1101,7 +1106,7 @@ package regs_env_pkg;
           if ($urandom_range(99) < accept_chance && stage_records[0].size() < 12) begin
             accept = 1'b1;
             stage_records[0].push_back('{bank: vif.csr.active_bank, processed: 1'b0,
-                                         drop: $urandom_range(3) == 0});
+                                       drop: $urandom_range(3) == 0});
           end
         end
 
@@ -1124,7 +1129,10 @@ package regs_env_pkg;
                         (new_decided_at > swap_at && cycle_count >= new_decided_at + SWAP_CLEAR_BOUND))) begin
             check(!vif.swap_pending, $sformatf(
                   "swap_pending still set at cycle %0d, quiet since %0d, new decided at %0d",
-                  cycle_count, quiet_since, new_decided_at));
+                  cycle_count,
+                  quiet_since,
+                  new_decided_at
+                  ));
             swap_checks_clear++;
           end
         end

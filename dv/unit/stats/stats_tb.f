@@ -1,0 +1,2 @@
+-f rtl/stats/stats.f
+dv/unit/stats/tb_cht_stats.sv
