@@ -213,6 +213,7 @@
 
   task test_shares();
     int unsigned     mode = EDIT_TRANSPARENT;
+    string           mode_name;
     int unsigned     ticks_per_byte = cht_tb_const(P == 16 ? "PORT_TICKS_LARGE_RESET" :
                                                    "PORT_TICKS_SMALL_RESET");
     real             port_bytes_per_tick = 65536.0 / real'(ticks_per_byte);
@@ -225,6 +226,7 @@
     real             drr_bytes[2];
 
     void'($value$plusargs("mode=%d", mode));
+    mode_name = mode == EDIT_INSERT ? "insert" : "transparent";
     bring_up();
     set_edit_mode(SHARE_PORT, mode);
     pbuf.latency_min = 2;
@@ -278,10 +280,9 @@
         real bound = real'(hi_credit + share_wire(c, mode));
         $display(
             "MEASURED CBS class %0d, %s mode: %0.0f wire bytes in %0d ticks, model I * T = %0.0f, difference %0.0f, bound %0.0f (%0.2f %% of the port, slope %0.2f %%) [make test, top_shares_%s_%s]",
-            c, mode == EDIT_INSERT ? "insert" : "transparent", bytes, ticks, wanted,
+            c, mode_name, bytes, ticks, wanted,
             bytes - wanted, bound, 100.0 * bytes / (port_bytes_per_tick * real'(ticks)),
-            100.0 * idle / port_bytes_per_tick, mode == EDIT_INSERT ? "insert" : "transparent",
-            build);
+            100.0 * idle / port_bytes_per_tick, mode_name, build);
         check(bytes - wanted <= bound && wanted - bytes <= bound, $sformatf(
               "CBS class %0d sent %0.0f wire bytes, model expects %0.0f within %0.0f",
               c, bytes, wanted, bound));
@@ -301,7 +302,7 @@
       $display(
           "MEASURED DRR classes 1 and 0 (quanta 3000 and 1000): %0.0f and %0.0f wire bytes, class 1 share %0.3f, model %0.3f, rounds %0.1f to %0.1f [make test, top_shares_%s_%s]",
           drr_bytes[1], drr_bytes[0], drr_bytes[1] / (drr_bytes[0] + drr_bytes[1]), model_share,
-          drr_low, drr_high, mode == EDIT_INSERT ? "insert" : "transparent", build);
+          drr_low, drr_high, mode_name, build);
       check(drr_low <= drr_high, $sformatf(
             "DRR bytes %0.0f and %0.0f fit no common number of rounds", drr_bytes[1], drr_bytes[0]));
       check(drr_bytes[0] > 0 && drr_bytes[1] > 0, "a DRR class sent nothing in the window");
@@ -339,20 +340,27 @@
     end
   endtask
 
+  // Windows are scaled with the line rate, so the longest frame fits every
+  // window of both lists in both builds (1,538 wire bytes take 1.23 us at
+  // 10 Gb/s and 4.9 us at 2.5 Gb/s)
+  function int unsigned gate_scale();
+    return P == 16 ? 1 : 4;
+  endfunction
+
   task program_list_a(int unsigned port, longint unsigned base);
-    gate_entry_write(port, 0, 8'h01, 3_000);
-    gate_entry_write(port, 1, 8'h02, 2_000);
-    gate_entry_write(port, 2, 8'h04, 4_000);
-    gate_entry_write(port, 3, 8'h07, 3_000);
-    gate_schedule_write(port, base, GATE_CYCLE_NS, 3, 1);
+    gate_entry_write(port, 0, 8'h01, 3_000 * gate_scale());
+    gate_entry_write(port, 1, 8'h02, 2_000 * gate_scale());
+    gate_entry_write(port, 2, 8'h04, 4_000 * gate_scale());
+    gate_entry_write(port, 3, 8'h07, 3_000 * gate_scale());
+    gate_schedule_write(port, base, GATE_CYCLE_NS * gate_scale(), 3, 1);
     gate_timing_write(port, 8'hFF, GATE_LEAD_NS);
   endtask
 
   task program_list_b(int unsigned port, longint unsigned base);
-    gate_entry_write(port, 0, 8'h08, 2_500);
-    gate_entry_write(port, 1, 8'h03, 2_500);
-    gate_entry_write(port, 2, 8'h0F, 1_000);
-    gate_schedule_write(port, base, 10_000, 2, 1);
+    gate_entry_write(port, 0, 8'h08, 2_500 * gate_scale());
+    gate_entry_write(port, 1, 8'h03, 2_500 * gate_scale());
+    gate_entry_write(port, 2, 8'h0F, 1_000 * gate_scale());
+    gate_schedule_write(port, base, 10_000 * gate_scale(), 2, 1);
     gate_timing_write(port, 8'hFF, GATE_LEAD_NS);
   endtask
 
