@@ -81,6 +81,7 @@ module cht_tm
   cht_tbl_rsp_t              tbl_rsp_filter;
   cht_tbl_rsp_t              tbl_rsp_qm;
   cht_tbl_rsp_t              tbl_rsp_stats;
+  cht_tbl_rsp_t              tbl_rsp_tx_select;
   cht_tbl_rsp_t              tbl_rsp;
 
   time_t                     now;
@@ -104,9 +105,10 @@ module cht_tm
 
   assign init_done = filter_init_done && qm_init_done && stats_init_done;
 
+  // Gate lists (4) and shapers (7) join the tables of the other units
   cht_regs #(
       .CFG   (CFG),
-      .TABLES(16'h0721)
+      .TABLES(16'h07B1)
   ) u_regs (
       .pclk   (pclk),
       .presetn(presetn),
@@ -152,8 +154,10 @@ module cht_tm
 
   // Table responses are exclusive, one owner per table number
   always_comb begin
-    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_stats.done;
-    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_stats.rdata;
+    tbl_rsp.done  = tbl_rsp_filter.done | tbl_rsp_qm.done | tbl_rsp_stats.done
+                    | tbl_rsp_tx_select.done;
+    tbl_rsp.rdata = tbl_rsp_filter.rdata | tbl_rsp_qm.rdata | tbl_rsp_stats.rdata
+                    | tbl_rsp_tx_select.rdata;
   end
 
   // ===========================================================================
@@ -316,21 +320,28 @@ module cht_tm
 
   logic [CFG.ports-1:0][3:0] mac_bytes;
 
+  logic [CFG.ports-1:0]      gate_bank;
+
   cht_tx_select #(
       .CFG(CFG)
   ) u_tx_select (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (init_done),
-      .csr          (csr),
-      .now          (now),
-      .tq_nonempty  (tq_nonempty),
-      .tq_head      (tq_head),
-      .dequeue_valid(dequeue_valid),
-      .dequeue_ready(dequeue_ready),
-      .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes),
-      .port_allow   (port_allow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (init_done),
+      .csr            (csr),
+      .now            (now),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .port_allow     (port_allow),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp_tx_select),
+      .gate_bank      (gate_bank)
   );
 
   // ===========================================================================
@@ -458,7 +469,6 @@ module cht_tm
   logic [SWAP_STAGES-1:0] stage_pass_valid;
   logic [SWAP_STAGES-1:0] stage_pass_bank;
   logic [SWAP_STAGES-1:0] stage_drop_valid;
-  logic [  CFG.ports-1:0] gate_bank;
 
   // Refusals are decisions of the last stage, so its discards are not counted
   always_comb begin
@@ -475,8 +485,6 @@ module cht_tm
     stage_drop_valid[SWAP_STAGES-1] = 1'b0;
   end
 
-  // No gate control lists yet, so every port runs on the active bank
-  assign gate_bank = {CFG.ports{csr.active_bank}};
 
   cht_regs_swap #(
       .STAGES(SWAP_STAGES),
