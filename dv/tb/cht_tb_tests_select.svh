@@ -177,18 +177,19 @@
   localparam int SHARE_HI_CREDIT = 600;
   localparam int SHARE_LO_CREDIT = 1600;
 
-  int unsigned     share_pcp             [4] = '{0, 2, 4, 6};
-  int unsigned     share_length          [4] = '{512, 128, 256, 64};
-  real             share_fraction        [4] = '{0.0, 0.0, 0.10, 0.20};
-  int unsigned     share_quantum         [4] = '{1000, 3000, 0, 0};
-  real             share_offered         [4] = '{0.60, 0.90, 0.15, 0.30};
-  longint unsigned share_dequeues        [8];
+  int unsigned     share_pcp      [4]  = '{0, 2, 4, 6};
+  int unsigned     share_length   [4]  = '{512, 128, 256, 64};
+  real             share_fraction [4]  = '{0.0, 0.0, 0.10, 0.20};
+  int unsigned     share_quantum  [4]  = '{1000, 3000, 0, 0};
+  real             share_offered  [4]  = '{0.60, 0.90, 0.15, 0.30};
+  longint unsigned share_dequeues [8];
   bit              share_counting;
 
   task program_shares();
-    int unsigned ticks_per_byte = cht_tb_const(P == 16 ? "PORT_TICKS_LARGE_RESET" :
-                                               "PORT_TICKS_SMALL_RESET");
-    real         port_bytes_per_tick = 65536.0 / real'(ticks_per_byte);
+    int unsigned ticks_per_byte = cht_tb_const(
+        P == 16 ? "PORT_TICKS_LARGE_RESET" : "PORT_TICKS_SMALL_RESET"
+    );
+    real port_bytes_per_tick = 65536.0 / real'(ticks_per_byte);
     for (int c = 0; c < 4; c++) begin
       if (share_fraction[c] > 0.0)
         shaper_write(SHARE_PORT, c, ALGORITHM_CBS,
@@ -212,18 +213,19 @@
   endtask
 
   task test_shares();
-    int unsigned     mode = EDIT_TRANSPARENT;
-    string           mode_name;
-    int unsigned     ticks_per_byte = cht_tb_const(P == 16 ? "PORT_TICKS_LARGE_RESET" :
-                                                   "PORT_TICKS_SMALL_RESET");
-    real             port_bytes_per_tick = 65536.0 / real'(ticks_per_byte);
+    int unsigned mode = EDIT_TRANSPARENT;
+    string mode_name;
+    int unsigned ticks_per_byte = cht_tb_const(
+        P == 16 ? "PORT_TICKS_LARGE_RESET" : "PORT_TICKS_SMALL_RESET"
+    );
+    real port_bytes_per_tick = 65536.0 / real'(ticks_per_byte);
     longint unsigned window_cycles = P == 16 ? 120_000 : 240_000;
-    int unsigned     frames[4];
-    int unsigned     start_time;
-    int unsigned     ticks;
-    real             drr_low = 0.0;
-    real             drr_high = 1.0e12;
-    real             drr_bytes[2];
+    int unsigned frames[4];
+    int unsigned start_time;
+    int unsigned ticks;
+    real drr_low = 0.0;
+    real drr_high = 1.0e12;
+    real drr_bytes[2];
 
     void'($value$plusargs("mode=%d", mode));
     mode_name = mode == EDIT_INSERT ? "insert" : "transparent";
@@ -237,9 +239,9 @@
       frames[c] = int'(share_offered[c] * port_bytes_per_tick * real'(window_cycles + 40_000) /
                        real'(share_wire(c, mode)));
     begin
-      int unsigned left[4] = frames;
-      int unsigned total = frames[0] + frames[1] + frames[2] + frames[3];
-      real         interval = real'(window_cycles + 40_000) / real'(total);
+      int unsigned     left                                                    [4] = frames;
+      int unsigned     total = frames[0] + frames[1] + frames[2] + frames[3];
+      real             interval = real'(window_cycles + 40_000) / real'(total);
       longint unsigned start = cycle + 100;
       for (int i = 0; i < total; i++) begin
         int unsigned c;
@@ -247,11 +249,11 @@
         cht_tb_frame frame;
         do c = $urandom_range(3); while (left[c] == 0);
         left[c]--;
-        spec               = spec_route(ROUTE_BEST_EFFORT, $urandom_range(P - 1), SHARE_PORT);
-        spec.pcp           = share_pcp[c];
-        spec.tag           = 0;
-        spec.length_max    = 1514;
-        frame              = make_frame(spec);
+        spec            = spec_route(ROUTE_BEST_EFFORT, $urandom_range(P - 1), SHARE_PORT);
+        spec.pcp        = share_pcp[c];
+        spec.tag        = 0;
+        spec.length_max = 1514;
+        frame           = make_frame(spec);
         resize_frame(frame, share_length[c]);
         frame.not_before = start + longint'(real'(i) * interval);
         queue_frame(frame);
@@ -280,12 +282,16 @@
         real bound = real'(hi_credit + share_wire(c, mode));
         $display(
             "MEASURED CBS class %0d, %s mode: %0.0f wire bytes in %0d ticks, model I * T = %0.0f, difference %0.0f, bound %0.0f (%0.2f %% of the port, slope %0.2f %%) [make test, top_shares_%s_%s]",
-            c, mode_name, bytes, ticks, wanted,
-            bytes - wanted, bound, 100.0 * bytes / (port_bytes_per_tick * real'(ticks)),
+            c, mode_name, bytes, ticks, wanted, bytes - wanted, bound,
+            100.0 * bytes / (port_bytes_per_tick * real'(ticks)),
             100.0 * idle / port_bytes_per_tick, mode_name, build);
         check(bytes - wanted <= bound && wanted - bytes <= bound, $sformatf(
               "CBS class %0d sent %0.0f wire bytes, model expects %0.0f within %0.0f",
-              c, bytes, wanted, bound));
+              c,
+              bytes,
+              wanted,
+              bound
+              ));
       end else begin
         real slack = 2.0 * real'(quantum + share_wire(c, mode));
         real low = (bytes - slack) / real'(quantum);
@@ -296,15 +302,20 @@
       end
     end
     begin
-      real model_share = cht_dpi_expected_share(sb.model, SHARE_PORT, 1, 4'hF, ticks_per_byte) /
-          (cht_dpi_expected_share(sb.model, SHARE_PORT, 0, 4'hF, ticks_per_byte) +
-           cht_dpi_expected_share(sb.model, SHARE_PORT, 1, 4'hF, ticks_per_byte));
+      real model_share = cht_dpi_expected_share(
+          sb.model, SHARE_PORT, 1, 4'hF, ticks_per_byte
+      ) / (cht_dpi_expected_share(
+          sb.model, SHARE_PORT, 0, 4'hF, ticks_per_byte
+      ) + cht_dpi_expected_share(
+          sb.model, SHARE_PORT, 1, 4'hF, ticks_per_byte
+      ));
       $display(
           "MEASURED DRR classes 1 and 0 (quanta 3000 and 1000): %0.0f and %0.0f wire bytes, class 1 share %0.3f, model %0.3f, rounds %0.1f to %0.1f [make test, top_shares_%s_%s]",
           drr_bytes[1], drr_bytes[0], drr_bytes[1] / (drr_bytes[0] + drr_bytes[1]), model_share,
           drr_low, drr_high, mode_name, build);
       check(drr_low <= drr_high, $sformatf(
-            "DRR bytes %0.0f and %0.0f fit no common number of rounds", drr_bytes[1], drr_bytes[0]));
+            "DRR bytes %0.0f and %0.0f fit no common number of rounds", drr_bytes[1], drr_bytes[0]
+            ));
       check(drr_bytes[0] > 0 && drr_bytes[1] > 0, "a DRR class sent nothing in the window");
     end
     finish_test(4_000_000);
@@ -324,7 +335,7 @@
   localparam int GATE_LEAD_NS = 400;
   localparam int GATE_CYCLE_NS = 12_000;
 
-  int unsigned     gate_pcp[4] = '{0, 2, 4, 6};
+  int unsigned     gate_pcp         [        4]  = '{0, 2, 4, 6};
   longint unsigned gate_base_a;
   longint unsigned class3_first_sync[MAX_PORTS];
   bit              class3_watch;
@@ -334,9 +345,9 @@
       @(posedge vif.clk);
       if (class3_watch)
         for (int p = 0; p < GATE_PORTS; p++)
-          if (vif.dequeue_valid && vif.dequeue_ready && 32'(vif.dequeue.port) == p &&
+        if (vif.dequeue_valid && vif.dequeue_ready && 32'(vif.dequeue.port) == p &&
               vif.dequeue.traffic_class == 3 && class3_first_sync[p] == 0)
-            class3_first_sync[p] = vif.sync_time;
+          class3_first_sync[p] = vif.sync_time;
     end
   endtask
 
@@ -367,8 +378,9 @@
   task queue_gate_traffic(int unsigned count, bit with_class3);
     for (int i = 0; i < count; i++) begin
       int unsigned c = with_class3 ? $urandom_range(3) : $urandom_range(2);
-      frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, $urandom_range(P - 1),
-                                     $urandom_range(GATE_PORTS - 1));
+      frame_spec_t spec = spec_route(
+          ROUTE_BEST_EFFORT, $urandom_range(P - 1), $urandom_range(GATE_PORTS - 1)
+      );
       spec.pcp        = gate_pcp[c];
       spec.length_max = $urandom_range(3) == 0 ? 1514 : 400;
       spec.length_min = spec.length_max == 1514 ? 1000 : MIN_FRAME;
@@ -379,7 +391,7 @@
 
   task test_gates();
     longint unsigned switch_early[MAX_PORTS];
-    longint unsigned switch_late[MAX_PORTS];
+    longint unsigned switch_late [MAX_PORTS];
     longint unsigned swap_sync;
     int unsigned     status;
 
@@ -391,23 +403,26 @@
     fork
       class3_monitor();
     join_none
-    queue_gate_traffic(P == 16 ? 2400 : 800, 0);
-    while (send_queue.size() > (P == 16 ? 1200 : 400)) @(posedge vif.clk);
+    queue_gate_traffic(P == 16 ? 1600 : 500, 0);
+    while (send_queue.size() != 0) @(posedge vif.clk);
 
-    // Class 3 frames wait through list A
+    // Class 3 frames are taken while list A runs and wait for list B
     while (vif.sync_time < gate_base_a + 1_000) @(posedge vif.clk);
-    queue_gate_traffic(P == 16 ? 40 : 20, 1);
+    class3_watch = 1;
     for (int i = 0; i < 8; i++) begin
       frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, i % P, i % GATE_PORTS);
       spec.pcp = gate_pcp[3];
       queue_frame(make_frame(spec));
     end
-    queue_gate_traffic(P == 16 ? 1200 : 400, 0);
-    wait_cycles(4000);
+    queue_gate_traffic(P == 16 ? 400 : 150, 1);
+    while (send_queue.size() != 0 || presenting != null) @(posedge vif.clk);
+    wait_cycles(2000);
+    for (int p = 0; p < GATE_PORTS; p++)
+      check(class3_first_sync[p] == 0, $sformatf(
+            "port %0d dequeued class 3 at %0d ns, list A never opens it", p, class3_first_sync[p]));
 
     // List B into the shadow bank (the old list A bank, free again), swap
     for (int p = 0; p < GATE_PORTS; p++) program_list_b(p, vif.sync_time + 5_000);
-    class3_watch = 1;
     apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
     shadow_bank = 1 - shadow_bank;
     swap_sync   = vif.sync_time;
@@ -416,8 +431,8 @@
       switch_late[p]  = cht_dpi_new_cycle_start(sb.model, p, 1);
       $display("port %0d: swap seen at %0d ns, list B predicted from %0d to %0d ns", p, swap_sync,
                switch_early[p], switch_late[p]);
-      check(switch_early[p] > swap_sync - 1000 && switch_late[p] != 0,
-            $sformatf("model gives no new gate cycle for port %0d", p));
+      check(switch_early[p] > swap_sync - 1000 && switch_late[p] != 0, $sformatf(
+            "model gives no new gate cycle for port %0d", p));
     end
 
     // Pending until every port has started a cycle of list B
@@ -426,14 +441,16 @@
       apb_read("STATUS", 0, status);
       if (!swap_pending_now(status)) begin
         for (int p = 0; p < GATE_PORTS; p++)
-          check(seen >= switch_early[p], $sformatf(
-                "swap_pending cleared at %0d ns, before port %0d starts list B at %0d ns",
-                seen, p, switch_early[p]));
+        check(seen >= switch_early[p], $sformatf(
+              "swap_pending cleared at %0d ns, before port %0d starts list B at %0d ns",
+              seen,
+              p,
+              switch_early[p]
+              ));
         break;
       end
-      check(seen < switch_late[0] + 2_000 && seen < switch_late[GATE_PORTS-1] + 2_000,
-            $sformatf("swap_pending still set at %0d ns, list B started by %0d ns", seen,
-                      switch_late[0]));
+      check(seen < switch_late[0] + 2_000 && seen < switch_late[GATE_PORTS-1] + 2_000, $sformatf(
+            "swap_pending still set at %0d ns, list B started by %0d ns", seen, switch_late[0]));
       wait_cycles(32);
     end
 
@@ -441,14 +458,18 @@
     apb_write("TBL_SELECT", 0, TBL_GATE);
     apb_write("TBL_INDEX", 0, GATE_SCHEDULE);
     apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_READ"));
+    queue_gate_traffic(P == 16 ? 800 : 300, 1);
 
     drain(3_000_000);
     for (int p = 0; p < GATE_PORTS; p++) begin
       check(class3_first_sync[p] != 0, $sformatf("port %0d sent no class 3 frame", p));
       // The dequeue follows the gate view, which lags the engine by 4 cycles
       check(class3_first_sync[p] >= switch_early[p], $sformatf(
-            "port %0d dequeued class 3 at %0d ns, list B starts at %0d ns", p,
-            class3_first_sync[p], switch_early[p]));
+            "port %0d dequeued class 3 at %0d ns, list B starts at %0d ns",
+            p,
+            class3_first_sync[p],
+            switch_early[p]
+            ));
       $display(
           "MEASURED port %0d: first class 3 dequeue %0d ns after the earliest start of list B [make test, top_gates_%s]",
           p, class3_first_sync[p] - switch_early[p], build);
@@ -497,8 +518,8 @@
     int unsigned     status;
     int unsigned     data;
     int unsigned     irq;
-    cht_tb_frame     held[$];
-    cht_tb_frame     later[$];
+    cht_tb_frame     held            [$];
+    cht_tb_frame     later           [$];
 
     bring_up();
 
@@ -550,12 +571,14 @@
       end
     end
     check(later.size() != 0 && later.size() != held.size(), $sformatf(
-          "%0d of %0d good descriptors were held in the pipeline", held.size() - later.size(),
-          held.size()));
+          "%0d of %0d good descriptors were held in the pipeline",
+          held.size() - later.size(),
+          held.size()
+          ));
 
     apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
-    shadow_bank = 1 - shadow_bank;
-    swap_cycle  = cycle;
+    shadow_bank  = 1 - shadow_bank;
+    swap_cycle   = cycle;
     switch_early = cht_dpi_new_cycle_start(sb.model, 0, 0);
     switch_late  = cht_dpi_new_cycle_start(sb.model, 0, 1);
 
@@ -604,12 +627,17 @@
       if (!swap_pending_now(status)) begin
         check(seen >= switch_early, $sformatf(
               "swap_pending cleared at %0d ns, before port 0 starts its new list at %0d ns",
-              seen, switch_early));
+              seen,
+              switch_early
+              ));
         break;
       end
       check(seen < (switch_late > drained_sync ? switch_late : drained_sync) + 2_000, $sformatf(
             "swap_pending still set at %0d ns, the new list started by %0d ns, drained at %0d ns",
-            seen, switch_late, drained_sync));
+            seen,
+            switch_late,
+            drained_sync
+            ));
       wait_cycles(32);
     end
     apb_read("IRQ_STATUS", 0, irq);
@@ -653,7 +681,7 @@
       for (int c = 0; c < NUM_TC; c++) apb_write("CLASS_MIN", c, class_min_cfg[c]);
       apb_write("ALPHA", 0, alpha_cfg);
       for (int p = 0; p < P; p++)
-        shaper_write(p, round, ALGORITHM_DRR, 0, 0, 0, 1600 + 100 * round);
+      shaper_write(p, round, ALGORITHM_DRR, 0, 0, 0, 1600 + 100 * round);
       apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
       for (int s = 0; s < SHAPED_STREAMS; s++) begin
         stream_cfg[s].latency_class = (s + round + 1) % 4;
@@ -680,9 +708,10 @@
   longint unsigned open_base;
 
   task program_open();
-    int unsigned     ticks_per_byte = cht_tb_const(P == 16 ? "PORT_TICKS_LARGE_RESET" :
-                                                   "PORT_TICKS_SMALL_RESET");
-    int unsigned     slope = int'(0.98 * 65536.0 * 65536.0 / real'(ticks_per_byte));
+    int unsigned ticks_per_byte = cht_tb_const(
+        P == 16 ? "PORT_TICKS_LARGE_RESET" : "PORT_TICKS_SMALL_RESET"
+    );
+    int unsigned slope = int'(0.98 * 65536.0 * 65536.0 / real'(ticks_per_byte));
     open_base = vif.sync_time + 60_000;
     for (int p = 0; p < P; p++) begin
       shaper_write(p, 0, ALGORITHM_DRR, 0, 0, 0, 1600);
