@@ -49,6 +49,8 @@ printed and the test fails at `final_check`.
 | MAC frame | Frames of a port leave in read-request order, and every byte, the length and the abort flag equal the model's edit (section 11) of the bytes the packet buffer sent. The tag of a shaped frame gives t1 = t2 - delay equal to its eligibility time. The tag of an unshaped frame gives a t1 between its descriptor and its read request. |
 | APB read (optional) | Identification, configuration, shadow-bank and table-window registers equal the model, and the drop and frame-error counters lie between the events certainly and possibly counted by then |
 | End of test | Every descriptor ended in exactly one read request or one discard, and every read frame reached the MAC |
+| Gate (every MAC frame) | The frame lies, from its first to its last beat in synchronized time, inside an open window of its class in the gate timeline of its port (section 4) |
+| Statistics (end of test) | Every entry of TBL_STAT_ADMIT, TBL_STAT_SQ and TBL_STAT_TQ that the traffic touched, and index 0 and the last index of each, reads through the table window exactly what the model counted |
 
 ## 3 Outcomes left free by the specification
 
