@@ -35,13 +35,18 @@ class cht_tb_tests extends cht_tb_env;
 
   function stream_cfg_t stream_plain(bit shaped, int unsigned latency_class);
     stream_cfg_t entry;
-    entry.enable        = 1;
-    entry.pcp_check     = 0;
-    entry.pcp           = 0;
-    entry.max_sdu       = 1522;
-    entry.shaped        = shaped;
-    entry.latency_class = latency_class;
-    entry.share         = 0;
+    entry.enable          = 1;
+    entry.pcp_check       = 0;
+    entry.pcp             = 0;
+    entry.max_sdu         = 1522;
+    entry.shaped          = shaped;
+    entry.latency_class   = latency_class;
+    entry.share           = 0;
+    entry.regulator_valid = 0;
+    entry.regulator       = 0;
+    entry.damp            = 0;
+    entry.meter_valid     = 0;
+    entry.meter           = 0;
     return entry;
   endfunction
 
@@ -134,13 +139,13 @@ class cht_tb_tests extends cht_tb_env;
                 entry.pcp_check,
                 entry.pcp,
                 entry.max_sdu,
-                0,
-                0,
-                0,
-                0,
+                entry.meter_valid,
+                entry.meter,
+                entry.regulator_valid,
+                entry.regulator,
                 entry.shaped,
                 entry.latency_class,
-                0,
+                entry.damp,
                 entry.share
                 ));
     apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
@@ -157,13 +162,13 @@ class cht_tb_tests extends cht_tb_env;
           entry.pcp_check,
           entry.pcp,
           entry.max_sdu,
-          0,
-          0,
-          0,
-          0,
+          entry.meter_valid,
+          entry.meter,
+          entry.regulator_valid,
+          entry.regulator,
           entry.shaped,
           entry.latency_class,
-          0,
+          entry.damp,
           entry.share
       ) : 0;
       apb_read("TBL_DATA", word, data);
@@ -175,7 +180,7 @@ class cht_tb_tests extends cht_tb_env;
   // Streams and thresholds go to the shadow bank, then one swap makes them
   // active. Port registers are not banked and are written directly.
   task commit_config();
-    int unsigned data;
+    longint unsigned swap_cycles;
     apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
     foreach (stream_cfg[index]) write_stream(index, stream_cfg[index]);
     if (thresholds_changed) begin
@@ -187,11 +192,12 @@ class cht_tb_tests extends cht_tb_env;
       read_back_stream(index, stream_cfg[index]);
       break;
     end
-    apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
-    shadow_bank = 1 - shadow_bank;
-    apb_read("STATUS", 0, data);
-    check(((data & cht_tb_const("STATUS_ACTIVE_BANK")) != 0) == (shadow_bank == 0), $sformatf(
-          "STATUS 0x%08h after swap, shadow bank %0d", data, shadow_bank));
+    commit_tables();
+    swap_banks(swap_cycles);
+  endtask
+
+  // Further banked tables of a test, written to the shadow bank before the swap
+  virtual task commit_tables();
   endtask
 
   task set_edit_mode(int unsigned port, int unsigned mode);
@@ -207,7 +213,9 @@ class cht_tb_tests extends cht_tb_env;
     tag_ethertype = lib.tag_ethertype;
     apb_write("IRQ_ENABLE", 0, cht_tb_const("IRQ_ALL"));
     if (stream_cfg.size() == 0) default_streams();
+    select_program();
     commit_config();
+    select_settle();
   endtask
 
   // ===========================================================================
@@ -310,6 +318,7 @@ class cht_tb_tests extends cht_tb_env;
   // Counters and free count against the testbench's own tally since reset
   task check_counters();
     int unsigned data;
+    check_statistics();
     apb_expect("FREE_COUNT", 0, cfg.descriptors);
     for (int r = 1; r < NUM_DROP_REASONS; r++) begin
       apb_read("DROP_COUNT", r, data);
@@ -915,6 +924,8 @@ class cht_tb_tests extends cht_tb_env;
   // Descriptors are offered on a fixed schedule at the line rate of all
   // ports together, round robin over egress ports in random order.
 
+  string throughput_name = "top_throughput";
+
   task test_throughput();
     int unsigned     rounds = 1000;
     real             interval;
@@ -967,9 +978,9 @@ class cht_tb_tests extends cht_tb_env;
     releases = release_count - releases;
     drain(400_000);
     $display(
-        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, top_throughput_%s]",
+        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, %s_%s]",
         P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst, releases,
-        discarded_count, build);
+        discarded_count, throughput_name, build);
     check(discarded_count == 0, $sformatf(
           "%0d conforming frames dropped at line rate", discarded_count));
     // A descriptor that waits more than 64 cycles past its slot in the
@@ -1003,8 +1014,8 @@ class cht_tb_tests extends cht_tb_env;
     last_release   = cycle;
     release_cycles = real'(last_release - first_release) / real'(burst - 1);
     $display(
-        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, top_throughput_%s]",
-        burst, enqueue_cycles, release_cycles, build);
+        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, %s_%s]",
+        burst, enqueue_cycles, release_cycles, throughput_name, build);
     check(enqueue_cycles <= 2.0, $sformatf("%.3f cycles per enqueue", enqueue_cycles));
     check(release_cycles <= 2.0, $sformatf("%.3f cycles per release", release_cycles));
     finish_test(600_000);
@@ -1761,6 +1772,8 @@ class cht_tb_tests extends cht_tb_env;
     report_traffic();
   endtask
 
+  `include "cht_tb_tests_select.svh"
+
   task run_test();
     case (test_name)
       "smoke":             test_smoke();
@@ -1782,6 +1795,12 @@ class cht_tb_tests extends cht_tb_env;
       "same_stream":       test_same_stream();
       "largest_frame":     test_largest_frame();
       "port_stall":        test_port_stall();
+
+      "shares":            test_shares();
+      "gates":             test_gates();
+      "swap_stall":        test_swap_stall();
+      "swap_traffic":      test_swap_traffic();
+      "throughput_shaped": test_throughput_shaped();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -111,6 +111,120 @@ module tb_model_selftest;
     output int shaped
   );
 
+  import "DPI-C" function int unsigned cht_dpi_duration(
+    int unsigned bytes,
+    int unsigned ticks_per_byte
+  );
+  import "DPI-C" function int unsigned cht_dpi_regulate(
+    int unsigned t5,
+    int unsigned length,
+    bit regulated,
+    int unsigned ticks_per_byte,
+    int unsigned burst,
+    int unsigned residence,
+    bit damped,
+    bit tag_present,
+    int unsigned tag_delay,
+    int unsigned link_delay,
+    int unsigned t3,
+    int unsigned delta,
+    inout int unsigned bet,
+    inout int unsigned ge,
+    output int unsigned eligibility,
+    output int late
+  );
+  import "DPI-C" function int unsigned cht_dpi_eligibility(
+    chandle model,
+    int unsigned handle,
+    output int known
+  );
+  import "DPI-C" function int unsigned cht_dpi_regulator_state(
+    chandle model,
+    int group,
+    int unsigned index,
+    output int known
+  );
+
+  // Selection, gates and statistics
+  import "DPI-C" function real cht_dpi_cbs_credit_after(
+    real credit,
+    real idle,
+    real waiting,
+    real sending
+  );
+  import "DPI-C" function real cht_dpi_port_run(
+    input int unsigned kind[],
+    input int unsigned idle[],
+    input int unsigned quantum[],
+    input int unsigned wire_length[],
+    int unsigned backlogged,
+    real horizon,
+    int unsigned traffic_class
+  );
+
+  function automatic void port_run(int unsigned kind[8], int unsigned idle[8],
+                                   int unsigned quantum[8], int unsigned wire_length[8],
+                                   int unsigned backlogged, real horizon, output real bytes[8]);
+    for (int c = 0; c < 8; c++)
+    bytes[c] = cht_dpi_port_run(kind, idle, quantum, wire_length, backlogged, horizon, c);
+  endfunction
+  import "DPI-C" function int unsigned cht_dpi_gate_mask_at(
+    input int unsigned masks[],
+    input longint unsigned intervals[],
+    int unsigned count,
+    longint unsigned base,
+    longint unsigned cycle,
+    longint unsigned time_ns,
+    output longint unsigned next_change
+  );
+  import "DPI-C" function int cht_dpi_gate_span_open(
+    input int unsigned masks[],
+    input longint unsigned intervals[],
+    int unsigned count,
+    longint unsigned base,
+    longint unsigned cycle,
+    int unsigned traffic_class,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function void cht_dpi_select_clock(
+    chandle model,
+    longint unsigned cycle,
+    longint unsigned sync_time
+  );
+  import "DPI-C" function void cht_dpi_select_mac_frame(
+    chandle model,
+    int unsigned port,
+    int unsigned traffic_class,
+    int unsigned length
+  );
+  import "DPI-C" function int cht_dpi_gate_frame(
+    chandle model,
+    int unsigned port,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function string cht_dpi_gate_text();
+  import "DPI-C" function longint unsigned cht_dpi_new_cycle_start(
+    chandle model,
+    int unsigned port,
+    int late
+  );
+  import "DPI-C" function real cht_dpi_expected_share(
+    chandle model,
+    int unsigned port,
+    int unsigned traffic_class,
+    int unsigned backlogged,
+    int unsigned ticks_per_byte
+  );
+  import "DPI-C" function int unsigned cht_dpi_stats_expect(
+    chandle model,
+    int unsigned table_id,
+    int unsigned index,
+    int unsigned word,
+    output int known
+  );
+
   // ===========================================================================
   // Register addresses and values
   // ===========================================================================
@@ -745,6 +859,419 @@ module tb_model_selftest;
   endtask
 
   // ===========================================================================
+  // Regulators and dampers (section 6)
+  // ===========================================================================
+
+  localparam int unsigned TBL_DATA2 = 32'h0090;
+  localparam int unsigned NONCONFORMING = 7;
+  localparam int unsigned RESIDENCE = 8;
+  localparam int unsigned FULL = 32'd10000 - 32'h4000_0000;
+
+  typedef struct {
+    int unsigned reason;
+    int unsigned eligibility;
+    int unsigned bet;
+    int unsigned ge;
+    int          late;
+  } regulate_result_t;
+
+  function automatic regulate_result_t regulate(int unsigned t5, int unsigned length, bit regulated,
+                                                int unsigned burst, int unsigned residence,
+                                                bit damped, int unsigned tag_delay,
+                                                int unsigned bet, int unsigned ge);
+    regulate_result_t result;
+    result.bet = bet;
+    result.ge = ge;
+    result.reason = cht_dpi_regulate(
+        t5,
+        length,
+        regulated,
+        32'h1_0000,
+        burst,
+        residence,
+        damped,
+        1,
+        tag_delay,
+        50,
+        t5 - 100,
+        1000,
+        result.bet,
+        result.ge,
+        result.eligibility,
+        result.late
+    );
+    return result;
+  endfunction
+
+  function automatic void expect_regulate(regulate_result_t seen, int unsigned reason,
+                                          int unsigned eligibility, int unsigned bet,
+                                          int unsigned ge, string name);
+    check(
+        seen.reason == reason && (reason != 0 || seen.eligibility == eligibility) &&
+          seen.bet == bet && seen.ge == ge,
+        $sformatf(
+        "%s: reason %0d eligibility %0d BET %0d GE %0d, expected %0d %0d %0d %0d",
+        name,
+        seen.reason,
+        seen.eligibility,
+        seen.bet,
+        seen.ge,
+        reason,
+        eligibility,
+        bet,
+        ge
+        ));
+  endfunction
+
+  function automatic void regulator_write(chandle model, int unsigned index, int unsigned rate,
+                                          int unsigned burst, int unsigned residence);
+    cht_dpi_apb_write(model, TBL_SELECT, 1, 0);
+    cht_dpi_apb_write(model, TBL_INDEX, index, 0);
+    cht_dpi_apb_write(model, TBL_DATA0, rate, 0);
+    cht_dpi_apb_write(model, TBL_DATA1, burst, 0);
+    cht_dpi_apb_write(model, TBL_DATA2, residence, 0);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, 0);
+  endfunction
+
+  function automatic void damper_write(chandle model, int unsigned index, int unsigned value);
+    cht_dpi_apb_write(model, TBL_SELECT, 6, 0);
+    cht_dpi_apb_write(model, TBL_INDEX, index, 0);
+    cht_dpi_apb_write(model, TBL_DATA0, value, 0);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, 0);
+  endfunction
+
+  function automatic void send_length(chandle model, int unsigned handle, int unsigned length,
+                                      longint unsigned cycle, int unsigned now);
+    make_frame(length, handle);
+    cht_dpi_read_request(model, 2, handle, length, cycle, now);
+    cht_dpi_frame_data(model, 2, handle, frame_in, length, 0);
+    cht_dpi_mac_frame(model, 2, frame_in, length, 0, now + 20, cycle + 30);
+  endfunction
+
+  function automatic void expect_eligibility(chandle model, int unsigned handle,
+                                             int unsigned wanted, string name);
+    int          known;
+    int unsigned value = cht_dpi_eligibility(model, handle, known);
+    check(known != 0 && value == wanted, $sformatf(
+          "%s: handle %0d eligibility %0d, expected %0d", name, handle, value, wanted));
+  endfunction
+
+  // Stream 7: shaped, class 0, regulator 3 at 1 tick per byte, burst 1,000
+  // bytes, residence 800 ticks. Stream 8: shaped, class 1, damped, no
+  // regulator, delta 1,000 on port 2 class 1, link delay 50 on port 1.
+  function automatic chandle regulator_setup();
+    chandle model = cht_dpi_create(1);
+    stream_write(model, 7, 32'h801C_0000, 32'h202F_9000);
+    stream_write(model, 8, 32'h0005_8000, 32'h202F_9000);
+    regulator_write(model, 3, 32'h1_0000, 1000, 800);
+    damper_write(model, 4 * 2 + 1, 1000);
+    damper_write(model, 64 + 1, 50);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+    return model;
+  endfunction
+
+  task automatic test_regulator();
+    regulate_result_t result;
+    chandle           model;
+    int               known;
+
+    // Durations round up to whole ticks
+    check(cht_dpi_duration(64, 32'h624E) == 25, "64 bytes at 0.384 ticks per byte is 25 ticks");
+    check(cht_dpi_duration(1000, 32'h1_8000) == 1500, "1,000 bytes at 1.5 is 1,500 ticks");
+    check(cht_dpi_duration(1, 1) == 1, "one byte at the smallest rate is one tick");
+    check(cht_dpi_duration(0, 32'hFF_FFFF) == 0, "zero bytes take no time");
+
+    // A full bucket of 1,000 bytes passes two 500-byte frames at once, and
+    // the third waits 500 ticks. A fourth exceeds 800 ticks of residence.
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, FULL, FULL);
+    expect_regulate(result, 0, 10000, 9500, 10000, "first frame of a full bucket");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, 0, 10000, 10000, 10000, "second frame empties the bucket");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, 0, 10500, 10500, 10500, "third frame waits for its length");
+    result = regulate(10000, 500, 1, 1000, 800, 0, 0, result.bet, result.ge);
+    expect_regulate(result, RESIDENCE, 0, 10500, 10500, "fourth frame beyond residence");
+
+    // Group eligibility alone holds an unregulated frame behind its queue
+    result = regulate(10000, 64, 0, 0, 0, 0, 0, 0, 10700);
+    expect_regulate(result, 0, 10700, 0, 10700, "unregulated frame takes the group time");
+
+    // Damper: A = 300 + 50 + 100 = 450 against delta 1,000
+    result = regulate(10000, 500, 0, 0, 0, 1, 300, 0, FULL);
+    expect_regulate(result, 0, 10550, 0, 10550, "damped frame held to t1 + delta");
+    check(!result.late, "tag 300 is not late");
+    begin
+      int unsigned tags [5] = '{0, 849, 850, 32'h8000_0001, 32'hFFFF_FFFF};
+      int unsigned times[5] = '{10850, 10001, 10000, 10000, 10000};
+      foreach (tags[i]) begin
+        result = regulate(10000, 500, 0, 0, 0, 1, tags[i], 0, FULL);
+        expect_regulate(result, 0, times[i], 0, times[i], $sformatf("tag %0d", tags[i]));
+        check(result.late == (i >= 2), $sformatf("tag %0d late flag %0d", tags[i], result.late));
+      end
+    end
+
+    // Nonconforming: a late damped frame whose SET is 500 ticks ahead, and
+    // the 2-tick allowance around t7 = 10550
+    result = regulate(10000, 500, 1, 500, 5000, 1, 32'hFFFF_FFFF, 10000, 9000);
+    expect_regulate(result, NONCONFORMING, 0, 10000, 9000, "late frame ahead of its bucket");
+    check(result.late != 0, "the discarded frame still reports its late tag");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10000, 9000);
+    expect_regulate(result, 0, 10550, 10550, 10550, "SET before t7");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10052, 9000);
+    expect_regulate(result, 0, 10552, 10552, 10552, "SET at t7 + 2");
+    result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10053, 9000);
+    expect_regulate(result, NONCONFORMING, 0, 10053, 9000, "SET at t7 + 3");
+
+    // Through the scoreboard model: eligibility 10000, 10000, 10500, then a
+    // residence discard that leaves the bucket alone, so a 100-byte frame
+    // is eligible at 10600. Stream 8 is damped to 10550.
+    for (int planted = 0; planted < 5; planted++) begin
+      model = regulator_setup();
+      for (int unsigned i = 0; i < 4; i++)
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 500, 9900, 10000, 40 + i, 0, 0, 100 + 2 * i, 10000);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 100, 9900, 10000, 44, 0, 0, 108, 10000);
+      cht_dpi_descriptor(model, 1, 8, 1, 2, 0, 100, 9900, 10000, 45, 1, 300, 110, 10000);
+      if (planted == 0) begin
+        expect_eligibility(model, 40, 10000, "regulated frame 1");
+        expect_eligibility(model, 41, 10000, "regulated frame 2");
+        expect_eligibility(model, 42, 10500, "regulated frame 3");
+        expect_eligibility(model, 44, 10600, "frame after a residence discard");
+        expect_eligibility(model, 45, 10550, "damped frame");
+      end
+      cht_dpi_discard(model, 43, 1, 7, planted == 3 ? NONCONFORMING : RESIDENCE, 120);
+      send_length(model, 40, 500, 200, 10000);
+      send_length(model, 41, 500, 210, 10000);
+      send_length(model, 42, 500, 300, planted == 1 ? 10499 : 10500);
+      if (planted == 2) cht_dpi_discard(model, 44, 1, 7, RESIDENCE, 310);
+      else send_length(model, 44, 100, 400, 10600);
+      send_length(model, 45, 100, 450, planted == 4 ? 10549 : 10550);
+      if (planted == 0) begin
+        check(cht_dpi_regulator_state(model, 0, 3, known) == 10600 && known != 0,
+              "BET of regulator 3 after the residence discard");
+        check(cht_dpi_regulator_state(model, 1, (2 * 16 + 1) * 4, known) == 10600 && known != 0,
+              "GE of the regulated queue");
+        check(cht_dpi_regulator_state(model, 1, (2 * 16 + 1) * 4 + 1, known) == 10550,
+              "GE of the damped queue");
+      end
+      case (planted)
+        0: expect_clean(model, "regulated and damped frames at their eligibility");
+        1: expect_caught(model, "regulated frame read one tick early");
+        2: expect_caught(model, "frame behind a residence discard discarded");
+        3: expect_caught(model, "residence discard reported as nonconforming");
+        4: expect_caught(model, "damped frame read one tick early");
+        default: ;
+      endcase
+    end
+
+    // A time load expires the bucket, so the next frame finds it full
+    for (int planted = 0; planted < 2; planted++) begin
+      model = regulator_setup();
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 1000, 9900, 10000, 50, 0, 0, 100, 10000);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 600, 9900, 10000, 51, 0, 0, 102, 10000);
+      send_length(model, 50, 1000, 200, 10000);
+      send_length(model, 51, 600, 300, 10600);
+      if (planted == 0) cht_dpi_apb_write(model, COMMAND, 1, 400);
+      cht_dpi_descriptor(model, 1, 7, 1, 2, 0, 600, 32'hFFFF_FF00, 32'hFFFF_FF10, 52, 0, 0, 500,
+                         32'hFFFF_FF10);
+      send_length(model, 52, 600, 600, 32'hFFFF_FF10);
+      if (planted) expect_caught(model, "stale bucket after a time load");
+      else expect_clean(model, "bucket full after a time load");
+    end
+  endtask
+
+  // ===========================================================================
+  // Shapers, round robin and gates
+  // ===========================================================================
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  task automatic test_select_algorithms();
+    int unsigned     kind       [8];
+    int unsigned     idle       [8];
+    int unsigned     quantum    [8];
+    int unsigned     wire_length[8];
+    real             bytes      [8];
+    int unsigned     masks      [2] = '{8'h01, 8'hFE};
+    longint unsigned intervals  [2] = '{300, 700};
+    longint unsigned next;
+
+    // Half slope, 100 bytes sent from 0 credit, then 100 bytes of waiting
+    check(cht_dpi_cbs_credit_after(0.0, 0.5, 0.0, 100.0) == -50.0, "CBS credit after a frame");
+    check(cht_dpi_cbs_credit_after(-50.0, 0.5, 100.0, 0.0) == 0.0, "CBS credit after waiting");
+
+    // CBS class 3 at a quarter of the port over a strict class 0, 84-byte
+    // wire lengths: each frame leaves -63, which takes three class 0 frames
+    // to recover, so class 3 has exactly one frame in four
+    foreach (kind[c]) begin
+      kind[c]    = 0;
+      idle[c]    = 0;
+      quantum[c] = 0;
+      wire_length[c]    = 84;
+    end
+    kind[3] = 1;
+    idle[3] = 250_000;
+    port_run(kind, idle, quantum, wire_length, 8'h09, 84.0 * 4000.0, bytes);
+    check(bytes[3] == 84.0 * 1000.0 && bytes[0] == 84.0 * 3000.0, $sformatf(
+          "CBS quarter slope: class 3 %0.0f, class 0 %0.0f bytes", bytes[3], bytes[0]));
+
+    // DRR quanta 3000 and 1000 with 100-byte frames: class 0 goes first
+    // without a visit, then rounds of 30 and 10 frames after the first
+    kind[3] = 0;
+    idle[3] = 0;
+    kind[0] = 2;
+    kind[1] = 2;
+    quantum[0] = 1000;
+    quantum[1] = 3000;
+    wire_length[0] = 100;
+    wire_length[1] = 100;
+    port_run(kind, idle, quantum, wire_length, 8'h03, 100.0 * (1 + 31 + 10 + 40 * 50), bytes);
+    check(bytes[1] == 100.0 * (31 + 30 * 50) && bytes[0] == 100.0 * (1 + 10 * 51), $sformatf(
+          "DRR 3 to 1: class 1 %0.0f, class 0 %0.0f bytes", bytes[1], bytes[0]));
+
+    // Fluid shares: CBS 20 % and 10 %, DRR 3 to 1 of the remaining 70 %
+    kind[3] = 1;
+    idle[3] = 200_000;
+    kind[2] = 1;
+    idle[2] = 100_000;
+    port_run(kind, idle, quantum, wire_length, 8'h0F, 0.0, bytes);
+    check(magnitude(bytes[3] - 0.2) < 1e-9 && magnitude(bytes[2] - 0.1) < 1e-9 && magnitude(
+          bytes[1] - 0.525) < 1e-9 && magnitude(bytes[0] - 0.175) < 1e-9, $sformatf(
+          "fluid shares %0.3f %0.3f %0.3f %0.3f", bytes[3], bytes[2], bytes[1], bytes[0]));
+
+    // Gate list from 1000 ns: class 0 for 300 ns, the others for 700 ns
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 500, next) == 8'hFF && next == 1000,
+          "gates open before the base");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 1299, next
+          ) == 8'h01 && next == 1300, "entry 0 at its last nanosecond");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 1300, next
+          ) == 8'hFE && next == 2000, "entry 1 at its first nanosecond");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1000, 2000, next) == 8'h01,
+          "entry 0 of the second cycle");
+    check(cht_dpi_gate_mask_at(masks, intervals, 2, 1000, 1500, 2200, next
+          ) == 8'hFE && next == 2500, "last entry runs to the end of a longer cycle");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 0, 1100, 1299) == 1,
+          "class 0 frame inside its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 0, 1100, 1300) == 0,
+          "class 0 frame one nanosecond past its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 1, 1300, 1999) == 1,
+          "class 1 frame inside its window");
+    check(cht_dpi_gate_span_open(masks, intervals, 2, 1000, 1000, 1, 1300, 2000) == 0,
+          "class 1 frame into the next cycle");
+  endtask
+
+  // Writes one 128-bit table entry through the window of the model
+  function automatic void table_write(chandle model, int unsigned table_id, int unsigned index,
+                                      int unsigned word0, int unsigned word1, int unsigned word2,
+                                      int unsigned word3, longint unsigned cycle);
+    cht_dpi_apb_write(model, TBL_SELECT, table_id, cycle);
+    cht_dpi_apb_write(model, TBL_INDEX, index, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0, word0, cycle);
+    cht_dpi_apb_write(model, TBL_DATA1, word1, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0 + 8, word2, cycle);
+    cht_dpi_apb_write(model, TBL_DATA0 + 12, word3, cycle);
+    cht_dpi_apb_write(model, TBL_COMMAND, 1, cycle);
+  endfunction
+
+  task automatic test_select_tables();
+    chandle model = cht_dpi_create(1);
+    int     verdict;
+
+    // 2.083 ns per cycle from cycle 1000 at 1,000,000 ns
+    cht_dpi_select_clock(model, 1000, 1_000_000);
+    cht_dpi_select_clock(model, 101_000, 1_208_300);
+
+    // Port 0 list A from 1,100,000 ns: class 0 for 3000 ns, class 1 for
+    // 2000 ns, cycle 5000 ns
+    table_write(model, 4, 0, 8'h01, 3000, 0, 0, 2000);
+    table_write(model, 4, 1, 8'h02, 2000, 0, 0, 2000);
+    table_write(model, 4, 16, 1_100_000, 0, 5000, 32'h11, 2000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 2000);
+
+    // Idle slope 0.5 bytes per tick at 0.384 ticks per byte is 19.2 % of
+    // the port
+    table_write(model, 7, 3, 1, 32'h0000_8000, 600, 0, 2000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 3000);
+    check(magnitude(cht_dpi_expected_share(model, 0, 3, 8'h09, 32'h624E) - 0.5 * 25166.0 / 65536.0
+          ) < 1e-9, "CBS share from the shaper table");
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 4000);
+
+    // A frame 10 us after the start runs in entry 0, one that crosses its
+    // end is caught, and class 1 fits entry 1
+    cht_dpi_select_mac_frame(model, 0, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_110_000, 1_111_000);
+    check(verdict == 0, $sformatf(
+          "class 0 frame in its window: %0d %s", verdict, cht_dpi_gate_text()));
+    cht_dpi_select_mac_frame(model, 0, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_112_500, 1_113_100);
+    check(verdict == 1, "planted fault: class 0 frame past its window not reported");
+    cht_dpi_select_mac_frame(model, 0, 1, 64);
+    verdict = cht_dpi_gate_frame(model, 0, 1_113_000, 1_114_999);
+    check(verdict == 0, $sformatf(
+          "class 1 frame in its window: %0d %s", verdict, cht_dpi_gate_text()));
+
+    // List B in the shadow bank, swapped at cycle 100,000 (1,206,217 ns,
+    // at the earliest 64 cycles before). The cycle of list A from 1,205,000
+    // enters its last entry at 1,208,000, after the swap, so list B starts
+    // at 1,210,000 in both cases.
+    table_write(model, 4, 0, 8'h04, 4000, 0, 0, 90_000);
+    table_write(model, 4, 16, 0, 0, 4000, 32'h10, 90_000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 100_000);
+    check(cht_dpi_new_cycle_start(model, 0, 0) == 1_210_000 && cht_dpi_new_cycle_start(model, 0, 1
+          ) == 1_210_000, $sformatf(
+          "list B starts at %0d to %0d ns, expected 1,210,000",
+          cht_dpi_new_cycle_start(
+              model, 0, 0
+          ),
+          cht_dpi_new_cycle_start(
+              model, 0, 1
+          )
+          ));
+    cht_dpi_select_mac_frame(model, 0, 1, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_208_000, 1_209_000) == 0,
+          "class 1 in the last entry of list A before the change");
+    cht_dpi_select_mac_frame(model, 0, 2, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_210_100, 1_211_000) == 0, "class 2 in list B");
+    cht_dpi_select_mac_frame(model, 0, 2, 64);
+    check(cht_dpi_gate_frame(model, 0, 1_209_000, 1_209_500) == 1,
+          "planted fault: class 2 before list B starts not reported");
+    cht_dpi_destroy(model);
+  endtask
+
+  // Three frames of stream 5 read and two refused, as in test_share. Stream
+  // 5 is shaped from port 1 to port 2 in latency class 0, so shaper queue
+  // (2 * 16 + 1) * 4 = 132 and transmission queue 2 * 8 + 7 = 23.
+  task automatic test_select_statistics();
+    chandle model = share_setup();
+    int known;
+    int unsigned words[3][4] = '{'{3, 300, 0, 32'h20}, '{3, 3, 0, 0}, '{3, 300, 0, 0}};
+    int unsigned tables[3] = '{8, 9, 10};
+    int unsigned indexes[3] = '{5, 132, 23};
+
+    for (int unsigned i = 0; i < 5; i++)
+      cht_dpi_descriptor(model, 1, 5, 1, 2, 6, 100, 0, 5000, 16 + i, 0, 0, 100 + 2 * i, 100);
+    cht_dpi_discard(model, 19, 1, 5, SHARE, 120);
+    cht_dpi_discard(model, 20, 1, 5, SHARE, 122);
+    for (int unsigned i = 0; i < 3; i++) read_and_send(model, 16 + i, 2, 6000 + 10 * i, 5100);
+    foreach (tables[t])
+      for (int w = 0; w < 4; w++)
+        check(cht_dpi_stats_expect(model, tables[t], indexes[t], w, known
+              ) == words[t][w] && known == 1, $sformatf(
+              "statistics table %0d entry %0d word %0d: 0x%08h, expected 0x%08h",
+              tables[t],
+              indexes[t],
+              w,
+              cht_dpi_stats_expect(
+                  model, tables[t], indexes[t], w, known
+              ),
+              words[t][w]
+              ));
+    check(cht_dpi_stats_expect(model, 8, 6, 0, known) == 0, "untouched stream counts nothing");
+    expect_clean(model, "statistics");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -760,6 +1287,10 @@ module tb_model_selftest;
     test_order();
     test_priority();
     test_registers();
+    test_regulator();
+    test_select_algorithms();
+    test_select_tables();
+    test_select_statistics();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
       $fatal(1, "model self-test failed");

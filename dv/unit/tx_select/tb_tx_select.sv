@@ -26,22 +26,32 @@ module tb_tx_select;
   logic                           dequeue_ready;
   cht_dequeue_t                   dequeue;
   logic         [ PORTS-1:0][3:0] mac_bytes;
+  logic         [SYNC_W-1:0]      sync_time;
+  logic                           sync_time_valid;
+  cht_tbl_req_t                   tbl_req;
+  cht_tbl_rsp_t                   tbl_rsp;
+  logic         [ PORTS-1:0]      gate_bank;
 
   cht_tx_select #(
       .CFG(CFG)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .csr          (csr),
-      .now          (now),
-      .tq_nonempty  (tq_nonempty),
-      .tq_head      (tq_head),
-      .dequeue_valid(dequeue_valid),
-      .dequeue_ready(dequeue_ready),
-      .dequeue      (dequeue),
-      .mac_bytes    (mac_bytes),
-      .port_allow   ('1)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .csr            (csr),
+      .now            (now),
+      .tq_nonempty    (tq_nonempty),
+      .tq_head        (tq_head),
+      .dequeue_valid  (dequeue_valid),
+      .dequeue_ready  (dequeue_ready),
+      .dequeue        (dequeue),
+      .mac_bytes      (mac_bytes),
+      .port_allow     ('1),
+      .sync_time      (sync_time),
+      .sync_time_valid(sync_time_valid),
+      .tbl_req        (tbl_req),
+      .tbl_rsp        (tbl_rsp),
+      .gate_bank      (gate_bank)
   );
 
   initial clk = 1'b0;
@@ -453,13 +463,16 @@ module tb_tx_select;
     for (int queue = 0; queue < NUM_TQ; queue++) hide_until[queue] = 0;
 
     // Local time starts close to the wrap
-    rst_n         = 1'b0;
-    enable        = 1'b0;
-    now           = 32'hFFFF_F000;
-    tq_nonempty   = '0;
-    tq_head       = '0;
-    dequeue_ready = 1'b1;
-    mac_bytes     = '0;
+    rst_n           = 1'b0;
+    enable          = 1'b0;
+    now             = 32'hFFFF_F000;
+    tq_nonempty     = '0;
+    tq_head         = '0;
+    dequeue_ready   = 1'b1;
+    mac_bytes       = '0;
+    sync_time       = 64'd1_000_000;
+    sync_time_valid = 1'b0;
+    tbl_req         = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
