@@ -672,8 +672,9 @@ at least 2 core cycles after the flip.
 
 A table operation issued before the swap keeps the bank it was issued with
 (3.7). Frames that are already queued keep the eligibility time they were
-given. Transmission selection of this release has no gate control lists, so
-every port reports the active bank and only the first condition applies.
+given. ``gate_bank`` comes from transmission selection (section 10.7). A port
+that runs no list follows the active bank one cycle later, so only ports with
+a running list can hold the swap.
 
 3.6 Table window
 ----------------

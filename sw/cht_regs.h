@@ -126,7 +126,8 @@
 #define CHT_TABLE_REG_STATE         11u
 
 /* Tables present in this build */
-#define CHT_TABLES_PRESENT          ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_OCCUPANCY) | \
+#define CHT_TABLES_PRESENT          ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_GATE) |        \
+                                     (1u << CHT_TABLE_OCCUPANCY) | (1u << CHT_TABLE_SHAPER) |   \
                                      (1u << CHT_TABLE_STAT_ADMIT) | (1u << CHT_TABLE_STAT_SQ) | \
                                      (1u << CHT_TABLE_STAT_TQ))
 
