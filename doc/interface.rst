@@ -643,8 +643,8 @@ without banks are served as usual. Software polls STATUS or waits for
 IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
 still holds the contents that were active before the swap.
 
-swap_pending is cleared in the first core cycle in which both of the
-following conditions have been met since the swap:
+swap_pending is cleared once both of the following conditions have been met
+since the swap:
 
 * Every descriptor accepted before the swap has been discarded by the
   stream filter, the meter engine or the regulator, or has been decided by
