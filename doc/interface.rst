@@ -653,8 +653,29 @@ since the swap:
   equal to active_bank for every port p).
 
 The block tracks the first condition at the boundaries of its pipeline
-stages, so the clearing can come somewhat later than the last old
-descriptor. The following bounds hold for the first condition. swap_pending
+stages (stream filter, meter engine, regulator, buffer admission). It counts
+the records held by each stage and watches the bank of every record that
+leaves a stage. The pulses it counts are listed in the following table.
+
+========================================  ====================================
+Pulse                                     Meaning
+========================================  ====================================
+Descriptor handshake                      A record enters the filter
+Enqueue output handshake of a stage       A record leaves the stage and enters
+                                          the next one, with its bank
+Discard handshake of the filter, meter    A record leaves the stage, bank not
+engine or regulator                       known
+Admission event (``admit_valid``)         A record is decided, with its bank
+========================================  ====================================
+
+A stage is clear of the old bank when a record of the new bank has left it
+or a later stage, because every stage keeps the order of its records, or
+when the stage holds no record while every earlier stage is clear. A
+discarded record never reads a table after its discard decision, so a
+discard that waits for its handshake does not hold the swap once a record
+of the new bank has passed the stage. The clearing can therefore come
+somewhat later than the last old descriptor, and the following bounds hold
+for the first condition. swap_pending
 never clears while a descriptor accepted before the swap can still read a
 banked table. Once the gate condition holds, swap_pending clears at most 6
 core cycles after either of these events:
