@@ -3586,8 +3586,8 @@ answered as usual, and the read returns 0 while the write changes nothing.
 While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
 ``rst_n`` rises the unit writes 0 into one index of every counter RAM per
 cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
-cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
-in the large build and 1,025 in the small build). The block's init_done
+cleared in cycle k + 1, and ``init_done`` rises in cycle CFG.streams + 1
+(4,097 in the large build and 1,025 in the small build). The block's init_done
 includes it. Events are not counted before ``init_done``, which the block
 guarantees by closing its ports until its own init_done. Table requests wait
 until ``init_done``. An APB reset alone leaves the counters unchanged.

@@ -383,7 +383,7 @@ module cht_stats
   assert property (@(posedge clk) disable iff (!rst_n) tbl_rsp.done |-> tbl_req.valid);
 
   a_done_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> ##[1:7] tbl_rsp.done);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> ##[1:8] tbl_rsp.done);
 
   a_job_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);

@@ -58,9 +58,14 @@ module cht_stats_lane #(
   // ===========================================================================
   // Pipeline registers
   // ===========================================================================
-  // s0 reads the RAM, s1 registers its output, s2 forwards and adds, s3
-  // writes. The three writes that the s2 read missed are kept for forwarding.
+  // The command is registered first, because its address fans out to every
+  // macro of the RAM. Then s0 reads the RAM, s1 registers its output, s2
+  // forwards and adds, and s3 writes. The three writes that the s2 read
+  // missed are kept for forwarding.
 
+  logic [        1:0] kind0;
+  logic [INDEX_W-1:0] index0;
+  logic [  WIDTH-1:0] data0;
   logic [        1:0] kind1;
   logic [INDEX_W-1:0] index1;
   logic [  WIDTH-1:0] data1;
@@ -85,27 +90,33 @@ module cht_stats_lane #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      kind0          <= CMD_NONE;
       kind1          <= CMD_NONE;
       kind2          <= CMD_NONE;
       write3         <= 1'b0;
       history1_valid <= 1'b0;
     end else begin
-      kind1          <= cmd_kind;
+      kind0          <= cmd_kind;
+      kind1          <= kind0;
       kind2          <= kind1;
-      write3         <= writes2;
+      write3         <= writes2 || clear_valid;
       history1_valid <= write3;
     end
   end
 
+  // Clearing takes the write stage, which is free until initialization ends,
+  // so the RAM write port is driven from flip-flops alone
   always_ff @(posedge clk) begin
-    index1         <= cmd_index;
-    data1          <= cmd_data;
+    index0         <= cmd_index;
+    data0          <= cmd_data;
+    index1         <= index0;
+    data1          <= data0;
     index2         <= index1;
     data2          <= data1;
     ram_data2      <= ram_rdata;
     forward2       <= forward1;
-    index3         <= index2;
-    value3         <= result2;
+    index3         <= clear_valid ? clear_index : index2;
+    value3         <= clear_valid ? '0 : result2;
     history1_index <= index3;
     history1_value <= value3;
     history2_value <= history1_value;
@@ -148,12 +159,12 @@ module cht_stats_lane #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk          (clk),
-      .read_enable  (cmd_kind == CMD_ADD || cmd_kind == CMD_READ),
-      .read_address (cmd_index),
+      .read_enable  (kind0 == CMD_ADD || kind0 == CMD_READ),
+      .read_address (index0),
       .rdata        (ram_rdata),
-      .write_enable (clear_valid || write3),
-      .write_address(clear_valid ? clear_index : index3),
-      .wdata        (clear_valid ? '0 : value3)
+      .write_enable (write3),
+      .write_address(index3),
+      .wdata        (value3)
   );
 
   // ===========================================================================
@@ -162,7 +173,7 @@ module cht_stats_lane #(
 
 `ifndef SYNTHESIS
   a_clear_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !write3);
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !writes2);
 
   a_command_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

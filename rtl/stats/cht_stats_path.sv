@@ -249,7 +249,7 @@ module cht_stats_path #(
   end
 
   a_op_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) op_start |-> ##[1:6] op_done);
+  assert property (@(posedge clk) disable iff (!rst_n) op_start |-> ##[1:7] op_done);
 `endif
 
 endmodule
