@@ -15,7 +15,7 @@ CONFIG     := $(CURDIR)/config.mk
 MAX_CORES  ?= 2
 NUM_CORES  := $(shell cores=$$(nproc); echo $$(( cores < $(MAX_CORES) ? cores : $(MAX_CORES) )))
 
-UNITS      := cht_time_base cht_regs cht_stream_filter cht_qm cht_calendar \
+UNITS      := cht_time_base cht_regs cht_stream_filter cht_qm cht_calendar cht_stats \
               cht_tx_select cht_editor
 
 FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -67,13 +67,17 @@ picoseconds and negative values are misses.
 | cht_regs          |  36,863 |      0 |     4,711.7 |      393 |               1,312 |     -12 |
 | cht_qm            | 159,578 |    120 |   299,958   |      112 |                 521 |     -12 |
 | cht_calendar      | 358,002 |     16 |    48,663.4 |      154 |                 937 |      18 |
+| cht_stats         |  34,805 |    188 |    56,340.1 |      685 |                 774 |     -12 |
 
 Each row was measured by `make -C syn synth-unit UNIT=<unit>`. The
 cht_qm row was measured after the admission was re-pipelined; the path that
 missed by 1,024 ps before (stage2_class_ok to stage2_share_fail) is gone, and
 the worst path into or out of the admission registers has +986 ps. The
 cht_calendar row was measured on the committed revision, with the keys held
-in a packed array of flip-flops.
+in a packed array of flip-flops. The cht_stats row was measured on commit
+d05468a. Its first run missed by 802 ps on the read address of the counter
+RAM, which a lane mux drove into 64 macro address pins; every RAM port of a
+lane is now driven from flip-flops.
 
 ## 4. Worst Paths
 
@@ -101,6 +105,9 @@ logic depth in cells between launch and capture.
 | cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[86] (port)              |
 | cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[78] (port)              |
 | cht_calendar      |   156 |    20 | u_staging.valid_q[1]      | release_entry[87] (port)              |
+| cht_stats         |   685 |     9 | tbl_req[147] (port)       | tbl_rsp[126]                          |
+| cht_stats         |   702 |     8 | tbl_req[150] (port)       | u_admit.op_wdata_q[52]                |
+| cht_stats         |   702 |     8 | tbl_req[150] (port)       | u_admit.op_wdata_q[51]                |
 
 The worst register-to-register setup path of each unit is listed below.
 
@@ -113,6 +120,7 @@ The worst register-to-register setup path of each unit is listed below.
 | cht_regs          | 1,312 |    13 | u_core.kind[4]            | u_core.u_counters.fcs_count[49]     |
 | cht_qm            |   521 |     - | u_shaper.enqueue2_link    | shaper link RAM macro address pin   |
 | cht_calendar      |   937 |    22 | phase_q[1]                | due_q[631]                          |
+| cht_stats         |   774 |    15 | u_drop lane 1 value3[0]   | u_drop lane 1 value3[26]            |
 
 ## 5. Known Issues
 
