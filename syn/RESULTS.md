@@ -64,7 +64,7 @@ picoseconds and negative values are misses.
 | cht_editor        |   9,326 |      0 |     1,328.5 |     -172 |               1,070 |     -12 |
 | cht_tx_select     |   8,856 |      0 |       944.7 |      -28 |               1,139 |      -6 |
 | cht_stream_filter |  11,324 |      8 |    28,335.4 |      -28 |               1,352 |     -12 |
-| cht_regs          |  36,863 |      0 |     4,711.7 |      393 |               1,312 |     -12 |
+| cht_regs          |  36,593 |      0 |     4,682.2 |      451 |               1,335 |     -12 |
 | cht_qm            | 159,578 |    120 |   299,958   |      112 |                 521 |     -12 |
 | cht_calendar      | 358,002 |     16 |    48,663.4 |      154 |                 937 |      18 |
 | cht_stats         |  34,805 |    188 |    56,340.1 |      685 |                 774 |     -12 |
@@ -74,8 +74,8 @@ cht_qm row was measured after the admission was re-pipelined; the path that
 missed by 1,024 ps before (stage2_class_ok to stage2_share_fail) is gone, and
 the worst path into or out of the admission registers has +986 ps. The
 cht_calendar row was measured on the committed revision, with the keys held
-in a packed array of flip-flops. The cht_stats row was measured on commit
-d05468a. Its first run missed by 802 ps on the read address of the counter
+in a packed array of flip-flops. The cht_regs and cht_stats rows were measured on
+commit b3f8cd9. Its first run missed by 802 ps on the read address of the counter
 RAM, which a lane mux drove into 64 macro address pins; every RAM port of a
 lane is now driven from flip-flops.
 
@@ -98,9 +98,9 @@ logic depth in cells between launch and capture.
 | cht_stream_filter |   -28 |     1 | enable (port)             | desc_ready (port)                     |
 | cht_stream_filter |   559 |     7 | tbl_req[150] (port)       | u_table bank 1 macro addr_in[0]       |
 | cht_stream_filter |   559 |     7 | tbl_req[150] (port)       | u_table bank 1 macro addr_in[0]       |
-| cht_regs          |   393 |    11 | status[62] (port)         | u_core.u_counters.length_count[223]   |
-| cht_regs          |   393 |    13 | status[54] (port)         | u_core.u_counters.read_count[136]     |
-| cht_regs          |   394 |    12 | status[62] (port)         | u_core.u_counters.drop_count[319]     |
+| cht_regs          |   451 |    11 | status[62] (port)         | u_core.csr[1963]                      |
+| cht_regs          |   454 |    12 | status[62] (port)         | u_core.csr[1820]                      |
+| cht_regs          |   454 |    12 | status[62] (port)         | u_core.csr[1819]                      |
 | cht_qm            |   112 |     - | u_shaper.enqueue1_sq[0]   | cal_update[102] (port)                |
 | cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[86] (port)              |
 | cht_calendar      |   154 |    20 | u_staging.valid_q[1]      | release_entry[78] (port)              |
@@ -117,7 +117,7 @@ The worst register-to-register setup path of each unit is listed below.
 | cht_editor        | 1,070 |    20 | u_tag.out_beat[68]        | u_tx.m_axis_tdata[17]               |
 | cht_tx_select     | 1,139 |    17 | sized[33]                 | outstanding[219]                    |
 | cht_stream_filter | 1,352 |    10 | lookup_valid              | u_table bank 0 macro addr_in[0]     |
-| cht_regs          | 1,312 |    13 | u_core.kind[4]            | u_core.u_counters.fcs_count[49]     |
+| cht_regs          | 1,335 |    12 | u_core.kind[4]            | u_core.u_counters.fcs_count[500]    |
 | cht_qm            |   521 |     - | u_shaper.enqueue2_link    | shaper link RAM macro address pin   |
 | cht_calendar      |   937 |    22 | phase_q[1]                | due_q[631]                          |
 | cht_stats         |   774 |    15 | u_drop lane 1 value3[0]   | u_drop lane 1 value3[26]            |
