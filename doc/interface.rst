@@ -643,8 +643,8 @@ without banks are served as usual. Software polls STATUS or waits for
 IRQ_STATUS.SWAP_DONE, then writes its changes into the shadow bank, which
 still holds the contents that were active before the swap.
 
-swap_pending is cleared in the first core cycle in which both of the
-following conditions have been met since the swap:
+swap_pending is cleared once both of the following conditions have been met
+since the swap:
 
 * Every descriptor accepted before the swap has been discarded by the
   stream filter, the meter engine or the regulator, or has been decided by
@@ -653,8 +653,29 @@ following conditions have been met since the swap:
   equal to active_bank for every port p).
 
 The block tracks the first condition at the boundaries of its pipeline
-stages, so the clearing can come somewhat later than the last old
-descriptor. The following bounds hold for the first condition. swap_pending
+stages (stream filter, meter engine, regulator, buffer admission). It counts
+the records held by each stage and watches the bank of every record that
+leaves a stage. The pulses it counts are listed in the following table.
+
+========================================  ====================================
+Pulse                                     Meaning
+========================================  ====================================
+Descriptor handshake                      A record enters the filter
+Enqueue output handshake of a stage       A record leaves the stage and enters
+                                          the next one, with its bank
+Discard handshake of the filter, meter    A record leaves the stage, bank not
+engine or regulator                       known
+Admission event (``admit_valid``)         A record is decided, with its bank
+========================================  ====================================
+
+A stage is clear of the old bank when a record of the new bank has left it
+or a later stage, because every stage keeps the order of its records, or
+when the stage holds no record while every earlier stage is clear. A
+discarded record never reads a table after its discard decision, so a
+discard that waits for its handshake does not hold the swap once a record
+of the new bank has passed the stage. The clearing can therefore come
+somewhat later than the last old descriptor, and the following bounds hold
+for the first condition. swap_pending
 never clears while a descriptor accepted before the swap can still read a
 banked table. Once the gate condition holds, swap_pending clears at most 6
 core cycles after either of these events:
@@ -672,8 +693,9 @@ at least 2 core cycles after the flip.
 
 A table operation issued before the swap keeps the bank it was issued with
 (3.7). Frames that are already queued keep the eligibility time they were
-given. Transmission selection of this release has no gate control lists, so
-every port reports the active bank and only the first condition applies.
+given. ``gate_bank`` comes from transmission selection (section 10.7). A port
+that runs no list follows the active bank one cycle later, so only ports with
+a running list can hold the swap.
 
 3.6 Table window
 ----------------
@@ -3568,8 +3590,8 @@ answered as usual, and the read returns 0 while the write changes nothing.
 While ``rst_n`` is low, ``tbl_rsp`` is 0 and ``init_done`` is low. After
 ``rst_n`` rises the unit writes 0 into one index of every counter RAM per
 cycle. Counting the first cycle with ``rst_n`` high as cycle 0, index k is
-cleared in cycle k, and ``init_done`` rises in cycle CFG.streams + 1 (4,097
-in the large build and 1,025 in the small build). The block's init_done
+cleared in cycle k + 1, and ``init_done`` rises in cycle CFG.streams + 1
+(4,097 in the large build and 1,025 in the small build). The block's init_done
 includes it. Events are not counted before ``init_done``, which the block
 guarantees by closing its ports until its own init_done. Table requests wait
 until ``init_done``. An APB reset alone leaves the counters unchanged.
