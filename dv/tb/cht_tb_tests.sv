@@ -928,9 +928,13 @@ class cht_tb_tests extends cht_tb_env;
     longint unsigned last_release;
     real             enqueue_cycles;
     real             release_cycles;
+    // With +entry, shaped frames are keyed 256 ticks after arrival and the
+    // entry into empty transmission queues is measured in the sustained phase
+    bit              entry = $test$plusargs("entry");
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    measure_entry = entry;
     interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
                real'(cfg.line_rate_mbps) / real'(P);
     start = cycle + 200;
@@ -947,6 +951,7 @@ class cht_tb_tests extends cht_tb_env;
         spec.tag           = 0;
         spec.expect_reason = 0;
         if (route == ROUTE_BEST_EFFORT) spec.pcp = $urandom_range(7);
+        if (entry && route == ROUTE_SHAPED) spec.proc_lead = 256;
         frame = make_frame(spec);
         frame.not_before = start + longint'(real'(index) * interval);
         queue_frame(frame);
@@ -976,6 +981,18 @@ class cht_tb_tests extends cht_tb_env;
     // schedule means intake did not keep up with the line rate
     check(lag_worst < 64, $sformatf(
           "descriptor intake fell %0d cycles behind the line rate", lag_worst));
+    if (entry) begin
+      measure_entry = 0;
+      $display(
+          "MEASURED entry latency into an empty transmission queue at 64-byte line rate: %0d samples, worst %0d cycles, %0d above 6 (target at most 6) [make test, top_throughput_entry_%s]",
+          entry_samples, entry_worst, entry_late, build);
+      for (int l = 0; l < 16; l++)
+      if (entry_histogram[l] != 0)
+        $display("  %2d%s cycles: %0d", l, l == 15 ? "+" : " ", entry_histogram[l]);
+      check(entry_samples >= 100, $sformatf("only %0d entry samples", entry_samples));
+      check(entry_late == 0, $sformatf(
+            "%0d entries later than 6 cycles, worst %0d", entry_late, entry_worst));
+    end
 
     // Burst phase: back-to-back descriptors held to one release time
     burst = 2000;

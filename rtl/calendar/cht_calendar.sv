@@ -37,6 +37,32 @@ module cht_calendar
   localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int LOOKAHEAD = CFG.lookahead_cycles;
+  localparam int RANKS = 8;
+  localparam int RANK_W = $clog2(RANKS);
+  localparam int RANK_SHIFT = $clog2(LOOKAHEAD / RANKS);
+
+  typedef logic [RANK_W-1:0] rank_t;
+
+  // Urgency of a key seen against the look-ahead time. With t the key minus
+  // the look-ahead time plus LOOKAHEAD, rank 0 is t <= 0, rank j is
+  // (j - 1) * LOOKAHEAD / 8 < t <= j * LOOKAHEAD / 8, and the top rank also
+  // takes every later key.
+  function automatic rank_t urgency(time_t key, time_t ahead);
+    time_t lead;
+    time_t remaining;
+    lead      = ahead - key;
+    remaining = TIME_W'(LOOKAHEAD - 1) - lead;
+    if (lead[TIME_W-1]) begin
+      return rank_t'(RANKS - 1);
+    end else if (lead >= TIME_W'(LOOKAHEAD)) begin
+      return '0;
+    end else if ((remaining >> RANK_SHIFT) >= TIME_W'(RANKS - 1)) begin
+      return rank_t'(RANKS - 1);
+    end else begin
+      return rank_t'(remaining >> RANK_SHIFT) + 1'b1;
+    end
+  endfunction
 
   // Head record without its key, which lives in flip-flops
   typedef struct packed {
@@ -86,6 +112,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] passed_q;
   logic  [ SLOTS-1:0] head_mark_q;
   time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
+  rank_t [ SLOTS-1:0] rank_q;
 
   logic  [SLOT_W-1:0] update_slot;
   logic  [SLOT_W-1:0] answer_slot;
@@ -96,6 +123,8 @@ module cht_calendar
   logic  [ SLOTS-1:0] mark_select;
   logic               update_due;
   logic  [ SLOTS-1:0] scan_set;
+  logic  [ SLOTS-1:0] scan_visit;
+  rank_t              update_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
 
@@ -110,6 +139,7 @@ module cht_calendar
 
   // Bypass: a key already inside the look-ahead is due at once
   assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
+  assign update_rank = urgency(update_q.head.key, lookahead);
 
   assign candidate = valid_q & due_q & ~busy_q;
 
@@ -145,8 +175,9 @@ module cht_calendar
   // Scanner
   // ===========================================================================
 
-  logic [PHASE_W-1:0] phase_q;
-  logic [  LANES-1:0] lane_hit;
+  logic  [PHASE_W-1:0] phase_q;
+  logic  [  LANES-1:0] lane_hit;
+  rank_t [  LANES-1:0] lane_rank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,13 +194,26 @@ module cht_calendar
     for (int lane = 0; lane < LANES; lane++) begin
       lane_hit[lane] = valid_q[lane*PHASES+int'(phase_q)] &&
           time_reached(lookahead, key_q[lane*PHASES+int'(phase_q)]);
+      lane_rank[lane] = urgency(key_q[lane*PHASES+int'(phase_q)], lookahead);
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int phase = 0; phase < PHASES; phase++) begin
-        scan_set[lane*PHASES+phase] = lane_hit[lane] && (phase_q == PHASE_W'(phase));
+        scan_set[lane*PHASES+phase]   = lane_hit[lane] && (phase_q == PHASE_W'(phase));
+        scan_visit[lane*PHASES+phase] = (phase_q == PHASE_W'(phase));
+      end
+    end
+  end
+
+  // Ranks need no reset either, a rank is read only for a candidate
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rank
+    always_ff @(posedge clk) begin
+      if (update_select[slot] && update_q.set) begin
+        rank_q[slot] <= update_rank;
+      end else if (scan_visit[slot]) begin
+        rank_q[slot] <= lane_rank[slot/PHASES];
       end
     end
   end
@@ -201,11 +245,13 @@ module cht_calendar
                       && (check_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
 
   cht_calendar_selector #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .RANKS(RANKS)
   ) u_selector (
       .clk        (clk),
       .rst_n      (rst_n),
       .candidate  (candidate),
+      .rank       (rank_q),
       .enable     (select_enable),
       .group_valid(group_valid),
       .pick_valid (pick_valid),

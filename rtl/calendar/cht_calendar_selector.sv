@@ -1,16 +1,19 @@
 // =============================================================================
-// cht_calendar_selector.sv : pipelined round-robin pick of one candidate slot
+// cht_calendar_selector.sv : pipelined pick of the most urgent candidate slot
 // =============================================================================
 
 module cht_calendar_selector #(
     parameter  int SLOTS  = 1024,
-    localparam int SLOT_W = $clog2(SLOTS)
+    parameter  int RANKS  = 8,
+    localparam int SLOT_W = $clog2(SLOTS),
+    localparam int RANK_W = $clog2(RANKS)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [SLOTS-1:0] candidate,
-    input logic             enable,
+    input logic [SLOTS-1:0]             candidate,
+    input logic [SLOTS-1:0][RANK_W-1:0] rank,
+    input logic                         enable,
 
     output logic              group_valid,
     output logic              pick_valid,
@@ -54,38 +57,79 @@ module cht_calendar_selector #(
   endfunction
 
   // ===========================================================================
-  // Stage 1: groups holding a candidate
+  // Stage 1: ranks present in each group
   // ===========================================================================
+  // The slot picked in this cycle is left out, so that stage 2 does not come
+  // back to a group for a head that is already taken.
 
-  logic [GROUPS-1:0] group_ready_q;
+  logic [RANKS-1:0][GROUPS-1:0] group_rank_q;
+  logic [SLOTS-1:0]             open_candidate;
+
+  assign open_candidate = candidate & ~pick_select;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_ready_q <= '0;
+      group_rank_q <= '0;
     end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        group_ready_q[group] <= |candidate[group*MEMBERS+:MEMBERS];
+      for (int level = 0; level < RANKS; level++) begin
+        for (int group = 0; group < GROUPS; group++) begin
+          logic [MEMBERS-1:0] at_level;
+          for (int member = 0; member < MEMBERS; member++) begin
+            at_level[member] = open_candidate[group*MEMBERS+member] &&
+                (rank[group*MEMBERS+member] == RANK_W'(level));
+          end
+          group_rank_q[level][group] <= |at_level;
+        end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 2: group round robin
+  // Stage 2: lowest rank, then group round robin
   // ===========================================================================
+  // The group that stage 3 picks from in this cycle is passed over when any
+  // other group holds a candidate. Its flags in stage 1 are a cycle old and
+  // may still show the head that stage 3 takes now.
 
-  logic [ GROUPS-1:0] group_grant;
-  logic [GROUP_W-1:0] group_grant_index;
-  logic               group_grant_valid;
-  logic [ GROUPS-1:0] group_select_q;
-  logic [GROUP_W-1:0] group_index_q;
-  logic               group_valid_q;
+  logic [  RANKS-1:0][GROUPS-1:0] group_rank_other;
+  logic [  RANKS-1:0][GROUPS-1:0] group_rank;
+  logic [  RANKS-1:0]             rank_present;
+  logic [  RANKS-1:0]             rank_lowest;
+  logic [ RANK_W-1:0]             rank_index;
+  logic [ GROUPS-1:0]             group_request;
+  logic [ GROUPS-1:0]             group_grant;
+  logic [GROUP_W-1:0]             group_grant_index;
+  logic                           group_grant_valid;
+  logic [ GROUPS-1:0]             group_select_q;
+  logic [GROUP_W-1:0]             group_index_q;
+  logic [ RANK_W-1:0]             rank_limit_q;
+  logic                           group_valid_q;
+
+  always_comb begin
+    for (int level = 0; level < RANKS; level++) begin
+      group_rank_other[level] = group_rank_q[level] & ~(group_valid_q ? group_select_q : '0);
+    end
+    group_rank = (group_rank_other != '0) ? group_rank_other : group_rank_q;
+    for (int level = 0; level < RANKS; level++) begin
+      rank_present[level] = (group_rank[level] != '0);
+    end
+    rank_lowest   = rank_present & (~rank_present + 1'b1);
+    rank_index    = '0;
+    group_request = '0;
+    for (int level = 0; level < RANKS; level++) begin
+      if (rank_lowest[level]) begin
+        rank_index    = RANK_W'(level);
+        group_request = group_rank[level];
+      end
+    end
+  end
 
   cht_rr_arb #(
       .REQUESTERS(GROUPS)
   ) u_group_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (group_ready_q),
+      .request    (group_request),
       .advance    (enable),
       .grant      (group_grant),
       .grant_index(group_grant_index),
@@ -97,10 +141,12 @@ module cht_calendar_selector #(
       group_valid_q  <= 1'b0;
       group_select_q <= '0;
       group_index_q  <= '0;
+      rank_limit_q   <= '0;
     end else begin
       group_valid_q  <= enable && group_grant_valid;
       group_select_q <= group_grant;
       group_index_q  <= group_grant_index;
+      rank_limit_q   <= rank_index;
     end
   end
 
@@ -109,8 +155,12 @@ module cht_calendar_selector #(
   // ===========================================================================
   // Stage 3: member round robin on current flags
   // ===========================================================================
+  // Members at or below the rank chosen in stage 2 compete, so a head that
+  // became more urgent meanwhile still counts and one that left does not.
 
   logic [  GROUPS-1:0][MEMBER_W-1:0] last_member_q;
+  logic [ MEMBERS-1:0]               group_candidates;
+  logic [ MEMBERS-1:0][  RANK_W-1:0] group_ranks;
   logic [ MEMBERS-1:0]               members;
   logic [MEMBER_W-1:0]               last_member;
   logic [ MEMBERS-1:0]               above_last;
@@ -119,11 +169,19 @@ module cht_calendar_selector #(
   logic [MEMBER_W-1:0]               member_index;
 
   if (GROUPS > 1) begin : g_member_mux
-    assign members     = candidate[group_index_q*MEMBERS+:MEMBERS];
-    assign last_member = last_member_q[group_index_q];
+    assign group_candidates = candidate[group_index_q*MEMBERS+:MEMBERS];
+    assign group_ranks      = rank[group_index_q*MEMBERS+:MEMBERS];
+    assign last_member      = last_member_q[group_index_q];
   end else begin : g_member_single
-    assign members     = candidate;
-    assign last_member = last_member_q[0];
+    assign group_candidates = candidate;
+    assign group_ranks      = rank;
+    assign last_member      = last_member_q[0];
+  end
+
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      members[member] = group_candidates[member] && (group_ranks[member] <= rank_limit_q);
+    end
   end
 
   always_comb begin
@@ -169,6 +227,10 @@ module cht_calendar_selector #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_pick_within_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pick_valid || rank[pick_slot] <= rank_limit_q);
+
   a_pick_is_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) (pick_select & ~candidate) == '0);
 

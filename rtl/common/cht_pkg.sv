@@ -31,8 +31,8 @@ package cht_pkg;
       latency_classes: 4,
       traffic_classes: 8,
       ring_entries: 32,
-      staging_entries: 16,
-      lookahead_cycles: 16,
+      staging_entries: 32,
+      lookahead_cycles: 64,
       scan_lanes: 128
   };
 
@@ -45,8 +45,8 @@ package cht_pkg;
       latency_classes: 4,
       traffic_classes: 8,
       ring_entries: 32,
-      staging_entries: 16,
-      lookahead_cycles: 16,
+      staging_entries: 32,
+      lookahead_cycles: 64,
       scan_lanes: 32
   };
 

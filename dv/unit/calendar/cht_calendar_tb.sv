@@ -139,20 +139,20 @@ module cht_calendar_tb;
     longint next_key;
   } verdict_t;
 
-  frame_t      backlog         [SLOTS] [$];
-  frame_t      head            [SLOTS];
-  slot_state_e slot_state      [SLOTS];
-  bit          passed          [SLOTS];
-  longint      last_key        [SLOTS];
-  int          last_serial     [SLOTS];
-  bit          insert_queued   [SLOTS];
+  frame_t      backlog            [SLOTS] [$];
+  frame_t      head               [SLOTS];
+  slot_state_e slot_state         [SLOTS];
+  bit          passed             [SLOTS];
+  longint      last_key           [SLOTS];
+  int          last_serial        [SLOTS];
+  bit          insert_queued      [SLOTS];
 
-  staged_t     staging         [    $];
-  answer_t     answers         [    $];
-  verdict_t    verdicts        [    $];
-  int          inserts         [    $];
-  int          free_ids        [    $];
-  int          queue_map       [    $];
+  staged_t     staging            [    $];
+  answer_t     answers            [    $];
+  verdict_t    verdicts           [    $];
+  int          inserts            [    $];
+  int          free_ids           [    $];
+  int          queue_map          [    $];
 
   longint      cycle;
   longint      now_wide;
@@ -172,17 +172,17 @@ module cht_calendar_tb;
   bit          locked;
   int          locked_serial;
   bit          last_pop_taken;
-  longint      pop_offer       [SLOTS];
+  longint      pop_offer          [SLOTS];
 
   // Per-cycle activity, -1 when idle and -2 when two slots met
-  int          pop_seen        [   ];
-  int          check_seen      [   ];
-  int          release_seen    [   ];
-  bit          ready_seen      [   ];
-  bit          full_seen       [   ];
+  int          pop_seen           [   ];
+  int          check_seen         [   ];
+  int          release_seen       [   ];
+  bit          ready_seen         [   ];
+  bit          full_seen          [   ];
 
   // Latency from the first cycle that reaches the key to the release
-  int          histogram       [ 0:16];
+  int          histogram          [ 0:16];
   int          latency_max;
   int          on_time;
   int          uncontested;
@@ -190,6 +190,10 @@ module cht_calendar_tb;
   int          offers_bypass;
   int          overtakes_held;
   int          offers_scanned;
+  int          staged_early;
+  int          staged_late;
+  int          popped_ahead_least;
+  bit          pop_taken_seen     [   ];
 
   function automatic void fail(input string message);
     $display("TEST FAILED %s: %s (cycle %0d)", test_name, message, cycle);
@@ -538,11 +542,49 @@ module cht_calendar_tb;
     bit     alone;
 
     reach = cycle_reaching(frame.key);
-    if (frame.update_cycle > reach - 16) begin
+    if (frame.update_cycle > reach - LOOKAHEAD) begin
       return;
     end
     latency = cycle - reach;
     on_time++;
+
+    // From reach - 48 until the pop, a pop is presented whenever the staging
+    // set has room, and from the later of pop and key until the release, a
+    // release is presented in every cycle
+    if (!frame.checked && knobs.check_permille == 0 && !knobs.check_first) begin
+      longint first;
+      first = reach - 48;
+      if (first < frame.update_cycle + 2) begin
+        first = frame.update_cycle + 2;
+      end
+      for (longint index = first; index < frame.pop_cycle; index++) begin
+        check(pop_seen[index] != -1 || full_seen[index], $sformatf(
+              "no pop presented in cycle %0d while sq %0d waited for its pop (update %0d, offer %0d, pop %0d, reach %0d)", index, frame.sq, frame.update_cycle, frame.pop_offer_cycle, frame.pop_cycle, reach));
+      end
+      if (frame.pop_cycle < reach) begin
+        staged_early++;
+      end else begin
+        int popped_ahead;
+        popped_ahead = 0;
+        for (longint index = reach - 48; index < reach; index++) begin
+          popped_ahead += int'(pop_taken_seen[index]);
+        end
+        staged_late++;
+        if (popped_ahead < popped_ahead_least) begin
+          popped_ahead_least = popped_ahead;
+        end
+      end
+    end
+    for (
+        longint index = (frame.pop_cycle > reach ? frame.pop_cycle : reach) + 1;
+        index <= cycle;
+        index++
+    ) begin
+      check(release_seen[index] != -1, $sformatf(
+            "no release presented in cycle %0d while sq %0d waited for its release", index, frame.sq
+            ));
+    end
+
     histogram[latency>16?16 : int'(latency)]++;
     if (int'(latency) > latency_max) begin
       latency_max = int'(latency);
@@ -564,11 +606,12 @@ module cht_calendar_tb;
   endfunction
 
   function automatic void log_activity();
-    pop_seen[cycle]     = pop_valid ? int'(pop.sq) : -1;
-    check_seen[cycle]   = check_req_valid ? int'(check_req.sq) : -1;
-    release_seen[cycle] = release_valid ? int'(release_entry.sq) : -1;
-    ready_seen[cycle]   = release_ready;
-    full_seen[cycle]    = staging.size() >= CFG.staging_entries;
+    pop_seen[cycle]       = pop_valid ? int'(pop.sq) : -1;
+    pop_taken_seen[cycle] = pop_valid && pop_ready;
+    check_seen[cycle]     = check_req_valid ? int'(check_req.sq) : -1;
+    release_seen[cycle]   = release_valid ? int'(release_entry.sq) : -1;
+    ready_seen[cycle]     = release_ready;
+    full_seen[cycle]      = staging.size() >= CFG.staging_entries;
   endfunction
 
   // ===========================================================================
@@ -802,6 +845,9 @@ module cht_calendar_tb;
         on_time);
     $display("calendar %s: uncontested heads %0d, latency max %0d", test_name, uncontested,
              uncontested_max);
+    $display(
+        "calendar %s: heads staged before their key %0d, after it %0d, fewest pops ahead of a late one %0d",
+        test_name, staged_early, staged_late, staged_late == 0 ? 0 : popped_ahead_least);
     $display("calendar %s: uncontested pop offers timed, %0d bypass and %0d scanned", test_name,
              offers_bypass, offers_scanned);
     $display(
@@ -818,26 +864,29 @@ module cht_calendar_tb;
     void'($urandom(seed));
     set_knobs();
 
-    checks          = 0;
-    serial_count    = 0;
-    generated       = 0;
-    released        = 0;
-    dropped         = 0;
-    holds           = 0;
-    passes          = 0;
-    occupied_peak   = 0;
-    staging_peak    = 0;
-    latency_max     = 0;
-    on_time         = 0;
-    uncontested     = 0;
-    uncontested_max = 0;
-    offers_bypass   = 0;
-    overtakes_held  = 0;
-    offers_scanned  = 0;
-    locked          = 1'b0;
-    last_pop_taken  = 1'b0;
-    expect_valid    = 1'b0;
-    expect_index    = -1;
+    checks             = 0;
+    serial_count       = 0;
+    generated          = 0;
+    released           = 0;
+    dropped            = 0;
+    holds              = 0;
+    passes             = 0;
+    occupied_peak      = 0;
+    staging_peak       = 0;
+    latency_max        = 0;
+    on_time            = 0;
+    uncontested        = 0;
+    uncontested_max    = 0;
+    offers_bypass      = 0;
+    overtakes_held     = 0;
+    offers_scanned     = 0;
+    staged_early       = 0;
+    staged_late        = 0;
+    popped_ahead_least = 1000;
+    locked             = 1'b0;
+    last_pop_taken     = 1'b0;
+    expect_valid       = 1'b0;
+    expect_index       = -1;
     for (int bin = 0; bin <= 16; bin++) begin
       histogram[bin] = 0;
     end
@@ -862,6 +911,7 @@ module cht_calendar_tb;
     release_seen    = new[knobs.traffic_cycles + DRAIN + 8];
     ready_seen      = new[knobs.traffic_cycles + DRAIN + 8];
     full_seen       = new[knobs.traffic_cycles + DRAIN + 8];
+    pop_taken_seen  = new[knobs.traffic_cycles + DRAIN + 8];
 
     // Reset from random state
     rst_n           = 1'b0;
