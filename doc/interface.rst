@@ -199,7 +199,7 @@ reset.
 The time base (cht_time_base) keeps the 32-bit local time ``now`` in ticks.
 A prescaler schedules one tick every PRESCALE core cycles. A scheduled tick
 first enters a look-ahead copy of local time and reaches ``now`` exactly
-L = 16 cycles later (CFG.lookahead_cycles), so the look-ahead copy always
+L = 64 cycles later (CFG.lookahead_cycles), so the look-ahead copy always
 shows the value that ``now`` will have L cycles later. Local time drives the
 ``local_time`` port and every time comparison of the block. Software can
 load local time and can take a snapshot of local and synchronized time in
@@ -1676,13 +1676,16 @@ queue, 1,024 in the large build and 256 in the small build
 holds its key in flip-flops and the head record in a register file.
 
 A scanner compares CFG.scan_lanes keys per cycle with the look-ahead time
-(``lookahead``, local time as it will be 16 cycles later, section 2), so
+(``lookahead``, local time as it will be L = 64 cycles later, section 2), so
 every slot is visited once in 8 cycles. A key that is not later than the
-look-ahead time is flagged due. A selector picks one due slot per cycle, and
-the queue manager pops the head of the picked slot from its shaper queue.
-The head then waits in a staging set of 16 entries (CFG.staging_entries)
-until its key is reached and leaves through the release port, at most one
-per cycle, with t1 equal to its key. The queue manager answers every pop
+look-ahead time is flagged due, and every scanned slot is given a rank of
+urgency from its key. A selector picks one due slot per cycle, the most
+urgent first, and the queue manager pops the head of the picked slot from
+its shaper queue. The head then waits in a staging set of 32 entries
+(CFG.staging_entries) until its key is reached and leaves through the
+release port, at most one per cycle, with t1 equal to its key. The
+look-ahead leaves time to pop about 24 heads before a key is reached, at
+the queue manager's rate of one pop per slot. The queue manager answers every pop
 with an update that gives the slot its next head or empties it.
 
 All times are 32-bit tick counts compared modulo 2^32. Key k is reached at
@@ -1703,7 +1706,7 @@ Port               Dir   Type                  Function
 clk                in    1                     Core clock
 rst_n              in    1                     Core reset, active low, asynchronous
 now                in    time_t                Local time
-lookahead          in    time_t                Local time as it will be 16 cycles later
+lookahead          in    time_t                Local time as it will be 64 cycles later
 update_valid       in    1                     Update presented, always accepted
 update             in    cht_cal_update_t      Slot ``sq``: new head (set = 1) or empty
 pop_valid          out   1                     Pop presented, valid/ready
@@ -1736,6 +1739,7 @@ valid    1      The slot holds the head of its shaper queue
 due      1      The key was found not later than ``lookahead``
 busy     1      The head was picked and waits for a pop answer or a check answer
 passed   1      The head passed its head check and is popped without another
+rank     3      Urgency of the key, set by the last scan or update (9.3)
 key      32     Eligibility time of the head
 record   76     Head record (cht_head_t) without its key, in a register file
 =======  =====  ===============================================================
@@ -1752,9 +1756,9 @@ An update presented in cycle c takes effect at the end of cycle c + 1. At
 most one update is presented per cycle, and every update is accepted.
 
 * An update with set = 1 writes ``update.head.key`` and the record, sets
-  valid, clears busy and passed, and sets due when the key is not later than
-  ``lookahead`` in cycle c + 1. This bypass lets a head whose key is already
-  close start at once.
+  valid, clears busy and passed, sets due when the key is not later than
+  ``lookahead`` in cycle c + 1, and sets the rank from ``lookahead`` of cycle
+  c + 1. This bypass lets a head whose key is already close start at once.
 * An update with set = 0 clears valid, due, busy and passed.
 
 The scan phase counts 0 to 7, starting at 0 in the first cycle after reset
@@ -1762,20 +1766,32 @@ and advancing by one per cycle. In each cycle the scanner compares the key of
 every valid slot s with s mod 8 equal to the phase against ``lookahead`` and
 sets due at the end of the cycle when the key is not later. A due flag stays
 set until an update or a hold answer of its slot. A key is therefore flagged
-due no more than 8 cycles after ``lookahead`` has reached it.
+due no more than 8 cycles after ``lookahead`` has reached it. The scan also
+sets the rank of every slot it visits, unless an update of the slot takes
+effect in the same cycle.
+
+The rank is formed from t = key - ``lookahead`` + 64, with the difference
+taken modulo 2^32 as a signed number. Rank 0 means t <= 0, so the key has
+been reached at prescale 1. Rank j, for j from 1 to 6, means
+8(j - 1) < t <= 8j, and rank 7 takes every larger t. A lower rank is more
+urgent, and the rank of a slot can only fall between two of its updates.
 
 9.4 Selection and pop
 ---------------------
 
 Slots are grouped by 32, so group g holds slots 32g to 32g + 31. The
-selector is a three-stage pipeline. The first stage registers which groups
-hold a candidate. The second picks one of those groups round robin. The
-third picks one candidate of that group, round robin within the group, and
-sets its busy flag at the end of the cycle. The third stage looks at the
-flags of its own cycle, so a slot is never picked twice, and a group whose
-candidates were taken meanwhile gives no pick in that cycle. The order in
-which candidates are picked is otherwise free, and a verifier must not
-depend on it.
+selector is a three-stage pipeline. The first stage registers, for each
+group and rank, whether the group holds a candidate of that rank, leaving
+out the slot picked in the same cycle. The second finds the lowest rank
+registered and picks one group holding a candidate of that rank, round
+robin. It passes over the group that the third stage picks from in the same
+cycle while any other group holds a candidate. The third stage picks one
+candidate of the chosen group whose rank is not above the rank found by the
+second stage, round robin within the group, and sets its busy flag at the
+end of the cycle. The third stage looks at the flags and ranks of its own
+cycle, so a slot is never picked twice, and a group whose candidates were
+taken meanwhile gives no pick in that cycle. Among candidates of one rank
+the order is free, and a verifier must not depend on it.
 
 The register file is read in the cycle after the pick, and the head is
 routed in the cycle after that, as follows.
@@ -1791,8 +1807,8 @@ cycle after ``now`` has reached its key. The buffer presents the oldest
 reached pop, and when no pop is reached, the pop with the earliest key (the
 oldest of equal keys). Once presented, a pop stays presented and unchanged
 until ``pop_ready`` is asserted, even when another pop would now be chosen.
-The selector picks in round-robin order, and this buffer brings a burst of
-heads that become due together to the staging set in key order. Heads whose
+Ranks are 8 ticks wide, and this buffer brings the heads of one rank that
+are picked close together to the staging set in key order. Heads whose
 keys have already passed keep pick order, so a long burst of one key keeps
 its mix of slots. A pop with drop = 0 is presented only while
 the staging set has a free entry. A pop with drop = 1 never enters the
@@ -1868,20 +1884,37 @@ reaches the key in cycle k                     max(p, k) + 1
 No release is presented before its key. In every cycle in which
 ``release_valid`` is asserted, ``now`` has reached ``release_entry.head.key``.
 
-A head whose update is presented at least 16 cycles before ``now`` first
+A head whose update is presented at least 64 cycles before ``now`` first
 reaches its key is presented on the release port in the cycle after that,
 provided no pop or check request of another slot is presented between its
 update and its release, the staging set has a free entry throughout, the
 queue manager accepts its pop within 2 cycles of presentation, no older
-staged entry is eligible and ``release_ready`` is asserted. This leaves the queue manager 5 cycles to enter the head into an
-empty transmission queue within the 6 cycles of the requirements.
+staged entry is eligible and ``release_ready`` is asserted. This leaves the
+queue manager 5 cycles to enter the head into an empty transmission queue
+within the 6 cycles of the requirements.
 
-Heads with one key are staged in pick order and leave one per cycle in that
-order. A head staged after its key has been reached leaves no earlier than the
-cycle after its pop. Because the queue manager accepts at most one pop per
-2-cycle slot, a burst of heads that become due together can leave later than
-one cycle after the key. The unit test calendar_coincident reports the
-distribution of these delays (make test).
+Under load the release of a head h is bounded by two rules. Let K be the
+first cycle in which ``now`` reaches the key of h, let its update be
+presented in cycle K - 64 or earlier, and let its pop be accepted in cycle p.
+
+* From cycle K - 48 to cycle p - 1, a pop is presented in every cycle in
+  which the staging set has a free entry, as long as no head with check = 1
+  is in the calendar.
+* From cycle max(p, K) + 1 until h is accepted on the release port, a
+  release is presented in every cycle.
+
+With the queue manager accepting one pop per slot, h is therefore staged
+before K unless 24 other heads are popped in cycles K - 48 to K - 1. Those
+heads are of its own rank or a lower one at their pick. A head staged
+before K is accepted on the release port no later than cycle K + 1 + n + r,
+where n is the number of other heads accepted on the release port from cycle
+K + 1 on before it (the heads due ahead of it) and r is the number of cycles
+in that interval with ``release_ready`` low. A group of m heads with one
+key, updated at least 64 cycles ahead and alone in the calendar, thus
+leaves in cycles K + 1 to K + m when m is at most 24. The rate of one
+release per cycle, not the look-ahead, then sets the delay of the later
+heads of the group. A head staged after K leaves no earlier than cycle
+p + 1.
 
 9.8 Operations that meet
 ------------------------
@@ -1917,7 +1950,7 @@ The following rules must hold. Assertions in the unit check each of them.
 
 The unit also asserts its own guarantees: a slot is picked only when it is a
 candidate, a pop names a valid slot that waits for its pop, no release is
-presented before its key, and the staging set never holds more than 16
+presented before its key, and the staging set never holds more than 32
 entries.
 
 9.10 Verification
@@ -1928,8 +1961,10 @@ It keeps a FIFO of head records per shaper queue with non-decreasing keys,
 answers every pop with an update after 1 to 6 cycles, and answers head checks
 with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
-against its own copy of the slot. Each test runs on both builds, and its
-cases are listed in the following table.
+against its own copy of the slot. In the tests without held heads it checks
+both rules of 9.7 for every head whose update came at least 64 cycles before
+its key. Each test runs on both builds, and its cases are listed in the
+following table.
 
 ===========================  ==================================================
 Test                         Case
@@ -1949,16 +1984,21 @@ calendar_prescale            One tick every 3 cycles
 
 Release latency is counted from the first cycle in which ``now`` reaches the
 key to the cycle in which the release is accepted, for heads whose update
-came at least 16 cycles before that. The results of ``make test`` are given
+came at least 64 cycles before that. The results of ``make test`` are given
 in the following table for the large build.
 
-===================  =========  ================  =========  ==================
-Test                 Heads      Within 6 cycles   Maximum    Uncontested heads
-===================  =========  ================  =========  ==================
-calendar_latency     242        242               1          153, all at 1
-calendar_random      3,615      3,614             7          3, all at 1
-calendar_coincident  5,015      2,362             38         1, at 1
-===================  =========  ================  =========  ==================
+===================  =====  ==================  ===============  =======  ===========
+Test                 Heads  Staged before key   Within 6 cycles  Maximum  Uncontested
+===================  =====  ==================  ===============  =======  ===========
+calendar_latency     120    120                 120              1        58, all at 1
+calendar_random      3,168  3,168               3,168            5        0
+calendar_full        1,536  1,536               1,534            7        0
+calendar_coincident  4,424  4,424               2,292            24       0
+===================  =====  ==================  ===============  =======  ===========
+
+In calendar_coincident every head was staged before its key, and the delays
+beyond 6 cycles are those of groups of up to 24 heads with one key leaving
+at one per cycle (9.7).
 
 
 10. Transmission selection
