@@ -93,10 +93,12 @@ module cht_tx_select
   logic                    can_select;
   logic                    select;
   logic                    accept;
+  logic        [PORTS-1:0] port_waiting;
 
-  assign can_select = enable && !pending;
-  assign port_request = can_select ? (port_has_class & port_open & ~port_settling & port_allow) : '0;
-  assign select = can_select && grant_valid;
+  assign port_waiting = port_has_class & port_allow;
+  assign can_select   = enable && !pending;
+  assign port_request = can_select ? (port_waiting & port_open & ~port_settling) : '0;
+  assign select       = can_select && grant_valid;
 
   cht_rr_arb #(
       .REQUESTERS(PORTS)
