@@ -809,7 +809,7 @@ desc.stream unchanged, and the reason of 4.2.
 The filter accepts one descriptor in every two cycles without limit while
 both outputs are ready in every cycle. A descriptor accepted in cycle h
 presents its result in cycle h + 4 or h + 5 when no descriptor is ahead of it
-and both outputs are ready.
+and both outputs are ready, and never before cycle h + 4.
 
 Each output presents its results in the order in which the descriptors were
 accepted. The order between the two outputs is free. Each output is placed
@@ -1250,7 +1250,12 @@ marked         e.marked
 The unit recomputes shared_limit for both banks continuously, adding one
 minimum per cycle. A change of a minimum therefore reaches shared_limit
 within 2 * (CFG.ports + 8) + 2 cycles (50 in the large build and 34 in the
-small build).
+small build). The minimums are not latched for a pass, so when several
+minimums of one bank change within that time, shared_limit can for up to
+that time hold a sum of new and old values that matches no register state.
+From then on it holds the new sum. Software should therefore write the
+minimums of the shadow bank and swap no sooner than that time after the
+last write.
 
 7.6 Shaper queues
 -----------------
@@ -1420,6 +1425,11 @@ model that follows the ports only.
   request is accepted.
 * The read request of a frame accepted in cycle t is offered in cycle t + 9
   or later.
+* The refusal of a frame accepted in cycle t is offered on the unit's
+  discard port in cycle t + 4 or later. The discard merge at the top adds a
+  register stage, so it reaches the block's discard port in cycle t + 5 or
+  later, and the descriptor itself reached the unit no earlier than four
+  cycles after its handshake (section 4.4).
 * The key of a shaped frame is its e.eligibility, unchanged. The unit does
   not raise a key to the key of its predecessor, so the keys along a shaper
   queue do not decrease only when the eligibility times of its frames do not

@@ -1,0 +1,194 @@
+##############################################
+Chamois-TM synthesis and pre-layout timing
+##############################################
+
+1. Flow
+=======
+
+The design is synthesized by Yosys with the slang front end through the
+stock OpenROAD flow for ASAP7 with RVT cells, and the netlist is timed by
+OpenSTA. The flow settings are kept in ``syn/config.mk`` and the constraints
+in ``syn/constraint.sdc``. RAMs larger than 4,096 bits are tiled onto the
+PDK's fakeram macros by the RAM wrappers when ``SYNTHESIS`` is defined.
+
+The whole block is synthesized in both builds, so every path between units
+is timed as it is built. A unit can also be synthesized alone with its
+default configuration, which is the large build. The make targets are listed
+in the following table. Each run leaves ``synth_summary.txt``, full path
+reports and JSON path lists in
+``build/syn/reports/asap7/<design>_<build>/base/``.
+
+==================================  ===========================================
+Target                              Design
+==================================  ===========================================
+``make -C syn synth``               cht_tm, small build and then large build
+``make -C syn synth-small``         cht_tm, small build
+``make -C syn synth-large``         cht_tm, large build
+``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes
+``make -C syn pnr``                 cht_tm small build whole, then each
+                                    large-build unit, to detailed routing
+==================================  ===========================================
+
+The summary of a run gives the cell count, the number of RAM macros of each
+kind, the area, the worst setup and hold slack at each corner, the three
+worst setup paths at the slow corner (port paths included) and the three
+worst register-to-register setup paths.
+
+2. Corners and constraints
+==========================
+
+The two timing corners are listed in the following table.
+
+======  ========  ======  ===========  ==================
+Corner  Cells     Supply  Temperature  Check that decides
+======  ========  ======  ===========  ==================
+WC      SS, NLDM  0.63 V  100 C        Setup
+BC      FF, NLDM  0.77 V  25 C         Hold
+======  ========  ======  ===========  ==================
+
+The constraints are listed in the following table. Every port other than a
+clock has a minimum and a maximum delay. The APB clock rate is not fixed by
+the requirements, so pclk is constrained at 100 MHz.
+
+============================  ==================================
+Item                          Value
+============================  ==================================
+clk period                    2,083 ps (480 MHz)
+pclk period                   10,000 ps, asynchronous to clk
+Core input delay, max / min   1,042 ps / 50 ps
+Core output delay, max / min  1,042 ps / -50 ps
+APB input delay, max / min    5,000 ps / 50 ps
+APB output delay, max / min   5,000 ps / -50 ps
+============================  ==================================
+
+Timing before layout has ideal clocks, no wire load and no buffering, so a
+net of high fanout is timed with its full pin load on one driver. Recovery
+and removal checks on the asynchronous resets are left to layout, because
+the reset nets are unbuffered until then. In a unit run the port delays of
+both sides of a path add up to one period, so a path that runs
+combinationally from an input port to an output port cannot meet setup
+there. These paths are listed apart, and their real budget is seen only in a
+run of the whole block, where they end on registers. Every flip-flop that
+drives an output port directly misses hold at BC by up to 12 ps against the
+-50 ps minimum output delay. Hold buffers are inserted by the layout flow,
+which has not been run.
+
+3. Unit results
+===============
+
+The cell count, area including RAM macros and worst slacks of each unit run
+are given in the following table. Slacks are in picoseconds, and negative
+values are misses. Each row was measured by
+``make -C syn synth-unit UNIT=<unit>``. The rows were measured on earlier
+revisions of the units, as noted under the table, and none of them was
+measured after the look-ahead of 64 cycles, the urgency ranks and the
+staging set of 32 entries were added to cht_calendar, or after the
+frames-in-flight count was added to cht_qm.
+
+=================  =======  ======  ===========  ========  ===================  =======
+Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  Hold BC
+=================  =======  ======  ===========  ========  ===================  =======
+cht_time_base      1,120    0       156.8        501       1,296                -12
+cht_editor         9,326    0       1,328.5      -172      1,070                -12
+cht_tx_select      8,856    0       944.7        -28       1,139                -6
+cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
+cht_regs           36,863   0       4,711.7      393       1,312                -12
+cht_qm             159,578  120     299,958      112       521                  -12
+cht_calendar       358,002  16      48,663.4     154       937                  18
+=================  =======  ======  ===========  ========  ===================  =======
+
+The cht_qm row was measured after buffer admission was re-pipelined so that
+the occupancy write port is driven from flip-flops. The cht_calendar row was
+measured with the keys held in a packed array of flip-flops, a look-ahead of
+16 cycles and a staging set of 16 entries. The other rows were measured on
+the first landing of the units.
+
+The three worst setup paths at WC of each unit run are listed in the
+following table, with the logic depth in cells between launch and capture.
+
+=================  =====  =====  =======================  ===================================
+Unit               Slack  Depth  Start                    End
+=================  =====  =====  =======================  ===================================
+cht_time_base      501    9      ctl[10] (port)           lookahead[31]
+cht_time_base      516    9      ctl[10] (port)           lookahead[30]
+cht_time_base      525    9      ctl[10] (port)           lookahead[29]
+cht_editor         -172   4      m_axis_tready (port)     mac_bytes[2] (port)
+cht_editor         -172   4      m_axis_tready (port)     mac_bytes[1] (port)
+cht_editor         -172   4      m_axis_tready (port)     mac_bytes[0] (port)
+cht_tx_select      -28    1      enable (port)            dequeue_valid (port)
+cht_tx_select      238    16     enable (port)            dequeue[1]
+cht_tx_select      239    17     enable (port)            dequeue[0]
+cht_stream_filter  -28    1      enable (port)            desc_ready (port)
+cht_stream_filter  559    7      tbl_req[150] (port)      table bank 1 macro addr_in[0]
+cht_stream_filter  559    7      tbl_req[150] (port)      table bank 1 macro addr_in[0]
+cht_regs           393    11     status[62] (port)        u_counters.length_count[223]
+cht_regs           393    13     status[54] (port)        u_counters.read_count[136]
+cht_regs           394    12     status[62] (port)        u_counters.drop_count[319]
+cht_qm             112    --     u_shaper.enqueue1_sq[0]  cal_update[102] (port)
+cht_calendar       154    20     u_staging.valid_q[1]     release_entry[86] (port)
+cht_calendar       154    20     u_staging.valid_q[1]     release_entry[78] (port)
+cht_calendar       156    20     u_staging.valid_q[1]     release_entry[87] (port)
+=================  =====  =====  =======================  ===================================
+
+The worst register-to-register setup path of each unit run is listed in the
+following table.
+
+=================  =====  =====  ======================  ==================================
+Unit               Slack  Depth  Start                   End
+=================  =====  =====  ======================  ==================================
+cht_time_base      1,296  10     now[0]                  now[31]
+cht_editor         1,070  20     u_tag.out_beat[68]      u_tx.m_axis_tdata[17]
+cht_tx_select      1,139  17     sized[33]               outstanding[219]
+cht_stream_filter  1,352  10     lookup_valid            table bank 0 macro addr_in[0]
+cht_regs           1,312  13     u_core.kind[4]          u_counters.fcs_count[49]
+cht_qm             521    --     u_shaper.enqueue2_link  shaper link RAM macro address pin
+cht_calendar       937    22     phase_q[1]              due_q[631]
+=================  =====  =====  ======================  ==================================
+
+4. Whole-block results
+======================
+
+No run of ``make -C syn synth`` has completed on the current design, so the
+whole block has no figures yet. The state of the attempts is given in the
+following table.
+
+===========  ============================  ====================================================
+Build        Target                        State
+===========  ============================  ====================================================
+Small        ``make -C syn synth-small``   Started on the revision before the calendar rework,
+                                           still in technology mapping after 45 minutes
+Large        ``make -C syn synth-large``   Not run. The unit runs add up to about 590,000
+                                           cells before the calendar rework, which is past what
+                                           the shared machine can map in the time available
+===========  ============================  ====================================================
+
+5. Known issues
+===============
+
+The open timing and synthesis issues are listed in the following table.
+
+=================  ===============================================================  =========================================
+Design             Issue                                                            Measured by
+=================  ===============================================================  =========================================
+cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
+                   occupancy RAM write nets. The occupancy RAM output feeds the
+                   share compare without a register.
+cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
+                   mac_bytes at the unit's port budget
+cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
+                   at the unit's port budget
+cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
+                   the unit's port budget
+All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
+                   an output port
+cht_calendar       The staging set grew from 16 to 32 entries, and its release      Not measured
+                   choice already set the worst port path of the unit. Its timing
+                   at 32 entries is not known.
+cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
+cht_qm             them out at full size, which is not expected to fit the machine
+=================  ===============================================================  =========================================
+
+The following have not been run: ``make -C syn pnr``, so there is no layout,
+routing, DRC or post-layout slack, ``make -C syn synth`` to completion on
+the current design, and the gate-level test of the synthesized netlist in
+Icarus.

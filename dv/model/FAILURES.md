@@ -38,7 +38,7 @@ end-of-test check did not run, because the testbench stopped first.
 The scoreboard cannot see a fault that the stimulus never provokes. In these
 runs the configuration was written before traffic, apart from the time loads
 of time_wrap and the writes of apb_reset, so the configuration-window rules
-of SPEC_QUESTIONS.md Q6 were exercised on fewer than 20 descriptors per run.
+of the model README (section 3) were exercised on fewer than 20 descriptors per run.
 No run changed an edit mode, a stream entry or a threshold bank under
 traffic. The strict-priority check only uses released frames as witnesses
 (README.md, section 2), so priority between unshaped classes is not checked.

@@ -73,7 +73,8 @@ The shared pool size follows a change of a minimum within 50 cycles (34 in
 the small build), so an admission in that time is judged against both the
 old and the new size.
 
-The questions behind these rules are kept in SPEC_QUESTIONS.md.
+The order and timing facts behind these rules are stated in sections 4.4,
+7.5 and 7.11 of the specification.
 
 ## 4 Self-test
 
