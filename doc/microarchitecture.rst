@@ -61,9 +61,20 @@ The calendar instead keeps one slot per shaper queue, because a queue has at
 most one head. Keys are held in flip-flops and compared with the look-ahead
 time by a scanner, 128 keys per cycle in the large build, so every key is
 visited every eight cycles. A pipelined selector picks one due head per
-cycle, and heads wait in the 16-entry staging set until their key is
-reached. The release guarantees of the plan are kept. The cost is 32,768 key
-flip-flops and 128 comparators in the large build.
+cycle, and heads wait in the staging set until their key is reached. The
+release guarantees of the plan are kept. The cost is 32,768 key flip-flops
+and 128 comparators in the large build.
+
+The plan's look-ahead of 16 cycles left almost nothing after the scan, the
+pick and the pop, so a head that met a few others entered its empty
+transmission queue up to 10 cycles late in the release flood and 38 cycles
+late with coincident keys. The look-ahead is now 64 cycles and the staging
+set holds 32 heads, which leaves time to pop about 24 heads at one per slot
+before their key. The scanner also gives each due head a rank of urgency in
+steps of 8 ticks, and the selector takes the lowest rank first, so heads are
+popped close to key order rather than slot order. Heads with one key still
+leave at one per cycle, and that rate alone sets the delay of the later
+heads of a large group.
 
 2.2 Two transmission link memories
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -107,3 +118,16 @@ past its delta, which defeats isolation when the misbehaving stream has no
 meter of its own. A damped frame whose bucket time is later than both its
 arrival and its damper time plus 2 ticks is discarded before any state
 update.
+
+2.6 Frames in flight per port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The queue manager has one job queue for all editors, and its head waits for
+the ready of its own port's editor, which holds 8 jobs. The byte limit of a
+port can allow more frames in flight than that, and a port whose MAC stalls
+then held back the jobs of every other port. Rather than one job queue per
+port, the queue manager counts per port the frames between dequeue and the
+last beat accepted by the MAC, and transmission selection offers a port only
+while its count is below 8. The head job then always finds room in its
+editor, whatever the byte limit. Eight frames of 64 bytes cover 258 cycles
+at 10 Gb/s, well beyond the loop through the packet buffer.

@@ -63,24 +63,28 @@ module cht_calendar_selector #(
   // back to a group for a head that is already taken.
 
   logic [RANKS-1:0][GROUPS-1:0] group_rank_q;
+  logic [RANKS-1:0][GROUPS-1:0] group_rank_next;
   logic [SLOTS-1:0]             open_candidate;
 
   assign open_candidate = candidate & ~pick_select;
+
+  for (genvar level = 0; level < RANKS; level++) begin : g_level
+    logic [SLOTS-1:0] at_level;
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      assign at_level[slot] = open_candidate[slot] && (rank[slot] == RANK_W'(level));
+    end
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      assign group_rank_next[level][group] = |at_level[group*MEMBERS+:MEMBERS];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_rank_q <= '0;
     end else begin
-      for (int level = 0; level < RANKS; level++) begin
-        for (int group = 0; group < GROUPS; group++) begin
-          logic [MEMBERS-1:0] at_level;
-          for (int member = 0; member < MEMBERS; member++) begin
-            at_level[member] = open_candidate[group*MEMBERS+member] &&
-                (rank[group*MEMBERS+member] == RANK_W'(level));
-          end
-          group_rank_q[level][group] <= |at_level;
-        end
-      end
+      group_rank_q <= group_rank_next;
     end
   end
 
