@@ -1526,6 +1526,9 @@ qm_threshold    Alphas from -8 to 4 in both banks, marked frames, exact model
 qm_reset        Every descriptor allocated once, reset in mid-traffic with a
                 descriptor offered from the first cycle after it
 qm_drop         Pops with drop = 1 on a third of the shaped heads
+qm_stall        Port 0 reports no sent frame while frames keep arriving for every
+                port. The other ports must finish all their frames, port 0 must
+                take exactly 8 jobs, and everything drains once port 0 resumes
 ==============  ===============================================================
 
 8. Transmission queues
@@ -2009,6 +2012,21 @@ calendar_coincident  4,424  4,424               2,292            24       0
 In calendar_coincident every head was staged before its key, and the delays
 beyond 6 cycles are those of groups of up to 24 heads with one key leaving
 at one per cycle (9.7).
+
+The entry of a released frame into an empty transmission queue was measured
+at the top level by the tests of the following table (make test). Latency is
+counted from the first cycle in which local time reaches the key to the
+cycle before ``tq_nonempty`` is seen asserted. In top_throughput_entry_large
+every port runs at 64-byte line rate on random traffic, and shaped frames
+are keyed 256 ticks after their arrival.
+
+===========================  =======  =======  ============
+Test                         Samples  Worst    Above 6
+===========================  =======  =======  ============
+top_release_flood_large      2,154    1        0
+top_release_latency_large    600      4        0
+top_throughput_entry_large   7,862    1        0
+===========================  =======  =======  ============
 
 
 10. Transmission selection

@@ -931,6 +931,7 @@ class cht_tb_tests extends cht_tb_env;
     // With +entry, shaped frames are keyed 256 ticks after arrival and the
     // entry into empty transmission queues is measured in the sustained phase
     bit              entry = $test$plusargs("entry");
+    string           name = entry ? "top_throughput_entry" : "top_throughput";
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
@@ -972,9 +973,9 @@ class cht_tb_tests extends cht_tb_env;
     releases = release_count - releases;
     drain(400_000);
     $display(
-        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, top_throughput_%s]",
+        "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, %s_%s]",
         P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst, releases,
-        discarded_count, build);
+        discarded_count, name, build);
     check(discarded_count == 0, $sformatf(
           "%0d conforming frames dropped at line rate", discarded_count));
     // A descriptor that waits more than 64 cycles past its slot in the
@@ -1020,8 +1021,8 @@ class cht_tb_tests extends cht_tb_env;
     last_release   = cycle;
     release_cycles = real'(last_release - first_release) / real'(burst - 1);
     $display(
-        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, top_throughput_%s]",
-        burst, enqueue_cycles, release_cycles, build);
+        "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, %s_%s]",
+        burst, enqueue_cycles, release_cycles, name, build);
     check(enqueue_cycles <= 2.0, $sformatf("%.3f cycles per enqueue", enqueue_cycles));
     check(release_cycles <= 2.0, $sformatf("%.3f cycles per release", release_cycles));
     finish_test(600_000);

@@ -189,12 +189,24 @@ module cht_calendar
     end
   end
 
-  // Lane l covers slots l * PHASES to l * PHASES + PHASES - 1
+  // Lane l covers slots l * PHASES to l * PHASES + PHASES - 1. Each lane
+  // selects its key with a mux of constant indices, because an index
+  // computed from phase_q would shift the whole key array per lane.
+  time_t [LANES-1:0] lane_key;
+  logic  [LANES-1:0] lane_valid;
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_hit[lane] = valid_q[lane*PHASES+int'(phase_q)] &&
-          time_reached(lookahead, key_q[lane*PHASES+int'(phase_q)]);
-      lane_rank[lane] = urgency(key_q[lane*PHASES+int'(phase_q)], lookahead);
+      lane_key[lane]   = key_q[lane*PHASES];
+      lane_valid[lane] = valid_q[lane*PHASES];
+      for (int phase = 1; phase < PHASES; phase++) begin
+        if (phase_q == PHASE_W'(phase)) begin
+          lane_key[lane]   = key_q[lane*PHASES+phase];
+          lane_valid[lane] = valid_q[lane*PHASES+phase];
+        end
+      end
+      lane_hit[lane]  = lane_valid[lane] && time_reached(lookahead, lane_key[lane]);
+      lane_rank[lane] = urgency(lane_key[lane], lookahead);
     end
   end
 

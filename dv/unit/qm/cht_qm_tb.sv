@@ -792,13 +792,16 @@ module cht_qm_tb;
   localparam int PORT_FRAMES = 8;
 
   int sent_delay_max;
-  int sent_due       [PORTS] [$];
-  int port_frames    [PORTS];
+  bit sent_hold;  // port 0 reports no sent frame, as a stalled MAC
+  int port_jobs                                                    [PORTS];
+  int sent_due                                                     [PORTS] [$];
+  int port_frames                                                  [PORTS];
 
   always @(negedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
       frame_sent[port] <= 1'b0;
-      if (rst_n && sent_due[port].size() != 0 && sent_due[port][0] <= cycle) begin
+      if (rst_n && sent_due[port].size() != 0 && sent_due[port][0] <= cycle &&
+          !(sent_hold && port == 0)) begin
         frame_sent[port] <= 1'b1;
         void'(sent_due[port].pop_front());
       end
@@ -825,6 +828,7 @@ module cht_qm_tb;
         int port;
         int due;
         port = int'(job.port);
+        port_jobs[port]++;
         last = (sent_due[port].size() != 0) ? sent_due[port][$] + 1 : 0;
         due  = cycle + $urandom_range(1, sent_delay_max);
         sent_due[port].push_back(last > due ? last : due);
@@ -1003,6 +1007,7 @@ module cht_qm_tb;
     rdreq_ready_percent   = 100;
     discard_ready_percent = 100;
     sent_delay_max        = 20;
+    sent_hold             = 1'b0;
   endtask
 
   // Random mixed traffic on a few ports so queues grow
@@ -1364,6 +1369,34 @@ module cht_qm_tb;
   endtask
 
   // Pops with drop set free their descriptor and report head expiry
+  // Port 0 stalls with frames queued for it while the other ports run on
+  task automatic test_stall();
+    int start;
+    int waiting;
+    for (int port = 0; port < PORTS; port++) port_jobs[port] = 0;
+    sent_hold = 1'b1;
+    random_frames(2000, 24, 0);
+    start = cycle;
+    do begin
+      @(posedge clk);
+      waiting = 0;
+      for (int serial = epoch_first; serial < frames.size(); serial++) begin
+        if (frames[serial].enq.desc.egress_port != 0 && !frames[serial].done &&
+            !frames[serial].refused)
+          waiting++;
+      end
+      if (cycle - start > 100000) fail($sformatf("%0d frames of other ports held", waiting));
+    end while (waiting != 0 || enq_list.size() != 0);
+    $display("stall: other ports done after %0d cycles, port 0 took %0d jobs", cycle - start,
+             port_jobs[0]);
+    check(port_jobs[0] == PORT_FRAMES, $sformatf(
+          "port 0 took %0d jobs while its frames were not sent", port_jobs[0]));
+    check(!port_allow[0], "port 0 allowed with 8 frames in flight");
+    for (int port = 1; port < 4; port++) check(port_jobs[port] > 0, "a port took no job");
+    sent_hold = 1'b0;
+    drain(200000);
+  endtask
+
   task automatic test_drop();
     for (int s = 0; s < STREAMS; s++) stream_share[s] = 6;
     for (int round = 0; round < 2; round++) begin
@@ -1404,6 +1437,7 @@ module cht_qm_tb;
       "threshold": test_threshold();
       "reset":     test_reset();
       "drop":      test_drop();
+      "stall":     test_stall();
       default:     fail({"unknown test ", test_name});
     endcase
     $display("frames %0d, jobs %0d, refusals %0d, expiries %0d", frames.size(), jobs_seen,
