@@ -1787,7 +1787,8 @@ The rank is formed from t = key - ``lookahead`` + 64, with the difference
 taken modulo 2^32 as a signed number. Rank 0 means t <= 0, so the key has
 been reached at prescale 1. Rank j, for j from 1 to 6, means
 8(j - 1) < t <= 8j, and rank 7 takes every larger t. A lower rank is more
-urgent, and the rank of a slot can only fall between two of its updates.
+urgent, and the rank of a slot can only fall between two of its updates or
+hold answers.
 
 9.4 Selection and pop
 ---------------------
