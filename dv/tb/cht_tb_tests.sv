@@ -939,9 +939,14 @@ class cht_tb_tests extends cht_tb_env;
     longint unsigned last_release;
     real             enqueue_cycles;
     real             release_cycles;
+    // With +entry, shaped frames are keyed 256 ticks after arrival and the
+    // entry into empty transmission queues is measured in the sustained phase
+    bit              entry = $test$plusargs("entry");
+    string           name = entry ? "top_throughput_entry" : throughput_name;
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    measure_entry = entry;
     interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
                real'(cfg.line_rate_mbps) / real'(P);
     start = cycle + 200;
@@ -958,6 +963,7 @@ class cht_tb_tests extends cht_tb_env;
         spec.tag           = 0;
         spec.expect_reason = 0;
         if (route == ROUTE_BEST_EFFORT) spec.pcp = $urandom_range(7);
+        if (entry && route == ROUTE_SHAPED) spec.proc_lead = 256;
         frame = make_frame(spec);
         frame.not_before = start + longint'(real'(index) * interval);
         queue_frame(frame);
@@ -980,13 +986,25 @@ class cht_tb_tests extends cht_tb_env;
     $display(
         "MEASURED sustained 64-byte line rate, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards [make test, %s_%s]",
         P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst, releases,
-        discarded_count, throughput_name, build);
+        discarded_count, name, build);
     check(discarded_count == 0, $sformatf(
           "%0d conforming frames dropped at line rate", discarded_count));
     // A descriptor that waits more than 64 cycles past its slot in the
     // schedule means intake did not keep up with the line rate
     check(lag_worst < 64, $sformatf(
           "descriptor intake fell %0d cycles behind the line rate", lag_worst));
+    if (entry) begin
+      measure_entry = 0;
+      $display(
+          "MEASURED entry latency into an empty transmission queue at 64-byte line rate: %0d samples, worst %0d cycles, %0d above 6 (target at most 6) [make test, top_throughput_entry_%s]",
+          entry_samples, entry_worst, entry_late, build);
+      for (int l = 0; l < 16; l++)
+      if (entry_histogram[l] != 0)
+        $display("  %2d%s cycles: %0d", l, l == 15 ? "+" : " ", entry_histogram[l]);
+      check(entry_samples >= 100, $sformatf("only %0d entry samples", entry_samples));
+      check(entry_late == 0, $sformatf(
+            "%0d entries later than 6 cycles, worst %0d", entry_late, entry_worst));
+    end
 
     // Burst phase: back-to-back descriptors held to one release time
     burst = 2000;
@@ -1015,7 +1033,7 @@ class cht_tb_tests extends cht_tb_env;
     release_cycles = real'(last_release - first_release) / real'(burst - 1);
     $display(
         "MEASURED burst of %0d descriptors: %.3f cycles per enqueue, %.3f cycles per release (target 2.0 each) [make test, %s_%s]",
-        burst, enqueue_cycles, release_cycles, throughput_name, build);
+        burst, enqueue_cycles, release_cycles, name, build);
     check(enqueue_cycles <= 2.0, $sformatf("%.3f cycles per enqueue", enqueue_cycles));
     check(release_cycles <= 2.0, $sformatf("%.3f cycles per release", release_cycles));
     finish_test(600_000);

@@ -314,7 +314,6 @@ module cht_tx_select
   logic                    can_select;
   logic                    select;
   logic                    accept;
-
   logic        [PORTS-1:0] port_held;
 
   assign can_select = enable && !pending;
