@@ -7,7 +7,10 @@ Design review
 The plan was reviewed before design by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported only faults they could show with a failing case. A second review of
-the plan added the cases numbered R-14 to R-19. Every finding changed the
+the plan added the cases numbered R-14 to R-19. A review of the
+specification's meter, regulator and calendar sections added M-1 to M-5, a
+code review of the first landing added C-1 and C-2, and the rows from D-1 on
+were found while the later units were built and verified. Every finding changed the
 plan. The table of section 2 gives the case, its severity, the fix and the
 test or run that covers it. A test marked planned does not exist yet and is
 listed among the known issues of the README.
@@ -43,15 +46,17 @@ The findings and their coverage are listed in the following table.
      - high
      - Expiry sweep of stored times older than now - 2^30, initialization to
        now - 2^30, and a full sweep after a time load (section 6.3).
-     - planned: regulator idle-gap test; top_time_wrap covers the time load
-       without regulators
+     - regulator_idle (gap of 2^31 + 2^22 ticks), regulator_load,
+       regulator_busy, top_regulator_idle (time load near 2^32 between two
+       bursts), top_regulator_wrap
    * - R-3
      - Two frames of one stream in adjacent slots both read occupancy 1, and
        the free and the admission write 0 and 2 in turn.
      - high
      - Same-index forwarding on every read-modify-write table, and one
        combined update when an admission and a free meet on one stream.
-     - qm_stream, qm_rate, top_same_stream
+     - qm_stream, qm_rate, top_same_stream, meter_directed,
+       meter_unit_back_to_back, regulator_b2b
    * - R-4
      - A frame dequeued behind a 270-byte interferer starts up to 104 cycles
        after dequeue, and release lateness shifts t1, so the last hop inherits
@@ -60,14 +65,15 @@ The findings and their coverage are listed in the following table.
      - t1 is the calendar key, and t2 is the cycle in which the MAC accepts
        the first beat.
      - editor_b2b (t2 at the first beat), top_directed (t1 read back from
-       the tag equals the key); planned: three-hop chain
+       the tag equals the key), top_three_hop (spread at the last hop)
    * - R-5
      - Three heads with one key enter one per slot, so the third is 8 cycles
        late, and a held head waits for its check after its key.
      - high
-     - Heads are staged up to 16 cycles ahead and enter up to one per cycle.
+     - Heads are staged up to 64 cycles ahead and enter up to one per cycle.
        Appends to an empty transmission queue write only flip-flops.
-     - calendar_latency, top_latency
+     - calendar_latency, top_release_latency, top_release_flood,
+       top_throughput_entry
    * - R-6
      - An enqueue to an empty queue and a release with a successor in one
        slot need three heap operations, so held heads push releases behind
@@ -80,8 +86,10 @@ The findings and their coverage are listed in the following table.
      - At line rate every slot has an enqueue into one queue and a release
        from another, and both count into one statistics RAM.
      - high
-     - One statistics RAM per writing path.
-     - planned: statistics totals against the model
+     - One statistics RAM per writing path. Paths that can see an event in
+       every cycle keep two lanes that are added on a read.
+     - stats_line_rate, stats_meet, and the statistics check at the end of
+       every top-level test (1,169 entries after top_throughput_large)
    * - R-8
      - Two outstanding frames per port cannot fill a 10 Gb/s line with
        64-byte frames, because the loop from selection to the MAC takes about
@@ -94,14 +102,18 @@ The findings and their coverage are listed in the following table.
      - A tag delay of 0x8001_0000 makes t7 read as 2.1 x 10^9 ticks ahead,
        and the whole shaper queue stalls.
      - high
-     - Saturating upstream age, never a time formed from a tag (section 6.2).
-     - planned: damper tag values 0, delta - 1, delta, 2^31 + 1, all ones
+     - Saturating upstream age, never a time formed from a tag (section 6).
+     - regulator_tags, top_damper_tags (0, delta - 1, delta, 2^31 + 1 and
+       all ones)
    * - R-10
      - A descriptor latched bank 0 and stalls, software swaps and rewrites
        bank 0, and the descriptor reads a half-written entry.
      - high
-     - Two-phase swap with a pending status. Not present in this release.
-     - planned: swap under stalled descriptors
+     - Two-phase swap with a pending status that refuses access to the old
+       bank until no descriptor accepted before the swap can read it and
+       every port runs a gate cycle on the new list (section 3.5).
+     - regs_swap, top_swap_stall, top_swap_stall_descriptors,
+       top_swap_traffic
    * - R-11
      - After a core reset alone the MAC holds an open frame and the packet
        buffer a valid beat, so every later read is paired with the previous
@@ -116,8 +128,9 @@ The findings and their coverage are listed in the following table.
      - medium
      - Projected wire-free time per port, wire length with the tag change and
        overhead, and a largest-frame check that counts the tag.
-     - filter_reasons, top_largest_frame (largest frame with the tag);
-       planned: gate and CBS tests
+     - filter_reasons, top_largest_frame (largest frame with the tag),
+       top_shares_insert (credit-based shaper rate in insert mode),
+       top_gates (no frame outside its window), tx_select unit tests
    * - R-13
      - An unshaped enqueue and a release both append to non-empty
        transmission queues in one slot.
@@ -133,7 +146,8 @@ The findings and their coverage are listed in the following table.
      - A damped frame whose bucket time is later than both its arrival and
        t7 + 2 is discarded as nonconforming without any state update
        (section 6.1).
-     - planned: isolation test with an unmetered misbehaving stream
+     - regulator_discard, top_isolation (no meter on the misbehaving
+       stream), top_isolation_metered
    * - R-15
      - A held head A is staged and its successor B is inserted in the
        calendar. A is held and re-inserted with a later key, and B leaves
@@ -141,14 +155,15 @@ The findings and their coverage are listed in the following table.
      - high
      - The calendar never pops a head marked for a check before a pass
        verdict, so its queue's links and tail are untouched while it is held.
-     - calendar_hold
+     - calendar_hold, top_meter_hold
    * - R-16
      - A held 1,500-byte frame faces a threshold of 1,000 bytes after a swap.
        It is held at every granule boundary forever and blocks its queue.
      - high
      - Each head record carries a residence deadline. A checked head past it
        is discarded with reason head expiry.
-     - calendar_hold (deadline drop), qm_drop
+     - calendar_hold (deadline drop), qm_drop, top_meter_hold_swap (a swap
+       lowers the threshold of a held head)
    * - R-17
      - A binary heap cannot accept one operation per cycle. A pop's refill
        of level i + 1 and the next pop's compare at level i fall in one
@@ -157,9 +172,7 @@ The findings and their coverage are listed in the following table.
      - One calendar slot per shaper queue with its key in flip-flops, a
        scanner that compares 128 keys per cycle with the look-ahead time, and
        a pipelined selector that picks one due head per cycle.
-     - calendar_random, calendar_full, calendar_latency; top_release_flood
-       shows entries up to 12 cycles late under a line-rate release load,
-       listed as a known issue
+     - calendar_random, calendar_full, calendar_latency, top_release_flood
    * - R-18
      - Damped frames held for 20 us become due while unshaped frames fill
        backlogged queues, so releases and unshaped appends each need a link
@@ -173,6 +186,110 @@ The findings and their coverage are listed in the following table.
        2^24 bytes in 13.4 ms at 10 Gb/s. The 24-bit difference returns to
        zero and excess traffic passes unmarked.
      - high
-     - Sums and thresholds of 36 bits and a limit of 2^30 core cycles on a
+     - Sums and thresholds of 44 bits and a limit of 2^30 core cycles on a
        window (section 5.4).
-     - planned: meter window at the largest granule against a recount
+     - meter_unit_large_granule (largest granule against the recount)
+   * - M-1
+     - Frames F1 to F7 of one queue are keyed in granule 62 on a frame meter
+       of 3 frames per 32 granules. F4 is held until granule 94 and passes,
+       so G = 94. F5 is checked with its key in granule 62, the unsigned lag
+       reads as huge, and F5 to F7 pass, four frames in one window.
+     - high
+     - The lag g - G is signed. A check dated at or before G is evaluated at
+       G and never lowers G (section 5.3).
+     - meter_directed (this case), meter_unit_dated_before
+   * - M-2
+     - A pass dated at the start of granule 63 sets G = 63 while local time
+       is still in granule 62. A sweeper visit reads the lag as 2^28 - 1 and
+       moves G back, so the next check counts 0. The old sweep bound is 0 at
+       k = 25.
+     - high
+     - The sweeper acts only on lags of more than 32 granules counted from
+       now - 2^28, never on a negative lag, and the lag bound is below
+       2^(31 - k) for every legal k (section 5.6).
+     - meter_directed, meter_unit_lookahead_visit, meter_unit_sweeper_wrap
+   * - M-3
+     - 192 held heads on 256-cycle granules take most picks of the calendar
+       selector, and a slow meter answer fills the check FIFO and stops every
+       pick.
+     - high
+     - Each meter lane queues two head checks and gives one the slot after
+       it has lost four. Ready is low for at most 24 cycles and an answer
+       comes within 56 (section 5.9). Head checks are in the budget of
+       section 1.8.
+     - meter_directed (lane pressure). The release rate beside many held
+       heads at line rate is not measured.
+   * - M-4
+     - A hold-mode stream at ten times its profile holds each of its heads
+       up to its hold limit, and a conforming stream in the same shaper
+       queue waits as long.
+     - high
+     - The specification states the delay and makes hold mode a rule for the
+       user on streams alone in their shaper queue (section 5.5). The block
+       does not check the rule. The isolation target polices in drop mode.
+     - No test of the stated bound
+   * - M-5
+     - Replicated descriptors of two 1,518-byte streams on one meter collect
+       8.3 x 10^10 bytes in a 2^30-cycle window, and a 36-bit difference
+       wraps.
+     - high
+     - Sums and thresholds of 44 bits. A window collects fewer than 2^43
+       bytes at one largest descriptor per slot (section 5.4).
+     - meter_unit_large_granule; no test reaches the 44-bit wrap at that
+       rate, which needs about 2^30 frames
+   * - C-1
+     - Port 0's MAC stalls with a large byte limit. Its editor holds 8 jobs,
+       the shared job queue's head waits for it, and every other port stops.
+     - high
+     - The queue manager counts the frames of each port between dequeue and
+       the MAC's last beat, and transmission selection offers a port only
+       while its count is below 8 (section 7.9).
+     - top_port_stall, qm_stall
+   * - C-2
+     - Under a line-rate release load a head is popped after its key, and
+       entries reach empty transmission queues up to 10 cycles late (38 for
+       coincident keys).
+     - high
+     - A 64-cycle look-ahead, a 32-entry staging set and due heads picked by
+       urgency rank. Section 9.7 states the bound for heads with one key.
+     - top_release_flood (worst 1 cycle), top_throughput_entry,
+       calendar_coincident (bound rules)
+   * - D-1
+     - A burst of 2,000 shaped 64-byte frames at one per slot loses one slot
+       in 256 to a forced regulator sweep, 2.006 cycles per enqueue.
+     - medium
+     - The sweep takes a slot only after 16,384 slots without a visit
+       (section 6.6).
+     - top_throughput_regulated, regulator_busy
+   * - D-2
+     - A discard at an early stage overtakes an older record still waiting
+       at a later stage, so a plain count of descriptors accepted before a
+       swap ends the pending state while the old bank is still read.
+     - high
+     - The swap tracking follows the records held by each stage and the bank
+       of every record leaving it (section 3.5).
+     - regs_swap
+   * - D-3
+     - A damped stream that exceeds its contract by 1 or 2 ticks passes the
+       nonconforming check, raises the group eligibility time of its queue
+       to t7 + 2, and a conforming queue-mate leaves 2 ticks past its delta.
+     - medium
+     - For a damped frame with a regulator, the bucket time enters only the
+       nonconforming check and the bucket update, not the eligibility time
+       (section 6.4).
+     - regulator unit test, top_isolation_allowance
+   * - D-4
+     - A regulated stream that is not damped and exceeds its contract raises
+       the group eligibility time of its queue, and its queue-mates wait up
+       to its maximum residence time.
+     - medium
+     - None. The nonconforming rule covers damped streams only, as
+       specified. Streams without a damper must be policed by a meter.
+     - No test
+   * - D-5
+     - A time load of 2^31 ticks or more makes the lag of every meter read
+       with the wrong sign.
+     - high
+     - Each meter state word carries a count of time loads, and a change
+       restarts the meter (section 5.3).
+     - meter_unit_time_jump

@@ -90,14 +90,24 @@ Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  
 =================  =======  ======  ===========  ========  ===================  =======
 cht_time_base      1,120    0       156.8        501       1,296                -12
 cht_editor         9,326    0       1,328.5      -172      1,070                -12
-cht_tx_select      8,856    0       944.7        -28       1,139                -6
+cht_tx_select      390,906  2       51,503       -526      127                  -6
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
-cht_regs           36,863   0       4,711.7      393       1,312                -12
+cht_regs           36,593   0       4,682.2      451       1,335                -12
 cht_qm             159,578  120     299,958      112       521                  -12
 cht_calendar       358,002  16      48,663.4     154       937                  18
+cht_meter          105,205  52      119,128      -162      895                  0
+cht_regulator      54,256   11      45,027.8     200       721                  -11
+cht_stats          34,805   188     56,340.1     685       774                  -12
 =================  =======  ======  ===========  ========  ===================  =======
 
-The cht_qm row was measured after buffer admission was re-pipelined so that
+The cht_meter, cht_regulator, cht_stats, cht_regs and cht_tx_select rows
+were measured on the revisions of those units in this release, before the
+last changes to the meter's ring table and the regulator's eligibility of
+damped frames. The cht_meter miss of 162 ps is the path from the rst_n port
+to in_ready, which the unit's port budget cannot meet, and its worst
+register-to-register path has 895 ps. The cht_tx_select miss of 526 ps runs
+from the enable port into the deficit counters under the same budget. The
+cht_qm row was measured after buffer admission was re-pipelined so that
 the occupancy write port is driven from flip-flops. The cht_calendar row was
 measured with the keys held in a packed array of flip-flops, a look-ahead of
 16 cycles and a staging set of 16 entries. The other rows were measured on

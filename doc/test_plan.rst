@@ -34,8 +34,10 @@ The scoreboard checks the following invariants on every top-level test:
 * every accepted descriptor ends in exactly one read request or one discard,
 * every FCS the editor writes is checked with zlib's CRC-32.
 
-The window-count invariant of the meter applies once the meter engine is
-present.
+The window-count invariant of the meter is checked by the meter unit
+testbench on every check, against its own recount of the admitted frames,
+and at the top level by reading rings through the table window during
+traffic.
 
 3. Targets
 ----------
@@ -54,10 +56,10 @@ after it into an empty transmission queue       calendar_latency_*
 One port fills its line at 64 bytes             top_line_rate_latency_*
 Releases and unshaped appends both at line      top_release_flood_*
 rate into backlogged transmission queues
-Isolation of a stream at ten times its          planned (needs meter,
-contract beside a best-effort flood             regulator and damper)
-Three chained instances, delay spread within    planned (needs damper)
-2 ticks at the last hop
+Isolation of a stream at ten times its          top_isolation_small,
+contract beside a best-effort flood             top_isolation_metered_small
+Three chained instances, delay spread within    top_three_hop_small,
+2 ticks at the last hop                         top_three_hop_alternate_small
 ==============================================  ================================
 
 4. Features and corner cases
@@ -89,8 +91,28 @@ first cycle after it                            regs_core_reset_*
 APB reset alone in mid-traffic, access in the   top_apb_reset_*,
 first cycle after it                            regs_apb_reset_*
 Register map, reset values and errors           regs_*, top_registers_*
-Shadow swap while affected frames wait          planned (two-phase swap)
-A meter untouched for longer than its ring      planned (meter engine)
+Shadow swap while affected frames wait          top_swap_traffic_*,
+                                                top_meter_hold_swap_*
+Swap while descriptors are stalled              top_swap_stall_*, regs_swap_*
+A meter untouched for longer than its ring,     meter_unit_lag_*,
+and longer than its granule number              meter_unit_sweeper_wrap_*,
+                                                meter_unit_time_jump_*
+Window counts against a recount across the      meter_unit_* (every check),
+sum wrap                                        meter_unit_sum_wrap_*,
+                                                top_meter_* (ring reads)
+Leaky bucket, jumping window and multi-window   meter_unit_leaky_*, _jumping_*,
+programs                                        _srts_*, top_meter_leaky_*,
+                                                top_meter_jumping_*,
+                                                top_meter_srts_*
+Held heads re-checked, passed and expired       top_meter_hold_*, calendar_hold_*
+Regulator conformance, residence and            regulator_*, top_regulator_*
+nonconforming discards, idle gap past 2^31
+Damper tags 0, delta - 1, delta, 2^31 + 1,      regulator_tags_*,
+all ones                                        top_damper_tags_*
+Credit-based shapers, round robin and gates     tx_select_*, top_shares_*,
+                                                top_gates_*
+Statistics totals against the model             every top-level test, stats_*
+A stalled MAC beside line-rate ports            top_port_stall_*, qm_stall_*
 ==============================================  ================================
 
 5. Choice of delta

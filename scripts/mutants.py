@@ -5,6 +5,7 @@
 """Usage:
   mutants.py draw UNIT COUNT TEST [--seed NAME]   append COUNT rows for UNIT
   mutants.py run [ID ...]                         run the rows of enabled units
+  mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
 a copy of the repository under build/mutants/, never to the product.
 """
@@ -50,13 +51,21 @@ SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|import|"
                   r"if\s*\(\s*!\s*rst_n\s*\))")
 
 
+# Units that share a directory with another are told apart by file name
+UNIT_FILES = {
+    "damper": ("regulator", "cht_damper"),
+    "regulator": ("regulator", "cht_regulator"),
+}
+
+
 def candidate_lines(unit):
-    directory = os.path.join(ROOT, "rtl", unit)
+    folder, prefix = UNIT_FILES.get(unit, (unit, "cht_"))
+    directory = os.path.join(ROOT, "rtl", folder)
     lines = []
     for name in sorted(os.listdir(directory)):
-        if not name.endswith(".sv"):
+        if not name.endswith(".sv") or not name.startswith(prefix):
             continue
-        path = os.path.join("rtl", unit, name)
+        path = os.path.join("rtl", folder, name)
         skipping = False
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
@@ -210,6 +219,25 @@ def run(ids):
     return 1 if failed else 0
 
 
+def relocate():
+    rows = read_table()
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = [line.strip() for line in handle.read().split("\n")]
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            continue
+        # Only a line whose text appears exactly once can be followed
+        matches = [number for number, text in enumerate(lines, 1) if text == row["old"]]
+        if len(matches) == 1:
+            print(f"mutant {row['id']}: line {row['line']} moved to {matches[0]}")
+            row["line"] = str(matches[0])
+        else:
+            print(f"mutant {row['id']}: line gone ({len(matches)} matches)")
+    write_table(rows)
+    return 0
+
+
 def main():
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         seed = sys.argv[sys.argv.index("--seed") + 1] if "--seed" in sys.argv else "chamois"
@@ -217,6 +245,8 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) == 2 and sys.argv[1] == "relocate":
+        return relocate()
     print(__doc__)
     return 2
 

@@ -6,39 +6,52 @@ decides when each frame may leave. The large build serves 16 ports at
 10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7.
 
 ```
-                  +-------------------------------- cht_tm ---------------------------------+
- descriptors ---->| stream filter --> queue manager ==> shaper queues --> calendar (slots) |
-                  |      |               |   ^                  pop/update   |   staging   |
-                  |      |               |   +---------- release (t1 = key) <+             |
-                  |      |               +--> transmission queues --> transmission select  |
-                  |      v               v                                   | dequeue     |
- discards <-------|  discard mux <-------+            read requests <--------+--> jobs     |
- AXI-S in  ======>|                                              egress editor x P ========>|==> AXI-S to MAC
- APB4      ------>| registers, tables, counters        time base --> local time            |
-                  +----------------------------------------------------------------------------+
+                  +------------------------------------ cht_tm ---------------------------------------+
+ descriptors ---->| stream filter --> meter engine --> regulators and --> queue manager ==> shaper queues |
+                  |      |            (rings, admit)   dampers           |   ^     |          |         |
+                  |      |                 ^  head checks                |   |  release (t1 = key)      |
+                  |      |                 +---------------------- calendar (slots, staging) <+         |
+                  |      |                                               v                              |
+                  |      |                        transmission queues --> transmission selection        |
+                  |      v                                               (SP, CBS, DRR, gates)          |
+ discards <-------|  discard mux <-- every stage    read requests <-------+--> jobs                     |
+ AXI-S in  ======>|                                              egress editor x P ====================>|==> AXI-S to MAC
+ APB4      ------>| registers, shadow banks, swap, statistics     time base --> local time              |
+                  +-----------------------------------------------------------------------------------------+
 ```
 
 ## Features
 
-Present in this release:
-
 - Stream filter with port, length, stream, priority, maximum-SDU and
   class-map checks, a double-banked stream table and drop reasons.
+- Profile meter engine: 1,024 meters (256 in the small build), each with a
+  history ring of 32 cumulative 44-bit sums of bytes or frames, granules of
+  2^k ticks, four sliding or jumping windows and a 16-entry admit table
+  giving pass, mark or drop. Leaky bucket, jumping window and the
+  multi-window shift-register scheme run as programs. Rings are brought
+  current lazily on access, a background sweeper bounds every lag, and a
+  hold mode re-checks a shaper-queue head at each granule boundary.
+- Token-bucket regulator per stream after IEEE 802.1Qcr, a group eligibility
+  time per shaper queue, maximum residence time, and a per-hop damper that
+  holds a frame to t1 + delta from the delay tag, with nonconforming and
+  late-tag handling and an expiry sweep of stored times.
 - Queue manager with a shared descriptor pool, hardware-built free list,
   buffer admission with per-port and per-class minimums, dynamic thresholds
-  and per-stream shares, linked shaper queues and transmission queues.
-- Eligibility calendar with one slot per shaper queue, a 16-cycle
-  look-ahead, a 16-entry staging set and head-check support for hold mode.
-- Strict-priority transmission selection with a per-port limit on bytes in
-  flight to the MAC and round robin between ports.
+  and per-stream shares, linked shaper and transmission queues, and at most
+  eight frames in flight per port so a stalled MAC holds only its own port.
+- Eligibility calendar with one slot per shaper queue, a 64-cycle
+  look-ahead, a 32-entry staging set and urgency-ranked selection.
+- Transmission selection per port and class by strict priority,
+  credit-based shaper or deficit round robin, time-aware gates on
+  synchronized time with double-banked lists and a guard band, a limit on
+  bytes in flight to the MAC and round robin between ports.
 - Egress editor per port: delay tag insert, update or strip, FCS check and
   regeneration, inverted FCS on bad input.
+- Statistics per stream, shaper queue and transmission queue, one RAM per
+  writing path, read through the table window.
 - Time base with prescaler, time load and snapshot capture, and an APB4
-  register file with a four-phase clock crossing.
-
-Specified but not present: profile meter engine, token-bucket regulators,
-jitter dampers, credit-based shapers, deficit round robin, time-aware gates,
-statistics tables and the two-phase shadow swap. See the known issues below.
+  register file with a four-phase clock crossing and a two-phase swap of
+  every shadow bank.
 
 ## Documents
 
@@ -47,6 +60,8 @@ statistics tables and the two-phase shadow swap. See the known issues below.
 | doc/interface.rst | Ports, registers and behaviour, the specification |
 | doc/microarchitecture.rst | Unit organization and departures from the plan |
 | doc/design_review.rst | Review findings and the tests that cover them |
+| doc/test_plan.rst | Test approach, invariants, targets and the choice of delta |
+| doc/synthesis.rst | Synthesis flow, constraints and timing results |
 | sw/cht_regs.h | C register header |
 
 ## Use
@@ -68,39 +83,51 @@ The test command is `make test`. A subset runs with
 ## Measured results
 
 The figures below were measured by `make test` (the test named in each row)
-and by `make -C syn synth-unit` at the large build's parameters. Synthesis
-figures are before layout, with ideal clocks and no wire load.
+and by `make -C syn synth-unit` or `make -C syn synth-small`. Synthesis
+figures are before layout, with ideal clocks and no wire load, and
+doc/synthesis.rst gives them in full.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
 | Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops | top_throughput_large |
-| Burst of 2,000 descriptors | 2.0 cycles each | 1.999 per enqueue, 1.995 per release | top_throughput_large |
+| Same, meter on every shaped stream | no drops of conforming frames | 15,999 descriptors in 32,254 cycles, lag 0, 0 discards | top_meter_throughput_large |
+| Same, regulators and dampers on the shaped streams | no drops of conforming frames | 0.496 per cycle, lag 0, 0 discards; burst 2.000 cycles per enqueue, 1.998 per release | top_throughput_regulated_large |
+| Same, shapers and gates programmed open | one dequeue per 2 cycles | 0.4960 dequeues per cycle against 0.4960 offered, 0 discards | top_throughput_shaped_large |
 | Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early; worst 4 cycles in 600 samples | top_release_latency_large |
-| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 10 cycles, 2 of 2,155 entries above 6 | top_release_flood_large (known issue) |
-| Intake during that flood, 16 ports at 64-byte line rate | one descriptor per 2 cycles | 0 lost intake slots, 4,762 releases, none early, no discard | top_release_flood_large |
+| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 1 cycle in 2,154 entries | top_release_flood_large |
+| Same, random 64-byte line-rate traffic | at most 6 cycles | worst 1 cycle in 7,862 entries | top_throughput_entry_large |
+| Isolation: one stream at ten times its contract beside a best-effort flood, no meter on it | conforming streams: no drops, delay within delta | no drops; worst delay 5,152 ticks against a delta of 5,152, and 8,645 against 8,645 | top_isolation_small |
+| Same, misbehaving stream policed by its meter | as above | see known issues | top_isolation_metered_small |
+| Three chained instances, last hop isolated, 250-byte frames | end-to-end spread within 2 ticks | 621 to 623 ticks, spread 2 ticks, delta 207 ticks per hop | top_three_hop_small |
+| Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,560 bytes against 62,499 (bound 692) | top_shares_insert_large |
+| Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
+| Time-aware gates, frames outside their window | none | 0 of 2,795 frames | top_gates_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
-| Register-to-register setup slack at 2,083 ps, slow corner | no negative slack | +521 ps (queue manager) to +1,352 ps in every unit | make -C syn synth-unit |
-| Calendar cells, large build | none | 358,002 cells, 16 macros | make -C syn synth-unit UNIT=cht_calendar |
-| Deliberate one-line test bugs of the units present | every one caught or proved equivalent | 19 rows: 17 killed, 2 waived as equivalent with reasons | make mutants |
+| Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
+| Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | see doc/synthesis.rst | make -C syn synth-small |
+| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
+| Deliberate one-line test bugs | every one caught or proved equivalent | see doc/test_plan.rst section 6 | make mutants |
 
-Layout (`make pnr`), the full-size `make synth` and the gate-level test of the
-netlist have not been run.
+Layout (`make pnr`), the full-size `make -C syn synth-large` and the
+gate-level test of the netlist have not been run.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Profile meter engine, regulators, dampers, CBS, DRR, gates, statistics tables and the two-phase shadow swap are not present | Later work; specified in doc/interface.rst sections 5, 6 and 10 |
-| Isolation, three-hop chain, meter, regulator, damper and swap tests are planned | They need the units above |
-| Drop reasons 6, 7 and 8 cannot occur, and no head is held for a check at the top level | No meter or regulator in this release; the calendar and queue manager paths are covered by unit tests |
-| top_release_flood_large: 2 of 2,155 entries later than 6 cycles, worst 10 | Under a line-rate release load a head can be popped after its key, because pops are one per 2-cycle slot and due heads are picked in slot order; not yet analysed further |
-| Coincident keys beyond the pop rate leave late (calendar_coincident: worst 38 cycles) | One pop per 2-cycle slot limits how many heads with one key can be staged before it |
+| Coverage and formal targets are not in CI | Every unit now runs at the top level, so CI should add coverage, formal proofs and the full mutant set; not yet built. One sby proof (editor tag stage) is in dv/formal/editor |
+| `make -C syn synth-large` not run | The small build alone took about 34 minutes on this machine, and the large build has four times the calendar slots and meter rows |
+| `make pnr` not run | No layout, routing or post-layout slack |
+| Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
+| Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
+| Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
+| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block, and no test of the stated bound |
+| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time | The nonconforming rule covers damped streams only; such streams must be policed by a meter |
+| The release rate beside many held heads at line rate is not measured | No test yet |
+| A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
-| The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue, so the byte count could drift |
+| The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
-| One job queue serves all ports in the queue manager | An editor that stalls holds back jobs for other ports |
 | A flag event and a write-1-to-clear of that flag in the same cycle are not checked | The testbench cannot see the executing cycle from outside |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it |
-| Setup misses on unit port-to-port paths (editor -172 ps, tx select and filter -28 ps) and hold misses of -6 to -12 ps on output flops | Unit budgets split one period between input and output; the real budget is seen only in the full build, not yet timed |
-| `bash .ci/run` took about 13 minutes on 8 cores, against an aim of 10 | Lint, elaboration, 146 tests and 19 mutant builds run in it |
-| Formal proofs, coverage and layout are not run | Not yet in CI; the proofs need the common blocks' assertions in one-expression form |
