@@ -618,7 +618,9 @@ module cht_regulator_state
   logic  bet_expired;
   logic  ge_expired;
 
-  assign pick_set = decide_regulated && set_over_damper && set_over_ge;
+  // SET is no candidate for a damped frame. Its damper time alone decides when
+  // it leaves, and a stream inside the 2-tick allowance cannot raise GE.
+  assign pick_set = decide_regulated && !decide_damped && set_over_damper && set_over_ge;
   assign pick_ge  = !pick_set && ge_over_damper;
 
   always_comb begin
@@ -634,10 +636,10 @@ module cht_regulator_state
     end
   end
 
-  assign below_bft = damper_below_bft && decide_lrd_below_efd && ge_below_bft;
+  assign below_bft = damper_below_bft && ge_below_bft && (decide_damped || decide_lrd_below_efd);
   assign nonconforming = decide_regulated && decide_damped && set_over_conform;
-  assign residence = decide_regulated
-                  && (decide_offset_over || set_over_residence || ge_over_residence);
+  assign residence = decide_regulated && (decide_offset_over || ge_over_residence
+                                          || !decide_damped && set_over_residence);
   assign frame_passes = !nonconforming && !residence;
 
   // Expired when the age, as a signed number, is below -2^30
@@ -776,6 +778,11 @@ module cht_regulator_state
     decide_op == OP_FRAME && frame_passes |-> !time_before(
       eligibility, decide_ge
   ));
+
+  a_damped_not_from_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_op == OP_FRAME && decide_damped && frame_passes
+      |-> eligibility == decide_damper_time || eligibility == decide_ge);
 `endif
 
 endmodule

@@ -447,14 +447,14 @@ module cht_regulator_tb;
     send(frame(34, 1, 8, 1, 4, 0, 3, 200, 200500));  // SET = 201500 = t7, E = 201500
     send(frame(35, 1, 8, 1, 4, 0, 3, 3, 200500));  // SET = 201503 = t7 + 3
     now = 200501;
-    send(frame(36, 1, 8, 1, 4, 0, 3, 2, 200501));  // SET = 201502 = t7 + 1, E = SET
+    send(frame(36, 1, 8, 1, 4, 0, 3, 2, 200501));  // SET = 201502 = t7 + 1, E = t7, BET = SET
     settle();
     expect_pass(33, 201000);
     expect_pass(34, 201500);
     expect_drop(35, DROP_NONCONFORM);
-    expect_pass(36, 201502);
+    expect_pass(36, 201501);
     expect_bet(8, 201502);
-    expect_ge(damped_queue, 201502);
+    expect_ge(damped_queue, 201501);
 
     // Residence from the damper time alone, then a queue-mate unaffected
     write_regulator(9, RATE_ONE, 100, 50);
@@ -476,6 +476,74 @@ module cht_regulator_tb;
     expect_drop(40, DROP_NONCONFORM);
     expect_bet(13, 301900);
     expect_ge(queue_of(4, 1, 3), 301000);
+    expect_drained();
+    check(late_seen.size() == 0, "no late event");
+  endtask
+
+  // Damped frames inside the 2-tick allowance leave at t7, and so do their
+  // queue-mates. Stream A has regulator 14, stream B none, both share one
+  // queue with delta = 1000 and A = 0, so u = 1000 for every frame.
+  task automatic test_allowance();
+    cht_enq_t burst       [$];
+    sq_t      queue;
+    sq_t      other_queue;
+
+    queue       = queue_of(7, 0, 2);
+    other_queue = queue_of(7, 1, 2);
+    write_regulator(14, RATE_ONE, 100, 100000);
+    write_regulator(15, RATE_ONE, 100, 1001);
+    write_damper(7 * 4 + 2, 1000);
+
+    // LRD = EFD = 100, bucket full before frame 51
+    now = 700000;
+    burst.push_back(frame(51, 1, 14, 1, 7, 0, 2, 100, 700000));  // E = t7, BET = 701000
+    burst.push_back(frame(52, 0, 0, 1, 7, 0, 2, 64, 700000));  // E = t7 = 701000
+    burst.push_back(frame(53, 1, 14, 1, 7, 0, 2, 100, 700099));  // d(SET) = 1001 = u + 1
+    burst.push_back(frame(54, 0, 0, 1, 7, 0, 2, 64, 700099));  // own t7 = 701099
+    burst.push_back(frame(55, 1, 14, 1, 7, 0, 2, 100, 700198));  // d(SET) = 1002 = u + 2
+    burst.push_back(frame(56, 0, 0, 1, 7, 0, 2, 64, 700198));  // own t7 = 701198
+    send_burst(burst);
+    settle();
+
+    // 53: E = t7 = 701099, d(BFT) = 1001 > e, BET = SET = 701100
+    // 55: E = t7 = 701198, d(BFT) = 1002 > e, BET = SET = 701200
+    expect_pass(51, 701000);
+    expect_pass(52, 701000);
+    expect_pass(53, 701099);
+    expect_pass(54, 701099);
+    expect_pass(55, 701198);
+    expect_pass(56, 701198);
+    expect_bet(14, 701200);
+    expect_ge(queue, 701198);
+
+    // 57: d(SET) = 1003 = u + 3 is refused, state unchanged.
+    // 59: LRD = 103, d(SET) = 1002, d(BFT) = 999 <= e = 1000, so
+    // BET = E - EFD + LRD = 701301 - 100 + 103.
+    burst.delete();
+    burst.push_back(frame(57, 1, 14, 1, 7, 0, 2, 100, 700297));
+    burst.push_back(frame(58, 0, 0, 1, 7, 0, 2, 64, 700297));  // own t7 = 701297
+    burst.push_back(frame(59, 1, 14, 1, 7, 0, 2, 103, 700301));
+    burst.push_back(frame(60, 0, 0, 1, 7, 0, 2, 64, 700301));  // own t7 = 701301
+    send_burst(burst);
+    settle();
+    expect_drop(57, DROP_NONCONFORM);
+    expect_pass(58, 701297);
+    expect_pass(59, 701301);
+    expect_pass(60, 701301);
+    expect_bet(14, 701304);
+    expect_ge(queue, 701301);
+
+    // Residence takes e, not SET: M = 1001 and d(SET) = 1002 still pass
+    now = 800000;
+    burst.delete();
+    burst.push_back(frame(61, 1, 15, 1, 7, 1, 2, 100, 800000));  // E = 801000, BET = 801000
+    burst.push_back(frame(62, 1, 15, 1, 7, 1, 2, 100, 800098));  // E = t7 = 801098
+    send_burst(burst);
+    settle();
+    expect_pass(61, 801000);
+    expect_pass(62, 801098);
+    expect_bet(15, 801100);
+    expect_ge(other_queue, 801098);
     expect_drained();
     check(late_seen.size() == 0, "no late event");
   endtask
@@ -671,13 +739,14 @@ module cht_regulator_tb;
 
     test_tables();
     case (test_name)
-      "idle":    test_idle();
-      "tags":    test_tags();
-      "discard": test_discard();
-      "b2b":     test_b2b();
-      "load":    test_load();
-      "busy":    test_busy();
-      default:   fail($sformatf("unknown test %s", test_name));
+      "idle":      test_idle();
+      "tags":      test_tags();
+      "discard":   test_discard();
+      "b2b":       test_b2b();
+      "load":      test_load();
+      "busy":      test_busy();
+      "allowance": test_allowance();
+      default:     fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("TEST PASSED checks=%0d", checks);
