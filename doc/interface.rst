@@ -1536,17 +1536,18 @@ with all times taken modulo 2^32 and compared as in section 1.7.
 --------------------------
 
 The eligibility time E of a shaped frame is the latest of its arrival t5, its
-SET when it has a regulator, its damper time t7 when it is damped, and the
-group eligibility time GE of its shaper queue. Every comparison is made on
-differences from t5, as given below. Under the rules of section 6.10 each
-difference d(x) equals the true distance of x from t5, so the outcome is the
-same as that of a plain comparison of times.
+SET when it has a regulator and is not damped, its damper time t7 when it is
+damped, and the group eligibility time GE of its shaper queue. Every
+comparison is made on differences from t5, as given below. Under the rules of
+section 6.10 each difference d(x) equals the true distance of x from t5, so
+the outcome is the same as that of a plain comparison of times.
 
 .. code-block:: text
 
    d(x) = (x - t5) mod 2^32, read as a signed 32-bit number
    u    = t7 - t5 when the frame is damped, otherwise 0
-   e    = max(u, d(SET), d(GE))     d(SET) left out without a regulator
+   e    = max(u, d(SET), d(GE))     undamped, d(SET) left out without a regulator
+   e    = max(u, d(GE))             damped
    E    = t5 + e
 
 The checks of the following table are made in order, and the first one that
@@ -1561,8 +1562,10 @@ Order  Reason               The frame is discarded when
 
 The first check discards a damped frame whose SET is later than both t5 and
 t7 + 2, with t7 = t5 for a late frame. The 2-tick allowance covers the
-rounding of the durations. The check stops a stream that exceeds its
-contract from raising the group eligibility time, and with it the
+rounding of the durations. SET of a damped frame is used only in this check
+and in the BET update, and never in e, because the damper time alone decides
+when a conforming damped frame leaves. A stream that exceeds its contract
+therefore cannot raise the group eligibility time, and with it the
 eligibility, of a conforming stream that shares its shaper queue.
 
 A frame that passes both checks leaves on the output port with
@@ -1754,6 +1757,9 @@ regulator_b2b        Back-to-back frames of one stream and one queue, one per
 regulator_load       Time load between two bursts of one stream
 regulator_busy       20,000 shaped frames back to back, one slot taken by the
                      sweep
+regulator_allowance  Damped regulated frames with d(SET) = u + 1, u + 2 and
+                     u + 3, each followed by a queue-mate in the same tick,
+                     and one with M between u and d(SET)
 ===================  ==========================================================
 
 7. Queue manager

@@ -120,7 +120,9 @@ time of its shaper queue. A conforming stream in the same queue then waits
 past its delta, which defeats isolation when the misbehaving stream has no
 meter of its own. A damped frame whose bucket time is later than both its
 arrival and its damper time plus 2 ticks is discarded before any state
-update.
+update. A damped frame that passes leaves at the later of its damper time
+and the group eligibility time, never at its bucket time, to avoid a stream
+inside the 2-tick allowance delaying its queue-mates by up to 2 ticks.
 
 2.6 Group eligibility for every shaped frame
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
