@@ -68,7 +68,8 @@ unsigned cht_regulate(const cht_regulate_in_t *in, cht_regulate_state_t *state,
         lrd = cht_duration(in->length, in->ticks_per_byte);
         efd = cht_duration(in->burst, in->ticks_per_byte);
         set = state->bet + lrd;
-        if (distance(set, in->t5) > e)
+        /* The damper time alone decides when a damped frame leaves */
+        if (!in->damped && distance(set, in->t5) > e)
             e = distance(set, in->t5);
     }
     if (distance(state->ge, in->t5) > e)

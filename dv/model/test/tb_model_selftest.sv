@@ -1011,14 +1011,15 @@ module tb_model_selftest;
     end
 
     // Nonconforming: a late damped frame whose SET is 500 ticks ahead, and
-    // the 2-tick allowance around t7 = 10550
+    // the 2-tick allowance around t7 = 10550, inside which the frame still
+    // leaves at t7
     result = regulate(10000, 500, 1, 500, 5000, 1, 32'hFFFF_FFFF, 10000, 9000);
     expect_regulate(result, NONCONFORMING, 0, 10000, 9000, "late frame ahead of its bucket");
     check(result.late != 0, "the discarded frame still reports its late tag");
     result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10000, 9000);
     expect_regulate(result, 0, 10550, 10550, 10550, "SET before t7");
     result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10052, 9000);
-    expect_regulate(result, 0, 10552, 10552, 10552, "SET at t7 + 2");
+    expect_regulate(result, 0, 10550, 10552, 10550, "SET at t7 + 2 leaves at t7");
     result = regulate(10000, 500, 1, 500, 5000, 1, 300, 10053, 9000);
     expect_regulate(result, NONCONFORMING, 0, 10053, 9000, "SET at t7 + 3");
 
