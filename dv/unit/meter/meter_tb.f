@@ -1,0 +1,2 @@
+-f rtl/meter/meter.f
+dv/unit/meter/cht_meter_tb.sv
