@@ -3,6 +3,7 @@
 // =============================================================================
 
 module cht_meter_tb;
+  timeunit 1ns; timeprecision 100ps;
   import cht_pkg::*;
   import cht_meter_pkg::*;
 
@@ -714,9 +715,14 @@ module cht_meter_tb;
       detail       = "";
       for (int v = first_version; v <= last_version && !matched; v++)
       matched = ring_word_matches(meter, p, data, v, k, detail);
-      check(matched, $sformatf(
-            "ring of meter %0d index %0d reads %h, which no state from version %0d to %0d gives (%s)",
-            meter, 32 * meter + p, data, first_version, last_version, detail));
+      if (!matched) begin
+        logic [127:0] state_word;
+        table_access(0, TBL_METER_RING, 0, 32 * meter + 16, '0, state_word, RING_READ_BOUND + 2);
+        fail($sformatf(
+             "ring of meter %0d index %0d reads %h, which no state from version %0d to %0d gives (%s), state word now %h, k %0d",
+             meter, 32 * meter + p, data, first_version, last_version, detail, state_word, k));
+      end
+      checks++;
     end
   endtask
 
@@ -1332,8 +1338,13 @@ module cht_meter_tb;
     configure(5, program_leaky(0, 2, 5, 4000));
     repeat (5) send_queue.push_back(make_record(5, 1, 700, now));
     drain(500);
+    read_ring(5);
     table_access(0, TBL_METER_RING, 0, 32 * 5 + 16, '0, saved, RING_READ_BOUND + 2);
     table_access(1, TBL_METER_RING, 0, 32 * 5 + 16, {128{1'b1}}, data, RING_READ_BOUND + 2);
+    check(data == '0, $sformatf("ring write answered with %h", data));
+    table_access(0, TBL_METER_RING, 0, 32 * 5 + 16, '0, data, RING_READ_BOUND + 2);
+    check(data[75:0] == saved[75:0] && data[127:108] == saved[127:108], $sformatf(
+          "ring write changed the state word from %h to %h", saved, data));
     read_ring(5);
 
     // Tables of other owners get no answer
@@ -1401,7 +1412,9 @@ module cht_meter_tb;
     // The simulator ignores the seed argument of $urandom, so each process is
     // seeded through its handle
     process::self().srandom(seed);
-    rst_n                  = 1'b0;
+    // Reset falls before the first clock edge, so every flop with an
+    // asynchronous reset leaves its random initial value
+    rst_n                  = 1'b1;
     in_reset               = 1;
     csr                    = '0;
     tbl_req                = '0;
@@ -1424,6 +1437,7 @@ module cht_meter_tb;
     visit_worst            = 0;
     handle_next            = 0;
     verdict_count          = '{0, 0, 0};
+    #0.5 rst_n = 1'b0;
     $display("test %s, %s build, seed %0d", test_name, BUILD, seed);
     wait_cycles(3);
     reset_dut(4);
