@@ -71,6 +71,16 @@ typedef struct record {
     int      read_error;
     int      has_data;
     int      delivered;
+
+    /* Meter stage: hold-mode records are checked at their release key */
+    int             metered;
+    int             meter_verdict;
+    int             hold;
+    int             marked;
+    unsigned        meter;
+    unsigned        meter_bank;
+    uint32_t        key;
+    cht_meter_cfg_t hold_cfg;
 } record_t;
 
 typedef struct {
@@ -202,6 +212,8 @@ struct cht_model {
     uint64_t contested;
     uint64_t discards[CHT_NUM_REASONS];
     uint64_t reset_lost;
+
+    cht_meter_engine_t *meter;
 
     /* Event counters as the register file keeps them: the value of the
      * last write and the cycles of the events since */
@@ -353,6 +365,8 @@ static void epoch_clear(cht_model_t *model)
     for (q = 0; q < 4; q++)
         model->table_word_known[q] = 1;
     model->release_probe = 0;
+    if (model->meter)
+        cht_meter_engine_reset(model->meter);
     memset(model->held_min, 0, model->counters.count * sizeof(int64_t));
     memset(model->held_max, 0, model->counters.count * sizeof(int64_t));
 }
@@ -377,6 +391,7 @@ cht_model_t *cht_model_create(int large)
         model->build.descriptors    = 4096;
     }
     model->apb_window = APB_WINDOW_DEFAULT;
+    model->meter      = cht_meter_engine_create(model->build.meters);
     cht_config_init(&model->config, &model->build, large);
     counters_layout(model);
     model->held_min          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
@@ -414,6 +429,7 @@ void cht_model_destroy(cht_model_t *model)
     while (cht_model_next_message(model))
         ;
     cht_config_free(&model->config, &model->build);
+    cht_meter_engine_free(model->meter);
     for (q = 0; q < CHT_NUM_REASONS; q++)
         free(model->drop_log[q].cycles);
     for (q = 0; q < 3 * CHT_MAX_PORTS; q++)
@@ -453,6 +469,8 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
     unsigned index;
 
     advance(model, cycle);
+    if (addr == 0x0030u && (data & 1u))
+        cht_meter_engine_time_load(model->meter, model->time_load_value);
     if (addr == 0x0030u && (data & 1u))
         model->seen_count = 0;
     if (addr == 0x0018u)
@@ -561,6 +579,8 @@ static void set_route(cht_model_t *model, record_t *record, const cht_filter_t *
  * Descriptor intake
  * ========================================================================== */
 
+static void meter_route(cht_model_t *model, record_t *record, unsigned version);
+
 void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
                           uint32_t now)
 {
@@ -579,9 +599,11 @@ void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_
     record->desc  = *desc;
     record->cycle = cycle;
     record->now   = now;
+    record->key   = desc->proc_time;
     time_seen(model, cycle, now);
     cht_config_filter(&model->config, &model->build, desc, version, version, &route);
     set_route(model, record, &route);
+    meter_route(model, record, version);
 
     if (model->record_count == model->record_capacity) {
         model->record_capacity = model->record_capacity ? 2 * model->record_capacity : 1024;
@@ -821,16 +843,26 @@ static unsigned admission(cht_model_t *model, const record_t *record, const cht_
             (long long)shared_used.high, (long long)limit, (long long)total.low,
             (long long)total.high);
 
-    /* Rules 2 to 4 for an unmarked frame */
-    class_always  = class_reserved.high < buffer->class_min[c];
-    port_always   = port_reserved.high < buffer->port_min[p];
-    shared_always = class_shared.high < threshold(free_low, alpha);
-    if (class_reserved.low < buffer->class_min[c])
-        *pools |= POOL_CLASS;
-    if (!class_always && port_reserved.low < buffer->port_min[p])
-        *pools |= POOL_PORT;
-    if (!class_always && !port_always && class_shared.low < threshold(free_high, alpha))
-        *pools |= POOL_SHARED;
+    /* Rules 2 to 4 for an unmarked frame, rule 5 for a marked one */
+    if (record->marked) {
+        unsigned marked_alpha = (buffer->marked_alpha >> (4 * c)) & 0xFu;
+
+        class_always  = 0;
+        port_always   = 0;
+        shared_always = class_shared.high < threshold(free_low, marked_alpha);
+        if (class_shared.low < threshold(free_high, marked_alpha))
+            *pools |= POOL_SHARED;
+    } else {
+        class_always  = class_reserved.high < buffer->class_min[c];
+        port_always   = port_reserved.high < buffer->port_min[p];
+        shared_always = class_shared.high < threshold(free_low, alpha);
+        if (class_reserved.low < buffer->class_min[c])
+            *pools |= POOL_CLASS;
+        if (!class_always && port_reserved.low < buffer->port_min[p])
+            *pools |= POOL_PORT;
+        if (!class_always && !port_always && class_shared.low < threshold(free_high, alpha))
+            *pools |= POOL_SHARED;
+    }
 
     /* Rule 6, and the empty free list */
     if (!class_always && !port_always && !shared_always)
@@ -869,6 +901,51 @@ static void allowed_text(unsigned allowed, char *text, size_t size)
             used += (size_t)snprintf(text + used, size - used, "%s ", reason_name(reason));
 }
 
+/* Meter verdict of a record checked at enqueue, or -1 */
+static int meter_stage(cht_model_t *model, record_t *record, unsigned version)
+{
+    cht_meter_cfg_t    cfg;
+    cht_meter_result_t result;
+    unsigned           verdict;
+
+    if (!record->metered || record->hold)
+        return -1;
+    cht_meter_cfg_at(model->config.meters, record->meter_bank, record->meter, version, &cfg);
+    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
+                                     cht_meter_engine_time(model->meter, record->now,
+                                                           record->desc.proc_time),
+                                     record->desc.length, &result);
+    record->marked = verdict == CHT_VERDICT_MARK;
+    message(model, 0, "meter %u handle 0x%04x granule %lld counts %llu %llu %llu %llu verdict %u",
+            record->meter, record->desc.handle, (long long)result.granule,
+            (unsigned long long)result.count[0], (unsigned long long)result.count[1],
+            (unsigned long long)result.count[2], (unsigned long long)result.count[3], verdict);
+    return (int)verdict;
+}
+
+/* Meter and mode of a record that passes the filter */
+static void meter_route(cht_model_t *model, record_t *record, unsigned version)
+{
+    const cht_config_t *config = &model->config;
+    cht_filter_t        route;
+    cht_stream_entry_t  entry;
+
+    record->metered = 0;
+    record->hold    = 0;
+    cht_config_filter(config, &model->build, &record->desc, version, version, &route);
+    if (route.reason != CHT_REASON_NONE || !record->desc.stream_valid)
+        return;
+    cht_config_entry(config, route.bank, record->desc.stream, version, &entry);
+    if (!entry.meter_valid)
+        return;
+    record->metered    = 1;
+    record->meter      = entry.meter % model->build.meters;
+    record->meter_bank = route.bank;
+    cht_meter_cfg_at(config->meters, route.bank, record->meter, version, &record->hold_cfg);
+    record->hold          = record->hold_cfg.hold;
+    record->meter_verdict = meter_stage(model, record, version);
+}
+
 static void judge(cht_model_t *model, record_t *record)
 {
     const cht_config_t *config = &model->config;
@@ -897,6 +974,16 @@ static void judge(cht_model_t *model, record_t *record)
             break;
         apply(model, read, -1);
         model->free_next++;
+    }
+
+    /* Meter stage, decided at the handshake */
+    if (record->metered && !record->hold && record->meter_verdict == CHT_VERDICT_DROP) {
+        CHECK(model, record->outcome == OUT_DISCARD && record->reason == CHT_REASON_METER,
+              "handle 0x%04x (descriptor cycle %llu, meter %u) %s, the model drops it with "
+              "reason meter", record->desc.handle, (unsigned long long)record->cycle,
+              record->meter, record->outcome == OUT_READ ? "was read" : "was discarded otherwise");
+        record->judged = 1;
+        return;
     }
 
     enqueue_max = enqueue_bound(model, record);
@@ -991,6 +1078,9 @@ static void judge(cht_model_t *model, record_t *record)
         }
     }
 
+    /* An expired held head was admitted and then discarded */
+    if (record->hold && (allowed & ALLOW_ACCEPT))
+        allowed |= ALLOW(CHT_REASON_HEAD_EXPIRY);
     allowed_text(allowed, text, sizeof text);
     if (allowed & (allowed - 1))
         model->two_outcome++;
@@ -1211,6 +1301,33 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     judge_ready(model, 0);
 }
 
+/* A held head leaves when its check at the release key passes. The check
+ * uses the bank active at the release. */
+static void hold_release(cht_model_t *model, record_t *record, uint32_t t1, uint32_t now)
+{
+    const cht_csr_t   *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
+    cht_meter_cfg_t    cfg;
+    cht_meter_result_t result;
+    unsigned           verdict;
+
+    cht_meter_cfg_at(model->config.meters, csr->active_bank, record->meter,
+                     cht_config_latest(&model->config), &cfg);
+    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
+                                     cht_meter_engine_time(model->meter, now, t1),
+                                     record->desc.length, &result);
+    CHECK(model, verdict != CHT_VERDICT_DROP,
+          "held handle 0x%04x released with key %u, but its meter %u gives drop there (counts "
+          "%llu %llu %llu %llu)", record->desc.handle, t1, record->meter,
+          (unsigned long long)result.count[0], (unsigned long long)result.count[1],
+          (unsigned long long)result.count[2], (unsigned long long)result.count[3]);
+    CHECK(model, t1 == record->desc.proc_time ||
+                     (t1 & ((1u << (cfg.granule_shift > 25 ? 25 : cfg.granule_shift)) - 1u)) == 0,
+          "held handle 0x%04x released with key %u, neither its eligibility %u nor a granule "
+          "start", record->desc.handle, t1, record->desc.proc_time);
+    record->marked = verdict == CHT_VERDICT_MARK;
+    record->key    = t1;
+}
+
 void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
                             uint64_t cycle)
 {
@@ -1230,7 +1347,10 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
         record_t *record = list->items[i];
         if (record == NULL || record->released || record->outcome == OUT_DISCARD)
             continue;
-        if (record->desc.proc_time == t1) {
+        if (record->desc.proc_time == t1 ||
+            (record->hold && !cht_time_before(t1, record->desc.proc_time))) {
+            if (record->hold)
+                hold_release(model, record, t1, now);
             record->released     = 1;
             record->append_cycle = cycle;
             list->items[i]       = NULL;
@@ -1331,7 +1451,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     memset(&job, 0, sizeof job);
     job.length        = record->desc.length;
     job.tag_present   = record->desc.tag_present;
-    job.marked        = 0;
+    job.marked        = record->marked;
     job.shaped        = record->route.shaped;
     job.latency_class = record->route.shaped ? record->route.latency_class : 0;
     job.t2            = t2;
@@ -1350,12 +1470,12 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
         uint32_t delay = load_delay(bytes, length);
         uint32_t seen  = t2 - delay;
         if (record->route.shaped) {
-            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->desc.proc_time),
+            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->key),
                   "handle 0x%04x released early: tag gives t1 = %u, eligibility time %u",
-                  record->desc.handle, seen, record->desc.proc_time);
-            CHECK(model, delay == 0xFFFFFFFFu || seen == record->desc.proc_time,
+                  record->desc.handle, seen, record->key);
+            CHECK(model, delay == 0xFFFFFFFFu || seen == record->key,
                   "handle 0x%04x tag gives t1 = %u, eligibility time %u", record->desc.handle,
-                  seen, record->desc.proc_time);
+                  seen, record->key);
         } else if (delay != 0xFFFFFFFFu) {
             CHECK(model, !cht_time_before(seen, record->now) &&
                              !cht_time_before(record->out_now, seen),

@@ -107,6 +107,7 @@ void cht_config_init(cht_config_t *config, const cht_build_t *build, int large)
     memset(config, 0, sizeof *config);
     config->stream[0] = (cht_entry_history_t *)calloc(build->streams, sizeof(cht_entry_history_t));
     config->stream[1] = (cht_entry_history_t *)calloc(build->streams, sizeof(cht_entry_history_t));
+    config->meters    = cht_meter_tables_create(build->meters);
     cht_config_reset(config, build, large);
 }
 
@@ -120,6 +121,7 @@ void cht_config_free(cht_config_t *config, const cht_build_t *build)
             free(config->stream[b][s].items);
         free(config->stream[b]);
     }
+    cht_meter_tables_free(config->meters);
     free(config->csr);
     free(config->cycle);
     memset(config, 0, sizeof *config);
@@ -136,6 +138,7 @@ void cht_config_reset(cht_config_t *config, const cht_build_t *build, int large)
     for (b = 0; b < 2; b++)
         for (s = 0; s < build->streams; s++)
             config->stream[b][s].count = 0;
+    cht_meter_tables_reset(config->meters);
     config->count        = 0;
     config->table_select = 0;
     config->table_index  = 0;
@@ -249,6 +252,10 @@ void cht_config_write(cht_config_t *config, const cht_build_t *build, uint32_t a
             } else {
                 memset(config->table_data, 0, sizeof config->table_data);
             }
+        } else if (config->table_select == CHT_TABLE_METER_CFG) {
+            cht_meter_table_command(config->meters, shadow, config->table_index,
+                                    (data & CHT_TBL_COMMAND_WRITE) != 0, version,
+                                    config->table_data);
         } else if (!(data & CHT_TBL_COMMAND_WRITE)) {
             memset(config->table_data, 0, sizeof config->table_data);
         }

@@ -13,6 +13,9 @@
 extern "C" {
 #endif
 
+typedef struct cht_meter_tables cht_meter_tables_t;
+typedef struct cht_meter_engine cht_meter_engine_t;
+
 /* ==========================================================================
  * Registers and tables
  * ========================================================================== */
@@ -68,6 +71,8 @@ typedef struct {
     unsigned table_select;
     unsigned table_index;
     uint32_t table_data[4];
+
+    cht_meter_tables_t *meters;
 } cht_config_t;
 
 /* Filter result of one descriptor under one configuration version */
@@ -79,6 +84,29 @@ typedef struct {
     unsigned traffic_class;
     unsigned share;
 } cht_filter_t;
+
+/* Profile meter tables and states (cht_model_meter.c) */
+cht_meter_tables_t *cht_meter_tables_create(unsigned meters);
+void                cht_meter_tables_free(cht_meter_tables_t *tables);
+void                cht_meter_tables_reset(cht_meter_tables_t *tables);
+void                cht_meter_table_command(cht_meter_tables_t *tables, unsigned bank,
+                                            unsigned index, int write, unsigned version,
+                                            uint32_t data[4]);
+void                cht_meter_cfg_unpack(const uint32_t words[3][4], cht_meter_cfg_t *cfg);
+void                cht_meter_cfg_at(const cht_meter_tables_t *tables, unsigned bank,
+                                     unsigned meter, unsigned version, cht_meter_cfg_t *cfg);
+cht_meter_engine_t *cht_meter_engine_create(unsigned meters);
+void                cht_meter_engine_free(cht_meter_engine_t *engine);
+void                cht_meter_engine_reset(cht_meter_engine_t *engine);
+int64_t             cht_meter_engine_time(cht_meter_engine_t *engine, uint32_t now,
+                                          uint32_t time);
+void                cht_meter_engine_time_load(cht_meter_engine_t *engine, uint32_t value);
+unsigned            cht_meter_engine_check(cht_meter_engine_t *engine,
+                                           const cht_meter_cfg_t *cfg, unsigned meter,
+                                           int64_t time, unsigned length,
+                                           cht_meter_result_t *result);
+void                cht_meter_engine_summary(const cht_meter_engine_t *engine,
+                                             uint64_t counts[4]);
 
 void               cht_config_init(cht_config_t *config, const cht_build_t *build, int large);
 void               cht_config_free(cht_config_t *config, const cht_build_t *build);

@@ -408,11 +408,12 @@ class cht_tb_env;
             bytes[TAG_OFFSET+1] == frame.data[TAG_OFFSET+1],
           $sformatf("port %0d handle 0x%04h: tag EtherType not kept", port, frame.handle));
 
-    // Flags from the stream's route, marked never set in this release
+    // Flags from the stream's route. The marked bit is the meter's verdict,
+    // which the model checks.
     shaped        = frame.desc.stream_valid && stream_is_shaped(frame.desc.stream);
     latency_class = shaped ? stream_latency_class(frame.desc.stream) : 0;
     flags         = bytes[TAG_OFFSET+2];
-    check(flags == {1'b0, shaped, 4'b0000, 2'(latency_class)} && bytes[TAG_OFFSET+3] == 0,
+    check(flags[6:0] == {shaped, 4'b0000, 2'(latency_class)} && bytes[TAG_OFFSET+3] == 0,
           $sformatf(
           "port %0d handle 0x%04h: tag flags %02h reserved %02h, expected shaped %0d class %0d",
           port,

@@ -176,7 +176,7 @@ module tb_cht_tm;
   // Test
   // ===========================================================================
 
-  cht_tb_tests env;
+  cht_tb_tests_meter env;
 
   always @(posedge tbi.clk) if (env != null) env.on_clock();
 

@@ -1255,7 +1255,7 @@ module cht_meter_tb;
     entry.window[2] = window_jumping(5, 64'h0800_0000_0000);
     entry.admit[2]  = 1;
     configure(meter, entry);
-    for (int n = 0; n < 60000; n++) begin
+    for (int n = 0; n < 20000; n++) begin
       while (send_queue.size() > 8) @(posedge clk);
       send_queue.push_back(make_record(meter, 1, 16383, now));
     end

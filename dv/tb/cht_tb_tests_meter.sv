@@ -1,0 +1,429 @@
+// =============================================================================
+// cht_tb_tests_meter.sv : top-level profile meter tests
+// =============================================================================
+
+class cht_tb_tests_meter extends cht_tb_tests;
+
+  function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
+               int unsigned seed, cht_tb_frame_lib lib);
+    super.new(vif, cfg, build, test_name, seed, lib);
+  endfunction
+
+  localparam longint SUM_MOD = 64'd1 << SUM_W;
+  localparam longint SUM_MASK = SUM_MOD - 1;
+
+  // ===========================================================================
+  // Meter programs
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned threshold;
+    int unsigned     near_offset;
+    int unsigned     far_offset;
+    bit              enable;
+    bit              jumping;
+    int unsigned     period;
+  } window_t;
+
+  typedef struct {
+    bit              frames;
+    bit              hold;
+    int unsigned     shift;
+    int unsigned     hold_limit;
+    bit        [1:0] admit      [16];
+    window_t         window     [4];
+  } program_t;
+
+  program_t programs[int unsigned];
+  int unsigned stream_meter[int unsigned];
+
+  function program_t program_base(bit frames, int unsigned shift);
+    program_t entry;
+    entry.frames     = frames;
+    entry.hold       = 0;
+    entry.shift      = shift;
+    entry.hold_limit = 0;
+    for (int x = 0; x < 16; x++) entry.admit[x] = x == 0 ? 2'd0 : 2'd2;
+    for (int w = 0; w < 4; w++) entry.window[w] = '{0, 0, 0, 0, 0, 0};
+    return entry;
+  endfunction
+
+  function window_t sliding(int unsigned a, int unsigned b, longint unsigned threshold);
+    return '{threshold, a, b, 1, 0, 0};
+  endfunction
+
+  function program_t program_leaky(bit frames, int unsigned shift, int unsigned m,
+                                   longint unsigned depth);
+    program_t entry = program_base(frames, shift);
+    entry.window[0] = sliding(0, 1 << m, depth);
+    return entry;
+  endfunction
+
+  function program_t program_jumping(bit frames, int unsigned shift, int unsigned j,
+                                     longint unsigned limit);
+    program_t entry = program_base(frames, shift);
+    entry.window[0] = '{limit, 0, 0, 1, 1, j};
+    return entry;
+  endfunction
+
+  // Nested windows, mark above the shortest and drop above any longer one
+  function program_t program_srts(bit frames, int unsigned shift, longint unsigned unit);
+    program_t entry = program_base(frames, shift);
+    entry.window[0] = sliding(0, 2, 2 * unit);
+    entry.window[1] = sliding(0, 8, 5 * unit);
+    entry.window[2] = sliding(0, 16, 8 * unit);
+    entry.window[3] = sliding(0, 32, 12 * unit);
+    entry.admit[1]  = 2'd1;
+    return entry;
+  endfunction
+
+  function logic [127:0] pack_program(program_t entry, int unsigned part);
+    logic [127:0] data = '0;
+    if (part == 0) begin
+      data[0]    = entry.frames;
+      data[1]    = entry.hold;
+      data[6:2]  = 5'(entry.shift);
+      data[36:7] = 30'(entry.hold_limit);
+      for (int x = 0; x < 16; x++) data[64+2*x+:2] = entry.admit[x];
+    end else if (part < 3) begin
+      for (int half = 0; half < 2; half++) begin
+        window_t w = entry.window[2*(part-1)+half];
+        data[64*half+:44]   = w.threshold[43:0];
+        data[64*half+44+:6] = 6'(w.near_offset);
+        data[64*half+50+:6] = 6'(w.far_offset);
+        data[64*half+56]    = w.enable;
+        data[64*half+57]    = w.jumping;
+        data[64*half+58+:3] = 3'(w.period);
+      end
+    end
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Table window
+  // ===========================================================================
+
+  task write_entry(table_e table_id, int unsigned index, logic [127:0] data);
+    apb_write("TBL_SELECT", 0, int'(table_id));
+    apb_write("TBL_INDEX", 0, index);
+    for (int word = 0; word < 4; word++) apb_write("TBL_DATA", word, data[32*word+:32]);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+  endtask
+
+  task read_entry(table_e table_id, int unsigned index, output logic [127:0] data);
+    int unsigned word_data;
+    apb_write("TBL_SELECT", 0, int'(table_id));
+    apb_write("TBL_INDEX", 0, index);
+    apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_READ"));
+    for (int word = 0; word < 4; word++) begin
+      apb_read("TBL_DATA", word, word_data);
+      data[32*word+:32] = word_data;
+    end
+  endtask
+
+  // Streams get their meters and the meters their programs in the shadow
+  // bank, which one swap makes active
+  task commit_meters();
+    int unsigned data;
+    apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    foreach (stream_meter[stream]) begin
+      stream_cfg_t entry = stream_cfg[stream];
+      apb_write("TBL_INDEX", 0, stream);
+      for (int word = 0; word < 2; word++)
+      apb_write("TBL_DATA", word, cht_tb_stream_word(
+                word, entry.enable, entry.pcp_check, entry.pcp, entry.max_sdu, 1,
+                stream_meter[stream], 0, 0, entry.shaped, entry.latency_class, 0, entry.share));
+      apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+    end
+    foreach (programs[meter])
+    for (int part = 0; part < 3; part++)
+    write_entry(TBL_METER_CFG, 4 * meter + part, pack_program(programs[meter], part));
+    foreach (programs[meter]) begin
+      logic [127:0] data_read;
+      for (int part = 0; part < 4; part++) begin
+        read_entry(TBL_METER_CFG, 4 * meter + part, data_read);
+        check(data_read == pack_program(programs[meter], part), $sformatf(
+              "meter %0d index %0d reads %h, written %h", meter, 4 * meter + part, data_read,
+              pack_program(programs[meter], part)));
+      end
+      break;
+    end
+    apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
+    shadow_bank = 1 - shadow_bank;
+    apb_read("STATUS", 0, data);
+  endtask
+
+  // ===========================================================================
+  // Admitted-frame ledger and ring recount
+  // ===========================================================================
+  // Frames of a metered stream that neither the filter nor the meter drops
+  // were admitted by the meter. They are kept per meter in acceptance order,
+  // and their evaluation granule follows from the order alone.
+
+  typedef struct {
+    int unsigned handle;
+    time_t       t5;
+    int unsigned length;
+  } metered_t;
+
+  metered_t ledger[int unsigned] [$];
+
+  time_t       hold_deadline[int unsigned];
+  int unsigned expiries_checked;
+
+  function void note_descriptor(cht_desc_t desc);
+    hold_deadline.delete(desc.handle);
+    if (!desc.stream_valid || !stream_meter.exists(desc.stream)) return;
+    ledger[stream_meter[desc.stream]].push_back('{desc.handle, desc.proc_time, desc.length});
+    if (programs[stream_meter[desc.stream]].hold)
+      hold_deadline[desc.handle] = desc.proc_time + programs[stream_meter[desc.stream]].hold_limit;
+  endfunction
+
+  // Admitted amount per evaluation granule, from frames with a known fate
+  function bit recount_ready(int unsigned meter, ref longint unsigned amount[longint],
+                             output longint unsigned sum, output longint last_e,
+                             input longint reference);
+    program_t entry = programs[meter];
+    int unsigned k = entry.shift;
+    longint e;
+    bit started = 0;
+    sum = 0;
+    last_e = 0;
+    amount.delete();
+    foreach (ledger[meter][i]) begin
+      metered_t    item = ledger[meter][i];
+      longint      t_wide = reference + longint'($signed(32'(item.t5 - 32'(reference))));
+      longint      g = t_wide >>> k;
+      if (!fate_known(item.handle)) return 0;
+      e = started && g < last_e ? last_e : g;
+      started = 1;
+      last_e = e;
+      if (admitted_by_meter(item.handle)) begin
+        longint unsigned c = entry.frames ? 1 : item.length;
+        if (amount.exists(e)) amount[e] += c;
+        else amount[e] = c;
+        sum = (sum + c) & SUM_MASK;
+      end
+    end
+    return 1;
+  endfunction
+
+  int unsigned fates[int unsigned];  // handle: 1 read, 2 meter drop, 3 other discard
+
+  function bit fate_known(int unsigned handle);
+    return fates.exists(handle);
+  endfunction
+
+  function bit admitted_by_meter(int unsigned handle);
+    return fates[handle] != 2;
+  endfunction
+
+  // Reads every index of a quiet meter's ring and compares each slot with
+  // the recount, across the sum wrap
+  task check_ring(int unsigned meter);
+    logic   [127:0] state;
+    logic   [127:0] data;
+    longint unsigned amount[longint];
+    longint unsigned sum;
+    longint         last_e;
+    longint         e;
+    longint         reference = longint'(vif.local_time) + (64'd1 << 32);
+    int unsigned    k = programs[meter].shift;
+    longint         mask = (64'd1 << (32 - k)) - 1;
+
+    check(recount_ready(meter, amount, sum, last_e, reference),
+          $sformatf("meter %0d has frames in flight at its ring read", meter));
+    read_entry(TBL_METER_RING, 32 * meter + 16, state);
+    check(state[43:0] == sum[43:0], $sformatf(
+          "meter %0d running sum %0d, recount %0d", meter, state[43:0], sum));
+    // G is not compared, because sweeper visits move it unseen from the ports
+    for (int p = 0; p < 16; p++) begin
+      read_entry(TBL_METER_RING, 32 * meter + p, data);
+      e = longint'(data[119:88]);
+      e = last_e + ((e - last_e) & mask);
+      for (int half = 0; half < 2; half++) begin
+        int              j = 2 * p + half;
+        int unsigned     i = int'(((e - 1 - j) % 32 + 32) % 32) + 1;
+        longint unsigned wanted = sum;
+        foreach (amount[granule])
+        if (granule > e - i && granule <= e) wanted = (wanted - amount[granule]) & SUM_MASK;
+        check(data[44*half+:44] == wanted[43:0], $sformatf(
+              "meter %0d slot %0d reads %0d at e %0d, recount %0d", meter, j, data[44*half+:44],
+              e, wanted));
+      end
+    end
+    ring_checks++;
+  endtask
+
+  int unsigned ring_checks;
+
+  // ===========================================================================
+  // Hooks on the ports
+  // ===========================================================================
+
+  function void on_clock();
+    if (vif.desc_valid && vif.desc_ready) begin
+      fates.delete(vif.desc.handle);
+      note_descriptor(vif.desc);
+    end
+    if (vif.rdreq_valid && vif.rdreq_ready) fates[vif.rdreq.handle] = 1;
+    if (vif.discard_valid && vif.discard_ready) begin
+      fates[vif.discard.handle] = vif.discard.reason == DROP_METER ? 2 : 3;
+      if (vif.discard.reason == DROP_HEAD_EXPIRY) begin
+        check(hold_deadline.exists(vif.discard.handle), $sformatf(
+              "head expiry of handle 0x%04h, which had no hold-mode meter",
+              vif.discard.handle));
+        check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= 0, $sformatf(
+              "handle 0x%04h expired at time %0d, before its deadline %0d", vif.discard.handle,
+              vif.local_time, hold_deadline[vif.discard.handle]));
+        expiries_checked++;
+      end
+    end
+    super.on_clock();
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Programs on the sixteen shaped streams, traffic above them, verdicts
+  // from the model and rings recounted while their streams pause
+  task test_meter_programs(string kind);
+    int unsigned drops_before;
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_INSERT);
+    for (int s = 0; s < SHAPED_STREAMS; s++) begin
+      int unsigned meter = (s * 37 + 5) % cfg.meters;
+      bit          frames = s % 2;
+      int unsigned shift = 4 + s % 4;
+      stream_meter[s] = meter;
+      case (kind)
+        "leaky": programs[meter] = program_leaky(frames, shift, 3, frames ? 3 : 2500);
+        "jumping": programs[meter] = program_jumping(frames, shift, 3, frames ? 3 : 2500);
+        default: programs[meter] = program_srts(frames, shift, frames ? 1 : 900);
+      endcase
+    end
+    commit_meters();
+
+    for (int round = 0; round < 4; round++) begin
+      int unsigned quiet = $urandom_range(0, SHAPED_STREAMS - 1);
+      for (int n = 0; n < 600; n++) begin
+        frame_spec_t spec = spec_route(ROUTE_SHAPED, $urandom_range(P - 1), $urandom_range(P - 1));
+        if (spec.stream == quiet) spec.stream = (quiet + 1) % SHAPED_STREAMS;
+        spec.length_max = 600;
+        spec.tag        = 0;
+        spec.gap        = $urandom_range(0, 6);
+        queue_frame(make_frame(spec));
+      end
+      // The quiet stream's ring is read while the others run
+      wait_cycles(2000);
+      check_ring(stream_meter[quiet]);
+      drain(400_000);
+    end
+    foreach (stream_meter[s]) check_ring(stream_meter[s]);
+    $display("meter programs %s: %0d meter drops, %0d rings recounted", kind,
+             reason_count[DROP_METER], ring_checks);
+    check(reason_count[DROP_METER] > 0, "no frame was dropped by a meter");
+    check(accepted_count > reason_count[DROP_METER] + 100, "meters dropped nearly everything");
+    finish_test(400_000);
+  endtask
+
+  // Line-rate 64-byte traffic with a meter on every shaped stream, programs
+  // that every conforming frame passes
+  task test_meter_throughput();
+    real             interval;
+    longint unsigned start;
+    longint unsigned enqueues;
+    longint unsigned window;
+    longint unsigned lag_worst = 0;
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    for (int s = 0; s < SHAPED_STREAMS; s++) begin
+      stream_meter[s] = s;
+      programs[s]     = program_srts(s % 2, 6, s % 2 ? 64'd1 << 20 : 64'd1 << 30);
+    end
+    commit_meters();
+    interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
+               real'(cfg.line_rate_mbps) / real'(P);
+    start = cycle + 200;
+    for (int r = 0; r < 1000; r++) begin
+      int unsigned order[$];
+      for (int p = 0; p < P; p++) order.push_back(p);
+      order.shuffle();
+      foreach (order[k]) begin
+        frame_spec_t spec = spec_route(ROUTE_SHAPED, $urandom_range(P - 1), order[k]);
+        cht_tb_frame frame;
+        spec.length_max    = MIN_FRAME;
+        spec.tag           = 0;
+        spec.expect_reason = 0;
+        frame              = make_frame(spec);
+        frame.not_before   = start + longint'(real'(r * P + k) * interval);
+        queue_frame(frame);
+      end
+    end
+    enqueues = accepted_count;
+    while (send_queue.size() != 0) begin
+      @(posedge vif.clk);
+      if (presenting != null && cycle > presenting.not_before &&
+          cycle - presenting.not_before > lag_worst)
+        lag_worst = cycle - presenting.not_before;
+    end
+    window   = cycle - start;
+    enqueues = accepted_count - enqueues;
+    drain(400_000);
+    $display(
+        "MEASURED 64-byte line rate with meters on every shaped stream, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d discards [make test, top_meter_throughput_%s]",
+        P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst,
+        discarded_count, build);
+    check(discarded_count == 0, $sformatf("%0d conforming frames dropped at line rate",
+                                          discarded_count));
+    check(lag_worst < 64, $sformatf("descriptor intake fell %0d cycles behind the line rate",
+                                    lag_worst));
+    finish_test(400_000);
+  endtask
+
+  // One hold-mode stream alone in its shaper queue at several times its
+  // profile: held heads wait at their queue head, later frames never pass
+  // them, and heads that reach their deadline are discarded
+  task test_meter_hold();
+    int unsigned meter = 7;
+    int unsigned stream = 3;
+    int unsigned ingress = 1;
+    int unsigned egress = 2;
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    stream_meter[stream] = meter;
+    programs[meter]            = program_leaky(1, 6, 2, 2);
+    programs[meter].hold       = 1;
+    programs[meter].hold_limit = 1500;
+    commit_meters();
+    for (int n = 0; n < 300; n++) begin
+      frame_spec_t spec = spec_default(ingress, egress);
+      spec.stream_valid = 1;
+      spec.stream       = stream;
+      spec.length_max   = 200;
+      spec.tag          = 0;
+      spec.gap          = $urandom_range(0, 40);
+      queue_frame(make_frame(spec));
+    end
+    drain(400_000);
+    $display("meter hold: %0d read, %0d head expiries (%0d checked against their deadline), %0d releases",
+             read_count, reason_count[DROP_HEAD_EXPIRY], expiries_checked, release_count);
+    check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
+    check(reason_count[DROP_HEAD_EXPIRY] > 0, "no held head reached its deadline");
+    check(read_count > 20, "hold mode released almost nothing");
+    finish_test(400_000);
+  endtask
+
+  task run_test();
+    case (test_name)
+      "meter_leaky":      test_meter_programs("leaky");
+      "meter_jumping":    test_meter_programs("jumping");
+      "meter_srts":       test_meter_programs("srts");
+      "meter_throughput": test_meter_throughput();
+      "meter_hold":       test_meter_hold();
+      default:            super.run_test();
+    endcase
+  endtask
+
+endclass

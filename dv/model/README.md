@@ -88,3 +88,39 @@ read-back. Each example that carries a planted fault must
 be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
+
+## 5 Profile meter
+
+The meter of section 5 of the specification is kept in cht_model_meter.c.
+Each meter has a ring of 32 sums, the running sum, the last granule and the
+exponent it was written with, and every check brings the ring current and
+moves the last granule as the specification states. Granule numbers are
+kept unwrapped, from local time unwrapped over the descriptors seen, so the
+model gives the counts that a meter without any aliasing would give. The
+sweeper changes no count and is not modelled.
+
+Enqueue checks are evaluated in acceptance order with t5 as the check time,
+using the meter configuration (TBL_METER_CFG writes) and the stream entry
+in force when the descriptor was accepted. A drop must be discarded with
+reason meter, and a mark sets the marked flag, which the model checks in
+the delay tag and in buffer admission (rule 5 of section 7.5).
+
+A record of a hold-mode meter is checked when its release is seen on the
+release probe, with the release key as the check time and the active
+bank's configuration. The verdict there must not be drop, and the key must
+be the frame's eligibility time or the start of a granule. The checks that
+held the head are not seen at the ports, and they cannot change a later
+count for a stream alone in its shaper queue. Head checks of different
+queues on one meter are applied in release order, which the specification
+allows only within the look-ahead. A discard with reason head expiry is
+allowed wherever admission is, and its timing is checked by the test. The
+frames that such a head held are not returned to the admission counters,
+so admissions near a threshold after an expiry are judged more loosely.
+
+The self-test test/tb_model_meter_selftest.sv works four programs through
+by hand (a sliding window of frames, a jumping window with a sliding cap,
+the running sum across 2^44, and a restart with a reversed, a disabled and
+a verdict-3 window), then checks 8 random programs of 4,000 frames against
+a brute-force recount. It is registered as `model_meter_selftest_large` and
+`model_meter_selftest_small`.
+
