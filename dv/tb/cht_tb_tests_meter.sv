@@ -266,7 +266,11 @@ class cht_tb_tests_meter extends cht_tb_tests;
       fates.delete(vif.desc.handle);
       note_descriptor(vif.desc);
     end
-    if (vif.rdreq_valid && vif.rdreq_ready) fates[vif.rdreq.handle] = 1;
+    if (vif.rdreq_valid && vif.rdreq_ready) begin
+      fates[vif.rdreq.handle] = 1;
+      if (swap_cycle != 0 && cycle > swap_cycle + 200 && hold_deadline.exists(vif.rdreq.handle))
+        reads_after_swap++;
+    end
     if (vif.discard_valid && vif.discard_ready) begin
       fates[vif.discard.handle] = vif.discard.reason == DROP_METER ? 2 : 3;
       if (vif.discard.reason == DROP_HEAD_EXPIRY) begin
@@ -382,23 +386,36 @@ class cht_tb_tests_meter extends cht_tb_tests;
     finish_test(400_000);
   endtask
 
+  longint unsigned swap_cycle;
+  int unsigned     reads_after_swap;
+
   // One hold-mode stream alone in its shaper queue at several times its
   // profile: held heads wait at their queue head, later frames never pass
-  // them, and heads that reach their deadline are discarded
-  task test_meter_hold();
+  // them, and heads that reach their deadline are discarded. The wrap
+  // variant runs across the wrap of local time, and the swap variant makes
+  // every check drop halfway through.
+  task test_meter_hold(string variant);
     int unsigned meter = 7;
     int unsigned stream = 3;
     int unsigned ingress = 1;
     int unsigned egress = 2;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    if (variant == "wrap") load_time(32'hFFFF_FFFF - 4000);
     stream_meter[stream] = meter;
     programs[meter]            = program_leaky(1, 6, 2, 2);
     programs[meter].hold       = 1;
     programs[meter].hold_limit = 1500;
     commit_meters();
     for (int n = 0; n < 300; n++) begin
-      frame_spec_t spec = spec_default(ingress, egress);
+      frame_spec_t spec;
+      if (variant == "swap" && n == 150) begin
+        while (send_queue.size() != 0) @(posedge vif.clk);
+        programs[meter].window[0].threshold = 0;
+        commit_meters();
+        swap_cycle = cycle;
+      end
+      spec = spec_default(ingress, egress);
       spec.stream_valid = 1;
       spec.stream       = stream;
       spec.length_max   = 200;
@@ -412,6 +429,12 @@ class cht_tb_tests_meter extends cht_tb_tests;
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     check(reason_count[DROP_HEAD_EXPIRY] > 0, "no held head reached its deadline");
     check(read_count > 20, "hold mode released almost nothing");
+    if (variant == "wrap")
+      check(vif.local_time < 32'h8000_0000, "local time did not wrap during the test");
+    if (variant == "swap")
+      check(reads_after_swap == 0, $sformatf(
+            "%0d held frames left more than 200 cycles after a swap to a program that drops all",
+            reads_after_swap));
     finish_test(400_000);
   endtask
 
@@ -421,7 +444,9 @@ class cht_tb_tests_meter extends cht_tb_tests;
       "meter_jumping":    test_meter_programs("jumping");
       "meter_srts":       test_meter_programs("srts");
       "meter_throughput": test_meter_throughput();
-      "meter_hold":       test_meter_hold();
+      "meter_hold":       test_meter_hold("plain");
+      "meter_hold_wrap":  test_meter_hold("wrap");
+      "meter_hold_swap":  test_meter_hold("swap");
       default:            super.run_test();
     endcase
   endtask
