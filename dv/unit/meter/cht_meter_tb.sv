@@ -1123,10 +1123,8 @@ module cht_meter_tb;
     foreach (program_meters[i])
     configure(program_meters[i], program_srts(i % 2, i, i % 2 ? 1 : 800));
     foreach (gaps[g]) begin
-      foreach (program_meters[i]) begin
-        int shift = used_shift(meter_cfg[0][program_meters[i]]);
-        repeat (10) send_queue.push_back(make_record(program_meters[i], 1, random_length(), now));
-      end
+      foreach (program_meters[i])
+      repeat (10) send_queue.push_back(make_record(program_meters[i], 1, random_length(), now));
       drain(2000);
       wait_cycles(gaps[g] << 3);
     end
