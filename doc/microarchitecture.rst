@@ -40,6 +40,9 @@ Shaper tail                1,024    1R1W  Enqueue and pop read, one write
 Stream occupancy           4,096    1R1W  Admission and free, one combined update
 Stream table, two banks    4,096    1RW   Pipeline read, table access
 Calendar head records      1,024    1R1W  Pop read, update write
+Meter configuration x 6    1,024    1RW   Operation read, table access
+Meter state x 2            512      1RW   Operation read, write-back
+Meter ring x 2             512      1RW   Operation read, write-back
 =========================  =======  ====  ===========================================
 
 2. Departures from the plan
