@@ -906,6 +906,7 @@ clk                in    1                     Core clock
 rst_n              in    1                     Core reset, active low, asynchronous
 csr                in    cht_csr_t             Registers, only ``active_bank`` is used
 now                in    time_t                Local time
+time_loaded        in    1                     Local time was loaded (2.4)
 init_done          out   1                     State RAMs cleared after reset
 in_valid           in    1                     Enqueue record from the filter, valid/ready
 in_ready           out   1                     Enqueue record accepted
@@ -931,8 +932,8 @@ trace              out   cht_meter_trace_t     Check record for verification (5.
 --------------------------
 
 Each meter has a ring of 32 entries E[0] to E[31] and a state word with the
-running sum S, the last granule G and the granule exponent kS with which G
-was written. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
+running sum S, the last granule G, the granule exponent kS with which G was
+written and the time-load count TS at that write. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
 (the frame length including the FCS) or frames, as the meter's mode selects.
 The contribution c of a frame is its length in byte mode and 1 in frame mode.
 
@@ -958,7 +959,8 @@ listed in the following table, and the first one that applies is taken.
 =====================  =====  ======  ===================================
 Case                   e      L       Meaning
 =====================  =====  ======  ===================================
-kS differs from k      g      32      The meter restarts, every entry is S
+kS differs from k, or  g      32      The meter restarts, every entry is S
+TS differs from T
 d <= 0                 G      0       A check dated at or before G is
                                       evaluated at G
 0 < d < 32             g      d       Granules G to g - 1 have passed
@@ -985,8 +987,13 @@ than its 44-bit threshold, with the sum formed without wrap. A disabled
 window gives 0. The index selects one of the 16 entries of the meter's admit
 table, and the entry gives the verdict (0 pass, 1 mark, 2 or 3 drop).
 
+T counts the time loads (``time_loaded`` pulses) modulo 4. An operation
+issued in the cycle in which ``time_loaded`` is high, or later, takes the new
+count. A time load therefore restarts every meter, because its G was formed
+from the old local time.
+
 Every check, whatever its verdict, writes the current entries back and sets
-G to e and kS to k. A pass or mark then adds c to S modulo 2^44. A drop adds
+G to e, kS to k and TS to T. A pass or mark then adds c to S modulo 2^44. A drop adds
 nothing. Because e is never less than G, a check never lowers G, and a check
 dated before G is counted in granule G. Writing back changes no count of any
 later check dated at or after e.
@@ -1054,8 +1061,9 @@ build.
 A visit reads the state word with the configuration of the active bank and
 the local time ``now`` in its issue cycle. Let gs = ((now - 2^28) mod 2^32) >> k
 and let ds be (gs - G) modulo 2^(32 - k), read as a two's complement number of
-32 - k bits. When kS differs from k or ds is greater than 32, the visit sets G
-to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+32 - k bits. When kS differs from k, TS differs from T or ds is greater than
+32, the visit sets G to (gs - 32) mod 2^(32 - k), kS to k and TS to T.
+Otherwise it changes nothing. The
 visit never touches S or the ring. It acts only on a lag of 33 granules or
 more, counted from the granule of now - 2^28, and never on a negative lag.
 
@@ -1133,6 +1141,7 @@ p = 0 to 15    [87:44]     Slot 2p + 1
                [75:44]     G before the read
                [107:76]    e
                [112:108]   kS (31 until the meter's first check or visit)
+               [114:113]   TS
 =============  ==========  ====================================================
 
 A testbench recounts window w from the slots as
@@ -1240,7 +1249,7 @@ While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
 ``check_req_ready``, ``check_rsp_valid``, ``trace_valid`` and
 ``tbl_rsp.done`` are low. After ``rst_n`` rises the unit writes row r of
 every RAM in cycle r. It clears both configuration banks, sets every ring
-entry and S to 0, G to 0 and kS to 31, a value that no meter uses, so the
+entry and S to 0, G and TS to 0 and kS to 31, a value that no meter uses, so the
 first check or visit of each meter finds kS different from k and starts
 from an empty ring at its own granule. ``init_done`` rises in cycle
 CFG.meters (1,024 in the large build, 256 in the small). ``in_ready``,
@@ -1259,6 +1268,8 @@ The following rules must hold.
 * The windows of a meter use a < b. Other values give the count of 5.3.
 * The hold limit is less than 2^30 ticks, and hold mode is used only for a
   stream alone in its shaper queue (5.5).
+* Two time loads are at least one sweep period apart (5.6), so that every
+  meter has been visited before T returns to the same value.
 * A change of k through a swap restarts the meter (5.3). A change of mode
   leaves counts in the old unit until they age out of the windows.
 * ``check_req`` is held until ready, and ``check_req.sq`` comes from the

@@ -18,6 +18,7 @@ module cht_meter
     input  cht_csr_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  time_t    now,
+    input  logic     time_loaded,
     output logic     init_done,
 
     input  logic in_valid,
@@ -82,6 +83,20 @@ module cht_meter
     end
   end
 
+  // Every meter restarts after a time load, because its G is in the old time
+  epoch_t epoch;
+  epoch_t issue_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+    end else if (time_loaded) begin
+      epoch <= epoch + 1'b1;
+    end
+  end
+
+  assign issue_epoch = time_loaded ? epoch + 1'b1 : epoch;
+
   // ===========================================================================
   // Intake
   // ===========================================================================
@@ -92,7 +107,9 @@ module cht_meter
   meter_t intake_meter;
   logic   intake_issue;
 
-  assign in_ready = init_done && (!intake_valid || intake_issue);
+  // Handshake outputs are also gated with rst_n, so they are low from the
+  // start of a reset even before a clock edge has cleared the registers
+  assign in_ready = rst_n && init_done && (!intake_valid || intake_issue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,7 +146,7 @@ module cht_meter
 
   // Ready waits for room in both queues, so it does not depend on the request
   assign request_lane    = check_req.meter[0];
-  assign check_req_ready = init_done && (&head_push_ready);
+  assign check_req_ready = rst_n && init_done && (&head_push_ready);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_head_queue
     cht_fifo #(
@@ -305,8 +322,8 @@ module cht_meter
 
   always_comb begin
     tbl_rsp       = '0;
-    tbl_rsp.done  = table_done;
-    tbl_rsp.rdata = table_done ? table_rdata : '0;
+    tbl_rsp.done  = rst_n && table_done;
+    tbl_rsp.rdata = tbl_rsp.done ? table_rdata : '0;
   end
 
   // ===========================================================================
@@ -420,7 +437,8 @@ module cht_meter
   always_comb begin
     issue_valid = (grant != GRANT_NONE);
     issue_op    = '0;
-    issue_op.lane = phase;
+    issue_op.lane  = phase;
+    issue_op.epoch = issue_epoch;
     issue_op.bank = csr.active_bank;
     issue_op.slot = queue_alloc;
     case (grant)
@@ -474,34 +492,34 @@ module cht_meter
     cht_meter_lane #(
         .CFG(CFG)
     ) u_lane (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .init_active        (!init_done),
-        .init_row           (init_row[CFG_ADDR_W-1:0]),
-        .cfg_read           (issue_valid && phase == 1'(lane)),
-        .cfg_address        ({issue_op.bank, issue_op.meter[ROW_W:1]}),
-        .cfg_rdata          (cfg_rdata[lane]),
-        .table_enable       (table_access && table_lane == 1'(lane) && table_valid_index),
-        .table_write        (table_write),
-        .table_part         (table_part[1:0]),
-        .table_address      ({table_bank, table_row}),
-        .table_general      (table_general_wdata),
-        .table_pair         (table_pair_wdata),
+        .clk(clk),
+        .rst_n(rst_n),
+        .init_active(!init_done),
+        .init_row(init_row[CFG_ADDR_W-1:0]),
+        .cfg_read(issue_valid && phase == 1'(lane)),
+        .cfg_address({issue_op.bank, issue_op.meter[ROW_W:1]}),
+        .cfg_rdata(cfg_rdata[lane]),
+        .table_enable(table_access && table_is_cfg && table_lane == 1'(lane) && table_valid_index),
+        .table_write(table_write),
+        .table_part(table_part[1:0]),
+        .table_address({table_bank, table_row}),
+        .table_general(table_general_wdata),
+        .table_pair(table_pair_wdata),
         .table_general_rdata(table_general_rdata[lane]),
-        .table_pair01_rdata (table_pair01_rdata[lane]),
-        .table_pair23_rdata (table_pair23_rdata[lane]),
-        .state_read         (issue_valid && phase == 1'(lane)),
-        .state_read_row     (issue_op.meter[ROW_W:1]),
-        .state_write        (state_write[lane]),
-        .state_write_row    (write_row),
-        .state_wdata        (state_wdata),
-        .state_rdata        (state_rdata[lane]),
-        .ring_read          (ring_read[lane]),
-        .ring_read_row      (ring_read_row),
-        .ring_write         (ring_write[lane]),
-        .ring_write_row     (write_row),
-        .ring_wdata         (ring_wdata),
-        .ring_rdata         (ring_rdata[lane])
+        .table_pair01_rdata(table_pair01_rdata[lane]),
+        .table_pair23_rdata(table_pair23_rdata[lane]),
+        .state_read(issue_valid && phase == 1'(lane)),
+        .state_read_row(issue_op.meter[ROW_W:1]),
+        .state_write(state_write[lane]),
+        .state_write_row(write_row),
+        .state_wdata(state_wdata),
+        .state_rdata(state_rdata[lane]),
+        .ring_read(ring_read[lane]),
+        .ring_read_row(ring_read_row),
+        .ring_write(ring_write[lane]),
+        .ring_write_row(write_row),
+        .ring_wdata(ring_wdata),
+        .ring_rdata(ring_rdata[lane])
     );
   end
 
@@ -586,9 +604,9 @@ module cht_meter
   end
 
   always_comb begin
-    out_valid            = queue_decided[queue_head] && !queue_drop[queue_head];
+    out_valid            = rst_n && queue_decided[queue_head] && !queue_drop[queue_head];
     out                  = queue_record[queue_head];
-    discard_valid        = queue_decided[queue_head] && queue_drop[queue_head];
+    discard_valid        = rst_n && queue_decided[queue_head] && queue_drop[queue_head];
     discard              = '0;
     discard.handle       = queue_record[queue_head].desc.handle;
     discard.stream_valid = queue_record[queue_head].desc.stream_valid;
@@ -601,7 +619,7 @@ module cht_meter
   // ===========================================================================
 
   always_comb begin
-    check_rsp_valid    = result_valid && (result.op.kind == KIND_HEAD);
+    check_rsp_valid    = rst_n && result_valid && (result.op.kind == KIND_HEAD);
     check_rsp.sq       = result.op.sq;
     check_rsp.pass     = (result.verdict != VERDICT_DROP);
     check_rsp.mark     = (result.verdict == VERDICT_MARK);
@@ -609,7 +627,7 @@ module cht_meter
   end
 
   always_comb begin
-    trace_valid = result_valid && ((result.op.kind == KIND_HEAD)
+    trace_valid = rst_n && result_valid && ((result.op.kind == KIND_HEAD)
                                || (result.op.kind == KIND_SWEEP)
                                || (result.op.kind == KIND_ENQUEUE && !result.hold));
     trace = '0;

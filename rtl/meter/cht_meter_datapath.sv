@@ -57,10 +57,12 @@ module cht_meter_datapath
     time_t                          lag;
     time_t                          last_granule;
     logic [K_W-1:0]                 last_k;
+    epoch_t                         last_epoch;
     time_t                          eval_granule;
     logic [OFFSET_W-1:0]            passed;
     time_t                          new_granule;
     logic [K_W-1:0]                 new_k;
+    epoch_t                         new_epoch;
     logic                           state_write;
     logic                           ring_write;
     time_t                          next_key;
@@ -85,6 +87,7 @@ module cht_meter_datapath
     logic           state_write;
     time_t          new_granule;
     logic [K_W-1:0] new_k;
+    epoch_t         new_epoch;
     sum_t           sum_out;
   } forward_t;
 
@@ -178,11 +181,13 @@ module cht_meter_datapath
     next[4].source       = '0;
     next[4].last_granule = stage[3].ram_state.granule;
     next[4].last_k       = stage[3].ram_state.k;
+    next[4].last_epoch   = stage[3].ram_state.epoch;
     for (int m = SOURCES; m >= 1; m--) begin
       if (state_hit[m]) begin
         next[4].source       = 3'(m);
         next[4].last_granule = forward[3+2*m].new_granule;
         next[4].last_k       = forward[3+2*m].new_k;
+        next[4].last_epoch   = forward[3+2*m].new_epoch;
       end
     end
     next[4].lag = stage[3].granule - next[4].last_granule;
@@ -206,7 +211,7 @@ module cht_meter_datapath
     lag_negative = |(stage[4].lag & stage[4].sign_bit);
     lag_zero     = (lag_field == '0);
     lag_small    = (lag_field[TIME_W-1:SLOT_W] == '0);
-    k_changed    = (stage[4].last_k != stage[4].k);
+    k_changed    = (stage[4].last_k != stage[4].k) || (stage[4].last_epoch != stage[4].op.epoch);
     sweep_moves  = k_changed || (!lag_negative && lag_field > time_t'(RING_ENTRIES));
 
     if (k_changed) begin
@@ -226,6 +231,7 @@ module cht_meter_datapath
     next[5].ring_write  = stage[4].is_check;
     next[5].state_write = stage[4].is_check || ((stage[4].op.kind == KIND_SWEEP) && sweep_moves);
     next[5].new_k       = next[5].state_write ? stage[4].k : stage[4].last_k;
+    next[5].new_epoch   = next[5].state_write ? stage[4].op.epoch : stage[4].last_epoch;
     if (stage[4].is_check) begin
       next[5].new_granule = next[5].eval_granule;
     end else if (next[5].state_write) begin
@@ -390,6 +396,7 @@ module cht_meter_datapath
     forward[5].state_write <= next[5].state_write;
     forward[5].new_granule <= next[5].new_granule;
     forward[5].new_k       <= next[5].new_k;
+    forward[5].new_epoch   <= next[5].new_epoch;
     forward[5].sum_out     <= '0;
     for (int n = 6; n <= FORWARD_LAST; n++) begin
       forward[n] <= forward[n-1];
@@ -408,6 +415,7 @@ module cht_meter_datapath
     ring_write[stage[9].op.lane]  = valid[9] && stage[9].ring_write;
     write_row                     = stage[9].op.meter[ROW_W:1];
     state_wdata.k                 = stage[9].new_k;
+    state_wdata.epoch             = stage[9].new_epoch;
     state_wdata.granule           = stage[9].new_granule;
     state_wdata.sum               = stage[9].sum_out;
     ring_wdata                    = written_ring[9];
@@ -422,6 +430,7 @@ module cht_meter_datapath
       read_data[75:44]     = stage[9].last_granule;
       read_data[107:76]    = stage[9].eval_granule;
       read_data[112:108]   = stage[9].last_k;
+      read_data[114:113]   = stage[9].last_epoch;
     end else if (stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = written_ring[9][{stage[9].op.part[3:0], 1'b0}];
       read_data[87:44]     = written_ring[9][{stage[9].op.part[3:0], 1'b1}];

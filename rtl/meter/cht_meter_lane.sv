@@ -135,7 +135,7 @@ module cht_meter_lane
   // State RAM
   // ===========================================================================
 
-  localparam cht_meter_state_t STATE_EMPTY = '{k: K_EMPTY, granule: '0, sum: '0};
+  localparam cht_meter_state_t STATE_EMPTY = '{epoch: '0, k: K_EMPTY, granule: '0, sum: '0};
 
   logic                         state_enable;
   logic                         state_ram_write;

@@ -22,6 +22,10 @@ package cht_meter_pkg;
   localparam int ADMIT_ENTRIES = 16;
   localparam int ADMIT_W = 2 * ADMIT_ENTRIES;
 
+  // Time loads counted modulo 4, kept with each state word
+  localparam int EPOCH_W = 2;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
   // kS after reset, never equal to a clamped k
   localparam logic [K_W-1:0] K_EMPTY = 5'd31;
 
@@ -68,6 +72,7 @@ package cht_meter_pkg;
   // ===========================================================================
 
   typedef struct packed {
+    epoch_t         epoch;
     logic [K_W-1:0] k;
     time_t          granule;
     sum_t           sum;
@@ -103,6 +108,7 @@ package cht_meter_pkg;
 
   typedef struct packed {
     cht_meter_kind_e    kind;
+    epoch_t             epoch;
     logic               lane;
     meter_t             meter;
     logic               bank;

@@ -86,10 +86,10 @@ module cht_tm
   time_t                     now;
   time_t                     lookahead;
 
+  logic                      time_loaded;
   // Taken by the regulator expiry sweep, which this release does not contain
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      tick;
-  logic                      time_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
   time_t                     capture_local;
   logic         [SYNC_W-1:0] capture_sync;
@@ -222,6 +222,7 @@ module cht_tm
       .rst_n          (rst_n),
       .csr            (csr),
       .now            (now),
+      .time_loaded    (time_loaded),
       .init_done      (meter_init_done),
       .in_valid       (filter_enq_valid),
       .in_ready       (filter_enq_ready),

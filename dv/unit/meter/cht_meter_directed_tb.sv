@@ -25,6 +25,7 @@ module cht_meter_directed_tb;
   logic                rst_n;
   cht_csr_t            csr;
   time_t               now;
+  logic                time_loaded;
   logic                init_done;
   logic                in_valid;
   logic                in_ready;
@@ -54,6 +55,7 @@ module cht_meter_directed_tb;
       .rst_n          (rst_n),
       .csr            (csr),
       .now            (now),
+      .time_loaded    (time_loaded),
       .init_done      (init_done),
       .in_valid       (in_valid),
       .in_ready       (in_ready),
@@ -774,6 +776,36 @@ module cht_meter_directed_tb;
     run_records(records, verdicts);
   endtask
 
+  // A time load past half the time range restarts the meter
+  task automatic case_time_load();
+    logic [63:0] window[4];
+    int admit[16];
+    cht_enq_t records[$];
+    int verdicts[$];
+    time_t loaded;
+
+    admit = all_pass;
+    admit[1] = DROP;
+    window = '{default: '0};
+    window[0] = window_entry(1, 0, 32, 1'b1, 1'b0, 0);
+    write_meter(22, general_entry(1'b1, 1'b0, 0, 0, admit_table(admit)), window);
+
+    now = 20000;
+    records = '{record_for(1, 22, 20000, 64), record_for(1, 22, 20001, 64)};
+    verdicts = '{PASS, DROP};
+    run_records(records, verdicts);
+
+    loaded = 20000 + 32'h8100_0000;
+    @(negedge clk);
+    time_loaded = 1'b1;
+    now = loaded;
+    @(negedge clk);
+    time_loaded = 1'b0;
+    records = '{record_for(1, 22, loaded, 64), record_for(1, 22, loaded, 64)};
+    verdicts = '{PASS, DROP};
+    run_records(records, verdicts);
+  endtask
+
   // Configuration read back
   task automatic case_table();
     logic [127:0] rdata;
@@ -813,6 +845,7 @@ module cht_meter_directed_tb;
     rst_n           = 1'b0;
     csr             = '0;
     now             = '0;
+    time_loaded     = 1'b0;
     in_valid        = 1'b0;
     in              = '0;
     out_ready       = 1'b1;
@@ -836,6 +869,7 @@ module cht_meter_directed_tb;
     case_sweep_moves();
     case_lane_pressure();
     case_random_rate();
+    case_time_load();
     case_reset();
 
     repeat (20) @(posedge clk);
