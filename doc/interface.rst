@@ -41,14 +41,13 @@ Core clock                                    480 MHz      480 MHz
 --------------------
 
 The following units are present in this release: time base, register file,
-stream filter, queue manager with buffer admission, eligibility calendar,
-strict-priority transmission selection and the egress editor. The profile
-meter engine, token-bucket regulators, jitter dampers, credit-based shapers,
+stream filter, profile meter engine, queue manager with buffer admission,
+eligibility calendar, strict-priority transmission selection and the egress
+editor. The token-bucket regulators, jitter dampers, credit-based shapers,
 deficit round robin, time-aware gates, statistics tables and the two-phase
-shadow swap are specified in sections 5 and 6 and in the relevant unit
-sections but are not present. In this release the eligibility time of every
-frame equals its processing timestamp (t5), no frame is marked, and no head
-is held for a meter check.
+shadow swap are specified in section 6 and in the relevant unit sections but
+are not present. In this release the eligibility time of every frame equals
+its processing timestamp (t5).
 
 1.3 Ports
 ---------
@@ -150,8 +149,9 @@ Code  Name             Cause
 11    head expiry      Held head past its residence deadline (section 9)
 ====  ===============  ===========================================================
 
-Codes 6, 7 and 8 are not produced in this release. Every drop before
-admission happens in the stream filter or at buffer admission. Head expiry is
+Codes 7 and 8 are not produced in this release. Every drop before
+admission happens in the stream filter, the meter engine or at buffer
+admission. Head expiry is
 the only discard after admission.
 
 1.7 Time
@@ -1240,6 +1240,8 @@ Configuration write and a check               The check reads the
                                               the cycle it is performed
 Bank swap and a waiting head check            The check uses the bank active
                                               at its issue cycle
+Time load and an operation in flight          An operation issued before the
+                                              load keeps the old count T
 ============================================  ================================
 
 5.12 Reset and initialization
