@@ -1055,7 +1055,9 @@ A head check is evaluated whether or not its meter is still in hold mode.
 A background sweeper visits every meter in turn and keeps its lag from
 aliasing modulo 2^(32 - k). Each lane visits one meter in every window of 32
 of its issue cycles (64 core cycles), in row order, so every meter is visited
-once every 32,768 core cycles in the large build and every 8,192 in the small
+once in every 32,768 core cycles in the large build and 8,192 in the small
+build. A visit can fall anywhere in its window, so two visits of one meter
+are at most 32,830 cycles apart in the large build and 8,254 in the small
 build.
 
 A visit reads the state word with the configuration of the active bank and
