@@ -336,7 +336,8 @@ void cht_meter_engine_reset(cht_meter_engine_t *engine)
 }
 
 /* Local time unwrapped from the descriptors seen. A time load moves it
- * forward to the next occurrence of the loaded value. */
+ * forward to the next occurrence of the loaded value and restarts every
+ * meter, as a new granule exponent would. */
 int64_t cht_meter_engine_time(cht_meter_engine_t *engine, uint32_t now, uint32_t time)
 {
     if (!engine->now_known) {
@@ -350,8 +351,12 @@ int64_t cht_meter_engine_time(cht_meter_engine_t *engine, uint32_t now, uint32_t
 
 void cht_meter_engine_time_load(cht_meter_engine_t *engine, uint32_t value)
 {
+    unsigned m;
+
     if (engine->now_known)
         engine->now += (uint32_t)(value - (uint32_t)engine->now);
+    for (m = 0; m < engine->meters; m++)
+        engine->state[m].shift = SHIFT_NONE;
 }
 
 unsigned cht_meter_engine_check(cht_meter_engine_t *engine, const cht_meter_cfg_t *cfg,

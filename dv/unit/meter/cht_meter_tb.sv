@@ -38,6 +38,7 @@ module cht_meter_tb;
   logic                rst_n;
   cht_csr_t            csr;
   time_t               now;
+  logic                time_loaded;
   logic                init_done;
   logic                in_valid;
   logic                in_ready;
@@ -65,6 +66,7 @@ module cht_meter_tb;
       .rst_n          (rst_n),
       .csr            (csr),
       .now            (now),
+      .time_loaded    (time_loaded),
       .init_done      (init_done),
       .in_valid       (in_valid),
       .in_ready       (in_ready),
@@ -158,6 +160,7 @@ module cht_meter_tb;
     longint unsigned total;     // admitted since reset, without wrap
     longint unsigned sum;       // S after the operation
     int unsigned     epoch;     // ring restarts so far
+    int unsigned     loads;     // TS, time loads seen by the operation
   } op_t;
 
   op_t             history     [METERS] [$];
@@ -170,6 +173,7 @@ module cht_meter_tb;
     longint          granule;
     int unsigned     shift;
     int unsigned     epoch;
+    int unsigned     loads;
   } state_t;
 
   function automatic state_t state_of(int meter);
@@ -179,12 +183,14 @@ module cht_meter_tb;
       state.granule = 0;
       state.shift   = 31;
       state.epoch   = 0;
+      state.loads   = 0;
     end else begin
       op_t last = history[meter][$];
       state.sum     = last.sum;
       state.granule = last.e;
       state.shift   = last.shift;
       state.epoch   = last.epoch;
+      state.loads   = last.loads;
     end
     return state;
   endfunction
@@ -239,14 +245,23 @@ module cht_meter_tb;
     int unsigned     next_key;
   } expect_t;
 
+  // Time loads at or before an issue cycle, counted as TS is
+  longint load_cycles[$];
+
+  function automatic int unsigned loads_at(longint issue_cycle);
+    int unsigned count = 0;
+    foreach (load_cycles[i]) if (load_cycles[i] <= issue_cycle) count++;
+    return count;
+  endfunction
+
   function automatic expect_t evaluate(int meter, meter_cfg_t entry, longint time_wide,
-                                       int unsigned length);
+                                       int unsigned length, int unsigned loads);
     expect_t     result;
     state_t      state = state_of(meter);
     int unsigned k = used_shift(entry);
     longint      g = time_wide >>> k;
     longint unsigned contribution = entry.frames ? 1 : length;
-    result.restart = state.shift != k;
+    result.restart = state.shift != k || state.loads % 4 != loads % 4;
     if (result.restart || g > state.granule) result.e = g;
     else result.e = state.granule;
     result.sum   = state.sum;
@@ -273,10 +288,11 @@ module cht_meter_tb;
   endfunction
 
   function automatic void apply_check(int meter, meter_cfg_t entry, expect_t result,
-                                      int unsigned length);
+                                      int unsigned length, int unsigned loads);
     state_t state = state_of(meter);
     op_t    op;
     op.kind   = 0;
+    op.loads  = loads;
     op.e      = result.e;
     op.shift  = used_shift(entry);
     op.epoch  = state.epoch + (result.restart ? 1 : 0);
@@ -393,7 +409,9 @@ module cht_meter_tb;
       monitor_handshakes();
     end
 
-    // Local time
+    // Local time, and a jump reported as a time load
+    time_loaded <= jump_ticks != 0;
+    if (jump_ticks != 0) load_cycles.push_back(cycle + 1);
     now_wide   = now_wide + tick_step + jump_ticks;
     jump_ticks = 0;
     now <= 32'(now_wide);
@@ -496,9 +514,11 @@ module cht_meter_tb;
         check(trace.check_time == item.record.desc.proc_time, $sformatf(
               "enqueue trace check time %0d, t5 %0d", trace.check_time,
               item.record.desc.proc_time));
-        result = evaluate(item.meter, entry, item.time_wide, item.record.desc.length);
+        result = evaluate(item.meter, entry, item.time_wide, item.record.desc.length,
+                          loads_at(cycle - TRACE_DELAY));
         compare_trace("enqueue", item.meter, entry, result);
-        apply_check(item.meter, entry, result, item.record.desc.length);
+        apply_check(item.meter, entry, result, item.record.desc.length,
+                    loads_at(cycle - TRACE_DELAY));
         foreach (results[i])
         if (results[i].cycle == item.cycle) begin
           results[i].traced  = 1;
@@ -522,9 +542,10 @@ module cht_meter_tb;
         check(trace.check_time == head.request.key, $sformatf(
               "head-check trace check time %0d, key %0d", trace.check_time, head.request.key));
         entry  = meter_cfg[bank_log[issue]][meter];
-        result = evaluate(meter, entry, head.time_wide, head.request.length);
+        result = evaluate(meter, entry, head.time_wide, head.request.length,
+                          loads_at(cycle - TRACE_DELAY));
         compare_trace("head", meter, entry, result);
-        apply_check(meter, entry, result, head.request.length);
+        apply_check(meter, entry, result, head.request.length, loads_at(cycle - TRACE_DELAY));
         check(check_rsp_valid, "head-check trace without check_rsp_valid");
         check(check_rsp.sq == head.request.sq, $sformatf(
               "head-check answer for slot %0d, slot %0d was checked", check_rsp.sq,
@@ -580,7 +601,7 @@ module cht_meter_tb;
     bit          acts;
     op_t         op;
     if (ds >= (64'd1 << (31 - k))) ds -= 64'd1 << (32 - k);
-    acts = state.shift != k || ds > 0;
+    acts = state.shift != k || state.loads % 4 != loads_at(cycle - TRACE_DELAY) % 4 || ds > 0;
     check(trace.check_time == now_log[issue], $sformatf(
           "visit of meter %0d at time %0d, now was %0d", meter, trace.check_time,
           now_log[issue]));
@@ -592,12 +613,13 @@ module cht_meter_tb;
                     trace.index, trace.verdict));
     if (acts) begin
       op.kind   = 1;
+      op.loads  = loads_at(cycle - TRACE_DELAY);
       op.e      = gs_wide - 32;
       op.shift  = k;
       op.amount = 0;
       op.total  = total_at(meter, history[meter].size() - 1);
       op.sum    = state.sum;
-      op.epoch  = state.epoch + (state.shift != k ? 1 : 0);
+      op.epoch  = state.epoch + (state.shift != k || state.loads != op.loads ? 1 : 0);
       history[meter].push_back(op);
     end
     if (last_visit[meter] >= 0 && cycle - last_visit[meter] > visit_worst)
@@ -750,17 +772,21 @@ module cht_meter_tb;
       state.granule = 0;
       state.shift   = 31;
       state.epoch   = 0;
+      state.loads   = 0;
     end else begin
       op_t op = history[meter][index];
       state.sum     = op.sum;
       state.granule = op.e;
       state.shift   = op.shift;
       state.epoch   = op.epoch;
+      state.loads   = op.loads;
     end
     e = unwrap_granule(p == 16 ? longint'(data[107:76]) : longint'(data[119:88]),
-                       state.shift == k && state.granule > now_granule ? state.granule
+                       state.shift == k && state.loads % 4 == loads_at(cycle) % 4 &&
+                       state.granule > now_granule ? state.granule
                                                                        : now_granule, k);
-    if (state.shift == k && (e < state.granule || e > (state.granule > now_granule ?
+    if (state.shift == k && state.loads % 4 == loads_at(cycle) % 4 &&
+        (e < state.granule || e > (state.granule > now_granule ?
                                                         state.granule : now_granule))) begin
       detail = $sformatf("e %0d outside G %0d to the granule of now %0d", e, state.granule,
                          now_granule);
@@ -771,13 +797,14 @@ module cht_meter_tb;
       if (state.shift <= 25) mask = (64'd1 << (32 - state.shift)) - 1;
       detail = $sformatf("S %0d G %0d kS %0d", state.sum, state.granule & mask, state.shift);
       return data[43:0] == state.sum[43:0] && data[75:44] == 32'(state.granule & mask) &&
-             data[112:108] == 5'(state.shift) && data[127:113] == '0;
+             data[112:108] == 5'(state.shift) && data[114:113] == 2'(state.loads) &&
+             data[127:115] == '0;
     end
     for (int half = 0; half < 2; half++) begin
       int              j = 2 * p + half;
       int unsigned     i = int'(((e - 1 - j) % RING + RING) % RING) + 1;
       longint unsigned wanted;
-      if (state.shift != k) wanted = state.sum;
+      if (state.shift != k || state.loads % 4 != loads_at(cycle) % 4) wanted = state.sum;
       else wanted = (state.sum - traffic(meter, e - i + 1, e, state.epoch, index + 1)) & SUM_MASK;
       detail = $sformatf("slot %0d expected %0d at e %0d", j, wanted, e);
       if (data[44*half+:44] != wanted[43:0]) return 0;
@@ -1009,6 +1036,7 @@ module cht_meter_tb;
     lanes[1].delete();
     foreach (sq_busy[i]) sq_busy[i] = 0;
     foreach (history[m]) history[m].delete();
+    load_cycles.delete();
     foreach (trimmed[m]) trimmed[m] = 0;
     foreach (trimmed_total[m]) trimmed_total[m] = 0;
     foreach (last_visit[m]) last_visit[m] = -1;
@@ -1416,6 +1444,7 @@ module cht_meter_tb;
     in_reset               = 1;
     csr                    = '0;
     tbl_req                = '0;
+    time_loaded            = 1'b0;
     in_valid               = 1'b0;
     in_rec                 = '0;
     check_req_valid        = 1'b0;

@@ -97,7 +97,8 @@ exponent it was written with, and every check brings the ring current and
 moves the last granule as the specification states. Granule numbers are
 kept unwrapped, from local time unwrapped over the descriptors seen, so the
 model gives the counts that a meter without any aliasing would give. The
-sweeper changes no count and is not modelled.
+sweeper changes no count and is not modelled. A time load restarts every
+meter.
 
 Enqueue checks are evaluated in acceptance order with t5 as the check time,
 using the meter configuration (TBL_METER_CFG writes) and the stream entry
