@@ -40,14 +40,12 @@ Core clock                                    480 MHz      480 MHz
 1.2 Release contents
 --------------------
 
-The following units are present in this release: time base, register file
-with the two-phase shadow swap, stream filter, token-bucket regulators with
-jitter dampers, queue manager with buffer admission, eligibility calendar,
-transmission selection with strict priority, credit-based shapers, deficit
-round robin and time-aware gates, the egress editor and the statistics
-tables. The profile meter engine is specified in section 5 but is not
-present. In this release no frame is marked and no head is held for a meter
-check.
+Every unit of the block is present in this release: time base, register
+file with the two-phase shadow swap, stream filter, profile meter engine,
+token-bucket regulators with jitter dampers, queue manager with buffer
+admission, eligibility calendar, transmission selection with strict
+priority, credit-based shapers, deficit round robin and time-aware gates,
+the egress editor and the statistics tables.
 
 1.3 Ports
 ---------
@@ -151,9 +149,9 @@ Code  Name             Cause
 11    head expiry      Held head past its residence deadline (section 9)
 ====  ===============  ===========================================================
 
-Code 6 is not produced in this release. Every drop before admission happens
-in the stream filter, in the regulator stage or at buffer admission. Head
-expiry is the only discard after admission.
+Every drop before admission happens in the stream filter, the meter
+engine, the regulator stage or at buffer admission. Head expiry is the only
+discard after admission.
 
 1.7 Time
 --------
@@ -1044,6 +1042,7 @@ clk                in    1                     Core clock
 rst_n              in    1                     Core reset, active low, asynchronous
 csr                in    cht_csr_t             Registers, only ``active_bank`` is used
 now                in    time_t                Local time
+time_loaded        in    1                     Local time was loaded (2.4)
 init_done          out   1                     State RAMs cleared after reset
 in_valid           in    1                     Enqueue record from the filter, valid/ready
 in_ready           out   1                     Enqueue record accepted
@@ -1069,8 +1068,8 @@ trace              out   cht_meter_trace_t     Check record for verification (5.
 --------------------------
 
 Each meter has a ring of 32 entries E[0] to E[31] and a state word with the
-running sum S, the last granule G and the granule exponent kS with which G
-was written. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
+running sum S, the last granule G, the granule exponent kS with which G was
+written and the time-load count TS at that write. Sums are 44 bits wide (SUM_W) and wrap at 2^44. They count bytes
 (the frame length including the FCS) or frames, as the meter's mode selects.
 The contribution c of a frame is its length in byte mode and 1 in frame mode.
 
@@ -1096,7 +1095,8 @@ listed in the following table, and the first one that applies is taken.
 =====================  =====  ======  ===================================
 Case                   e      L       Meaning
 =====================  =====  ======  ===================================
-kS differs from k      g      32      The meter restarts, every entry is S
+kS differs from k, or  g      32      The meter restarts, every entry is S
+TS differs from T
 d <= 0                 G      0       A check dated at or before G is
                                       evaluated at G
 0 < d < 32             g      d       Granules G to g - 1 have passed
@@ -1123,8 +1123,13 @@ than its 44-bit threshold, with the sum formed without wrap. A disabled
 window gives 0. The index selects one of the 16 entries of the meter's admit
 table, and the entry gives the verdict (0 pass, 1 mark, 2 or 3 drop).
 
+T counts the time loads (``time_loaded`` pulses) modulo 4. An operation
+issued in the cycle in which ``time_loaded`` is high, or later, takes the new
+count. A time load therefore restarts every meter, because its G was formed
+from the old local time.
+
 Every check, whatever its verdict, writes the current entries back and sets
-G to e and kS to k. A pass or mark then adds c to S modulo 2^44. A drop adds
+G to e, kS to k and TS to T. A pass or mark then adds c to S modulo 2^44. A drop adds
 nothing. Because e is never less than G, a check never lowers G, and a check
 dated before G is counted in granule G. Writing back changes no count of any
 later check dated at or after e.
@@ -1186,14 +1191,17 @@ A head check is evaluated whether or not its meter is still in hold mode.
 A background sweeper visits every meter in turn and keeps its lag from
 aliasing modulo 2^(32 - k). Each lane visits one meter in every window of 32
 of its issue cycles (64 core cycles), in row order, so every meter is visited
-once every 32,768 core cycles in the large build and every 8,192 in the small
+once in every 32,768 core cycles in the large build and 8,192 in the small
+build. A visit can fall anywhere in its window, so two visits of one meter
+are at most 32,830 cycles apart in the large build and 8,254 in the small
 build.
 
 A visit reads the state word with the configuration of the active bank and
 the local time ``now`` in its issue cycle. Let gs = ((now - 2^28) mod 2^32) >> k
 and let ds be (gs - G) modulo 2^(32 - k), read as a two's complement number of
-32 - k bits. When kS differs from k or ds is greater than 32, the visit sets G
-to (gs - 32) mod 2^(32 - k) and kS to k. Otherwise it changes nothing. The
+32 - k bits. When kS differs from k, TS differs from T or ds is greater than
+32, the visit sets G to (gs - 32) mod 2^(32 - k), kS to k and TS to T.
+Otherwise it changes nothing. The
 visit never touches S or the ring. It acts only on a lag of 33 granules or
 more, counted from the granule of now - 2^28, and never on a negative lag.
 
@@ -1271,6 +1279,7 @@ p = 0 to 15    [87:44]     Slot 2p + 1
                [75:44]     G before the read
                [107:76]    e
                [112:108]   kS (31 until the meter's first check or visit)
+               [114:113]   TS
 =============  ==========  ====================================================
 
 A testbench recounts window w from the slots as
@@ -1369,6 +1378,8 @@ Configuration write and a check               The check reads the
                                               the cycle it is performed
 Bank swap and a waiting head check            The check uses the bank active
                                               at its issue cycle
+Time load and an operation in flight          An operation issued before the
+                                              load keeps the old count T
 ============================================  ================================
 
 5.12 Reset and initialization
@@ -1378,7 +1389,7 @@ While ``rst_n`` is low, ``in_ready``, ``out_valid``, ``discard_valid``,
 ``check_req_ready``, ``check_rsp_valid``, ``trace_valid`` and
 ``tbl_rsp.done`` are low. After ``rst_n`` rises the unit writes row r of
 every RAM in cycle r. It clears both configuration banks, sets every ring
-entry and S to 0, G to 0 and kS to 31, a value that no meter uses, so the
+entry and S to 0, G and TS to 0 and kS to 31, a value that no meter uses, so the
 first check or visit of each meter finds kS different from k and starts
 from an empty ring at its own granule. ``init_done`` rises in cycle
 CFG.meters (1,024 in the large build, 256 in the small). ``in_ready``,
@@ -1397,6 +1408,8 @@ The following rules must hold.
 * The windows of a meter use a < b. Other values give the count of 5.3.
 * The hold limit is less than 2^30 ticks, and hold mode is used only for a
   stream alone in its shaper queue (5.5).
+* Two time loads are at least one sweep period apart (5.6), so that every
+  meter has been visited before T returns to the same value.
 * A change of k through a swap restarts the meter (5.3). A change of mode
   leaves counts in the old unit until they age out of the windows.
 * ``check_req`` is held until ready, and ``check_req.sq`` comes from the

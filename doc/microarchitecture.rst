@@ -43,6 +43,9 @@ Calendar head records      1,024    1R1W  Pop read, update write
 Bucket empty time          4,096    1RW   Frame or sweep read, write-back
 Group eligibility time     1,024    1RW   Frame or sweep read, write-back
 Regulator, two banks       4,096    1RW   Pipeline read, table access
+Meter configuration x 6    1,024    1RW   Operation read, table access
+Meter state x 2            512      1RW   Operation read, write-back
+Meter ring x 2             512      1RW   Operation read, write-back
 =========================  =======  ====  ===========================================
 
 2. Departures from the plan

@@ -238,6 +238,7 @@ module cht_tm
       .rst_n          (rst_n),
       .csr            (csr),
       .now            (now),
+      .time_loaded    (time_loaded),
       .init_done      (meter_init_done),
       .in_valid       (filter_enq_valid),
       .in_ready       (filter_enq_ready),
