@@ -1,5 +1,6 @@
 -f rtl/cht_tm.f
 -f dv/model/model.f
++incdir+dv/tb
 dv/tb/cht_scoreboard.sv
 dv/tb/cht_tb_if.sv
 dv/tb/cht_tb_models.sv
