@@ -83,6 +83,7 @@ typedef struct record {
     int             meter_verdict;
     int             hold;
     int             marked;
+    int             check_marked;
     unsigned        meter;
     unsigned        meter_bank;
     uint32_t        key;
@@ -496,7 +497,7 @@ static void select_fate(cht_model_t *model, const record_t *record)
     fate.bank          = record->route.bank;
     fate.read          = record->outcome == OUT_READ;
     fate.reason        = record->reason;
-    fate.marked        = 0;
+    fate.marked        = record->marked;
     cht_select_fate(model->select, &fate);
 }
 
@@ -636,6 +637,7 @@ static void set_route(cht_model_t *model, record_t *record, const cht_filter_t *
  * ========================================================================== */
 
 static void meter_route(cht_model_t *model, record_t *record, unsigned version);
+static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now);
 
 void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
                           uint32_t now)
@@ -724,6 +726,8 @@ static void regulate(cht_model_t *model, record_t *record)
     frame.tag_delay       = record->desc.tag_delay;
     record->regulate_reason =
         cht_regulators_frame(model->regulators, &frame, &record->eligibility, &late);
+    if (late)
+        cht_select_late(model->select, record->queue);
     message(model, 0, "handle 0x%04x regulator %d/%u damp %d: eligibility %u, verdict %u%s",
             record->desc.handle, entry.regulator_valid, entry.regulator, entry.damp,
             record->eligibility, record->regulate_reason, late ? ", late tag" : "");
@@ -753,6 +757,12 @@ uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index
     if (model->record_count)
         regulate_upto(model, model->records[model->record_count - 1]);
     return cht_regulators_state(model->regulators, group, index, known);
+}
+
+void cht_model_settle(cht_model_t *model)
+{
+    if (model->record_count)
+        regulate_upto(model, model->records[model->record_count - 1]);
 }
 
 uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue)
@@ -1384,6 +1394,10 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
         event_add(&model->drop_log[reason], cycle);
     record->out_cycle = cycle;
     model->discards[record->reason]++;
+    if (record->reason == CHT_REASON_HEAD_EXPIRY && record->hold && record->route_valid &&
+        record->route.shaped)
+        hold_expiry(model, record,
+                    model->seen_count ? model->seen_time[model->seen_count - 1] : record->now);
     select_fate(model, record);
     if (record->route_valid) {
         if (record->route.shaped) {
@@ -1450,17 +1464,60 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     judge_ready(model, 0);
 }
 
-/* A held head leaves when its check at the release key passes. The check
- * uses the bank active at the release. */
+#define HOLD_CHECKS_MAX 65536u
+
+/* Head checks of a held frame that were answered with hold, from its
+ * eligibility up to the key stop. Each one must give drop, or the head
+ * would have left at that key. */
+static unsigned hold_drops(cht_model_t *model, record_t *record, const cht_meter_cfg_t *cfg,
+                           uint32_t stop, uint32_t now, uint32_t *last_key)
+{
+    cht_meter_result_t result;
+    uint32_t           key   = record->eligibility;
+    unsigned           drops = 0;
+
+    while (cht_time_before(key, stop) && drops < HOLD_CHECKS_MAX) {
+        unsigned verdict = cht_meter_engine_check(model->meter, cfg, record->meter,
+                                                  cht_meter_engine_time(model->meter, now, key),
+                                                  record->desc.length, &result);
+        if (verdict != CHT_VERDICT_DROP) {
+            CHECK(model, 0, "held handle 0x%04x passes its meter %u at key %u but was held "
+                  "until %u", record->desc.handle, record->meter, key, stop);
+            break;
+        }
+        drops++;
+        key = result.next_key;
+    }
+    CHECK(model, drops < HOLD_CHECKS_MAX, "held handle 0x%04x needs more than %u head checks "
+          "to reach key %u", record->desc.handle, HOLD_CHECKS_MAX, stop);
+    *last_key = key;
+    return drops;
+}
+
+static void hold_cfg_now(cht_model_t *model, const record_t *record, cht_meter_cfg_t *cfg)
+{
+    const cht_csr_t *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
+
+    cht_meter_cfg_at(model->config.meters, csr->active_bank, record->meter,
+                     cht_config_latest(&model->config), cfg);
+}
+
+/* A held head leaves when its check at the release key passes. The checks
+ * use the bank active at the release. */
 static void hold_release(cht_model_t *model, record_t *record, uint32_t t1, uint32_t now)
 {
-    const cht_csr_t   *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
     cht_meter_cfg_t    cfg;
     cht_meter_result_t result;
     unsigned           verdict;
+    unsigned           drops;
+    uint32_t           key;
 
-    cht_meter_cfg_at(model->config.meters, csr->active_bank, record->meter,
-                     cht_config_latest(&model->config), &cfg);
+    hold_cfg_now(model, record, &cfg);
+    drops = hold_drops(model, record, &cfg, t1, now, &key);
+    CHECK(model, key == t1, "held handle 0x%04x released with key %u, but its hold answers "
+          "lead from eligibility %u to key %u", record->desc.handle, t1, record->eligibility,
+          key);
+    cht_select_recheck(model->select, record->queue, drops);
     verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
                                      cht_meter_engine_time(model->meter, now, t1),
                                      record->desc.length, &result);
@@ -1473,8 +1530,23 @@ static void hold_release(cht_model_t *model, record_t *record, uint32_t t1, uint
                      (t1 & ((1u << (cfg.granule_shift > 25 ? 25 : cfg.granule_shift)) - 1u)) == 0,
           "held handle 0x%04x released with key %u, neither its eligibility %u nor a granule "
           "start", record->desc.handle, t1, record->eligibility);
-    record->marked = verdict == CHT_VERDICT_MARK;
-    record->key    = t1;
+    record->check_marked = verdict == CHT_VERDICT_MARK;
+    record->key          = t1;
+}
+
+/* An expired held head was checked at every key before its deadline. Keys
+ * from the deadline up to one look-ahead later may or may not have been
+ * checked before the head was routed to expiry. */
+static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now)
+{
+    cht_meter_cfg_t cfg;
+    uint32_t        deadline = record->desc.proc_time + record->hold_cfg.hold_limit;
+    uint32_t        key;
+
+    hold_cfg_now(model, record, &cfg);
+    cht_select_recheck(model->select, record->queue,
+                       hold_drops(model, record, &cfg, deadline, now, &key));
+    cht_select_recheck_open(model->select, record->queue);
 }
 
 void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
@@ -1603,7 +1675,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     memset(&job, 0, sizeof job);
     job.length        = record->desc.length;
     job.tag_present   = record->desc.tag_present;
-    job.marked        = record->marked;
+    job.marked        = record->marked || record->check_marked;
     job.shaped        = record->route.shaped;
     job.latency_class = record->route.shaped ? record->route.latency_class : 0;
     job.t2            = t2;

@@ -270,6 +270,10 @@ int      cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *el
 uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index, int *known);
 uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue);
 
+/* Brings the regulator stage up to the last descriptor before the
+ * statistics are compared */
+void cht_model_settle(cht_model_t *model);
+
 #ifdef __cplusplus
 }
 #endif

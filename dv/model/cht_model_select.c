@@ -333,6 +333,7 @@ void cht_select_reset(cht_select_t *select)
     memset(select->sq, 0, sq_count(build) * sizeof(sq_stats_t));
     memset(select->tq, 0, build->ports * CHT_NUM_TC * sizeof(tq_stats_t));
     select->unpredicted_marks = 0;
+    select->unpredicted_rechecks = 0;
 }
 
 void cht_select_clock(cht_select_t *select, uint64_t cycle, uint64_t sync_time)
@@ -806,6 +807,7 @@ void cht_dpi_shaper(void *model, unsigned port, unsigned traffic_class, int *alg
 unsigned cht_dpi_stats_expect(void *model, unsigned table, unsigned index, unsigned word,
                               int *known)
 {
+    cht_model_settle((cht_model_t *)model);
     return cht_stats_expect(SELECT(model), table, index, word, known);
 }
 
@@ -818,7 +820,10 @@ unsigned cht_dpi_stats_mask(void *model, unsigned table, unsigned word)
 unsigned cht_dpi_stats_used(void *model, unsigned table, unsigned k)
 {
     static unsigned indexes[4096];
-    unsigned        count = cht_stats_used(SELECT(model), table, indexes, 4096);
+    unsigned        count;
+
+    cht_model_settle((cht_model_t *)model);
+    count = cht_stats_used(SELECT(model), table, indexes, 4096);
 
     return k < count ? indexes[k] : 0xFFFFFFFFu;
 }

@@ -88,6 +88,9 @@ void          cht_select_clock(cht_select_t *select, uint64_t cycle, uint64_t sy
 void          cht_select_set_apb_window(cht_select_t *select, unsigned cycles);
 void          cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_class,
                                    unsigned length);
+void          cht_select_late(cht_select_t *select, unsigned sq);
+void          cht_select_recheck(cht_select_t *select, unsigned sq, unsigned count);
+void          cht_select_recheck_open(cht_select_t *select, unsigned sq);
 
 /* Statistics expected after the traffic has drained. known is 0 for a word
  * that the model cannot predict. */
