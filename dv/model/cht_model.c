@@ -759,6 +759,19 @@ uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index
     return cht_regulators_state(model->regulators, group, index, known);
 }
 
+int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *latency_class)
+{
+    const record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+
+    *shaped        = 0;
+    *latency_class = 0;
+    if (record == NULL || !record->route_valid)
+        return 0;
+    *shaped        = record->route.shaped;
+    *latency_class = record->route.shaped ? record->route.latency_class : 0;
+    return 1;
+}
+
 void cht_model_settle(cht_model_t *model)
 {
     if (model->record_count)

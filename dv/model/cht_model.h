@@ -270,6 +270,9 @@ int      cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *el
 uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index, int *known);
 uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue);
 
+/* Route that the filter gave a descriptor still waiting for its fate */
+int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *latency_class);
+
 /* Brings the regulator stage up to the last descriptor before the
  * statistics are compared */
 void cht_model_settle(cht_model_t *model);

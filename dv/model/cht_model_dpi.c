@@ -222,6 +222,15 @@ int cht_dpi_filter(void *model, svBit stream_valid, unsigned stream, unsigned in
  * Regulators and dampers
  * ========================================================================== */
 
+int cht_dpi_route(void *model, unsigned handle, int *shaped, int *latency_class)
+{
+    unsigned value;
+    int      routed = cht_model_route(MODEL(model), handle, shaped, &value);
+
+    *latency_class = (int)value;
+    return routed;
+}
+
 unsigned cht_dpi_eligibility(void *model, unsigned handle, int *known)
 {
     uint32_t value;

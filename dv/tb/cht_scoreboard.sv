@@ -81,6 +81,12 @@ import "DPI-C" function void cht_dpi_release_seen(
   int unsigned now,
   longint unsigned cycle
 );
+import "DPI-C" function int cht_dpi_route(
+  chandle model,
+  int unsigned handle,
+  output int shaped,
+  output int latency_class
+);
 import "DPI-C" function int unsigned cht_dpi_eligibility(
   chandle model,
   int unsigned handle,
@@ -287,6 +293,16 @@ class cht_scoreboard;
   function void release_seen(int unsigned sq, int unsigned t1, int unsigned now);
     cht_dpi_release_seen(model, sq, t1, now, cycle_estimate());
     drain();
+  endfunction
+
+  // Route of a frame still waiting for its fate, from the bank its descriptor took
+  function bit route(int unsigned handle, output bit shaped, output int unsigned latency_class);
+    int routed_shaped;
+    int routed_class;
+    bit routed = cht_dpi_route(model, handle, routed_shaped, routed_class) != 0;
+    shaped        = routed_shaped != 0;
+    latency_class = routed_class;
+    return routed;
   endfunction
 
   // Eligibility of a frame still waiting for its fate, as the model predicts

@@ -274,6 +274,7 @@ class cht_tb_env;
     frame.accept_time  = vif.local_time;
     accepted_count++;
     sb.descriptor(vif.desc, cycle, vif.local_time);
+    frame.route_known = sb.route(vif.desc.handle, frame.route_shaped, frame.route_latency_class);
     presenting = null;
   endfunction
 
@@ -421,13 +422,18 @@ class cht_tb_env;
             bytes[TAG_OFFSET+1] == frame.data[TAG_OFFSET+1],
           $sformatf("port %0d handle 0x%04h: tag EtherType not kept", port, frame.handle));
 
-    // Flags from the stream's route. The marked bit is the meter's verdict,
-    // which the model checks.
-    shaped        = frame.desc.stream_valid && stream_is_shaped(frame.desc.stream);
-    latency_class = shaped ? stream_latency_class(frame.desc.stream) : 0;
-    flags         = bytes[TAG_OFFSET+2];
-    check(flags[6:0] == {shaped, 4'b0000, 2'(latency_class)} && bytes[TAG_OFFSET+3] == 0,
-          $sformatf(
+    // Flags from the route of the bank the descriptor took, because a swap
+    // can change a stream's route while its frames wait. The marked bit is
+    // the meter's verdict, which the model checks.
+    if (frame.route_known) begin
+      shaped        = frame.route_shaped;
+      latency_class = frame.route_latency_class;
+    end else begin
+      shaped        = frame.desc.stream_valid && stream_is_shaped(frame.desc.stream);
+      latency_class = shaped ? stream_latency_class(frame.desc.stream) : 0;
+    end
+    flags = bytes[TAG_OFFSET+2];
+    check(flags[6:0] == {shaped, 4'b0000, 2'(latency_class)} && bytes[TAG_OFFSET+3] == 0, $sformatf(
           "port %0d handle 0x%04h: tag flags %02h reserved %02h, expected shaped %0d class %0d",
           port,
           frame.handle,

@@ -27,7 +27,7 @@ class cht_tb_frame;
   int unsigned        handle;
   int unsigned        lib_index;
   cht_pkg::cht_desc_t desc;
-  byte unsigned       data            [$];
+  byte unsigned       data                [$];
 
   // Injected faults
   bit                 bad_fcs;
@@ -49,6 +49,9 @@ class cht_tb_frame;
   longint unsigned    accept_cycle;
   longint unsigned    read_cycle;
   int unsigned        accept_time;
+  bit                 route_known;
+  bit                 route_shaped;
+  int unsigned        route_latency_class;
   int unsigned        read_time;
   longint unsigned    done_cycle;
   int unsigned        reason;
@@ -62,7 +65,7 @@ class cht_tb_frame;
   int unsigned        fixed_proc_time;
   int unsigned        origin;
   longint unsigned    t2_cycle;
-  byte unsigned       sent            [$];
+  byte unsigned       sent                [$];
 
   function new();
     state         = FRAME_QUEUED;

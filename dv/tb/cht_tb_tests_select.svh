@@ -660,8 +660,7 @@
   // Random traffic runs through three swaps that change the buffer
   // thresholds, the shaper table and the stream routes while frames wait in
   // their queues. The model judges every admission against the bank the
-  // descriptor took. Regulator rates and damper deltas are not part of this
-  // build and are not changed.
+  // descriptor took. Regulator rates and damper deltas are not changed.
 
   task test_swap_traffic();
     longint unsigned pending;
