@@ -123,9 +123,16 @@ port, written from the same sections.
 Statistics are predicted from the fates that the ports show, as section 12.1
 counts them. A read frame was admitted, dequeued and, when shaped, enqueued
 and released. A discard of a stream below CFG.streams counts as a dropped
-frame whatever its reason, and a head expiry also counts as an admission. Late
-tags and hold re-checks stay 0, because the units that raise them are not in
-this build. The expected entries are exact only after the traffic has
+frame whatever its reason, and a head expiry also counts as an admission. A
+frame counts as marked when its meter marked it at enqueue, because the
+admission event carries the enqueue record's flag and a mark from a later head
+check does not reach it. A late tag is counted when the damper of section 6.2
+reports one for a frame that reaches the regulator stage. Hold re-checks are
+the head checks answered with hold. For a released held head they are the keys
+from its eligibility up to its release key, each of which must give drop. For
+an expired held head the keys before its deadline are counted, but a key up to
+one look-ahead after the deadline may also have been checked, so word 3 of
+TBL_STAT_SQ is left out of the comparison in any run with a head expiry. The expected entries are exact only after the traffic has
 drained. A table write loads the counters, which is exact only when no event
 of that entry is in flight.
 

@@ -36,18 +36,18 @@ The following table describes the case.
 | Specification | Regulators and dampers, section 6.4 |
 | Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
 
-### 1.3 Isolation with a meter on the misbehaving stream
+### 1.3 Held heads released at their deadline
 
 The following table describes the case.
 
 | Item          | Value |
 |---------------|-------|
-| Tests         | top_isolation_metered_small |
-| Stimulus      | top_isolation_small with a drop-mode meter (one window of 32 granules of 256 ticks, 500 bytes) on the stream at ten times its contract |
-| Expected      | Zero drops and a delay within delta for every conforming stream |
-| Seen          | Not run to the end: the top holds the regulator stage but not the meter engine, so the write of TBL_SELECT = 2 ends with PSLVERR |
-| Specification | Profile meter engine, section 5.7 |
-| Decision      | Open until the meter engine and the regulator stage are placed in one top. |
+| Tests         | top_meter_hold_small, top_meter_hold_wrap_small, top_meter_hold_swap_small |
+| Stimulus      | One frame-mode hold meter (granule 64 ticks, one window of 4 granules, threshold 2 frames, hold limit 1,500 ticks) on stream 3, alone in its shaper queue, at several times its profile (top_meter_hold_small, seed 435) |
+| Expected      | A held head is released with its eligibility or a granule start as key, at the first key whose check passes. Handle 0x001c (eligibility 10,946) passes at key 12,416 in the model |
+| Seen          | Handle 0x001c is released with key 12,446, which is its deadline (t5 + 1,500) and not a granule start. Handle 0x001d is released with key 12,451, again its deadline. The wrap and swap variants show the same (handle 0x001b released with key 18 and 12,368) |
+| Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.6 |
+| Decision      | Open, RTL. A hold answer writes next_key, the start of the next granule, as the key, so the deadline can never be a release key. The tests stay known until the case is closed. |
 
 ## 2 Closed cases
 
@@ -88,3 +88,16 @@ The following table describes the case.
 | Seen          | a_tbl_done_only_when_asked in cht_regs_core fails about 50 ns after the TBL_COMMAND write, and the simulation stops |
 | Specification | Register file, section 3.6, and statistics, section 12.5 |
 | Decision      | Closed. The statistics unit now answers each table request with exactly one done, and the end-of-test check passes on the small-build tests that were run. |
+
+### 2.4 Isolation with a meter on the misbehaving stream
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_isolation_metered_small |
+| Stimulus      | top_isolation_small with a drop-mode meter (one window of 32 granules of 256 ticks, 500 bytes) on the stream at ten times its contract |
+| Expected      | Zero drops and a delay within delta for every conforming stream |
+| Seen          | Before the meter engine and the regulator stage were placed in one top, the write of TBL_SELECT = 2 ended with PSLVERR |
+| Specification | Profile meter engine, section 5.7 |
+| Decision      | Closed. With both units in the top, 362 of the 400 frames of the misbehaving stream are dropped by the meter, the conforming streams see no drop and stay within their delta, and the model finds no mismatch. |
