@@ -77,6 +77,17 @@ typedef struct record {
     int      read_error;
     int      has_data;
     int      delivered;
+
+    /* Meter stage: hold-mode records are checked at their release key */
+    int             metered;
+    int             meter_verdict;
+    int             hold;
+    int             marked;
+    int             check_marked;
+    unsigned        meter;
+    unsigned        meter_bank;
+    uint32_t        key;
+    cht_meter_cfg_t hold_cfg;
 } record_t;
 
 typedef struct {
@@ -211,6 +222,8 @@ struct cht_model {
     uint64_t contested;
     uint64_t discards[CHT_NUM_REASONS];
     uint64_t reset_lost;
+
+    cht_meter_engine_t *meter;
 
     /* Event counters as the register file keeps them: the value of the
      * last write and the cycles of the events since */
@@ -365,6 +378,8 @@ static void epoch_clear(cht_model_t *model)
     for (q = 0; q < 4; q++)
         model->table_word_known[q] = 1;
     model->release_probe = 0;
+    if (model->meter)
+        cht_meter_engine_reset(model->meter);
     memset(model->held_min, 0, model->counters.count * sizeof(int64_t));
     memset(model->held_max, 0, model->counters.count * sizeof(int64_t));
 }
@@ -389,6 +404,7 @@ cht_model_t *cht_model_create(int large)
         model->build.descriptors    = 4096;
     }
     model->apb_window = APB_WINDOW_DEFAULT;
+    model->meter      = cht_meter_engine_create(model->build.meters);
     cht_config_init(&model->config, &model->build, large);
     counters_layout(model);
     model->regulators        = cht_regulators_create(&model->build);
@@ -429,6 +445,7 @@ void cht_model_destroy(cht_model_t *model)
         ;
     cht_config_free(&model->config, &model->build);
     cht_regulators_destroy(model->regulators);
+    cht_meter_engine_free(model->meter);
     for (q = 0; q < CHT_NUM_REASONS; q++)
         free(model->drop_log[q].cycles);
     for (q = 0; q < 3 * CHT_MAX_PORTS; q++)
@@ -480,7 +497,7 @@ static void select_fate(cht_model_t *model, const record_t *record)
     fate.bank          = record->route.bank;
     fate.read          = record->outcome == OUT_READ;
     fate.reason        = record->reason;
-    fate.marked        = 0;
+    fate.marked        = record->marked;
     cht_select_fate(model->select, &fate);
 }
 
@@ -498,6 +515,7 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
 
     advance(model, cycle);
     if (addr == 0x0030u && (data & 1u)) {
+        cht_meter_engine_time_load(model->meter, model->time_load_value);
         model->seen_count = 0;
         cht_regulators_time_load(model->regulators);
     }
@@ -618,6 +636,9 @@ static void set_route(cht_model_t *model, record_t *record, const cht_filter_t *
  * Descriptor intake
  * ========================================================================== */
 
+static void meter_route(cht_model_t *model, record_t *record, unsigned version);
+static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now);
+
 void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
                           uint32_t now)
 {
@@ -638,9 +659,11 @@ void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_
     record->now   = now;
     record->version     = version;
     record->eligibility = desc->proc_time;
+    record->key         = desc->proc_time;
     time_seen(model, cycle, now);
     cht_config_filter(&model->config, &model->build, desc, version, version, &route);
     set_route(model, record, &route);
+    meter_route(model, record, version);
 
     if (model->record_count == model->record_capacity) {
         model->record_capacity = model->record_capacity ? 2 * model->record_capacity : 1024;
@@ -703,9 +726,12 @@ static void regulate(cht_model_t *model, record_t *record)
     frame.tag_delay       = record->desc.tag_delay;
     record->regulate_reason =
         cht_regulators_frame(model->regulators, &frame, &record->eligibility, &late);
+    if (late)
+        cht_select_late(model->select, record->queue);
     message(model, 0, "handle 0x%04x regulator %d/%u damp %d: eligibility %u, verdict %u%s",
             record->desc.handle, entry.regulator_valid, entry.regulator, entry.damp,
             record->eligibility, record->regulate_reason, late ? ", late tag" : "");
+    record->key = record->eligibility;
 }
 
 static void regulate_upto(cht_model_t *model, const record_t *record)
@@ -731,6 +757,25 @@ uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index
     if (model->record_count)
         regulate_upto(model, model->records[model->record_count - 1]);
     return cht_regulators_state(model->regulators, group, index, known);
+}
+
+int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *latency_class)
+{
+    const record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+
+    *shaped        = 0;
+    *latency_class = 0;
+    if (record == NULL || !record->route_valid)
+        return 0;
+    *shaped        = record->route.shaped;
+    *latency_class = record->route.shaped ? record->route.latency_class : 0;
+    return 1;
+}
+
+void cht_model_settle(cht_model_t *model)
+{
+    if (model->record_count)
+        regulate_upto(model, model->records[model->record_count - 1]);
 }
 
 uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue)
@@ -870,7 +915,7 @@ static range_t held_range(const cht_model_t *model, const record_t *record, unsi
         if (read->seq >= record->seq || !read->judged)
             continue;
         /* A shaped frame stays held until local time reaches its key */
-        if (known && read->route.shaped && cht_time_before(latest, read->eligibility))
+        if (known && read->route.shaped && cht_time_before(latest, read->key))
             continue;
         contribution(model, read, counter, &low, &high);
         range.low -= low;
@@ -958,16 +1003,26 @@ static unsigned admission(cht_model_t *model, const record_t *record, const cht_
             (long long)shared_used.high, (long long)limit, (long long)total.low,
             (long long)total.high);
 
-    /* Rules 2 to 4 for an unmarked frame */
-    class_always  = class_reserved.high < buffer->class_min[c];
-    port_always   = port_reserved.high < buffer->port_min[p];
-    shared_always = class_shared.high < threshold(free_low, alpha);
-    if (class_reserved.low < buffer->class_min[c])
-        *pools |= POOL_CLASS;
-    if (!class_always && port_reserved.low < buffer->port_min[p])
-        *pools |= POOL_PORT;
-    if (!class_always && !port_always && class_shared.low < threshold(free_high, alpha))
-        *pools |= POOL_SHARED;
+    /* Rules 2 to 4 for an unmarked frame, rule 5 for a marked one */
+    if (record->marked) {
+        unsigned marked_alpha = (buffer->marked_alpha >> (4 * c)) & 0xFu;
+
+        class_always  = 0;
+        port_always   = 0;
+        shared_always = class_shared.high < threshold(free_low, marked_alpha);
+        if (class_shared.low < threshold(free_high, marked_alpha))
+            *pools |= POOL_SHARED;
+    } else {
+        class_always  = class_reserved.high < buffer->class_min[c];
+        port_always   = port_reserved.high < buffer->port_min[p];
+        shared_always = class_shared.high < threshold(free_low, alpha);
+        if (class_reserved.low < buffer->class_min[c])
+            *pools |= POOL_CLASS;
+        if (!class_always && port_reserved.low < buffer->port_min[p])
+            *pools |= POOL_PORT;
+        if (!class_always && !port_always && class_shared.low < threshold(free_high, alpha))
+            *pools |= POOL_SHARED;
+    }
 
     /* Rule 6, and the empty free list */
     if (!class_always && !port_always && !shared_always)
@@ -1006,6 +1061,51 @@ static void allowed_text(unsigned allowed, char *text, size_t size)
             used += (size_t)snprintf(text + used, size - used, "%s ", reason_name(reason));
 }
 
+/* Meter verdict of a record checked at enqueue, or -1 */
+static int meter_stage(cht_model_t *model, record_t *record, unsigned version)
+{
+    cht_meter_cfg_t    cfg;
+    cht_meter_result_t result;
+    unsigned           verdict;
+
+    if (!record->metered || record->hold)
+        return -1;
+    cht_meter_cfg_at(model->config.meters, record->meter_bank, record->meter, version, &cfg);
+    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
+                                     cht_meter_engine_time(model->meter, record->now,
+                                                           record->desc.proc_time),
+                                     record->desc.length, &result);
+    record->marked = verdict == CHT_VERDICT_MARK;
+    message(model, 0, "meter %u handle 0x%04x granule %lld counts %llu %llu %llu %llu verdict %u",
+            record->meter, record->desc.handle, (long long)result.granule,
+            (unsigned long long)result.count[0], (unsigned long long)result.count[1],
+            (unsigned long long)result.count[2], (unsigned long long)result.count[3], verdict);
+    return (int)verdict;
+}
+
+/* Meter and mode of a record that passes the filter */
+static void meter_route(cht_model_t *model, record_t *record, unsigned version)
+{
+    const cht_config_t *config = &model->config;
+    cht_filter_t        route;
+    cht_stream_entry_t  entry;
+
+    record->metered = 0;
+    record->hold    = 0;
+    cht_config_filter(config, &model->build, &record->desc, version, version, &route);
+    if (route.reason != CHT_REASON_NONE || !record->desc.stream_valid)
+        return;
+    cht_config_entry(config, route.bank, record->desc.stream, version, &entry);
+    if (!entry.meter_valid)
+        return;
+    record->metered    = 1;
+    record->meter      = entry.meter % model->build.meters;
+    record->meter_bank = route.bank;
+    cht_meter_cfg_at(config->meters, route.bank, record->meter, version, &record->hold_cfg);
+    record->hold          = record->hold_cfg.hold;
+    record->meter_verdict = meter_stage(model, record, version);
+}
+
 static void judge(cht_model_t *model, record_t *record)
 {
     const cht_config_t *config = &model->config;
@@ -1036,6 +1136,16 @@ static void judge(cht_model_t *model, record_t *record)
             break;
         apply(model, read, -1);
         model->free_next++;
+    }
+
+    /* Meter stage, decided at the handshake */
+    if (record->metered && !record->hold && record->meter_verdict == CHT_VERDICT_DROP) {
+        CHECK(model, record->outcome == OUT_DISCARD && record->reason == CHT_REASON_METER,
+              "handle 0x%04x (descriptor cycle %llu, meter %u) %s, the model drops it with "
+              "reason meter", record->desc.handle, (unsigned long long)record->cycle,
+              record->meter, record->outcome == OUT_READ ? "was read" : "was discarded otherwise");
+        record->judged = 1;
+        return;
     }
 
     enqueue_max = enqueue_bound(model, record);
@@ -1134,6 +1244,9 @@ static void judge(cht_model_t *model, record_t *record)
         }
     }
 
+    /* An expired held head was admitted and then discarded */
+    if (record->hold && (allowed & ALLOW_ACCEPT))
+        allowed |= ALLOW(CHT_REASON_HEAD_EXPIRY);
     allowed_text(allowed, text, sizeof text);
     if (allowed & (allowed - 1))
         model->two_outcome++;
@@ -1294,6 +1407,10 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
         event_add(&model->drop_log[reason], cycle);
     record->out_cycle = cycle;
     model->discards[record->reason]++;
+    if (record->reason == CHT_REASON_HEAD_EXPIRY && record->hold && record->route_valid &&
+        record->route.shaped)
+        hold_expiry(model, record,
+                    model->seen_count ? model->seen_time[model->seen_count - 1] : record->now);
     select_fate(model, record);
     if (record->route_valid) {
         if (record->route.shaped) {
@@ -1336,9 +1453,9 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         if (record->route.shaped) {
             regulate_upto(model, record);
             take_in_order(model, &model->shaper[record->queue], record, "shaper queue");
-            CHECK(model, cht_time_reached(now, record->eligibility),
-                  "handle 0x%04x read at time %u before its eligibility time %u", handle, now,
-                  record->eligibility);
+            CHECK(model, cht_time_reached(now, record->key),
+                  "handle 0x%04x read at time %u before its release key %u", handle, now,
+                  record->key);
             if (model->release_probe)
                 CHECK(model, record->released,
                       "handle 0x%04x read without a release of shaper queue %u", handle,
@@ -1358,6 +1475,91 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         list_push(&model->port_out[port], record);
     model->data_by_handle[handle & 0xFFFFu] = record;
     judge_ready(model, 0);
+}
+
+#define HOLD_CHECKS_MAX 65536u
+
+/* Head checks of a held frame that were answered with hold, from its
+ * eligibility up to the key stop. Each one must give drop, or the head
+ * would have left at that key. */
+static unsigned hold_drops(cht_model_t *model, record_t *record, const cht_meter_cfg_t *cfg,
+                           uint32_t stop, uint32_t now, uint32_t *last_key)
+{
+    cht_meter_result_t result;
+    uint32_t           key   = record->eligibility;
+    unsigned           drops = 0;
+
+    while (cht_time_before(key, stop) && drops < HOLD_CHECKS_MAX) {
+        unsigned verdict = cht_meter_engine_check(model->meter, cfg, record->meter,
+                                                  cht_meter_engine_time(model->meter, now, key),
+                                                  record->desc.length, &result);
+        if (verdict != CHT_VERDICT_DROP) {
+            CHECK(model, 0, "held handle 0x%04x passes its meter %u at key %u but was held "
+                  "until %u", record->desc.handle, record->meter, key, stop);
+            break;
+        }
+        drops++;
+        key = result.next_key;
+    }
+    CHECK(model, drops < HOLD_CHECKS_MAX, "held handle 0x%04x needs more than %u head checks "
+          "to reach key %u", record->desc.handle, HOLD_CHECKS_MAX, stop);
+    *last_key = key;
+    return drops;
+}
+
+static void hold_cfg_now(cht_model_t *model, const record_t *record, cht_meter_cfg_t *cfg)
+{
+    const cht_csr_t *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
+
+    cht_meter_cfg_at(model->config.meters, csr->active_bank, record->meter,
+                     cht_config_latest(&model->config), cfg);
+}
+
+/* A held head leaves when its check at the release key passes. The checks
+ * use the bank active at the release. */
+static void hold_release(cht_model_t *model, record_t *record, uint32_t t1, uint32_t now)
+{
+    cht_meter_cfg_t    cfg;
+    cht_meter_result_t result;
+    unsigned           verdict;
+    unsigned           drops;
+    uint32_t           key;
+
+    hold_cfg_now(model, record, &cfg);
+    drops = hold_drops(model, record, &cfg, t1, now, &key);
+    CHECK(model, key == t1, "held handle 0x%04x released with key %u, but its hold answers "
+          "lead from eligibility %u to key %u", record->desc.handle, t1, record->eligibility,
+          key);
+    cht_select_recheck(model->select, record->queue, drops);
+    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
+                                     cht_meter_engine_time(model->meter, now, t1),
+                                     record->desc.length, &result);
+    CHECK(model, verdict != CHT_VERDICT_DROP,
+          "held handle 0x%04x released with key %u, but its meter %u gives drop there (counts "
+          "%llu %llu %llu %llu)", record->desc.handle, t1, record->meter,
+          (unsigned long long)result.count[0], (unsigned long long)result.count[1],
+          (unsigned long long)result.count[2], (unsigned long long)result.count[3]);
+    CHECK(model, t1 == record->eligibility ||
+                     (t1 & ((1u << (cfg.granule_shift > 25 ? 25 : cfg.granule_shift)) - 1u)) == 0,
+          "held handle 0x%04x released with key %u, neither its eligibility %u nor a granule "
+          "start", record->desc.handle, t1, record->eligibility);
+    record->check_marked = verdict == CHT_VERDICT_MARK;
+    record->key          = t1;
+}
+
+/* An expired held head was checked at every key before its deadline. Keys
+ * from the deadline up to one look-ahead later may or may not have been
+ * checked before the head was routed to expiry. */
+static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now)
+{
+    cht_meter_cfg_t cfg;
+    uint32_t        deadline = record->desc.proc_time + record->hold_cfg.hold_limit;
+    uint32_t        key;
+
+    hold_cfg_now(model, record, &cfg);
+    cht_select_recheck(model->select, record->queue,
+                       hold_drops(model, record, &cfg, deadline, now, &key));
+    cht_select_recheck_open(model->select, record->queue);
 }
 
 void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
@@ -1382,7 +1584,9 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
         regulate_upto(model, record);
         if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
             continue;
-        if (record->eligibility == t1) {
+        if (record->key == t1 || (record->hold && !cht_time_before(t1, record->key))) {
+            if (record->hold)
+                hold_release(model, record, t1, now);
             record->released     = 1;
             record->append_cycle = cycle;
             list->items[i]       = NULL;
@@ -1484,7 +1688,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     memset(&job, 0, sizeof job);
     job.length        = record->desc.length;
     job.tag_present   = record->desc.tag_present;
-    job.marked        = 0;
+    job.marked        = record->marked || record->check_marked;
     job.shaped        = record->route.shaped;
     job.latency_class = record->route.shaped ? record->route.latency_class : 0;
     job.t2            = t2;
@@ -1494,22 +1698,22 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     last  = cht_config_at(&model->config, cycle + model->apb_window);
 
     /* Shaped frames enter their transmission queue with t1 equal to their
-     * eligibility time. Unshaped frames take the local time of their
+     * release key. Unshaped frames take the local time of their
      * admission decision, which lies after the descriptor and before its
      * read request. */
     regulate_upto(model, record);
-    t1 = record->eligibility;
+    t1 = record->key;
     if (cht_config_csr(&model->config, first)->port[port].edit_mode == CHT_MODE_INSERT &&
         length >= CHT_TAG_OFFSET + CHT_TAG_BYTES) {
         uint32_t delay = load_delay(bytes, length);
         uint32_t seen  = t2 - delay;
         if (record->route.shaped) {
-            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->eligibility),
-                  "handle 0x%04x released early: tag gives t1 = %u, eligibility time %u",
-                  record->desc.handle, seen, record->eligibility);
-            CHECK(model, delay == 0xFFFFFFFFu || seen == record->eligibility,
-                  "handle 0x%04x tag gives t1 = %u, eligibility time %u", record->desc.handle,
-                  seen, record->eligibility);
+            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->key),
+                  "handle 0x%04x released early: tag gives t1 = %u, release key %u",
+                  record->desc.handle, seen, record->key);
+            CHECK(model, delay == 0xFFFFFFFFu || seen == record->key,
+                  "handle 0x%04x tag gives t1 = %u, release key %u", record->desc.handle,
+                  seen, record->key);
         } else if (delay != 0xFFFFFFFFu) {
             CHECK(model, !cht_time_before(seen, record->now) &&
                              !cht_time_before(record->out_now, seen),
