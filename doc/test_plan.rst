@@ -170,4 +170,8 @@ Thirty one-line faults are drawn by ``scripts/mutants.py`` across the units
 and kept in ``dv/mutants/mutants.tsv``. They are deliberate test bugs, each
 applied to a copy of the repository and run against the test named in its
 row. The rows of a unit run in CI (``make mutants``) once the unit's own
-tests pass. The units of this release hold 19 of the 30 rows.
+tests pass. All 30 rows are drawn, and every unit's rows run in CI. The
+damper shares rtl/regulator/ with the regulator, so the script tells the two
+apart by file name. ``mutants.py relocate`` follows a row whose line has
+moved without a change of its text, and a row whose text is gone leaves the
+table.
