@@ -29,6 +29,7 @@ module cht_meter_tb;
   localparam int RING_READ_BOUND = 40;
   localparam int CONFIG_ACCESS_BOUND = 4;
   localparam longint VISIT_PERIOD = 64 * (METERS / 2);
+  localparam longint VISIT_GAP_BOUND = VISIT_PERIOD + 62;
 
   // ===========================================================================
   // Device under test
@@ -624,7 +625,7 @@ module cht_meter_tb;
     end
     if (last_visit[meter] >= 0 && cycle - last_visit[meter] > visit_worst)
       visit_worst = cycle - last_visit[meter];
-    check(last_visit[meter] < 0 || cycle - last_visit[meter] <= VISIT_PERIOD + 64, $sformatf(
+    check(last_visit[meter] < 0 || cycle - last_visit[meter] <= VISIT_GAP_BOUND, $sformatf(
           "meter %0d visited %0d cycles after its last visit", meter, cycle - last_visit[meter]));
     last_visit[meter] = cycle;
     visit_traces++;
