@@ -1126,7 +1126,8 @@ more is ignored and a read of it returns 0.
 --------------
 
 The rings and state words can be read at run time as TBL_METER_RING
-(table 3), which is read only. Meter m uses indexes 32m to 32m + 16. Each read
+(table 3), and the running sum can be loaded. Meter m uses indexes 32m to
+32m + 16. Each read
 is one operation of the meter's lane, issued like a check with check time
 ``now`` and the configuration of the active bank, and it returns the ring as
 a check issued in the same cycle would read it. It changes nothing. The
@@ -1150,7 +1151,16 @@ A testbench recounts window w from the slots as
 (R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
 reads of one ring are separate operations, so traffic between them can
 change the ring. Indexes 32m + 17 to 32m + 31 and meters of CFG.meters or
-more return 0. A write is answered and changes nothing.
+more return 0.
+
+A write of index 32m + 16 loads the running sum. It is one operation of the
+meter's lane, issued like a ring read, and it sets S to wdata[43:0], G to 0
+and kS to 31 and leaves TS unchanged. The meter therefore restarts at its
+next check or visit, with every entry equal to the loaded S, so every window
+counts 0 at that check and sums from then on wrap from the loaded value. A
+load is meant for tests of the sum wrap and for software that restarts a
+meter. Every other write is answered and changes nothing, and the write
+returns rdata = 0.
 
 5.9 Lanes and slots
 -------------------
