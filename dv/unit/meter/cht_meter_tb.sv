@@ -154,11 +154,11 @@ module cht_meter_tb;
   // share no arithmetic with the ring.
 
   typedef struct {
-    int              kind;      // 0 check, 1 visit
+    int              kind;      // 0 check, 1 visit, 2 sum load
     longint          e;         // G after the operation, unwrapped
     int unsigned     shift;     // kS after the operation
     longint unsigned amount;    // admitted contribution
-    longint unsigned total;     // admitted since reset, without wrap
+    longint unsigned total;     // loaded S plus admitted since, without wrap
     longint unsigned sum;       // S after the operation
     int unsigned     epoch;     // ring restarts so far
     int unsigned     loads;     // TS, time loads seen by the operation
@@ -228,12 +228,27 @@ module cht_meter_tb;
                                                      total_at(meter, lower));
   endfunction
 
-  // R(a) - R(b) by recount, also for a >= b
+  // R(i) as a running total without wrap, the total at the start of the
+  // epoch when no operation of the epoch lies at or before granule e - i
+  function automatic longint unsigned ring_total(int meter, longint e, int unsigned i,
+                                                 int unsigned epoch, int stop);
+    int start = stop;
+    int last;
+    while (start > 0 && history[meter][start-1].epoch == epoch) start--;
+    last = last_at_or_before(meter, start, stop, e - i);
+    return last < start ? total_at(meter, start - 1) : total_at(meter, last);
+  endfunction
+
+  // Windows whose R(b) lies below 2^44 and R(a) at or above it
+  longint unsigned wrap_counts[METERS];
+
+  // (R(a) - R(b)) mod 2^44 from the wrapped running totals, also for a >= b
   function automatic longint unsigned recount(int meter, longint e, int unsigned a,
                                               int unsigned b, int unsigned epoch, int version);
-    if (a < b) return traffic(meter, e - b + 1, e - a, epoch, version) & SUM_MASK;
-    if (a == b) return 0;
-    return (SUM_MOD - traffic(meter, e - a + 1, e - b, epoch, version)) & SUM_MASK;
+    longint unsigned near_total = ring_total(meter, e, a, epoch, version);
+    longint unsigned far_total = ring_total(meter, e, b, epoch, version);
+    if (a < b && far_total < SUM_MOD && near_total >= SUM_MOD) wrap_counts[meter]++;
+    return ((near_total & SUM_MASK) - (far_total & SUM_MASK)) & SUM_MASK;
   endfunction
 
   typedef struct {
@@ -1361,13 +1376,13 @@ module cht_meter_tb;
       check(data == '0, $sformatf("ring index %0d reads %h", 32 * 5 + p, data));
     end
 
-    // A ring write is answered and changes nothing
+    // A ring write outside the state word is answered and changes nothing
     configure(5, program_leaky(0, 2, 5, 4000));
     repeat (5) send_queue.push_back(make_record(5, 1, 700, now));
     drain(500);
     read_ring(5);
     table_access(0, TBL_METER_RING, 0, 32 * 5 + 16, '0, saved, RING_READ_BOUND + 2);
-    table_access(1, TBL_METER_RING, 0, 32 * 5 + 16, {128{1'b1}}, data, RING_READ_BOUND + 2);
+    table_access(1, TBL_METER_RING, 0, 32 * 5 + 7, {128{1'b1}}, data, RING_READ_BOUND + 2);
     check(data == '0, $sformatf("ring write answered with %h", data));
     table_access(0, TBL_METER_RING, 0, 32 * 5 + 16, '0, data, RING_READ_BOUND + 2);
     check(data[75:0] == saved[75:0] && data[127:108] == saved[127:108], $sformatf(
@@ -1391,6 +1406,106 @@ module cht_meter_tb;
   endtask
 
   table_e table_ids[$] = '{TBL_STREAM, TBL_REGULATOR, TBL_OCCUPANCY, TBL_REG_STATE};
+
+  // Load S through the state word of the ring. The load is not traced, so it
+  // is issued right after a visit of the meter and with no check of it in
+  // flight, which leaves no other operation of the meter to order it against.
+  task automatic load_sum(int meter, longint unsigned value);
+    logic   [127:0] data;
+    state_t         state = state_of(meter);
+    longint         visited = last_visit[meter];
+    op_t            op;
+    table_access(1, TBL_METER_RING, 0, 32 * meter + 16, 128'(value), data, RING_READ_BOUND + 2);
+    check(data == '0, $sformatf("sum load of meter %0d answered with %h", meter, data));
+    op.kind   = 2;
+    op.e      = 0;
+    op.shift  = 31;
+    op.amount = 0;
+    op.total  = value;
+    op.sum    = value & SUM_MASK;
+    op.epoch  = state.epoch + 1;
+    op.loads  = state.loads;
+    history[meter].push_back(op);
+    wait_cycles(TRACE_DELAY + 2);
+    check(last_visit[meter] == visited, $sformatf(
+          "meter %0d visited while its sum load was in flight", meter));
+  endtask
+
+  function automatic meter_cfg_t program_wrap(bit frames, bit jumping, int unsigned shift,
+                                              longint unsigned below);
+    longint unsigned unit = frames ? 1 : 800;
+    meter_cfg_t      entry = program_base(frames, shift);
+    for (int x = 0; x < 16; x++) entry.admit[x] = x[0] ? 2'd2 : x == 0 ? 2'd0 : 2'd1;
+    if (jumping) entry.window[0] = window_jumping($urandom_range(2, 5), 2 * below + 4 * unit);
+    else entry.window[0] = window_sliding(0, 1 << $urandom_range(1, 5), 2 * below + 4 * unit);
+    entry.window[1] = window_sliding($urandom_range(1, 4), $urandom_range(8, 32), 3 * unit);
+    entry.window[2] = window_jumping($urandom_range(0, 5), 6 * unit);
+    entry.window[2].enable = 0;
+    entry.window[3] = window_sliding(0, 32, SUM_MASK);
+    return entry;
+  endfunction
+
+  // S loaded a little below 2^44 on meters of both modes, both window kinds
+  // and small and large k, then carried across 2^44 by random traffic
+  task automatic test_sum_wrap();
+    int unsigned     shifts[8] = '{0, 2, 3, 1, 10, 12, 11, 25};
+    longint unsigned below[$];
+    bit              loaded[$];
+    longint          start;
+    int              remaining;
+    pick_meters(8);
+    foreach (program_meters[i]) begin
+      bit frames = i % 2;
+      below.push_back(frames ? $urandom_range(1, 80) : $urandom_range(1, 60000));
+      configure(program_meters[i], program_wrap(frames, (i / 2) % 2, shifts[i], below[i]));
+      loaded.push_back(0);
+    end
+
+    // Some history ahead of the loads
+    random_traffic(400, program_meters, 24, 100, 0);
+    drain(4000);
+
+    // One load per meter after its next visit
+    start     = cycle;
+    remaining = program_meters.size();
+    while (remaining != 0) begin
+      @(negedge clk);
+      check(cycle - start <= 2 * VISIT_GAP_BOUND, "meters not visited for their sum loads");
+      foreach (program_meters[i])
+      if (!loaded[i] && last_visit[program_meters[i]] > start) begin
+        load_sum(program_meters[i], SUM_MOD - below[i]);
+        loaded[i] = 1;
+        remaining--;
+      end
+    end
+    foreach (program_meters[i]) read_ring(program_meters[i]);
+
+    // Traffic across the wrap
+    foreach (wrap_counts[m]) wrap_counts[m] = 0;
+    fork
+      random_traffic(5000, program_meters, 24, 100, 2);
+      repeat (6) begin
+        wait_cycles($urandom_range(200, 2000));
+        read_ring(program_meters[$urandom_range(0, program_meters.size() - 1)]);
+      end
+    join
+    drain(4000);
+    foreach (program_meters[i]) read_ring(program_meters[i]);
+
+    foreach (program_meters[i]) begin
+      int meter = program_meters[i];
+      check(total_at(meter, history[meter].size() - 1) >= SUM_MOD, $sformatf(
+            "S of meter %0d stayed below 2^44 (%0d loaded below it)", meter, below[i]));
+      check(wrap_counts[meter] > 0, $sformatf(
+            "no window of meter %0d spanned the wrap of S", meter));
+      $display("meter %0d: %s mode, k %0d, S loaded %0d below 2^44, ends at %0d, %0d window counts across the wrap",
+               meter, i % 2 ? "frame" : "byte", shifts[i], below[i], state_of(meter).sum,
+               wrap_counts[meter]);
+    end
+    check(verdict_count[0] > 0 && verdict_count[1] + verdict_count[2] > 0, $sformatf(
+          "traffic gave %0d passes, %0d marks and %0d drops", verdict_count[0],
+          verdict_count[1], verdict_count[2]));
+  endtask
 
   // One record per slot to random meters
   task automatic test_throughput();
@@ -1486,6 +1601,7 @@ module cht_meter_tb;
       "time_jump":       test_time_jump();
       "tables":          test_tables();
       "throughput":      test_throughput();
+      "sum_wrap":        test_sum_wrap();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
     drain(8000);
