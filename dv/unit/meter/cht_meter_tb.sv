@@ -242,7 +242,7 @@ module cht_meter_tb;
   // Windows whose R(b) lies below 2^44 and R(a) at or above it
   longint unsigned wrap_counts[METERS];
 
-  // (R(a) - R(b)) mod 2^44 from the wrapped running totals, also for a >= b
+  // (R(a) - R(b)) mod 2^44 with each R taken modulo 2^44, also for a >= b
   function automatic longint unsigned recount(int meter, longint e, int unsigned a,
                                               int unsigned b, int unsigned epoch, int version);
     longint unsigned near_total = ring_total(meter, e, a, epoch, version);
