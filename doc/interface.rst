@@ -891,7 +891,8 @@ number, and each lane keeps its meters in its own single-port RAMs, one row
 per meter. A lane performs one operation per 2-cycle slot, which reads the
 meter's row, brings the whole ring current and writes it back. The two lanes
 share one pipeline and take turns in issuing. An operation is an enqueue
-check, a head check, a sweeper visit or a table read of a ring.
+check, a head check, a sweeper visit, a table read of a ring or a load of a
+running sum.
 
 5.1 Ports
 ---------
@@ -1182,8 +1183,9 @@ Order  Operation issued
 5      Sweeper visit, when the lane has made no visit in the window
 =====  ===============================================================
 
-Head checks wait in a queue of two entries per lane, in order of
-acceptance. ``check_req_ready`` is high while both queues have room, so it
+A load of a running sum (5.8) is a ring read in these rules and in the
+bounds that follow. Head checks wait in a queue of two entries per lane, in
+order of acceptance. ``check_req_ready`` is high while both queues have room, so it
 does not depend on ``check_req``. When a head check and a ring read both wait, the one that was
 not issued last time goes first. The loss count of a lane counts its issue
 cycles taken by an enqueue check while a head check or ring read waited, and
@@ -1246,6 +1248,9 @@ Check and sweeper visit of one meter          Applied in issue order, and the
                                               visit changes no count
 Ring read and a check of its meter            The read sees every check issued
                                               before it
+Sum load and an operation of its meter        Applied in issue order, so a
+                                              check or read issued after the
+                                              load sees the loaded S
 Configuration write and a check               The check reads the
                                               configuration at its issue
                                               cycle, a write takes effect in
@@ -1311,8 +1316,8 @@ index         4      Index of the admit table, 0 in a visit
 verdict       2      Verdict (pass for a visit)
 ============  =====  ============================================================
 
-Records of meters in hold mode, records without a meter and ring reads give
-no trace.
+Records of meters in hold mode, records without a meter, ring reads and
+loads of a running sum give no trace.
 
 
 6. Regulators and dampers

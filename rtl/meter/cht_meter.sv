@@ -228,6 +228,12 @@ module cht_meter
     end
   end
 
+  // A write of the state part loads S, every other ring write is a no-op
+  logic ring_operation;
+
+  assign ring_operation = (tbl_req.table_id == TBL_METER_RING) && request_in_range
+                       && (!tbl_req.write || tbl_req.index[4:0] == SLOT_W'(RING_STATE_PART));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_state     <= TABLE_IDLE;
@@ -239,7 +245,7 @@ module cht_meter
       case (table_state)
         TABLE_IDLE: begin
           if (table_take) begin
-            if (tbl_req.table_id == TBL_METER_RING && !tbl_req.write && request_in_range) begin
+            if (ring_operation) begin
               table_state <= TABLE_RING;
             end else begin
               table_state <= TABLE_ACCESS;
@@ -461,6 +467,8 @@ module cht_meter
         issue_op.meter      = meter_t'({table_row, table_lane});
         issue_op.check_time = now;
         issue_op.part       = table_part;
+        issue_op.load       = table_write;
+        issue_op.load_sum   = table_wdata[SUM_W-1:0];
       end
       default: begin
         issue_op.kind       = KIND_SWEEP;

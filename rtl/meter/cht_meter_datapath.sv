@@ -228,11 +228,18 @@ module cht_meter_datapath
       next[5].passed       = OFFSET_W'(RING_ENTRIES);
     end
 
-    next[5].ring_write  = stage[4].is_check;
-    next[5].state_write = stage[4].is_check || ((stage[4].op.kind == KIND_SWEEP) && sweep_moves);
-    next[5].new_k       = next[5].state_write ? stage[4].k : stage[4].last_k;
-    next[5].new_epoch   = next[5].state_write ? stage[4].op.epoch : stage[4].last_epoch;
-    if (stage[4].is_check) begin
+    next[5].ring_write = stage[4].is_check;
+    next[5].state_write = stage[4].is_check || ((stage[4].op.kind == KIND_SWEEP) && sweep_moves)
+                       || stage[4].op.load;
+    next[5].new_k = next[5].state_write ? stage[4].k : stage[4].last_k;
+    next[5].new_epoch = next[5].state_write ? stage[4].op.epoch : stage[4].last_epoch;
+
+    // Sum load keeps TS and leaves the ring stale, kS = 31 restarts the meter
+    if (stage[4].op.load) begin
+      next[5].new_k       = K_EMPTY;
+      next[5].new_epoch   = stage[4].last_epoch;
+      next[5].new_granule = '0;
+    end else if (stage[4].is_check) begin
       next[5].new_granule = next[5].eval_granule;
     end else if (next[5].state_write) begin
       next[5].new_granule = (stage[4].granule - time_t'(RING_ENTRIES)) & stage[4].field_mask;
@@ -242,9 +249,10 @@ module cht_meter_datapath
   end
 
   always_comb begin
-    ring_read                   = '0;
-    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check || stage[4].op.kind == KIND_READ);
-    ring_read_row               = stage[4].op.meter[ROW_W:1];
+    ring_read = '0;
+    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check
+                                            || (stage[4].op.kind == KIND_READ && !stage[4].op.load));
+    ring_read_row = stage[4].op.meter[ROW_W:1];
   end
 
   // ===========================================================================
@@ -376,8 +384,9 @@ module cht_meter_datapath
       2'd1:    next[9].verdict = VERDICT_MARK;
       default: next[9].verdict = VERDICT_DROP;
     endcase
-    next[9].sum_out = (stage[8].is_check && next[9].verdict != VERDICT_DROP)
-                    ? stage[8].sum_plus : stage[8].sum_in;
+    // The load select sits on the early side, off the verdict path
+    next[9].sum_out = (stage[8].is_check && next[9].verdict != VERDICT_DROP) ? stage[8].sum_plus
+                    : stage[8].op.load ? stage[8].op.load_sum : stage[8].sum_in;
   end
 
   always_ff @(posedge clk) begin
@@ -425,13 +434,13 @@ module cht_meter_datapath
 
   always_comb begin
     read_data = '0;
-    if (stage[9].op.part == SLOT_W'(RING_STATE_PART)) begin
+    if (!stage[9].op.load && stage[9].op.part == SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = stage[9].sum_in;
       read_data[75:44]     = stage[9].last_granule;
       read_data[107:76]    = stage[9].eval_granule;
       read_data[112:108]   = stage[9].last_k;
       read_data[114:113]   = stage[9].last_epoch;
-    end else if (stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
+    end else if (!stage[9].op.load && stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = written_ring[9][{stage[9].op.part[3:0], 1'b0}];
       read_data[87:44]     = written_ring[9][{stage[9].op.part[3:0], 1'b1}];
       read_data[119:88]    = stage[9].eval_granule;
@@ -469,6 +478,15 @@ module cht_meter_datapath
 
   a_no_write_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) (ring_read & (state_write | ring_write)) == '0);
+
+  a_load_is_table_operation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[1] && stage[1].op.load |-> stage[1].op.kind == KIND_READ
+                                     && stage[1].op.part == SLOT_W'(RING_STATE_PART));
+
+  a_load_keeps_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[9] && stage[9].op.load |-> stage[9].state_write && !stage[9].ring_write);
 
   a_meter_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

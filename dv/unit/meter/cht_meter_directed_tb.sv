@@ -252,12 +252,15 @@ module cht_meter_directed_tb;
   // Trace of sweeper visits
   // ===========================================================================
 
-  bit    sweep_seen;
-  int    sweep_meter;
-  time_t sweep_granule;
-  int    traces;
+  bit     sweep_seen;
+  int     sweep_meter;
+  time_t  sweep_granule;
+  int     traces;
+  int     sum_meter = -1;
+  sum_t   sum_before     [$];
+  longint sum_cycle      [$];
 
-  bit show_trace;
+  bit     show_trace;
   initial show_trace = $test$plusargs("trace");
 
   always @(posedge clk) begin
@@ -268,6 +271,10 @@ module cht_meter_directed_tb;
             "[%0d] trace kind %0d meter %0d t %0d e %0d S %0d counts %0d %0d index %0d verdict %0d",
             cycle, trace.kind, trace.meter, trace.check_time, trace.granule, trace.sum,
             trace.count[0], trace.count[1], trace.index, trace.verdict);
+      end
+      if (trace.kind == KIND_ENQUEUE && 32'(trace.meter) == sum_meter) begin
+        sum_before.push_back(trace.sum);
+        sum_cycle.push_back(cycle);
       end
       if (trace.kind == KIND_SWEEP && 32'(trace.meter) == sweep_meter) begin
         sweep_seen    = 1'b1;
@@ -719,6 +726,142 @@ module cht_meter_directed_tb;
     end
   endtask
 
+  // Sum loaded 1,000 below the wrap, then frames across it
+  task automatic case_sum_wrap();
+    localparam int METER = 24;
+    localparam longint LOADED = (64'(1) << 44) - 1000;
+    logic [63:0] window[4];
+    int admit[16];
+    cht_enq_t records[$];
+    int verdicts[$];
+    logic [127:0] rdata;
+    sum_t slot_14;
+    longint load_done;
+    sum_t recount;
+
+    // Over 3,000 bytes in 4 granules drops, over 1,500 in granules e - 2 and e - 1 marks
+    admit = all_pass;
+    admit[1] = DROP;
+    admit[2] = MARK;
+    admit[3] = DROP;
+    window = '{default: '0};
+    window[0] = window_entry(3000, 0, 4, 1'b1, 1'b0, 0);
+    window[1] = window_entry(1500, 1, 3, 1'b1, 1'b0, 0);
+    write_meter(METER, general_entry(1'b0, 1'b0, 4, 0, admit_table(admit)), window);
+
+    // Load the top value and read back at granule 625. Upper wdata bits are ignored.
+    now = 10000;
+    table_access(1'b1, TBL_METER_RING, 32 * METER + 16, '1, rdata);
+    expect_equal("load rdata", rdata != '0, 0);
+    table_access(1'b0, TBL_METER_RING, 32 * METER + 16, '0, rdata);
+    expect_equal("loaded S", rdata[43:0], (64'(1) << 44) - 1);
+    expect_equal("loaded upper bits", rdata[127:115], 0);
+    expect_equal("loaded G", rdata[75:44], 0);
+    expect_equal("loaded e", rdata[107:76], 625);
+    expect_equal("loaded kS", rdata[112:108], 31);
+    expect_equal("loaded TS", rdata[114:113], 0);
+
+    // Load S0 with the first record right behind it, so its S is forwarded
+    records = '{
+        record_for(1, METER, 10000, 600),
+        record_for(1, METER, 10001, 600),
+        record_for(1, METER, 10016, 1000),
+        record_for(1, METER, 10032, 900),
+        record_for(1, METER, 10033, 100),
+        record_for(1, METER, 10080, 500)
+    };
+    verdicts = '{PASS, PASS, MARK, DROP, MARK, PASS};
+    sum_meter = METER;
+    sum_before.delete();
+    sum_cycle.delete();
+    fork
+      begin
+        table_access(1'b1, TBL_METER_RING, 32 * METER + 16, 128'(LOADED), rdata);
+        load_done = cycle;
+        expect_equal("second load rdata", rdata != '0, 0);
+      end
+      begin
+        repeat (3) @(negedge clk);
+        run_records(records, verdicts);
+      end
+    join
+    sum_meter = -1;
+
+    expect_equal("checks traced", sum_before.size(), 6);
+    if (sum_before.size() == 6) begin
+      expect_equal("S before F1", sum_before[0], LOADED);
+      expect_equal("S before F2", sum_before[1], LOADED + 600);
+      expect_equal("S before F3", sum_before[2], 200);
+      expect_equal("S before F4", sum_before[3], 1200);
+      expect_equal("S before F5", sum_before[4], 1200);
+      expect_equal("S before F6", sum_before[5], 1300);
+
+      // The load answers 10 cycles after its issue and a check traces 9 after
+      // its issue, so 0 to 7 here means F1 issued within 4 slots of the load
+      $display("sum wrap: F1 traced %0d cycles after the load answer", sum_cycle[0] - load_done);
+      checks++;
+      if (sum_cycle[0] - load_done < 0 || sum_cycle[0] - load_done > 7) begin
+        errors++;
+        $display("ERROR F1 traced %0d cycles after the load answer, not forwarded",
+                 sum_cycle[0] - load_done);
+      end
+    end
+
+    // Ring at granule 630: slot 16 S0, 17 200, 18 1200, 19 to 21 1300, 22 and 23 S0
+    now = 10080;
+    table_access(1'b0, TBL_METER_RING, 32 * METER + 16, '0, rdata);
+    expect_equal("S at 630", rdata[43:0], 1800);
+    expect_equal("G at 630", rdata[75:44], 630);
+    expect_equal("e at 630", rdata[107:76], 630);
+    expect_equal("kS at 630", rdata[112:108], 4);
+    expect_equal("TS at 630", rdata[114:113], 0);
+    for (int part = 7; part <= 11; part++) begin
+      table_access(1'b0, TBL_METER_RING, 32 * METER + part, '0, rdata);
+      expect_equal($sformatf("part %0d e", part), rdata[119:88], 630);
+      case (part)
+        7: begin
+          slot_14 = rdata[43:0];
+          expect_equal("slot 14", rdata[43:0], LOADED);
+          expect_equal("slot 15", rdata[87:44], LOADED);
+        end
+        8: begin
+          expect_equal("slot 16", rdata[43:0], LOADED);
+          expect_equal("slot 17", rdata[87:44], 200);
+        end
+        9: begin
+          expect_equal("slot 18", rdata[43:0], 1200);
+          expect_equal("slot 19", rdata[87:44], 1300);
+        end
+        10: begin
+          expect_equal("slot 20", rdata[43:0], 1300);
+          expect_equal("slot 21", rdata[87:44], 1300);
+        end
+        default: begin
+          expect_equal("slot 22", rdata[43:0], LOADED);
+          expect_equal("slot 23", rdata[87:44], LOADED);
+        end
+      endcase
+    end
+
+    // Eight granules back from S across the wrap: 600 + 600 + 1000 + 100 + 500
+    recount = sum_t'(1800) - slot_14;
+    expect_equal("recount R(0) - R(8)", recount, 2800);
+
+    // Writes of other parts are answered with 0 and change nothing
+    table_access(1'b1, TBL_METER_RING, 32 * METER + 9, '1, rdata);
+    expect_equal("part 9 write rdata", rdata != '0, 0);
+    table_access(1'b1, TBL_METER_RING, 32 * METER + 17, '1, rdata);
+    expect_equal("part 17 write rdata", rdata != '0, 0);
+    table_access(1'b1, TBL_METER_RING, 32 * CFG.meters + 16, '1, rdata);
+    expect_equal("out of range write rdata", rdata != '0, 0);
+    table_access(1'b0, TBL_METER_RING, 32 * METER + 9, '0, rdata);
+    expect_equal("slot 18 after writes", rdata[43:0], 1200);
+    expect_equal("slot 19 after writes", rdata[87:44], 1300);
+    table_access(1'b0, TBL_METER_RING, 32 * METER + 16, '0, rdata);
+    expect_equal("S after writes", rdata[43:0], 1800);
+    expect_equal("kS after writes", rdata[112:108], 4);
+  endtask
+
   // Core reset in mid-traffic, then a table read in the first cycle of init_done
   task automatic case_reset();
     logic [127:0] rdata;
@@ -869,6 +1012,7 @@ module cht_meter_directed_tb;
     case_sweep_moves();
     case_lane_pressure();
     case_random_rate();
+    case_sum_wrap();
     case_time_load();
     case_reset();
 
