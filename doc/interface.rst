@@ -1027,7 +1027,8 @@ number, and each lane keeps its meters in its own single-port RAMs, one row
 per meter. A lane performs one operation per 2-cycle slot, which reads the
 meter's row, brings the whole ring current and writes it back. The two lanes
 share one pipeline and take turns in issuing. An operation is an enqueue
-check, a head check, a sweeper visit or a table read of a ring.
+check, a head check, a sweeper visit, a table read of a ring or a load of a
+running sum.
 
 5.1 Ports
 ---------
@@ -1262,7 +1263,8 @@ more is ignored and a read of it returns 0.
 --------------
 
 The rings and state words can be read at run time as TBL_METER_RING
-(table 3), which is read only. Meter m uses indexes 32m to 32m + 16. Each read
+(table 3), and the running sum can be loaded. Meter m uses indexes 32m to
+32m + 16. Each read
 is one operation of the meter's lane, issued like a check with check time
 ``now`` and the configuration of the active bank, and it returns the ring as
 a check issued in the same cycle would read it. It changes nothing. The
@@ -1286,7 +1288,16 @@ A testbench recounts window w from the slots as
 (R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
 reads of one ring are separate operations, so traffic between them can
 change the ring. Indexes 32m + 17 to 32m + 31 and meters of CFG.meters or
-more return 0. A write is answered and changes nothing.
+more return 0.
+
+A write of index 32m + 16 loads the running sum. It is one operation of the
+meter's lane, issued like a ring read, and it sets S to wdata[43:0], G to 0
+and kS to 31 and leaves TS unchanged. The meter therefore restarts at its
+next check or visit, with every entry equal to the loaded S, so every window
+counts 0 at that check and sums from then on wrap from the loaded value. A
+load is meant for tests of the sum wrap and for software that restarts a
+meter. Every other write is answered and changes nothing, and the write
+returns rdata = 0.
 
 5.9 Lanes and slots
 -------------------
@@ -1308,8 +1319,9 @@ Order  Operation issued
 5      Sweeper visit, when the lane has made no visit in the window
 =====  ===============================================================
 
-Head checks wait in a queue of two entries per lane, in order of
-acceptance. ``check_req_ready`` is high while both queues have room, so it
+A load of a running sum (5.8) is a ring read in these rules and in the
+bounds that follow. Head checks wait in a queue of two entries per lane, in
+order of acceptance. ``check_req_ready`` is high while both queues have room, so it
 does not depend on ``check_req``. When a head check and a ring read both wait, the one that was
 not issued last time goes first. The loss count of a lane counts its issue
 cycles taken by an enqueue check while a head check or ring read waited, and
@@ -1372,6 +1384,9 @@ Check and sweeper visit of one meter          Applied in issue order, and the
                                               visit changes no count
 Ring read and a check of its meter            The read sees every check issued
                                               before it
+Sum load and an operation of its meter        Applied in issue order, so a
+                                              check or read issued after the
+                                              load sees the loaded S
 Configuration write and a check               The check reads the
                                               configuration at its issue
                                               cycle, a write takes effect in
@@ -1437,8 +1452,8 @@ index         4      Index of the admit table, 0 in a visit
 verdict       2      Verdict (pass for a visit)
 ============  =====  ============================================================
 
-Records of meters in hold mode, records without a meter and ring reads give
-no trace.
+Records of meters in hold mode, records without a meter, ring reads and
+loads of a running sum give no trace.
 
 
 6. Regulators and dampers
