@@ -723,28 +723,6 @@ number to TBL_SELECT gives PSLVERR and leaves TBL_SELECT unchanged. The table
 numbers and their owners are listed below. A build contains a table when its
 owner is present (1.2).
 
-Table  Name            Owner                 Access
-=====  ==============  ====================  ===============================
-0      TBL_STREAM      stream filter         read and write, banked
-1      TBL_REGULATOR   regulator             read and write, banked
-2      TBL_METER_CFG   meter engine          read and write, banked, four
-                                             indexes per meter (5.7)
-3      TBL_METER_RING  meter engine          read only, 32 indexes per
-                                             meter (5.8)
-4      TBL_GATE        transmission select   read and write, banked
-5      TBL_OCCUPANCY   queue manager         read only (a write is
-                                             answered and changes nothing)
-6      TBL_DAMPER      regulator (damper)    read and write, banked
-7      TBL_SHAPER      transmission select   read and write, banked
-8      TBL_STAT_ADMIT  statistics            read and write (section 12)
-9      TBL_STAT_SQ     statistics            read and write (section 12)
-10     TBL_STAT_TQ     statistics            read and write (section 12)
-11     TBL_REG_STATE   regulator             read only
-=====  ==============  ====================  ===============================
-
-Tables 0, 4, 5, 7, 8, 9 and 10 are present in this release. The entries of the
-other tables are specified in the sections of their owners.
-=======
 =====  ==============  ========================  =============================
 Table  Name            Owner                     Access
 =====  ==============  ========================  =============================

@@ -125,11 +125,8 @@
 #define CHT_TABLE_STAT_TQ           10u
 #define CHT_TABLE_REG_STATE         11u
 
-/* Tables present in this build */
-#define CHT_TABLES_PRESENT          ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_GATE) |        \
-                                     (1u << CHT_TABLE_OCCUPANCY) | (1u << CHT_TABLE_SHAPER) |   \
-                                     (1u << CHT_TABLE_STAT_ADMIT) | (1u << CHT_TABLE_STAT_SQ) | \
-                                     (1u << CHT_TABLE_STAT_TQ))
+/* Tables present in this build, numbers 0 to 11 */
+#define CHT_TABLES_PRESENT          0x00000FFFu
 
 /* Banked tables, closed to commands while a swap is pending */
 #define CHT_TABLES_BANKED           ((1u << CHT_TABLE_STREAM) | (1u << CHT_TABLE_REGULATOR) | \
