@@ -188,7 +188,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Sums and thresholds of 44 bits and a limit of 2^30 core cycles on a
        window (section 5.4).
-     - meter_unit_large_granule (largest granule against the recount)
+     - meter_unit_large_granule (largest granule against the recount),
+       meter_unit_sum_wrap
    * - M-1
      - Frames F1 to F7 of one queue are keyed in granule 62 on a frame meter
        of 3 frames per 32 granules. F4 is held until granule 94 and passes,
@@ -197,7 +198,9 @@ The findings and their coverage are listed in the following table.
      - high
      - The lag g - G is signed. A check dated at or before G is evaluated at
        G and never lowers G (section 5.3).
-     - meter_directed (this case), meter_unit_dated_before
+     - meter_directed (this case), meter_unit_dated_before; no directed
+       top-level sequence of this case, though the hold tests make checks
+       dated before G
    * - M-2
      - A pass dated at the start of granule 63 sets G = 63 while local time
        is still in granule 62. A sweeper visit reads the lag as 2^28 - 1 and
@@ -235,8 +238,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Sums and thresholds of 44 bits. A window collects fewer than 2^43
        bytes at one largest descriptor per slot (section 5.4).
-     - meter_unit_large_granule; no test reaches the 44-bit wrap at that
-       rate, which needs about 2^30 frames
+     - meter_unit_large_granule, meter_unit_sum_wrap (sums loaded near
+       2^44 and carried across the wrap against the recount)
    * - C-1
      - Port 0's MAC stalls with a large byte limit. Its editor holds 8 jobs,
        the shared job queue's head waits for it, and every other port stops.
@@ -277,7 +280,7 @@ The findings and their coverage are listed in the following table.
      - For a damped frame with a regulator, the bucket time enters only the
        nonconforming check and the bucket update, not the eligibility time
        (section 6.4).
-     - regulator unit test, top_isolation_allowance
+     - regulator_allowance, top_isolation_allowance
    * - D-4
      - A regulated stream that is not damped and exceeds its contract raises
        the group eligibility time of its queue, and its queue-mates wait up
@@ -293,3 +296,10 @@ The findings and their coverage are listed in the following table.
      - Each meter state word carries a count of time loads, and a change
        restarts the meter (section 5.3).
      - meter_unit_time_jump
+   * - D-6
+     - No port can bring a meter's running sum near 2^44, so the window
+       count across the sum wrap cannot be checked against the design.
+     - medium
+     - A write of a meter's ring state index loads S and restarts the meter
+       (section 5.8).
+     - meter_unit_sum_wrap, meter_directed

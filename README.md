@@ -122,6 +122,8 @@ gate-level test of the netlist have not been run.
 | Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
 | Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
 | Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
+| top_meter_hold_small, top_meter_hold_wrap_small and top_meter_hold_swap_small fail and are listed as known: held heads leave with their deadline as release key, which is neither their eligibility nor a granule start | Not yet analysed; the large-build runs of the same tests pass |
+| No directed top-level test of the M-1 case of doc/design_review.rst | Covered at unit level by meter_directed and meter_unit_dated_before |
 | Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block, and no test of the stated bound |
 | A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time | The nonconforming rule covers damped streams only; such streams must be policed by a meter |
 | The release rate beside many held heads at line rate is not measured | No test yet |
