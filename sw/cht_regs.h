@@ -275,4 +275,101 @@
 #define CHT_ALPHA_RESET             0x00000000u
 #define CHT_MARKED_ALPHA_RESET      0xFFFFFFFFu
 
+/* ==========================================================================
+ * Meter tables
+ * ==========================================================================
+ * Bit positions are within the 128-bit entry; TBL_DATA[k] holds bits
+ * 32k + 31 to 32k.
+ */
+
+#define CHT_METER_CFG_INDEX(m, part)     (4u * (unsigned)(m) + (unsigned)(part))
+#define CHT_METER_CFG_GENERAL            0u
+#define CHT_METER_CFG_WINDOWS_01         1u
+#define CHT_METER_CFG_WINDOWS_23         2u
+
+#define CHT_METER_MODE_LSB               0u     /* 0 bytes, 1 frames */
+#define CHT_METER_HOLD_LSB               1u
+#define CHT_METER_K_LSB                  2u
+#define CHT_METER_K_W                    5u
+#define CHT_METER_HOLD_LIMIT_LSB         7u
+#define CHT_METER_HOLD_LIMIT_W           30u
+#define CHT_METER_ADMIT_LSB              64u    /* verdict of index x at 2x */
+#define CHT_METER_ADMIT_W                32u
+#define CHT_METER_VERDICT_PASS           0u
+#define CHT_METER_VERDICT_MARK           1u
+#define CHT_METER_VERDICT_DROP           2u
+
+/* One window in each 64-bit half of parts 1 and 2 */
+#define CHT_METER_WINDOW_LSB(w)          (64u * ((unsigned)(w) & 1u))
+#define CHT_METER_THRESHOLD_LSB          0u
+#define CHT_METER_THRESHOLD_W            44u
+#define CHT_METER_NEAR_LSB               44u
+#define CHT_METER_FAR_LSB                50u
+#define CHT_METER_OFFSET_W               6u
+#define CHT_METER_ENABLE_LSB             56u
+#define CHT_METER_JUMPING_LSB            57u
+#define CHT_METER_PERIOD_LSB             58u
+#define CHT_METER_PERIOD_W               3u
+
+#define CHT_METER_RING_INDEX(m, part)    (32u * (unsigned)(m) + (unsigned)(part))
+#define CHT_METER_RING_STATE             16u    /* a write loads S */
+#define CHT_METER_RING_SLOT_W            44u    /* slots 2p and 2p + 1 */
+#define CHT_METER_RING_GRANULE_LSB       88u
+#define CHT_METER_STATE_SUM_LSB          0u
+#define CHT_METER_STATE_LAST_LSB         44u
+#define CHT_METER_STATE_GRANULE_LSB      76u
+#define CHT_METER_STATE_KS_LSB           108u
+#define CHT_METER_STATE_TS_LSB           113u
+
+/* ==========================================================================
+ * Regulator, damper and state tables
+ * ==========================================================================
+ */
+
+#define CHT_REGULATOR_RATE_LSB           0u     /* ticks per byte, Q8.16 */
+#define CHT_REGULATOR_RATE_W             24u
+#define CHT_REGULATOR_BURST_LSB          32u    /* bytes */
+#define CHT_REGULATOR_BURST_W            20u
+#define CHT_REGULATOR_RESIDENCE_LSB      64u    /* ticks */
+#define CHT_REGULATOR_RESIDENCE_W        30u
+
+#define CHT_DAMPER_DELTA_INDEX(p, l)     (4u * (unsigned)(p) + (unsigned)(l))
+#define CHT_DAMPER_LINK_INDEX(p)         (64u + (unsigned)(p))
+#define CHT_DAMPER_VALUE_MASK            0x3FFFFFFFu
+
+#define CHT_REG_STATE_BET_WORD           0u
+#define CHT_REG_STATE_GE_WORD            1u
+
+/* ==========================================================================
+ * Transmission selection tables
+ * ==========================================================================
+ */
+
+#define CHT_SHAPER_INDEX(p, t)           (8u * (unsigned)(p) + (unsigned)(t))
+#define CHT_SHAPER_ALGORITHM_LSB         0u
+#define CHT_SHAPER_STRICT                0u
+#define CHT_SHAPER_CBS                   1u
+#define CHT_SHAPER_DRR                   2u
+#define CHT_SHAPER_IDLE_SLOPE_LSB        32u    /* bytes per tick, Q8.16 */
+#define CHT_SHAPER_IDLE_SLOPE_W          24u
+#define CHT_SHAPER_HI_CREDIT_LSB         64u
+#define CHT_SHAPER_LO_CREDIT_LSB         80u
+#define CHT_SHAPER_QUANTUM_LSB           96u
+#define CHT_SHAPER_FIELD_W               16u
+
+#define CHT_GATE_INDEX(p, k)             (32u * (unsigned)(p) + (unsigned)(k))
+#define CHT_GATE_ENTRIES                 16u
+#define CHT_GATE_SCHEDULE                16u
+#define CHT_GATE_PORT_TIMING             17u
+#define CHT_GATE_MASK_LSB                0u
+#define CHT_GATE_INTERVAL_LSB            32u    /* nanoseconds */
+#define CHT_GATE_BASE_TIME_LSB           0u     /* 64 bits, nanoseconds */
+#define CHT_GATE_CYCLE_TIME_LSB          64u
+#define CHT_GATE_LAST_ENTRY_LSB          96u
+#define CHT_GATE_LIST_ENABLE_LSB         100u
+#define CHT_GATE_HOLD_MASK_LSB           0u
+#define CHT_GATE_LEAD_LSB                32u
+#define CHT_GATE_NS_PER_BYTE_LSB         64u
+#define CHT_GATE_BYTES_PER_NS_LSB        96u
+
 #endif
