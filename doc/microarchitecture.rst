@@ -96,14 +96,23 @@ its own write in every slot. A traffic class takes one kind of frame only,
 set per port and class by register, and the filter discards a frame whose
 class has the wrong kind.
 
-2.3 Meter sums of 36 bits
+2.3 Meter sums of 44 bits
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The plan gave the meter sums 24 bits, which a 10 Gb/s stream fills in
 13.4 ms. A window of that length is well within the limit on programmed
-durations, and its modular count would return to zero. The sums and
-thresholds are 36 bits wide, with the granule limited so that a window spans
-at most 2^30 core cycles.
+durations, and its modular count would return to zero. A meter is charged
+once per descriptor, and replicated descriptors can reach it at one largest
+frame per slot, about 2^13 bytes per cycle. The sums and thresholds are
+therefore 44 bits wide, with the granule limited so that a window spans at
+most 2^30 core cycles and collects fewer than 2^43 bytes.
+
+Each meter keeps its whole ring of 32 sums in one RAM row, so one read and
+one write per check bring it current however many granules have passed. The
+rows are split into two lanes by the meter number's low bit, and each lane
+performs one operation per slot. A drop verdict still writes the ring back
+and moves G, so the ring forwarded to the next check of the same meter does
+not wait for the verdict.
 
 2.4 Held heads stay in their queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
