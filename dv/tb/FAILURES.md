@@ -42,10 +42,10 @@ The following table describes the case.
 
 | Item          | Value |
 |---------------|-------|
-| Tests         | top_meter_hold_small, top_meter_hold_wrap_small, top_meter_hold_swap_small |
+| Tests         | top_meter_hold, top_meter_hold_wrap and top_meter_hold_swap, large and small builds |
 | Stimulus      | One frame-mode hold meter (granule 64 ticks, one window of 4 granules, threshold 2 frames, hold limit 1,500 ticks) on stream 3, alone in its shaper queue, at several times its profile (top_meter_hold_small, seed 435) |
 | Expected      | A held head is released with its eligibility or a granule start as key, at the first key whose check passes. Handle 0x001c (eligibility 10,946) passes at key 12,416 in the model |
-| Seen          | Handle 0x001c is released with key 12,446, which is its deadline (t5 + 1,500) and not a granule start. Handle 0x001d is released with key 12,451, again its deadline. The wrap and swap variants show the same (handle 0x001b released with key 18 and 12,368) |
+| Seen          | Handle 0x001c is released with key 12,446, which is its deadline (t5 + 1,500) and not a granule start. Handle 0x001d is released with key 12,451, again its deadline. The wrap and swap variants show the same (handle 0x001b released with key 18 and 12,368). In top_meter_hold_wrap_large the first frame of the meter (handle 0x0000, eligibility 4,294,965,306) passes its first check in the model, as an empty window must, but is released with key 4,294,966,806, its deadline |
 | Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.6 |
 | Decision      | Open, RTL. A hold answer writes next_key, the start of the next granule, as the key, so the deadline can never be a release key. The tests stay known until the case is closed. |
 
