@@ -89,19 +89,20 @@ doc/synthesis.rst gives them in full.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops | top_throughput_large |
+| Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops; burst of 2,000 at 1.999 cycles per enqueue and 1.973 per release | top_throughput_large |
 | Same, meter on every shaped stream | no drops of conforming frames | 15,999 descriptors in 32,254 cycles, lag 0, 0 discards | top_meter_throughput_large |
-| Same, regulators and dampers on the shaped streams | no drops of conforming frames | 0.496 per cycle, lag 0, 0 discards; burst 2.000 cycles per enqueue, 1.998 per release | top_throughput_regulated_large |
-| Same, shapers and gates programmed open | one dequeue per 2 cycles | 0.4960 dequeues per cycle against 0.4960 offered, 0 discards | top_throughput_shaped_large |
+| Same, regulators and dampers on the shaped streams | no drops of conforming frames | 0.496 per cycle, lag 0, 0 discards; burst 2.000 cycles per enqueue, 1.974 per release | top_throughput_regulated_large |
+| Same, shapers and gates programmed open | one enqueue and one release per 2 cycles | 0.496 per cycle, lag 0, 0 discards (the log names the figure top_throughput) | top_throughput_shaped_large |
 | Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early; worst 4 cycles in 600 samples | top_release_latency_large |
-| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 1 cycle in 2,154 entries | top_release_flood_large |
-| Same, random 64-byte line-rate traffic | at most 6 cycles | worst 1 cycle in 7,862 entries | top_throughput_entry_large |
+| Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 1 cycle in 2,139 entries, 0 early of 4,762 releases | top_release_flood_large |
+| Same, random 64-byte line-rate traffic | at most 6 cycles | worst 1 cycle in 7,876 entries | top_throughput_entry_large |
 | Isolation: one stream at ten times its contract beside a best-effort flood, no meter on it | conforming streams: no drops, delay within delta | no drops; worst delay 5,152 ticks against a delta of 5,152, and 8,645 against 8,645 | top_isolation_small |
-| Same, misbehaving stream policed by its meter | as above | see known issues | top_isolation_metered_small |
+| Same, misbehaving stream policed by its meter in drop mode | as above | 362 of its 400 frames dropped by the meter; conforming streams no drops, worst delay 5,152 against 5,152 and 8,645 against 8,645 | top_isolation_metered_small |
+| Conforming queue-mate behind a stream within the 2-tick rounding allowance | delay within delta | 1,000 ticks against a delta of 1,000 | top_isolation_allowance_small |
 | Three chained instances, last hop isolated, 250-byte frames | end-to-end spread within 2 ticks | 621 to 623 ticks, spread 2 ticks, delta 207 ticks per hop | top_three_hop_small |
-| Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,560 bytes against 62,499 (bound 692) | top_shares_insert_large |
+| Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
-| Time-aware gates, frames outside their window | none | 0 of 2,795 frames | top_gates_large |
+| Time-aware gates, frames outside their window | none | 0 of 2,794 frames (14 near a list start exempt, section 10.7) | top_gates_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
