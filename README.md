@@ -102,7 +102,7 @@ doc/synthesis.rst gives them in full.
 | Three chained instances, last hop isolated, 250-byte frames | end-to-end spread within 2 ticks | 621 to 623 ticks, spread 2 ticks, delta 207 ticks per hop | top_three_hop_small |
 | Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
-| Time-aware gates, frames outside their window | none | 0 of 2,794 frames (14 near a list start exempt, section 10.7) | top_gates_large |
+| Time-aware gates, frames outside their window | none | 0 of 2,794 frames; 14 frames ending just after a list start are not judged, because the hold mask before a list has no guard band | top_gates_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
