@@ -158,19 +158,32 @@ cht_calendar       937    22     phase_q[1]              due_q[631]
 4. Whole-block results
 ======================
 
-No run of ``make -C syn synth`` has completed on the current design, so the
-whole block has no figures yet. The state of the attempts is given in the
-following table.
+One run of ``make -C syn synth-small`` completed, on a revision that already
+had the reworked calendar and the frames-in-flight bound of the queue
+manager but not yet the meter engine, the regulator stage, the shapers and
+gates of transmission selection or the statistics unit. It took 34 minutes.
+Its figures are given in the following table.
 
-===========  ============================  ====================================================
-Build        Target                        State
-===========  ============================  ====================================================
-Small        ``make -C syn synth-small``   Started on the revision before the calendar rework,
-                                           still in technology mapping after 45 minutes
-Large        ``make -C syn synth-large``   Not run. The unit runs add up to about 590,000
-                                           cells before the calendar rework, which is past what
-                                           the shared machine can map in the time available
-===========  ============================  ====================================================
+==========================================  =================================================
+Figure                                      Value
+==========================================  =================================================
+Cells                                       321,231
+Area                                        118,615 um^2
+RAM macros                                  20 fakeram7_2048x39, 8 fakeram_256x64,
+                                            12 fakeregfile_128x64
+Worst setup slack, WC                       +170 ps, m_axis_tready port to the outstanding
+                                            byte count of transmission selection
+Worst register-to-register setup slack, WC  +658 ps, calendar staging set to the
+                                            transmission-queue append queue
+Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+==========================================  =================================================
+
+A run of ``make -C syn synth-small`` on the complete design of this release
+was started and was still in technology mapping after more than an hour, so
+the complete small build has no figures. ``make -C syn synth-large`` was not
+run. The large build has four times the calendar slots and meter rows of the
+small build, and transmission selection alone is 390,906 cells at its sizes,
+which is past what this machine can map in the time available.
 
 5. Known issues
 ===============
