@@ -174,4 +174,8 @@ tests pass. All 30 rows are drawn, and every unit's rows run in CI. The
 damper shares rtl/regulator/ with the regulator, so the script tells the two
 apart by file name. ``mutants.py relocate`` follows a row whose line has
 moved without a change of its text, and a row whose text is gone leaves the
-table.
+table. In the first run of the full table, rows 26 (the regulator's table
+read slot) and 28 (the damper's link-delay RAM enable) survived. The cases
+regulator_table_slot and the bank check of the damper tables in every
+regulator unit test were added, and both rows are now killed. Rows 13 and 15
+are waived as equivalent, with the reasons given in the table.

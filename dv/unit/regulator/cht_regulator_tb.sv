@@ -714,6 +714,59 @@ module cht_regulator_tb;
     check(readback == TBL_DATA_W'(32'h3FFF_FFFF), "link delay in bank 1");
     table_access(TBL_REG_STATE, 1'b1, 1'b0, 0, '1, readback);
     check(readback == '0, "state write answered with 0");
+
+    // Delta writes in one bank leave the link delays of both banks alone
+    for (int index = 0; index < 4 * PORTS; index++) begin
+      table_access(TBL_DAMPER, 1'b1, 1'b0, index, TBL_DATA_W'(32'h0123_4567), readback);
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        table_access(TBL_DAMPER, 1'b0, 1'(bank), 64 + port, '0, readback);
+        check(readback == ((bank == 1 && port == PORTS - 1) ? TBL_DATA_W'(32'h3FFF_FFFF) : '0),
+              $sformatf("link delay %0d of bank %0d reads %h after delta writes", port, bank,
+                        readback));
+      end
+    end
+    for (int index = 0; index < 4 * PORTS; index++) begin
+      table_access(TBL_DAMPER, 1'b1, 1'b0, index, '0, readback);
+    end
+  endtask
+
+  // A state read during a burst with idle slots takes an idle slot, not intake
+  task automatic test_table_slot();
+    cht_enq_t              burst[$];
+    cht_enq_t              record;
+    logic [TBL_DATA_W-1:0] readback;
+    int unsigned           frames;
+
+    frames = 4000;
+    now    = 600000;
+    for (int index = 0; index < frames; index++) begin
+      record = frame(1000 + index, 0, 0, 0, 6, 2, 0, 64, 600000);
+      if (index % 4 == 3) record.shaped = 1'b0;
+      burst.push_back(record);
+    end
+    fork
+      send_burst(burst);
+      begin
+        repeat (400) @(posedge clk);
+        for (int read = 0; read < 8; read++) begin
+          table_access(TBL_REG_STATE, 1'b0, 1'b0, read, '0, readback);
+          repeat (100) @(posedge clk);
+        end
+      end
+    join
+    settle();
+    for (int index = 0; index < frames; index++) begin
+      expect_pass(1000 + index, 600000);
+    end
+    for (int index = 1; index < frames; index++) begin
+      check(accept_cycles[index] == accept_cycles[index-1] + 2, $sformatf(
+            "intake gap of %0d cycles before frame %0d with idle slots available",
+            accept_cycles[index] - accept_cycles[index-1], index));
+    end
+    accept_cycles.delete();
+    expect_drained();
   endtask
 
   // ===========================================================================
@@ -746,6 +799,7 @@ module cht_regulator_tb;
       "load":      test_load();
       "busy":      test_busy();
       "allowance": test_allowance();
+      "table_slot": test_table_slot();
       default:     fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -108,7 +108,7 @@ doc/synthesis.rst gives them in full.
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | see doc/synthesis.rst | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
-| Deliberate one-line test bugs | every one caught or proved equivalent | see doc/test_plan.rst section 6 | make mutants |
+| Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make pnr`), the full-size `make -C syn synth-large` and the
 gate-level test of the netlist have not been run.
@@ -117,6 +117,7 @@ gate-level test of the netlist have not been run.
 
 | Issue | Reason |
 |---|---|
+| `bash .ci/run` took 1,216 s on 8 cores (tests 989 s), against an aim of ten minutes | About 270 tests and 30 mutant builds; lint, elaboration and the frame check already run beside the tests and every Verilator build shares one object cache |
 | Coverage and formal targets are not in CI | Every unit now runs at the top level, so CI should add coverage, formal proofs and the full mutant set; not yet built. One sby proof (editor tag stage) is in dv/formal/editor |
 | `make -C syn synth-large` not run | The small build alone took about 34 minutes on this machine, and the large build has four times the calendar slots and meter rows |
 | `make pnr` not run | No layout, routing or post-layout slack |
