@@ -106,7 +106,7 @@ doc/synthesis.rst gives them in full.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | see doc/synthesis.rst | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +170 ps worst setup, +658 ps register to register, 321,231 cells, on a revision before the meter, regulator, shapers and statistics were added; the complete design did not finish mapping | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
 
