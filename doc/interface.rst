@@ -173,10 +173,18 @@ second against 240 M slots per second.
 The meter engine does one operation per slot in each of its two lanes
 (section 5.9). At 64-byte line rate with random meters the enqueue checks
 take about half of the issue cycles of each lane, which leaves about 240 M
-head checks per second for held heads. A head check never takes a pop or a
-release of the calendar, and the engine keeps ``check_req_ready`` low for at
-most 24 cycles at a time, so a full check path holds back only the calendar's
-check FIFO.
+head checks per second for held heads. The engine keeps
+``check_req_ready`` low for at most 24 cycles at a time.
+
+Pops and head checks share the selector of the calendar, which picks at
+most one head per cycle (section 9.4). Each check of a held head takes one
+pick, and a held head whose key is ahead of local time is checked at most
+once per granule of its meter. Picks of every slot pause while the check
+FIFO and the heads in flight toward it fill its 4 entries, so a check path
+held up by a low ``check_req_ready`` also holds back pops. Other queues keep
+one pop and one release per slot while held heads take at most half of the
+picks and ``check_req_ready`` stays high. When held heads take more, the
+other queues are left the remaining picks.
 
 1.9 Resets and initialization
 -----------------------------
@@ -1155,14 +1163,67 @@ drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the s
 =======  ====  ====  ==============================================================
 
 A held head is never popped, so no later frame of its shaper queue can pass
-it. A held head therefore delays every frame behind it in its shaper queue by
-up to the hold limit of its meter, after which the calendar discards it with
-reason head expiry. Hold mode must only be used for a stream that is alone
-in its shaper queue (egress port, ingress port and latency class). The block
-does not check this rule. To police a stream that shares its queue, the
-meter is used without hold mode.
+it. The calendar checks it at its key and then at each next_key, in order,
+until a check passes. It is discarded with reason head expiry in the first
+routing (section 9.4) in which both local time and its key have reached its
+deadline. A head is therefore never discarded before its deadline, and never
+while a key of its chain before the deadline is unchecked, so which frames
+pass and which expire depends only on the order of the checks of the meter.
+A head that reaches the front of its queue with a key far behind local time
+is checked at one granule start after another until its key catches up. One
+such check takes about 20 cycles when its lane has no enqueue checks and at
+most 63 cycles (section 5.9), so a meter in hold mode should use granules of
+well above 63 cycles.
+
+Hold mode must only be used for a stream that is alone in its shaper queue
+(egress port, ingress port and latency class). The block does not check
+this rule. To police a stream that shares its queue, the meter is used
+without hold mode.
 
 A head check is evaluated whether or not its meter is still in hold mode.
+
+5.5.1 Delay of queue-mates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the rule is broken, held heads delay the frames behind them. Let X1 to
+Xm be frames of one shaper queue in queue order, X1 the head and Xm = F a
+frame with check = 0, and let each Xj between them be a held head or a frame
+with check = 0. The quantities of the bound are listed in the following
+table.
+
+======  ====================================================================
+Symbol  Meaning
+======  ====================================================================
+A(t)    First cycle in which ``lookahead`` has reached time t
+N(t)    First cycle in which ``now`` has reached time t, equal to A(t) + 64
+Yj      Cycle in which the calendar update that makes Xj the head is
+        presented
+nj      Number of head checks of Xj, 0 for a frame with check = 0
+Kj      Key of Xj in its last routing: its eligibility when check = 0, the
+        key whose check passed, or the key with which it was discarded
+======  ====================================================================
+
+The keys of a held head run from its eligibility through the next_key of
+each hold answer, so a reference model that replays the checks of the meter
+knows nj and Kj. A discarded head has Kj at or after its deadline. When
+no other slot of the calendar presents a pop or check request, the queue
+manager accepts every pop within 2 cycles, its discard port is ready, the
+staging set has room and ``release_ready`` is high, the following holds for
+j from 1 to m - 1.
+
+.. code-block:: text
+
+   Y(j+1) <= max(Yj + 2, A(Kj) + 8) + 63 x nj + 8
+
+F is then accepted on the release port of the calendar no later than the
+largest of Ym + 10 and N(Kj) + 1 + rj, taken over every Xj that is
+released and not discarded, F included, where rj is the number of released
+frames among X(j+1) to Xm. The 63 cycles per check allow 5 cycles from
+candidate to check request, 56 from acceptance to answer and 2 until the
+slot is a candidate again. The 8 cycles per head allow 5 cycles to the pop,
+2 for its acceptance and 1 for the answering update. A held head whose meter
+checks no other queue and whose keys keep pace with local time is discarded
+with Kj less than one granule plus 64 cycles after its deadline.
 
 5.6 Sweeper
 -----------
@@ -2570,8 +2631,10 @@ The register file is read in the cycle after the pick, and the head is
 routed in the cycle after that, as follows.
 
 * A head whose record has check = 1 while passed = 0 goes to a head check
-  (section 9.6), unless local time has reached ``head.deadline`` in the
-  routing cycle. In that case it is popped with drop = 1.
+  (section 9.6), unless both local time and the slot key have reached
+  ``head.deadline`` in the routing cycle. In that case it is popped with
+  drop = 1. A head whose key is still before its deadline is checked at that
+  key even after local time has passed the deadline.
 * Every other head is popped with drop = 0.
 
 Check requests wait in a 4-entry FIFO and are presented in pick order.
@@ -2627,9 +2690,11 @@ effect at the end of cycle c + 1.
 
 * Pass clears busy and sets passed. The slot is still due, so it is picked
   again and popped with drop = 0, without another deadline test.
-* Hold writes ``check_rsp.next_key`` as the key and clears due and busy. The
-  scanner flags the slot again once ``lookahead`` reaches the new key, and
-  the head is then checked again.
+* Hold writes ``check_rsp.next_key`` as the key and clears busy. Like an
+  update, it sets due when the new key is not later than ``lookahead`` in
+  cycle c + 1 and sets the rank from that ``lookahead``. Otherwise it clears
+  due, and the scanner flags the slot again once ``lookahead`` reaches the
+  new key. The head is then checked again.
 
 Because a held head is never popped, its successor stays in the shaper queue
 and cannot overtake it. A head popped with drop = 1 is discarded by the queue
@@ -2695,7 +2760,7 @@ p + 1.
 Operations in one cycle are resolved as follows.
 
 * An update and the scan of the same slot: the update decides due.
-* A hold answer and the scan of the same slot: due is cleared.
+* A hold answer and the scan of the same slot: the answer decides due.
 * An update and a check answer of different slots both take effect. They
   never concern the same slot (section 9.9).
 * A pick never meets an update or a check answer of its slot, because a
