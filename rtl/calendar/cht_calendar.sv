@@ -122,9 +122,11 @@ module cht_calendar
   logic  [ SLOTS-1:0] hold_select;
   logic  [ SLOTS-1:0] mark_select;
   logic               update_due;
+  logic               hold_due;
   logic  [ SLOTS-1:0] scan_set;
   logic  [ SLOTS-1:0] scan_visit;
   rank_t              update_rank;
+  rank_t              hold_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
 
@@ -140,6 +142,8 @@ module cht_calendar
   // Bypass: a key already inside the look-ahead is due at once
   assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
   assign update_rank = urgency(update_q.head.key, lookahead);
+  assign hold_due = time_reached(lookahead, answer_q.next_key);
+  assign hold_rank = urgency(answer_q.next_key, lookahead);
 
   assign candidate = valid_q & due_q & ~busy_q;
 
@@ -153,7 +157,7 @@ module cht_calendar
     end else begin
       valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
       due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
-                | (update_due ? update_select : '0);
+                | (update_due ? update_select : '0) | (hold_due ? hold_select : '0);
       busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
       passed_q <= (passed_q & ~update_select) | pass_select;
       head_mark_q <= (head_mark_q & ~update_select) | mark_select;
@@ -224,6 +228,8 @@ module cht_calendar
     always_ff @(posedge clk) begin
       if (update_select[slot] && update_q.set) begin
         rank_q[slot] <= update_rank;
+      end else if (hold_select[slot]) begin
+        rank_q[slot] <= hold_rank;
       end else if (scan_visit[slot]) begin
         rank_q[slot] <= lane_rank[slot/PHASES];
       end
@@ -326,6 +332,8 @@ module cht_calendar
 
   cht_head_t           read_head;
   logic                check_route;
+  logic                late;
+  logic                key_late;
   logic                expired;
   logic                pop_push;
   logic                check_push;
@@ -347,7 +355,12 @@ module cht_calendar
       };
 
   assign check_route = read_head.check && !read_passed_q;
-  assign expired = time_reached(now, read_head.deadline);
+  // Expire only once the key has also reached the deadline. A head whose key
+  // lags local time is still checked at every key before its deadline, so
+  // its verdicts do not depend on how late it reached the front.
+  assign late = time_reached(now, read_head.deadline);
+  assign key_late = time_reached(read_key_q, read_head.deadline);
+  assign expired = late && key_late;
   assign pop_push = read_valid_q && !(check_route && !expired);
   assign check_push = read_valid_q && check_route && !expired;
 

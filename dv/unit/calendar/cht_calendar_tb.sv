@@ -421,6 +421,8 @@ module cht_calendar_tb;
     if (pop.drop) begin
       check(frame.checked && !passed[sq], $sformatf("drop of unchecked head, sq %0d", sq));
       check(now_wide >= frame.deadline, $sformatf("drop of sq %0d before its deadline", sq));
+      check(frame.key >= frame.deadline, $sformatf(
+            "drop of sq %0d with key %0d before its deadline %0d", sq, frame.key, frame.deadline));
       free_ids.push_back(int'(frame.head.id));
       dropped++;
     end else begin
@@ -451,8 +453,8 @@ module cht_calendar_tb;
         $sformatf("check request of sq %0d is %p", sq, check_req));
     check(head[sq].key <= time_at(cycle + LOOKAHEAD), $sformatf(
           "check of sq %0d before its key entered the look-ahead", sq));
-    check(head[sq].deadline > time_at(head[sq].ready_cycle), $sformatf(
-          "check of sq %0d after its deadline, not a drop", sq));
+    check(head[sq].key < head[sq].deadline || head[sq].deadline > time_at(head[sq].ready_cycle),
+          $sformatf("check of sq %0d after its deadline, not a drop", sq));
     slot_state[sq] = SLOT_CHECKING;
 
     begin
@@ -559,7 +561,14 @@ module cht_calendar_tb;
       end
       for (longint index = first; index < frame.pop_cycle; index++) begin
         check(pop_seen[index] != -1 || full_seen[index], $sformatf(
-              "no pop presented in cycle %0d while sq %0d waited for its pop (update %0d, offer %0d, pop %0d, reach %0d)", index, frame.sq, frame.update_cycle, frame.pop_offer_cycle, frame.pop_cycle, reach));
+              "no pop presented in cycle %0d while sq %0d waited for its pop (update %0d, offer %0d, pop %0d, reach %0d)",
+              index,
+              frame.sq,
+              frame.update_cycle,
+              frame.pop_offer_cycle,
+              frame.pop_cycle,
+              reach
+              ));
       end
       if (frame.pop_cycle < reach) begin
         staged_early++;
