@@ -1206,10 +1206,10 @@ Kj      Key of Xj in its last routing: its eligibility when check = 0, the
 The keys of a held head run from its eligibility through the next_key of
 each hold answer, so a reference model that replays the checks of the meter
 knows nj and Kj. A discarded head has Kj at or after its deadline. When
-no other slot of the calendar presents a pop or check request, the queue
-manager accepts every pop within 2 cycles, its discard port is ready, the
-staging set has room and ``release_ready`` is high, the following holds for
-j from 1 to m - 1.
+no other slot of the calendar presents a pop or check request or holds a
+staged entry, the queue manager accepts every pop within 2 cycles, its
+discard port is ready, the staging set has room and ``release_ready`` is
+high, the following holds for j from 1 to m - 1.
 
 .. code-block:: text
 
