@@ -36,19 +36,6 @@ The following table describes the case.
 | Specification | Regulators and dampers, section 6.4 |
 | Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
 
-### 1.3 Held heads released at their deadline
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_meter_hold, top_meter_hold_wrap and top_meter_hold_swap, large and small builds |
-| Stimulus      | One frame-mode hold meter (granule 64 ticks, one window of 4 granules, threshold 2 frames, hold limit 1,500 ticks) on stream 3, alone in its shaper queue, at several times its profile (top_meter_hold_small, seed 435) |
-| Expected      | A held head is released with its eligibility or a granule start as key, at the first key whose check passes. Handle 0x001c (eligibility 10,946) passes at key 12,416 in the model |
-| Seen          | Handle 0x001c is released with key 12,446, which is its deadline (t5 + 1,500) and not a granule start. Handle 0x001d is released with key 12,451, again its deadline. The wrap and swap variants show the same (handle 0x001b released with key 18 and 12,368). In top_meter_hold_wrap_large the first frame of the meter (handle 0x0000, eligibility 4,294,965,306) passes its first check in the model, as an empty window must, but is released with key 4,294,966,806, its deadline |
-| Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.6 |
-| Decision      | Open, RTL. A hold answer writes next_key, the start of the next granule, as the key, so the deadline can never be a release key. The tests stay known until the case is closed. |
-
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
@@ -101,3 +88,16 @@ The following table describes the case.
 | Seen          | Before the meter engine and the regulator stage were placed in one top, the write of TBL_SELECT = 2 ended with PSLVERR |
 | Specification | Profile meter engine, section 5.7 |
 | Decision      | Closed. With both units in the top, 362 of the 400 frames of the misbehaving stream are dropped by the meter, the conforming streams see no drop and stay within their delta, and the model finds no mismatch. |
+
+### 2.5 Held heads released at their deadline
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_meter_hold, top_meter_hold_wrap and top_meter_hold_swap, large and small builds |
+| Stimulus      | One frame-mode hold meter (granule 64 ticks, one window of 4 granules, threshold 2 frames, hold limit 1,500 ticks) on stream 3, alone in its shaper queue, at several times its profile (top_meter_hold_small, seed 435) |
+| Expected      | A held head is released with its eligibility or a granule start as key, at the first key whose check passes. Handle 0x001c (eligibility 10,946) passes at key 12,416 in the model |
+| Seen          | The model reported the deadline 12,446 as the key up to which handle 0x001c was held. The calendar had discarded it with reason head expiry at local time 12,452 after one check at its eligibility, which the meter evaluated at its last granule 191 and held |
+| Specification | Profile meter engine, section 5.5, and eligibility calendar, sections 9.4 and 9.6 |
+| Decision      | Closed, specification and RTL. Section 9.4 expired a held head as soon as local time passed its deadline. Once the queue was backlogged, every head reached the front close to its deadline with an old key, got one check that was dated before G and held, and expired, so G never advanced and no head of the stream passed again. Section 9.4 now discards a held head only when both local time and its key have reached its deadline, and a hold answer whose next key is inside the look-ahead sets due at once (section 9.6). The six tests pass and their rows are `pass`. |
