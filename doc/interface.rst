@@ -179,12 +179,11 @@ head checks per second for held heads. The engine keeps
 Pops and head checks share the selector of the calendar, which picks at
 most one head per cycle (section 9.4). Each check of a held head takes one
 pick, and a held head whose key is ahead of local time is checked at most
-once per granule of its meter. Picks of every slot pause while the check
-FIFO and the heads in flight toward it fill its 4 entries, so a check path
-held up by a low ``check_req_ready`` also holds back pops. Other queues keep
-one pop and one release per slot while held heads take at most half of the
-picks and ``check_req_ready`` stays high. When held heads take more, the
-other queues are left the remaining picks.
+once per granule of its meter. Held heads are picked only in even cycles
+and only while the check FIFO has room, so the odd cycles give the other
+queues one pick per slot, the rate at which the queue manager accepts pops,
+whatever the number of held heads and however long ``check_req_ready`` stays
+low.
 
 1.9 Resets and initialization
 -----------------------------
@@ -1172,8 +1171,8 @@ pass and which expire depends only on the order of the checks of the meter.
 A head that reaches the front of its queue with a key far behind local time
 is checked at one granule start after another until its key catches up. One
 such check takes about 20 cycles when its lane has no enqueue checks and at
-most 63 cycles (section 5.9), so a meter in hold mode should use granules of
-well above 63 cycles.
+most 64 cycles (section 5.5.1), so a meter in hold mode should use granules
+of well above 64 cycles.
 
 Hold mode must only be used for a stream that is alone in its shaper queue
 (egress port, ingress port and latency class). The block does not check
@@ -1213,15 +1212,16 @@ high, the following holds for j from 1 to m - 1.
 
 .. code-block:: text
 
-   Y(j+1) <= max(Yj + 2, A(Kj) + 8) + 63 x nj + 8
+   Y(j+1) <= max(Yj + 2, A(Kj) + 8) + 64 x nj + 9
 
 F is then accepted on the release port of the calendar no later than the
 largest of Ym + 10 and N(Kj) + 1 + rj, taken over every Xj that is
 released and not discarded, F included, where rj is the number of released
-frames among X(j+1) to Xm. The 63 cycles per check allow 5 cycles from
-candidate to check request, 56 from acceptance to answer and 2 until the
-slot is a candidate again. The 8 cycles per head allow 5 cycles to the pop,
-2 for its acceptance and 1 for the answering update. A held head whose meter
+frames among X(j+1) to Xm. The 64 cycles per check allow 1 cycle for the
+turn of held heads (section 9.4), 5 cycles from candidate to check request,
+56 from acceptance to answer and 2 until the slot is ready again. The 9
+cycles per head allow 1 cycle for the turn, 5 to the pop, 2 for its
+acceptance and 1 for the answering update. A held head whose meter
 checks no other queue and whose keys keep pace with local time is discarded
 with Kj less than one granule plus 64 cycles after its deadline.
 
@@ -2572,13 +2572,16 @@ valid    1      The slot holds the head of its shaper queue
 due      1      The key was found not later than ``lookahead``
 busy     1      The head was picked and waits for a pop answer or a check answer
 passed   1      The head passed its head check and is popped without another
-rank     3      Urgency of the key, set by the last scan or update (9.3)
+check    1      The record has check = 1, copied from the last update
+rank     3      Urgency of the key, set by the last scan, update or hold answer
 key      32     Eligibility time of the head
 record   76     Head record (cht_head_t) without its key, in a register file
 =======  =====  ===============================================================
 
-A slot is a candidate when it is valid, due and not busy. Reset clears the
-four flags of every slot, empties the staging set and the pipeline, and
+A slot is a candidate when it is valid, due and not busy. A slot that holds
+a held head, with check = 1 in its record and passed = 0, is a candidate
+only in the cycles listed in section 9.4. Reset clears the flags of every
+slot, empties the staging set and the pipeline, and
 restarts the scan at phase 0. The key and the record are not reset, because
 they are read only while the slot is valid.
 
@@ -2648,9 +2651,16 @@ are picked close together to the staging set in key order. Heads whose
 keys have already passed keep pick order, so a long burst of one key keeps
 its mix of slots. A pop with drop = 0 is presented only while
 the staging set has a free entry. A pop with drop = 1 never enters the
-staging set and is presented regardless. Selection pauses while either the
-buffer or the FIFO could not take every head already in the pipeline. The
-slot stays busy after its pop until the answering update takes effect.
+staging set and is presented regardless. Selection pauses while the buffer
+could not take every head already in the pipeline. The slot stays busy after
+its pop until the answering update takes effect.
+
+A held head is a candidate only in even cycles, counting the first cycle
+with ``rst_n`` high as cycle 0, and only while the entries of the check FIFO
+and the heads in the three stages from pick to routing number at most 4,
+so that the FIFO has room for it. Held heads therefore take at most every
+other pick, the odd cycles are left to the other heads, and a full check
+path stops only the picks of held heads.
 
 9.5 Staging and release
 -----------------------

@@ -111,6 +111,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] busy_q;
   logic  [ SLOTS-1:0] passed_q;
   logic  [ SLOTS-1:0] head_mark_q;
+  logic  [ SLOTS-1:0] check_q;
   time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
   rank_t [ SLOTS-1:0] rank_q;
 
@@ -129,6 +130,8 @@ module cht_calendar
   rank_t              hold_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
+  logic  [ SLOTS-1:0] held;
+  logic               check_open;
 
   assign update_slot = update_q.sq[SLOT_W-1:0];
   assign answer_slot = answer_q.sq[SLOT_W-1:0];
@@ -145,15 +148,19 @@ module cht_calendar
   assign hold_due = time_reached(lookahead, answer_q.next_key);
   assign hold_rank = urgency(answer_q.next_key, lookahead);
 
-  assign candidate = valid_q & due_q & ~busy_q;
+  // Held heads sit out odd cycles and a full check path, so that pops keep
+  // every other pick
+  assign held = check_q & ~passed_q;
+  assign candidate = valid_q & due_q & ~busy_q & ~(check_open ? '0 : held);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q  <= '0;
-      due_q    <= '0;
-      busy_q   <= '0;
-      passed_q <= '0;
+      valid_q     <= '0;
+      due_q       <= '0;
+      busy_q      <= '0;
+      passed_q    <= '0;
       head_mark_q <= '0;
+      check_q     <= '0;
     end else begin
       valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
       due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
@@ -161,6 +168,7 @@ module cht_calendar
       busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
       passed_q <= (passed_q & ~update_select) | pass_select;
       head_mark_q <= (head_mark_q & ~update_select) | mark_select;
+      check_q <= (check_q & ~update_select) | (update_q.set && update_q.head.check ? update_select : '0);
     end
   end
 
@@ -241,6 +249,8 @@ module cht_calendar
   // ===========================================================================
 
   logic                   select_enable;
+  logic                   check_turn_q;
+  logic                   check_room;
   logic                   group_valid;
   logic                   pick_valid;
   logic  [    SLOT_W-1:0] pick_slot;
@@ -256,11 +266,25 @@ module cht_calendar
   logic  [FIFO_CNT_W-1:0] check_count;
   logic  [FIFO_CNT_W-1:0] in_flight;
 
-  // Pick only when both FIFOs can take every head already in the pipeline
+  // Pick only when the pop buffer can take every head already in the
+  // pipeline, since a held head past its deadline is popped too
   assign in_flight = FIFO_CNT_W'(group_valid) + FIFO_CNT_W'(slot_valid_q)
                    + FIFO_CNT_W'(read_valid_q);
-  assign select_enable = (pop_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH))
-                      && (check_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
+  assign select_enable = (pop_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
+
+  // A held head is picked only when the check FIFO has room for it and for
+  // every head ahead of it. Stage 1 and stage 3 of the selector are two
+  // cycles apart, so both see held heads in the same turn.
+  assign check_room = (check_count + in_flight <= FIFO_CNT_W'(FIFO_DEPTH));
+  assign check_open = check_turn_q && check_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_turn_q <= 1'b1;
+    end else begin
+      check_turn_q <= !check_turn_q;
+    end
+  end
 
   cht_calendar_selector #(
       .SLOTS(SLOTS),
