@@ -2641,7 +2641,7 @@ routed in the cycle after that, as follows.
 * Every other head is popped with drop = 0.
 
 Check requests wait in a 4-entry FIFO and are presented in pick order.
-Pops wait in a 4-entry buffer. A waiting pop counts as reached from the
+Pops wait in a 6-entry buffer. A waiting pop counts as reached from the
 cycle after ``now`` has reached its key. The buffer presents the oldest
 reached pop, and when no pop is reached, the pop with the earliest key (the
 oldest of equal keys). Once presented, a pop stays presented and unchanged
@@ -2747,7 +2747,10 @@ presented in cycle K - 64 or earlier, and let its pop be accepted in cycle p.
 
 * From cycle K - 48 to cycle p - 1, a pop is presented in every cycle in
   which the staging set has a free entry, as long as no head with check = 1
-  is in the calendar.
+  is in the calendar. With held heads in the calendar, and whatever
+  ``check_req_ready`` does, a pop is presented in at least one of every two
+  consecutive cycles in that interval while the staging set has a free
+  entry.
 * From cycle max(p, K) + 1 until h is accepted on the release port, a
   release is presented in every cycle.
 
@@ -2811,7 +2814,11 @@ It keeps a FIFO of head records per shaper queue with non-decreasing keys,
 answers every pop with an update after 1 to 6 cycles, and answers head checks
 with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
-against its own copy of the slot. In the tests without held heads it checks
+against its own copy of the slot. In calendar_check_block it checks the rule
+of 9.7 for held heads in the calendar for every head without a check, and
+fails unless at least 100 such heads were timed and 100 pops were taken
+while ``check_req_ready`` had been low for 64 cycles or more. In the tests
+without held heads it checks
 both rules of 9.7 for every head whose update came at least 64 cycles before
 its key. Each test runs on both builds, and its cases are listed in the
 following table.
@@ -2830,6 +2837,8 @@ calendar_hold                Held heads with pass, hold and deadline drop
 calendar_order               Held head followed by successors with its old key
 calendar_latency             Sparse traffic, release latency against 9.7
 calendar_prescale            One tick every 3 cycles
+calendar_check_block         Half the heads held, ``check_req_ready`` low in
+                             every other block of 300 cycles
 ===========================  ==================================================
 
 Release latency is counted from the first cycle in which ``now`` reaches the
@@ -2842,13 +2851,14 @@ Test                 Heads  Staged before key   Within 6 cycles  Maximum  Uncont
 ===================  =====  ==================  ===============  =======  ===========
 calendar_latency     120    120                 120              1        58, all at 1
 calendar_random      3,168  3,168               3,168            5        0
-calendar_full        1,536  1,536               1,534            7        0
-calendar_coincident  4,424  4,424               2,292            24       0
+calendar_full        1,549  1,549               1,548            9        0
+calendar_coincident  4,287  4,287               2,299            25       0
 ===================  =====  ==================  ===============  =======  ===========
 
 In calendar_coincident every head was staged before its key, and the delays
-beyond 6 cycles are those of groups of up to 24 heads with one key leaving
-at one per cycle (9.7).
+beyond 6 cycles are those of heads that wait behind others of the same key,
+which leave at one per cycle, and behind cycles with ``release_ready`` low.
+The test checks the release rule of 9.7 for every one of them.
 
 The entry of a released frame into an empty transmission queue was measured
 at the top level by the tests of the following table (make test). Latency is

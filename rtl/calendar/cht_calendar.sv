@@ -37,6 +37,10 @@ module cht_calendar
   localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  // Two pops more than the check FIFO, so that the heads in flight leave
+  // room for the pop that waits for the queue manager and the next one
+  localparam int POP_DEPTH = 6;
+  localparam int POP_CNT_W = $clog2(POP_DEPTH + 1);
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
   localparam int RANKS = 8;
   localparam int RANK_W = $clog2(RANKS);
@@ -262,7 +266,7 @@ module cht_calendar
   logic                   read_passed_q;
   logic                   read_mark_q;
 
-  logic  [FIFO_CNT_W-1:0] pop_count;
+  logic  [ POP_CNT_W-1:0] pop_count;
   logic  [FIFO_CNT_W-1:0] check_count;
   logic  [FIFO_CNT_W-1:0] in_flight;
 
@@ -270,7 +274,8 @@ module cht_calendar
   // pipeline, since a held head past its deadline is popped too
   assign in_flight = FIFO_CNT_W'(group_valid) + FIFO_CNT_W'(slot_valid_q)
                    + FIFO_CNT_W'(read_valid_q);
-  assign select_enable = (pop_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
+  assign select_enable = ((POP_CNT_W + 1)'(pop_count) + (POP_CNT_W + 1)'(in_flight)
+                        < (POP_CNT_W + 1)'(POP_DEPTH));
 
   // A held head is picked only when the check FIFO has room for it and for
   // every head ahead of it. Stage 1 and stage 3 of the selector are two
@@ -408,24 +413,24 @@ module cht_calendar
   // Picks come in round-robin order, not key order. The buffer offers its
   // earliest key first so that a burst of heads due together reaches the
   // age-ordered staging set in key order.
-  cht_cal_pop_t                  pop_entry_q         [FIFO_DEPTH];
-  logic         [FIFO_DEPTH-1:0] pop_full_q;
-  logic         [FIFO_DEPTH-1:0] pop_free_first;
-  logic         [FIFO_DEPTH-1:0] pop_earliest;
-  logic         [FIFO_DEPTH-1:0] pop_choice;
-  logic         [FIFO_DEPTH-1:0] pop_locked_select_q;
-  logic                          pop_locked_q;
-  logic                          pop_head_valid;
-  logic                          pop_head_ready;
-  cht_cal_pop_t                  pop_head;
-  logic                          staging_room;
+  cht_cal_pop_t                 pop_entry_q         [POP_DEPTH];
+  logic         [POP_DEPTH-1:0] pop_full_q;
+  logic         [POP_DEPTH-1:0] pop_free_first;
+  logic         [POP_DEPTH-1:0] pop_earliest;
+  logic         [POP_DEPTH-1:0] pop_choice;
+  logic         [POP_DEPTH-1:0] pop_locked_select_q;
+  logic                         pop_locked_q;
+  logic                         pop_head_valid;
+  logic                         pop_head_ready;
+  cht_cal_pop_t                 pop_head;
+  logic                         staging_room;
 
   assign pop_fifo_ready = (pop_full_q != '1);
 
   always_comb begin
     logic lower_free;
     lower_free = 1'b0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       pop_free_first[entry] = !pop_full_q[entry] && !lower_free;
       lower_free = lower_free || !pop_full_q[entry];
     end
@@ -433,8 +438,8 @@ module cht_calendar
 
   always_comb begin
     pop_count = '0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      pop_count = pop_count + FIFO_CNT_W'(pop_full_q[entry]);
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
+      pop_count = pop_count + POP_CNT_W'(pop_full_q[entry]);
     end
   end
 
@@ -442,22 +447,22 @@ module cht_calendar
   // is pushed, and a reached flag per pop. Keeping them in flip-flops leaves
   // the key compares out of the pop path, which already holds the staging
   // compare.
-  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_before_q;
-  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_older_q;
-  logic [FIFO_DEPTH-1:0]                 pop_reached_q;
-  logic [FIFO_DEPTH-1:0]                 push_before;
+  logic [POP_DEPTH-1:0][POP_DEPTH-1:0] pop_before_q;
+  logic [POP_DEPTH-1:0][POP_DEPTH-1:0] pop_older_q;
+  logic [POP_DEPTH-1:0]                pop_reached_q;
+  logic [POP_DEPTH-1:0]                push_before;
 
   always_comb begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       push_before[entry] = time_before(pop_push_data.head.key, pop_entry_q[entry].head.key);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       if (pop_push && pop_free_first[entry]) begin
         pop_reached_q[entry] <= time_reached(now, pop_push_data.head.key);
-        for (int other = 0; other < FIFO_DEPTH; other++) begin
+        for (int other = 0; other < POP_DEPTH; other++) begin
           pop_before_q[entry][other] <= push_before[other];
           pop_before_q[other][entry] <= !push_before[other];
           pop_older_q[entry][other]  <= 1'b0;
@@ -472,9 +477,9 @@ module cht_calendar
   // Reached pops go first, oldest first, so that a burst of equal keys keeps
   // pick order and its mix of slots. The rest go by key, oldest first on a tie.
   always_comb begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      logic [FIFO_DEPTH-1:0] ahead;
-      for (int other = 0; other < FIFO_DEPTH; other++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
+      logic [POP_DEPTH-1:0] ahead;
+      for (int other = 0; other < POP_DEPTH; other++) begin
         if (other == entry || !pop_full_q[other]) begin
           ahead[other] = 1'b0;
         end else if (pop_reached_q[other] && pop_reached_q[entry]) begin
@@ -495,7 +500,7 @@ module cht_calendar
 
   always_comb begin
     pop_head = pop_entry_q[0];
-    for (int entry = 1; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 1; entry < POP_DEPTH; entry++) begin
       if (pop_choice[entry]) begin
         pop_head = pop_entry_q[entry];
       end
@@ -517,7 +522,7 @@ module cht_calendar
 
   // Entries need no reset, one is read only while its full flag is set
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       if (pop_push && pop_free_first[entry]) begin
         pop_entry_q[entry] <= pop_push_data;
       end

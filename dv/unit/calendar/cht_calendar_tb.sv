@@ -85,6 +85,8 @@ module cht_calendar_tb;
     int     release_block;         // release_ready low in every third block of this many cycles
     bit     fill_staging;          // the staging set must fill up
     int     check_ready_permille;
+    int     check_block;           // check_req_ready low in every other block of this many cycles
+    bit     pop_turns;             // pops of other heads keep every other cycle beside held heads
     int     prescale;
     longint start_time;
     bit     fill_all;              // every slot valid at once
@@ -193,6 +195,9 @@ module cht_calendar_tb;
   int          staged_early;
   int          staged_late;
   int          popped_ahead_least;
+  int          pop_turn_heads;
+  int          check_low_run;
+  int          blocked_pops;
   bit          pop_taken_seen     [   ];
 
   function automatic void fail(input string message);
@@ -570,6 +575,28 @@ module cht_calendar_tb;
               reach
               ));
       end
+    end else if (!frame.checked && knobs.pop_turns) begin
+      // Held heads take even cycles only, so with held heads waiting a pop
+      // is still presented in one of every two cycles
+      longint first;
+      first = reach - 48;
+      if (first < frame.update_cycle + 3) begin
+        first = frame.update_cycle + 3;
+      end
+      for (longint index = first; index < frame.pop_cycle; index++) begin
+        check(pop_seen[index] != -1 || pop_seen[index-1] != -1 || full_seen[index], $sformatf(
+              "no pop presented in cycles %0d and %0d while sq %0d waited for its pop (update %0d, pop %0d, reach %0d)",
+              index - 1,
+              index,
+              frame.sq,
+              frame.update_cycle,
+              frame.pop_cycle,
+              reach
+              ));
+      end
+      pop_turn_heads++;
+    end
+    if (!frame.checked && (knobs.check_permille == 0 && !knobs.check_first || knobs.pop_turns)) begin
       if (frame.pop_cycle < reach) begin
         staged_early++;
       end else begin
@@ -621,6 +648,12 @@ module cht_calendar_tb;
     release_seen[cycle]   = release_valid ? int'(release_entry.sq) : -1;
     ready_seen[cycle]     = release_ready;
     full_seen[cycle]      = staging.size() >= CFG.staging_entries;
+
+    // Pops taken while the check path has been stopped for a while
+    check_low_run         = check_req_ready ? 0 : check_low_run + 1;
+    if (pop_valid && pop_ready && !pop.head.check && check_low_run >= 64) begin
+      blocked_pops++;
+    end
   endfunction
 
   // ===========================================================================
@@ -692,6 +725,8 @@ module cht_calendar_tb;
     knobs.pop_stall_permille   = 50;
     knobs.release_permille     = 950;
     knobs.check_ready_permille = 800;
+    knobs.check_block          = 0;
+    knobs.pop_turns            = 1'b0;
     knobs.prescale             = 1;
     knobs.start_time           = longint'($urandom);
     knobs.fill_all             = 1'b0;
@@ -773,6 +808,22 @@ module cht_calendar_tb;
         knobs.release_permille     = 1000;
         knobs.check_ready_permille = 1000;
       end
+      "check_block": begin
+        knobs.check_permille       = 500;
+        knobs.pass_permille        = 100;
+        knobs.hold_min             = 1;
+        knobs.hold_max             = 16;
+        knobs.deadline_min         = 2000;
+        knobs.deadline_max         = 4000;
+        knobs.offset_min           = 80;
+        knobs.offset_max           = 300;
+        knobs.arrival_permille     = 300;
+        knobs.check_ready_permille = 1000;
+        knobs.check_block          = 300;
+        knobs.pop_stall_permille   = 0;
+        knobs.release_permille     = 1000;
+        knobs.pop_turns            = 1'b1;
+      end
       "prescale": begin
         knobs.prescale         = 3;
         knobs.arrival_permille = 100;
@@ -798,7 +849,9 @@ module cht_calendar_tb;
     release_ready <= chance(
         knobs.release_permille
     ) && (knobs.release_block == 0 || (cycle / knobs.release_block) % 3 != 2);
-    check_req_ready <= chance(knobs.check_ready_permille);
+    check_req_ready <= chance(
+        knobs.check_ready_permille
+    ) && (knobs.check_block == 0 || (cycle / knobs.check_block) % 2 == 0);
   endfunction
 
   function automatic bit model_idle();
@@ -862,6 +915,8 @@ module cht_calendar_tb;
     $display(
         "calendar %s: cycles in which a reached entry waited for an older one of its queue %0d",
         test_name, overtakes_held);
+    $display("calendar %s: heads timed beside held heads %0d, pops with the check path stopped %0d",
+             test_name, pop_turn_heads, blocked_pops);
   endfunction
 
   int unsigned seed;
@@ -886,6 +941,9 @@ module cht_calendar_tb;
     on_time            = 0;
     uncontested        = 0;
     uncontested_max    = 0;
+    pop_turn_heads     = 0;
+    check_low_run      = 0;
+    blocked_pops       = 0;
     offers_bypass      = 0;
     overtakes_held     = 0;
     offers_scanned     = 0;
@@ -1006,6 +1064,13 @@ module cht_calendar_tb;
         offers_bypass,
         offers_scanned
         ));
+    if (knobs.pop_turns) begin
+      check(pop_turn_heads >= 100 && blocked_pops >= 100, $sformatf(
+            "only %0d heads timed beside held heads and %0d pops with the check path stopped",
+            pop_turn_heads,
+            blocked_pops
+            ));
+    end
     repeat (4) @(posedge clk);
     check(!pop_valid && !release_valid && !check_req_valid, "outputs busy after drain");
 
