@@ -2870,9 +2870,9 @@ are keyed 256 ticks after their arrival.
 ===========================  =======  =======  ============
 Test                         Samples  Worst    Above 6
 ===========================  =======  =======  ============
-top_release_flood_large      2,154    1        0
+top_release_flood_large      2,139    1        0
 top_release_latency_large    600      4        0
-top_throughput_entry_large   7,862    1        0
+top_throughput_entry_large   7,876    1        0
 ===========================  =======  =======  ============
 
 
