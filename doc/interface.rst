@@ -2814,9 +2814,9 @@ It keeps a FIFO of head records per shaper queue with non-decreasing keys,
 answers every pop with an update after 1 to 6 cycles, and answers head checks
 with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
-against its own copy of the slot. In calendar_check_block it checks the rule
-of 9.7 for held heads in the calendar for every head without a check, and
-fails unless at least 100 such heads were timed and 100 pops were taken
+against its own copy of the slot. In calendar_check_block it checks, for
+every head without a check, that a pop is presented in one of every two
+cycles as 9.7 states for a calendar with held heads, and it fails unless at least 100 such heads were timed and 100 pops were taken
 while ``check_req_ready`` had been low for 64 cycles or more. In the tests
 without held heads it checks
 both rules of 9.7 for every head whose update came at least 64 cycles before
