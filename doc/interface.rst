@@ -2814,13 +2814,21 @@ It keeps a FIFO of head records per shaper queue with non-decreasing keys,
 answers every pop with an update after 1 to 6 cycles, and answers head checks
 with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
-against its own copy of the slot. In calendar_check_block it checks, for
-every head without a check, that a pop is presented in one of every two
-cycles as 9.7 states for a calendar with held heads, and it fails unless at least 100 such heads were timed and 100 pops were taken
-while ``check_req_ready`` had been low for 64 cycles or more. In the tests
-without held heads it checks
+against its own copy of the slot. In the tests without held heads it checks
 both rules of 9.7 for every head whose update came at least 64 cycles before
-its key. Each test runs on both builds, and its cases are listed in the
+its key.
+
+In calendar_check_block the testbench checks, for every head without a
+check, that a pop is presented in one of every two cycles as 9.7 states for
+a calendar with held heads. The test fails unless at least 100 such heads
+were timed and 100 pops were taken while ``check_req_ready`` had been low
+for 64 cycles or more. In calendar_mates it checks every pop against the
+bound of section 5.5.1, a pop cycle of at most max(Yj + 2, A(Kj) + 8) +
+64 x nj + 8, and fails unless at least 100 checked and 20 discarded heads
+were seen. Its meter answers come within 8 cycles, so the test does not
+reach the 56 cycles of 5.9.
+
+Each test runs on both builds, and its cases are listed in the
 following table.
 
 ===========================  ==================================================
@@ -2839,6 +2847,7 @@ calendar_latency             Sparse traffic, release latency against 9.7
 calendar_prescale            One tick every 3 cycles
 calendar_check_block         Half the heads held, ``check_req_ready`` low in
                              every other block of 300 cycles
+calendar_mates               One shaper queue, half its heads held
 ===========================  ==================================================
 
 Release latency is counted from the first cycle in which ``now`` reaches the

@@ -87,6 +87,7 @@ module cht_calendar_tb;
     int     check_ready_permille;
     int     check_block;           // check_req_ready low in every other block of this many cycles
     bit     pop_turns;             // pops of other heads keep every other cycle beside held heads
+    bit     mates_bound;           // one queue, every pop against the queue-mate bound
     int     prescale;
     longint start_time;
     bit     fill_all;              // every slot valid at once
@@ -198,6 +199,9 @@ module cht_calendar_tb;
   int          pop_turn_heads;
   int          check_low_run;
   int          blocked_pops;
+  int          mates_heads;
+  int          mates_checked;
+  int          mates_dropped;
   bit          pop_taken_seen     [   ];
 
   function automatic void fail(input string message);
@@ -394,6 +398,30 @@ module cht_calendar_tb;
           "%s record of sq %0d is %p, expected %p", port, frame.sq, seen, frame.head));
   endfunction
 
+  // Queue-mate bound: the pop of a head comes by
+  // max(Y + 2, A(K) + 8) + 64 n + 8, one cycle before the update of its successor
+  function automatic void check_mates(input frame_t frame, input bit drop);
+    longint start;
+    longint limit;
+    start = cycle_reaching(frame.key) - LOOKAHEAD + 8;
+    if (start < frame.update_cycle + 2) begin
+      start = frame.update_cycle + 2;
+    end
+    limit = start + 64 * longint'(frame.check_count) + 8;
+    check(cycle <= limit, $sformatf(
+          "pop of sq %0d in cycle %0d after the queue-mate bound %0d (update %0d, key %0d, %0d checks)",
+          frame.sq,
+          cycle,
+          limit,
+          frame.update_cycle,
+          frame.key,
+          frame.check_count
+          ));
+    mates_heads++;
+    mates_checked += int'(frame.check_count != 0);
+    mates_dropped += int'(drop);
+  endfunction
+
   function automatic void observe_pop();
     int     sq;
     frame_t frame;
@@ -418,6 +446,9 @@ module cht_calendar_tb;
 
     frame.pop_offer_cycle = pop_offer[sq];
     frame.pop_cycle       = cycle;
+    if (knobs.mates_bound) begin
+      check_mates(frame, pop.drop);
+    end
     check_offer(frame);
     pop_offer[sq]  = -1;
     slot_state[sq] = SLOT_POPPED;
@@ -727,6 +758,7 @@ module cht_calendar_tb;
     knobs.check_ready_permille = 800;
     knobs.check_block          = 0;
     knobs.pop_turns            = 1'b0;
+    knobs.mates_bound          = 1'b0;
     knobs.prescale             = 1;
     knobs.start_time           = longint'($urandom);
     knobs.fill_all             = 1'b0;
@@ -824,6 +856,24 @@ module cht_calendar_tb;
         knobs.release_permille     = 1000;
         knobs.pop_turns            = 1'b1;
       end
+      "mates": begin
+        knobs.queue_count          = 1;
+        knobs.traffic_cycles       = 40000;
+        knobs.arrival_permille     = 40;
+        knobs.offset_min           = -200;
+        knobs.offset_max           = 100;
+        knobs.check_permille       = 500;
+        knobs.pass_permille        = 300;
+        knobs.hold_min             = 8;
+        knobs.hold_max             = 64;
+        knobs.deadline_min         = 0;
+        knobs.deadline_max         = 600;
+        knobs.update_max           = 1;
+        knobs.pop_stall_permille   = 0;
+        knobs.release_permille     = 1000;
+        knobs.check_ready_permille = 1000;
+        knobs.mates_bound          = 1'b1;
+      end
       "prescale": begin
         knobs.prescale         = 3;
         knobs.arrival_permille = 100;
@@ -917,6 +967,8 @@ module cht_calendar_tb;
         test_name, overtakes_held);
     $display("calendar %s: heads timed beside held heads %0d, pops with the check path stopped %0d",
              test_name, pop_turn_heads, blocked_pops);
+    $display("calendar %s: queue-mate bound met by %0d heads, %0d of them checked, %0d dropped",
+             test_name, mates_heads, mates_checked, mates_dropped);
   endfunction
 
   int unsigned seed;
@@ -944,6 +996,9 @@ module cht_calendar_tb;
     pop_turn_heads     = 0;
     check_low_run      = 0;
     blocked_pops       = 0;
+    mates_heads        = 0;
+    mates_checked      = 0;
+    mates_dropped      = 0;
     offers_bypass      = 0;
     overtakes_held     = 0;
     offers_scanned     = 0;
@@ -1064,6 +1119,13 @@ module cht_calendar_tb;
         offers_bypass,
         offers_scanned
         ));
+    if (knobs.mates_bound) begin
+      check(mates_checked >= 100 && mates_dropped >= 20, $sformatf(
+            "queue-mate bound met by %0d checked and %0d dropped heads only",
+            mates_checked,
+            mates_dropped
+            ));
+    end
     if (knobs.pop_turns) begin
       check(pop_turn_heads >= 100 && blocked_pops >= 100, $sformatf(
             "only %0d heads timed beside held heads and %0d pops with the check path stopped",
