@@ -100,4 +100,4 @@ The following table describes the case.
 | Expected      | A held head is released with its eligibility or a granule start as key, at the first key whose check passes. Handle 0x001c (eligibility 10,946) passes at key 12,416 in the model |
 | Seen          | The model reported the deadline 12,446 as the key up to which handle 0x001c was held. The calendar had discarded it with reason head expiry at local time 12,452 after one check at its eligibility, which the meter evaluated at its last granule 191 and held |
 | Specification | Profile meter engine, section 5.5, and eligibility calendar, sections 9.4 and 9.6 |
-| Decision      | Closed, specification and RTL. Section 9.4 expired a held head as soon as local time passed its deadline. Once the queue was backlogged, every head reached the front close to its deadline with an old key, got one check that was dated before G and held, and expired, so G never advanced and no head of the stream passed again. Section 9.4 now discards a held head only when both local time and its key have reached its deadline, and a hold answer whose next key is inside the look-ahead sets due at once (section 9.6). The six tests pass and their rows are `pass`. |
+| Decision      | Closed, specification and RTL. Section 9.4 expired a held head as soon as local time passed its deadline. Once the queue was backlogged, every head reached the front close to its deadline with an old key, got one check that was dated before G and held, and expired, so G stayed at granule 191 and none of the 13 heads routed between local times 12,236 and 12,452 passed. Section 9.4 now discards a held head only when both local time and its key have reached its deadline, and a hold answer whose next key is inside the look-ahead sets due at once (section 9.6). The six tests pass and their rows are `pass`. |
