@@ -2,6 +2,41 @@
 // cht_tb_tests_meter.sv : top-level profile meter tests
 // =============================================================================
 
+import "DPI-C" function chandle cht_dpi_meter_create();
+import "DPI-C" function void cht_dpi_meter_destroy(chandle meter);
+import "DPI-C" function void cht_dpi_meter_config(
+  chandle meter,
+  bit frames,
+  int unsigned granule_shift,
+  bit hold
+);
+import "DPI-C" function void cht_dpi_meter_window(
+  chandle meter,
+  int unsigned window,
+  bit enable,
+  int unsigned near_offset,
+  int unsigned far_offset,
+  bit jumping,
+  int unsigned period_shift,
+  longint unsigned threshold
+);
+import "DPI-C" function void cht_dpi_meter_admit(
+  chandle meter,
+  int unsigned index,
+  int unsigned verdict
+);
+import "DPI-C" function int unsigned cht_dpi_meter_check(
+  chandle meter,
+  longint time_value,
+  int unsigned length,
+  output longint unsigned count0,
+  output longint unsigned count1,
+  output longint unsigned count2,
+  output longint unsigned count3,
+  output longint granule,
+  output int unsigned next_key
+);
+
 class cht_tb_tests_meter extends cht_tb_tests_regulator;
 
   function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
@@ -26,12 +61,12 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   } window_t;
 
   typedef struct {
-    bit              frames;
-    bit              hold;
-    int unsigned     shift;
-    int unsigned     hold_limit;
-    bit        [1:0] admit      [16];
-    window_t         window     [4];
+    bit          frames;
+    bit          hold;
+    int unsigned shift;
+    int unsigned hold_limit;
+    bit [1:0]    admit[16];
+    window_t     window[4];
   } program_t;
 
   program_t programs[int unsigned];
@@ -131,20 +166,38 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       apb_write("TBL_INDEX", 0, stream);
       for (int word = 0; word < 2; word++)
       apb_write("TBL_DATA", word, cht_tb_stream_word(
-                word, entry.enable, entry.pcp_check, entry.pcp, entry.max_sdu, 1,
-                stream_meter[stream], 0, 0, entry.shaped, entry.latency_class, 0, entry.share));
+                word,
+                entry.enable,
+                entry.pcp_check,
+                entry.pcp,
+                entry.max_sdu,
+                1,
+                stream_meter[stream],
+                0,
+                0,
+                entry.shaped,
+                entry.latency_class,
+                0,
+                entry.share
+                ));
       apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
     end
     foreach (programs[meter])
-    for (int part = 0; part < 3; part++)
-    write_entry(TBL_METER_CFG, 4 * meter + part, pack_program(programs[meter], part));
+      for (int part = 0; part < 3; part++)
+        write_entry(TBL_METER_CFG, 4 * meter + part, pack_program(programs[meter], part));
     foreach (programs[meter]) begin
       logic [127:0] data_read;
       for (int part = 0; part < 4; part++) begin
         read_entry(TBL_METER_CFG, 4 * meter + part, data_read);
         check(data_read == pack_program(programs[meter], part), $sformatf(
-              "meter %0d index %0d reads %h, written %h", meter, 4 * meter + part, data_read,
-              pack_program(programs[meter], part)));
+              "meter %0d index %0d reads %h, written %h",
+              meter,
+              4 * meter + part,
+              data_read,
+              pack_program(
+                  programs[meter], part
+              )
+              ));
       end
       break;
     end
@@ -166,7 +219,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned length;
   } metered_t;
 
-  metered_t ledger[int unsigned] [$];
+  metered_t    ledger[int unsigned]        [$];
 
   time_t       hold_deadline[int unsigned];
   int unsigned expiries_checked;
@@ -191,9 +244,9 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     last_e = 0;
     amount.delete();
     foreach (ledger[meter][i]) begin
-      metered_t    item = ledger[meter][i];
-      longint      t_wide = reference + longint'($signed(32'(item.t5 - 32'(reference))));
-      longint      g = t_wide >>> k;
+      metered_t item = ledger[meter][i];
+      longint   t_wide = reference + longint'($signed(32'(item.t5 - 32'(reference))));
+      longint   g = t_wide >>> k;
       if (!fate_known(item.handle)) return 0;
       e = started && g < last_e ? last_e : g;
       started = 1;
@@ -221,22 +274,33 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   // Reads every index of a quiet meter's ring and compares each slot with
   // the recount, across the sum wrap
   task check_ring(int unsigned meter);
-    logic   [127:0] state;
-    logic   [127:0] data;
-    longint unsigned amount[longint];
+    longint unsigned amount                                               [longint];
     longint unsigned sum;
-    longint         last_e;
-    longint         e;
-    longint         reference = longint'(vif.local_time) + (64'd1 << 32);
-    int unsigned    k = programs[meter].shift;
-    longint         mask = (64'd1 << (32 - k)) - 1;
+    longint          last_e;
+    longint          reference = longint'(vif.local_time) + (64'd1 << 32);
 
-    check(recount_ready(meter, amount, sum, last_e, reference),
-          $sformatf("meter %0d has frames in flight at its ring read", meter));
+    check(recount_ready(meter, amount, sum, last_e, reference), $sformatf(
+          "meter %0d has frames in flight at its ring read", meter));
+    // G is not compared, because sweeper visits move it unseen from the ports
+    compare_ring(meter, amount, sum, last_e, 0);
+  endtask
+
+  // State word and every slot of one ring against admitted amounts per
+  // evaluation granule. With check_granule set, G must be last_e.
+  task compare_ring(int unsigned meter, ref longint unsigned amount[longint],
+                    input longint unsigned sum, input longint last_e, input bit check_granule);
+    logic        [127:0] state;
+    logic        [127:0] data;
+    longint              e;
+    int unsigned         k = programs[meter].shift;
+    longint              mask = (64'd1 << (32 - k)) - 1;
+
     read_entry(TBL_METER_RING, 32 * meter + 16, state);
     check(state[43:0] == sum[43:0], $sformatf(
           "meter %0d running sum %0d, recount %0d", meter, state[43:0], sum));
-    // G is not compared, because sweeper visits move it unseen from the ports
+    if (check_granule)
+      check(longint'(state[75:44]) == (last_e & mask), $sformatf(
+            "meter %0d last granule %0d, recount %0d", meter, state[75:44], last_e & mask));
     for (int p = 0; p < 16; p++) begin
       read_entry(TBL_METER_RING, 32 * meter + p, data);
       e = longint'(data[119:88]);
@@ -248,8 +312,13 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         foreach (amount[granule])
         if (granule > e - i && granule <= e) wanted = (wanted - amount[granule]) & SUM_MASK;
         check(data[44*half+:44] == wanted[43:0], $sformatf(
-              "meter %0d slot %0d reads %0d at e %0d, recount %0d", meter, j, data[44*half+:44],
-              e, wanted));
+              "meter %0d slot %0d reads %0d at e %0d, recount %0d",
+              meter,
+              j,
+              data[44*half+:44],
+              e,
+              wanted
+              ));
       end
     end
     ring_checks++;
@@ -258,10 +327,207 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   int unsigned ring_checks;
 
   // ===========================================================================
+  // Shaper-queue trace
+  // ===========================================================================
+  // A traced queue is the only source of its egress port, so the n-th read
+  // request of that port belongs to the n-th release of the queue.
+
+  typedef struct {
+    time_t           key;
+    time_t           now;
+    longint unsigned cycle;
+  } release_note_t;
+
+  typedef struct {
+    int unsigned   handle;
+    int unsigned   stream;
+    time_t         t5;
+    int unsigned   length;
+    bit            read;
+    time_t         eligibility;
+    release_note_t left;
+  } traced_t;
+
+  bit            tracing;
+  int unsigned   traced_sq;
+  int unsigned   traced_port;
+  traced_t       traced                     [$];
+  int unsigned   traced_index[int unsigned];
+  release_note_t traced_releases            [$];
+  int unsigned   traced_reads               [$];
+
+  function void trace_queue(int unsigned egress, int unsigned ingress, int unsigned latency_class);
+    tracing     = 1;
+    traced_sq   = shaper_queue(egress, ingress, latency_class);
+    traced_port = egress;
+  endfunction
+
+  function time_t model_eligibility(int unsigned handle);
+    int    known;
+    time_t value = cht_dpi_eligibility(sb.model, handle, known);
+    check(known != 0, $sformatf("model has no eligibility for handle 0x%04h", handle));
+    return value;
+  endfunction
+
+  function void trace_clock();
+    if (!tracing || vif.rst_n !== 1'b1) return;
+
+    if (vif.release_valid && vif.release_ready && 32'(vif.release_entry.sq) == traced_sq)
+      traced_releases.push_back('{vif.release_entry.head.key, vif.local_time, cycle});
+
+    if (vif.desc_valid && vif.desc_ready && vif.desc.stream_valid && stream_is_shaped(
+            vif.desc.stream
+        ) && shaper_queue(
+            vif.desc.egress_port, vif.desc.ingress_port, stream_latency_class(vif.desc.stream)
+        ) == traced_sq) begin
+      traced_t item;
+      check(!traced_index.exists(vif.desc.handle), $sformatf(
+            "handle 0x%04h used twice in shaper queue %0d", vif.desc.handle, traced_sq));
+      item.handle                   = vif.desc.handle;
+      item.stream                   = vif.desc.stream;
+      item.t5                       = vif.desc.proc_time;
+      item.length                   = vif.desc.length;
+      item.read                     = 0;
+      traced_index[vif.desc.handle] = traced.size();
+      traced.push_back(item);
+    end
+
+    if (vif.rdreq_valid && vif.rdreq_ready && 32'(vif.rdreq.port) == traced_port) begin
+      int unsigned handle = vif.rdreq.handle;
+      int unsigned position;
+      check(traced_index.exists(handle), $sformatf(
+            "port %0d read handle 0x%04h, which is not in shaper queue %0d",
+            traced_port,
+            handle,
+            traced_sq
+            ));
+      check(traced_releases.size() != 0, $sformatf(
+            "handle 0x%04h read before any release of shaper queue %0d", handle, traced_sq));
+      position = traced_index[handle];
+      check(!traced[position].read, $sformatf("handle 0x%04h read twice", handle));
+      traced[position].read        = 1;
+      traced[position].left        = traced_releases.pop_front();
+      traced[position].eligibility = model_eligibility(handle);
+      traced_reads.push_back(position);
+    end
+  endfunction
+
+  // Every frame of the queue has one fate, and the read ones left in
+  // acceptance order
+  function void check_trace_order();
+    int last = -1;
+    check(traced.size() != 0, $sformatf("no frame entered shaper queue %0d", traced_sq));
+    check(
+        traced_releases.size() == 0, $sformatf(
+        "%0d releases of shaper queue %0d without a read request", traced_releases.size(), traced_sq
+        ));
+    foreach (traced_reads[i]) begin
+      check(int'(traced_reads[i]) > last, $sformatf(
+            "handle 0x%04h read after handle 0x%04h, which entered the queue later",
+            traced[traced_reads[i]].handle,
+            traced[last].handle
+            ));
+      last = traced_reads[i];
+    end
+    foreach (traced[i])
+    check(traced[i].read != (fates.exists(traced[i].handle) && fates[traced[i].handle] != 1),
+          $sformatf(
+          "handle 0x%04h read %0d, fate %0d",
+          traced[i].handle,
+          traced[i].read,
+          fates.exists(
+              traced[i].handle
+          ) ? fates[traced[i].handle] : 0
+          ));
+  endfunction
+
+  // ===========================================================================
+  // Hold-mode expectations
+  // ===========================================================================
+
+  function chandle meter_sandbox(int unsigned meter);
+    program_t entry = programs[meter];
+    chandle   sandbox = cht_dpi_meter_create();
+    cht_dpi_meter_config(sandbox, entry.frames, entry.shift, entry.hold);
+    for (int w = 0; w < 4; w++)
+    cht_dpi_meter_window(sandbox, w, entry.window[w].enable, entry.window[w].near_offset,
+                         entry.window[w].far_offset, entry.window[w].jumping,
+                         entry.window[w].period, entry.window[w].threshold);
+    for (int x = 0; x < 16; x++) cht_dpi_meter_admit(sandbox, x, entry.admit[x]);
+    return sandbox;
+  endfunction
+
+  // Release key of each head of a hold-mode meter alone in its queue, in
+  // queue order, from the model's meter. A head is checked at its
+  // eligibility and after each hold at the next granule start, until it
+  // passes. Returns 0 when a head would reach its deadline first.
+  function bit expected_hold_keys(int unsigned meter, time_t eligibility[$], time_t t5[$],
+                                  int unsigned length[$], longint reference, output time_t keys[$],
+                                  output int unsigned holds[$]);
+    chandle          sandbox = meter_sandbox(meter);
+    longint unsigned count                          [4];
+    longint          granule;
+    int unsigned     next_key;
+    bit              complete = 1;
+    keys.delete();
+    holds.delete();
+    foreach (eligibility[i]) begin
+      time_t       key = eligibility[i];
+      time_t       deadline = t5[i] + programs[meter].hold_limit;
+      int unsigned held = 0;
+      forever begin
+        longint wide = reference + longint'($signed(32'(key - 32'(reference))));
+        int unsigned verdict = cht_dpi_meter_check(
+            sandbox, wide, length[i], count[0], count[1], count[2], count[3], granule, next_key
+        );
+        if (verdict != 2) break;
+        held++;
+        key = next_key;
+        if (!time_before(key, deadline - 32'(LOOKAHEAD_TICKS))) begin
+          complete = 0;
+          break;
+        end
+      end
+      keys.push_back(key);
+      holds.push_back(held);
+    end
+    cht_dpi_meter_destroy(sandbox);
+    return complete;
+  endfunction
+
+  localparam int unsigned LOOKAHEAD_TICKS = 64;
+
+  // Evaluation granule of every released frame of a meter, from its release
+  // key in release order. A check dated before G counts in granule G.
+  function void recount_released(int unsigned meter, longint reference,
+                                 ref longint unsigned amount[longint], output longint unsigned sum,
+                                 output longint last_e);
+    int unsigned k = programs[meter].shift;
+    bit          started = 0;
+    amount.delete();
+    sum    = 0;
+    last_e = 0;
+    foreach (traced_reads[n]) begin
+      traced_t         item = traced[traced_reads[n]];
+      longint          wide = reference + longint'($signed(32'(item.left.key - 32'(reference))));
+      longint          e = wide >>> k;
+      longint unsigned c = programs[meter].frames ? 1 : item.length;
+      if (!stream_meter.exists(item.stream) || stream_meter[item.stream] != meter) continue;
+      if (started && e < last_e) e = last_e;
+      started = 1;
+      last_e  = e;
+      if (amount.exists(e)) amount[e] += c;
+      else amount[e] = c;
+      sum = (sum + c) & SUM_MASK;
+    end
+  endfunction
+
+  // ===========================================================================
   // Hooks on the ports
   // ===========================================================================
 
   function void on_clock();
+    trace_clock();
     if (vif.desc_valid && vif.desc_ready) begin
       fates.delete(vif.desc.handle);
       note_descriptor(vif.desc);
@@ -275,11 +541,13 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       fates[vif.discard.handle] = vif.discard.reason == DROP_METER ? 2 : 3;
       if (vif.discard.reason == DROP_HEAD_EXPIRY) begin
         check(hold_deadline.exists(vif.discard.handle), $sformatf(
-              "head expiry of handle 0x%04h, which had no hold-mode meter",
-              vif.discard.handle));
+              "head expiry of handle 0x%04h, which had no hold-mode meter", vif.discard.handle));
         check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= 0, $sformatf(
-              "handle 0x%04h expired at time %0d, before its deadline %0d", vif.discard.handle,
-              vif.local_time, hold_deadline[vif.discard.handle]));
+              "handle 0x%04h expired at time %0d, before its deadline %0d",
+              vif.discard.handle,
+              vif.local_time,
+              hold_deadline[vif.discard.handle]
+              ));
         expiries_checked++;
       end
     end
@@ -302,9 +570,9 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       int unsigned shift = 4 + s % 4;
       stream_meter[s] = meter;
       case (kind)
-        "leaky": programs[meter] = program_leaky(frames, shift, 3, frames ? 3 : 2500);
+        "leaky":   programs[meter] = program_leaky(frames, shift, 3, frames ? 3 : 2500);
         "jumping": programs[meter] = program_jumping(frames, shift, 3, frames ? 3 : 2500);
-        default: programs[meter] = program_srts(frames, shift, frames ? 1 : 900);
+        default:   programs[meter] = program_srts(frames, shift, frames ? 1 : 900);
       endcase
     end
     commit_meters();
@@ -379,10 +647,10 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         "MEASURED 64-byte line rate with meters on every shaped stream, %0d ports: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d discards [make test, top_meter_throughput_%s]",
         P, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst,
         discarded_count, build);
-    check(discarded_count == 0, $sformatf("%0d conforming frames dropped at line rate",
-                                          discarded_count));
-    check(lag_worst < 64, $sformatf("descriptor intake fell %0d cycles behind the line rate",
-                                    lag_worst));
+    check(discarded_count == 0, $sformatf(
+          "%0d conforming frames dropped at line rate", discarded_count));
+    check(lag_worst < 64, $sformatf(
+          "descriptor intake fell %0d cycles behind the line rate", lag_worst));
     finish_test(400_000);
   endtask
 
@@ -402,7 +670,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
     if (variant == "wrap") load_time(32'hFFFF_FFFF - 4000);
-    stream_meter[stream] = meter;
+    stream_meter[stream]       = meter;
     programs[meter]            = program_leaky(1, 6, 2, 2);
     programs[meter].hold       = 1;
     programs[meter].hold_limit = 1500;
@@ -415,7 +683,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         commit_meters();
         swap_cycle = cycle;
       end
-      spec = spec_default(ingress, egress);
+      spec              = spec_default(ingress, egress);
       spec.stream_valid = 1;
       spec.stream       = stream;
       spec.length_max   = 200;
@@ -424,8 +692,9 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       queue_frame(make_frame(spec));
     end
     drain(400_000);
-    $display("meter hold: %0d read, %0d head expiries (%0d checked against their deadline), %0d releases",
-             read_count, reason_count[DROP_HEAD_EXPIRY], expiries_checked, release_count);
+    $display(
+        "meter hold: %0d read, %0d head expiries (%0d checked against their deadline), %0d releases",
+        read_count, reason_count[DROP_HEAD_EXPIRY], expiries_checked, release_count);
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     check(reason_count[DROP_HEAD_EXPIRY] > 0, "no held head reached its deadline");
     check(read_count > 20, "hold mode released almost nothing");
@@ -434,20 +703,126 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     if (variant == "swap")
       check(reads_after_swap == 0, $sformatf(
             "%0d held frames left more than 200 cycles after a swap to a program that drops all",
-            reads_after_swap));
+            reads_after_swap
+            ));
+    finish_test(400_000);
+  endtask
+
+  // Seven frames of one hold-mode frame meter, 3 frames per 32 granules, all
+  // keyed in granule 62 and alone in their shaper queue. F4 is held to
+  // granule 94, so F5 to F7 are checked with keys dated before G.
+  task test_meter_dated_before();
+    int unsigned     meter = 11;
+    int unsigned     stream = 3;
+    int unsigned     ingress = 1;
+    int unsigned     egress = 2;
+    int unsigned     k = 6;
+    int unsigned     window = 32;
+    int unsigned     limit = 3;
+    time_t           first = 62 << k;
+    time_t           eligibility     [$];
+    time_t           t5              [$];
+    int unsigned     length          [$];
+    time_t           keys            [$];
+    int unsigned     holds           [$];
+    longint unsigned amount          [longint];
+    longint unsigned sum;
+    longint          last_e;
+    longint          reference;
+    longint          low;
+    longint          high;
+
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    stream_meter[stream]       = meter;
+    programs[meter]            = program_leaky(1, k, 5, limit);
+    programs[meter].hold       = 1;
+    programs[meter].hold_limit = 6000;
+    commit_meters();
+    trace_queue(egress, ingress, stream_latency_class(stream));
+
+    // The time load restarts the meter before its first check
+    load_time(first - 1200);
+    for (int n = 0; n < 7; n++) begin
+      cht_tb_frame frame = shaped_frame(stream, ingress, egress, 64 + 16 * n);
+      frame.fixed_times     = 1;
+      frame.fixed_proc_time = first + 8 * n;
+      frame.fixed_rx_time   = frame.fixed_proc_time - 40;
+      frame.expect_reason   = 0;
+      frame.gap             = 2;
+      queue_frame(frame);
+    end
+    drain(400_000);
+    check_trace_order();
+    check(traced_reads.size() == 7, $sformatf("%0d of 7 frames read", traced_reads.size()));
+
+    // Release keys against the model's meter
+    reference = longint'(vif.local_time) + (64'd1 << 32);
+    foreach (traced[n]) begin
+      eligibility.push_back(traced[n].eligibility);
+      t5.push_back(traced[n].t5);
+      length.push_back(traced[n].length);
+      check((traced[n].eligibility >> k) == 62, $sformatf(
+            "F%0d eligible at %0d, outside granule 62", n + 1, traced[n].eligibility));
+    end
+    check(expected_hold_keys(meter, eligibility, t5, length, reference, keys, holds),
+          "a head reaches its deadline in the model, so the case is not set up");
+    check((keys[3] >> k) == 94 && holds[3] == 32, $sformatf(
+          "model holds F4 %0d times to key %0d, granule 94 expected", holds[3], keys[3]));
+    foreach (traced[n]) begin
+      $display(
+          "F%0d handle 0x%04h eligible %0d: released with key %0d at %0d, model %0d after %0d holds",
+          n + 1, traced[n].handle, traced[n].eligibility, traced[n].left.key, traced[n].left.now,
+          keys[n], holds[n]);
+      check(traced[n].left.key == keys[n], $sformatf(
+            "F%0d (handle 0x%04h) released with key %0d, model %0d",
+            n + 1,
+            traced[n].handle,
+            traced[n].left.key,
+            keys[n]
+            ));
+    end
+
+    // No window of the meter holds more than its limit
+    recount_released(meter, reference, amount, sum, last_e);
+    check(sum == 7, $sformatf("recount finds %0d admitted frames", sum));
+    low  = last_e;
+    high = last_e;
+    foreach (amount[granule]) if (granule < low) low = granule;
+    for (longint end_granule = low; end_granule <= high + window; end_granule++) begin
+      longint unsigned in_window = 0;
+      foreach (amount[granule])
+      if (granule > end_granule - window && granule <= end_granule) in_window += amount[granule];
+      check(in_window <= limit, $sformatf(
+            "%0d frames of meter %0d in the %0d granules up to granule %0d",
+            in_window,
+            meter,
+            window,
+            end_granule
+            ));
+    end
+    foreach (amount[granule])
+      $display(
+          "recount: granule %0d holds %0d frames",
+          granule & ((64'd1 << (32 - k)) - 1),
+          amount[granule]
+      );
+
+    compare_ring(meter, amount, sum, last_e, 1);
     finish_test(400_000);
   endtask
 
   task run_test();
     case (test_name)
-      "meter_leaky":      test_meter_programs("leaky");
-      "meter_jumping":    test_meter_programs("jumping");
-      "meter_srts":       test_meter_programs("srts");
-      "meter_throughput": test_meter_throughput();
-      "meter_hold":       test_meter_hold("plain");
-      "meter_hold_wrap":  test_meter_hold("wrap");
-      "meter_hold_swap":  test_meter_hold("swap");
-      default:            super.run_test();
+      "meter_leaky":        test_meter_programs("leaky");
+      "meter_jumping":      test_meter_programs("jumping");
+      "meter_srts":         test_meter_programs("srts");
+      "meter_throughput":   test_meter_throughput();
+      "meter_hold":         test_meter_hold("plain");
+      "meter_hold_wrap":    test_meter_hold("wrap");
+      "meter_hold_swap":    test_meter_hold("swap");
+      "meter_dated_before": test_meter_dated_before();
+      default:              super.run_test();
     endcase
   endtask
 
