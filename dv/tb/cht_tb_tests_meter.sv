@@ -330,7 +330,9 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   // Shaper-queue trace
   // ===========================================================================
   // A traced queue is the only source of its egress port, so the n-th read
-  // request of that port belongs to the n-th release of the queue.
+  // request of that port belongs to the n-th release of the queue. Cycles
+  // count like the testbench's own cycle counter, and at PRESCALE 1 local
+  // time advances by one tick per cycle.
 
   typedef struct {
     time_t           key;
@@ -343,23 +345,38 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned   stream;
     time_t         t5;
     int unsigned   length;
-    bit            read;
     time_t         eligibility;
+    bit            read;
+    bit            expired;
     release_note_t left;
+    // Fate from the model's meter, for frames of a hold-mode meter
+    bit            predicted;
+    bit            expect_read;
+    time_t         expect_key;
+    int unsigned   holds;
   } traced_t;
 
-  bit            tracing;
-  int unsigned   traced_sq;
-  int unsigned   traced_port;
-  traced_t       traced                     [$];
-  int unsigned   traced_index[int unsigned];
-  release_note_t traced_releases            [$];
-  int unsigned   traced_reads               [$];
+  bit              tracing;
+  bit              trace_timed;
+  int unsigned     traced_sq;
+  int unsigned     traced_port;
+  longint unsigned trace_cycle;
+  time_t           trace_time;
+  traced_t         traced                     [$];
+  int unsigned     traced_index[int unsigned];
+  release_note_t   traced_releases            [$];
+  int unsigned     traced_reads               [$];
 
   function void trace_queue(int unsigned egress, int unsigned ingress, int unsigned latency_class);
     tracing     = 1;
+    trace_timed = 0;
     traced_sq   = shaper_queue(egress, ingress, latency_class);
     traced_port = egress;
+  endfunction
+
+  // First cycle in which local time has reached t
+  function longint cycle_reaching(time_t t);
+    return longint'(trace_cycle) + longint'($signed(32'(t - trace_time)));
   endfunction
 
   function time_t model_eligibility(int unsigned handle);
@@ -369,11 +386,25 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     return value;
   endfunction
 
+  function int traced_position(int unsigned handle);
+    return traced_index.exists(handle) ? int'(traced_index[handle]) : -1;
+  endfunction
+
   function void trace_clock();
+    int position;
     if (!tracing || vif.rst_n !== 1'b1) return;
 
-    if (vif.release_valid && vif.release_ready && 32'(vif.release_entry.sq) == traced_sq)
-      traced_releases.push_back('{vif.release_entry.head.key, vif.local_time, cycle});
+    if (!trace_timed) begin
+      trace_timed = 1;
+      trace_cycle = cycle + 1;
+      trace_time  = vif.local_time;
+    end
+
+    if (vif.release_valid && vif.release_ready && 32'(vif.release_entry.sq) == traced_sq) begin
+      check(longint'(cycle + 1) == cycle_reaching(vif.local_time), $sformatf(
+            "local time %0d in cycle %0d, not one tick per cycle", vif.local_time, cycle + 1));
+      traced_releases.push_back('{vif.release_entry.head.key, vif.local_time, cycle + 1});
+    end
 
     if (vif.desc_valid && vif.desc_ready && vif.desc.stream_valid && stream_is_shaped(
             vif.desc.stream
@@ -387,15 +418,14 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       item.stream                   = vif.desc.stream;
       item.t5                       = vif.desc.proc_time;
       item.length                   = vif.desc.length;
-      item.read                     = 0;
       traced_index[vif.desc.handle] = traced.size();
       traced.push_back(item);
     end
 
     if (vif.rdreq_valid && vif.rdreq_ready && 32'(vif.rdreq.port) == traced_port) begin
       int unsigned handle = vif.rdreq.handle;
-      int unsigned position;
-      check(traced_index.exists(handle), $sformatf(
+      position = traced_position(handle);
+      check(position >= 0, $sformatf(
             "port %0d read handle 0x%04h, which is not in shaper queue %0d",
             traced_port,
             handle,
@@ -403,12 +433,19 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
             ));
       check(traced_releases.size() != 0, $sformatf(
             "handle 0x%04h read before any release of shaper queue %0d", handle, traced_sq));
-      position = traced_index[handle];
       check(!traced[position].read, $sformatf("handle 0x%04h read twice", handle));
       traced[position].read        = 1;
       traced[position].left        = traced_releases.pop_front();
       traced[position].eligibility = model_eligibility(handle);
       traced_reads.push_back(position);
+    end
+
+    if (vif.discard_valid && vif.discard_ready) begin
+      position = traced_position(vif.discard.handle);
+      if (position >= 0) begin
+        traced[position].expired     = vif.discard.reason == DROP_HEAD_EXPIRY;
+        traced[position].eligibility = model_eligibility(vif.discard.handle);
+      end
     end
   endfunction
 
@@ -457,45 +494,81 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     return sandbox;
   endfunction
 
-  // Release key of each head of a hold-mode meter alone in its queue, in
-  // queue order, from the model's meter. A head is checked at its
-  // eligibility and after each hold at the next granule start, until it
-  // passes. Returns 0 when a head would reach its deadline first.
-  function bit expected_hold_keys(int unsigned meter, time_t eligibility[$], time_t t5[$],
-                                  int unsigned length[$], longint reference, output time_t keys[$],
-                                  output int unsigned holds[$]);
+  // Fate of every head of a hold-mode meter whose checks all come from the
+  // traced queue, from the model's meter in queue order. A head is checked
+  // at its eligibility and at each next_key while that key is before its
+  // deadline, and leaves with the first key that passes. A head whose key
+  // reaches its deadline first expires with that key.
+  function void predict_hold_fates(int unsigned meter, longint reference);
     chandle          sandbox = meter_sandbox(meter);
     longint unsigned count                          [4];
     longint          granule;
     int unsigned     next_key;
-    bit              complete = 1;
-    keys.delete();
-    holds.delete();
-    foreach (eligibility[i]) begin
-      time_t       key = eligibility[i];
-      time_t       deadline = t5[i] + programs[meter].hold_limit;
-      int unsigned held = 0;
-      forever begin
+    foreach (traced[n]) begin
+      time_t key;
+      time_t deadline;
+      if (!stream_meter.exists(traced[n].stream) || stream_meter[traced[n].stream] != meter)
+        continue;
+      check(traced[n].read || traced[n].expired || fates.exists(traced[n].handle), $sformatf(
+            "handle 0x%04h has no fate at the prediction", traced[n].handle));
+      key                   = traced[n].eligibility;
+      deadline              = traced[n].t5 + programs[meter].hold_limit;
+      traced[n].predicted   = 1;
+      traced[n].expect_read = 0;
+      traced[n].holds       = 0;
+      while (!time_reached(
+          key, deadline
+      )) begin
         longint wide = reference + longint'($signed(32'(key - 32'(reference))));
         int unsigned verdict = cht_dpi_meter_check(
-            sandbox, wide, length[i], count[0], count[1], count[2], count[3], granule, next_key
+            sandbox,
+            wide,
+            traced[n].length,
+            count[0],
+            count[1],
+            count[2],
+            count[3],
+            granule,
+            next_key
         );
-        if (verdict != 2) break;
-        held++;
-        key = next_key;
-        if (!time_before(key, deadline - 32'(LOOKAHEAD_TICKS))) begin
-          complete = 0;
+        if (verdict != 2) begin
+          traced[n].expect_read = 1;
           break;
         end
+        traced[n].holds++;
+        key = next_key;
       end
-      keys.push_back(key);
-      holds.push_back(held);
+      traced[n].expect_key = key;
     end
     cht_dpi_meter_destroy(sandbox);
-    return complete;
   endfunction
 
-  localparam int unsigned LOOKAHEAD_TICKS = 64;
+  // Observed fates and release keys against the prediction
+  function void check_hold_fates();
+    foreach (traced[n]) begin
+      if (!traced[n].predicted) continue;
+      if (traced[n].expect_read)
+        check(traced[n].read && traced[n].left.key == traced[n].expect_key, $sformatf(
+              "held handle 0x%04h (eligible %0d) read %0d with key %0d, model passes it at key %0d after %0d holds",
+              traced[n].handle,
+              traced[n].eligibility,
+              traced[n].read,
+              traced[n].left.key,
+              traced[n].expect_key,
+              traced[n].holds
+              ));
+      else
+        check(traced[n].expired, $sformatf(
+              "held handle 0x%04h (eligible %0d, deadline %0d) read %0d with key %0d, model expires it after %0d holds",
+              traced[n].handle,
+              traced[n].eligibility,
+              traced[n].t5 + programs[stream_meter[traced[n].stream]].hold_limit,
+              traced[n].read,
+              traced[n].left.key,
+              traced[n].holds
+              ));
+    end
+  endfunction
 
   // Evaluation granule of every released frame of a meter, from its release
   // key in release order. A check dated before G counts in granule G.
@@ -521,6 +594,42 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       sum = (sum + c) & SUM_MASK;
     end
   endfunction
+
+  // Release deadline of a frame with check = 0 behind held heads (5.5.1).
+  // The chain starts after the last frame released ahead of it, whose
+  // release cycle bounds the update that made its successor the head. A
+  // frame that entered an empty queue was updated before lookahead reached
+  // its key, because keys lie 1,000 ticks past acceptance.
+  function longint queue_mate_bound(int unsigned position, output int unsigned held_ahead);
+    int     first = 0;
+    longint head_update;
+    for (int j = int'(position) - 1; j >= 0; j--)
+    if (traced[j].read) begin
+      first = j + 1;
+      break;
+    end
+    head_update = cycle_reaching(traced[first].eligibility) - LOOKAHEAD_TICKS;
+    if (first > 0 && longint'(traced[first-1].left.cycle) > head_update)
+      head_update = traced[first-1].left.cycle;
+    held_ahead = position - first;
+    for (int j = first; j < int'(position); j++) begin
+      longint reached = cycle_reaching(traced[j].expect_key) - LOOKAHEAD_TICKS;
+      check(traced[j].predicted && !traced[j].expect_read, $sformatf(
+            "handle 0x%04h ahead of handle 0x%04h neither left nor expired in the model",
+            traced[j].handle,
+            traced[position].handle
+            ));
+      head_update = (head_update + 2 > reached + 8 ? head_update + 2 : reached + 8) +
+          63 * longint'(traced[j].holds) + 8;
+    end
+    return head_update + 10 > cycle_reaching(
+        traced[position].eligibility
+    ) + 1 ? head_update + 10 : cycle_reaching(
+        traced[position].eligibility
+    ) + 1;
+  endfunction
+
+  localparam int unsigned LOOKAHEAD_TICKS = 64;
 
   // ===========================================================================
   // Hooks on the ports
@@ -720,17 +829,11 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned     window = 32;
     int unsigned     limit = 3;
     time_t           first = 62 << k;
-    time_t           eligibility     [$];
-    time_t           t5              [$];
-    int unsigned     length          [$];
-    time_t           keys            [$];
-    int unsigned     holds           [$];
     longint unsigned amount          [longint];
     longint unsigned sum;
     longint          last_e;
     longint          reference;
     longint          low;
-    longint          high;
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
@@ -739,10 +842,10 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     programs[meter].hold       = 1;
     programs[meter].hold_limit = 6000;
     commit_meters();
-    trace_queue(egress, ingress, stream_latency_class(stream));
 
     // The time load restarts the meter before its first check
     load_time(first - 1200);
+    trace_queue(egress, ingress, stream_latency_class(stream));
     for (int n = 0; n < 7; n++) begin
       cht_tb_frame frame = shaped_frame(stream, ingress, egress, 64 + 16 * n);
       frame.fixed_times     = 1;
@@ -754,42 +857,43 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     end
     drain(400_000);
     check_trace_order();
-    check(traced_reads.size() == 7, $sformatf("%0d of 7 frames read", traced_reads.size()));
+    check(traced.size() == 7 && traced_reads.size() == 7, $sformatf(
+          "%0d of 7 frames entered the queue, %0d read", traced.size(), traced_reads.size()));
 
     // Release keys against the model's meter
     reference = longint'(vif.local_time) + (64'd1 << 32);
-    foreach (traced[n]) begin
-      eligibility.push_back(traced[n].eligibility);
-      t5.push_back(traced[n].t5);
-      length.push_back(traced[n].length);
+    foreach (traced[n])
       check((traced[n].eligibility >> k) == 62, $sformatf(
             "F%0d eligible at %0d, outside granule 62", n + 1, traced[n].eligibility));
-    end
-    check(expected_hold_keys(meter, eligibility, t5, length, reference, keys, holds),
-          "a head reaches its deadline in the model, so the case is not set up");
-    check((keys[3] >> k) == 94 && holds[3] == 32, $sformatf(
-          "model holds F4 %0d times to key %0d, granule 94 expected", holds[3], keys[3]));
-    foreach (traced[n]) begin
+    predict_hold_fates(meter, reference);
+    foreach (traced[n])
+      check(traced[n].expect_read && !time_reached(
+            traced[n].expect_key + LOOKAHEAD_TICKS, traced[n].t5 + programs[meter].hold_limit),
+            $sformatf("model lets F%0d come within a look-ahead of its deadline", n + 1));
+    check((traced[3].expect_key >> k) == 94 && traced[3].holds == 32, $sformatf(
+          "model holds F4 %0d times to key %0d, granule 94 expected",
+          traced[3].holds,
+          traced[3].expect_key
+          ));
+    foreach (traced[n])
       $display(
           "F%0d handle 0x%04h eligible %0d: released with key %0d at %0d, model %0d after %0d holds",
-          n + 1, traced[n].handle, traced[n].eligibility, traced[n].left.key, traced[n].left.now,
-          keys[n], holds[n]);
-      check(traced[n].left.key == keys[n], $sformatf(
-            "F%0d (handle 0x%04h) released with key %0d, model %0d",
-            n + 1,
-            traced[n].handle,
-            traced[n].left.key,
-            keys[n]
-            ));
-    end
+          n + 1,
+          traced[n].handle,
+          traced[n].eligibility,
+          traced[n].left.key,
+          traced[n].left.now,
+          traced[n].expect_key,
+          traced[n].holds
+      );
+    check_hold_fates();
 
     // No window of the meter holds more than its limit
     recount_released(meter, reference, amount, sum, last_e);
     check(sum == 7, $sformatf("recount finds %0d admitted frames", sum));
-    low  = last_e;
-    high = last_e;
+    low = last_e;
     foreach (amount[granule]) if (granule < low) low = granule;
-    for (longint end_granule = low; end_granule <= high + window; end_granule++) begin
+    for (longint end_granule = low; end_granule <= last_e + window; end_granule++) begin
       longint unsigned in_window = 0;
       foreach (amount[granule])
       if (granule > end_granule - window && granule <= end_granule) in_window += amount[granule];
@@ -812,6 +916,126 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     finish_test(400_000);
   endtask
 
+  // A hold-mode stream at ten times its profile shares its shaper queue with
+  // two conforming streams, one of them policed by a drop-mode meter. Every
+  // queue-mate is read in queue order, leaves with its own key and meets the
+  // release bound of a frame behind held heads.
+  task test_meter_hold_shared();
+    int unsigned     ingress = 1;
+    int unsigned     egress = 2;
+    int unsigned     held_stream = 3;
+    int unsigned     mates                                        [2] = '{7, 11};
+    int unsigned     held_meter = 13;
+    int unsigned     mate_meter = 14;
+    int unsigned     k = 8;
+    int unsigned     profile = 4;
+    int unsigned     hold_limit = 1500;
+    int unsigned     mate_period = 1024;
+    int unsigned     lead = 1000;
+    longint unsigned start;
+    longint          reference;
+    int              worst_delay = 0;
+    longint          least_margin = 64'sh7FFF_FFFF_FFFF_FFFF;
+    longint          least_margin_held = 64'sh7FFF_FFFF_FFFF_FFFF;
+    int unsigned     most_held_ahead = 0;
+    int unsigned     mate_reads = 0;
+    int unsigned     mates_delayed = 0;
+    int unsigned     held_reads = 0;
+    int unsigned     held_expired = 0;
+
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    apb_expect("PRESCALE", 0, 1);
+    stream_meter[held_stream]       = held_meter;
+    programs[held_meter]            = program_leaky(1, k, 5, profile);
+    programs[held_meter].hold       = 1;
+    programs[held_meter].hold_limit = hold_limit;
+    stream_meter[mates[0]]          = mate_meter;
+    programs[mate_meter]            = program_leaky(1, k, 5, 3 * profile);
+
+    // The swap to the meters' bank must keep the unmetered queue-mate
+    apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    write_stream(mates[1], stream_cfg[mates[1]]);
+    commit_meters();
+    foreach (mates[m])
+      check(stream_latency_class(mates[m]) == stream_latency_class(held_stream),
+            "queue-mates are in another latency class");
+    trace_queue(egress, ingress, stream_latency_class(held_stream));
+
+    // Ten times the profile of 4 frames per 32 granules
+    start = cycle + 200;
+    for (int n = 0; n < 240; n++) begin
+      cht_tb_frame frame = shaped_frame(held_stream, ingress, egress, $urandom_range(80, 64));
+      frame.proc_lead = lead;
+      schedule_frame(start + longint'(n) * (32 << k) / (10 * profile), frame);
+    end
+    for (int n = 0; n < 48; n++)
+      foreach (mates[m]) begin
+        cht_tb_frame frame = shaped_frame(mates[m], ingress, egress, $urandom_range(96, 64));
+        frame.proc_lead     = lead;
+        frame.expect_reason = 0;
+        schedule_frame(start + 100 + m * mate_period / 2 + n * mate_period + $urandom_range(60),
+                       frame);
+      end
+    queue_schedule();
+    drain(400_000);
+    check_trace_order();
+
+    // Held heads against the model's meter
+    reference = longint'(vif.local_time) + (64'd1 << 32);
+    predict_hold_fates(held_meter, reference);
+    check_hold_fates();
+
+    // Queue-mates leave with their own key, no later than the bound
+    foreach (traced[n]) begin
+      int          delay;
+      longint      bound;
+      longint      margin;
+      int unsigned held_ahead;
+      if (traced[n].stream == held_stream) begin
+        if (traced[n].read) held_reads++;
+        if (traced[n].expired) held_expired++;
+        continue;
+      end
+      check(traced[n].read, $sformatf("queue-mate handle 0x%04h not read", traced[n].handle));
+      check(traced[n].left.key == traced[n].eligibility, $sformatf(
+            "queue-mate handle 0x%04h released with key %0d, eligible at %0d",
+            traced[n].handle,
+            traced[n].left.key,
+            traced[n].eligibility
+            ));
+      delay  = int'(traced[n].left.now - traced[n].eligibility);
+      bound  = queue_mate_bound(n, held_ahead);
+      margin = bound - longint'(traced[n].left.cycle);
+      mate_reads++;
+      if (delay > worst_delay) worst_delay = delay;
+      if (delay > 1) mates_delayed++;
+      if (margin < least_margin) least_margin = margin;
+      if (held_ahead > 0 && margin < least_margin_held) least_margin_held = margin;
+      if (held_ahead > most_held_ahead) most_held_ahead = held_ahead;
+      check(longint'(traced[n].left.cycle) <= bound, $sformatf(
+            "queue-mate handle 0x%04h (stream %0d, key %0d) released in cycle %0d, bound %0d",
+            traced[n].handle,
+            traced[n].stream,
+            traced[n].eligibility,
+            traced[n].left.cycle,
+            bound
+            ));
+    end
+    $display(
+        "MEASURED queue-mates of a held stream: %0d released, %0d later than 1 tick after their key, worst delay %0d ticks, up to %0d expired heads ahead, least margin to the bound %0d cycles (%0d behind expired heads) [make test, top_meter_hold_shared_%s]",
+        mate_reads, mates_delayed, worst_delay, most_held_ahead, least_margin, least_margin_held,
+        build);
+    $display("held stream: %0d read, %0d expired (%0d checked against their deadline)", held_reads,
+             held_expired, expiries_checked);
+    check(mate_reads == 96, $sformatf("%0d of 96 queue-mate frames read", mate_reads));
+    check(mates_delayed > 0, "no queue-mate waited behind a held head");
+    check(held_expired > 0, "no held head reached its deadline");
+    check(held_reads > 0, "the held stream released nothing");
+    check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
+    finish_test(400_000);
+  endtask
+
   task run_test();
     case (test_name)
       "meter_leaky":        test_meter_programs("leaky");
@@ -822,6 +1046,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       "meter_hold_wrap":    test_meter_hold("wrap");
       "meter_hold_swap":    test_meter_hold("swap");
       "meter_dated_before": test_meter_dated_before();
+      "meter_hold_shared":  test_meter_hold_shared();
       default:              super.run_test();
     endcase
   endtask
