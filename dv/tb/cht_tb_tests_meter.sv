@@ -498,7 +498,9 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   // traced queue, from the model's meter in queue order. A head is checked
   // at its eligibility and at each next_key while that key is before its
   // deadline, and leaves with the first key that passes. A head whose key
-  // reaches its deadline first expires with that key.
+  // reaches its deadline first expires with that key. A key less than one
+  // look-ahead past the deadline is checked only when its routing comes
+  // before the deadline, so the tests keep every key out of that window.
   function void predict_hold_fates(int unsigned meter, longint reference);
     chandle          sandbox = meter_sandbox(meter);
     longint unsigned count                          [4];
@@ -516,11 +518,12 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       traced[n].predicted   = 1;
       traced[n].expect_read = 0;
       traced[n].holds       = 0;
-      while (!time_reached(
-          key, deadline
-      )) begin
-        longint wide = reference + longint'($signed(32'(key - 32'(reference))));
-        int unsigned verdict = cht_dpi_meter_check(
+      forever begin
+        longint      wide;
+        int unsigned verdict;
+        if (time_reached(key, deadline)) break;
+        wide = reference + longint'($signed(32'(key - 32'(reference))));
+        verdict = cht_dpi_meter_check(
             sandbox,
             wide,
             traced[n].length,
@@ -539,6 +542,12 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         key = next_key;
       end
       traced[n].expect_key = key;
+      check(traced[n].expect_read || time_reached(key, deadline + LOOKAHEAD_TICKS), $sformatf(
+            "held handle 0x%04h reaches key %0d within a look-ahead after its deadline %0d",
+            traced[n].handle,
+            key,
+            deadline
+            ));
     end
     cht_dpi_meter_destroy(sandbox);
   endfunction
@@ -933,6 +942,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned     mate_period = 1024;
     int unsigned     lead = 1000;
     longint unsigned start;
+    time_t           offset;
     longint          reference;
     int              worst_delay = 0;
     longint          least_margin = 64'sh7FFF_FFFF_FFFF_FFFF;
@@ -962,12 +972,21 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
             "queue-mates are in another latency class");
     trace_queue(egress, ingress, stream_latency_class(held_stream));
 
-    // Ten times the profile of 4 frames per 32 granules
-    start = cycle + 200;
+    // Ten times the profile of 4 frames per 32 granules. Each t5 is moved so
+    // that no granule start lies less than a look-ahead after its deadline.
+    start  = cycle + 200;
+    offset = vif.local_time - time_t'(cycle);
     for (int n = 0; n < 240; n++) begin
-      cht_tb_frame frame = shaped_frame(held_stream, ingress, egress, $urandom_range(80, 64));
-      frame.proc_lead = lead;
-      schedule_frame(start + longint'(n) * (32 << k) / (10 * profile), frame);
+      cht_tb_frame     frame = shaped_frame(held_stream, ingress, egress, $urandom_range(80, 64));
+      longint unsigned when = start + longint'(n) * (32 << k) / (10 * profile);
+      time_t           t5 = time_t'(when) + offset + lead;
+      while (((t5 + hold_limit) & ((1 << k) - 1)) == 0 ||
+             ((t5 + hold_limit) & ((1 << k) - 1)) > (1 << k) - LOOKAHEAD_TICKS)
+      t5++;
+      frame.fixed_times     = 1;
+      frame.fixed_proc_time = t5;
+      frame.fixed_rx_time   = t5 - 40;
+      schedule_frame(when, frame);
     end
     for (int n = 0; n < 48; n++)
       foreach (mates[m]) begin
