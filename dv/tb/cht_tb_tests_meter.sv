@@ -629,7 +629,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
             traced[position].handle
             ));
       head_update = (head_update + 2 > reached + 8 ? head_update + 2 : reached + 8) +
-          63 * longint'(traced[j].holds) + 8;
+          64 * longint'(traced[j].holds) + 9;
     end
     return head_update + 10 > cycle_reaching(
         traced[position].eligibility
