@@ -459,23 +459,20 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         "%0d releases of shaper queue %0d without a read request", traced_releases.size(), traced_sq
         ));
     foreach (traced_reads[i]) begin
-      check(int'(traced_reads[i]) > last, $sformatf(
-            "handle 0x%04h read after handle 0x%04h, which entered the queue later",
-            traced[traced_reads[i]].handle,
-            traced[last].handle
-            ));
+      if (int'(traced_reads[i]) <= last)
+        fail($sformatf(
+             "handle 0x%04h read after handle 0x%04h, which entered the queue later",
+             traced[traced_reads[i]].handle,
+             traced[last].handle
+             ));
+      tb_checks++;
       last = traced_reads[i];
     end
-    foreach (traced[i])
-    check(traced[i].read != (fates.exists(traced[i].handle) && fates[traced[i].handle] != 1),
-          $sformatf(
-          "handle 0x%04h read %0d, fate %0d",
-          traced[i].handle,
-          traced[i].read,
-          fates.exists(
-              traced[i].handle
-          ) ? fates[traced[i].handle] : 0
-          ));
+    foreach (traced[i]) begin
+      int unsigned fate = fates.exists(traced[i].handle) ? fates[traced[i].handle] : 0;
+      check(fate != 0 && traced[i].read == (fate == 1), $sformatf(
+            "handle 0x%04h read %0d, fate %0d", traced[i].handle, traced[i].read, fate));
+    end
   endfunction
 
   // ===========================================================================
@@ -612,6 +609,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   function longint queue_mate_bound(int unsigned position, output int unsigned held_ahead);
     int     first = 0;
     longint head_update;
+    longint own_key;
     for (int j = int'(position) - 1; j >= 0; j--)
     if (traced[j].read) begin
       first = j + 1;
@@ -631,11 +629,8 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       head_update = (head_update + 2 > reached + 8 ? head_update + 2 : reached + 8) +
           64 * longint'(traced[j].holds) + 9;
     end
-    return head_update + 10 > cycle_reaching(
-        traced[position].eligibility
-    ) + 1 ? head_update + 10 : cycle_reaching(
-        traced[position].eligibility
-    ) + 1;
+    own_key = cycle_reaching(traced[position].eligibility) + 1;
+    return head_update + 10 > own_key ? head_update + 10 : own_key;
   endfunction
 
   localparam int unsigned LOOKAHEAD_TICKS = 64;

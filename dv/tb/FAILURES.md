@@ -36,6 +36,19 @@ The following table describes the case.
 | Specification | Regulators and dampers, section 6.4 |
 | Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
 
+### 1.3 Held head checked at a key past its deadline
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_meter_hold_shared_large (seed 710), in its first form, which drew t5 freely |
+| Stimulus      | Stream 3 with a frame-mode hold meter (granule 256 ticks, one window of 32 granules, threshold 4 frames, hold limit 1,500 ticks) at ten times its profile, sharing its shaper queue with streams 7 and 11. Handle 0x002e has eligibility 32,008 and deadline 33,508. Its check at 32,008 is dated before G = 130 and held with next_key 33,536 |
+| Expected      | Section 5.5 states that which frames pass and which expire depends only on the order of the checks of the meter. The key 33,536 has reached the deadline, so the test predicted head expiry |
+| Seen          | The head was checked at key 33,536, passed and was released with that key, 28 ticks after its deadline. Section 9.4 allows this, because local time had not reached the deadline when the head was routed. The model and the RTL agree |
+| Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.4 |
+| Decision      | Open, specification. A key from the deadline to 64 ticks after it is checked or not depending on the cycle of its routing, so the statement of section 5.5 holds only for keys outside that window. The test now moves each t5 so that no granule start falls in the window, and the case is not covered by any top-level test. |
+
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
