@@ -344,6 +344,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned   handle;
     int unsigned   stream;
     time_t         t5;
+    time_t         accepted;
     int unsigned   length;
     time_t         eligibility;
     bit            read;
@@ -417,6 +418,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       item.handle                   = vif.desc.handle;
       item.stream                   = vif.desc.stream;
       item.t5                       = vif.desc.proc_time;
+      item.accepted                 = vif.local_time;
       item.length                   = vif.desc.length;
       traced_index[vif.desc.handle] = traced.size();
       traced.push_back(item);
@@ -829,7 +831,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     int unsigned     stream = 3;
     int unsigned     ingress = 1;
     int unsigned     egress = 2;
-    int unsigned     k = 6;
+    int unsigned     k = 7;
     int unsigned     window = 32;
     int unsigned     limit = 3;
     time_t           first = 62 << k;
@@ -844,11 +846,13 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     stream_meter[stream]       = meter;
     programs[meter]            = program_leaky(1, k, 5, limit);
     programs[meter].hold       = 1;
-    programs[meter].hold_limit = 6000;
+    programs[meter].hold_limit = 12000;
     commit_meters();
 
-    // The time load restarts the meter before its first check
-    load_time(first - 1200);
+    // The time load restarts the meter before its first check. Intake stays
+    // closed while the regulator stage refills its times, one stream per
+    // cycle, so the keys lie that much further ahead.
+    load_time(first - 1200 - cfg.streams);
     trace_queue(egress, ingress, stream_latency_class(stream));
     for (int n = 0; n < 7; n++) begin
       cht_tb_frame frame = shaped_frame(stream, ingress, egress, 64 + 16 * n);
@@ -863,6 +867,8 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     check_trace_order();
     check(traced.size() == 7 && traced_reads.size() == 7, $sformatf(
           "%0d of 7 frames entered the queue, %0d read", traced.size(), traced_reads.size()));
+    check(time_before(traced[6].accepted, first - LOOKAHEAD_TICKS), $sformatf(
+          "F7 accepted at %0d, when F1 could already be picked", traced[6].accepted));
 
     // Release keys against the model's meter
     reference = longint'(vif.local_time) + (64'd1 << 32);
