@@ -119,16 +119,23 @@ module tb_cht_tm;
   end
 
   // Probes of top-level nets named in cht_tm
-  assign tbi.init_done     = u_dut.init_done;
-  assign tbi.release_valid = u_dut.release_valid;
-  assign tbi.release_ready = u_dut.release_ready;
-  assign tbi.release_entry = u_dut.release_entry;
-  assign tbi.dequeue_valid = u_dut.dequeue_valid;
-  assign tbi.dequeue_ready = u_dut.dequeue_ready;
-  assign tbi.dequeue       = u_dut.dequeue;
-  assign tbi.tq_nonempty   = (MAX_PORTS * NUM_TC)'(u_dut.tq_nonempty);
-  assign tbi.enq_valid     = u_dut.filter_enq_valid;
-  assign tbi.enq_ready     = u_dut.filter_enq_ready;
+  assign tbi.init_done       = u_dut.init_done;
+  assign tbi.release_valid   = u_dut.release_valid;
+  assign tbi.release_ready   = u_dut.release_ready;
+  assign tbi.release_entry   = u_dut.release_entry;
+  assign tbi.dequeue_valid   = u_dut.dequeue_valid;
+  assign tbi.dequeue_ready   = u_dut.dequeue_ready;
+  assign tbi.dequeue         = u_dut.dequeue;
+  assign tbi.tq_nonempty     = (MAX_PORTS * NUM_TC)'(u_dut.tq_nonempty);
+  assign tbi.enq_valid       = u_dut.filter_enq_valid;
+  assign tbi.enq_ready       = u_dut.filter_enq_ready;
+
+  // Head checks between the calendar and the meter engine
+  assign tbi.check_req_valid = u_dut.check_req_valid;
+  assign tbi.check_req_ready = u_dut.check_req_ready;
+  assign tbi.check_req       = u_dut.check_req;
+  assign tbi.check_rsp_valid = u_dut.check_rsp_valid;
+  assign tbi.check_rsp       = u_dut.check_rsp;
 
   // ===========================================================================
   // Frame library
@@ -176,7 +183,7 @@ module tb_cht_tm;
   // Test
   // ===========================================================================
 
-  cht_tb_tests_meter env;
+  cht_tb_tests_hold env;
 
   always @(posedge tbi.clk) if (env != null) env.on_clock();
 
