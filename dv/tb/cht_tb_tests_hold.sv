@@ -38,6 +38,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
 
   int unsigned hold_ingress;
   int unsigned hold_streams;
+  bit          programs_with_streams;
 
   function int unsigned hold_stream(int unsigned egress, int unsigned ingress);
     return HOLD_FIRST + egress * hold_ingress + ingress;
@@ -47,8 +48,9 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
     stream_cfg.delete();
     programs.delete();
     stream_meter.delete();
-    hold_ingress = 3 * P / 4;
-    hold_streams = P * hold_ingress;
+    hold_ingress          = 3 * P / 4;
+    hold_streams          = P * hold_ingress;
+    programs_with_streams = 1;
 
     for (int s = 0; s < CONFORMING_STREAMS; s++) begin
       stream_cfg[s] = stream_plain(1, s % 3);
@@ -81,7 +83,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
   // all zero are left out, because initialization clears both banks.
   virtual task commit_tables();
     super.commit_tables();
-    if (programs.size() == 0) return;
+    if (!programs_with_streams) return;
     apb_write("TBL_SELECT", 0, 32'(TBL_METER_CFG));
     foreach (programs[meter]) begin
       for (int part = 0; part < 3; part++) begin
@@ -139,6 +141,8 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
     int              late = int'(vif.local_time - entry.head.key);
     longint unsigned eligible = cycle - longint'(late);
 
+    // A held frame keeps its eligibility as first key however long it waited
+    // behind earlier heads, so its key age is reported and never judged
     if (hold_queue(sq)) begin
       held_releases++;
       if (late > held_late_worst) held_late_worst = late;
@@ -395,7 +399,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
       end
     end
     $display(
-        "MEASURED head checks: %0d accepted, %0d answered, %0d hold re-checks (block %0d, model %0d), worst wait %0d cycles (limit %0d), check_req_ready low for %0d cycles at most (limit %0d), %0d held releases (worst %0d cycles after the key), %0d head expiries [make test, %s]",
+        "MEASURED head checks: %0d accepted, %0d answered, %0d hold re-checks (block %0d, model %0d), worst wait %0d cycles (limit %0d), check_req_ready low for %0d cycles at most (limit %0d), %0d held releases (release key up to %0d cycles old), %0d head expiries [make test, %s]",
         checks_accepted, checks_answered, rechecks_seen, rechecks_block, rechecks_model,
         check_wait_worst, CHECK_WAIT_BOUND, ready_low_worst, CHECK_READY_LOW_BOUND, held_releases,
         held_late_worst, reason_count[DROP_HEAD_EXPIRY], name);
