@@ -413,13 +413,6 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
           "a conforming release left %0d cycles after its key at line rate", release_late_worst));
     check(enqueue_cycles <= 2.0, $sformatf("%.3f cycles per enqueue in the burst", enqueue_cycles));
     check(release_cycles <= 2.0, $sformatf("%.3f cycles per release in the burst", release_cycles));
-    check(conforming_entries >= 100, $sformatf("only %0d entry samples", conforming_entries));
-    check(conforming_entry_late == 0, $sformatf(
-          "%0d conforming entries later than %0d cycles, worst %0d",
-          conforming_entry_late,
-          ENTRY_BOUND,
-          conforming_entry_worst
-          ));
 
     // Head checks
     check(held_peak >= hold_streams / 2, $sformatf(
@@ -447,6 +440,15 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
           "hold re-checks not compared with the model: %0d heads expired",
           reason_count[DROP_HEAD_EXPIRY]
       );
+
+    // Entry into empty transmission queues
+    check(conforming_entries >= 100, $sformatf("only %0d entry samples", conforming_entries));
+    check(conforming_entry_late == 0, $sformatf(
+          "%0d conforming entries later than %0d cycles, worst %0d",
+          conforming_entry_late,
+          ENTRY_BOUND,
+          conforming_entry_worst
+          ));
   endtask
 
   task run_test();

@@ -45,7 +45,7 @@ The following table describes the case.
 | Tests         | top_hold_release_rate_large |
 | Stimulus      | Large build, seed 613. 192 hold-mode meters (frame mode, granules of 256 ticks, one frame per 32 granules, hold limit 262,144 ticks), one per stream, and each stream alone in its shaper queue (latency class 3, ingress ports 0 to 11), offered twice its profile. Beside them every port runs at 64-byte line rate (16,000 descriptors in 32,254 cycles), and the other frames are shaped frames of latency classes 0 to 2 keyed 256 ticks after arrival (four streams with drop-mode meters that never drop), unshaped and best-effort frames. Then 2,000 back-to-back shaped descriptors keyed to one time |
 | Expected      | A frame enters an empty transmission queue within 6 cycles after its eligibility time (requirements) |
-| Seen          | With 129 held heads on average and 181 at most, 271 of 11,439 entries of conforming frames into an empty transmission queue came later than 6 cycles, the worst 41 cycles, and the latest conforming release left 41 cycles after its key. The release rate keeps up (0.360 per cycle against 0.360 offered, 1.986 cycles per release in the burst), intake kept up (lag 0, 2.000 cycles per enqueue in the burst), every head check was answered within 22 cycles, and the hold re-checks seen at the port, counted by the block and predicted by the model agree (39,512). The same run with the hold streams left out (diagnostic run before the calendar change below) gave 12,339 entries, the worst 1 cycle |
+| Seen          | With 129 held heads on average and 181 at most, 271 of 11,439 entries of conforming frames into an empty transmission queue came later than 6 cycles, the worst 41 cycles, and the latest conforming release left 41 cycles after its key. The release rate keeps up (0.360 per cycle against 0.360 offered, 1.986 cycles per release in the burst), intake kept up (lag 0, 2.000 cycles per enqueue in the burst), every head check was answered within 22 cycles, and the hold re-checks seen at the port, counted by the block and predicted by the model agree (39,512). Every other check of the test passes, and the scoreboard reported no mismatch during the run, but its end-of-test check does not run because the entry check stops the test. The same run with the hold streams left out (diagnostic run before the calendar change below) gave 12,339 entries, the worst 1 cycle |
 | Specification | Overview, section 1.8, and eligibility calendar, sections 9.4 and 9.7 |
 | Decision      | Open, calendar. Held heads now take at most the even picks, so the rate holds, but section 9.7 bounds the pops before a key only while no head with check = 1 is in the calendar, and the requirement is missed beside held heads. top_hold_release_rate_small (48 hold streams) meets it, worst 1 cycle. |
 
