@@ -36,23 +36,6 @@ The following table describes the case.
 | Specification | Regulators and dampers, section 6.4 |
 | Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
 
-### 1.3 Late entry into an empty transmission queue beside many held heads
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_hold_release_rate_large |
-| Stimulus      | Large build, seed 613. 192 hold-mode meters (frame mode, granules of 256 ticks, one frame per 32 granules, hold limit 262,144 ticks), one per stream, and each stream alone in its shaper queue (latency class 3, ingress ports 0 to 11), offered twice its profile. Beside them every port runs at 64-byte line rate (16,000 descriptors in 32,254 cycles), and the other frames are shaped frames of latency classes 0 to 2 keyed 256 ticks after arrival (four streams with drop-mode meters that never drop), unshaped and best-effort frames. Then 2,000 back-to-back shaped descriptors keyed to one time |
-| Expected      | A frame enters an empty transmission queue within 6 cycles after its eligibility time (requirements) |
-| Seen          | With 129 held heads on average and 181 at most, 271 of 11,439 entries of conforming frames into an empty transmission queue came later than 6 cycles, the worst 41 cycles, and the latest conforming release left 41 cycles after its key. The release rate keeps up (0.360 per cycle against 0.360 offered, 1.986 cycles per release in the burst), intake kept up (lag 0, 2.000 cycles per enqueue in the burst), every head check was answered within 22 cycles, and the hold re-checks seen at the port, counted by the block and predicted by the model agree (39,512). Every other check of the test passes, and the scoreboard reported no mismatch during the run, but its end-of-test check does not run because the entry check stops the test. The same run with the hold streams left out (diagnostic run before the calendar change below) gave 12,339 entries, the worst 1 cycle |
-| Specification | Overview, section 1.8, and eligibility calendar, sections 9.4 and 9.7 |
-| Decision      | Open, calendar. Held heads now take at most the even picks, so the rate holds, but section 9.7 bounds the pops before a key only while no head with check = 1 is in the calendar, and the requirement is missed beside held heads. top_hold_release_rate_small (48 hold streams) meets it, worst 1 cycle. |
-
-Before the calendar picked held heads only in even cycles and while its check FIFO had room, the same large-build run left conforming releases up to 3,772 cycles behind their keys (0.356 per cycle against 0.360 offered), with 2,972 of 4,289 entries later than 6 cycles (worst 630) and 3.164 cycles per release in the burst. The small build then stopped on the meter assertion of case 2.6, and a diagnostic run with that assertion switched off measured 2.120 cycles per release in the burst beside 34 held heads, against 1.944 with the hold streams left out.
-
-The test keeps expect `known` until the case is closed.
-
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
@@ -119,14 +102,27 @@ The following table describes the case.
 | Specification | Profile meter engine, section 5.5, and eligibility calendar, sections 9.4 and 9.6 |
 | Decision      | Closed, specification and RTL. Section 9.4 expired a held head as soon as local time passed its deadline. Once the queue was backlogged, every head reached the front close to its deadline with an old key, got one check that was dated before G and held, and expired, so G never advanced and no head of the stream passed again. Section 9.4 now discards a held head only when both local time and its key have reached its deadline, and a hold answer whose next key is inside the look-ahead sets due at once (section 9.6). The six tests pass and their rows are `pass`. |
 
-### 2.6 Meter assertion on open head checks
+### 2.6 Releases and entries late beside many held heads
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_hold_release_rate_large, top_hold_release_rate_small |
+| Stimulus      | Large build, seed 613. 192 hold-mode meters (frame mode, granules of 256 ticks, one frame per 32 granules, hold limit 262,144 ticks), one per stream, and each stream alone in its shaper queue (latency class 3, ingress ports 0 to 11), offered twice its profile. Beside them every port runs at 64-byte line rate (16,000 descriptors in 32,254 cycles), and the other frames are shaped frames of latency classes 0 to 2 keyed 256 ticks after arrival (four streams with drop-mode meters that never drop), unshaped and best-effort frames. Then 2,000 back-to-back shaped descriptors keyed to one time |
+| Expected      | One release every two cycles, and entry into an empty transmission queue within 6 cycles after the eligibility time (requirements) |
+| Seen          | Before the calendar changes below, conforming releases fell up to 3,772 cycles behind their keys (0.356 per cycle against 0.360 offered), 2,972 of 4,289 entries into an empty transmission queue came later than 6 cycles (worst 630), and the burst left at 3.164 cycles per release, with 127 held heads on average and 182 at most. With held heads picked only in even cycles and while the check FIFO had room, the rate held (0.360 per cycle, 1.986 cycles per release in the burst), but 271 of 11,439 entries came later than 6 cycles (worst 41). A diagnostic run of the first calendar with the hold streams left out gave 12,339 entries, the worst 1 cycle, and 1.974 cycles per release in the burst. In the small build (seed 614, 48 hold streams) the first calendar gave 2.120 cycles per release in the burst beside 34 held heads, against 1.944 without them, measured with the meter assertion of case 2.7 switched off |
+| Specification | Overview, section 1.8, and eligibility calendar, sections 9.4 and 9.7 |
+| Decision      | Closed, specification and RTL. Held heads are picked only in even cycles and while the check FIFO has room, the pop buffer holds six entries, and section 9.7 now presents a pop in at least one of every two cycles with held heads in the calendar. The large build then measures 0.360 releases per cycle against 0.360 offered, every conforming release and every one of 11,425 entries at most 1 cycle after its key, and 1.973 cycles per release in the burst beside 168 held heads. Both tests pass and their rows are `pass`. |
+
+### 2.7 Meter assertion on open head checks
 
 The following table describes the case.
 
 | Item          | Value |
 |---------------|-------|
 | Tests         | top_hold_release_rate_small |
-| Stimulus      | Small build, seed 614, the traffic of case 1.3 with 48 hold streams. The held heads are re-checked at the same granule starts, so about 41 head checks with one key are accepted at up to one per cycle from about 40 cycles before that key |
+| Stimulus      | Small build, seed 614, the traffic of case 2.6 with 48 hold streams. The held heads are re-checked at the same granule starts, so about 41 head checks with one key are accepted at up to one per cycle from about 40 cycles before that key |
 | Expected      | Every accepted head check is answered exactly once within 56 cycles (section 5.9), and no assertion of the block fails under traffic that keeps the rules of sections 5.13 and 9.9. Sections 5.9 and 5.10 allow two waiting checks per lane and, with one issue cycle in two per lane and 9 cycles from issue to answer, up to 5 issued checks per lane, so more than 10 checks can be open at once |
 | Seen          | At 135,056,513 ps (testbench cycle 64,838, key 64,768, local time 64,752) the assertion a_open_checks_bounded of cht_meter fails and the simulation stops. In that cycle the head-check port had 11 checks accepted and not answered, one of which was answered in the same cycle. Ten checks were open after 82 earlier acceptances without a failure. Every answer until then came 10 to 14 cycles after acceptance, and the scoreboard reported no mismatch. The large build with 192 hold streams (seed 613) did not hit the assertion |
 | Specification | Profile meter engine, sections 5.9 and 5.10 |
