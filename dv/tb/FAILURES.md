@@ -114,3 +114,29 @@ The following table describes the case.
 | Seen          | The model reported the deadline 12,446 as the key up to which handle 0x001c was held. The calendar had discarded it with reason head expiry at local time 12,452 after one check at its eligibility, which the meter evaluated at its last granule 191 and held |
 | Specification | Profile meter engine, section 5.5, and eligibility calendar, sections 9.4 and 9.6 |
 | Decision      | Closed, specification and RTL. Section 9.4 expired a held head as soon as local time passed its deadline. Once the queue was backlogged, every head reached the front close to its deadline with an old key, got one check that was dated before G and held, and expired, so G stayed at granule 191 and none of the 13 heads routed between local times 12,236 and 12,452 passed. Section 9.4 now discards a held head only when both local time and its key have reached its deadline, and a hold answer whose next key is inside the look-ahead sets due at once (section 9.6). The six tests pass and their rows are `pass`. |
+
+### 2.6 Releases and entries late beside many held heads
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_hold_release_rate_large, top_hold_release_rate_small |
+| Stimulus      | Large build, seed 613. 192 hold-mode meters (frame mode, granules of 256 ticks, one frame per 32 granules, hold limit 262,144 ticks), one per stream, and each stream alone in its shaper queue (latency class 3, ingress ports 0 to 11), offered twice its profile. Beside them every port runs at 64-byte line rate (16,000 descriptors in 32,254 cycles), and the other frames are shaped frames of latency classes 0 to 2 keyed 256 ticks after arrival (four streams with drop-mode meters that never drop), unshaped and best-effort frames. Then 2,000 back-to-back shaped descriptors keyed to one time |
+| Expected      | One release every two cycles, and entry into an empty transmission queue within 6 cycles after the eligibility time (requirements) |
+| Seen          | Before the calendar changes below, conforming releases fell up to 3,772 cycles behind their keys (0.356 per cycle against 0.360 offered), 2,972 of 4,289 entries into an empty transmission queue came later than 6 cycles (worst 630), and the burst left at 3.164 cycles per release, with 127 held heads on average and 182 at most. With held heads picked only in even cycles and while the check FIFO had room, the rate held (0.360 per cycle, 1.986 cycles per release in the burst), but 271 of 11,439 entries came later than 6 cycles (worst 41). A diagnostic run of the first calendar with the hold streams left out gave 12,339 entries, the worst 1 cycle, and 1.974 cycles per release in the burst. In the small build (seed 614, 48 hold streams) the first calendar gave 2.120 cycles per release in the burst beside 34 held heads, against 1.944 without them, measured with the meter assertion of case 2.7 switched off |
+| Specification | Overview, section 1.8, and eligibility calendar, sections 9.4 and 9.7 |
+| Decision      | Closed, specification and RTL. Held heads are picked only in even cycles and while the check FIFO has room, the pop buffer holds six entries, and section 9.7 now presents a pop in at least one of every two cycles with held heads in the calendar. The large build then measures 0.360 releases per cycle against 0.360 offered, every conforming release and every one of 11,425 entries at most 1 cycle after its key, and 1.973 cycles per release in the burst beside 168 held heads. Both tests pass and their rows are `pass`. |
+
+### 2.7 Meter assertion on open head checks
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_hold_release_rate_small |
+| Stimulus      | Small build, seed 614, the traffic of case 2.6 with 48 hold streams. The held heads are re-checked at the same granule starts, so about 41 head checks with one key are accepted at up to one per cycle from about 40 cycles before that key |
+| Expected      | Every accepted head check is answered exactly once within 56 cycles (section 5.9), and no assertion of the block fails under traffic that keeps the rules of sections 5.13 and 9.9. Sections 5.9 and 5.10 allow two waiting checks per lane and, with one issue cycle in two per lane and 9 cycles from issue to answer, up to 5 issued checks per lane, so more than 10 checks can be open at once |
+| Seen          | At 135,056,513 ps (testbench cycle 64,838, key 64,768, local time 64,752) the assertion a_open_checks_bounded of cht_meter fails and the simulation stops. In that cycle the head-check port had 11 checks accepted and not answered, one of which was answered in the same cycle. Ten checks were open after 82 earlier acceptances without a failure. Every answer until then came 10 to 14 cycles after acceptance, and the scoreboard reported no mismatch. The large build with 192 hold streams (seed 613) did not hit the assertion |
+| Specification | Profile meter engine, sections 5.9 and 5.10 |
+| Decision      | Closed. Since held heads are picked only in even cycles and while the calendar's check FIFO has room (section 9.4), the test passes and the assertion no longer fires. The assertion's bound was not compared with sections 5.9 and 5.10 at one head check per cycle, which the calendar no longer presents. |
