@@ -448,8 +448,10 @@ class cht_tb_env;
     // and the read request
     delay = {bytes[TAG_OFFSET+4], bytes[TAG_OFFSET+5], bytes[TAG_OFFSET+6], bytes[TAG_OFFSET+7]};
     if (shaped) begin
-      span_low  = frame.t2 - frame.eligibility;
-      span_high = span_low;
+      frame.tag_seen = delay != 32'hFFFF_FFFF;
+      frame.tag_t1   = frame.t2 - delay;
+      span_low       = frame.t2 - frame.eligibility;
+      span_high      = span_low;
     end else begin
       span_low  = frame.t2 - frame.read_time;
       span_high = frame.t2 - frame.accept_time;

@@ -57,6 +57,8 @@ class cht_tb_frame;
   int unsigned        reason;
   int unsigned        t2;
   int unsigned        eligibility;
+  bit                 tag_seen;
+  int unsigned        tag_t1;
 
   // Forwarded between chained instances: arrival times set by the link
   // model, the frame as the MAC took it, and the talker's send time

@@ -438,6 +438,417 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     finish_test(400_000);
   endtask
 
+  // ===========================================================================
+  // Swaps of rates, deltas and meter thresholds under traffic
+  // ===========================================================================
+  // Each round writes new regulator rates and bursts, damper deltas and link
+  // delays, meter thresholds and buffer thresholds into the shadow bank and
+  // swaps while frames wait in regulated and damped shaper queues. A disabled
+  // descriptor held at the filter by a stalled discard port keeps a few
+  // descriptors of the old bank inside the pipeline across the swap. Every
+  // eligibility the model predicted before the swap, for those descriptors
+  // and for every frame then waiting, must come back in the frame's tag.
+
+  localparam int SWAP_ROUNDS = 4;
+  localparam int SWAP_BLOCKERS = 16;
+  localparam int SWAP_STABLE_CYCLES = 400;
+  localparam int SWAP_CLEAR_CYCLES = 200_000;
+  localparam int SWAP_RELEASE_CYCLES = 2_000;
+  localparam int SWAP_METERED_UNSHAPED = 4;  // streams 16 to 19, drop programs
+  localparam int unsigned SWAP_POISON = 32'h0BAD_0000;
+
+  regulator_cfg_t  round_regulator[SWAP_ROUNDS+1][SHAPED_STREAMS];
+  int unsigned     round_damper   [SWAP_ROUNDS+1][DAMPER_LINK_BASE+MAX_PORTS];
+  longint unsigned round_threshold[SWAP_ROUNDS+1];
+  int unsigned     round_class_min[SWAP_ROUNDS+1];
+  int unsigned     round_alpha    [SWAP_ROUNDS+1];
+
+  typedef struct {
+    cht_tb_frame frame;
+    int unsigned predicted;
+    int unsigned round;
+    bit          in_filter;
+  } kept_t;
+
+  kept_t kept[$];
+
+  function int unsigned rate_regulator(int unsigned stream);
+    return (stream * 37) % cfg.streams;
+  endfunction
+
+  function bit rate_metered(int unsigned stream);
+    return stream < SHAPED_STREAMS ? stream % 4 == 1 :
+        stream < SHAPED_STREAMS + SWAP_METERED_UNSHAPED;
+  endfunction
+
+  // Shaped streams only mark, so no meter drop reaches the regulator
+  function program_t rate_program(int unsigned round, bit drop);
+    program_t entry = program_base(0, 8);
+    longint unsigned threshold = drop ? round_threshold[round] / 2 : round_threshold[round];
+    entry.window[0] = sliding(0, 32, threshold);
+    entry.window[1] = sliding(0, 8, threshold / 2);
+    for (int x = 1; x < 16; x++) entry.admit[x] = drop && x[0] ? 2'd2 : 2'd1;
+    return entry;
+  endfunction
+
+  function void rate_config(int unsigned round);
+    int unsigned rates_large[5] = '{32'h4000, 32'h8000, RATE_ONE, 32'h2_0000, 32'h4_0000};
+    int unsigned rates_small[5] = '{32'h8000, RATE_ONE, 32'h2_0000, 32'h4_0000, 32'h8_0000};
+    for (int s = 0; s < SHAPED_STREAMS; s++)
+      round_regulator[round][s] = '{
+          P == 16 ? rates_large[(s+round)%5] : rates_small[(s+round)%5],
+          $urandom_range(8000, 1600),
+          $urandom_range(400_000, 50_000)
+      };
+    for (int p = 0; p < P; p++) begin
+      for (int l = 0; l < 4; l++) round_damper[round][4*p+l] = $urandom_range(30_000, 2_000);
+      round_damper[round][DAMPER_LINK_BASE+p] = $urandom_range(100);
+    end
+    round_threshold[round] = (P == 16 ? 1500 : 500) * (1 + (round * 3) % 4);
+    round_class_min[round] = round % 2 ? 2 : 8;
+    round_alpha[round]     = round % 2 ? 32'hEEEE_EEEE : 32'h1111_1111 * (round / 2);
+  endfunction
+
+  task write_rate_bank(int unsigned round);
+    for (int c = 0; c < NUM_TC; c++) apb_write("CLASS_MIN", c, round_class_min[round]);
+    apb_write("ALPHA", 0, round_alpha[round]);
+    regulator_cfg.delete();
+    damper_cfg.delete();
+    for (int s = 0; s < SHAPED_STREAMS; s++)
+      regulator_cfg[rate_regulator(s)] = round_regulator[round][s];
+    for (int p = 0; p < P; p++) begin
+      for (int l = 0; l < 4; l++) set_delta(p, l, round_damper[round][4*p+l]);
+      set_link_delay(p, round_damper[round][DAMPER_LINK_BASE+p]);
+    end
+    commit_tables();
+    foreach (stream_cfg[s])
+    if (stream_cfg[s].meter_valid)
+      for (int part = 0; part < 3; part++)
+        write_entry(TBL_METER_CFG, 4 * s + part, pack_program(
+                    rate_program(round, s >= SHAPED_STREAMS), part));
+  endtask
+
+  // The old bank must still hold the previous round after refused rewrites
+  task check_old_bank(int unsigned round, int unsigned pick);
+    int unsigned    data[4];
+    logic   [127:0] entry;
+    int unsigned    stream = (4 * pick + 1) % SHAPED_STREAMS;
+    int unsigned    port = pick % P;
+    int unsigned    latency_class = pick % 4;
+    table_read(TBL_REGULATOR, rate_regulator(stream), data);
+    check(
+        data[0] == round_regulator[round][stream].rate &&
+          data[1] == round_regulator[round][stream].burst &&
+          data[2] == round_regulator[round][stream].residence && data[3] == 0,
+        $sformatf(
+        "old bank regulator %0d reads %0h %0h %0h %0h, round %0d wrote %0h %0h %0h",
+        rate_regulator(stream),
+        data[0],
+        data[1],
+        data[2],
+        data[3],
+        round,
+        round_regulator[round][stream].rate,
+        round_regulator[round][stream].burst,
+        round_regulator[round][stream].residence
+        ));
+    table_read(TBL_DAMPER, 4 * port + latency_class, data);
+    check(data[0] == round_damper[round][4*port+latency_class], $sformatf(
+          "old bank delta of port %0d class %0d reads %0d, round %0d wrote %0d",
+          port,
+          latency_class,
+          data[0],
+          round,
+          round_damper[round][4*port+latency_class]
+          ));
+    table_read(TBL_DAMPER, DAMPER_LINK_BASE + port, data);
+    check(data[0] == round_damper[round][DAMPER_LINK_BASE+port], $sformatf(
+          "old bank link delay of port %0d reads %0d, round %0d wrote %0d",
+          port,
+          data[0],
+          round,
+          round_damper[round][DAMPER_LINK_BASE+port]
+          ));
+    read_entry(TBL_METER_CFG, 4 * stream + 1, entry);
+    check(entry == pack_program(rate_program(round, 0), 1), $sformatf(
+          "old bank meter %0d windows read %h, round %0d wrote %h",
+          stream,
+          entry,
+          round,
+          pack_program(rate_program(round, 0), 1)
+          ));
+    apb_read("CLASS_MIN", 0, data[0]);
+    apb_read("ALPHA", 0, data[1]);
+    check(data[0] == round_class_min[round] && data[1] == round_alpha[round], $sformatf(
+          "old bank CLASS_MIN[0] %0d ALPHA 0x%08h, round %0d wrote %0d 0x%08h",
+          data[0],
+          data[1],
+          round,
+          round_class_min[round],
+          round_alpha[round]
+          ));
+  endtask
+
+  // Every access to the old bank is refused while the swap is pending
+  task refuse_old_bank();
+    int unsigned write_command = cht_tb_const("TBL_COMMAND_WRITE");
+    int unsigned read_command = cht_tb_const("TBL_COMMAND_READ");
+    apb_write("TBL_SELECT", 0, 32'(TBL_REGULATOR));
+    apb_write("TBL_INDEX", 0, rate_regulator(1));
+    for (int word = 0; word < 4; word++) apb_write("TBL_DATA", word, SWAP_POISON + word);
+    apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), write_command,
+                "regulator table write while the swap is pending");
+    apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), read_command,
+                "regulator table read while the swap is pending");
+    apb_write("TBL_SELECT", 0, 32'(TBL_DAMPER));
+    for (int port = 0; port < 2; port++) begin
+      apb_write("TBL_INDEX", 0, port == 0 ? 0 : DAMPER_LINK_BASE);
+      apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), write_command,
+                  "damper table write while the swap is pending");
+    end
+    apb_write("TBL_SELECT", 0, 32'(TBL_METER_CFG));
+    apb_write("TBL_INDEX", 0, 4 * 1 + 1);
+    apb_refused(1, cht_tb_reg("TBL_COMMAND", 0), write_command,
+                "meter configuration write while the swap is pending");
+    apb_refused(1, cht_tb_reg("CLASS_MIN", 0), 1, "CLASS_MIN write while the swap is pending");
+    apb_refused(1, cht_tb_reg("ALPHA", 0), 32'h7777_7777, "ALPHA write while the swap is pending");
+    apb_refused(0, cht_tb_reg("PORT_MIN", 0), 0, "PORT_MIN read while the swap is pending");
+    apb_refused(1, cht_tb_reg("COMMAND", 0), cht_tb_const("COMMAND_SWAP"),
+                "second swap while the swap is pending");
+
+    for (int word = 0; word < 4; word++) apb_write("TBL_DATA", word, 0);
+
+    // A table without banks is still served
+    apb_write("TBL_SELECT", 0, 32'(TBL_REG_STATE));
+    apb_write("TBL_INDEX", 0, 0);
+    apb_write("TBL_COMMAND", 0, read_command);
+  endtask
+
+  function void queue_rate_traffic(int unsigned count, int unsigned mean_gap);
+    for (int i = 0; i < count; i++) begin
+      int unsigned pick = $urandom_range(99);
+      route_e      route = pick < 70 ? ROUTE_SHAPED : pick < 85 ? ROUTE_UNSHAPED : ROUTE_BEST_EFFORT;
+      frame_spec_t spec = spec_route(route, $urandom_range(P - 1), $urandom_range(P - 1));
+      cht_tb_frame frame;
+      if (route == ROUTE_UNSHAPED) spec.stream = SHAPED_STREAMS + $urandom_range(UNSHAPED_STREAMS / 2);
+      spec.gap = $urandom_range(2 * mean_gap);
+      if (route == ROUTE_SHAPED) spec.proc_lead = $urandom_range(200);
+      frame = make_frame(spec);
+      made.push_back(frame);
+      queue_frame(frame);
+    end
+  endfunction
+
+  // Disabled descriptors, one before every two shaped ones, fill the discard
+  // path while discards are stalled. Once it is full the filter takes no
+  // lookup, so the last two descriptors taken wait in its intake buffer and
+  // read every banked table after the swap.
+  task hold_pipeline(output cht_tb_frame held[$], output cht_tb_frame stuck[$]);
+    longint unsigned accepted_before;
+    frame_spec_t     spec;
+    cht_tb_frame     inserted        [$];
+    cht_tb_frame     last            [2];
+    driver_enable = 0;
+    while (presenting != null) @(posedge vif.clk);
+    pbuf.discard_stall_percent = 100;
+    for (int i = 0; i < 3 * SWAP_BLOCKERS; i++) begin
+      cht_tb_frame frame;
+      if (i % 3 == 0) begin
+        spec               = spec_route(ROUTE_BEST_EFFORT, 0, 0);
+        spec.stream_valid  = 1;
+        spec.stream        = STREAM_DISABLED;
+        spec.expect_reason = DROP_STREAM;
+        spec.length_max    = 256;
+        frame              = make_frame(spec);
+      end else begin
+        spec           = spec_route(ROUTE_SHAPED, $urandom_range(P - 1), $urandom_range(P - 1));
+        spec.stream    = (5 * i) % SHAPED_STREAMS;
+        spec.proc_lead = $urandom_range(200);
+        frame          = make_frame(spec);
+        made.push_back(frame);
+        held.push_back(frame);
+      end
+      inserted.push_back(frame);
+    end
+    for (int i = inserted.size() - 1; i >= 0; i--) send_queue.push_front(inserted[i]);
+    driver_enable = 1;
+    do begin
+      accepted_before = accepted_count;
+      wait_cycles(SWAP_STABLE_CYCLES);
+    end while (accepted_count != accepted_before);
+
+    // The inserted descriptors are taken in order
+    foreach (inserted[i]) begin
+      if (inserted[i].state == FRAME_QUEUED) break;
+      last[0] = last[1];
+      last[1] = inserted[i];
+    end
+    foreach (last[i])
+    if (last[i] != null && is_held(last[i], held)) stuck.push_back(last[i]);
+  endtask
+
+  function bit is_held(cht_tb_frame frame, const ref cht_tb_frame held[$]);
+    foreach (held[i]) if (held[i] == frame) return 1;
+    return 0;
+  endfunction
+
+  // Eligibility of every shaped frame past intake that is due later than the
+  // swap can take effect, as the model predicts it under the old bank
+  function int unsigned note_waiting(int unsigned round, const ref cht_tb_frame stuck[$]);
+    int unsigned count = 0;
+    foreach (live[handle]) begin
+      cht_tb_frame frame = live[handle];
+      int unsigned predicted;
+      if (frame.state != FRAME_ACCEPTED || !frame.route_known || !frame.route_shaped) continue;
+      predicted = sb.eligibility(handle);
+      if ($signed(predicted - vif.local_time) <= 64 && !is_held(frame, stuck)) continue;
+      kept.push_back('{frame, predicted, round, is_held(frame, stuck)});
+      count++;
+    end
+    return count;
+  endfunction
+
+  task test_swap_rates();
+    longint unsigned swapped_at;
+    longint unsigned release_cycle;
+    longint unsigned pending_cycles;
+    int unsigned     status;
+    int unsigned     irq;
+    int unsigned     waiting;
+    int unsigned     held_old;
+    int unsigned     held_old_total = 0;
+    int unsigned     checked = 0;
+    int unsigned     round_checked[SWAP_ROUNDS+1];
+    int unsigned     stuck_total = 0;
+    int unsigned     filter_checked = 0;
+    cht_tb_frame     held[$];
+    cht_tb_frame     stuck[$];
+
+    // Shaped streams regulated, every third one damped, eight streams metered
+    default_streams();
+    for (int round = 0; round <= SWAP_ROUNDS; round++) rate_config(round);
+    for (int s = 0; s < SHAPED_STREAMS; s++) begin
+      stream_cfg[s].regulator_valid = 1;
+      stream_cfg[s].regulator       = rate_regulator(s);
+      stream_cfg[s].damp            = s % 3 == 0;
+    end
+    foreach (stream_cfg[s])
+    if (rate_metered(s)) begin
+      stream_cfg[s].meter_valid = 1;
+      stream_cfg[s].meter       = s;
+    end
+    for (int s = 0; s < SHAPED_STREAMS; s++)
+      regulator_cfg[rate_regulator(s)] = round_regulator[0][s];
+    for (int p = 0; p < P; p++) begin
+      for (int l = 0; l < 4; l++) set_delta(p, l, round_damper[0][4*p+l]);
+      set_link_delay(p, round_damper[0][DAMPER_LINK_BASE+p]);
+    end
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_INSERT);
+    pbuf.latency_min  = 2;
+    pbuf.latency_max  = 24;
+    mac.stall_percent = 2;
+
+    // Round 0 fills the other bank completely before any traffic
+    apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    foreach (stream_cfg[index]) write_stream(index, stream_cfg[index]);
+    write_rate_bank(0);
+    swap_banks(pending_cycles);
+    apb_write("IRQ_STATUS", 0, IRQ_SWAP_DONE);
+
+    for (int round = 1; round <= SWAP_ROUNDS; round++) begin
+      queue_rate_traffic(P == 16 ? 2000 : 320, gap_for_load(400, 50));
+      wait_cycles(10_000);
+      write_rate_bank(round);
+
+      held.delete();
+      stuck.delete();
+      hold_pipeline(held, stuck);
+      check(stuck.size() != 0, $sformatf(
+            "round %0d: no shaped descriptor waits in the filter at the swap", round));
+      stuck_total += stuck.size();
+      waiting = note_waiting(round, stuck);
+      check(waiting > stuck.size(), $sformatf(
+            "round %0d: no shaped frame waits in a shaper queue at the swap", round));
+
+      apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
+      shadow_bank = 1 - shadow_bank;
+      swapped_at  = cycle;
+      apb_read("STATUS", 0, status);
+      check(swap_pending_now(status) &&
+                ((status & cht_tb_const("STATUS_ACTIVE_BANK")) != 0) == (shadow_bank == 0),
+            $sformatf("round %0d: STATUS 0x%08h right after the swap", round, status));
+      refuse_old_bank();
+      wait_cycles(2000);
+      apb_read("STATUS", 0, status);
+      check(swap_pending_now(status), $sformatf(
+            "round %0d: STATUS 0x%08h while old-bank descriptors are held", round, status));
+      apb_read("IRQ_STATUS", 0, irq);
+      check((irq & IRQ_SWAP_DONE) == 0, "SWAP_DONE set while the swap is pending");
+
+      // Release the pipeline and wait for the old bank
+      held_old = 0;
+      foreach (held[i]) if (held[i].state != FRAME_QUEUED) held_old++;
+      held_old_total += held_old;
+      pbuf.discard_stall_percent = 0;
+      release_cycle              = cycle;
+      forever begin
+        longint unsigned executed = cycle;
+        apb_read("STATUS", 0, status);
+        if (!swap_pending_now(status)) begin
+          // Descriptors of the new bank queue right behind the stalled ones,
+          // and the swap ends within 6 cycles of the first one's admission
+          check(executed - release_cycle < SWAP_RELEASE_CYCLES, $sformatf(
+                "round %0d: swap_pending cleared %0d cycles after the pipeline was released",
+                round,
+                executed - release_cycle
+                ));
+          break;
+        end
+        if (cycle - swapped_at > SWAP_CLEAR_CYCLES)
+          fail($sformatf("round %0d: swap_pending still set %0d cycles after the swap", round,
+                         cycle - swapped_at));
+        wait_cycles(32);
+      end
+      apb_read("IRQ_STATUS", 0, irq);
+      check((irq & IRQ_SWAP_DONE) != 0, "SWAP_DONE not set when swap_pending cleared");
+      apb_write("IRQ_STATUS", 0, IRQ_SWAP_DONE);
+      $display(
+          "round %0d: %0d frames waiting at the swap (%0d in the filter), %0d of %0d shaped descriptors of the stall taken before it, swap_pending for %0d cycles, %0d after the release",
+          round, waiting, stuck.size(), held_old, held.size(), cycle - swapped_at,
+          cycle - release_cycle);
+      check_old_bank(round - 1, round);
+    end
+    finish_test(3_000_000);
+
+    // Waiting frames and held descriptors kept their old-bank eligibility
+    for (int round = 0; round <= SWAP_ROUNDS; round++) round_checked[round] = 0;
+    foreach (kept[i]) begin
+      cht_tb_frame frame = kept[i].frame;
+      if (frame.state != FRAME_DELIVERED || !frame.tag_seen) continue;
+      check(frame.tag_t1 == kept[i].predicted, $sformatf(
+            "handle 0x%04h waiting at swap %0d: tag gives t1 = %0d, old-bank eligibility %0d",
+            frame.handle,
+            kept[i].round,
+            frame.tag_t1,
+            kept[i].predicted
+            ));
+      round_checked[kept[i].round]++;
+      checked++;
+      if (kept[i].in_filter) filter_checked++;
+    end
+    for (int round = 1; round <= SWAP_ROUNDS; round++)
+      check(round_checked[round] != 0, $sformatf(
+            "round %0d: no frame waiting at the swap reached the MAC", round));
+    check(held_old_total < SWAP_ROUNDS * 2 * SWAP_BLOCKERS,
+          "every shaped descriptor of the stalls was taken before its swap");
+    check(reason_count[DROP_METER] != 0, "no meter drop on the metered unshaped streams");
+    $display(
+        "swap rates: %0d frames that waited across a swap kept their eligibility, %0d of them taken from the filter intake (%0d waited there)",
+        checked, filter_checked, stuck_total);
+    report_regulation();
+  endtask
+
   task run_test();
     case (test_name)
       "meter_leaky":      test_meter_programs("leaky");
@@ -447,6 +858,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       "meter_hold":       test_meter_hold("plain");
       "meter_hold_wrap":  test_meter_hold("wrap");
       "meter_hold_swap":  test_meter_hold("swap");
+      "swap_rates":       test_swap_rates();
       default:            super.run_test();
     endcase
   endtask
