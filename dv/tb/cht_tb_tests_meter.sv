@@ -642,12 +642,14 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
   // Disabled descriptors, one before every two shaped ones, fill the discard
   // path while discards are stalled. Once it is full the filter takes no
   // lookup, so the last two descriptors taken wait in its intake buffer and
-  // read every banked table after the swap.
+  // read every banked table after the swap. The shaped ones are metered,
+  // damped or both.
   task hold_pipeline(output cht_tb_frame held[$], output cht_tb_frame stuck[$]);
     longint unsigned accepted_before;
     frame_spec_t     spec;
     cht_tb_frame     inserted        [$];
     cht_tb_frame     last            [2];
+    int unsigned     held_streams    [6] = '{9, 1, 0, 5, 3, 13};
     driver_enable = 0;
     while (presenting != null) @(posedge vif.clk);
     pbuf.discard_stall_percent = 100;
@@ -662,7 +664,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         frame              = make_frame(spec);
       end else begin
         spec           = spec_route(ROUTE_SHAPED, $urandom_range(P - 1), $urandom_range(P - 1));
-        spec.stream    = (5 * i) % SHAPED_STREAMS;
+        spec.stream    = held_streams[held.size()%6];
         spec.proc_lead = $urandom_range(200);
         frame          = make_frame(spec);
         made.push_back(frame);
@@ -840,6 +842,7 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
     for (int round = 1; round <= SWAP_ROUNDS; round++)
       check(round_checked[round] != 0, $sformatf(
             "round %0d: no frame waiting at the swap reached the MAC", round));
+    check(filter_checked != 0, "no descriptor that waited in the filter across a swap was sent");
     check(held_old_total < SWAP_ROUNDS * 2 * SWAP_BLOCKERS,
           "every shaped descriptor of the stalls was taken before its swap");
     check(reason_count[DROP_METER] != 0, "no meter drop on the metered unshaped streams");
