@@ -78,12 +78,21 @@
     return (status & STATUS_SWAP_PENDING) != 0;
   endfunction
 
-  // Swap, then wait until the old bank is free again
-  task swap_banks(output longint unsigned pending_cycles);
+  // Swap, then wait until the old bank is free again. With hold_intake no
+  // descriptor is taken while the COMMAND write is in flight, because the
+  // model places the swap at the end of the write and cannot tell which bank
+  // such a descriptor took.
+  task swap_banks(output longint unsigned pending_cycles, input bit hold_intake = 0);
     int unsigned     status;
     longint unsigned start;
+    bit              driving = driver_enable;
+    if (hold_intake) begin
+      driver_enable = 0;
+      while (presenting != null) @(posedge vif.clk);
+    end
     apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
-    shadow_bank = 1 - shadow_bank;
+    driver_enable = driving;
+    shadow_bank   = 1 - shadow_bank;
     start       = cycle;
     forever begin
       apb_read("STATUS", 0, status);
@@ -686,7 +695,7 @@
         stream_cfg[s].latency_class = (s + round + 1) % 4;
         write_stream(s, stream_cfg[s]);
       end
-      swap_banks(pending);
+      swap_banks(pending, 1);
       $display("swap %0d: swap_pending for %0d cycles under traffic", round, pending);
       // The other bank must match before the next round edits it
       apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
