@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, mutants, synth and layout entry points
+# Makefile : lint, test, elab, formal, mutants, synth and layout entry points
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -10,7 +10,7 @@ FILELIST   := rtl/cht_tm.f
 BUILDS     := large small
 JOBS       ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants model synth pnr clean
 
 all: lint test elab
 
@@ -49,6 +49,13 @@ elab:
 	  echo "yosys elaboration, $$build build"; \
 	  CHT_BUILD=$$build yosys -q -c syn/elab.tcl || exit 1; \
 	done
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+
+formal:
+	bash scripts/run_formal.sh
 
 # -----------------------------------------------------------------------------
 # Mutants and model checking
