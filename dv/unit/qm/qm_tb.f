@@ -1,2 +1,3 @@
 -f rtl/qm/qm.f
 dv/unit/qm/cht_qm_tb.sv
+dv/formal/qm/cht_qm_shaper_sva.sv
