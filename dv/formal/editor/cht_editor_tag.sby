@@ -5,10 +5,13 @@ reach
 
 [options]
 pdr: mode prove
+pdr: timeout 120
 induction: mode prove
 induction: depth 8
+induction: timeout 120
 reach: mode cover
 reach: depth 40
+reach: timeout 120
 
 [engines]
 pdr: abc pdr

@@ -43,4 +43,4 @@ is set inside a frame while a beat is offered.
 Each task printed PASS with `dv/formal/editor/prove.sh` (Yosys 0.69 with sby).
 As a control, the first assertion weakened to
 `!(in_frame && out_done && in_valid)` fails under pdr at step 11, in the
-draining state. The proofs are not yet part of CI.
+draining state. The proofs run in CI as part of `make formal`.

@@ -1,0 +1,93 @@
+# Shaper queue proofs
+
+## 1. Design
+
+The shaper queues of the queue manager (`cht_qm_shaper`) are linked lists.
+The tail of each queue is kept in a 1R1W register file and the successor of
+each descriptor in a one-port link RAM. The head of each queue is not held
+here but in the calendar, which receives it with every update. An enqueue is
+looked up and committed in phase 0 of a slot, and a pop from the calendar
+arrives in phase 1. The pop compares its head against the tail, forwarding an
+enqueue that committed one cycle earlier to the same queue, so an enqueue and
+a release that meet on a one-element queue resolve in one stage.
+
+The proof is run on `cht_qm_shaper` alone, not on the whole queue manager,
+because the admission, free list and transmission queues add state that the
+solver cannot close. The harness stands in for the rest of the block.
+
+* The slot phase toggles from reset as in `cht_qm`.
+* The calendar keeps the head of every queue from the last update and may pop
+  it in any later phase-1 cycle, with or without the drop flag.
+* A descriptor is enqueued only while it is in no queue. It may come back one
+  cycle after its pop, which is earlier than the free list allows.
+* Reset is low in the first cycle and free afterwards.
+
+## 2. Properties
+
+One descriptor, chosen by the solver and fixed from the first cycle, is
+followed from its enqueue to its pop together with the number of descriptors
+ahead of it in its queue. The harness also counts the descriptors in every
+queue. The following table lists the assertions.
+
+| Property | Meaning |
+|----------|---------|
+| Popped only while queued | A pop of the followed descriptor happens only while it is queued, from its own queue. A second pop is a duplicate. |
+| Payload kept | The popped record carries the payload bit it was enqueued with. |
+| Order | A pop from the followed descriptor's queue takes it exactly when every descriptor enqueued ahead of it has been popped. A descriptor that is skipped or lost fails here or in the next row. |
+| Pop answered | Every pop is answered by an update of its queue in the next cycle, which reports the queue empty only when its count is zero. |
+| Enqueue to empty | An enqueue to an empty queue hands its record to the calendar in the next cycle. |
+| No other update | Updates come only from these two cases. |
+
+Two cover statements show that the proof is not vacuous. The first pops the
+followed descriptor after one descriptor ahead of it has gone. The second
+pops the followed descriptor as the only element of its queue in the cycle
+after another enqueue to that queue committed, which is the collision of
+design review case DR-1.
+
+## 3. Sizes and tasks
+
+The proof uses one port and two latency classes (two shaper queues) and two
+descriptors. Records carry their identifier and the `marked` bit. The other
+fields are tied to zero to keep the state small. They are stored in the same
+RAM word and pass the same forwarding multiplexers as the identifier.
+
+The tasks are listed in the following table.
+
+| Task  | Engine       | Depth      | Run time |
+|-------|--------------|------------|----------|
+| pdr   | abc pdr      | unbounded  | about 20 s |
+| reach | smtbmc yices | cover, 24  | about 2 s |
+
+With four descriptors, abc pdr did not finish within 10 minutes, and
+bounded model checking with yices reached only 12 steps in one minute. Both
+were stopped, so no figure for four descriptors is claimed. Three or more
+descriptors in one queue are therefore not covered by the proof, only by the
+simulation assertions below.
+
+## 4. Simulation assertions
+
+`cht_qm_shaper_sva.sv` states the same properties as concurrent SVA and is
+bound to every `cht_qm_shaper` instance in the queue manager unit testbench
+(`dv/unit/qm/qm_tb.f`). In simulation the followed descriptor is the next one
+enqueued after the previous one was popped, and the payload check compares
+the whole record.
+
+## 5. Running
+
+The proofs are run from the repository root with `dv/formal/qm/prove.sh`, or
+with every other unit's proofs by `make formal`. The optional argument is the
+output folder (default build/formal/qm). The script prints one `PASS` or
+`FAIL` line per task and exits non-zero when any task fails, times out or is
+undecided.
+
+## 6. Results
+
+Both tasks printed PASS with `make formal` (Yosys 0.69 with sby). As
+controls, two faults were applied to a copy of `cht_qm_shaper.sv` and the pdr
+task was run against each. These are deliberate test faults, not part of the
+design.
+
+| Fault in the copy | Result |
+|-------------------|--------|
+| Tail forwarding from the enqueue one cycle earlier removed | Fails at step 5, a pop reports the queue empty while a descriptor is left |
+| Link forwarding from the enqueue one cycle earlier removed | Fails at step 6, the followed descriptor is popped a second time from a stale link entry |
