@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# prove.sh : run the shared FIFO and arbiter proofs
+# prove.sh : run the shared FIFO, skid buffer and arbiter proofs
 # =============================================================================
 set -euo pipefail
 
@@ -14,6 +14,7 @@ rm -rf "$out"
 mkdir -p "$source_dir"
 cp "$root/rtl/common/cht_fifo.sv" \
   "$root/rtl/common/cht_rr_arb.sv" \
+  "$root/rtl/common/cht_skid.sv" \
   "$root/dv/formal/common/"*_props.sv \
   "$root/dv/formal/common/"*.sby \
   "$source_dir/"
@@ -21,8 +22,8 @@ cp "$root/rtl/common/cht_fifo.sv" \
 # Proofs
 status=0
 cd "$source_dir"
-for job in "cht_fifo.sby pdr" "cht_fifo.sby reach" "cht_rr_arb.sby pdr" \
-  "cht_rr_arb.sby reach"; do
+for job in "cht_fifo.sby pdr" "cht_fifo.sby reach" "cht_skid.sby pdr" \
+  "cht_skid.sby reach" "cht_rr_arb.sby pdr" "cht_rr_arb.sby reach"; do
   set -- $job
   start=$SECONDS
   log="$out/${1%.sby}_$2.log"

@@ -16,14 +16,17 @@ cp "$root/rtl/common/cht_pkg.sv" \
   "$root/rtl/common/cht_ram_1r1w.sv" \
   "$root/rtl/common/cht_ram_1rw.sv" \
   "$root/rtl/qm/cht_qm_shaper.sv" \
-  "$root/dv/formal/qm/"*.sv \
+  "$root/rtl/qm/cht_qm_txq_link.sv" \
+  "$root/rtl/qm/cht_qm_txq.sv" \
+  "$root/dv/formal/qm/"*_props.sv \
   "$root/dv/formal/qm/"*.sby \
   "$source_dir/"
 
 # Proofs
 status=0
 cd "$source_dir"
-for job in "cht_qm_shaper.sby pdr" "cht_qm_shaper.sby reach"; do
+for job in "cht_qm_shaper.sby pdr" "cht_qm_shaper.sby reach" \
+  "cht_qm_txq.sby bmc" "cht_qm_txq.sby reach"; do
   set -- $job
   start=$SECONDS
   log="$out/${1%.sby}_$2.log"

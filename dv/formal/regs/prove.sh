@@ -13,7 +13,7 @@ export TMPDIR=/tmp
 rm -rf "$out"
 mkdir -p "$source_dir"
 cp "$root/rtl/regs/cht_regs_swap.sv" \
-  "$root/dv/formal/regs/"*.sv \
+  "$root/dv/formal/regs/"*_props.sv \
   "$root/dv/formal/regs/"*.sby \
   "$source_dir/"
 

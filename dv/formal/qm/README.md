@@ -1,4 +1,4 @@
-# Shaper queue proofs
+# Queue manager proofs
 
 ## 1. Design
 
@@ -51,12 +51,15 @@ descriptors. Records carry their identifier and the `marked` bit. The other
 fields are tied to zero to keep the state small. They are stored in the same
 RAM word and pass the same forwarding multiplexers as the identifier.
 
-The tasks are listed in the following table.
+The tasks are listed in the following table, with those of the transmission
+queues described in section 4.
 
-| Task  | Engine       | Depth      | Run time |
-|-------|--------------|------------|----------|
-| pdr   | abc pdr      | unbounded  | about 20 s |
-| reach | smtbmc yices | cover, 24  | about 2 s |
+| Task                | Engine       | Depth      | Run time |
+|---------------------|--------------|------------|----------|
+| cht_qm_shaper pdr   | abc pdr      | unbounded  | about 20 s |
+| cht_qm_shaper reach | smtbmc yices | cover, 24  | about 2 s |
+| cht_qm_txq bmc      | abc bmc3     | 12 cycles  | about 11 s |
+| cht_qm_txq reach    | smtbmc yices | cover, 24  | about 2 s |
 
 With four descriptors, abc pdr did not finish within 10 minutes, and
 bounded model checking with yices reached only 12 steps in one minute. Both
@@ -64,15 +67,48 @@ were stopped, so no figure for four descriptors is claimed. Three or more
 descriptors in one queue are therefore not covered by the proof, only by the
 simulation assertions below.
 
-## 4. Simulation assertions
+## 4. Transmission queues
 
-`cht_qm_shaper_sva.sv` states the same properties as concurrent SVA and is
-bound to every `cht_qm_shaper` instance in the queue manager unit testbench
-(`dv/unit/qm/qm_tb.f`). In simulation the followed descriptor is the next one
+The transmission queues (`cht_qm_txq`) hold each queue's head in flip-flops
+and its successors in two link stores, one for shaped and one for unshaped
+appends, each with an 8-entry append FIFO in front of a one-port RAM. A
+dequeue looks its head's successor up in the append FIFO or reads it from the
+RAM, and the successor is loaded as the new head three cycles after the
+dequeue. An append that meets the dequeue of a one-frame queue becomes the
+successor directly.
+
+The harness holds every request until it is taken, appends a descriptor only
+while it is in no queue, keeps one kind of append per queue while the queue
+holds frames, never lets the two kinds meet on one queue in one cycle, and
+dequeues only a queue with a visible head. One descriptor chosen by the solver
+is followed as in the shaper proof. The following table lists the assertions.
+
+| Property | Meaning |
+|----------|---------|
+| Popped only while queued | The followed descriptor is popped only while it is queued, from its own queue, with its payload bit. |
+| Order | A pop from its queue takes the followed descriptor exactly when every frame appended ahead of it has been popped. |
+| No phantom head | A queue shows a head only while it holds a frame. |
+| Reload bound | A queue that holds a frame shows a head at the latest 4 cycles after its last dequeue. |
+
+The proof uses one port, two traffic classes (two transmission queues) and
+two descriptors, with the same reduced records as the shaper proof. abc pdr
+did not finish within 3 minutes, so the task is bounded model checking with
+abc bmc3 to a depth of 12 cycles, which takes about 11 s. At depth 14, bmc3
+needed more than a minute per step. A fault that the proof cannot reach within
+12 cycles from reset is not excluded. Two cover statements show an unshaped
+and a shaped append meeting the dequeue of a one-frame queue.
+
+## 5. Simulation assertions
+
+`cht_qm_shaper_sva.sv` and `cht_qm_txq_sva.sv` state the same properties as
+concurrent SVA. They are bound to every `cht_qm_shaper` and `cht_qm_txq`
+instance in the queue manager unit testbench (`dv/unit/qm/qm_tb.f`), and the
+transmission queue assertions also in the transmission queue unit testbench
+(`dv/unit/txq/txq.f`). In simulation the followed descriptor is the next one
 enqueued after the previous one was popped, and the payload check compares
 the whole record.
 
-## 5. Running
+## 6. Running
 
 The proofs are run from the repository root with `dv/formal/qm/prove.sh`, or
 with every other unit's proofs by `make formal`. The optional argument is the
@@ -80,14 +116,15 @@ output folder (default build/formal/qm). The script prints one `PASS` or
 `FAIL` line per task and exits non-zero when any task fails, times out or is
 undecided.
 
-## 6. Results
+## 7. Results
 
-Both tasks printed PASS with `make formal` (Yosys 0.69 with sby). As
-controls, two faults were applied to a copy of `cht_qm_shaper.sv` and the pdr
-task was run against each. These are deliberate test faults, not part of the
-design.
+All four tasks printed PASS with `make formal` (Yosys 0.69 with sby). As
+controls, faults were applied to copies of `cht_qm_shaper.sv` and
+`cht_qm_txq.sv` and the pdr or bmc task was run against each. These are
+deliberate test faults, not part of the design.
 
 | Fault in the copy | Result |
 |-------------------|--------|
 | Tail forwarding from the enqueue one cycle earlier removed | Fails at step 5, a pop reports the queue empty while a descriptor is left |
 | Link forwarding from the enqueue one cycle earlier removed | Fails at step 6, the followed descriptor is popped a second time from a stale link entry |
+| Transmission queue: an append that meets the dequeue of a one-frame queue no longer becomes the successor | Fails the reload bound at step 7 |
