@@ -11,15 +11,17 @@ arrives in phase 1. The pop compares its head against the tail, forwarding an
 enqueue that committed one cycle earlier to the same queue, so an enqueue and
 a release that meet on a one-element queue resolve in one stage.
 
-The proof is run on `cht_qm_shaper` alone, not on the whole queue manager,
-because the admission, free list and transmission queues add state that the
-solver cannot close. The harness stands in for the rest of the block.
+The shaper and the transmission queues (section 4) are proved separately.
+The whole queue manager was not attempted, because the shaper alone closes
+under abc pdr only with two descriptors. The harness stands in for the rest
+of the block.
 
 * The slot phase toggles from reset as in `cht_qm`.
 * The calendar keeps the head of every queue from the last update and may pop
   it in any later phase-1 cycle, with or without the drop flag.
 * A descriptor is enqueued only while it is in no queue. It may come back one
-  cycle after its pop, which is earlier than the free list allows.
+  cycle after its pop, the cycle in which the shaper hands an expired head to
+  the free list.
 * Reset is low in the first cycle and free afterwards.
 
 ## 2. Properties
@@ -107,6 +109,15 @@ transmission queue assertions also in the transmission queue unit testbench
 (`dv/unit/txq/txq.f`). In simulation the followed descriptor is the next one
 enqueued after the previous one was popped, and the payload check compares
 the whole record.
+
+As a check that the shaper assertions can fire in simulation, the queue
+manager testbench was built by hand (small build) from a copy in which the
+tail forwarding was removed and the RTL's own assertion section was taken
+out. Tests meet and basic with seed 2 stopped on `a_pop_answered`. The same
+was tried for the transmission queue assertions with the direct successor
+removed, but the testbench's own scoreboard stopped the run 4 cycles before
+the reload bound would fire, so those assertions have not been seen to fire
+in simulation.
 
 ## 6. Running
 

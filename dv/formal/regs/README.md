@@ -61,7 +61,9 @@ simulation a stage is known to hold an old record only when it holds more
 records than the new bank can account for. That check is weaker than the
 proof. The testbench moves `gate_bank` to the shadow bank a few cycles before
 it writes the swap command, which no gate list does, so the gate assertion
-covers only ports that have kept their bank since the last swap.
+covers only ports that have kept their bank since the last swap. Built by hand
+(small build) from a copy of `cht_regs_swap.sv` with the drained-stage fault
+of section 6, the swap test with seed 20 stopped on `a_old_record_pending`.
 
 ## 5. Running
 
