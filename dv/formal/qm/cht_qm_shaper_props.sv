@@ -193,6 +193,7 @@ module cht_qm_shaper_props
   always_comb begin
     if (enqueue_lookup) begin
       assume (!phase);
+      assume (32'(enqueue_address) < DEPTH);
     end
     if (enqueue_valid) begin
       assume (!in_use[enqueue_address]);
@@ -213,6 +214,7 @@ module cht_qm_shaper_props
   end
 
   always_comb begin
+    assume (32'(tracked_address) < DEPTH);
     if (!first_cycle) begin
       assume (tracked_address == tracked_address_last);
     end
