@@ -325,6 +325,10 @@ module cht_qm_shaper_props
     if (rst_n) begin
       cover (tracked_popped && tracked_queued && tracked_start == queue_count_t'(1));
       cover (enqueue_meets_pop);
+      // Needs at least three descriptors
+`ifdef SHAPER_DEEP_COVER
+      cover (tracked_popped && tracked_queued && tracked_start == queue_count_t'(2));
+`endif
     end
   end
 

@@ -26,6 +26,7 @@ cp "$root/rtl/common/cht_pkg.sv" \
 status=0
 cd "$source_dir"
 for job in "cht_qm_shaper.sby pdr" "cht_qm_shaper.sby reach" \
+  "cht_qm_shaper.sby bmc" "cht_qm_shaper.sby reach_deep" \
   "cht_qm_txq.sby bmc" "cht_qm_txq.sby reach"; do
   set -- $job
   start=$SECONDS

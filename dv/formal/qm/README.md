@@ -48,26 +48,31 @@ design review case DR-1.
 
 ## 3. Sizes and tasks
 
-The proof uses one port and two latency classes (two shaper queues) and two
-descriptors. Records carry their identifier and the `marked` bit. The other
+The proofs use one port and two latency classes (two shaper queues). Records carry their identifier and the `marked` bit. The other
 fields are tied to zero to keep the state small. They are stored in the same
 RAM word and pass the same forwarding multiplexers as the identifier.
+
+The full proof (pdr) holds for every reachable state at two descriptors. With
+three descriptors abc pdr did not finish within 7 minutes, and with four not
+within 10 minutes. A second, bounded task therefore checks the same
+assertions with four descriptors to a depth of 13 cycles from reset, which
+reaches a queue three deep (a third cover statement,
+compiled only into the reach_deep task, pops a descriptor that had two ahead
+of it at step 10). At depth 14, abc bmc3 needed more than a minute. Deeper
+queues and longer histories are covered only by the simulation assertions
+below.
 
 The tasks are listed in the following table, with those of the transmission
 queues described in section 4.
 
-| Task                | Engine       | Depth      | Run time |
-|---------------------|--------------|------------|----------|
-| cht_qm_shaper pdr   | abc pdr      | unbounded  | about 20 s |
-| cht_qm_shaper reach | smtbmc yices | cover, 24  | about 2 s |
-| cht_qm_txq bmc      | abc bmc3     | 12 cycles  | about 11 s |
-| cht_qm_txq reach    | smtbmc yices | cover, 24  | about 2 s |
-
-With four descriptors, abc pdr did not finish within 10 minutes, and
-bounded model checking with yices reached only 12 steps in one minute. Both
-were stopped, so no figure for four descriptors is claimed. Three or more
-descriptors in one queue are therefore not covered by the proof, only by the
-simulation assertions below.
+| Task                     | Engine       | Descriptors | Depth      | Run time |
+|--------------------------|--------------|-------------|------------|----------|
+| cht_qm_shaper pdr        | abc pdr      | 2           | unbounded  | about 20 s |
+| cht_qm_shaper reach      | smtbmc yices | 2           | cover, 24  | about 2 s |
+| cht_qm_shaper bmc        | abc bmc3     | 4           | 13 cycles  | about 14 s |
+| cht_qm_shaper reach_deep | smtbmc yices | 4           | cover, 13  | about 9 s |
+| cht_qm_txq bmc           | abc bmc3     | 2           | 12 cycles  | about 12 s |
+| cht_qm_txq reach         | smtbmc yices | 2           | cover, 24  | about 3 s |
 
 ## 4. Transmission queues
 
@@ -129,7 +134,7 @@ undecided.
 
 ## 7. Results
 
-All four tasks printed PASS with `make formal` (Yosys 0.69 with sby). As
+All six tasks printed PASS with `make formal` (Yosys 0.69 with sby). As
 controls, faults were applied to copies of `cht_qm_shaper.sv` and
 `cht_qm_txq.sv` and the pdr or bmc task was run against each. These are
 deliberate test faults, not part of the design.
