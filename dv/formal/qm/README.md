@@ -99,7 +99,7 @@ is followed as in the shaper proof. The following table lists the assertions.
 
 The proof uses one port, two traffic classes (two transmission queues) and
 two descriptors, with the same reduced records as the shaper proof. abc pdr
-did not finish within 3 minutes, so the task is bounded model checking with
+did not finish within 10 minutes, so the task is bounded model checking with
 abc bmc3 to a depth of 12 cycles, which takes about 11 s. At depth 14, bmc3
 needed more than a minute per step. A fault that the proof cannot reach within
 12 cycles from reset is not excluded. Two cover statements show an unshaped
