@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elab, mutants, synth and layout entry points
+# Makefile : lint, test, coverage, elab, mutants, synth and layout entry points
 # =============================================================================
 
 SHELL      := /bin/bash
@@ -9,8 +9,9 @@ TOP        := cht_tm
 FILELIST   := rtl/cht_tm.f
 BUILDS     := large small
 JOBS       ?= $(shell nproc)
+COVERAGE   ?= 0
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants model synth pnr clean
 
 all: lint test elab
 
@@ -37,8 +38,14 @@ lint-slang:
 # Tests
 # -----------------------------------------------------------------------------
 
+# COVERAGE=1 builds every test with line, branch and cover point coverage.
+# The mutant builds must then be run with it as well, or they miss the
+# objects of the test builds in the compiler cache.
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(TESTS)
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+
+coverage:
+	python3 scripts/coverage.py
 
 # -----------------------------------------------------------------------------
 # Elaboration checks

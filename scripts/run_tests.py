@@ -2,20 +2,24 @@
 # =============================================================================
 # run_tests.py : build and run the Verilator test list
 # =============================================================================
-"""Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [PATTERN ...]"""
+"""Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [--coverage] [PATTERN ...]"""
 
 import argparse
+import collections
 import concurrent.futures
+import contextlib
 import fnmatch
 import hashlib
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "tests")
+COVERAGE = os.path.join(ROOT, "build", "coverage")
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
@@ -23,9 +27,41 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-CFLAGS", "-O1",
 ]
+# Line coverage also counts the arms of if, case and ?: as branch points.
+# Splitting the generated functions keeps the one that registers every
+# point from taking minutes to compile.
+COVERAGE_FLAGS = [
+    "--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
+    "dv/coverage/coverage.vlt", "dv/coverage/cht_cover.sv",
+]
 
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTILINE)
+
+
+class Cores:
+    """Cores handed out in the order they were asked for."""
+
+    def __init__(self, total):
+        self.free = total
+        self.waiting = collections.deque()
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def held(self, count):
+        ticket = object()
+        with self.condition:
+            self.waiting.append(ticket)
+            self.condition.wait_for(lambda: self.waiting[0] is ticket and self.free >= count)
+            self.waiting.popleft()
+            self.free -= count
+            self.condition.notify_all()
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
 
 
 def read_list(path):
@@ -47,17 +83,20 @@ def read_list(path):
     return tests
 
 
-def build_dir(test):
+def build_dir(test, coverage):
     key = f"{test['filelist']}|{test['top']}|{test['build']}"
+    if coverage:
+        key += "|coverage"
     digest = hashlib.sha1(key.encode()).hexdigest()[:8]
     return os.path.join(BUILD, f"{test['top']}_{test['build']}_{digest}")
 
 
-def build(test, jobs):
-    directory = build_dir(test)
+def build(test, jobs, coverage):
+    directory = build_dir(test, coverage)
     os.makedirs(directory, exist_ok=True)
     log = os.path.join(directory, "build.log")
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    command = ["verilator", *flags, "-j", str(jobs),
                f"+define+CHT_BUILD_{test['build'].upper()}",
                "-f", test["filelist"], "--top-module", test["top"],
                "-Mdir", directory, "-o", "sim"]
@@ -67,11 +106,16 @@ def build(test, jobs):
     return result.returncode == 0, log
 
 
-def run(test, timeout):
-    directory = build_dir(test)
+def run(test, timeout, coverage):
+    directory = build_dir(test, coverage)
     log = os.path.join(directory, f"{test['name']}.log")
     command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
                *test["plusargs"]]
+    if coverage:
+        data = os.path.join(COVERAGE, f"{test['name']}.dat")
+        if os.path.exists(data):
+            os.remove(data)
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True,
@@ -95,6 +139,8 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", action="store_true",
+                        default=os.environ.get("COVERAGE", "") not in ("", "0"))
     parser.add_argument("patterns", nargs="*")
     options = parser.parse_args()
 
@@ -108,28 +154,40 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Builds
+    coverage = options.coverage
+    if coverage:
+        os.makedirs(COVERAGE, exist_ok=True)
     builds = {}
     for test in tests:
-        builds.setdefault(build_dir(test), test)
-    build_ok = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as pool:
-        futures = {pool.submit(build, test, 2): directory
-                   for directory, test in builds.items()}
-        for future in concurrent.futures.as_completed(futures):
-            ok, log = future.result()
-            build_ok[futures[future]] = ok
-            if not ok:
-                print(f"BUILD FAILED {os.path.relpath(log, ROOT)}")
+        builds.setdefault(build_dir(test, coverage), []).append(test)
 
-    # Runs
+    # A build takes two cores and a run one. Each build's tests start as soon
+    # as it is done, so runs fill the cores that later builds leave idle.
+    cores = Cores(options.jobs)
+    build_cores = min(2, options.jobs)
     results = {}
-    runnable = [test for test in tests if build_ok[build_dir(test)]]
-    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
-        futures = {pool.submit(run, test, options.timeout): test["name"]
-                   for test in runnable}
-        for future in concurrent.futures.as_completed(futures):
-            results[futures[future]] = future.result()
+
+    def build_then_run(directory):
+        with cores.held(build_cores):
+            ok, log = build(builds[directory][0], build_cores, coverage)
+        if not ok:
+            print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
+            return []
+        return [runs.submit(run_on_core, test) for test in builds[directory]]
+
+    def run_on_core(test):
+        with cores.held(1):
+            results[test["name"]] = run(test, options.timeout, coverage)
+
+    # Top-level builds are the slowest, so they go first
+    order = sorted(builds, key=lambda directory: (builds[directory][0]["top"] != "tb_cht_tm",
+                                                  builds[directory][0]["build"] != "large"))
+    with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
+            concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
+        started = [builders.submit(build_then_run, directory) for directory in order]
+        for future in started:
+            for run_future in future.result():
+                run_future.result()
 
     passed = failed = known = 0
     for test in tests:

@@ -1,0 +1,217 @@
+// =============================================================================
+// cht_cover.sv : test plan cover points, bound into the RTL
+// =============================================================================
+
+// =============================================================================
+// Calendar
+// =============================================================================
+
+module cht_cover_calendar
+  import cht_pkg::*;
+#(
+    parameter int SLOTS = 1024
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input time_t                    now,
+    input logic       [SLOTS-1:0]   valid,
+    input logic       [SLOTS-1:0]   update_select,
+    input logic       [SLOTS-1:0]   hold_select,
+    input logic                     read_valid,
+    input logic [$clog2(SLOTS)-1:0] read_slot,
+    input logic                     check_route,
+    input logic                     expired
+);
+
+  time_t            now_q = '0;
+  logic [SLOTS-1:0] held_q = '0;
+  logic             time_wrapped;
+
+  always_ff @(posedge clk) begin
+    now_q  <= now;
+    held_q <= rst_n ? ((held_q | hold_select) & ~update_select) : '0;
+  end
+
+  // A wrap is a step forward that clears the top bit, not a time load
+  assign time_wrapped = now_q[TIME_W-1] && !now[TIME_W-1] && (time_t'(now - now_q) < 32'd1024);
+
+  c_time_wrap_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) time_wrapped && (|valid));
+
+  c_held_head_rechecked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_valid && check_route && !expired && held_q[read_slot]);
+
+  c_held_head_expired :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    read_valid && check_route && expired && held_q[read_slot]);
+
+endmodule
+
+bind cht_calendar cht_cover_calendar #(
+    .SLOTS(SLOTS)
+) u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .now          (now),
+    .valid        (valid_q),
+    .update_select(update_select),
+    .hold_select  (hold_select),
+    .read_valid   (read_valid_q),
+    .read_slot    (read_slot_q),
+    .check_route  (check_route),
+    .expired      (expired)
+);
+
+// =============================================================================
+// Meter
+// =============================================================================
+
+module cht_cover_meter (
+    input logic clk,
+    input logic rst_n,
+    input logic check,
+    input logic lag_past_ring
+);
+
+  c_meter_lag_past_ring :
+  cover property (@(posedge clk) disable iff (!rst_n) check && lag_past_ring);
+
+endmodule
+
+// A check that finds its ring behind by 32 granules or more
+bind cht_meter_datapath cht_cover_meter u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .check        (valid[4] && stage[4].is_check),
+    .lag_past_ring(!k_changed && !lag_negative && !lag_zero && !lag_small)
+);
+
+// =============================================================================
+// Queue manager
+// =============================================================================
+
+module cht_cover_shaper (
+    input logic clk,
+    input logic rst_n,
+    input logic meet_tail,
+    input logic meet_link
+);
+
+  c_meet_one_element :
+  cover property (@(posedge clk) disable iff (!rst_n) meet_tail);
+
+  c_meet_link_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) meet_link);
+
+endmodule
+
+// The pop finds its head as the tail it read, but an enqueue to the same
+// queue moved the tail or writes the head's link entry in the same cycle
+bind cht_qm_shaper cht_cover_shaper u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .meet_tail(pop1_valid && enqueue2_valid && (enqueue2_sq == sq_index_t'(pop1.sq))
+               && (tail_rdata == pop1.head.id)),
+    .meet_link(pop1_valid && enqueue2_link
+               && (enqueue2_link_address == link_address_t'(pop1.head.id)))
+);
+
+module cht_cover_admit (
+    input logic clk,
+    input logic rst_n,
+    input logic decision,
+    input logic admit,
+    input logic share_fail,
+    input logic minimum,
+    input logic shared_empty
+);
+
+  c_exhaustion_minimum_admit :
+  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && minimum && shared_empty);
+
+  c_exhaustion_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision && !admit && !share_fail && shared_empty);
+
+endmodule
+
+bind cht_qm_admit cht_cover_admit u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .decision    (stage2_valid),
+    .admit       (decision_admit),
+    .share_fail  (stage2_share_fail),
+    .minimum     (stage2_class_ok || stage2_port_ok),
+    .shared_empty(stage2_shared_free == '0)
+);
+
+// =============================================================================
+// Regulator
+// =============================================================================
+
+module cht_cover_regulator (
+    input logic clk,
+    input logic rst_n,
+    input logic late_valid
+);
+
+  c_late_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) late_valid);
+
+endmodule
+
+bind cht_regulator cht_cover_regulator u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .late_valid(late_valid)
+);
+
+// =============================================================================
+// Top level
+// =============================================================================
+
+module cht_cover_top (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+    input logic swap,
+    input logic shaped_waiting,
+    input logic waiting,
+    input logic late_valid
+);
+
+  // Initialized so that the first edge after power-up is not taken for a reset
+  logic rst_q = 1'b0;
+  logic presetn_q = 1'b0;
+  logic waiting_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_q     <= rst_n;
+    presetn_q <= presetn;
+    waiting_q <= rst_n && waiting;
+  end
+
+  c_swap_frames_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) swap && shaped_waiting);
+
+  c_core_reset_traffic :
+  cover property (@(posedge clk) rst_q && !rst_n && waiting_q);
+
+  c_apb_reset_traffic :
+  cover property (@(posedge clk) presetn_q && !presetn && waiting_q);
+
+  c_late_tag_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) late_valid);
+
+endmodule
+
+bind cht_tm cht_cover_top u_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .presetn       (presetn),
+    .swap          (ctl.swap),
+    .shaped_waiting(|u_calendar.valid_q),
+    .waiting       ((|u_calendar.valid_q) || (|tq_nonempty)),
+    .late_valid    (late_valid)
+);

@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : merge test coverage and check the RTL targets
+# =============================================================================
+"""Usage: coverage.py [--data DIR] [--exclusions FILE] [--plan FILE]"""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TARGET = 90.0
+TYPES = ("line", "branch")
+
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+))?\s+(line|branch|both)\s+(\S.*)$")
+PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
+
+
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = RECORD.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed coverage record")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            for key in ("f", "l", "t", "o"):
+                if key not in fields:
+                    raise ValueError(f"{path}:{number}: record without field {key}")
+            fields["count"] = int(match.group(2))
+            fields["record"] = text
+            points.append(fields)
+    return points
+
+
+def tool_summary(path):
+    result = subprocess.run(["verilator_coverage", "--report", "summary", path],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"verilator_coverage --report failed: {result.stderr.strip()}")
+    totals = {}
+    for text in result.stdout.splitlines():
+        match = SUMMARY.match(text)
+        if match:
+            totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return totals
+
+
+def read_exclusions(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = EXCLUSION.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: expected FILE LINE[-LINE] line|branch|both REASON")
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            kinds = TYPES if match.group(4) == "both" else (match.group(4),)
+            rows.append(dict(file=match.group(1), first=first, last=last, kinds=kinds,
+                             reason=match.group(5), where=f"{os.path.basename(path)}:{number}",
+                             matched=0))
+    return rows
+
+
+def read_plan(path):
+    # Cover point names are the first column of the test plan's cover table
+    names = []
+    with open(path) as handle:
+        for text in handle:
+            match = PLAN_ROW.match(text)
+            if match:
+                names.append(match.group(1))
+    return names
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "rtl"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", default=os.path.join(ROOT, "build", "coverage"))
+    parser.add_argument("--exclusions",
+                        default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
+    parser.add_argument("--plan", default=os.path.join(ROOT, "doc", "test_plan.rst"))
+    options = parser.parse_args()
+
+    passed = failed = 0
+
+    def result(ok, text):
+        nonlocal passed, failed
+        passed += ok
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL':5s} {text}")
+
+    # Merge
+    inputs = sorted(path for path in glob.glob(os.path.join(options.data, "*.dat"))
+                    if not os.path.basename(path).startswith("merged"))
+    if not inputs:
+        print(f"no coverage data in {os.path.relpath(options.data, ROOT)}; "
+              "run make test COVERAGE=1 first")
+        print("0 passed, 1 failed")
+        return 1
+    merged = os.path.join(options.data, "merged.dat")
+    command = ["verilator_coverage", "--write", merged, *inputs]
+    merge = subprocess.run(command, capture_output=True, text=True)
+    if merge.returncode != 0 or not os.path.exists(merged):
+        print(f"verilator_coverage --write failed: {merge.stderr.strip()}")
+        print("0 passed, 1 failed")
+        return 1
+    print(f"merged {len(inputs)} test data files into {os.path.relpath(merged, ROOT)}")
+
+    try:
+        points = read_points(merged)
+        exclusions = read_exclusions(options.exclusions)
+        plan_names = read_plan(options.plan)
+    except (OSError, ValueError) as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
+
+    # RTL points, and a cross-check of the parse against the tool's own count
+    rtl = [point for point in points
+           if point["f"].startswith("rtl/") and point["t"] in TYPES]
+    rtl_data = os.path.join(options.data, "merged_rtl.dat")
+    with open(rtl_data, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for point in rtl:
+            handle.write(point["record"] + "\n")
+    try:
+        totals = tool_summary(rtl_data)
+    except RuntimeError as error:
+        print(error)
+        print("0 passed, 1 failed")
+        return 1
+    for kind in TYPES:
+        mine = (sum(1 for p in rtl if p["t"] == kind and p["count"] > 0),
+                sum(1 for p in rtl if p["t"] == kind))
+        result(totals.get(kind) == mine,
+               f"{kind} points read from merged data match verilator_coverage "
+               f"({mine[0]}/{mine[1]} against {totals.get(kind)})")
+
+    # Each build and instance carries its own copy of a point, so points are
+    # joined on source position and a point is hit when any copy was hit
+    joined = {}
+    for point in rtl:
+        key = (point["f"], int(point["l"]), point.get("n", ""), point["t"], point["o"])
+        joined[key] = joined.get(key, 0) + point["count"]
+
+    # Exclusions
+    excluded = {}
+    for key, count in joined.items():
+        path, line, _, kind, _ = key
+        for row in exclusions:
+            if path == row["file"] and row["first"] <= line <= row["last"] \
+                    and kind in row["kinds"]:
+                row["matched"] += 1
+                excluded[key] = row
+                if count > 0:
+                    row.setdefault("hit", []).append(f"{path}:{line} {kind}")
+    for row in exclusions:
+        span = f"{row['file']}:{row['first']}" + (
+            f"-{row['last']}" if row["last"] != row["first"] else "")
+        if row["matched"] == 0:
+            result(False, f"exclusion {row['where']} ({span}) matches no coverage point")
+        elif row.get("hit"):
+            result(False, f"exclusion {row['where']} ({span}) covers points that were hit: "
+                   + ", ".join(row["hit"][:4]))
+
+    # Figures per unit and overall
+    units = {}
+    missed = []
+    for key, count in sorted(joined.items()):
+        if key in excluded:
+            continue
+        path, line, _, kind, comment = key
+        figures = units.setdefault(unit_of(path), {k: [0, 0] for k in TYPES})
+        figures[kind][1] += 1
+        if count > 0:
+            figures[kind][0] += 1
+        else:
+            missed.append(f"{path}:{line}\t{kind}\t{comment}")
+    overall = {k: [sum(u[k][0] for u in units.values()),
+                   sum(u[k][1] for u in units.values())] for k in TYPES}
+
+    print()
+    print(f"{'unit':16s} {'lines':>16s} {'branches':>16s}")
+    for unit in sorted(units):
+        cells = [f"{percent(*units[unit][k]):5.1f}% {units[unit][k][0]:4d}/{units[unit][k][1]:<4d}"
+                 for k in TYPES]
+        print(f"{unit:16s} {cells[0]:>16s} {cells[1]:>16s}")
+    cells = [f"{percent(*overall[k]):5.1f}% {overall[k][0]:4d}/{overall[k][1]:<4d}" for k in TYPES]
+    print(f"{'all':16s} {cells[0]:>16s} {cells[1]:>16s}")
+    print(f"{len(excluded)} points excluded by {len(exclusions)} rows of "
+          f"{os.path.relpath(options.exclusions, ROOT)}")
+    print()
+
+    missed_path = os.path.join(options.data, "missed.txt")
+    with open(missed_path, "w") as handle:
+        handle.write("\n".join(missed) + ("\n" if missed else ""))
+    print(f"{len(missed)} points never hit, listed in {os.path.relpath(missed_path, ROOT)}")
+
+    for kind in TYPES:
+        value = percent(*overall[kind])
+        result(overall[kind][1] > 0 and value >= TARGET,
+               f"RTL {kind} coverage {value:.1f}% against {TARGET:.0f}%")
+
+    # Cover points of the test plan
+    covers = {}
+    for point in points:
+        if point["t"] == "user":
+            covers[point["o"]] = covers.get(point["o"], 0) + point["count"]
+    if not plan_names:
+        result(False, f"no cover point table in {os.path.relpath(options.plan, ROOT)}")
+    for name in plan_names:
+        if name not in covers:
+            result(False, f"cover point {name} is not in the coverage data")
+        else:
+            result(covers[name] > 0, f"cover point {name} hit {covers[name]} times")
+    for name in sorted(set(covers) - set(plan_names)):
+        print(f"note  cover point {name} is not listed in the test plan")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
