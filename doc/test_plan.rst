@@ -115,6 +115,33 @@ Statistics totals against the model             every top-level test, stats_*
 A stalled MAC beside line-rate ports            top_port_stall_*, qm_stall_*
 ==============================================  ================================
 
+The corner cases are also checked as cover points, which are bound into the
+RTL modules named in the following table and must each be hit at least once
+by the test list (``make coverage``).
+
+===========================  ==================  ==========================================
+Cover point                  Module              Event
+===========================  ==================  ==========================================
+c_time_wrap_waiting          cht_calendar        Local time wraps while a head waits
+c_held_head_rechecked        cht_calendar        A held head is checked again
+c_held_head_expired          cht_calendar        A held head passes its deadline
+c_meter_lag_past_ring        cht_meter_datapath  A check finds its ring 32 or more granules
+                                                 behind
+c_meet_one_element           cht_qm_shaper       A release of a one-element queue meets an
+                                                 enqueue to it
+c_meet_link_forward          cht_qm_shaper       A release reads the link entry an enqueue
+                                                 is writing
+c_exhaustion_minimum_admit   cht_qm_admit        A frame is admitted on a minimum while the
+                                                 shared pool is exhausted
+c_exhaustion_drop            cht_qm_admit        A frame is dropped because the shared pool
+                                                 is exhausted
+c_late_tag                   cht_regulator       The damper finds a frame late
+c_late_tag_counted           cht_tm              A late frame reaches the statistics
+c_swap_frames_waiting        cht_tm              A bank swap while shaped frames wait
+c_core_reset_traffic         cht_tm              Core reset asserted with frames queued
+c_apb_reset_traffic          cht_tm              APB reset asserted with frames queued
+===========================  ==================  ==========================================
+
 5. Choice of delta
 ------------------
 

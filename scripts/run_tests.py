@@ -29,11 +29,10 @@ VERILATOR_FLAGS = [
 ]
 # Line coverage also counts the arms of if, case and ?: as branch points.
 # Splitting the generated functions keeps the one that registers every
-# point from taking minutes to compile.
-COVERAGE_FLAGS = [
-    "--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
-    "dv/coverage/coverage.vlt", "dv/coverage/cht_cover.sv",
-]
+# point from taking minutes to compile. The cover points import cht_pkg, so
+# their file follows the file list.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
+COVERAGE_FILES = ["dv/coverage/coverage.vlt", "dv/coverage/cht_cover.sv"]
 
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTILINE)
@@ -95,11 +94,12 @@ def build(test, jobs, coverage):
     directory = build_dir(test, coverage)
     os.makedirs(directory, exist_ok=True)
     log = os.path.join(directory, "build.log")
-    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    command = ["verilator", *flags, "-j", str(jobs),
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
                f"+define+CHT_BUILD_{test['build'].upper()}",
                "-f", test["filelist"], "--top-module", test["top"],
                "-Mdir", directory, "-o", "sim"]
+    if coverage:
+        command += COVERAGE_FLAGS + COVERAGE_FILES
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out,
                                 stderr=subprocess.STDOUT)
