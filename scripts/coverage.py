@@ -5,6 +5,7 @@
 """Usage: coverage.py [--data DIR] [--exclusions FILE] [--plan FILE]"""
 
 import argparse
+import fnmatch
 import glob
 import os
 import re
@@ -17,7 +18,7 @@ TYPES = ("line", "branch")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+))?\s+(line|branch|both)\s+(\S.*)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+(?:-\d+)?|synthesis-off)\s+(line|branch|both)\s+(\S.*)$")
 PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
 
 
@@ -66,14 +67,48 @@ def read_exclusions(path):
                 continue
             match = EXCLUSION.match(text)
             if not match:
-                raise ValueError(f"{path}:{number}: expected FILE LINE[-LINE] line|branch|both REASON")
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            kinds = TYPES if match.group(4) == "both" else (match.group(4),)
-            rows.append(dict(file=match.group(1), first=first, last=last, kinds=kinds,
-                             reason=match.group(5), where=f"{os.path.basename(path)}:{number}",
-                             matched=0))
+                raise ValueError(f"{path}:{number}: expected FILE LINES|synthesis-off "
+                                 "line|branch|both REASON")
+            span = match.group(2)
+            first, _, last = span.partition("-")
+            rows.append(dict(file=match.group(1), span=span,
+                             region=span == "synthesis-off",
+                             first=0 if span == "synthesis-off" else int(first),
+                             last=0 if span == "synthesis-off" else int(last or first),
+                             kinds=TYPES if match.group(3) == "both" else (match.group(3),),
+                             reason=match.group(4), matched=0,
+                             where=f"{os.path.basename(path)}:{number}"))
     return rows
+
+
+def synthesis_off_lines(path):
+    # Lines between `ifndef SYNTHESIS and its `endif hold assertions and
+    # their shadow models only
+    lines = set()
+    depth = 0
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            if depth == 0:
+                if text.startswith("`ifndef SYNTHESIS"):
+                    depth = 1
+                continue
+            if re.match(r"\s*`if(n)?def\b", text):
+                depth += 1
+            elif re.match(r"\s*`endif\b", text):
+                depth -= 1
+            if depth > 0:
+                lines.add(number)
+    return lines
+
+
+def excludes(row, path, line, kind, regions):
+    if kind not in row["kinds"] or not fnmatch.fnmatch(path, row["file"]):
+        return False
+    if row["region"]:
+        if path not in regions:
+            regions[path] = synthesis_off_lines(path)
+        return line in regions[path]
+    return row["first"] <= line <= row["last"]
 
 
 def read_plan(path):
@@ -166,20 +201,20 @@ def main():
         key = (point["f"], int(point["l"]), point.get("n", ""), point["t"], point["o"])
         joined[key] = joined.get(key, 0) + point["count"]
 
-    # Exclusions
+    # Exclusions. A row that names lines claims that they cannot be reached,
+    # so a hit on one of them fails it.
     excluded = {}
+    regions = {}
     for key, count in joined.items():
         path, line, _, kind, _ = key
         for row in exclusions:
-            if path == row["file"] and row["first"] <= line <= row["last"] \
-                    and kind in row["kinds"]:
+            if excludes(row, path, line, kind, regions):
                 row["matched"] += 1
                 excluded[key] = row
-                if count > 0:
+                if count > 0 and not row["region"]:
                     row.setdefault("hit", []).append(f"{path}:{line} {kind}")
     for row in exclusions:
-        span = f"{row['file']}:{row['first']}" + (
-            f"-{row['last']}" if row["last"] != row["first"] else "")
+        span = f"{row['file']} {row['span']}"
         if row["matched"] == 0:
             result(False, f"exclusion {row['where']} ({span}) matches no coverage point")
         elif row.get("hit"):
@@ -213,6 +248,12 @@ def main():
     print(f"{len(excluded)} points excluded by {len(exclusions)} rows of "
           f"{os.path.relpath(options.exclusions, ROOT)}")
     print()
+
+    measured = {key[0] for key in joined}
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):
+        name = os.path.relpath(path, ROOT)
+        if name not in measured:
+            print(f"note  {name} has no coverage point in any test build")
 
     missed_path = os.path.join(options.data, "missed.txt")
     with open(missed_path, "w") as handle:

@@ -5,7 +5,6 @@
 """Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [--coverage] [PATTERN ...]"""
 
 import argparse
-import collections
 import concurrent.futures
 import contextlib
 import fnmatch
@@ -39,20 +38,26 @@ ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTIL
 
 
 class Cores:
-    """Cores handed out in the order they were asked for."""
+    """Cores handed to the oldest request that fits in those free."""
 
     def __init__(self, total):
         self.free = total
-        self.waiting = collections.deque()
+        self.waiting = []
         self.condition = threading.Condition()
+
+    def first_fit(self):
+        for ticket, count in self.waiting:
+            if count <= self.free:
+                return ticket
+        return None
 
     @contextlib.contextmanager
     def held(self, count):
         ticket = object()
         with self.condition:
-            self.waiting.append(ticket)
-            self.condition.wait_for(lambda: self.waiting[0] is ticket and self.free >= count)
-            self.waiting.popleft()
+            self.waiting.append((ticket, count))
+            self.condition.wait_for(lambda: self.first_fit() is ticket)
+            self.waiting.remove((ticket, count))
             self.free -= count
             self.condition.notify_all()
         try:
@@ -111,10 +116,12 @@ def run(test, timeout, coverage):
     log = os.path.join(directory, f"{test['name']}.log")
     command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
                *test["plusargs"]]
+    data = os.path.join(COVERAGE, f"{test['name']}.dat")
+    failed_data = os.path.join(COVERAGE, "failed", f"{test['name']}.dat")
     if coverage:
-        data = os.path.join(COVERAGE, f"{test['name']}.dat")
-        if os.path.exists(data):
-            os.remove(data)
+        for path in (data, failed_data):
+            if os.path.exists(path):
+                os.remove(path)
         command.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
@@ -131,6 +138,11 @@ def run(test, timeout, coverage):
     match = PASS_LINE.search(text)
     passed = (code == 0 and match is not None and int(match.group(1)) > 0
               and ERROR_LINE.search(text) is None)
+
+    # Only passing tests count towards coverage
+    if coverage and not passed and os.path.exists(data):
+        os.makedirs(os.path.dirname(failed_data), exist_ok=True)
+        os.replace(data, failed_data)
     return passed, log, time.time() - start
 
 
