@@ -175,13 +175,15 @@ def main():
 
     # A build takes two cores and a run one. Each build's tests start as soon
     # as it is done, so runs fill the cores that later builds leave idle.
+    # Every build uses make -j 2 whatever the job count, because the number
+    # of generated files follows it and the compiler cache keys on them.
     cores = Cores(options.jobs)
     build_cores = min(2, options.jobs)
     results = {}
 
     def build_then_run(directory):
         with cores.held(build_cores):
-            ok, log = build(builds[directory][0], build_cores, coverage)
+            ok, log = build(builds[directory][0], 2, coverage)
         if not ok:
             print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
             return []
