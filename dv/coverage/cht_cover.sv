@@ -6,26 +6,25 @@
 // Calendar
 // =============================================================================
 
-module cht_cover_calendar
-  import cht_pkg::*;
-#(
-    parameter int SLOTS = 1024
+module cht_cover_calendar #(
+    parameter int SLOTS  = 1024,
+    parameter int TIME_W = 32
 ) (
     input logic                     clk,
     input logic                     rst_n,
-    input time_t                    now,
-    input logic       [SLOTS-1:0]   valid,
-    input logic       [SLOTS-1:0]   update_select,
-    input logic       [SLOTS-1:0]   hold_select,
+    input logic [       TIME_W-1:0] now,
+    input logic [        SLOTS-1:0] valid,
+    input logic [        SLOTS-1:0] update_select,
+    input logic [        SLOTS-1:0] hold_select,
     input logic                     read_valid,
     input logic [$clog2(SLOTS)-1:0] read_slot,
     input logic                     check_route,
     input logic                     expired
 );
 
-  time_t            now_q = '0;
-  logic [SLOTS-1:0] held_q = '0;
-  logic             time_wrapped;
+  logic [TIME_W-1:0] now_q = '0;
+  logic [ SLOTS-1:0] held_q = '0;
+  logic              time_wrapped;
 
   always_ff @(posedge clk) begin
     now_q  <= now;
@@ -33,7 +32,7 @@ module cht_cover_calendar
   end
 
   // A wrap is a step forward that clears the top bit, not a time load
-  assign time_wrapped = now_q[TIME_W-1] && !now[TIME_W-1] && (time_t'(now - now_q) < 32'd1024);
+  assign time_wrapped = now_q[TIME_W-1] && !now[TIME_W-1] && (TIME_W'(now - now_q) < TIME_W'(1024));
 
   c_time_wrap_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) time_wrapped && (|valid));
@@ -49,7 +48,8 @@ module cht_cover_calendar
 endmodule
 
 bind cht_calendar cht_cover_calendar #(
-    .SLOTS(SLOTS)
+    .SLOTS (SLOTS),
+    .TIME_W($bits(now))
 ) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -109,8 +109,8 @@ endmodule
 // The pop finds its head as the tail it read, but an enqueue to the same
 // queue moved the tail or writes the head's link entry in the same cycle
 bind cht_qm_shaper cht_cover_shaper u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .meet_tail(pop1_valid && enqueue2_valid && (enqueue2_sq == sq_index_t'(pop1.sq))
                && (tail_rdata == pop1.head.id)),
     .meet_link(pop1_valid && enqueue2_link
