@@ -18,7 +18,8 @@ TYPES = ("line", "branch")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+(?:-\d+)?|synthesis-off)\s+(line|branch|both)\s+(\S.*)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+(?:-\d+)?|synthesis-off)\s+"
+                       r"(line|branch|both)(?::(\w+))?\s+(\S.*)$")
 PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
 
 
@@ -68,7 +69,7 @@ def read_exclusions(path):
             match = EXCLUSION.match(text)
             if not match:
                 raise ValueError(f"{path}:{number}: expected FILE LINES|synthesis-off "
-                                 "line|branch|both REASON")
+                                 "line|branch|both[:ARM] REASON")
             span = match.group(2)
             first, _, last = span.partition("-")
             rows.append(dict(file=match.group(1), span=span,
@@ -76,7 +77,7 @@ def read_exclusions(path):
                              first=0 if span == "synthesis-off" else int(first),
                              last=0 if span == "synthesis-off" else int(last or first),
                              kinds=TYPES if match.group(3) == "both" else (match.group(3),),
-                             reason=match.group(4), matched=0,
+                             arm=match.group(4), reason=match.group(5), matched=0,
                              where=f"{os.path.basename(path)}:{number}"))
     return rows
 
@@ -101,8 +102,10 @@ def synthesis_off_lines(path):
     return lines
 
 
-def excludes(row, path, line, kind, regions):
+def excludes(row, path, line, kind, arm, regions):
     if kind not in row["kinds"] or not fnmatch.fnmatch(path, row["file"]):
+        return False
+    if row["arm"] and arm != row["arm"]:
         return False
     if row["region"]:
         if path not in regions:
@@ -206,9 +209,9 @@ def main():
     excluded = {}
     regions = {}
     for key, count in joined.items():
-        path, line, _, kind, _ = key
+        path, line, _, kind, arm = key
         for row in exclusions:
-            if excludes(row, path, line, kind, regions):
+            if excludes(row, path, line, kind, arm, regions):
                 row["matched"] += 1
                 excluded[key] = row
                 if count > 0 and not row["region"]:
