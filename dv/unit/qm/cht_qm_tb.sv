@@ -1075,6 +1075,47 @@ module cht_qm_tb;
     tbl_req <= '0;
   endtask
 
+  // A write or an out-of-range read of the occupancy table is answered with
+  // zero data and changes nothing
+  task automatic table_direct(bit write, int index, int wdata);
+    int waited;
+    @(negedge clk);
+    tbl_req          <= '0;
+    tbl_req.valid    <= 1'b1;
+    tbl_req.table_id <= TBL_OCCUPANCY;
+    tbl_req.write    <= write;
+    tbl_req.index    <= TBL_INDEX_W'(index);
+    tbl_req.wdata    <= TBL_DATA_W'(wdata);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!tbl_rsp.done && waited < 72);
+    check(tbl_rsp.done, $sformatf("no answer to %s of index %0d", write ? "write" : "read", index));
+    check(tbl_rsp.rdata == '0, $sformatf(
+          "data %0h in answer to %s of index %0d", tbl_rsp.rdata, write ? "write" : "read", index));
+    @(negedge clk);
+    tbl_req <= '0;
+  endtask
+
+  task automatic test_occupancy_table();
+    int value;
+    for (int stream = 0; stream < 4; stream++) begin
+      table_direct(1'b1, stream, 5 + stream);
+      read_occupancy(stream, value);
+      check(value == 0, $sformatf("stream %0d occupancy %0d after a table write", stream, value));
+    end
+    table_direct(1'b0, STREAMS, 0);
+    table_direct(1'b0, STREAMS + 7, 0);
+
+    // Writes in the middle of traffic must leave the counts to the drain
+    random_frames(400, 12, 0);
+    for (int stream = 0; stream < 12; stream++) table_direct(1'b1, stream, 3);
+    table_direct(1'b0, STREAMS, 0);
+    drain(200000);
+    check_occupancy_zero(12);
+  endtask
+
   // One enqueue, release and dequeue per slot without backpressure
   task automatic test_rate();
     int enq_count;
@@ -1429,16 +1470,17 @@ module cht_qm_tb;
     traffic_defaults();
     reset_unit(1'b0);
     case (test_name)
-      "basic":     test_basic();
-      "rate":      test_rate();
-      "meet":      test_meet();
-      "stream":    test_stream();
-      "exhaust":   test_exhaust();
-      "threshold": test_threshold();
-      "reset":     test_reset();
-      "drop":      test_drop();
-      "stall":     test_stall();
-      default:     fail({"unknown test ", test_name});
+      "basic":           test_basic();
+      "rate":            test_rate();
+      "meet":            test_meet();
+      "stream":          test_stream();
+      "exhaust":         test_exhaust();
+      "threshold":       test_threshold();
+      "reset":           test_reset();
+      "drop":            test_drop();
+      "stall":           test_stall();
+      "occupancy_table": test_occupancy_table();
+      default:           fail({"unknown test ", test_name});
     endcase
     $display("frames %0d, jobs %0d, refusals %0d, expiries %0d", frames.size(), jobs_seen,
              refusals_seen, expiries_seen);
