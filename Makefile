@@ -38,8 +38,9 @@ lint-slang:
 # Tests
 # -----------------------------------------------------------------------------
 
-# COVERAGE=1 builds every test with line, branch and cover point coverage.
-# The mutant builds must then be run with it as well, or they miss the
+# COVERAGE=1 builds every test with line, branch and cover point coverage,
+# and make coverage then merges the data of the passing tests and checks it.
+# The mutant builds must be run with COVERAGE=1 as well, or they miss the
 # objects of the test builds in the compiler cache.
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)

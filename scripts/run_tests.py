@@ -28,8 +28,8 @@ VERILATOR_FLAGS = [
 ]
 # Line coverage also counts the arms of if, case and ?: as branch points.
 # Splitting the generated functions keeps the one that registers every
-# point from taking minutes to compile. The cover points import cht_pkg, so
-# their file follows the file list.
+# point from taking minutes to compile. The cover points are bound into the
+# RTL modules, and a bind to a module that a build lacks is ignored.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
 COVERAGE_FILES = ["dv/coverage/coverage.vlt", "dv/coverage/cht_cover.sv"]
 
