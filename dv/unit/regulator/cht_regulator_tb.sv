@@ -723,8 +723,8 @@ module cht_regulator_tb;
       for (int bank = 0; bank < 2; bank++) begin
         table_access(TBL_DAMPER, 1'b0, 1'(bank), 64 + port, '0, readback);
         check(readback == ((bank == 1 && port == PORTS - 1) ? TBL_DATA_W'(32'h3FFF_FFFF) : '0),
-              $sformatf("link delay %0d of bank %0d reads %h after delta writes", port, bank,
-                        readback));
+              $sformatf(
+              "link delay %0d of bank %0d reads %h after delta writes", port, bank, readback));
       end
     end
     for (int index = 0; index < 4 * PORTS; index++) begin
@@ -733,11 +733,44 @@ module cht_regulator_tb;
   endtask
 
   // A state read during a burst with idle slots takes an idle slot, not intake
+  // State reads past the regulators or the shaper queues, during a fill and
+  // after it, return 0 in the word that has no entry
+  task automatic check_state_word(int index, time_t fill, bit filling);
+    time_t bet;
+    time_t ge;
+    read_state(index, bet, ge);
+    if (index >= STREAMS) check(bet == '0, $sformatf("BET word of index %0d is %h", index, bet));
+    else if (filling) check(bet == fill, $sformatf("BET[%0d] during fill %h", index, bet));
+    if (index >= QUEUES) check(ge == '0, $sformatf("GE word of index %0d is %h", index, ge));
+    else if (filling) check(ge == fill, $sformatf("GE[%0d] during fill %h", index, ge));
+  endtask
+
+  task automatic test_fill_reads();
+    time_t loaded;
+    int    indices[3];
+    indices[0] = (STREAMS < QUEUES) ? STREAMS : QUEUES;
+    indices[1] = (STREAMS < QUEUES) ? QUEUES - 1 : STREAMS - 1;
+    indices[2] = (STREAMS < QUEUES) ? QUEUES : STREAMS;
+
+    // The fill of a time load answers every read with its value
+    loaded = 32'h4000_1000;
+    @(negedge clk);
+    now         = loaded;
+    time_loaded = 1'b1;
+    @(negedge clk);
+    time_loaded = 1'b0;
+    foreach (indices[i]) check_state_word(indices[i], loaded - SPAN_30, 1'b1);
+    check(!in_ready, "fill over before the reads");
+    wait (in_ready);
+
+    foreach (indices[i]) check_state_word(indices[i], '0, 1'b0);
+  endtask
+
   task automatic test_table_slot();
-    cht_enq_t              burst[$];
-    cht_enq_t              record;
-    logic [TBL_DATA_W-1:0] readback;
-    int unsigned           frames;
+    cht_enq_t                     burst    [$];
+    cht_enq_t                     record;
+    logic        [TBL_DATA_W-1:0] readback;
+    int unsigned                  frames;
 
     frames = 4000;
     now    = 600000;
@@ -763,7 +796,9 @@ module cht_regulator_tb;
     for (int index = 1; index < frames; index++) begin
       check(accept_cycles[index] == accept_cycles[index-1] + 2, $sformatf(
             "intake gap of %0d cycles before frame %0d with idle slots available",
-            accept_cycles[index] - accept_cycles[index-1], index));
+            accept_cycles[index] - accept_cycles[index-1],
+            index
+            ));
     end
     accept_cycles.delete();
     expect_drained();
@@ -773,7 +808,8 @@ module cht_regulator_tb;
   // Main
   // ===========================================================================
 
-  string test_name;
+  string       test_name;
+  int unsigned restart_cycle;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "idle";
@@ -787,20 +823,39 @@ module cht_regulator_tb;
     tbl_req       = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // A time load in the middle of the first fill starts it again
+    if (test_name == "fill_reads") begin
+      repeat (100) @(negedge clk);
+      check(!init_done, "init_done before the fill ended");
+      restart_cycle = cycle;
+      now           = 32'h2000_0400;
+      time_loaded   = 1'b1;
+      @(negedge clk);
+      time_loaded = 1'b0;
+      wait (init_done);
+      check(cycle >= restart_cycle + STREAMS, $sformatf(
+            "init_done %0d cycles after the time load", cycle - restart_cycle));
+      check(cycle <= restart_cycle + STREAMS + 16, $sformatf(
+            "init_done %0d cycles after the time load", cycle - restart_cycle));
+      expect_bet(1, 32'h2000_0400 - SPAN_30);
+    end
+
     wait (init_done);
     check(cycle >= STREAMS, $sformatf("init_done after %0d cycles", cycle));
 
     test_tables();
     case (test_name)
-      "idle":      test_idle();
-      "tags":      test_tags();
-      "discard":   test_discard();
-      "b2b":       test_b2b();
-      "load":      test_load();
-      "busy":      test_busy();
-      "allowance": test_allowance();
+      "idle":       test_idle();
+      "tags":       test_tags();
+      "discard":    test_discard();
+      "b2b":        test_b2b();
+      "load":       test_load();
+      "busy":       test_busy();
+      "allowance":  test_allowance();
       "table_slot": test_table_slot();
-      default:     fail($sformatf("unknown test %s", test_name));
+      "fill_reads": test_fill_reads();
+      default:      fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("TEST PASSED checks=%0d", checks);
