@@ -38,7 +38,8 @@ The findings and their coverage are listed in the following table.
        A release compares head with tail, and a release and an enqueue that
        meet on a one-element queue are resolved in one stage.
      - qm_meet (every relative cycle offset), top_collision,
-       top_same_stream, queue-manager assertions
+       top_same_stream, queue-manager assertions, make formal (shaper queue
+       order and ownership, full proof at 2 descriptors and 13 cycles at 4)
    * - R-2
      - A stream idle for 5 s at one tick per cycle. Its stored bucket and
        group times now compare as 1.9 x 10^9 ticks in the future, and every
@@ -81,7 +82,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Superseded by R-17. The calendar has no heap and one slot per shaper
        queue.
-     - calendar_full, calendar_random
+     - calendar_full, calendar_random, top_hold_release_rate_large (line
+       rate beside 192 holding meters)
    * - R-7
      - At line rate every slot has an enqueue into one queue and a release
        from another, and both count into one statistics RAM.
@@ -113,7 +115,9 @@ The findings and their coverage are listed in the following table.
        bank until no descriptor accepted before the swap can read it and
        every port runs a gate cycle on the new list (section 3.5).
      - regs_swap, top_swap_stall, top_swap_stall_descriptors,
-       top_swap_traffic
+       top_swap_traffic, top_swap_rates (rates, deltas, link delays and
+       meter and buffer thresholds swapped under traffic), make formal
+       (old-bank ownership, full proof)
    * - R-11
      - After a core reset alone the MAC holds an open frame and the packet
        buffer a valid beat, so every later read is paired with the previous
@@ -137,7 +141,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Appends to empty queues write flip-flops, the rest pass an append
        FIFO. Extended by R-18.
-     - txq_mixed, top_release_flood
+     - txq_mixed, top_release_flood, make formal (transmission queue
+       order, bounded at 12 cycles)
    * - R-14
      - Streams X and Y share a shaper queue. X has no meter and sends ten
        times its contract, its bucket time sets the group time to 800 us, and
@@ -198,9 +203,8 @@ The findings and their coverage are listed in the following table.
      - high
      - The lag g - G is signed. A check dated at or before G is evaluated at
        G and never lowers G (section 5.3).
-     - meter_directed (this case), meter_unit_dated_before; no directed
-       top-level sequence of this case, though the hold tests make checks
-       dated before G
+     - meter_directed, meter_unit_dated_before, top_meter_dated_before
+       (this case at the top level, with a recount of every window)
    * - M-2
      - A pass dated at the start of granule 63 sets G = 63 while local time
        is still in granule 62. A sweeper visit reads the lag as 2^28 - 1 and
@@ -218,10 +222,15 @@ The findings and their coverage are listed in the following table.
      - high
      - Each meter lane queues two head checks and gives one the slot after
        it has lost four. Ready is low for at most 24 cycles and an answer
-       comes within 56 (section 5.9). Head checks are in the budget of
+       comes within 56 (section 5.9). The calendar picks held heads only in
+       every other cycle and while its check FIFO has room, and its pop
+       buffer holds six entries, so a pop is presented in at least one of
+       every two cycles (section 9.7). Head checks are in the budget of
        section 1.8.
-     - meter_directed (lane pressure). The release rate beside many held
-       heads at line rate is not measured.
+     - meter_directed (lane pressure), calendar_check_block (pops beside a
+       stopped check path), top_hold_release_rate (0.360 conforming
+       releases per cycle against 0.360 offered beside up to 179 held
+       heads)
    * - M-4
      - A hold-mode stream at ten times its profile holds each of its heads
        up to its hold limit, and a conforming stream in the same shaper
@@ -230,7 +239,9 @@ The findings and their coverage are listed in the following table.
      - The specification states the delay and makes hold mode a rule for the
        user on streams alone in their shaper queue (section 5.5). The block
        does not check the rule. The isolation target polices in drop mode.
-     - No test of the stated bound
+       Section 5.5.1 gives the latest release of a queue-mate.
+     - top_meter_hold_shared (every queue-mate against the bound of
+       section 5.5.1)
    * - M-5
      - Replicated descriptors of two 1,518-byte streams on one meter collect
        8.3 x 10^10 bytes in a 2^30-cycle window, and a 36-bit difference

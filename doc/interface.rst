@@ -698,7 +698,19 @@ at least 2 core cycles after the flip.
 
 A table operation issued before the swap keeps the bank it was issued with
 (3.7). Frames that are already queued keep the eligibility time they were
-given. ``gate_bank`` comes from transmission selection (section 10.7). A port
+given, and they are not checked again against a new maximum residence time.
+
+The bucket empty time of each regulator and the group eligibility time of
+each shaper queue are not banked, so they carry over a swap. The first frame
+of the new bank on a regulator computes SET and BFT (section 6.3) from the
+bucket empty time left by the old bank, so the credit built up under the old
+rate is valued at the new rate and capped at the new burst. A frame of the
+new bank takes an eligibility time no earlier than that of the old-bank
+frames ahead of it in its shaper queue. After a swap that lowers a delta,
+such a frame can therefore wait up to the old delta less the new delta
+beyond its own delta.
+
+``gate_bank`` comes from transmission selection (section 10.7). A port
 that runs no list follows the active bank one cycle later, so only ports with
 a running list can hold the swap.
 
