@@ -9,6 +9,7 @@ dv/tb/cht_tb_tests.sv
 dv/tb/cht_tb_tests_regulator.sv
 dv/tb/cht_tb_tests_meter.sv
 dv/tb/cht_tb_tests_hold.sv
+dv/tb/cht_tb_tests_resid.sv
 dv/tb/tb_cht_tm.sv
 dv/tb/cht_tb_dpi.c
 -LDFLAGS -lz
