@@ -52,7 +52,8 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     int unsigned misbehaving_read = 0;
     int worst_shaper = 0;
     int worst_wait = 0;
-    int least_slack = 32'h7FFF_FFFF;
+    int least_slack = 0;
+    int unsigned mates_held = 0;
 
     name = {metered ? "top_regulator_shared_metered_" : "top_regulator_shared_", build};
     if (metered) label = " behind a drop-mode meter";
@@ -135,7 +136,11 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
         int waited = eligible - t5;
         worst_shaper = later(worst_shaper, shaper_delay);
         worst_wait   = later(worst_wait, waited);
-        least_slack  = bound - eligible < least_slack ? bound - eligible : least_slack;
+        if (eligible > t7) begin
+          least_slack = mates_held == 0 || bound - eligible < least_slack ? bound - eligible :
+              least_slack;
+          mates_held++;
+        end
         if (shaper_delay > int'(SHARED_DELTA)) mates_beyond_delta++;
         check(eligible >= t7, $sformatf(
               "queue-mate handle 0x%04h eligible at t5 + %0d, before its damper time t5 + %0d",
@@ -169,10 +174,10 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
         label, misbehaving_read, 10 * periods, reason_count[DROP_METER],
         reason_count[DROP_RESIDENCE], name);
     $display(
-        "MEASURED damped queue-mates: %0d of %0d frames read, %0d nonconforming and %0d residence discards, %0d beyond delta, worst shaper delay %0d ticks against delta %0d, worst wait after arrival %0d ticks against M = %0d, least slack to the derived bound %0d ticks [make test, %s]",
+        "MEASURED damped queue-mates: %0d of %0d frames read, %0d nonconforming and %0d residence discards, %0d beyond delta, worst shaper delay %0d ticks against delta %0d, worst wait after arrival %0d ticks against M = %0d, %0d held past their damper time, least slack to the derived bound among them %0d ticks [make test, %s]",
         mates_read, 2 * periods, mate_discards[DROP_NONCONFORM], mate_discards[DROP_RESIDENCE],
-        mates_beyond_delta, worst_shaper, SHARED_DELTA, worst_wait, SHARED_RESIDENCE, least_slack,
-        name);
+        mates_beyond_delta, worst_shaper, SHARED_DELTA, worst_wait, SHARED_RESIDENCE, mates_held,
+        least_slack, name);
 
     if (metered) begin
       check(mates_read == 2 * periods, $sformatf(
