@@ -1178,8 +1178,11 @@ it. The calendar checks it at its key and then at each next_key, in order,
 until a check passes. It is discarded with reason head expiry in the first
 routing (section 9.4) in which both local time and its key have reached its
 deadline. A head is therefore never discarded before its deadline, and never
-while a key of its chain before the deadline is unchecked, so which frames
-pass and which expire depends only on the order of the checks of the meter.
+while a key of its chain before the deadline is unchecked. A key less than
+64 ticks past the deadline is checked when the head is routed before local
+time reaches the deadline, and the head is discarded otherwise, so for such
+a key the outcome depends on when the head reached the front of its queue.
+A key 64 ticks or more past the deadline is never checked.
 A head that reaches the front of its queue with a key far behind local time
 is checked at one granule start after another until its key catches up. One
 such check takes about 20 cycles when its lane has no enqueue checks and at
@@ -1816,6 +1819,16 @@ range of section 1.7.
 
 With these rules every stored time lies between now - 2^30 - 2^28 and
 now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
+
+A regulated stream without a damper that exceeds its contract raises the
+group eligibility time of its shaper queue, and its queue-mates wait for it.
+Because every frame that passes has E - t5 below its own M, a queue-mate's
+eligibility is at most the latest t7 or t5 + M of the frames that passed
+ahead of it and of its own. A damped queue-mate delayed in this way charges
+its own bucket from the raised eligibility, so its next frames can be
+discarded as nonconforming. A regulated stream without a damper must
+therefore be policed by a meter in drop mode (section 5) or be alone in its
+shaper queue. The block does not check this rule.
 
 6.11 Verification
 -----------------
