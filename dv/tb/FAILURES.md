@@ -8,46 +8,7 @@ is closed.
 
 ## 1 Open cases
 
-### 1.1 Late entry into an empty transmission queue under a release flood
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_release_flood_large |
-| Stimulus      | Every port at 64-byte line rate for 20 us with shaped frames whose t5 lies 9,600 ticks ahead, then 20 us of unshaped frames at line rate while the held frames fall due at about one per slot |
-| Expected      | A released frame enters an empty transmission queue within 6 cycles after its eligibility time (requirements) |
-| Seen          | Seed 151: 2 entries later than 6 cycles, worst 10 cycles (5, worst 12, before the calendar's pop buffer released reached heads first). The backlog of reached, unreleased frames never exceeded 3, no frame was released early, intake lost no slot and the model found no mismatch |
-| Specification | Eligibility calendar, sections 9.4 and 9.7 |
-| Decision      | Open. The RTL follows the specification, which leaves the pick order free and allows a head popped after its key to leave late. With heads falling due at 99 % of the pop rate, the 6-cycle requirement is missed. The small build (one head per 16 cycles) passes. |
-
-The test keeps expect `known` until the calendar meets the requirement.
-
-### 1.2 Conforming queue-mate behind a stream within the nonconforming allowance
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_isolation_allowance_small |
-| Stimulus      | Streams 0 and 1 share a shaper queue, are damped to 1,000 ticks and have regulators of one tick per byte and a burst of one 100-byte frame. Frame 2 of stream 0 left the upstream transmission queue s ticks ahead of its contract, and frame 1 of stream 1 left that queue in the same tick and follows it, for s = 1 and 2 |
-| Expected      | The conforming stream sees a delay within its delta (requirements, isolation target) |
-| Seen          | Stream 0 passes with its eligibility s ticks after its t7, and stream 1 takes it as its group time, so its shaper delay is 1,001 and 1,002 ticks. The model agrees with the RTL |
-| Specification | Regulators and dampers, section 6.4 |
-| Decision      | Open. Section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
-
-### 1.3 Held head checked at a key past its deadline
-
-The following table describes the case.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | top_meter_hold_shared_large (seed 710), in its first form, which drew t5 freely |
-| Stimulus      | Stream 3 with a frame-mode hold meter (granule 256 ticks, one window of 32 granules, threshold 4 frames, hold limit 1,500 ticks) at ten times its profile, sharing its shaper queue with streams 7 and 11. Handle 0x002e has eligibility 32,008 and deadline 33,508. Its check at 32,008 is dated before G = 130 and held with next_key 33,536 |
-| Expected      | Section 5.5 states that which frames pass and which expire depends only on the order of the checks of the meter. The key 33,536 has reached the deadline, so the test predicted head expiry |
-| Seen          | The head was checked at key 33,536, passed and was released with that key, 28 ticks after its deadline. Section 9.4 allows this, because local time had not reached the deadline when the head was routed. The model and the RTL agree |
-| Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.4 |
-| Decision      | Open, specification. A key from the deadline to 64 ticks after it is checked or not depending on the cycle of its routing, so the statement of section 5.5 holds only for keys outside that window. top_meter_hold_shared now moves each t5 so that no granule start falls in the window. top_meter_hold_deadline places the key of a lone held head 0, 1, 16 and 40 ticks past its deadline, where section 9.4 with the latencies of section 9.7 routes the head before local time reaches the deadline, and checks the outcome of section 9.4 against the model's meter: the head is checked at that key, a pass releases it after its deadline and a hold leads to head expiry at the next key. Keys 64 and 100 ticks past the deadline expire without a check. Keys from 50 to 63 ticks past the deadline are not tested, because section 9.4 leaves their outcome to the routing cycle. |
+None.
 
 ## 2 Closed cases
 
@@ -70,8 +31,6 @@ during reset and initialization.
 
 ### 2.2 Burst intake with the regulator stage in place
 
-### 2.3 Statistics table read stops on a register-file assertion
-
 The following table describes the case.
 
 | Item          | Value |
@@ -82,6 +41,13 @@ The following table describes the case.
 | Seen          | Seeds 111 and 251: 2.006 cycles per enqueue. The sustained phase keeps up (0.496 descriptors per cycle, lag 0, no discard), and releases run at 2.000 and 1.999 cycles |
 | Specification | Regulators and dampers, section 6.6 |
 | Decision      | Closed. The regulator stage took one forced sweep slot in 256 when no slot was idle. Section 6.6 now takes it only after 16,384 slots without a visit, and both tests pass with 2.000 cycles per enqueue. |
+
+### 2.3 Statistics table read stops on a register-file assertion
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
 | Tests         | Every top-level test, at its end-of-test statistics check (first seen with top_directed_small and the smoke test, seed 3) |
 | Stimulus      | After initialization and a few frames, APB writes TBL_SELECT = 8 (TBL_STAT_ADMIT), TBL_INDEX = 0, then TBL_COMMAND = 0 (read) |
 | Expected      | One table request, answered with one tbl_rsp.done within 8 core cycles, TBL_DATA loaded with the entry (sections 3.6 and 12.5) |
@@ -140,3 +106,42 @@ The following table describes the case.
 | Seen          | At 135,056,513 ps (testbench cycle 64,838, key 64,768, local time 64,752) the assertion a_open_checks_bounded of cht_meter fails and the simulation stops. In that cycle the head-check port had 11 checks accepted and not answered, one of which was answered in the same cycle. Ten checks were open after 82 earlier acceptances without a failure. Every answer until then came 10 to 14 cycles after acceptance, and the scoreboard reported no mismatch. The large build with 192 hold streams (seed 613) did not hit the assertion |
 | Specification | Profile meter engine, sections 5.9 and 5.10 |
 | Decision      | Closed. Since held heads are picked only in even cycles and while the calendar's check FIFO has room (section 9.4), the test passes and the assertion no longer fires. The assertion's bound was not compared with sections 5.9 and 5.10 at one head check per cycle, which the calendar no longer presents. |
+
+### 2.8 Late entry into an empty transmission queue under a release flood
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_release_flood_large |
+| Stimulus      | Every port at 64-byte line rate for 20 us with shaped frames whose t5 lies 9,600 ticks ahead, then 20 us of unshaped frames at line rate while the held frames fall due at about one per slot |
+| Expected      | A released frame enters an empty transmission queue within 6 cycles after its eligibility time (requirements) |
+| Seen          | Seed 151: 2 entries later than 6 cycles, worst 10 cycles (5, worst 12, before the calendar's pop buffer released reached heads first). The backlog of reached, unreleased frames never exceeded 3, no frame was released early, intake lost no slot and the model found no mismatch |
+| Specification | Eligibility calendar, sections 9.4 and 9.7 |
+| Decision      | Closed, RTL and specification. The calendar gained a look-ahead of 64 cycles, a staging set of 32 entries and urgency-ranked selection (design review C-2), and section 9.7 states the bound. The test gives worst entry 1 cycle in 2,139 entries and its row is `pass`. Before that change, the RTL followed the specification, which leaves the pick order free and allows a head popped after its key to leave late. With heads falling due at 99 % of the pop rate, the 6-cycle requirement is missed. The small build (one head per 16 cycles) passes. |
+
+### 2.9 Conforming queue-mate behind a stream within the nonconforming allowance
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_isolation_allowance_small |
+| Stimulus      | Streams 0 and 1 share a shaper queue, are damped to 1,000 ticks and have regulators of one tick per byte and a burst of one 100-byte frame. Frame 2 of stream 0 left the upstream transmission queue s ticks ahead of its contract, and frame 1 of stream 1 left that queue in the same tick and follows it, for s = 1 and 2 |
+| Expected      | The conforming stream sees a delay within its delta (requirements, isolation target) |
+| Seen          | Stream 0 passes with its eligibility s ticks after its t7, and stream 1 takes it as its group time, so its shaper delay is 1,001 and 1,002 ticks. The model agrees with the RTL |
+| Specification | Regulators and dampers, section 6.4 |
+| Decision      | Closed, specification and RTL (design review D-3). A damped regulated frame no longer takes SET into its eligibility, so a stream within the allowance does not move its queue-mates past their delta. The test measures 1,000 ticks against a delta of 1,000 and its row is `pass`. Before that change, section 6.4 passes a damped frame whose SET is up to 2 ticks past t7, so a stream that exceeds its contract by up to 2 ticks can hold a queue-mate up to 2 ticks past its delta. top_isolation_small does not reach the case, because there the queue-mates left their upstream queue at least 2 ticks apart. |
+
+### 2.10 Held head checked at a key past its deadline
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | top_meter_hold_shared_large (seed 710), in its first form, which drew t5 freely |
+| Stimulus      | Stream 3 with a frame-mode hold meter (granule 256 ticks, one window of 32 granules, threshold 4 frames, hold limit 1,500 ticks) at ten times its profile, sharing its shaper queue with streams 7 and 11. Handle 0x002e has eligibility 32,008 and deadline 33,508. Its check at 32,008 is dated before G = 130 and held with next_key 33,536 |
+| Expected      | Section 5.5 states that which frames pass and which expire depends only on the order of the checks of the meter. The key 33,536 has reached the deadline, so the test predicted head expiry |
+| Seen          | The head was checked at key 33,536, passed and was released with that key, 28 ticks after its deadline. Section 9.4 allows this, because local time had not reached the deadline when the head was routed. The model and the RTL agree |
+| Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.4 |
+| Decision      | Closed, specification. Section 5.5 now states that a key less than 64 ticks past the deadline is checked when the head is routed before local time reaches the deadline and is discarded otherwise, and that a key 64 ticks or more past it is never checked. A key from the deadline to 64 ticks after it is checked or not depending on the cycle of its routing, so the statement of section 5.5 holds only for keys outside that window. top_meter_hold_shared now moves each t5 so that no granule start falls in the window. top_meter_hold_deadline places the key of a lone held head 0, 1, 16 and 40 ticks past its deadline, where section 9.4 with the latencies of section 9.7 routes the head before local time reaches the deadline, and checks the outcome of section 9.4 against the model's meter: the head is checked at that key, a pass releases it after its deadline and a hold leads to head expiry at the next key. Keys 64 and 100 ticks past the deadline expire without a check. Keys from 50 to 63 ticks past the deadline are not tested, because section 9.4 leaves their outcome to the routing cycle. |
