@@ -241,7 +241,7 @@ The findings and their coverage are listed in the following table.
        does not check the rule. The isolation target polices in drop mode.
        Section 5.5.1 gives the latest release of a queue-mate.
      - top_meter_hold_shared (every queue-mate against the bound of
-       section 5.5.1)
+       section 5.5.1), calendar_mates (every pop against the bound)
    * - M-5
      - Replicated descriptors of two 1,518-byte streams on one meter collect
        8.3 x 10^10 bytes in a 2^30-cycle window, and a 36-bit difference
@@ -295,11 +295,16 @@ The findings and their coverage are listed in the following table.
    * - D-4
      - A regulated stream that is not damped and exceeds its contract raises
        the group eligibility time of its queue, and its queue-mates wait up
-       to its maximum residence time.
-     - medium
-     - None. The nonconforming rule covers damped streams only, as
-       specified. Streams without a damper must be policed by a meter.
-     - No test
+       to its maximum residence time. A damped queue-mate delayed this way
+       charges its bucket from the raised eligibility, and 54 of its 80
+       conforming frames were discarded as nonconforming.
+     - high
+     - None in the block. Section 6.10 states the queue-mates' bound and
+       makes a meter in drop mode, or a queue of its own, a rule for the
+       user on such a stream.
+     - top_regulator_shared (the case, against the bound),
+       top_regulator_shared_metered (no drop and delay within delta once
+       the stream is metered)
    * - D-5
      - A time load of 2^31 ticks or more makes the lag of every meter read
        with the wrong sign.
@@ -314,3 +319,23 @@ The findings and their coverage are listed in the following table.
      - A write of a meter's ring state index loads S and restarts the meter
        (section 5.8).
      - meter_unit_sum_wrap, meter_directed
+   * - D-7
+     - A backlogged hold-mode queue brings each head to the front close to
+       its deadline with an old key. Its one check is dated before G and
+       held, the head expires as local time passes its deadline, G never
+       advances, and the stream passes nothing again.
+     - high
+     - A held head is discarded only when both local time and its key have
+       reached its deadline, and a hold answer inside the look-ahead is due
+       at once (sections 5.5, 9.4 and 9.6).
+     - top_meter_hold, top_meter_hold_wrap, top_meter_hold_swap,
+       calendar_hold
+   * - D-8
+     - A held head whose next key lies less than 64 ticks past its deadline
+       is checked when it is routed before local time reaches the deadline
+       and expires otherwise, which section 5.5 did not allow.
+     - medium
+     - Section 5.5 states both outcomes. The calendar is unchanged.
+     - top_meter_hold_deadline (keys 0 to 40 ticks past the deadline are
+       checked, 64 and 100 expire). Keys 50 to 63 ticks past it are not
+       tested, because their outcome depends on the routing cycle.

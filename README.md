@@ -74,11 +74,15 @@ with scapy, and zlib.
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make test` | All unit and top-level tests, ends with `N passed, N failed` |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
+| `make test COVERAGE=1` | The same tests built with line, branch and cover-point coverage |
+| `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
+| `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
 | `bash .ci/run` | Everything CI runs |
 
-The test command is `make test`. A subset runs with
-`make test TESTS='qm_* calendar_*'`.
+The test command is `make test COVERAGE=1`, which CI runs so that the same
+run gives the coverage data. Plain `make test` runs the same tests without
+coverage. A subset runs with `make test TESTS='qm_* calendar_*'`.
 
 ## Measured results
 
@@ -103,6 +107,9 @@ doc/synthesis.rst gives them in full.
 | Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
 | Time-aware gates, frames outside their window | none | 0 of 2,794 frames; 14 frames ending just after a list start are not judged, because the hold mask before a list has no guard band | top_gates_large |
+| Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered; burst 2.000 cycles per enqueue and 1.973 per release; worst entry 1 cycle in 11,425; 0 drops | top_hold_release_rate_large |
+| Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound; worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
+| Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
