@@ -125,17 +125,18 @@ gate-level test of the netlist have not been run.
 | Issue | Reason |
 |---|---|
 | `bash .ci/run` took 1,216 s on 8 cores (tests 989 s), against an aim of ten minutes | About 270 tests and 30 mutant builds; lint, elaboration and the frame check already run beside the tests and every Verilator build shares one object cache |
-| Coverage and formal targets are not in CI | Every unit now runs at the top level, so CI should add coverage, formal proofs and the full mutant set; not yet built. One sby proof (editor tag stage) is in dv/formal/editor |
 | `make -C syn synth-large` not run | The small build alone took about 34 minutes on this machine, and the large build has four times the calendar slots and meter rows |
 | `make pnr` not run | No layout, routing or post-layout slack |
 | Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
 | Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
 | Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
-| top_meter_hold_small, top_meter_hold_wrap_small and top_meter_hold_swap_small fail and are listed as known: held heads leave with their deadline as release key, which is neither their eligibility nor a granule start | Not yet analysed; the large-build runs of the same tests pass |
-| No directed top-level test of the M-1 case of doc/design_review.rst | Covered at unit level by meter_directed and meter_unit_dated_before |
-| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block, and no test of the stated bound |
-| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time | The nonconforming rule covers damped streams only; such streams must be policed by a meter |
-| The release rate beside many held heads at line rate is not measured | No test yet |
+| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
+| A held head whose keys lag local time is checked at one granule start after another until its key reaches its deadline, so with granules near the check time of up to 64 cycles it can stay past its deadline in real time | Expiry needs both local time and key past the deadline (section 5.5); the specification advises granules well above 64 cycles and does not enforce it |
+| A held key 50 to 63 ticks past its deadline is not tested | Its outcome depends on the routing cycle (section 5.5); top_meter_hold_deadline tests 0 to 40 ticks and 64 and 100 |
+| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
+| Formal proofs are full for the swap ownership, FIFO, skid buffer and arbiter, full for the shaper queue only at 2 descriptors (bounded at 13 cycles at 4), and bounded at 12 cycles for the transmission queue; the whole queue manager, swap completion and the calendar selector's progress are not proved | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md) |
+| The meter assertion on open head checks was not compared with sections 5.9 and 5.10 at one head check per cycle | The calendar presents at most one held-head check every other cycle, so the case no longer arises at the top level |
+| A descriptor taken in the cycle of a swap, or during the APB write of the swap, is not tested at the top level | The model knows the swap time only to within the APB transfer, so the swap tests hold intake during that write |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
 | The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue |
