@@ -120,6 +120,7 @@ module cht_editor_tb;
   int          mode_change_percent;
   int          fixed_mode;  // -1 for changing modes
   bit          short_frames;
+  bit          long_frames;
   bit          back_to_back;
   int          reset_count;
 
@@ -356,6 +357,15 @@ module cht_editor_tb;
         end
         default: ;
       endcase
+    end
+    if (long_frames) begin
+      // Received length past the job length by 2^16 or 2^17 bytes, good FCS
+      repeat (4) void'(frame.bytes.pop_back());
+      repeat (1 << $urandom_range(17, 16)) frame.bytes.push_back(8'($urandom));
+      crc = zlib_crc(frame.bytes, frame.bytes.size());
+      for (int index = 0; index < 4; index++) begin
+        frame.bytes.push_back(crc[index*8+:8]);
+      end
     end
     beats = (frame.bytes.size() + 7) / 8;
     frame.error_beat = ($urandom_range(99) < read_error_percent) ? int'($urandom_range(beats - 1)) :
@@ -847,6 +857,7 @@ module cht_editor_tb;
     mode_change_percent = 1;
     fixed_mode          = -1;
     short_frames        = 1'b0;
+    long_frames         = 1'b0;
     back_to_back        = 1'b0;
     reset_count         = 0;
     wait_for_job        = 1'($urandom);
@@ -859,6 +870,15 @@ module cht_editor_tb;
       "short": begin
         short_frames = 1'b1;
         frame_total  = 200;
+      end
+      "long", "long_insert": begin
+        fixed_mode          = (test_name == "long") ? EDIT_TRANSPARENT : EDIT_INSERT;
+        long_frames         = 1'b1;
+        fcs_bad_percent     = 0;
+        read_error_percent  = 0;
+        length_percent      = 0;
+        mode_change_percent = 0;
+        frame_total         = 12;
       end
       "reset": begin
         reset_count = 4;
@@ -915,6 +935,9 @@ module cht_editor_tb;
     check(job_queue.size() == 0 && send_queue.size() == 0, "frames left unsent");
     check(completed > 0, "no frame completed");
     check(shortfall_left == 0, "shortfall not reported by the end of the test");
+    if (test_name == "long") begin
+      check(transparent_long == generated, "a long frame was not passed longer than its charge");
+    end
     if (test_name == "charge" || test_name == "charge_transparent") begin
       check(transparent_short > 0 && transparent_long > 0,
             "no transparent frame shorter and longer than its charge");

@@ -557,6 +557,390 @@ module tb_tx_select_features;
   endtask
 
   // ===========================================================================
+  // Gate, shaper and deficit limits
+  // ===========================================================================
+
+  function automatic int wire_ns(input int wire_bytes);
+    return (CFG.line_rate_mbps >= 10000) ? (wire_bytes * 4 + 4) / 5 : (wire_bytes * 16 + 4) / 5;
+  endfunction
+
+  // A dequeue's sync_ns is taken at acceptance, up to six cycles after the
+  // s that its gate check used, so a frame may end this much past its close
+  localparam int CHECK_SLACK_NS = 8 * NS_PER_CYCLE;
+
+  task automatic check_in_window(input int index, input longint open_ns, input longint close_ns);
+    longint start_ns;
+    start_ns = records[index].sync_ns;
+    check(start_ns >= open_ns && start_ns + wire_ns(records[index].length + 20
+          ) <= close_ns + CHECK_SLACK_NS, $sformatf(
+          "class %0d dequeued at %0d ns outside its window [%0d, %0d)",
+          records[index].traffic_class,
+          start_ns,
+          open_ns,
+          close_ns
+          ));
+  endtask
+
+  function automatic int count_between(input int traffic_class, input longint from_ns,
+                                       input longint to_ns);
+    int total = 0;
+    foreach (records[index]) begin
+      if (records[index].port == 0 && records[index].traffic_class == traffic_class
+          && records[index].sync_ns >= from_ns && records[index].sync_ns < to_ns) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // Bank 0 holds every gate shut and waits for T0 = 12,000 ns, with class 0
+  // open for its whole cycle. The swap at 10,000 ns returns the port to idle
+  // and it waits for bank 1's T1 = 14,000 ns. Bank 1 opens class 1 for the
+  // first 1,000 ns of every 2,000 ns cycle, so no class 0 frame may leave.
+  task automatic case_gate_wait_swap();
+    longint t0;
+    longint t1;
+    longint phase;
+    int     swap_cycle;
+    int     flip_cycle;
+    int     per_window;
+    t0                    = 12000;
+    t1                    = 14000;
+    per_window            = 1000 / wire_ns(84) - 1;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h01, 1000));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h01, 1000));
+    table_write(TBL_GATE, 1'b1, 0, entry_word(8'h02, 1000));
+    table_write(TBL_GATE, 1'b1, 1, entry_word(8'h00, 1000));
+    for (int bank = 0; bank < 2; bank++) begin
+      table_write(TBL_GATE, 1'(bank), 17, timing_word(8'h00, 0));
+    end
+    table_write(TBL_GATE, 1'b1, 16, schedule_word(t1, 2000, 1, 1'b1));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 2000, 1, 1'b1));
+    for (int class_index = 0; class_index < 2; class_index++) begin
+      frame_length[class_index] = 64;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+
+    while (longint'(sync_time) < t0 - 2000) run_cycles(1);
+    check(records.size() == 0, $sformatf("%0d frames left while waiting", records.size()));
+    check(gate_bank[0] == 1'b0, "gate_bank of port 0 is not bank 0 before the swap");
+    @(negedge clk);
+    csr.active_bank = 1'b1;
+    swap_cycle      = cycle;
+    flip_cycle      = -1;
+    while (longint'(sync_time) < t1 + 4 * 2000) begin
+      run_cycles(1);
+      if (flip_cycle < 0 && gate_bank[0] == 1'b1) flip_cycle = cycle;
+    end
+
+    // Bank follows the active bank once the port is idle again
+    check(flip_cycle >= 0 && flip_cycle - swap_cycle <= 4, $sformatf(
+          "gate_bank showed bank 1 %0d cycles after the swap", flip_cycle - swap_cycle));
+    foreach (records[index]) begin
+      check(records[index].sync_ns >= t1, $sformatf(
+            "dequeue at %0d ns before bank 1 starts at %0d", records[index].sync_ns, t1));
+      check(records[index].traffic_class == 1, $sformatf(
+            "class %0d dequeued at %0d ns, only class 1 has a window",
+            records[index].traffic_class,
+            records[index].sync_ns
+            ));
+      phase = (records[index].sync_ns >= t1) ? (records[index].sync_ns - t1) % 2000 : 0;
+      check_in_window(index, records[index].sync_ns - phase, records[index].sync_ns - phase + 1000);
+    end
+    for (int window = 0; window < 4; window++) begin
+      check(count_between(1, t1 + window * 2000, t1 + window * 2000 + 1000) >= per_window,
+            $sformatf(
+            "class 1 sent %0d frames in window %0d",
+            count_between(
+                1, t1 + window * 2000, t1 + window * 2000 + 1000
+            ),
+            window
+            ));
+    end
+    $display("gate_wait_swap: gate_bank flipped %0d cycles after the swap, %0d frames",
+             flip_cycle - swap_cycle, records.size());
+  endtask
+
+  // Class 0 is open for the first 1,000 ns and class 1 for the second
+  // 1,000 ns of a 2,000 ns cycle from T0. The enable bit of the running list
+  // is cleared 300 ns into the fourth cycle, so the port finishes that cycle
+  // and from its end E the hold mask opens class 2 alone.
+  task automatic case_gate_list_disable();
+    longint t0;
+    longint list_end;
+    longint phase;
+    int     per_window;
+    t0                    = 12000;
+    list_end              = t0 + 4 * 2000;
+    per_window            = 1000 / wire_ns(84) - 1;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h01, 1000));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h02, 1000));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h04, 0));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 2000, 1, 1'b1));
+    for (int class_index = 0; class_index < 3; class_index++) begin
+      frame_length[class_index] = 64;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+
+    while (longint'(sync_time) < t0 + 3 * 2000 + 300) run_cycles(1);
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 2000, 1, 1'b0));
+    while (longint'(sync_time) < list_end + 3 * 2000) run_cycles(1);
+
+    foreach (records[index]) begin
+      case (records[index].traffic_class)
+        0, 1: begin
+          check(records[index].sync_ns >= t0 && records[index].sync_ns < list_end, $sformatf(
+                "class %0d dequeued at %0d ns while the list was not running",
+                records[index].traffic_class,
+                records[index].sync_ns
+                ));
+          phase = (records[index].sync_ns - t0) % 2000;
+          phase = (records[index].traffic_class == 0) ? phase : phase - 1000;
+          check_in_window(index, records[index].sync_ns - phase,
+                          records[index].sync_ns - phase + 1000);
+        end
+        2: begin
+          // Held open in the wait state before T0 and in idle after E only
+          check(records[index].sync_ns < t0 + CHECK_SLACK_NS || records[index].sync_ns >= list_end,
+                $sformatf("class 2 dequeued at %0d ns while the list ran", records[index].sync_ns));
+        end
+        default: fail($sformatf("class %0d has no backlog", records[index].traffic_class));
+      endcase
+    end
+    check(count_between(1, list_end - 1000, list_end) >= per_window, $sformatf(
+          "class 1 sent %0d frames in the last entry of the disabled list",
+          count_between(
+              1, list_end - 1000, list_end
+          )
+          ));
+    check(count_between(2, list_end, list_end + 3 * 2000) >= 3 * per_window, $sformatf(
+          "class 2 sent %0d frames after the list stopped",
+          count_between(
+              2, list_end, list_end + 3 * 2000
+          )
+          ));
+    check(count_between(2, 0, t0) > 0, "class 2 sent nothing while the list waited");
+    check(gate_bank[0] == 1'b0, "gate_bank of port 0 left bank 0");
+  endtask
+
+  // 1,500-byte frames (W = 1,520) at I = 0.5 byte per tick. Port 0 has
+  // lo_credit 500, so every charge stops at -500 and the class is eligible
+  // again 1,000 ticks later: a dequeue every 1,004 cycles, the four extra
+  // cycles being the charge latency and the selection. Port 1 has lo_credit
+  // 2,000 and is charged the whole 1,520, one frame every 3,040 cycles after
+  // the first gap, which is one cycle longer as in cbs_insert.
+  task automatic case_cbs_floor();
+    int lo_credit[2];
+    int interval [2];
+    int previous;
+    int seen;
+    lo_credit = '{500, 2000};
+    interval  = '{1004, 3040};
+    for (int port = 0; port < 2; port++) begin
+      csr.port[port].edit_mode = EDIT_TRANSPARENT;
+      table_write(TBL_SHAPER, 1'b0, port * NUM_TC + 5, shaper_word(
+                  1, 32'h00_8000, 4000, lo_credit[port], 0));
+      frame_length[port*NUM_TC+5] = 1500;
+      frame_tagged[port*NUM_TC+5] = 1'b0;
+      backlog[port*NUM_TC+5]      = -1;
+    end
+    run_cycles(13000);
+    for (int port = 0; port < 2; port++) begin
+      previous = -1;
+      seen     = 0;
+      foreach (records[index]) begin
+        if (records[index].port != port) continue;
+        if (previous >= 0) begin
+          check(
+              records[index].cycle - previous == interval[port]
+                  || (port == 1 && seen == 1 && records[index].cycle - previous == interval[port] + 1),
+              $sformatf(
+              "port %0d dequeues %0d cycles apart, expected %0d",
+              port,
+              records[index].cycle - previous,
+              interval[port]
+              ));
+        end
+        previous = records[index].cycle;
+        seen++;
+      end
+      check(seen >= 13000 / interval[port], $sformatf("port %0d sent %0d frames", port, seen));
+    end
+  endtask
+
+  // Class 5 of port 0 (84 wire bytes, I = 0.5, hi_credit 200) is backlogged
+  // behind a shut hold mask for 2,000 cycles, so its credit stops at 200.
+  // Opened, it sends three frames back to back (200 - 3 * 84 + accrual is
+  // about -45), waits some 90 cycles for its credit to reach 0, and then
+  // sends every 168 cycles as in cbs_insert.
+  task automatic case_cbs_ceiling();
+    int open_cycle;
+    int gap;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, 0));
+    table_write(TBL_SHAPER, 1'b0, 5, shaper_word(1, 32'h00_8000, 200, 2000, 0));
+    frame_length[5] = 64;
+    frame_tagged[5] = 1'b0;
+    backlog[5]      = -1;
+    run_cycles(2000);
+    check(records.size() == 0, $sformatf("%0d frames left through a shut gate", records.size()));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'hFF, 0));
+    open_cycle = cycle;
+    run_cycles(3000);
+    check(records.size() >= 3 + 2900 / 168, $sformatf("%0d frames after opening", records.size()));
+    for (int index = 1; index < records.size(); index++) begin
+      gap = records[index].cycle - records[index-1].cycle;
+      if (index < 3) begin
+        check(gap <= 8, $sformatf("burst frame %0d came %0d cycles after the last", index, gap));
+      end else if (index == 3) begin
+        check(gap >= 85 && gap <= 100, $sformatf("fourth frame came %0d cycles after the burst", gap
+              ));
+      end else begin
+        check(gap == 168, $sformatf(
+              "frame %0d came %0d cycles after the last, expected 168", index, gap));
+      end
+    end
+    check(records[0].cycle - open_cycle <= 10, "first frame late after the gate opened");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Deficit limits
+  // ---------------------------------------------------------------------------
+  // The model replays the dequeues of a port in order with the rules of the
+  // deficit round robin, saturating both updates at -2^17 and 2^17 - 1. While
+  // one class is held open it must be that class, and while both are open the
+  // class the model offers.
+
+  localparam longint DEFICIT_MAX = (longint'(1) << 17) - 1;
+  localparam longint DEFICIT_MIN = -(longint'(1) << 17);
+
+  int hold_cycle[PORTS][$];
+  int hold_mask [PORTS][$];
+
+  function automatic longint saturate(input longint value);
+    if (value > DEFICIT_MAX) return DEFICIT_MAX;
+    if (value < DEFICIT_MIN) return DEFICIT_MIN;
+    return value;
+  endfunction
+
+  task automatic set_hold(input int port, input int mask);
+    hold_cycle[port].push_back(cycle);
+    hold_mask[port].push_back(mask);
+    table_write(TBL_GATE, 1'b0, port * 32 + 17, timing_word(mask, 0));
+  endtask
+
+  task automatic check_deficits(input int port, input int quantum[2], input string label,
+                                output longint peak, output int longest_run);
+    longint deficit  [2];
+    int     pointer;
+    int     mask;
+    int     settled;
+    int     served;
+    int     expected;
+    int     run;
+    logic   visit;
+    deficit     = '{0, 0};
+    pointer     = 0;
+    peak        = 0;
+    longest_run = 0;
+    run         = 0;
+    foreach (records[index]) begin
+      if (records[index].port != port) continue;
+      served  = records[index].traffic_class;
+      mask    = 8'hFF;
+      settled = 0;
+      foreach (hold_cycle[port][phase]) begin
+        if (hold_cycle[port][phase] <= records[index].cycle) begin
+          mask    = hold_mask[port][phase];
+          settled = records[index].cycle >= hold_cycle[port][phase] + 12;
+        end
+      end
+      if (settled) begin
+        if (mask == 8'h03) expected = (deficit[pointer] >= 0) ? pointer : 1 - pointer;
+        else expected = (mask == 8'h01) ? 0 : 1;
+        check(served == expected, $sformatf(
+              "%s: dequeue at cycle %0d is class %0d, expected %0d (deficits %0d %0d, pointer %0d)",
+              label,
+              records[index].cycle,
+              served,
+              expected,
+              deficit[0],
+              deficit[1],
+              pointer
+              ));
+      end
+      visit = !(served == pointer && deficit[pointer] >= 0);
+      if (visit) begin
+        pointer         = served;
+        deficit[served] = saturate(deficit[served] + quantum[served]);
+        if (deficit[served] > peak) peak = deficit[served];
+        run = 0;
+      end
+      deficit[served] = saturate(deficit[served] - (frame_length[port*NUM_TC+served] + 20));
+      run++;
+      if (run > longest_run) longest_run = run;
+      if (deficit[served] > peak) peak = deficit[served];
+      if (-deficit[served] > peak) peak = -deficit[served];
+    end
+  endtask
+
+  // Port 0: both classes have quantum 65,535 and 84-byte wire lengths. The
+  // hold mask hands the port to one class at a time, seven times, so every
+  // hand-over is a visit and each class passes 2^17 - 1. Opened together,
+  // the class in hand then keeps the port for about 1,500 frames.
+  // Port 1: class 0 sends 1,500-byte frames with quantum 16 alone for 120
+  // frames, so its deficit reaches -2^17 after 87. Opened with class 1
+  // (quantum 840, 84-byte frames), class 0 must then send one frame per
+  // visit and class 1 eleven or ten.
+  task automatic case_drr_limits();
+    int     quantum_upper[2];
+    int     quantum_lower[2];
+    longint peak;
+    int     longest_run;
+    quantum_upper = '{65535, 65535};
+    quantum_lower = '{16, 840};
+    for (int port = 0; port < 2; port++) begin
+      csr.port[port].edit_mode = EDIT_TRANSPARENT;
+      for (int class_index = 0; class_index < 2; class_index++) begin
+        int queue = port * NUM_TC + class_index;
+        int quantum = (port == 0) ? quantum_upper[class_index] : quantum_lower[class_index];
+        table_write(TBL_SHAPER, 1'b0, queue, shaper_word(2, 0, 0, 0, quantum));
+        frame_length[queue] = (port == 1 && class_index == 0) ? 1500 : 64;
+        frame_tagged[queue] = 1'b0;
+      end
+    end
+    set_hold(0, 8'h01);
+    set_hold(1, 8'h01);
+    for (int queue = 0; queue < 2; queue++) begin
+      backlog[queue]        = -1;
+      backlog[NUM_TC+queue] = -1;
+    end
+
+    for (int phase = 1; phase < 7; phase++) begin
+      run_cycles(300);
+      set_hold(0, (phase % 2 == 1) ? 8'h02 : 8'h01);
+    end
+    run_cycles(300);
+    set_hold(0, 8'h03);
+    while (count_records(1, 0, 0, cycle) < 120) run_cycles(1);
+    set_hold(1, 8'h03);
+    run_cycles(20000);
+
+    check_deficits(0, quantum_upper, "upper", peak, longest_run);
+    check(peak == DEFICIT_MAX, $sformatf("port 0 deficit peaked at %0d", peak));
+    check(longest_run > 1400, $sformatf("port 0 longest run %0d frames", longest_run));
+    $display("drr_limits: port 0 peak %0d, longest run %0d", peak, longest_run);
+    check_deficits(1, quantum_lower, "lower", peak, longest_run);
+    check(peak == -DEFICIT_MIN, $sformatf("port 1 deficit reached %0d", -peak));
+    check(count_records(1, 1, 0, cycle) > 50, "port 1 class 1 was not served after opening");
+    $display("drr_limits: port 1 class 1 sent %0d frames", count_records(1, 1, 0, cycle));
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -597,13 +981,18 @@ module tb_tx_select_features;
     enable = 1'b1;
 
     case (test_name)
-      "cbs_insert": case_cbs_insert();
-      "drr":        case_drr();
-      "gate_guard": case_gate_guard();
-      "list_swap":  case_list_swap();
-      "slot":       case_slot();
-      "tables":     case_tables();
-      default:      fail($sformatf("unknown test %s", test_name));
+      "cbs_insert":        case_cbs_insert();
+      "drr":               case_drr();
+      "gate_guard":        case_gate_guard();
+      "list_swap":         case_list_swap();
+      "slot":              case_slot();
+      "tables":            case_tables();
+      "gate_wait_swap":    case_gate_wait_swap();
+      "gate_list_disable": case_gate_list_disable();
+      "cbs_floor":         case_cbs_floor();
+      "cbs_ceiling":       case_cbs_ceiling();
+      "drr_limits":        case_drr_limits();
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
     if (checks == 0) fail("no checks made");
