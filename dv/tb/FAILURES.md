@@ -58,7 +58,7 @@ The following table describes the case.
 | Tests         | tx_select_gate_wait_swap_small, tx_select_gate_wait_swap_large (unit testbench of transmission selection) |
 | Stimulus      | Port 0, classes 0 and 1 backlogged with 64-byte frames, hold_mask 0x00 in both banks. Bank 0 list opens class 0 for its whole 2,000 ns cycle from base_time 12,000 ns. Bank 1 list opens class 1 for the first 1,000 ns of a 2,000 ns cycle from base_time 14,000 ns. ``csr.active_bank`` is set to 1 at 10,000 ns, while the port waits for bank 0's base_time |
 | Expected      | The swap returns the waiting engine to idle, its bank follows the active bank, and it waits for 14,000 ns with every gate shut by the hold mask. No frame leaves before 14,000 ns and no class 0 frame leaves at all |
-| Seen          | Small build: a frame was dequeued at 12,014 ns, just after bank 0's base_time |
+| Seen          | Small build: ``gate_bank[0]`` showed bank 1 four cycles after the swap, but a class 0 frame was dequeued at 12,014 ns, just after bank 0's base_time, so the port still ran bank 0's list |
 | Specification | Transmission selection, section 10.7 (wait state) |
 | Decision      | Open. The large build was not run. |
 
@@ -71,7 +71,7 @@ The following table describes the case.
 | Tests         | tx_select_gate_list_disable_small, tx_select_gate_list_disable_large (unit testbench of transmission selection) |
 | Stimulus      | Port 0, classes 0, 1 and 2 backlogged with 64-byte frames, hold_mask 0x04. A two-entry list (class 0 for 1,000 ns, class 1 for 1,000 ns, cycle 2,000 ns) runs from 12,000 ns. The schedule entry of the active bank is rewritten with list_enable 0 at 18,300 ns, during entry 0 of the fourth cycle |
 | Expected      | The list finishes its fourth cycle, so class 1 sends in its last entry (19,000 to 20,000 ns), and the engine returns to idle at 20,000 ns, after which the hold mask opens class 2 alone |
-| Seen          | Small build: class 1 sent no frame between 19,000 and 20,000 ns. No class 0 or 1 frame left outside its window and no class 2 frame left while the list ran |
+| Seen          | Small build: classes 0 and 1 sent no frame in any of the four list cycles (12,000 to 20,000 ns), although each 1,000 ns window gives a budget of 312 bytes against a wire length of 84. Class 2 sent one frame at the start of the list and 186 frames from 20,000 ns, so the return to idle at the end of the cycle was seen. A window of one entry whose following entry shuts the class may therefore admit nothing, which needs its own case. With both entries open (tx_select_gate_wait_swap, tx_select_list_swap) the class does send |
 | Specification | Transmission selection, section 10.7 (entry after the last entry) |
 | Decision      | Open. The large build was not run. |
 
