@@ -43,6 +43,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# The whole block keeps its hierarchy through mapping. Flattened, it is one
+# netlist of several hundred thousand cells that a single abc call did not
+# finish in over an hour, while kept modules are mapped one at a time and a
+# module used by several instances (one editor per port) is mapped once.
+ifeq ($(DESIGN_NAME),cht_tm)
+  export SYNTH_HIERARCHICAL = 1
+endif
+
 # -----------------------------------------------------------------------------
 # Corners and memory macros
 # -----------------------------------------------------------------------------

@@ -60,9 +60,13 @@ proc compare_slack {left right} {
   return [expr {[dict get $left slack] < [dict get $right slack] ? -1 : 1}]
 }
 
+proc pin_instance {pin} {
+  return [join [lrange [split $pin /] 0 end-1] /]
+}
+
 proc check_line {check} {
-  set start_cell [lindex [split [dict get $check startpoint] /] 0]
-  set end_cell   [lindex [split [dict get $check endpoint] /] 0]
+  set start_cell [pin_instance [dict get $check startpoint]]
+  set end_cell   [pin_instance [dict get $check endpoint]]
   set cells      [list]
   foreach step [dict get $check source_path] {
     set cell [dict get $step instance]
@@ -91,7 +95,12 @@ set cell_count  0
 set macro_count 0
 set cell_area   0.0
 set macro_kinds [dict create]
-foreach cell [get_cells *] {
+
+# The whole block keeps its hierarchy, so only leaf cells are counted
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
   set lib_cell [get_lib_cells -of_objects $cell]
   incr cell_count
   set lib_name [get_name $lib_cell]
