@@ -13,7 +13,19 @@ PDK's fakeram macros by the RAM wrappers when ``SYNTHESIS`` is defined.
 
 The whole block is synthesized in both builds, so every path between units
 is timed as it is built. A unit can also be synthesized alone with its
-default configuration, which is the large build. The make targets are listed
+default configuration, which is the large build.
+
+A unit run is flattened before mapping. The whole block instead keeps its
+hierarchy through technology mapping (``SYNTH_HIERARCHICAL`` in the flow),
+because the flattened block goes to abc as one netlist, and that single call
+did not finish in over an hour on the small build. With the hierarchy kept,
+every module above 1,000 NAND2 equivalents is mapped by its own abc call
+and smaller modules are flattened into their parents. The netlist is still
+timed whole by OpenSTA, so every path that crosses a unit boundary is
+timed. Logic is not optimized across a kept boundary, so a constant that
+enters a unit through a port (such as the top bits of an identifier in the
+small build) is not propagated into it, and the whole-block cell count is
+somewhat higher than that of a flattened run. The make targets are listed
 in the following table. Each run leaves ``synth_summary.txt``, full path
 reports and JSON path lists in
 ``build/syn/reports/asap7/<design>_<build>/base/``.
@@ -178,12 +190,44 @@ Worst register-to-register setup slack, WC  +658 ps, calendar staging set to the
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
 ==========================================  =================================================
 
-A run of ``make -C syn synth-small`` on the complete design of this release
-was started and was still in technology mapping after more than an hour, so
-the complete small build has no figures. ``make -C syn synth-large`` was not
-run. The large build has four times the calendar slots and meter rows of the
-small build, and transmission selection alone is 390,906 cells at its sizes,
-which is past what this machine can map in the time available.
+A flattened run of ``make -C syn synth-small`` on the complete design of
+this release was still in technology mapping after more than an hour. A
+flattened block is mapped by one abc call, which runs on one core, and the
+flow's speed script repeats its restructuring and mapping five times over the
+whole netlist. The size itself does not come from a missed RAM macro. No
+inferred memory above 4,096 bits is left in the design, and the largest
+that stays in flip-flops is the 3,584-bit tail table of the queue manager's
+shaper. The largest netlists are the calendar's own logic and the shaper
+and gate logic of transmission selection, as the following table shows.
+
+The hierarchical run of ``make -C syn synth-small`` was started on the same
+design. The time of its largest abc calls, from the start of one call to
+the start of the next, is given in the following table.
+
+=====================================  ==============  =========
+Module                                 Netlist (MB)    Minutes
+=====================================  ==============  =========
+cht_tx_select_shaper                   14.2            5.9
+cht_calendar (own logic)               10.1            6.6
+cht_tx_select_gate                     9.9             4.9
+cht_meter_datapath                     4.7             1.9
+cht_qm_admit                           4.4             1.6
+cht_calendar_staging                   3.6             1.8
+cht_qm_txq                             2.7             1.9
+=====================================  ==============  =========
+
+The hierarchical run finished mapping in 52 minutes, of which abc took 38
+minutes, on a machine shared with three other synthesis runs. Yosys reports
+778,272 cells and 254,603.5 um^2 including the RAM macros for the netlist
+of ``make -C syn synth-small``. Of this, 100,372 cells are the calendar's
+own logic. The count is not comparable with the flattened run above, which
+predates the meter, regulator, shapers and statistics unit, and whose
+constants were propagated across unit boundaries.
+
+``make -C syn synth-large`` was not run. Its calendar has four times the
+slots and its meter four times the rows of the small build, and the unit
+runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
+cells.
 
 5. Known issues
 ===============
@@ -212,6 +256,6 @@ cht_qm             them out at full size, which is not expected to fit the machi
 =================  ===============================================================  =========================================
 
 The following have not been run: ``make -C syn pnr``, so there is no layout,
-routing, DRC or post-layout slack, ``make -C syn synth`` to completion on
-the current design, and the gate-level test of the synthesized netlist in
-Icarus.
+routing, DRC or post-layout slack, ``make -C syn synth-large`` and so
+``make -C syn synth`` as a whole, and the gate-level test of the
+synthesized netlist in Icarus.
