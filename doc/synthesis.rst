@@ -216,13 +216,27 @@ cht_calendar_staging                   3.6             1.8
 cht_qm_txq                             2.7             1.9
 =====================================  ==============  =========
 
-The hierarchical run finished mapping in 52 minutes, of which abc took 38
-minutes, on a machine shared with three other synthesis runs. Yosys reports
-778,272 cells and 254,603.5 um^2 including the RAM macros for the netlist
-of ``make -C syn synth-small``. Of this, 100,372 cells are the calendar's
-own logic. The count is not comparable with the flattened run above, which
-predates the meter, regulator, shapers and statistics unit, and whose
-constants were propagated across unit boundaries.
+The hierarchical run of ``make -C syn synth-small`` finished, including
+timing, in 57 minutes on a machine shared with three other synthesis runs.
+Mapping took 52 minutes, of which abc took 38. Its figures are given in
+the following table. The cell count is not comparable with the flattened
+run above, which predates the meter, regulator, shapers and statistics
+unit, and whose constants were propagated across unit boundaries.
+
+==========================================  =================================================
+Figure                                      Value
+==========================================  =================================================
+Cells                                       778,272 (100,372 of them the calendar's own logic)
+Area                                        254,603.5 um^2 including RAM macros
+RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
+                                            14 fakeram_256x128, 10 fakeram_256x64,
+                                            4 fakeram7_128x64, 62 fakeregfile_128x64)
+Worst setup slack, WC                       +28 ps, register to register
+Worst register-to-register setup slack, WC  +28 ps, active_bank of transmission selection to
+                                            the shaper's deficit counters, 45 cells deep
+Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+                                            (pslverr, irq, prdata)
+==========================================  =================================================
 
 ``make -C syn synth-large`` was not run. Its calendar has four times the
 slots and its meter four times the rows of the small build, and the unit
