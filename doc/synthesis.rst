@@ -226,7 +226,7 @@ unit, and whose constants were propagated across unit boundaries.
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       778,272 (100,372 of them the calendar's own logic)
+Cells                                       778,272 (100,372 of them in the calendar)
 Area                                        254,603.5 um^2 including RAM macros
 RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
                                             14 fakeram_256x128, 10 fakeram_256x64,
