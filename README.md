@@ -113,7 +113,7 @@ doc/synthesis.rst gives them in full.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +170 ps worst setup, +658 ps register to register, 321,231 cells, on a revision before the meter, regulator, shapers and statistics were added; the complete design did not finish mapping | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
 
@@ -125,7 +125,8 @@ gate-level test of the netlist have not been run.
 | Issue | Reason |
 |---|---|
 | `bash .ci/run` took 1,216 s on 8 cores (tests 989 s), against an aim of ten minutes | About 270 tests and 30 mutant builds; lint, elaboration and the frame check already run beside the tests and every Verilator build shares one object cache |
-| `make -C syn synth-large` not run | The small build alone took about 34 minutes on this machine, and the large build has four times the calendar slots and meter rows |
+| `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
+| Worst register-to-register setup slack of the whole small build is +28 ps before layout | The path from the transmission selection bank select into the deficit counters is 45 cells deep |
 | `make pnr` not run | No layout, routing or post-layout slack |
 | Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
 | Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
