@@ -107,9 +107,9 @@ module cht_meter
   meter_t intake_meter;
   logic   intake_issue;
 
-  // Handshake outputs are also gated with rst_n, so they are low from the
-  // start of a reset even before a clock edge has cleared the registers
-  assign in_ready = rst_n && init_done && (!intake_valid || intake_issue);
+  // Handshake outputs take no rst_n term, because each is gated by a flip-flop
+  // that the asynchronous reset clears. This keeps rst_n off the output paths.
+  assign in_ready = init_done && (!intake_valid || intake_issue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +146,7 @@ module cht_meter
 
   // Ready waits for room in both queues, so it does not depend on the request
   assign request_lane    = check_req.meter[0];
-  assign check_req_ready = rst_n && init_done && (&head_push_ready);
+  assign check_req_ready = init_done && (&head_push_ready);
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_head_queue
     cht_fifo #(
@@ -328,7 +328,7 @@ module cht_meter
 
   always_comb begin
     tbl_rsp       = '0;
-    tbl_rsp.done  = rst_n && table_done;
+    tbl_rsp.done  = table_done;
     tbl_rsp.rdata = tbl_rsp.done ? table_rdata : '0;
   end
 
@@ -612,9 +612,9 @@ module cht_meter
   end
 
   always_comb begin
-    out_valid            = rst_n && queue_decided[queue_head] && !queue_drop[queue_head];
+    out_valid            = queue_decided[queue_head] && !queue_drop[queue_head];
     out                  = queue_record[queue_head];
-    discard_valid        = rst_n && queue_decided[queue_head] && queue_drop[queue_head];
+    discard_valid        = queue_decided[queue_head] && queue_drop[queue_head];
     discard              = '0;
     discard.handle       = queue_record[queue_head].desc.handle;
     discard.stream_valid = queue_record[queue_head].desc.stream_valid;
@@ -627,7 +627,7 @@ module cht_meter
   // ===========================================================================
 
   always_comb begin
-    check_rsp_valid    = rst_n && result_valid && (result.op.kind == KIND_HEAD);
+    check_rsp_valid    = result_valid && (result.op.kind == KIND_HEAD);
     check_rsp.sq       = result.op.sq;
     check_rsp.pass     = (result.verdict != VERDICT_DROP);
     check_rsp.mark     = (result.verdict == VERDICT_MARK);
@@ -635,7 +635,7 @@ module cht_meter
   end
 
   always_comb begin
-    trace_valid = rst_n && result_valid && ((result.op.kind == KIND_HEAD)
+    trace_valid = result_valid && ((result.op.kind == KIND_HEAD)
                                || (result.op.kind == KIND_SWEEP)
                                || (result.op.kind == KIND_ENQUEUE && !result.hold));
     trace = '0;
