@@ -48,23 +48,28 @@ module cht_calendar
 
   typedef logic [RANK_W-1:0] rank_t;
 
+  localparam int LEAD_W = $clog2(LOOKAHEAD);
+  localparam int STEP_W = LEAD_W - RANK_SHIFT;
+
   // Urgency of a key seen against the look-ahead time. With t the key minus
   // the look-ahead time plus LOOKAHEAD, rank 0 is t <= 0, rank j is
   // (j - 1) * LOOKAHEAD / 8 < t <= j * LOOKAHEAD / 8, and the top rank also
-  // takes every later key.
+  // takes every later key. LOOKAHEAD is a power of two, so inside the window
+  // (t - 1) / 8 is the complement of lead bits LEAD_W - 1 to RANK_SHIFT and
+  // needs no second subtraction after the lead.
   function automatic rank_t urgency(time_t key, time_t ahead);
-    time_t lead;
-    time_t remaining;
-    lead      = ahead - key;
-    remaining = TIME_W'(LOOKAHEAD - 1) - lead;
+    time_t              lead;
+    logic  [STEP_W-1:0] step;
+    lead = ahead - key;
+    step = ~lead[LEAD_W-1:RANK_SHIFT];
     if (lead[TIME_W-1]) begin
       return rank_t'(RANKS - 1);
-    end else if (lead >= TIME_W'(LOOKAHEAD)) begin
+    end else if (lead[TIME_W-2:LEAD_W] != '0) begin
       return '0;
-    end else if ((remaining >> RANK_SHIFT) >= TIME_W'(RANKS - 1)) begin
+    end else if (32'(step) >= RANKS - 1) begin
       return rank_t'(RANKS - 1);
     end else begin
-      return rank_t'(remaining >> RANK_SHIFT) + 1'b1;
+      return rank_t'(step) + 1'b1;
     end
   endfunction
 
@@ -582,6 +587,10 @@ module cht_calendar
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if ((LOOKAHEAD & (LOOKAHEAD - 1)) != 0 || LOOKAHEAD < RANKS) begin : g_lookahead_check
+    $error("cht_calendar: lookahead_cycles must be a power of two of at least 8");
+  end
 
 `ifndef SYNTHESIS
   // Queue manager's and meter's view of each slot
