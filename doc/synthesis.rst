@@ -80,10 +80,11 @@ The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
 ``make -C syn synth-unit UNIT=<unit>``. The rows were measured on earlier
-revisions of the units, as noted under the table, and none of them was
-measured after the look-ahead of 64 cycles, the urgency ranks and the
-staging set of 32 entries were added to cht_calendar, or after the
-frames-in-flight count was added to cht_qm.
+revisions of the units, as noted under the table. No row was re-measured
+after the look-ahead of 64 cycles, the urgency ranks, the staging set of 32
+entries and the pop buffer of six entries were added to cht_calendar, after
+the frames-in-flight count was added to cht_qm, or after the rst_n term was
+removed from the handshake outputs of cht_meter.
 
 =================  =======  ======  ===========  ========  ===================  =======
 Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  Hold BC
@@ -103,15 +104,50 @@ cht_stats          34,805   188     56,340.1     685       774                  
 The cht_meter, cht_regulator, cht_stats, cht_regs and cht_tx_select rows
 were measured on the revisions of those units in this release, before the
 last changes to the meter's ring table and the regulator's eligibility of
-damped frames. The cht_meter miss of 162 ps is the path from the rst_n port
+damped frames. The cht_meter miss of 162 ps was the path from the rst_n port
 to in_ready, which the unit's port budget cannot meet, and its worst
-register-to-register path has 895 ps. The cht_tx_select miss of 526 ps runs
+register-to-register path had 895 ps. That path has since been removed
+(section 3.1). The cht_tx_select miss of 526 ps runs
 from the enable port into the deficit counters under the same budget. The
 cht_qm row was measured after buffer admission was re-pipelined so that
 the occupancy write port is driven from flip-flops. The cht_calendar row was
 measured with the keys held in a packed array of flip-flops, a look-ahead of
 16 cycles and a staging set of 16 entries. The other rows were measured on
 the first landing of the units.
+
+3.1 Port paths removed and kept
+-------------------------------
+
+The rst_n term was removed from in_ready and from the other handshake
+outputs of cht_meter (check_req_ready, out_valid, discard_valid,
+check_rsp_valid, trace_valid and tbl_rsp.done). Each of these outputs is
+also gated by a flip-flop that the asynchronous reset clears (init_done,
+table_done, queue_decided or the valid bits of the datapath), so it stays
+low throughout reset, as the meter's reset rules require, and the reset port
+no longer reaches an output. The unit has not been re-synthesized since, so
+its row above and its port paths below are those of the earlier revision.
+
+The path from m_axis_tready to mac_bytes in cht_editor was kept. The count
+on mac_bytes belongs to the beat that the MAC accepts in the same cycle, and
+transmission selection subtracts it from the outstanding count in that
+cycle, as sections 10.4 and 11.7 of the interface specification state. A
+register on mac_bytes would report every beat one cycle late, which changes
+that behaviour. In a run of the whole block the path ends on the outstanding
+counts of transmission selection, where the small-build run of section 4
+gave it a slack of +170 ps.
+
+The urgency rank of cht_calendar is formed from the lead (``lookahead``
+minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
+the distance into the window is the complement of lead bits 5 to 3, so the
+second 32-bit subtraction that followed the lead in each of the 128 scanner
+lanes and in the update and hold bypasses was removed. The change was made
+from the depth of that cone, not from a measured path, and an elaboration
+check requires the look-ahead to stay a power of two. The ranks of section
+9.3 of the interface specification are unchanged, which a Yosys SAT proof of
+the old and new rank functions showed for every key and look-ahead time.
+
+3.2 Worst paths
+---------------
 
 The three worst setup paths at WC of each unit run are listed in the
 following table, with the logic depth in cells between launch and capture.
@@ -197,16 +233,20 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    occupancy RAM write nets. The occupancy RAM output feeds the
                    share compare without a register.
 cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
-                   mac_bytes at the unit's port budget
+                   mac_bytes at the unit's port budget, kept because the count
+                   must be reported in the cycle of acceptance (section 3.1)
+cht_meter          The row predates the removal of rst_n from the handshake         Not re-measured
+                   outputs, so the figures after that change are not known
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
 All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
                    an output port
-cht_calendar       The staging set grew from 16 to 32 entries, and its release      Not measured
-                   choice already set the worst port path of the unit. Its timing
-                   at 32 entries is not known.
+cht_calendar       The current revision has no figures. Its run was still in        ``make -C syn synth-unit UNIT=cht_calendar``,
+                   technology mapping (ABC) after 40 minutes, so its cells, area    not completed
+                   and slacks, and whether a register-to-register path misses,
+                   are not known.
 cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
 cht_qm             them out at full size, which is not expected to fit the machine
 =================  ===============================================================  =========================================
