@@ -79,9 +79,9 @@ which has not been run.
 The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
-``make -C syn synth-unit UNIT=<unit>``. The rows were measured on earlier
-revisions of the units, as noted under the table. Only the cht_calendar
-row was measured on this release. No other row was re-measured after the
+``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar, the rows
+were measured on earlier revisions of the units, as noted under the table.
+No other row was re-measured after the
 frames-in-flight count was added to cht_qm or after the rst_n term was
 removed from the handshake outputs of cht_meter.
 
@@ -116,8 +116,8 @@ in even cycles, before the urgency rank was formed from the lead alone
 (section 3.1). Its miss of 450 ps runs from the lookahead port through the
 two chained subtractions of the rank into rank_q, and its worst
 register-to-register path has +294 ps, so no register-to-register path
-misses. The run took about an hour, most of it in technology mapping. The other rows were measured on
-the first landing of the units.
+misses. The run took about an hour, most of it in technology mapping. The
+other rows were measured on the first landing of the units.
 
 3.1 Port paths removed and kept
 -------------------------------
