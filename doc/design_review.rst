@@ -339,3 +339,18 @@ The findings and their coverage are listed in the following table.
      - top_meter_hold_deadline (keys 0 to 40 ticks past the deadline are
        checked, 64 and 100 expire). Keys 50 to 63 ticks past it are not
        tested, because their outcome depends on the routing cycle.
+   * - D-9
+     - A swap while a port waits for the first cycle of its gate list. The
+       port keeps the old bank's list and a frame leaves at the old base
+       time.
+     - high
+     - Open. The wait state must return to idle when the active bank
+       changes (section 10.7).
+     - tx_select_gate_wait_swap (fails, listed known)
+   * - D-10
+     - A class whose gate window is one entry, with the next entry closed
+       to it, sends no frame in any cycle of the list.
+     - high
+     - Open. The close time must be the end of the current entry when the
+       next entry lacks the class (section 10.7.1).
+     - tx_select_gate_list_disable (fails, listed known)

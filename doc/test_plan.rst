@@ -92,6 +92,7 @@ APB reset alone in mid-traffic, access in the   top_apb_reset_*,
 first cycle after it                            regs_apb_reset_*
 Register map, reset values and errors           regs_*, top_registers_*
 Shadow swap while affected frames wait          top_swap_traffic_*,
+                                                top_swap_rates_*,
                                                 top_meter_hold_swap_*
 Swap while descriptors are stalled              top_swap_stall_*, regs_swap_*
 A meter untouched for longer than its ring,     meter_unit_lag_*,
@@ -104,13 +105,28 @@ Leaky bucket, jumping window and multi-window   meter_unit_leaky_*, _jumping_*,
 programs                                        _srts_*, top_meter_leaky_*,
                                                 top_meter_jumping_*,
                                                 top_meter_srts_*
-Held heads re-checked, passed and expired       top_meter_hold_*, calendar_hold_*
+Held heads re-checked, passed and expired       top_meter_hold_*, calendar_hold_*,
+                                                top_meter_hold_deadline_*
+Head checks dated before the last granule       top_meter_dated_before_*,
+                                                meter_unit_dated_before_*
+Queue-mates behind held heads                   top_meter_hold_shared_*,
+                                                calendar_mates_*
+Releases beside many held heads at line rate    top_hold_release_rate_*,
+                                                calendar_check_block_*
+Queue-mates of an undamped regulated stream     top_regulator_shared_*,
+                                                top_regulator_shared_metered_*
 Regulator conformance, residence and            regulator_*, top_regulator_*
 nonconforming discards, idle gap past 2^31
 Damper tags 0, delta - 1, delta, 2^31 + 1,      regulator_tags_*,
 all ones                                        top_damper_tags_*
 Credit-based shapers, round robin and gates     tx_select_*, top_shares_*,
                                                 top_gates_*
+Credit and deficit limits, gate lists across a  tx_select_cbs_floor_*,
+swap and a list disabled while it runs          tx_select_cbs_ceiling_*,
+                                                tx_select_drr_limits_*,
+                                                tx_select_gate_wait_swap_*,
+                                                tx_select_gate_list_disable_*
+Received frames longer than their job           editor_long_*
 Statistics totals against the model             every top-level test, stats_*
 A stalled MAC beside line-rate ports            top_port_stall_*, qm_stall_*
 ==============================================  ================================
@@ -141,6 +157,11 @@ c_swap_frames_waiting        cht_tm              A bank swap while shaped frames
 c_core_reset_traffic         cht_tm              Core reset asserted with frames queued
 c_apb_reset_traffic          cht_tm              APB reset asserted with frames queued
 ===========================  ==================  ==========================================
+
+The merged line and branch coverage of the RTL and the exclusions, each
+with its reason in ``dv/coverage/exclusions.txt``, are checked by
+``make coverage`` after ``make test COVERAGE=1``. A point counts as hit when
+any instance of its line in either build hit it.
 
 5. Choice of delta
 ------------------
@@ -206,3 +227,44 @@ read slot) and 28 (the damper's link-delay RAM enable) survived. The cases
 regulator_table_slot and the bank check of the damper tables in every
 regulator unit test were added, and both rows are now killed. Rows 13 and 15
 are waived as equivalent, with the reasons given in the table.
+
+Row 7 (the check FIFO compare of the calendar's pick condition) left the
+table when that condition was rewritten, and row 32 was drawn in its place.
+
+7. Proofs
+---------
+
+``make formal`` runs the SymbiYosys proofs under ``dv/formal``, at small
+sizes. Each property is also written as concurrent SVA, which is bound into
+the unit testbench of its module. A proof that ends in anything but a pass,
+including a time-out, fails the target. The proofs are listed in the
+following table.
+
+==================================  =====================  ==========  ==========
+Property                            Module and size        Engine      Depth
+==================================  =====================  ==========  ==========
+Shaper queue order, nothing lost    cht_qm_shaper, 2       abc pdr     full
+or duplicated, every pop answered   queues, 2 descriptors
+with the right empty flag, and the
+enqueue that meets a release on a
+one-element queue
+The same                            4 descriptors          abc bmc3    13 cycles
+Transmission queue order, nothing   cht_qm_txq, 2 queues,  abc bmc3    12 cycles
+lost or duplicated, no phantom      2 descriptors
+head, head shown within 4 cycles
+No record of the old bank in any    cht_regs_swap, 4       abc pdr     full
+stage and no gate list on it while  stages, 2 ports
+swap_pending is low
+FIFO count, order, stable stalled   cht_fifo, depth 3      abc pdr     full
+output
+Skid buffer order and stability     cht_skid               abc pdr     full
+A held request granted within 5     cht_rr_arb, 5          abc pdr     full
+cycles, one-hot grant               requesters
+Editor tag stage                    cht_editor_tag         abc pdr,    full
+                                                           induction
+==================================  =====================  ==========  ==========
+
+Each proof has cover tasks, so none passes vacuously. The whole queue
+manager, the completion of a swap and the progress of the calendar's
+selector are not proved, because abc pdr did not finish within 10 minutes
+at larger sizes.

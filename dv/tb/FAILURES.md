@@ -8,9 +8,7 @@ is closed.
 
 ## 1 Open cases
 
-None.
-
-### 1.4 Swap while a gate list waits for its first cycle
+### 1.1 Swap while a gate list waits for its first cycle
 
 The following table describes the case.
 
@@ -23,7 +21,7 @@ The following table describes the case.
 | Specification | Transmission selection, section 10.7 (wait state) |
 | Decision      | Open. The large build was not run. |
 
-### 1.5 Gate list disabled in the active bank while it runs
+### 1.2 Gate list disabled in the active bank while it runs
 
 The following table describes the case.
 
