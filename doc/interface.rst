@@ -3177,13 +3177,14 @@ uses.
 State  Behaviour
 =====  ==========================================================================
 idle   No list runs. b follows the active bank with one cycle of delay.
-       When the list of bank b is enabled, the valid bit is set and no fetch
-       of the port is in flight, the engine enters wait with start time
-       T0 = base_time of b.
+       When b equals the active bank, the list of bank b is enabled, the
+       valid bit is set and no fetch of the port is in flight, the engine
+       enters wait with start time T0 = base_time of b.
 wait   Entry 0 of bank b is fetched. When the registered ``sync_time``
        (64 bits) is T0 or later and entry 0 is known, the engine enters run
        with entry 0 as the current entry. An active bank other than b returns
-       it to idle.
+       it to idle. A fetch of entry 0 not yet made is then dropped, and one
+       in flight is discarded.
 run    The current entry and its end time E set the gates. When s reaches E
        (modulo 2^32) and the following entry is known, that entry becomes
        current.
@@ -3250,7 +3251,11 @@ passes the check has a projected end A + N at or before the close time. The
 guard band is therefore exact for the projection. Frames on the wire also end
 in their window when the projection is not early, which requires lead to
 cover the loop from the selection to the MAC's first byte plus 9 cycles of
-selection latency, and the MAC to send at the port's line rate. The reset
+selection latency, and the MAC to send at the port's line rate. Frames sent
+through the hold mask in the idle and wait states also advance G(p). A MAC
+that reports bytes faster than the line rate in those states can therefore
+leave G(p) past the close times of the first entries, and those entries admit
+no frame until s reaches G(p). The reset
 values are 0.8 ns per byte (ns_per_byte 0x00_CCCC) with 1.25 bytes per ns
 (0x1400) in the large build, and 3.2 ns per byte (0x03_3333) with 0.3125
 bytes per ns (0x0500) in the small build.

@@ -230,8 +230,11 @@ module cht_tx_select_gate
 
         case (state[port])
           GATE_IDLE: begin
+            // Leave only once b has caught up with the active bank, because b is
+            // the bank whose list and base time are taken
             bank[port] <= active_bank;
-            if (sync_valid_q && schedule[bank[port]][port].list_enable && !in_flight[port]) begin
+            if (sync_valid_q && bank[port] == active_bank
+                && schedule[bank[port]][port].list_enable && !in_flight[port]) begin
               state[port]           <= GATE_WAIT;
               start_time[port]      <= schedule[bank[port]][port].base_time;
               upcoming_valid[port]  <= 1'b0;
@@ -243,8 +246,11 @@ module cht_tx_select_gate
             end
           end
           GATE_WAIT: begin
+            // A fetch not yet granted is dropped, and one in flight is
+            // discarded when it lands in idle
             if (active_bank != bank[port]) begin
-              state[port] <= GATE_IDLE;
+              state[port]         <= GATE_IDLE;
+              fetch_pending[port] <= 1'b0;
             end else if (started[port] && upcoming_valid[port]) begin
               enter = 1'b1;
             end
