@@ -19,7 +19,7 @@ The following table describes the case.
 | Expected      | The list finishes its fourth cycle, so class 1 sends in its last entry (19,000 to 20,000 ns), and the engine returns to idle at 20,000 ns, after which the hold mask opens class 2 alone |
 | Seen          | Small build: classes 0 and 1 sent no frame in any of the four list cycles (12,000 to 20,000 ns), although each 1,000 ns window gives a budget of 312 bytes against a wire length of 84. Class 2 sent one frame at the start of the list and 186 frames from 20,000 ns, so the return to idle at the end of the cycle was seen. A window of one entry whose following entry shuts the class may therefore admit nothing, which needs its own case. With both entries open (tx_select_gate_wait_swap, tx_select_list_swap) the class does send |
 | Specification | Transmission selection, section 10.7 (entry after the last entry) |
-| Decision      | Open, test. The RTL follows sections 10.4 and 10.7.1. The testbench MAC reports 8 bytes a cycle, far above the 2.5 Gb/s line rate of the small build (186 class 2 frames left in the 6,000 ns after the list, where the line carries 22). The class 2 frames sent through the hold mask while the port waited for T0 advanced G(p) by their durations N, so at T0 G(p) lies past every close time of the four cycles, A = G(p) gives R = 0 and no class 0 or 1 frame fits. This was found by reasoning from the frame counts and section 10.4, and G(p) was not traced in the simulation. The test needs a MAC that drains at the line rate, or a start with G(p) no later than T0, and its rows stay `known` until then. Section 10.7.1 now states this case. |
+| Decision      | Open, test. The RTL follows sections 10.4 and 10.7.1. The testbench MAC reports 8 bytes a cycle, far above the 2.5 Gb/s line rate of the small build (186 class 2 frames left in the 6,000 ns after the list, where the line carries 22). The large build shows the same counts, with 186 frames where a 10 Gb/s line carries 89. The class 2 frames sent through the hold mask while the port waited for T0 advanced G(p) by their durations N, so at T0 G(p) lies past every close time of the four cycles, A = G(p) gives R = 0 and no class 0 or 1 frame fits. This was found by reasoning from the frame counts and section 10.4, and G(p) was not traced in the simulation. The test needs a MAC that drains at the line rate, or a start with G(p) no later than T0, and its rows stay `known` until then. Section 10.7.1 now states this case. |
 
 ## 2 Closed cases
 
@@ -168,4 +168,4 @@ The following table describes the case.
 | Expected      | The swap returns the waiting engine to idle, its bank follows the active bank, and it waits for 14,000 ns with every gate shut by the hold mask. No frame leaves before 14,000 ns and no class 0 frame leaves at all |
 | Seen          | Small build: ``gate_bank[0]`` showed bank 1 four cycles after the swap, but a class 0 frame was dequeued at 12,014 ns, just after bank 0's base_time, so the port still ran bank 0's list |
 | Specification | Transmission selection, section 10.7 (wait state) |
-| Decision      | Closed, RTL, with section 10.7 made explicit. In idle the engine took the list and base time of its old bank in the cycle in which b was updated to the active bank, so it went back to wait on bank 0's list while ``gate_bank`` showed bank 1. The engine now leaves idle only when b equals the active bank. A return from wait to idle also drops a fetch of entry 0 that was not yet made, because a grant in the cycle of the next entry into wait would have landed the old bank's entry as the new list's entry 0. The small build passes and its row is `pass`. |
+| Decision      | Closed, RTL, with section 10.7 made explicit. In idle the engine took the list and base time of its old bank in the cycle in which b was updated to the active bank, so it went back to wait on bank 0's list while ``gate_bank`` showed bank 1. The engine now leaves idle only when b equals the active bank. A return from wait to idle also drops a fetch of entry 0 that was not yet made, because a grant in the cycle of the next entry into wait would have landed the old bank's entry as the new list's entry 0. Both builds pass and their rows are `pass`. |
