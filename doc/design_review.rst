@@ -340,17 +340,21 @@ The findings and their coverage are listed in the following table.
        checked, 64 and 100 expire). Keys 50 to 63 ticks past it are not
        tested, because their outcome depends on the routing cycle.
    * - D-9
-     - A swap while a port waits for the first cycle of its gate list. The
-       port keeps the old bank's list and a frame leaves at the old base
-       time.
+     - A swap while a port waits for the first cycle of its gate list. In
+       the next idle cycle the port read the old bank's list again and
+       started it at the old base time, while gate_bank already showed the
+       new bank.
      - high
-     - Open. The wait state must return to idle when the active bank
-       changes (section 10.7).
-     - tx_select_gate_wait_swap (fails, listed known)
+     - The port leaves idle only when its bank equals the active bank, and
+       a fetch still pending when the wait state returns to idle is dropped
+       (section 10.7).
+     - tx_select_gate_wait_swap
    * - D-10
-     - A class whose gate window is one entry, with the next entry closed
-       to it, sends no frame in any cycle of the list.
-     - high
-     - Open. The close time must be the end of the current entry when the
-       next entry lacks the class (section 10.7.1).
+     - A class whose gate window is one entry sent no frame in any cycle of
+       its list in a unit test.
+     - low
+     - None in the block. The test's MAC accepts frames far above the line
+       rate, so the projected wire-free time runs ahead of the list and
+       every window reads as closed, as sections 10.4 and 10.7.1 require.
+       The test must drain at the line rate.
      - tx_select_gate_list_disable (fails, listed known)
