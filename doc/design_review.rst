@@ -353,7 +353,8 @@ The findings and their coverage are listed in the following table.
      - A class whose gate window is one entry sent no frame in any cycle of
        its list in a unit test.
      - low
-     - None in the block. The test's MAC accepts frames far above the line
+     - None in the block, judged from the frame counts and not yet traced
+       in simulation. The test's MAC accepts frames far above the line
        rate, so the projected wire-free time runs ahead of the list and
        every window reads as closed, as sections 10.4 and 10.7.1 require.
        The test must drain at the line rate.

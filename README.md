@@ -138,7 +138,7 @@ gate-level test of the netlist have not been run.
 | Formal proofs are full for the swap ownership, FIFO, skid buffer and arbiter, full for the shaper queue only at 2 descriptors (bounded at 13 cycles at 4), and bounded at 12 cycles for the transmission queue; the whole queue manager, swap completion and the calendar selector's progress are not proved | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md) |
 | The meter assertion on open head checks was not compared with sections 5.9 and 5.10 at one head check per cycle | The calendar presents at most one held-head check every other cycle, so the case no longer arises at the top level |
 | A descriptor taken in the cycle of a swap, or during the APB write of the swap, is not tested at the top level | The model knows the swap time only to within the APB transfer, so the swap tests hold intake during that write |
-| tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | A fault of the test, not of the block: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed, as sections 10.4 and 10.7.1 require (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
+| tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
 | The large-build rows of tx_select_cbs_floor, tx_select_cbs_ceiling and tx_select_drr_limits were first run in the final CI run | The feature testbench takes 15 to 20 minutes to build on a loaded machine |
 | The occupancy table read meeting an admission or free of its stream has no directed test | Section 7.10 promises only that updates up to two cycles before done are applied |
 | Calendar unit run at large sizes: -450 ps from the lookahead port to the urgency ranks, 438,643 cells | The rank now takes one subtraction instead of two; the unit has not been synthesized again (make -C syn synth-unit UNIT=cht_calendar takes about an hour) |
