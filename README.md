@@ -115,6 +115,8 @@ doc/synthesis.rst gives them in full.
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.9 % of lines (822 of 823), 99.4 % of branches (955 of 961), 13 of 13 cover points hit; 93.8 % and 91.6 % as verilator_coverage counts every instance without exclusions | make coverage |
+| SymbiYosys proofs at small sizes | every proof passes | 17 of 17 tasks (depths in doc/test_plan.rst, section 7) | make formal |
 | Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make pnr`), the full-size `make -C syn synth-large` and the
@@ -124,7 +126,7 @@ gate-level test of the netlist have not been run.
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 1,216 s on 8 cores (tests 989 s), against an aim of ten minutes | About 270 tests and 30 mutant builds; lint, elaboration and the frame check already run beside the tests and every Verilator build shares one object cache |
+| `bash .ci/run` took 2,958 s on 8 cores (tests with coverage 1,871 s, from an empty compiler cache), against an aim of half an hour | About 300 tests built with coverage and 30 mutant builds; lint, elaboration, proofs and the frame check run beside the tests, and the coverage merge beside the mutants |
 | `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
 | Worst register-to-register setup slack of the whole small build is +28 ps before layout | The path from the transmission selection bank select into the deficit counters is 45 cells deep |
 | `make pnr` not run | No layout, routing or post-layout slack |
@@ -139,7 +141,6 @@ gate-level test of the netlist have not been run.
 | The meter assertion on open head checks was not compared with sections 5.9 and 5.10 at one head check per cycle | The calendar presents at most one held-head check every other cycle, so the case no longer arises at the top level |
 | A descriptor taken in the cycle of a swap, or during the APB write of the swap, is not tested at the top level | The model knows the swap time only to within the APB transfer, so the swap tests hold intake during that write |
 | tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
-| The large-build rows of tx_select_cbs_floor, tx_select_cbs_ceiling and tx_select_drr_limits were first run in the final CI run | The feature testbench takes 15 to 20 minutes to build on a loaded machine |
 | The occupancy table read meeting an admission or free of its stream has no directed test | Section 7.10 promises only that updates up to two cycles before done are applied |
 | Calendar unit run at large sizes: -450 ps from the lookahead port to the urgency ranks, 438,643 cells | The rank now takes one subtraction instead of two; the unit has not been synthesized again (make -C syn synth-unit UNIT=cht_calendar takes about an hour) |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
