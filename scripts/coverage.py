@@ -18,7 +18,7 @@ TYPES = ("line", "branch")
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+(?:-\d+)?|synthesis-off)\s+"
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+((?:\w+\+)?\d+(?:-\d+)?|synthesis-off)\s+"
                        r"(line|branch|both)(?::(\w+))?\s+(\S.*)$")
 PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
 
@@ -68,18 +68,38 @@ def read_exclusions(path):
                 continue
             match = EXCLUSION.match(text)
             if not match:
-                raise ValueError(f"{path}:{number}: expected FILE LINES|synthesis-off "
+                raise ValueError(f"{path}:{number}: expected FILE [FUNCTION+]LINES|synthesis-off "
                                  "line|branch|both[:ARM] REASON")
             span = match.group(2)
-            first, _, last = span.partition("-")
-            rows.append(dict(file=match.group(1), span=span,
-                             region=span == "synthesis-off",
-                             first=0 if span == "synthesis-off" else int(first),
-                             last=0 if span == "synthesis-off" else int(last or first),
+            region = span == "synthesis-off"
+            first = last = 0
+            if not region:
+                # NAME+A-B counts lines from the header of function NAME, so
+                # the row follows the function when lines above it move
+                anchor, _, offsets = span.rpartition("+")
+                first, _, last = offsets.partition("-")
+                first, last = int(first), int(last or first)
+                if anchor:
+                    base = function_line(match.group(1), anchor, f"{path}:{number}")
+                    first, last = base + first, base + last
+            rows.append(dict(file=match.group(1), span=span, region=region,
+                             first=first, last=last,
                              kinds=TYPES if match.group(3) == "both" else (match.group(3),),
                              arm=match.group(4), reason=match.group(5), matched=0,
                              where=f"{os.path.basename(path)}:{number}"))
     return rows
+
+
+def function_line(path, name, where):
+    header = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    found = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            if header.match(text):
+                found.append(number)
+    if len(found) != 1:
+        raise ValueError(f"{where}: function {name} found {len(found)} times in {path}")
+    return found[0]
 
 
 def synthesis_off_lines(path):
