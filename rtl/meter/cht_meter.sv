@@ -116,8 +116,6 @@ module cht_meter
       intake_valid <= 1'b0;
     end else if (in_ready) begin
       intake_valid <= in_valid;
-    end else if (intake_issue) begin
-      intake_valid <= 1'b0;
     end
   end
 
@@ -697,8 +695,10 @@ module cht_meter
   a_answer_only_open_checks :
   assert property (@(posedge clk) disable iff (!rst_n) check_rsp_valid |-> checks_open != '0);
 
+  // Both lane queues full, and one check issued in each of the ten cycles
+  // from an issue to its answer
   a_open_checks_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= 8'(2 * HEAD_DEPTH + 5));
+  assert property (@(posedge clk) disable iff (!rst_n) checks_open <= 8'(2 * HEAD_DEPTH + 10));
 
   a_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QUEUE_W + 1)'(QUEUE_DEPTH));
