@@ -214,11 +214,11 @@ on every port.
 6. Mutants
 ----------
 
-Thirty one-line faults are drawn by ``scripts/mutants.py`` across the units
-and kept in ``dv/mutants/mutants.tsv``. They are deliberate test bugs, each
+Thirty-one one-line faults are kept in ``dv/mutants/mutants.tsv``, thirty
+drawn by ``scripts/mutants.py`` across the units and one written by hand. They are deliberate test bugs, each
 applied to a copy of the repository and run against the test named in its
 row. The rows of a unit run in CI (``make mutants``) once the unit's own
-tests pass. All 30 rows are drawn, and every unit's rows run in CI. The
+tests pass, and every unit's rows run in CI. The
 damper shares rtl/regulator/ with the regulator, so the script tells the two
 apart by file name. ``mutants.py relocate`` follows a row whose line has
 moved without a change of its text, and a row whose text is gone leaves the
@@ -230,6 +230,9 @@ are waived as equivalent, with the reasons given in the table.
 
 Row 7 (the check FIFO compare of the calendar's pick condition) left the
 table when that condition was rewritten, and row 32 was drawn in its place.
+Row 33 was written by hand. It lets a clear of IRQ_STATUS win over an event
+of the same flag in the same cycle, which regs_irq_meet catches through a
+one-cycle drop of ``irq``.
 
 7. Proofs
 ---------

@@ -51,6 +51,7 @@ package regs_env_pkg;
     // ===========================================================================
 
     bit                 events_on;
+    bit                 fcs_every_cycle;
     bit          [31:0] now_count;
     realtime            init_rise_time;
     int unsigned        time_load_pulses;
@@ -98,6 +99,13 @@ package regs_env_pkg;
               model.irq_event(IRQ_LENGTH_ERROR);
             end
           end
+        end
+
+        // One flag raised in every cycle
+        if (vif.rst_n && fcs_every_cycle) begin
+          vif.status.fcs_error[0] = 1'b1;
+          model.count(port_count_addr(0, 0));
+          model.irq_event(IRQ_FCS_ERROR);
         end
 
         // Commands from the register file
@@ -1251,6 +1259,50 @@ package regs_env_pkg;
     endtask
 
     // ===========================================================================
+    // Flag event meeting its clear
+    // ===========================================================================
+    // With the FCS flag raised in every cycle, each clear of it meets an event
+    // in the cycle it executes, whichever cycle that is. The flag must stay
+    // set, so irq never drops for a cycle.
+
+    task automatic test_irq_meet(int clears);
+      int unsigned low_cycles;
+      bit          watching;
+
+      write_reg(A_IRQ_ENABLE, 32'(1) << IRQ_FCS_ERROR);
+      fcs_every_cycle = 1'b1;
+      repeat (16) @(posedge vif.clk);
+      check(vif.irq, "irq low while the FCS flag is raised in every cycle");
+
+      low_cycles = 0;
+      watching   = 1'b1;
+      fork
+        while (watching) begin
+          @(posedge vif.clk);
+          if (!vif.irq) low_cycles++;
+        end
+      join_none
+      for (int i = 0; i < clears; i++) begin
+        write_reg(A_IRQ_STATUS, 32'(1) << IRQ_FCS_ERROR);
+        repeat ($urandom_range(6)) @(posedge vif.clk);
+      end
+      repeat (8) @(posedge vif.clk);
+      watching = 1'b0;
+      check(low_cycles == 0, $sformatf(
+            "irq low for %0d cycles while clears met FCS events", low_cycles));
+      read_reg(A_IRQ_STATUS);
+
+      // Without events the same clear takes the flag and irq down
+      fcs_every_cycle = 1'b0;
+      repeat (8) @(posedge vif.clk);
+      write_reg(A_IRQ_STATUS, 32'(1) << IRQ_FCS_ERROR);
+      repeat (8) @(posedge vif.clk);
+      read_reg(A_IRQ_STATUS);
+      check(!vif.irq, "irq high after the FCS flag was cleared");
+      check_irq();
+    endtask
+
+    // ===========================================================================
     // Sequence
     // ===========================================================================
 
@@ -1310,6 +1362,7 @@ package regs_env_pkg;
         "core_reset": test_core_reset(12);
         "apb_reset":  test_apb_reset(30);
         "swap":       test_swap(12);
+        "irq_meet":   test_irq_meet(40);
         "all": begin
           test_reset_values();
           test_read_write(200);
