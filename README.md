@@ -138,7 +138,6 @@ gate-level test of the netlist have not been run.
 | A held key 50 to 63 ticks past its deadline is not tested | Its outcome depends on the routing cycle (section 5.5); top_meter_hold_deadline tests 0 to 40 ticks and 64 and 100 |
 | A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
 | Formal proofs are full for the swap ownership, FIFO, skid buffer and arbiter, full for the shaper queue only at 2 descriptors (bounded at 13 cycles at 4), and bounded at 12 cycles for the transmission queue; the whole queue manager, swap completion and the calendar selector's progress are not proved | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md) |
-| The meter assertion on open head checks was not compared with sections 5.9 and 5.10 at one head check per cycle | The calendar presents at most one held-head check every other cycle, so the case no longer arises at the top level |
 | A descriptor taken in the cycle of a swap, or during the APB write of the swap, is not tested at the top level | The model knows the swap time only to within the APB transfer, so the swap tests hold intake during that write |
 | tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
 | The occupancy table read meeting an admission or free of its stream has no directed test | Section 7.10 promises only that updates up to two cycles before done are applied |
@@ -147,5 +146,4 @@ gate-level test of the netlist have not been run.
 | Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
 | The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
-| A flag event and a write-1-to-clear of that flag in the same cycle are not checked | The testbench cannot see the executing cycle from outside |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it |
