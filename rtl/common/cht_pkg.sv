@@ -154,6 +154,9 @@ package cht_pkg;
     VERDICT_DROP = 2'd2
   } verdict_e;
 
+  // Edit mode as a port register and a frame carry it, value 3 is transparent
+  typedef logic [1:0] edit_mode_t;
+
   typedef enum logic [1:0] {
     EDIT_TRANSPARENT = 2'd0,
     EDIT_INSERT      = 2'd1,
@@ -310,25 +313,28 @@ package cht_pkg;
     time_t next_key;  // next granule boundary on hold
   } cht_head_check_rsp_t;
 
-  // Transmission selection to queue manager
+  // Transmission selection to queue manager, with the edit mode read at
+  // the selection
   typedef struct packed {
-    port_t port;
-    tc_t   traffic_class;
+    port_t      port;
+    tc_t        traffic_class;
+    edit_mode_t edit_mode;
   } cht_dequeue_t;
 
   // Queue manager to the port's editor
   typedef struct packed {
-    port_t   port;
-    handle_t handle;
-    len_t    length;
-    time_t   t1;
-    logic    tag_present;
-    logic    marked;
-    logic    shaped;
-    lc_t     latency_class;
-    tc_t     traffic_class;
-    logic    stream_valid;
-    stream_t stream;
+    port_t      port;
+    handle_t    handle;
+    len_t       length;
+    time_t      t1;
+    logic       tag_present;
+    edit_mode_t edit_mode;
+    logic       marked;
+    logic       shaped;
+    lc_t        latency_class;
+    tc_t        traffic_class;
+    logic       stream_valid;
+    stream_t    stream;
   } cht_job_t;
 
   // ===========================================================================

@@ -15,7 +15,6 @@ module cht_editor
     input logic clk,
     input logic rst_n,
 
-    input logic  [ 1:0] edit_mode,
     input logic  [15:0] tag_ethertype,
     input time_t        now,
 
@@ -71,14 +70,23 @@ module cht_editor
   // ===========================================================================
   // Job FIFO
   // ===========================================================================
+  // The edit mode of each job is also queued apart for the FCS stage, which
+  // starts a frame before the tag stage takes its job. It therefore never
+  // holds more entries than the job FIFO.
 
   editor_job_t job_entry;
+  logic        job_push;
   logic        job_fifo_ready;
   logic        queued_job_valid;
   logic        queued_job_ready;
   editor_job_t queued_job;
+  logic        mode_fifo_ready;
+  logic        rx_mode_valid;
+  logic        rx_mode_ready;
+  edit_mode_t  rx_mode;
 
   always_comb begin
+    job_entry.mode          = job.edit_mode;
     job_entry.length        = job.length;
     job_entry.t1            = job.t1;
     job_entry.tag_present   = job.tag_present;
@@ -93,7 +101,7 @@ module cht_editor
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (job_valid && active),
+      .in_valid (job_push),
       .in_ready (job_fifo_ready),
       .in_data  (job_entry),
       .out_valid(queued_job_valid),
@@ -105,7 +113,25 @@ module cht_editor
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign job_ready = job_fifo_ready && active;
+  cht_fifo #(
+      .DEPTH (JOB_DEPTH),
+      .data_t(edit_mode_t)
+  ) u_mode_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (mode_fifo_ready),
+      .in_data  (job.edit_mode),
+      .out_valid(rx_mode_valid),
+      .out_ready(rx_mode_ready),
+      .out_data (rx_mode),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign job_ready = job_fifo_ready && mode_fifo_ready && active;
+  assign job_push  = job_valid && job_ready;
 
   // ===========================================================================
   // Input stream
@@ -121,7 +147,6 @@ module cht_editor
   assign axis_beat.keep = s_axis_tkeep;
   assign axis_beat.last = s_axis_tlast;
   assign axis_beat.user = s_axis_tuser;
-  assign axis_beat.mode = edit_mode;
   assign axis_beat.ethertype = tag_ethertype;
 
   cht_skid #(
@@ -159,6 +184,9 @@ module cht_editor
       .in_valid    (rx_in_valid),
       .in_ready    (rx_in_ready),
       .in_beat     (rx_in_beat),
+      .mode_valid  (rx_mode_valid),
+      .mode_ready  (rx_mode_ready),
+      .mode        (rx_mode),
       .out_valid   (rx_valid),
       .out_ready   (rx_ready),
       .out_beat    (rx_beat),
@@ -249,6 +277,12 @@ module cht_editor
   a_input_only_last_partial :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axis_tvalid && !s_axis_tlast |-> s_axis_tkeep == '1);
+
+  a_mode_fifo_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fifo_ready |-> mode_fifo_ready);
+
+  a_mode_before_job :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_mode_valid |-> queued_job_valid);
 
   a_mac_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mac_bytes <= 4'd8);

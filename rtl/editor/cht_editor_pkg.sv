@@ -31,22 +31,22 @@ package cht_editor_pkg;
 
   // Job fields kept in the job FIFO
   typedef struct packed {
-    len_t  length;
-    time_t t1;
-    logic  tag_present;
-    logic  marked;
-    logic  shaped;
-    lc_t   latency_class;
+    edit_mode_t mode;
+    len_t       length;
+    time_t      t1;
+    logic       tag_present;
+    logic       marked;
+    logic       shaped;
+    lc_t        latency_class;
   } editor_job_t;
 
-  // Beat as it arrives from the packet buffer, with the port settings
+  // Beat as it arrives from the packet buffer, with the tag EtherType
   // sampled in its handshake cycle
   typedef struct packed {
     beat_data_t  data;
     beat_keep_t  keep;
     logic        last;
     logic        user;
-    logic [1:0]  mode;
     logic [15:0] ethertype;
   } editor_axis_beat_t;
 
@@ -55,7 +55,6 @@ package cht_editor_pkg;
     beat_data_t  data;
     beat_keep_t  keep;
     logic        last;
-    logic [1:0]  mode;
     logic [15:0] ethertype;
   } editor_rx_beat_t;
 

@@ -13,6 +13,11 @@ module cht_editor_rx
     output logic              in_ready,
     input  editor_axis_beat_t in_beat,
 
+    // Edit mode of each frame, in frame order
+    input  logic       mode_valid,
+    output logic       mode_ready,
+    input  edit_mode_t mode,
+
     output logic            out_valid,
     input  logic            out_ready,
     output editor_rx_beat_t out_beat,
@@ -52,7 +57,7 @@ module cht_editor_rx
   beat_count_t                    trimmed_count;
 
   assign in_count       = count_of(in_beat.keep);
-  assign beat_mode      = frame_start ? in_beat.mode : frame_mode;
+  assign beat_mode      = frame_start ? mode : frame_mode;
   assign beat_ethertype = frame_start ? in_beat.ethertype : frame_ethertype;
   assign strips_fcs     = (beat_mode == EDIT_INSERT) || (beat_mode == EDIT_STRIP);
   assign crc_start      = frame_start ? CRC_INIT : crc_state;
@@ -80,6 +85,7 @@ module cht_editor_rx
   // beat itself is dropped.
 
   logic fold;
+  logic mode_known;
   logic out_fire;
   logic in_fire;
 
@@ -95,10 +101,12 @@ module cht_editor_rx
     end
   end
 
-  assign out_valid = hold_valid && (hold.last || (in_valid && (!in_beat.last || status_ready)));
-  assign out_fire  = out_valid && out_ready;
-  assign in_ready  = (!hold_valid || out_fire) && (!in_beat.last || status_ready);
-  assign in_fire   = in_valid && in_ready;
+  assign mode_known = !frame_start || mode_valid;
+  assign out_valid  = hold_valid && (hold.last || (in_valid && (!in_beat.last || status_ready)));
+  assign out_fire   = out_valid && out_ready;
+  assign in_ready   = (!hold_valid || out_fire) && (!in_beat.last || status_ready) && mode_known;
+  assign in_fire    = in_valid && in_ready;
+  assign mode_ready = in_fire && frame_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +120,6 @@ module cht_editor_rx
 
   always_ff @(posedge clk) begin
     if (in_fire) begin
-      hold.mode      <= beat_mode;
       hold.ethertype <= beat_ethertype;
       hold.last      <= in_beat.last;
       if (in_beat.last && strips_fcs) begin
@@ -162,6 +169,9 @@ module cht_editor_rx
     hold_valid && !out_fire && !in_fire |=> hold_valid && $stable(
       hold
   ));
+
+  a_mode_taken_at_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire && frame_start |-> mode_valid);
 
   a_status_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) status_valid |-> status_ready);

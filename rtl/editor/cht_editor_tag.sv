@@ -34,7 +34,6 @@ module cht_editor_tag
   data_bytes_t        remaining;  // output data bytes from this beat on
   logic               data_done;  // last received beat taken
   logic               out_done;  // last output beat formed
-  logic               hold_valid;
   logic        [31:0] hold_data;
   logic        [ 7:0] flags;
   logic        [15:0] ethertype;
@@ -56,7 +55,7 @@ module cht_editor_tag
   logic               start;
 
   always_comb begin
-    case (in_beat.mode)
+    case (job.mode)
       EDIT_INSERT: job_op = job.tag_present ? OP_REWRITE : OP_INSERT;
       EDIT_STRIP:  job_op = job.tag_present ? OP_STRIP : OP_KEEP;
       default:     job_op = OP_PASS;
@@ -106,42 +105,85 @@ module cht_editor_tag
 
   assign out_free  = !out_valid || out_ready;
   assign can_start = !in_frame && job_valid && out_free;
-  assign start     = can_start && in_valid;
-  assign job_ready = start;
+
+  // ===========================================================================
+  // Current and next beat
+  // ===========================================================================
+  // A frame in strip mode always takes its beats from the beat register, so
+  // the following beat, with its FCS bytes already removed, is known when
+  // the current one is edited. Other frames take a beat straight from the FCS
+  // stage when the register is empty. The register costs a strip-mode frame
+  // one cycle of latency after an input gap, but no cycle between
+  // back-to-back frames.
+
+  logic            stored_valid;
+  editor_rx_beat_t stored;
+  logic            frame_strip;
+  logic            job_strip;
+  logic            strip_mode;
+  logic            beat_valid;
+  editor_rx_beat_t beat;
+  logic            next_valid;
+  beat_data_t      next_data;
+  logic            take;
+
+  assign frame_strip = (op == OP_STRIP) || (op == OP_KEEP);
+  assign job_strip   = (job_op == OP_STRIP) || (job_op == OP_KEEP);
+  assign strip_mode  = in_frame ? frame_strip : job_strip;
+  assign beat_valid  = stored_valid || (in_valid && !strip_mode);
+  assign beat        = stored_valid ? stored : in_beat;
+  assign next_valid  = stored_valid && (stored.last || in_valid);
+  assign next_data   = (stored_valid && !stored.last) ? in_beat.data : '0;
+  assign in_ready    = !stored_valid || take;
+
+  assign start       = can_start && beat_valid;
+  assign job_ready   = start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_valid <= 1'b0;
+    end else if (!stored_valid) begin
+      stored_valid <= in_valid && !take;
+    end else if (take) begin
+      stored_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready && !(take && !stored_valid)) begin
+      stored <= in_beat;
+    end
+  end
 
   // ===========================================================================
   // Beat plan
   // ===========================================================================
   // An insert forms the third output beat from the held half of the second
-  // received beat, and a strip takes the second received beat into the hold
-  // register before its first edited beat.
+  // received beat. A strip forms every output beat after the first from the
+  // current beat and the one after it.
 
-  logic loading_hold;
   logic takes_input;
-  logic produces;
+  logic beat_ready;
   logic step_in;
   logic step_out;
   logic draining;
 
   always_comb begin
-    loading_hold = (op == OP_STRIP) && (position == 2'd1) && !hold_valid && !data_done;
-    takes_input  = !data_done && !((op == OP_INSERT) && (position == 2'd2));
-    produces     = !loading_hold;
-    draining     = out_done && !data_done;
+    takes_input = !data_done && !((op == OP_INSERT) && (position == 2'd2));
+    draining    = out_done && !data_done;
+    beat_ready  = beat_valid && ((op != OP_STRIP) || next_valid);
 
     if (!in_frame) begin
-      in_ready = can_start;
       step_in  = start;
       step_out = start;
     end else if (draining) begin
-      in_ready = 1'b1;
-      step_in  = in_valid;
+      step_in  = beat_valid;
       step_out = 1'b0;
     end else begin
-      in_ready = takes_input && (!produces || out_free);
-      step_in  = in_ready && in_valid;
-      step_out = produces && out_free && (!takes_input || in_valid);
+      step_in  = takes_input && out_free && beat_ready;
+      step_out = out_free && (!takes_input || beat_ready);
     end
+    take = step_in;
   end
 
   // ===========================================================================
@@ -149,12 +191,14 @@ module cht_editor_tag
   // ===========================================================================
 
   beat_data_t word;
+  beat_data_t next_word;
   beat_data_t edited;
   logic       delay_slot;
   logic       edit_last;
   beat_keep_t edit_keep;
 
-  assign word = data_done ? '0 : in_beat.data;
+  assign word      = data_done ? '0 : beat.data;
+  assign next_word = data_done ? '0 : next_data;
 
   always_comb begin
     edited     = word;
@@ -178,7 +222,9 @@ module cht_editor_tag
       end
       OP_STRIP: begin
         if (position == 2'd1) begin
-          edited = {word[63:32], hold_data};
+          edited = {next_word[63:32], word[31:0]};
+        end else begin
+          edited = next_word;
         end
       end
       default: ;
@@ -205,9 +251,9 @@ module cht_editor_tag
   always_ff @(posedge clk) begin
     if (step_out) begin
       if (!in_frame) begin
-        out_beat.data       <= in_beat.data;
-        out_beat.keep       <= (job_op == OP_PASS) ? in_beat.keep : '1;
-        out_beat.last       <= (job_op == OP_PASS) && in_beat.last;
+        out_beat.data       <= beat.data;
+        out_beat.keep       <= (job_op == OP_PASS) ? beat.keep : '1;
+        out_beat.last       <= (job_op == OP_PASS) && beat.last;
         out_beat.first      <= 1'b1;
         out_beat.edit       <= (job_op != OP_PASS);
         out_beat.delay_slot <= 1'b0;
@@ -216,8 +262,8 @@ module cht_editor_tag
         out_beat.charge     <= job_charge;
       end else begin
         out_beat.data       <= edited;
-        out_beat.keep       <= (op == OP_PASS) ? in_beat.keep : edit_keep;
-        out_beat.last       <= (op == OP_PASS) ? in_beat.last : edit_last;
+        out_beat.keep       <= (op == OP_PASS) ? beat.keep : edit_keep;
+        out_beat.last       <= (op == OP_PASS) ? beat.last : edit_last;
         out_beat.first      <= 1'b0;
         out_beat.edit       <= (op != OP_PASS);
         out_beat.delay_slot <= delay_slot;
@@ -235,28 +281,26 @@ module cht_editor_tag
   logic out_done_next;
 
   always_comb begin
-    data_done_next = data_done || (step_in && in_beat.last);
-    out_done_next  = out_done || (step_out && ((op == OP_PASS) ? in_beat.last : edit_last));
+    data_done_next = data_done || (step_in && beat.last);
+    out_done_next  = out_done || (step_out && ((op == OP_PASS) ? beat.last : edit_last));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_frame   <= 1'b0;
-      op         <= OP_PASS;
-      position   <= '0;
-      remaining  <= '0;
-      data_done  <= 1'b0;
-      out_done   <= 1'b0;
-      hold_valid <= 1'b0;
+      in_frame  <= 1'b0;
+      op        <= OP_PASS;
+      position  <= '0;
+      remaining <= '0;
+      data_done <= 1'b0;
+      out_done  <= 1'b0;
     end else if (!in_frame) begin
       if (start) begin
-        in_frame   <= !((job_op == OP_PASS) && in_beat.last);
-        op         <= job_op;
-        position   <= 2'd1;
-        remaining  <= start_rest;
-        data_done  <= in_beat.last;
-        out_done   <= 1'b0;
-        hold_valid <= 1'b0;
+        in_frame  <= !((job_op == OP_PASS) && beat.last);
+        op        <= job_op;
+        position  <= 2'd1;
+        remaining <= start_rest;
+        data_done <= beat.last;
+        out_done  <= 1'b0;
       end
     end else begin
       in_frame  <= !(data_done_next && out_done_next);
@@ -266,9 +310,6 @@ module cht_editor_tag
         position  <= (position == 2'd3) ? position : position + 2'd1;
         remaining <= remaining - data_bytes_t'(BEAT_BYTES);
       end
-      if (loading_hold && step_in) begin
-        hold_valid <= 1'b1;
-      end
     end
   end
 
@@ -277,11 +318,9 @@ module cht_editor_tag
     if (start) begin
       hold_data    <= '0;
       flags        <= {job.marked, job.shaped, 4'b0000, job.latency_class};
-      ethertype    <= in_beat.ethertype;
+      ethertype    <= beat.ethertype;
       frame_t1     <= job.t1;
       frame_length <= job.length;
-    end else if (in_frame && step_in && loading_hold) begin
-      hold_data <= in_beat.data[31:0];
     end else if (in_frame && step_out && (op == OP_INSERT) && (position == 2'd1)) begin
       hold_data <= word[63:32];
     end
@@ -301,6 +340,16 @@ module cht_editor_tag
   a_edit_never_short_early :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && out_beat.edit && (out_beat.first || out_beat.delay_slot) |-> !out_beat.last);
+
+  a_stored_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stored_valid && !take |=> stored_valid && $stable(
+      stored
+  ));
+
+  a_strip_step_sees_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_frame && step_out && takes_input && (op == OP_STRIP) |-> next_valid);
 
   a_no_step_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,7 @@ module cht_qm
     parameter  type      discard_t = cht_discard_t,
     parameter  type      job_t     = cht_job_t,
     parameter  type      rdreq_t   = cht_rdreq_t,
+    parameter  type      dequeue_t = cht_dequeue_t,
     localparam int       NUM_TQ    = tx_queues(CFG)
 ) (
     input  logic     clk,
@@ -43,11 +44,11 @@ module cht_qm
     input  cht_release_t    release_entry,
 
     // Transmission selection
-    output logic         [NUM_TQ-1:0] tq_nonempty,
-    output cht_tx_rec_t  [NUM_TQ-1:0] tq_head,
-    input  logic                      dequeue_valid,
-    output logic                      dequeue_ready,
-    input  cht_dequeue_t              dequeue,
+    output logic        [NUM_TQ-1:0] tq_nonempty,
+    output cht_tx_rec_t [NUM_TQ-1:0] tq_head,
+    input  logic                     dequeue_valid,
+    output logic                     dequeue_ready,
+    input  dequeue_t                 dequeue,
 
     // Frames in flight per port
     input  logic [CFG.ports-1:0] frame_sent,
@@ -176,6 +177,7 @@ module cht_qm
   desc_id_t      expiry_id;
   logic          expiry_waiting;
   cht_tx_rec_t   popped_head;
+  edit_mode_t    popped_head_mode;
   logic          popped_waiting;
 
   always_comb begin
@@ -460,24 +462,45 @@ module cht_qm
   // Popped frames and expired heads
   // ===========================================================================
 
-  logic popped_push_ready;
-  logic expiry_push_ready;
+  typedef struct packed {
+    edit_mode_t  edit_mode;
+    cht_tx_rec_t rec;
+  } popped_entry_t;
+
+  logic          popped_push_ready;
+  logic          expiry_push_ready;
+  edit_mode_t    dequeue_mode;
+  popped_entry_t popped_entry;
+  popped_entry_t popped_out;
+
+  // The queues pop a record in the cycle after the dequeue, so the mode
+  // of the request is held for that cycle
+  always_ff @(posedge clk) begin
+    if (dequeue_fire) begin
+      dequeue_mode <= dequeue.edit_mode;
+    end
+  end
+
+  assign popped_entry.edit_mode = dequeue_mode;
+  assign popped_entry.rec       = popped_rec;
+  assign popped_head            = popped_out.rec;
+  assign popped_head_mode       = popped_out.edit_mode;
 
   // Queues below are sized by credits, so their fill levels are not needed
   /* verilator lint_off PINCONNECTEMPTY */
 
   cht_fifo #(
       .DEPTH (OUTPUT_DEPTH),
-      .data_t(cht_tx_rec_t)
+      .data_t(popped_entry_t)
   ) u_popped (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (popped_valid),
       .in_ready (popped_push_ready),
-      .in_data  (popped_rec),
+      .in_data  (popped_entry),
       .out_valid(popped_waiting),
       .out_ready(read_dequeue),
-      .out_data (popped_head),
+      .out_data (popped_out),
       .count    ()
   );
 
@@ -503,6 +526,7 @@ module cht_qm
   logic        result_valid;
   logic        result_expiry;
   cht_tx_rec_t result_rec;
+  edit_mode_t  result_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,6 +540,7 @@ module cht_qm
     if (read_expiry || read_dequeue) begin
       result_expiry <= read_expiry;
       result_rec    <= popped_head;
+      result_mode   <= popped_head_mode;
       if (read_expiry) begin
         result_rec.id <= expiry_id;
       end
@@ -541,6 +566,7 @@ module cht_qm
     new_job.length              = result_rec.length;
     new_job.t1                  = result_rec.t1;
     new_job.tag_present         = result_rec.tag_present;
+    new_job.edit_mode           = result_mode;
     new_job.marked              = result_rec.marked;
     new_job.shaped              = desc_rdata.shaped;
     new_job.latency_class       = desc_rdata.latency_class;
@@ -706,6 +732,9 @@ module cht_qm
   a_expiry_discard_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     !expiry_discard_push || expiry_discard_ready);
+
+  a_popped_after_dequeue :
+  assert property (@(posedge clk) disable iff (!rst_n) popped_valid |-> $past(dequeue_fire));
 
   a_dequeue_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)

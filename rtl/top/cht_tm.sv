@@ -336,7 +336,8 @@ module cht_tm
       .enq_t    (enq_t),
       .discard_t(discard_t),
       .job_t    (job_t),
-      .rdreq_t  (rdreq_t)
+      .rdreq_t  (rdreq_t),
+      .dequeue_t(cht_dequeue_t)
   ) u_qm (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -408,7 +409,8 @@ module cht_tm
   logic [CFG.ports-1:0]      gate_bank;
 
   cht_tx_select #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .dequeue_t(cht_dequeue_t)
   ) u_tx_select (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -452,7 +454,6 @@ module cht_tm
     ) u_editor (
         .clk          (clk),
         .rst_n        (rst_n),
-        .edit_mode    (csr.port[port].edit_mode),
         .tag_ethertype(csr.tag_ethertype),
         .now          (now),
         .job_valid    (job_valid && job.port == port_t'(port)),

@@ -6,8 +6,9 @@ module cht_tx_select
   import cht_pkg::*;
   import cht_tx_select_pkg::*;
 #(
-    parameter  cht_cfg_t CFG    = CHT_LARGE,
-    localparam int       NUM_TQ = tx_queues(CFG)
+    parameter  cht_cfg_t CFG       = CHT_LARGE,
+    parameter  type      dequeue_t = cht_dequeue_t,
+    localparam int       NUM_TQ    = tx_queues(CFG)
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -26,9 +27,9 @@ module cht_tx_select
     input cht_tx_rec_t [NUM_TQ-1:0] tq_head,
 
     // Dequeue requests
-    output logic         dequeue_valid,
-    input  logic         dequeue_ready,
-    output cht_dequeue_t dequeue,
+    output logic     dequeue_valid,
+    input  logic     dequeue_ready,
+    output dequeue_t dequeue,
 
     // Bytes accepted by each MAC
     input logic [CFG.ports-1:0][3:0] mac_bytes,
@@ -86,6 +87,7 @@ module cht_tx_select
     time_t                    start;
     len_t                     length;
     logic                     tag_present;
+    edit_mode_t               edit_mode;
   } issued_t;
 
   typedef struct packed {
@@ -353,6 +355,7 @@ module cht_tx_select
     if (select) begin
       dequeue.port          <= port_t'(grant_index);
       dequeue.traffic_class <= best_class[grant_index];
+      dequeue.edit_mode     <= csr.port[grant_index].edit_mode;
       request_visit         <= best_visit[grant_index];
       request_start         <= start_view[grant_index];
     end
@@ -404,8 +407,9 @@ module cht_tx_select
     end
   end
 
-  // Insert mode updates a tag that is already there, strip mode pads to 64
-  assign edit_mode = csr.port[issued.port].edit_mode;
+  // Insert mode updates a tag that is already there, strip mode pads to 64.
+  // The mode is the one the request carries to the editor.
+  assign edit_mode = issued.edit_mode;
 
   always_comb begin
     case (edit_mode)
@@ -442,6 +446,7 @@ module cht_tx_select
       issued.start       <= request_start;
       issued.length      <= tq_head[dequeue_index].length;
       issued.tag_present <= tq_head[dequeue_index].tag_present;
+      issued.edit_mode   <= dequeue.edit_mode;
     end
     if (issued_valid) begin
       sized.port         <= issued.port;

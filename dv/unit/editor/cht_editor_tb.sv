@@ -19,6 +19,7 @@ module cht_editor_tb;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int LATENCY_CYCLES = 4;
+  localparam int STRIP_LATENCY_CYCLES = 5;
 
   // ===========================================================================
   // Frame record
@@ -28,7 +29,7 @@ module cht_editor_tb;
     byte unsigned        bytes                                                   [$];
     int                  error_beat;  // -1 for no read error
     cht_job_t            job;
-    logic         [ 1:0] mode;
+    logic         [ 1:0] mode;  // register value at the dequeue
     logic         [15:0] ethertype;
     bit                  job_taken;
     int                  phase;
@@ -79,7 +80,6 @@ module cht_editor_tb;
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .edit_mode    (edit_mode),
       .tag_ethertype(tag_ethertype),
       .now          (now),
       .job_valid    (job_valid),
@@ -107,31 +107,34 @@ module cht_editor_tb;
   // Test settings
   // ===========================================================================
 
-  string       test_name;
-  int unsigned seed;
-  int          frame_total;
-  int          gap_percent;  // input gaps
-  int          stall_percent;  // MAC stalls
-  int          job_gap_percent;
-  int          fcs_bad_percent;
-  int          read_error_percent;
-  int          length_percent;
-  int          tag_percent;
-  int          mode_change_percent;
-  int          fixed_mode;  // -1 for changing modes
-  bit          short_frames;
-  bit          long_frames;
-  bit          back_to_back;
-  int          reset_count;
+  string             test_name;
+  int unsigned       seed;
+  int                frame_total;
+  int                gap_percent;  // input gaps
+  int                stall_percent;  // MAC stalls
+  int                job_gap_percent;
+  int                fcs_bad_percent;
+  int                read_error_percent;
+  int                length_percent;
+  int                tag_percent;
+  int                mode_change_percent;
+  int                frame_mode_percent;  // mode changes between two dequeues
+  int                fixed_mode;  // -1 for changing modes
+  bit                short_frames;
+  bit                long_frames;
+  bit                back_to_back;
+  int                reset_count;
 
-  int unsigned checks;
-  int          generated;
-  int          completed;
-  longint      last_progress;
+  int unsigned       checks;
+  int                mode_switches;
+  logic        [1:0] previous_mode;
+  int                generated;
+  int                completed;
+  longint            last_progress;
 
-  editor_frame job_queue                            [$];
-  editor_frame send_queue                           [$];
-  editor_frame expect_queue                         [$];
+  editor_frame       job_queue                                                [$];
+  editor_frame       send_queue                                               [$];
+  editor_frame       expect_queue                                             [$];
 
   function automatic void fail(string message);
     $display("TEST FAILED %s: %s (cycle %0d)", test_name, message, cycle);
@@ -327,6 +330,14 @@ module cht_editor_tb;
     frame.job.latency_class = lc_t'($urandom);
     frame.job.traffic_class = tc_t'($urandom);
 
+    // The dequeue reads the port register, and the job carries the value
+    frame.mode              = edit_mode;
+    frame.job.edit_mode     = edit_mode;
+    if (generated > 0 && frame.mode != previous_mode) begin
+      mode_switches++;
+    end
+    previous_mode = frame.mode;
+
     // Errors
     if ($urandom_range(99) < fcs_bad_percent) begin
       int flipped;
@@ -445,7 +456,6 @@ module cht_editor_tb;
         frame         = send_queue[0];
         last_progress = cycle;
         if (send_beat == 0) begin
-          frame.mode      = edit_mode;
           frame.ethertype = tag_ethertype;
           frame.in_cycle  = cycle;
         end
@@ -513,6 +523,10 @@ module cht_editor_tb;
           ));
   endfunction
 
+  function automatic int first_latency(logic [1:0] mode);
+    return (mode == EDIT_STRIP) ? STRIP_LATENCY_CYCLES : LATENCY_CYCLES;
+  endfunction
+
   function automatic void finish_frame();
     editor_frame        frame;
     byte unsigned       expected[$];
@@ -577,13 +591,19 @@ module cht_editor_tb;
               frame.period
               ));
       end else begin
-        check(frame_start_cycle - frame.in_cycle == LATENCY_CYCLES, $sformatf(
+        check(frame_start_cycle - frame.in_cycle == first_latency(frame.mode), $sformatf(
               "phase %0d first beat latency %0d, expected %0d",
               frame.phase,
               frame_start_cycle - frame.in_cycle,
-              LATENCY_CYCLES
+              first_latency(
+                  frame.mode
+              )
               ));
       end
+      if (frame.phase != previous_phase) begin
+        strip_rate_first = frame_start_cycle;
+      end
+      strip_rate_last      = frame_start_cycle;
       previous_phase       = frame.phase;
       previous_start_cycle = frame_start_cycle;
     end
@@ -769,6 +789,9 @@ module cht_editor_tb;
         pulse_reset();
         resets_left--;
       end
+      if ($urandom_range(99) < frame_mode_percent) begin
+        edit_mode = 2'($urandom);
+      end
       make_frame(pick_length(), $urandom_range(99) < tag_percent, 0, 0);
     end
     wait_idle();
@@ -811,10 +834,6 @@ module cht_editor_tb;
       EDIT_STRIP:  out_length = !with_tag ? length : ((length - 8 < 64) ? 64 : length - 8);
       default:     out_length = length;
     endcase
-    // A padded strip spends one cycle on the hold beat and one on padding
-    if (mode == EDIT_STRIP && with_tag && length <= 64) begin
-      return 9;
-    end
     return ((length + 7) / 8 > (out_length + 7) / 8) ? (length + 7) / 8 : (out_length + 7) / 8;
   endfunction
 
@@ -837,6 +856,39 @@ module cht_editor_tb;
     end
   endtask
 
+  // Strip mode at 64 stored bytes, tagged and untagged frames mixed, must
+  // keep one beat per cycle on both streams
+  localparam int STRIP_RATE_FRAMES = 48;
+  localparam int STRIP_RATE_PERIOD = 8;
+
+  longint strip_rate_first;
+  longint strip_rate_last;
+
+  task automatic run_strip_rate();
+    int tagged_frames;
+    edit_mode = EDIT_STRIP;
+    tagged_frames    = 0;
+    for (int index = 0; index < STRIP_RATE_FRAMES; index++) begin
+      bit with_tag;
+      with_tag = (index % 4 != 3) && 1'($urandom);
+      tagged_frames += int'(with_tag);
+      make_frame(with_tag ? 56 : 64, with_tag, 1, STRIP_RATE_PERIOD);
+    end
+    wait_idle();
+    check(tagged_frames >= STRIP_RATE_FRAMES / 4, "too few tagged frames in the strip rate run");
+    check(
+        strip_rate_last - strip_rate_first == longint'((STRIP_RATE_FRAMES - 1) * STRIP_RATE_PERIOD),
+        $sformatf(
+        "%0d strip frames took %0d cycles from first to last start, expected %0d",
+        STRIP_RATE_FRAMES,
+        strip_rate_last - strip_rate_first,
+        (STRIP_RATE_FRAMES - 1) * STRIP_RATE_PERIOD
+        ));
+    $display("strip rate: %0d frames of 64 bytes (%0d tagged), %0d cycles per frame",
+             STRIP_RATE_FRAMES, tagged_frames,
+             (strip_rate_last - strip_rate_first) / (STRIP_RATE_FRAMES - 1));
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -855,6 +907,7 @@ module cht_editor_tb;
     length_percent      = 5;
     tag_percent         = 50;
     mode_change_percent = 1;
+    frame_mode_percent  = 0;
     fixed_mode          = -1;
     short_frames        = 1'b0;
     long_frames         = 1'b0;
@@ -892,7 +945,12 @@ module cht_editor_tb;
         short_frames   = 1'b1;
         length_percent = 40;
       end
-      "b2b": begin
+      "mode_change": begin
+        mode_change_percent = 0;
+        frame_mode_percent  = 50;
+        tag_percent         = 70;
+      end
+      "b2b", "strip_rate": begin
         gap_percent        = 0;
         stall_percent      = 0;
         job_gap_percent    = 0;
@@ -907,6 +965,10 @@ module cht_editor_tb;
     $display("editor test %s seed %0d build %0d ports", test_name, seed, CFG.ports);
 
     checks               = 0;
+    mode_switches        = 0;
+    previous_mode        = '0;
+    strip_rate_first     = 0;
+    strip_rate_last      = 0;
     generated            = 0;
     completed            = 0;
     previous_phase       = -1;
@@ -926,7 +988,9 @@ module cht_editor_tb;
     @(posedge clk);
     check(!s_axis_tready && !job_ready, "ready in the first cycle after reset");
 
-    if (back_to_back) begin
+    if (test_name == "strip_rate") begin
+      run_strip_rate();
+    end else if (back_to_back) begin
       run_back_to_back();
     end else begin
       run_random();
@@ -937,6 +1001,10 @@ module cht_editor_tb;
     check(shortfall_left == 0, "shortfall not reported by the end of the test");
     if (test_name == "long") begin
       check(transparent_long == generated, "a long frame was not passed longer than its charge");
+    end
+    if (test_name == "mode_change") begin
+      check(mode_switches > frame_total / 4, $sformatf(
+            "only %0d mode changes between dequeues", mode_switches));
     end
     if (test_name == "charge" || test_name == "charge_transparent") begin
       check(transparent_short > 0 && transparent_long > 0,

@@ -589,6 +589,7 @@ module cht_qm_tb;
   typedef struct {
     int          tq;
     cht_tx_rec_t rec;
+    logic [1:0]  edit_mode;
   } dequeued_t;
 
   dequeued_t dequeued      [$];
@@ -622,6 +623,7 @@ module cht_qm_tb;
           if (tq_nonempty[queue] && port_allow[queue/NUM_TC]) begin
             dequeue.port          <= port_t'(queue / NUM_TC);
             dequeue.traffic_class <= tc_t'(queue % NUM_TC);
+            dequeue.edit_mode     <= 2'($urandom);
             dequeue_valid         <= 1'b1;
             break;
           end
@@ -672,6 +674,9 @@ module cht_qm_tb;
           job.latency_class == e.latency_class && job.traffic_class == e.traffic_class &&
           job.stream_valid == e.desc.stream_valid && job.stream == e.desc.stream,
         $sformatf("job fields of frame %0d", serial));
+    check(job.edit_mode == taken.edit_mode, $sformatf(
+          "frame %0d job edit mode %0d, dequeued with %0d", serial, job.edit_mode, taken.edit_mode
+          ));
     if (id_owner.exists(int'(taken.rec.id))) id_owner.delete(int'(taken.rec.id));
     frames[serial].done          = 1'b1;
     frames[serial].admitted_seen = 1'b1;
@@ -685,7 +690,8 @@ module cht_qm_tb;
         dequeued_t taken;
         taken.tq = int'(dequeue.port) * NUM_TC + int'(dequeue.traffic_class);
         check(tq_nonempty[taken.tq], "dequeue of an empty queue");
-        taken.rec = tq_head[taken.tq];
+        taken.rec       = tq_head[taken.tq];
+        taken.edit_mode = dequeue.edit_mode;
         dequeued.push_back(taken);
         dequeue_taken = 1'b1;
       end

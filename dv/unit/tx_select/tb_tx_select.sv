@@ -121,6 +121,8 @@ module tb_tx_select;
   int          limit_blocks;
   int          withdrawals;
   int          backpressure_cycles;
+  int          mode_races;
+  int          mode_change_percent;
 
   task automatic fail(input string message);
     $display("TEST FAILED cycle=%0d %s", cycle, message);
@@ -131,9 +133,10 @@ module tb_tx_select;
     return queue_model[queue].size() != 0 && cycle >= hide_until[queue];
   endfunction
 
-  function automatic int edited_length(input int port, input cht_tx_rec_t rec);
+  // Edited length in the mode that the request carries
+  function automatic int edited_length(input edit_mode_t mode, input cht_tx_rec_t rec);
     int length = int'(rec.length);
-    case (csr.port[port].edit_mode)
+    case (mode)
       EDIT_INSERT: return rec.tag_present ? length : length + 8;
       EDIT_STRIP: begin
         if (!rec.tag_present) return length;
@@ -176,11 +179,13 @@ module tb_tx_select;
     end
     if (dequeue_valid && dequeue !== request_model) begin
       fail($sformatf(
-           "request port %0d class %0d, model expects port %0d class %0d",
+           "request port %0d class %0d mode %0d, model expects port %0d class %0d mode %0d",
            dequeue.port,
            dequeue.traffic_class,
+           dequeue.edit_mode,
            request_model.port,
-           request_model.traffic_class
+           request_model.traffic_class,
+           request_model.edit_mode
            ));
     end
     checks++;
@@ -222,6 +227,7 @@ module tb_tx_select;
       if (offered_count > 2) crowded_selections++;
       request_model.port          = port_t'(winner);
       request_model.traffic_class = tc_t'(best_class);
+      request_model.edit_mode     = csr.port[winner].edit_mode;
       last_winner                 = winner;
       selections++;
       pending_model = 1'b1;
@@ -242,11 +248,12 @@ module tb_tx_select;
       hide_until[queue]   = cycle + 1 + $urandom_range(1, 4);
       flight.port         = int'(dequeue.port);
       flight.accept_cycle = cycle;
-      flight.edited       = edited_length(flight.port, rec);
-      flight.wire_bytes   = flight.edited + 20;
-      flight.rate         = 0;
-      flight.base         = 0;
-      flight.based        = 1'b0;
+      flight.edited       = edited_length(request_model.edit_mode, rec);
+      if (csr.port[flight.port].edit_mode != request_model.edit_mode) mode_races++;
+      flight.wire_bytes = flight.edited + 20;
+      flight.rate       = 0;
+      flight.base       = 0;
+      flight.based      = 1'b0;
       flights.push_back(flight);
       last_accept_cycle[flight.port] = cycle;
       mac_frames[flight.port].push_back('{flight.port, flight.edited,
@@ -368,7 +375,12 @@ module tb_tx_select;
       end
       beats[port] = 4'(take);
     end
-    mac_bytes     <= beats;
+    mac_bytes <= beats;
+
+    // Port register writes while frames are in flight
+    if ($urandom_range(99) < mode_change_percent) begin
+      csr.port[$urandom_range(PORTS-1)].edit_mode <= 2'($urandom);
+    end
 
     dequeue_ready <= ($urandom_range(99) < ready_percent);
     now           <= now + 1'b1;
@@ -403,6 +415,8 @@ module tb_tx_select;
     limit_blocks        = 0;
     withdrawals         = 0;
     backpressure_cycles = 0;
+    mode_races          = 0;
+    mode_change_percent = 0;
     pending_model       = 1'b0;
     request_model       = '0;
     last_winner         = PORTS - 1;
@@ -440,6 +454,11 @@ module tb_tx_select;
         for (int port = 0; port < PORTS; port++) begin
           beat_every[port] = $urandom_range(1, 6);
         end
+      end
+      "mode_change": begin
+        arrival_per_mille   = 300;
+        ready_percent       = 60;
+        mode_change_percent = 40;
       end
       "random": begin
         arrival_per_mille = 80;
@@ -499,6 +518,7 @@ module tb_tx_select;
         "coverage: selections=%0d priority_choices=%0d crowded=%0d limit_blocks=%0d withdrawals=%0d backpressure=%0d",
         selections, priority_choices, crowded_selections, limit_blocks, withdrawals,
         backpressure_cycles);
+    $display("coverage: mode_races=%0d", mode_races);
 
     if (selections < 250) fail("too few selections");
     case (test_name)
@@ -509,6 +529,8 @@ module tb_tx_select;
       "round_robin":
       if (crowded_selections < 100) fail("too few selections among three or more ports");
       "byte_limit": if (limit_blocks < 100) fail("byte limit never held back a port");
+      "mode_change":
+      if (mode_races < 20) fail("too few mode changes between selection and acceptance");
       "random": begin
         if (withdrawals == 0) fail("no request was withdrawn by enable");
         if (backpressure_cycles == 0) fail("no request was held by dequeue_ready");
