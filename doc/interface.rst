@@ -515,7 +515,9 @@ Register                Bits     csr field         Meaning
 ======================  =======  ================  ==========================
 PORT_EDIT_MODE          [1:0]    edit_mode         0 transparent, 1 insert,
                                                    2 strip. Writing 3 gives
-                                                   PSLVERR.
+                                                   PSLVERR. Read for each
+                                                   frame at its selection
+                                                   (10.2)
 PORT_PCP_TC_MAP         [23:0]   pcp_tc_map        Class of PCP n at
                                                    bits 3n+2 to 3n
 PORT_LC_TC_MAP          [11:0]   lc_tc_map         Class of latency class l
@@ -1905,7 +1907,7 @@ cal_pop_*           in    cht_cal_pop_t        Head taken by the calendar, valid
 release_*           in    cht_release_t        Staged head to append, valid/ready
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
-dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
+dequeue_*           in    dequeue_t            Frame chosen by transmission selection, valid/ready
 frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
 port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
@@ -2209,6 +2211,7 @@ job.handle         Descriptor handle
 job.length         Popped record length
 job.t1             Popped record t1
 job.tag_present    Popped record tag_present
+job.edit_mode      ``dequeue.edit_mode`` of the frame's dequeue
 job.marked         Popped record marked
 job.shaped         Descriptor shaped
 job.latency_class  Descriptor latency class (0 for an unshaped frame)
@@ -2955,7 +2958,7 @@ tq_nonempty        in    Queue shows a head, from the queue manager
 tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
-dequeue            out   Port and traffic class of the request (cht_dequeue_t)
+dequeue            out   Port, traffic class and edit mode of the request
 mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
@@ -2974,6 +2977,14 @@ after the acceptance, so at most one dequeue is accepted per two cycles, and
 the queue manager has already cleared the dequeued queue's ``tq_nonempty``
 bit when the next selection looks at it. When ``enable`` is deasserted, no
 selection is made and a pending request is withdrawn.
+
+The request carries ``dequeue.edit_mode``, which is ``csr.port[p].edit_mode``
+of the winning port p as held in the selection cycle c. The value is held
+with the request until it is accepted and does not follow a write that
+reaches ``csr`` after cycle c. A withdrawn request is forgotten, and the next
+selection reads the register again. The frame is charged (10.3) and edited
+(section 11) in this mode, so the edit mode is fixed for each frame at its
+selection.
 
 Class t of port p (queue q = p * 8 + t) is eligible in cycle c when all of
 the following hold.
@@ -3029,10 +3040,10 @@ Strip            yes             max(L - 8, 64)
 ===============  ==============  ====================
 
 An edit mode value of 3 is treated as transparent. W = E + 20. For a
-dequeued frame the edit mode is read from ``csr.port[p].edit_mode`` in the
-cycle after the acceptance, and this W is the one charged to credits and
-deficits and added to both projections. The gate check of a waiting head
-(10.7) forms W with the edit mode of the cycle in which it checks.
+dequeued frame, E and W are formed with ``dequeue.edit_mode`` of the accepted
+request (10.2), and this W is the one charged to credits and deficits and
+added to both projections. The gate check of a waiting head (10.7) forms W
+with ``csr.port[p].edit_mode`` of the cycle in which it checks.
 
 10.4 Outstanding bytes and projected wire-free times
 ----------------------------------------------------
@@ -3392,8 +3403,8 @@ The following rules must hold.
 Every egress port has its own editor (``cht_editor``) between the packet
 buffer and the MAC. The queue manager hands the editor one job per dequeued
 frame, and the editor pairs each job with the next frame that the packet
-buffer streams on the port. Depending on the port's edit mode, the frame
-passes unchanged, receives the delay tag, has its existing tag updated, or
+buffer streams on the port. Depending on the edit mode that the job
+carries, the frame passes unchanged, receives the delay tag, has its existing tag updated, or
 loses its tag. In the two editing modes the editor checks the received FCS
 and writes a new one, which is inverted when the frame arrived in error.
 
@@ -3408,7 +3419,6 @@ Port              Dir   Width  Function
 ================  ====  =====  ==================================================
 clk               in    1      Core clock
 rst_n             in    1      Asynchronous reset, active low, ARESETn of both streams
-edit_mode         in    2      Edit mode of the port (csr.port[p].edit_mode)
 tag_ethertype     in    16     EtherType of the delay tag (csr.tag_ethertype)
 now               in    32     Local time in ticks
 job_valid         in    1      Job offered by the queue manager
@@ -3466,16 +3476,18 @@ Field              Width  Use
 length             14     Frame length in bytes including FCS, as stored
 t1                 32     Start of the delay measurement in ticks
 tag_present        1      The stored frame carries a delay tag at byte offset 12
+edit_mode          2      Edit mode of the frame, read at its selection (10.2)
 marked             1      Flags bit 7
 shaped             1      Flags bit 6
 latency_class      2      Flags bits 1:0
 =================  =====  ========================================================
 
 The editor trusts ``tag_present`` and does not inspect the EtherType found
-at byte offset 12. ``edit_mode`` and ``tag_ethertype`` are sampled in the
-cycle in which the first beat of a frame is accepted on ``s_axis`` and apply
-to that whole frame, so a change takes effect from the next frame. The
-``edit_mode`` value 3 acts as transparent.
+at byte offset 12. The frame is edited in the mode of ``job.edit_mode``, and
+the value 3 acts as transparent. A change of ``csr.port[p].edit_mode``
+therefore reaches the editor only through the jobs of frames selected after
+it. ``tag_ethertype`` is sampled in the cycle in which the first beat of a
+frame is accepted on ``s_axis`` and applies to that whole frame.
 
 11.4 Delay tag
 --------------
@@ -3504,8 +3516,8 @@ first beat has been accepted.
 11.5 Edit modes
 ---------------
 
-The action taken on a frame depends on the edit mode and on the job's
-``tag_present``. The following table lists the actions and the length of
+The action taken on a frame depends on ``job.edit_mode`` and
+``job.tag_present``. The following table lists the actions and the length of
 the frame that leaves, in which L is the larger of ``job.length`` and 64.
 
 =============  ===========  ================================================  ====================
@@ -3570,8 +3582,7 @@ Transmission selection adds the edited length E of every dequeued frame
 (section 10.3) to the outstanding count of its port and subtracts what the
 editor reports on ``mac_bytes``. The editor therefore reports, for every
 frame, a total of exactly its charge C, which is E formed from
-``job.length``, ``job.tag_present`` and the edit mode that the editor
-applies to the frame. The bytes are reported by the following rules.
+``job.length``, ``job.tag_present`` and ``job.edit_mode``. The bytes are reported by the following rules.
 
 ===============================================  ===================================
 Cycle                                            ``mac_bytes``
@@ -3593,34 +3604,47 @@ leaves in transparent mode when R is greater than ``job.length``, and in
 insert mode and untagged strip mode when the job length is below 64 bytes,
 because the frame is padded. The bytes beyond C are sent but not reported.
 
-The editor samples the edit mode at the first input beat of the frame,
-whereas transmission selection reads it after the dequeue. The totals agree
-only when ``csr.port[p].edit_mode`` does not change between the two, so the
-mode must be changed only while the port has no frame dequeued and not yet
-sent. Otherwise the outstanding count is left off by up to 8 bytes, in
-either direction, for each frame in flight at the change.
+Transmission selection charges the frame in the mode that the job carries,
+so the reported total equals the charge added to the outstanding count for
+every frame, whatever is written to ``PORT_EDIT_MODE`` while frames are in
+flight.
 
 11.8 Throughput and latency
 ---------------------------
 
 The editor needs no idle cycle between frames. When the job is present and
 neither stream stalls, a frame occupies the editor for the larger of its
-input and output beat counts, so back-to-back 64-byte frames pass at one
-beat per cycle in transparent and insert modes and for untagged frames in
-strip mode. A 64-byte frame in insert mode without a tag takes 9 cycles, as
-does a 72-byte tagged frame in strip mode. The one exception is a tagged
-frame of 64 bytes or fewer in strip mode. It takes 9 cycles, because the
-editor spends one cycle taking the second beat into the tag gap and one
-cycle forming the padding. This is far below the 32 cycles that a 64-byte
-frame occupies on a 10 Gb/s line. A frame with a shortfall of S bytes
-(section 11.7) occupies the output for S / 8 further cycles, rounded up.
+input and output beat counts, in every mode. Back-to-back 64-byte frames
+therefore pass at one beat per cycle, 8 cycles per frame, in every mode
+except insert without a tag. A 64-byte frame in insert mode without a tag
+takes 9 cycles, as does a 72-byte tagged frame in strip mode. A frame with a
+shortfall of S bytes (section 11.7) occupies the output for S / 8 further
+cycles, rounded up. A frame in strip mode that directly follows a frame in
+another mode, with no idle input cycle between them, can add one idle output
+cycle before its first beat. This is far below the 32 cycles that a 64-byte
+frame occupies on a 10 Gb/s line.
 
-With the job present, a frame's first output beat is presented 4 cycles
-after its first input beat is accepted, provided the second input beat (if
-any) follows in the next cycle and the MAC is ready. Both figures are
-measured by the tests ``editor_b2b_large`` and ``editor_b2b_small``
-(make test), which cover every mode with and without a tag at lengths 64 to
-80 and 1,514 to 1,522 bytes.
+A frame's first output beat is presented 4 cycles after its first input beat
+is accepted, and 5 cycles in strip mode, when the editor was idle, the job
+is present, the second input beat (if any) follows in the next cycle and the
+MAC is ready. The extra cycle in strip mode lets the editor see the beat
+after the one it edits, which a strip needs in order to close the tag gap.
+
+The following table lists the figures measured by ``make test``.
+
+=============================================  =======  ====================================
+Figure                                         Value    Test
+=============================================  =======  ====================================
+Cycles per 64-byte frame, strip mode, tagged   8        ``editor_strip_rate_large``,
+and untagged frames back to back                        ``editor_strip_rate_small``
+First-beat latency, transparent and insert     4        ``editor_b2b_large``,
+                                                        ``editor_b2b_small``
+First-beat latency, strip                      5        ``editor_b2b_large``,
+                                                        ``editor_b2b_small``
+=============================================  =======  ====================================
+
+The ``editor_b2b`` tests also check the cycles per frame of every mode with
+and without a tag at lengths 64 to 80 and 1,514 to 1,522 bytes.
 
 11.9 Reset
 ----------
