@@ -1907,7 +1907,7 @@ cal_pop_*           in    cht_cal_pop_t        Head taken by the calendar, valid
 release_*           in    cht_release_t        Staged head to append, valid/ready
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
-dequeue_*           in    dequeue_t            Frame chosen by transmission selection, valid/ready
+dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
 frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
 port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
 job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
@@ -3404,8 +3404,8 @@ Every egress port has its own editor (``cht_editor``) between the packet
 buffer and the MAC. The queue manager hands the editor one job per dequeued
 frame, and the editor pairs each job with the next frame that the packet
 buffer streams on the port. Depending on the edit mode that the job
-carries, the frame passes unchanged, receives the delay tag, has its existing tag updated, or
-loses its tag. In the two editing modes the editor checks the received FCS
+carries, the frame passes unchanged, receives the delay tag, has its
+existing tag updated, or loses its tag. In the two editing modes the editor checks the received FCS
 and writes a new one, which is inverted when the frame arrived in error.
 
 11.1 Ports
@@ -3582,7 +3582,8 @@ Transmission selection adds the edited length E of every dequeued frame
 (section 10.3) to the outstanding count of its port and subtracts what the
 editor reports on ``mac_bytes``. The editor therefore reports, for every
 frame, a total of exactly its charge C, which is E formed from
-``job.length``, ``job.tag_present`` and ``job.edit_mode``. The bytes are reported by the following rules.
+``job.length``, ``job.tag_present`` and ``job.edit_mode``. The bytes are
+reported by the following rules.
 
 ===============================================  ===================================
 Cycle                                            ``mac_bytes``
@@ -3614,37 +3615,41 @@ flight.
 
 The editor needs no idle cycle between frames. When the job is present and
 neither stream stalls, a frame occupies the editor for the larger of its
-input and output beat counts, in every mode. Back-to-back 64-byte frames
-therefore pass at one beat per cycle, 8 cycles per frame, in every mode
-except insert without a tag. A 64-byte frame in insert mode without a tag
-takes 9 cycles, as does a 72-byte tagged frame in strip mode. A frame with a
-shortfall of S bytes (section 11.7) occupies the output for S / 8 further
-cycles, rounded up. A frame in strip mode that directly follows a frame in
-another mode, with no idle input cycle between them, can add one idle output
-cycle before its first beat. This is far below the 32 cycles that a 64-byte
-frame occupies on a 10 Gb/s line.
+input and output beat counts in every mode. Back-to-back 64-byte frames
+therefore pass at one beat per cycle (8 cycles per frame), tagged or not,
+except in insert mode without a tag. A 64-byte frame in insert mode without
+a tag takes 9 cycles, as does a 72-byte tagged frame in strip mode, which is
+far below the 32 cycles that a 64-byte frame occupies on a 10 Gb/s line. A
+frame with a shortfall of S bytes (section 11.7) occupies the output for
+S / 8 further cycles, rounded up.
 
 A frame's first output beat is presented 4 cycles after its first input beat
 is accepted, and 5 cycles in strip mode, when the editor was idle, the job
 is present, the second input beat (if any) follows in the next cycle and the
 MAC is ready. The extra cycle in strip mode lets the editor see the beat
 after the one it edits, which a strip needs in order to close the tag gap.
+Between back-to-back frames in strip mode this cycle is not repeated. A
+frame in strip mode that directly follows a frame in another mode, with no
+idle input cycle between them, can start one cycle later than the figures
+above.
 
 The following table lists the figures measured by ``make test``.
 
 =============================================  =======  ====================================
-Figure                                         Value    Test
+Figure                                         Cycles   Test
 =============================================  =======  ====================================
-Cycles per 64-byte frame, strip mode, tagged   8        ``editor_strip_rate_large``,
-and untagged frames back to back                        ``editor_strip_rate_small``
+64-byte frame in strip mode, back to back      8        ``editor_strip_rate_large``,
+                                                        ``editor_strip_rate_small``
 First-beat latency, transparent and insert     4        ``editor_b2b_large``,
                                                         ``editor_b2b_small``
 First-beat latency, strip                      5        ``editor_b2b_large``,
                                                         ``editor_b2b_small``
 =============================================  =======  ====================================
 
-The ``editor_b2b`` tests also check the cycles per frame of every mode with
-and without a tag at lengths 64 to 80 and 1,514 to 1,522 bytes.
+The strip rate tests send 48 frames of 64 stored bytes, tagged and untagged
+mixed, and check that every frame takes 8 cycles. The ``editor_b2b``
+tests also check the cycles per frame of every mode with and without a tag
+at lengths 64 to 80 and 1,514 to 1,522 bytes.
 
 11.9 Reset
 ----------
