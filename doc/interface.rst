@@ -3550,6 +3550,13 @@ and a tag that is stripped or rewritten reads as zeros where the received
 frame ended early. Such a frame always carries a length error unless its
 job length is below 64 bytes, which the stream filter never passes.
 
+The stream filter checks an untagged frame against MAX_FRAME with the
+insert mode of its egress port at filtering (4.2), whereas the editor uses
+the mode read at the frame's selection. A frame that is filtered in another
+mode and selected in insert mode can therefore leave up to 8 bytes longer
+than MAX_FRAME. Software that needs the limit to hold on the wire changes a
+port to insert mode only while none of its frames is queued.
+
 11.6 Frame errors
 -----------------
 
