@@ -359,3 +359,27 @@ The findings and their coverage are listed in the following table.
        every window reads as closed, as sections 10.4 and 10.7.1 require.
        The test must drain at the line rate.
      - tx_select_gate_list_disable (fails, listed known)
+   * - D-11
+     - Strip mode took 9 cycles for a tagged frame of 64 bytes, because the
+       tag stage spent one cycle closing the tag gap.
+     - low
+     - The tag stage holds one beat in a register, so each strip-mode beat
+       is edited with the next one beside it (section 11.8).
+     - editor_strip_rate, editor_b2b
+   * - D-12
+     - The editor read the port's edit mode at a frame's first beat and
+       transmission selection after acceptance, so a mode change with
+       frames in flight let the byte count of the port drift by up to 8
+       bytes per frame.
+     - medium
+     - The mode is read at selection, carried in the dequeue request and
+       the job, and used by the charge and the editor alike (sections 10.2
+       and 11.1).
+     - tx_select_mode_change, editor_mode_change, qm unit tests
+   * - D-13
+     - The stream filter checks an untagged frame against MAX_FRAME with
+       the insert mode in force at filtering, so a later switch of its port
+       to insert mode sends a frame up to 8 bytes longer than MAX_FRAME.
+     - low
+     - A rule for the user in section 11.5, with no change to the block.
+     - None

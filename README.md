@@ -143,7 +143,6 @@ gate-level test of the netlist have not been run.
 | The occupancy table read meeting an admission or free of its stream has no directed test | Section 7.10 promises only that updates up to two cycles before done are applied |
 | Calendar unit run at large sizes: -450 ps from the lookahead port to the urgency ranks, 438,643 cells | The rank now takes one subtraction instead of two; the unit has not been synthesized again (make -C syn synth-unit UNIT=cht_calendar takes about an hour) |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
-| Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
-| The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue |
+| A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it |
