@@ -4,7 +4,7 @@
 # =============================================================================
 """Usage:
   mutants.py draw UNIT COUNT TEST [--seed NAME]   append COUNT rows for UNIT
-  mutants.py run [ID ...]                         run the rows of enabled units
+  mutants.py run [--jobs N] [ID ...]              run the rows of enabled units
   mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
 a copy of the repository under build/mutants/, never to the product.
@@ -12,11 +12,14 @@ a copy of the repository under build/mutants/, never to the product.
 
 import concurrent.futures
 import csv
+import fnmatch
 import os
 import re
 import shutil
 import subprocess
 import sys
+
+import run_tests
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -171,8 +174,17 @@ def run_one(row):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+
+    # A test listed as a known issue fails anyway, so it cannot kill
+    names = [test["name"] for test in run_tests.read_list(run_tests.LIST)
+             if fnmatch.fnmatch(test["name"], row["test"]) and test["expect"] == "pass"]
+    if not names:
+        return row, "no test"
+    if os.path.exists(run_tests.TIMES):
+        os.makedirs(os.path.join(copy, "build", "tests"))
+        shutil.copy(run_tests.TIMES, os.path.join(copy, "build", "tests"))
     result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", "1",
-                             "--timeout", "300", row["test"]], cwd=copy,
+                             "--timeout", "300", "--first-failure", *names], cwd=copy,
                             capture_output=True, text=True)
     output = result.stdout
     if "BUILD FAILED" in output:
@@ -192,7 +204,7 @@ def open_logs(copy):
     return text
 
 
-def run(ids):
+def run(ids, jobs):
     rows = read_table()
     enabled = set()
     if os.path.exists(ENABLED):
@@ -205,7 +217,7 @@ def run(ids):
         print("0 passed, 1 failed")
         return 1
     killed = failed = 0
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = max(1, jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         for row, outcome in pool.map(run_one, selected):
             waived = outcome == "survived" and bool(row["waiver"])
@@ -244,7 +256,13 @@ def main():
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed)
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        return run(sys.argv[2:])
+        ids = sys.argv[2:]
+        jobs = os.cpu_count() or 2
+        if "--jobs" in ids:
+            position = ids.index("--jobs")
+            jobs = int(ids[position + 1])
+            del ids[position:position + 2]
+        return run(ids, jobs)
     if len(sys.argv) == 2 and sys.argv[1] == "relocate":
         return relocate()
     print(__doc__)

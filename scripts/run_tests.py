@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.py : build and run the Verilator test list
 # =============================================================================
-"""Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [--coverage] [PATTERN ...]"""
+"""Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [--coverage] [--first-failure]
+                    [PATTERN ...]"""
 
 import argparse
 import concurrent.futures
@@ -19,13 +20,35 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "tests")
 COVERAGE = os.path.join(ROOT, "build", "coverage")
+LIST = os.path.join(ROOT, "dv", "tests.list")
+TIMES = os.path.join(BUILD, "times.tsv")
+TIMES_SEED = os.path.join(ROOT, "scripts", "test_times.tsv")
 
+# One object per generated file, whatever the job count, so that the compiler
+# cache keys stay the same and a mutant build recompiles only the files that
+# its fault changes
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1",
+    "--output-groups", "0",
 ]
+
+# C++ optimisation of the fast path and the DPI model, by filelist. The slow
+# path (construction and coverage registration) runs once and is compiled at
+# -O0, the runtime library at -O1. gcc spends over ten minutes at -O1 on one
+# function of each of these testbenches: the register write decode of the
+# top level and the initial block that holds the whole test sequence of the
+# tx_select feature testbench. -Og compiles the first in about a minute and
+# costs the top-level tests about a tenth of their speed. The feature tests
+# run for seconds, so their testbench is not optimised at all.
+OPTIMISATION = {
+    "dv/tb/tb.f": "-Og",
+    "dv/tb/three_hop.f": "-Og",
+    "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
+}
+DEFAULT_OPTIMISATION = "-O1"
+
 # Line coverage also counts the arms of if, case and ?: as branch points.
 # Splitting the generated functions keeps the one that registers every
 # point from taking minutes to compile. The cover points are bound into the
@@ -38,26 +61,24 @@ ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTIL
 
 
 class Cores:
-    """Cores handed to the oldest request that fits in those free."""
+    """Cores handed to the costliest waiting request that fits in those free."""
 
     def __init__(self, total):
         self.free = total
         self.waiting = []
         self.condition = threading.Condition()
 
-    def first_fit(self):
-        for ticket, count in self.waiting:
-            if count <= self.free:
-                return ticket
-        return None
+    def next_request(self):
+        fitting = [request for request in self.waiting if request[1] <= self.free]
+        return max(fitting, key=lambda request: request[2])[0] if fitting else None
 
     @contextlib.contextmanager
-    def held(self, count):
+    def held(self, count, cost):
         ticket = object()
         with self.condition:
-            self.waiting.append((ticket, count))
-            self.condition.wait_for(lambda: self.first_fit() is ticket)
-            self.waiting.remove((ticket, count))
+            self.waiting.append((ticket, count, cost))
+            self.condition.wait_for(lambda: self.next_request() is ticket)
+            self.waiting.remove((ticket, count, cost))
             self.free -= count
             self.condition.notify_all()
         try:
@@ -87,6 +108,27 @@ def read_list(path):
     return tests
 
 
+def read_times():
+    times = {}
+    for path in (TIMES_SEED, TIMES):
+        if os.path.exists(path):
+            with open(path) as handle:
+                for line in handle:
+                    if line.startswith("#") or "\t" not in line:
+                        continue
+                    name, seconds = line.split("\t")
+                    times[name] = float(seconds)
+    return times
+
+
+def write_times(times):
+    os.makedirs(BUILD, exist_ok=True)
+    with open(TIMES + ".new", "w") as handle:
+        for name in sorted(times):
+            handle.write(f"{name}\t{times[name]:.1f}\n")
+    os.replace(TIMES + ".new", TIMES)
+
+
 def build_dir(test, coverage):
     key = f"{test['filelist']}|{test['top']}|{test['build']}"
     if coverage:
@@ -99,16 +141,20 @@ def build(test, jobs, coverage):
     directory = build_dir(test, coverage)
     os.makedirs(directory, exist_ok=True)
     log = os.path.join(directory, "build.log")
+    level = OPTIMISATION.get(test["filelist"], DEFAULT_OPTIMISATION)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+               "-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0",
+               "-MAKEFLAGS", "OPT_GLOBAL=-O1",
                f"+define+CHT_BUILD_{test['build'].upper()}",
                "-f", test["filelist"], "--top-module", test["top"],
                "-Mdir", directory, "-o", "sim"]
     if coverage:
         command += COVERAGE_FLAGS + COVERAGE_FILES
+    start = time.time()
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out,
                                 stderr=subprocess.STDOUT)
-    return result.returncode == 0, log
+    return result.returncode == 0, log, time.time() - start
 
 
 def run(test, timeout, coverage):
@@ -148,11 +194,12 @@ def run(test, timeout, coverage):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--list", default=LIST)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--coverage", action="store_true",
                         default=os.environ.get("COVERAGE", "") not in ("", "0"))
+    parser.add_argument("--first-failure", action="store_true")
     parser.add_argument("patterns", nargs="*")
     options = parser.parse_args()
 
@@ -173,39 +220,82 @@ def main():
     for test in tests:
         builds.setdefault(build_dir(test, coverage), []).append(test)
 
-    # A build takes two cores and a run one. Each build's tests start as soon
-    # as it is done, so runs fill the cores that later builds leave idle.
-    # Every build uses make -j 2 whatever the job count, because the number
-    # of generated files follows it and the compiler cache keys on them.
-    cores = Cores(options.jobs)
-    build_cores = min(2, options.jobs)
+    # Costs of an earlier run, in seconds
+    times = read_times()
+    default_seconds = 60.0
+
+    def test_cost(test):
+        return times.get(test["name"], default_seconds)
+
+    def build_cost(directory):
+        return times.get(os.path.basename(directory), default_seconds)
+
     results = {}
+    skipped = set()
 
-    def build_then_run(directory):
-        with cores.held(build_cores):
-            ok, log = build(builds[directory][0], 2, coverage)
-        if not ok:
-            print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
-            return []
-        return [runs.submit(run_on_core, test) for test in builds[directory]]
+    def finish(test, outcome):
+        results[test["name"]] = outcome
+        times[test["name"]] = outcome[2]
 
-    def run_on_core(test):
-        with cores.held(1):
-            results[test["name"]] = run(test, options.timeout, coverage)
+    if options.first_failure:
+        # Cheapest build and shortest test first, one at a time
+        ordered = sorted(tests, key=lambda test: (build_cost(build_dir(test, coverage)),
+                                                  test_cost(test)))
+        built = set()
+        for index, test in enumerate(ordered):
+            directory = build_dir(test, coverage)
+            if directory not in built:
+                ok, log, seconds = build(test, 2, coverage)
+                times[os.path.basename(directory)] = seconds
+                if not ok:
+                    print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
+                    break
+                built.add(directory)
+            finish(test, run(test, options.timeout, coverage))
+            if not results[test["name"]][0] and test["expect"] == "pass":
+                skipped = {later["name"] for later in ordered[index + 1:]}
+                break
+    else:
+        # A run takes one core and a build two, or four for the top-level
+        # testbenches, which compile about a hundred files. The costliest
+        # waiting request goes first, where a build costs its own time and
+        # that of its tests, so the builds behind the longest tests start at
+        # once and the longest tests run first.
+        cores = Cores(options.jobs)
 
-    # Top-level builds are the slowest, so they go first
-    order = sorted(builds, key=lambda directory: (builds[directory][0]["top"] != "tb_cht_tm",
-                                                  builds[directory][0]["build"] != "large"))
-    with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
-            concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
-        started = [builders.submit(build_then_run, directory) for directory in order]
-        for future in started:
-            for run_future in future.result():
-                run_future.result()
+        def total_cost(directory):
+            return build_cost(directory) + sum(map(test_cost, builds[directory]))
+
+        def build_then_run(directory):
+            test = builds[directory][0]
+            count = min(options.jobs, 4 if test["filelist"].startswith("dv/tb/") else 2)
+            with cores.held(count, total_cost(directory)):
+                ok, log, seconds = build(test, count, coverage)
+            times[os.path.basename(directory)] = seconds
+            if not ok:
+                print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
+                return []
+            return [runs.submit(run_on_core, test) for test in builds[directory]]
+
+        def run_on_core(test):
+            with cores.held(1, test_cost(test)):
+                finish(test, run(test, options.timeout, coverage))
+
+        with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
+                concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
+            started = [builders.submit(build_then_run, directory)
+                       for directory in sorted(builds, key=total_cost, reverse=True)]
+            for future in started:
+                for run_future in future.result():
+                    run_future.result()
+    write_times(times)
 
     passed = failed = known = 0
     for test in tests:
         name = test["name"]
+        if name in skipped:
+            print(f"{'NOT RUN (after a failure)':30s} {name}")
+            continue
         if name in results:
             ok, log, seconds = results[name]
             where = os.path.relpath(log, ROOT)
