@@ -217,8 +217,9 @@ def run(ids, jobs):
         print("0 passed, 1 failed")
         return 1
     killed = failed = 0
-    workers = max(1, jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+    # Most of a row is verilation and one test, each on one core, because its
+    # build takes the unchanged objects from the compiler cache
+    with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
         for row, outcome in pool.map(run_one, selected):
             waived = outcome == "survived" and bool(row["waiver"])
             ok = outcome == "killed" or waived
