@@ -260,7 +260,8 @@ def main():
         # testbenches, which compile about a hundred files. The costliest
         # waiting request goes first, where a build costs its own time and
         # that of its tests, so the builds behind the longest tests start at
-        # once and the longest tests run first.
+        # once and the longest tests run first. Every run waits on a thread of
+        # its own, so that all of them are in the queue.
         cores = Cores(options.jobs)
 
         def total_cost(directory):
@@ -275,14 +276,15 @@ def main():
             if not ok:
                 print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
                 return []
-            return [runs.submit(run_on_core, test) for test in builds[directory]]
+            return [runs.submit(run_on_core, test)
+                    for test in sorted(builds[directory], key=test_cost, reverse=True)]
 
         def run_on_core(test):
             with cores.held(1, test_cost(test)):
                 finish(test, run(test, options.timeout, coverage))
 
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
-                concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
+                concurrent.futures.ThreadPoolExecutor(len(tests)) as runs:
             started = [builders.submit(build_then_run, directory)
                        for directory in sorted(builds, key=total_cost, reverse=True)]
             for future in started:
