@@ -37,11 +37,12 @@ VERILATOR_FLAGS = [
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
 # -O0, the runtime library at -O1. gcc spends over ten minutes at -O1 on one
-# function of each of these testbenches: the register write decode of the
-# top level and the initial block that holds the whole test sequence of the
-# tx_select feature testbench. -Og compiles the first in about a minute and
-# costs the top-level tests about a tenth of their speed. The feature tests
-# run for seconds, so their testbench is not optimised at all.
+# function of each of these testbenches: the port configuration writes of
+# the register core at the top level, and the initial block that holds the
+# whole test sequence of the tx_select feature testbench. -Og compiles the
+# first in about a minute and slows the top-level tests by about a tenth.
+# The feature tests take under a minute each without optimisation, so their
+# testbench is not optimised at all.
 OPTIMISATION = {
     "dv/tb/tb.f": "-Og",
     "dv/tb/three_hop.f": "-Og",
