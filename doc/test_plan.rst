@@ -19,7 +19,10 @@ reading the RTL.
 Every test runs on a fixed seed, starts from random initial state
 (``+verilator+rand+reset+2``), runs with assertions enabled and ends with a
 cycle watchdog. A test passes only when its checks ran and none failed. The
-list of tests is ``dv/tests.list``, and ``make test`` runs it.
+list of tests is ``dv/tests.list``, and ``make test`` runs it. Each
+testbench is built once per build size, at the C++ optimisation level that
+``scripts/run_tests.py`` gives its file list, and builds and tests start
+costliest first, from the times of the last run or ``scripts/test_times.tsv``.
 
 2. Invariants
 -------------
