@@ -200,7 +200,9 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
   // one of its granule starts at its deadline plus an offset. When the
   // offset is below one look-ahead less the routing latency, the head is
   // routed before local time reaches the deadline and is checked at that key.
-  // From one look-ahead on it expires without a check.
+  // From one look-ahead on it expires without a check. The late variant
+  // places the key 50 to 63 ticks past the deadline, once on a passing and
+  // once on a held granule, and accepts a check or head expiry there.
 
   localparam int unsigned DEADLINE_METER = 9;
   localparam int unsigned DEADLINE_STREAM = 3;
@@ -304,19 +306,67 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     cht_dpi_meter_destroy(sandbox);
   endfunction
 
-  task test_meter_hold_deadline();
-    deadline_case_t cases[10] = '{
-        '{-1, 0},
-        '{0, 0},
-        '{1, 0},
-        '{16, 0},
-        '{40, 0},
-        '{64, 0},
-        '{100, 0},
-        '{0, 1},
-        '{16, 1},
-        '{40, 1}
-    };
+  // A key 50 to 63 ticks past the deadline is checked only when the head is
+  // routed before local time reaches the deadline, and the calendar
+  // latencies leave that cycle open. What stays fixed is the model's verdict
+  // for a check made there, head expiry at that key otherwise, no expiry
+  // before the deadline and no read of an expired head. The replay takes such
+  // a check where the design made one, so the model's meter sees the same
+  // checks as the design's.
+  int unsigned late_open[int unsigned];
+  bit          late_checked[int unsigned];
+
+  function void predict_late_fates(longint reference);
+    chandle          sandbox = meter_sandbox(DEADLINE_METER);
+    longint unsigned count                                   [4];
+    longint          granule;
+    int unsigned     next_key;
+    wanted_checks.delete();
+    late_open.delete();
+    late_checked.delete();
+    foreach (traced[n]) begin
+      time_t key = traced[n].eligibility;
+      time_t deadline = traced[n].t5 + DEADLINE_LIMIT;
+      traced[n].predicted   = 1;
+      traced[n].expect_read = 0;
+      traced[n].holds       = 0;
+      forever begin
+        int          past = int'(key - deadline);
+        int unsigned seen = wanted_checks.size();
+        longint      wide = reference + longint'($signed(32'(key - 32'(reference))));
+        int unsigned verdict;
+        if (past >= int'(LOOKAHEAD_TICKS)) break;
+        if (past >= int'(LOOKAHEAD_TICKS - ROUTE_LATEST)) begin
+          late_open[n]    = past;
+          late_checked[n] = seen < seen_checks.size() && seen_checks[seen].key == key;
+          if (!late_checked[n]) break;
+        end
+        verdict = cht_dpi_meter_check(
+            sandbox,
+            wide,
+            traced[n].length,
+            count[0],
+            count[1],
+            count[2],
+            count[3],
+            granule,
+            next_key
+        );
+        wanted_checks.push_back('{key, 0, verdict != 2, verdict != 2 ? 0 : next_key, 1});
+        if (verdict != 2) begin
+          traced[n].expect_read = 1;
+          break;
+        end
+        traced[n].holds++;
+        key = next_key;
+      end
+      traced[n].expect_key = key;
+    end
+    cht_dpi_meter_destroy(sandbox);
+  endfunction
+
+  task test_meter_hold_deadline(bit late);
+    deadline_case_t cases[$];
     int unsigned ingress = 1;
     int unsigned egress = 2;
     int unsigned granule = 1 << DEADLINE_SHIFT;
@@ -328,12 +378,40 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     int unsigned expired = 0;
     int unsigned planned_checks = 0;
     int unsigned planned_passes = 0;
+    int unsigned open_checked = 0;
+    int unsigned open_passed = 0;
+    string name = {late ? "top_meter_hold_deadline_late_" : "top_meter_hold_deadline_", build};
 
-    foreach (cases[r])
-      if (cases[r].offset >= 0 && cases[r].offset < int'(LOOKAHEAD_TICKS)) begin
-        planned_checks++;
-        if (!cases[r].last_hold) planned_passes++;
+    if (late) begin
+      for (
+          int offset = int'(LOOKAHEAD_TICKS - ROUTE_LATEST);
+          offset < int'(LOOKAHEAD_TICKS);
+          offset++
+      ) begin
+        cases.push_back('{offset, 0});
+        cases.push_back('{offset, 1});
       end
+    end else begin
+      cases = '{
+          '{-1, 0},
+          '{0, 0},
+          '{1, 0},
+          '{16, 0},
+          '{40, 0},
+          '{64, 0},
+          '{100, 0},
+          '{0, 1},
+          '{16, 1},
+          '{40, 1}
+      };
+    end
+
+    if (!late)
+      foreach (cases[r])
+        if (cases[r].offset >= 0 && cases[r].offset < int'(LOOKAHEAD_TICKS)) begin
+          planned_checks++;
+          if (!cases[r].last_hold) planned_passes++;
+        end
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
@@ -365,13 +443,18 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
       end
     end
     queue_schedule();
-    drain(400_000 + 10 * DEADLINE_ROUND);
+    drain(400_000 + longint'(cases.size()) * DEADLINE_ROUND);
     check_trace_order();
-    check(traced.size() == 20, $sformatf("%0d of 20 frames entered the queue", traced.size()));
+    check(traced.size() == 2 * cases.size(), $sformatf(
+          "%0d of %0d frames entered the queue", traced.size(), 2 * cases.size()));
 
     reference = longint'(vif.local_time) + (64'd1 << 32);
-    predict_deadline_fates(reference);
+    if (late) predict_late_fates(reference);
+    else predict_deadline_fates(reference);
     check_hold_fates();
+    foreach (traced[n])
+      check(!(traced[n].read && traced[n].expired), $sformatf(
+            "handle 0x%04h was both read and reported expired", traced[n].handle));
 
     // Every head check of the queue, key and answer
     check(seen_checks.size() == wanted_checks.size(), $sformatf(
@@ -432,12 +515,47 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
       end
     end
     $display(
-        "MEASURED held heads with a key up to one look-ahead past the deadline: %0d checks at such keys, %0d of them passed and released after the deadline, %0d heads expired [make test, top_meter_hold_deadline_%s]",
-        late_checks, late_passes, expired, build);
-    check(late_checks == planned_checks, $sformatf(
-          "%0d checks at keys past a deadline, %0d planned", late_checks, planned_checks));
-    check(late_passes == planned_passes, $sformatf(
-          "%0d passes at keys past a deadline, %0d planned", late_passes, planned_passes));
+        "MEASURED held heads with a key up to one look-ahead past the deadline: %0d checks at such keys, %0d of them passed and released after the deadline, %0d heads expired [make test, %s]",
+        late_checks, late_passes, expired, name);
+
+    // Either outcome of section 5.5 is permitted in the open window, and the
+    // model's verdict decides a check that was made
+    if (late) begin
+      foreach (traced[n]) begin
+        if (n % 2 == 0) continue;
+        check(late_open.exists(n), $sformatf(
+              "handle 0x%04h never reached a key 50 to 63 ticks past its deadline", traced[n].handle
+              ));
+        if (!late_open.exists(n)) continue;
+        if (late_checked[n]) open_checked++;
+        if (late_checked[n] && traced[n].read) open_passed++;
+        check(late_checked[n] || traced[n].expired, $sformatf(
+              "handle 0x%04h neither checked nor expired at key %0d ticks past its deadline",
+              traced[n].handle,
+              late_open[n]
+              ));
+        begin
+          string granule_kind = cases[n/2].last_hold ? "held" : "passing";
+          string outcome = "expired without a check";
+          if (late_checked[n] && traced[n].read) outcome = "checked, passed and read";
+          else if (late_checked[n]) outcome = "checked, held and expired";
+          $display("key %0d ticks past the deadline on a %s granule: %s", late_open[n],
+                   granule_kind, outcome);
+        end
+      end
+      $display(
+          "MEASURED keys 50 to 63 ticks past the deadline: %0d of %0d checked (%0d passed and read), %0d expired without a check [make test, %s]",
+          open_checked, late_open.size(), open_passed, late_open.size() - open_checked, name);
+      check(
+          late_checks == open_checked, $sformatf(
+          "%0d checks at keys past a deadline, %0d of them in the replay", late_checks, open_checked
+          ));
+    end else begin
+      check(late_checks == planned_checks, $sformatf(
+            "%0d checks at keys past a deadline, %0d planned", late_checks, planned_checks));
+      check(late_passes == planned_passes, $sformatf(
+            "%0d passes at keys past a deadline, %0d planned", late_passes, planned_passes));
+    end
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     finish_test(400_000);
   endtask
@@ -448,9 +566,10 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
 
   task run_test();
     case (test_name)
-      "regulator_shared":    test_regulator_shared();
-      "meter_hold_deadline": test_meter_hold_deadline();
-      default:               super.run_test();
+      "regulator_shared":         test_regulator_shared();
+      "meter_hold_deadline":      test_meter_hold_deadline(0);
+      "meter_hold_deadline_late": test_meter_hold_deadline(1);
+      default:                    super.run_test();
     endcase
   endtask
 
