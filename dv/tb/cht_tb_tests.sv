@@ -788,6 +788,8 @@ class cht_tb_tests extends cht_tb_env;
     int unsigned rdata;
     bit          error;
     bit          aborted;
+    bit          minimum = $test$plusargs("minimum_reset");
+    realtime     reset_start;
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, $urandom_range(2));
@@ -796,20 +798,32 @@ class cht_tb_tests extends cht_tb_env;
     $display("core reset with %0d frames in flight", live.size());
 
     core_reset_assert();
+    reset_start = $realtime;
     send_queue.delete();
     reset_bookkeeping();
-    wait_pclk(6);
-
-    // A transfer during reset completes with PSLVERR
-    apb_transfer(1, cht_tb_reg("SCRATCH", 0), 32'h1111_2222, rdata, error, aborted);
-    check(error && !aborted, "APB write during core reset did not give PSLVERR");
-
-    // Descriptor and APB write in the first cycle after the reset ends
     spec = spec_route(ROUTE_BEST_EFFORT, 0, 0);
     spec.expect_reason = 0;
     first = make_frame(spec);
-    @(negedge vif.clk);
-    vif.rst_n            = 1'b1;
+
+    // With +minimum_reset, rst_n rises exactly 4 pclk periods after it fell
+    // and away from any clock edge. A transfer during the reset is left out,
+    // because its access phase could not end inside so short a reset.
+    if (minimum) begin
+      #(4 * PCLK_PS - ($realtime - reset_start));
+    end else begin
+      wait_pclk(6);
+
+      // A transfer during reset completes with PSLVERR
+      apb_transfer(1, cht_tb_reg("SCRATCH", 0), 32'h1111_2222, rdata, error, aborted);
+      check(error && !aborted, "APB write during core reset did not give PSLVERR");
+      @(negedge vif.clk);
+    end
+
+    // Descriptor and APB write in the first cycle after the reset ends
+    vif.rst_n = 1'b1;
+    $display("rst_n low for %0.0f ps, minimum 4 pclk periods = %0d ps", $realtime - reset_start,
+             4 * PCLK_PS);
+    check(!minimum || $realtime - reset_start == 4 * PCLK_PS, "core reset not of minimum length");
     first.handle         = allocate_handle();
     first.desc.handle    = handle_t'(first.handle);
     first.desc.proc_time = vif.local_time;
@@ -838,6 +852,8 @@ class cht_tb_tests extends cht_tb_env;
     int unsigned rdata;
     bit          error;
     bit          aborted;
+    bit          minimum = $test$plusargs("minimum_reset");
+    realtime     reset_start;
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, $urandom_range(2));
@@ -845,25 +861,41 @@ class cht_tb_tests extends cht_tb_env;
     queue_random(P == 16 ? 1500 : 600, 1514, gap_for_load(400, 80), 300);
     wait_mid_frame(send_queue.size() / 3);
 
-    // Reset in the access phase of a write
+    // Reset in the access phase of a write. With +minimum_reset, presetn
+    // stays low for exactly 4 clk periods, placed 1 ns after a falling pclk
+    // edge so that it spans one rising edge, where the master sees the abort.
     fork
       apb_transfer(1, cht_tb_reg("SCRATCH", 0), 32'hA5A5_5A5A, rdata, error, aborted);
       begin
         wait (vif.penable === 1'b1);
         @(negedge vif.pclk);
+        if (minimum) #1000;
         vif.presetn = 1'b0;
+        reset_start = $realtime;
+        if (minimum) begin
+          #(4 * CLK_PS);
+          check(vif.pready === 1'b0 && vif.pslverr === 1'b0,
+                "PREADY or PSLVERR high during APB reset");
+          vif.psel    = 1'b0;
+          vif.penable = 1'b0;
+        end
       end
     join
     check(aborted, "the APB write was not aborted by presetn");
     vif.psel    = 1'b0;
     vif.penable = 1'b0;
-    wait_pclk(3);
-    check(vif.pready === 1'b0 && vif.pslverr === 1'b0, "PREADY or PSLVERR high during APB reset");
+    if (!minimum) begin
+      wait_pclk(3);
+      check(vif.pready === 1'b0 && vif.pslverr === 1'b0, "PREADY or PSLVERR high during APB reset");
+      @(negedge vif.pclk);
+    end
     $display("APB reset with %0d frames in flight", live.size());
 
     // Read in the first pclk cycle after the reset ends
-    @(negedge vif.pclk);
     vif.presetn = 1'b1;
+    $display("presetn low for %0.0f ps, minimum 4 clk periods = %0d ps", $realtime - reset_start,
+             4 * CLK_PS);
+    check(!minimum || $realtime - reset_start == 4 * CLK_PS, "APB reset not of minimum length");
     apb_transfer(0, cht_tb_reg("SCRATCH", 0), 0, rdata, error, aborted, 1);
     check(!error && !aborted, "first transfer after the APB reset did not execute");
     check(rdata == 32'h1234_5678 || rdata == 32'hA5A5_5A5A, $sformatf(
