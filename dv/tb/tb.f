@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/tb/cht_scoreboard.sv
 dv/tb/cht_tb_if.sv
+dv/tb/cht_tb_qm_probe.sv
 dv/tb/cht_tb_models.sv
 dv/tb/cht_tb_env.sv
 dv/tb/cht_tb_tests.sv
@@ -10,6 +11,7 @@ dv/tb/cht_tb_tests_regulator.sv
 dv/tb/cht_tb_tests_meter.sv
 dv/tb/cht_tb_tests_hold.sv
 dv/tb/cht_tb_tests_resid.sv
+dv/tb/cht_tb_tests_meet.sv
 dv/tb/tb_cht_tm.sv
 dv/tb/cht_tb_dpi.c
 -LDFLAGS -lz

@@ -183,7 +183,7 @@ module tb_cht_tm;
   // Test
   // ===========================================================================
 
-  cht_tb_tests_resid env;
+  cht_tb_tests_meet env;
 
   always @(posedge tbi.clk) if (env != null) env.on_clock();
 
