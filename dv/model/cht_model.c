@@ -613,6 +613,16 @@ int cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *tr
     return (int)result.reason;
 }
 
+/* Filter reason of a descriptor taken now with the given bank active */
+int cht_model_filter_bank(cht_model_t *model, const cht_desc_in_t *desc, unsigned bank)
+{
+    cht_filter_t result;
+
+    cht_config_filter_bank(&model->config, &model->build, desc, bank,
+                           cht_config_latest(&model->config), &result);
+    return (int)result.reason;
+}
+
 void cht_model_stream_entry(const cht_model_t *model, unsigned bank, unsigned stream,
                             cht_stream_entry_t *entry)
 {
@@ -1423,10 +1433,33 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
     judge_ready(model, 0);
 }
 
+/* A descriptor taken while a swap write was in flight can have the new bank,
+ * although the model places the swap at the completion of the write. A read
+ * of one that the model's own bank discards takes the first route that passes
+ * within the APB window, so that its statistics follow the route it took. It
+ * was never placed in a transmission queue of the model, so its order is not
+ * checked. */
+static int route_for_read(cht_model_t *model, record_t *record)
+{
+    unsigned first = cht_config_at(&model->config, record->cycle ? record->cycle - 1 : 0);
+    unsigned last  = cht_config_at(&model->config, record->cycle + model->apb_window);
+    unsigned version;
+
+    for (version = first; version <= last && !record->route_valid; version++) {
+        cht_filter_t route;
+
+        cht_config_filter(&model->config, &model->build, &record->desc, version, version, &route);
+        if (route.reason == CHT_REASON_NONE && !route.shaped)
+            set_route(model, record, &route);
+    }
+    return record->route_valid;
+}
+
 void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
                             uint32_t length, uint64_t cycle, uint32_t now)
 {
     record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+    int       late_route;
 
     advance(model, cycle);
     CHECK(model, record != NULL, "read request for handle 0x%04x in cycle %llu matches no "
@@ -1449,7 +1482,8 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     CHECK(model, !record->must_discard,
           "handle 0x%04x read after a later frame of its queue was read", handle);
 
-    if (record->route_valid) {
+    late_route = !record->route_valid && route_for_read(model, record);
+    if (record->route_valid && !late_route) {
         if (record->route.shaped) {
             regulate_upto(model, record);
             take_in_order(model, &model->shaper[record->queue], record, "shaper queue");

@@ -261,6 +261,7 @@ void        cht_model_summary(const cht_model_t *model, char *text, unsigned siz
 const cht_build_t *cht_model_build(const cht_model_t *model);
 int  cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *traffic_class,
                       int *shaped, unsigned *latency_class);
+int  cht_model_filter_bank(cht_model_t *model, const cht_desc_in_t *desc, unsigned bank);
 void cht_model_stream_entry(const cht_model_t *model, unsigned bank, unsigned stream,
                             cht_stream_entry_t *entry);
 unsigned cht_model_drop_count(const cht_model_t *model, unsigned reason);

@@ -302,13 +302,21 @@ void cht_config_filter(const cht_config_t *config, const cht_build_t *build,
                        const cht_desc_in_t *desc, unsigned bank_version, unsigned version,
                        cht_filter_t *result)
 {
+    cht_config_filter_bank(config, build, desc, cht_config_csr(config, bank_version)->active_bank,
+                           version, result);
+}
+
+void cht_config_filter_bank(const cht_config_t *config, const cht_build_t *build,
+                            const cht_desc_in_t *desc, unsigned bank, unsigned version,
+                            cht_filter_t *result)
+{
     const cht_csr_t       *csr = cht_config_csr(config, version);
     const cht_port_regs_t *port;
     cht_stream_entry_t     entry;
     unsigned               route_class;
 
     memset(result, 0, sizeof *result);
-    result->bank = cht_config_csr(config, bank_version)->active_bank;
+    result->bank = bank;
 
     if (desc->ingress_port >= build->ports || desc->egress_port >= build->ports ||
         desc->length < CHT_MIN_FRAME || desc->length > csr->max_frame) {

@@ -82,6 +82,23 @@ void cht_dpi_descriptor(void *model, svBit stream_valid, unsigned stream, unsign
     cht_model_descriptor(MODEL(model), &desc, cycle, now);
 }
 
+int cht_dpi_filter_bank(void *model, svBit stream_valid, unsigned stream, unsigned ingress_port,
+                        unsigned egress_port, unsigned pcp, unsigned length, svBit tag_present,
+                        unsigned bank)
+{
+    cht_desc_in_t desc;
+
+    memset(&desc, 0, sizeof desc);
+    desc.stream_valid = stream_valid;
+    desc.stream       = stream;
+    desc.ingress_port = ingress_port;
+    desc.egress_port  = egress_port;
+    desc.pcp          = pcp;
+    desc.length       = length;
+    desc.tag_present  = tag_present;
+    return cht_model_filter_bank(MODEL(model), &desc, bank);
+}
+
 void cht_dpi_discard(void *model, unsigned handle, svBit stream_valid, unsigned stream,
                      unsigned reason, uint64_t cycle)
 {

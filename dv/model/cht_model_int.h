@@ -121,6 +121,9 @@ void               cht_config_entry(const cht_config_t *config, unsigned bank, u
 void               cht_config_filter(const cht_config_t *config, const cht_build_t *build,
                                      const cht_desc_in_t *desc, unsigned bank_version,
                                      unsigned version, cht_filter_t *result);
+void               cht_config_filter_bank(const cht_config_t *config, const cht_build_t *build,
+                                          const cht_desc_in_t *desc, unsigned bank,
+                                          unsigned version, cht_filter_t *result);
 
 /* ==========================================================================
  * Regulators and dampers

@@ -2,6 +2,18 @@
 // cht_tb_tests_meet.sv : table reads and swaps that meet traffic
 // =============================================================================
 
+import "DPI-C" function int cht_dpi_filter_bank(
+  chandle model,
+  bit stream_valid,
+  int unsigned stream,
+  int unsigned ingress_port,
+  int unsigned egress_port,
+  int unsigned pcp,
+  int unsigned length,
+  bit tag_present,
+  int unsigned bank
+);
+
 class cht_tb_tests_meet extends cht_tb_tests_resid;
 
   function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
@@ -197,12 +209,238 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
   endtask
 
   // ===========================================================================
+  // Swap with intake running
+  // ===========================================================================
+  // Five unshaped streams have entries that give a different filter verdict
+  // in the two banks (enable, maximum SDU and priority check, in both
+  // directions). Each round sends a burst at one descriptor per slot and
+  // swaps in its middle without holding intake, then waits for swap_pending
+  // to clear. The core executes the swap between the setup phase of the
+  // COMMAND write and its PREADY, and a descriptor takes the bank of its
+  // acceptance cycle. So a descriptor accepted before the setup phase must
+  // have the old verdict, one accepted after the transfer ended must have
+  // the new one, and in between the verdicts switch once, in intake order.
+
+  localparam int unsigned SWAP_FIRST_STREAM = SHAPED_STREAMS;
+  localparam int unsigned SWAP_STREAMS = 5;
+  localparam int unsigned SWAP_BURST = 48;
+  localparam int unsigned SWAP_SHORT_SDU = 100;
+  localparam int unsigned SWAP_CHECKED_PCP = 3;
+
+  typedef struct {
+    longint unsigned setup;
+    longint unsigned last;
+    int unsigned     old_bank;
+  } swap_note_t;
+
+  function stream_cfg_t swap_entry(int unsigned index, bit second);
+    stream_cfg_t entry = stream_plain(0, 0);
+    case (index)
+      0: entry.enable = !second;
+      1: entry.enable = second;
+      2: entry.max_sdu = second ? SWAP_SHORT_SDU : 1522;
+      3: begin
+        entry.pcp_check = second;
+        entry.pcp       = 7;
+      end
+      default: begin
+        entry.pcp_check = !second;
+        entry.pcp       = SWAP_CHECKED_PCP;
+      end
+    endcase
+    return entry;
+  endfunction
+
+  function int filter_in_bank(cht_tb_frame frame, int unsigned bank);
+    return cht_dpi_filter_bank(
+        sb.model,
+        frame.desc.stream_valid,
+        frame.desc.stream,
+        frame.desc.ingress_port,
+        frame.desc.egress_port,
+        frame.desc.pcp,
+        frame.desc.length,
+        frame.desc.tag_present,
+        bank
+    );
+  endfunction
+
+  task test_swap_intake();
+    int unsigned     rounds = 24;
+    cht_tb_frame     sent                               [$];
+    swap_note_t      swaps                              [$];
+    longint unsigned base;
+    int unsigned     window_total = 0;
+    int unsigned     window_told = 0;
+    int unsigned     window_new = 0;
+    int unsigned     fixed_told = 0;
+    int unsigned     fixed_same = 0;
+    int unsigned     unmatched = 0;
+    int unsigned     reversals = 0;
+    int unsigned     pending_worst = 0;
+    string           name = {"top_swap_intake_", build};
+
+    bring_up();
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+
+    // First entries active, second entries in the shadow bank
+    for (int i = 0; i < SWAP_STREAMS; i++) stream_cfg[SWAP_FIRST_STREAM+i] = swap_entry(i, 0);
+    commit_config();
+    apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    for (int i = 0; i < SWAP_STREAMS; i++) write_stream(SWAP_FIRST_STREAM + i, swap_entry(i, 1));
+
+    // Bursts at one descriptor per slot, with room to drain between them
+    base = accepted_count;
+    for (int r = 0; r < int'(rounds); r++) begin
+      for (int i = 0; i < int'(SWAP_BURST); i++) begin
+        frame_spec_t spec = spec_route(
+            ROUTE_UNSHAPED, $urandom_range(P - 1), $urandom_range(P - 1)
+        );
+        cht_tb_frame frame;
+        spec.stream     = SWAP_FIRST_STREAM + $urandom_range(SWAP_STREAMS - 1);
+        spec.pcp        = $urandom_range(6);
+        spec.length_min = SWAP_SHORT_SDU + 1;
+        spec.length_max = 200;
+        spec.tag        = 0;
+        spec.gap        = i == 0 ? 2_500 : 0;
+        frame           = make_frame(spec);
+        sent.push_back(frame);
+        queue_frame(frame);
+      end
+    end
+
+    // One swap inside each burst
+    for (int r = 0; r < int'(rounds); r++) begin
+      swap_note_t      note;
+      int unsigned     rdata;
+      int unsigned     status;
+      bit              error;
+      bit              aborted;
+      longint unsigned swapped;
+      longint unsigned trigger = base + r * SWAP_BURST + $urandom_range(8, 20);
+      while (accepted_count < trigger) @(posedge vif.clk);
+      @(posedge vif.pclk);
+      note.setup    = cycle;
+      note.old_bank = 1 - shadow_bank;
+      apb_transfer(1, cht_tb_reg("COMMAND", 0), cht_tb_const("COMMAND_SWAP"), rdata, error, aborted,
+                   1);
+      note.last = cycle;
+      check(!error && !aborted, $sformatf("swap %0d: PSLVERR %0d, aborted %0d", r, error, aborted));
+      shadow_bank = 1 - shadow_bank;
+      swaps.push_back(note);
+      swapped = cycle;
+      do begin
+        apb_read("STATUS", 0, status);
+        check(((status & cht_tb_const("STATUS_ACTIVE_BANK")) != 0) == (shadow_bank == 0), $sformatf(
+              "STATUS 0x%08h after swap %0d, shadow bank %0d", status, r, shadow_bank));
+        if (cycle - swapped > SWAP_WAIT_CYCLES) begin
+          fail($sformatf("swap_pending still set %0d cycles after swap %0d", cycle - swapped, r));
+          break;
+        end
+      end while (swap_pending_now(
+          status
+      ));
+      if (cycle - swapped > pending_worst) pending_worst = cycle - swapped;
+    end
+    finish_test(200_000);
+
+    // Verdict of every descriptor against the bank of its acceptance
+    sent.sort with (item.accept_cycle);
+    begin
+      int next = 0;
+      bit seen_new = 0;
+      foreach (sent[n]) begin
+        cht_tb_frame frame = sent[n];
+        int          seen = frame.state == FRAME_DELIVERED ? 0 : int'(frame.reason);
+        int          old_verdict;
+        int          new_verdict;
+        bit          in_write;
+        while (next < swaps.size() && frame.accept_cycle > swaps[next].last) begin
+          next++;
+          seen_new = 0;
+        end
+        check(frame.state == FRAME_DELIVERED || frame.state == FRAME_DISCARDED, $sformatf(
+              "handle 0x%04h ends in state %s", frame.handle, frame.state.name()));
+        if (next < swaps.size()) begin
+          old_verdict = filter_in_bank(frame, swaps[next].old_bank);
+          new_verdict = filter_in_bank(frame, 1 - swaps[next].old_bank);
+          in_write    = frame.accept_cycle > swaps[next].setup;
+        end else begin
+          old_verdict = filter_in_bank(frame, 1 - swaps[$].old_bank);
+          new_verdict = filter_in_bank(frame, swaps[$].old_bank);
+          in_write    = 0;
+        end
+
+        // Outside the write one bank is in force
+        if (!in_write) begin
+          if (old_verdict != new_verdict) fixed_told++;
+          else fixed_same++;
+          if (seen != old_verdict) unmatched++;
+          check(seen == old_verdict, $sformatf(
+                "handle 0x%04h accepted in cycle %0d, outside swap write %0d (setup in cycle %0d): reason %0d, bank in force %0d, other bank %0d",
+                frame.handle,
+                frame.accept_cycle,
+                next,
+                swaps[next].setup,
+                seen,
+                old_verdict,
+                new_verdict
+                ));
+          continue;
+        end
+
+        // During the write either bank, switching once
+        window_total++;
+        if (seen != old_verdict && seen != new_verdict) unmatched++;
+        check(seen == old_verdict || seen == new_verdict, $sformatf(
+              "handle 0x%04h accepted in cycle %0d during swap %0d (cycles %0d to %0d): reason %0d, old bank %0d, new bank %0d",
+              frame.handle,
+              frame.accept_cycle,
+              next,
+              swaps[next].setup,
+              swaps[next].last,
+              seen,
+              old_verdict,
+              new_verdict
+              ));
+        if (old_verdict == new_verdict) continue;
+        window_told++;
+        if (seen == new_verdict) begin
+          seen_new = 1;
+          window_new++;
+        end else if (seen_new) begin
+          reversals++;
+          fail($sformatf(
+               "handle 0x%04h accepted in cycle %0d during swap %0d has the old verdict after a descriptor with the new one",
+               frame.handle,
+               frame.accept_cycle,
+               next
+               ));
+        end
+      end
+    end
+
+    $display(
+        "MEASURED swaps with intake running: %0d swaps, %0d descriptors, %0d accepted during a COMMAND write (%0d of them with distinct verdicts, %0d of those under the new bank), %0d outside the writes with distinct verdicts and %0d with equal ones, %0d verdicts matching neither bank, %0d reversals, longest swap_pending %0d cycles [make test, %s]",
+        swaps.size(), sent.size(), window_total, window_told, window_new, fixed_told, fixed_same,
+        unmatched, reversals, pending_worst, name);
+    check(window_told != 0,
+          "no descriptor with distinct verdicts was accepted during a swap write");
+    check(fixed_told > sent.size() / 2, $sformatf(
+          "only %0d of %0d descriptors have distinct verdicts in the two banks",
+          fixed_told,
+          sent.size()
+          ));
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
   task run_test();
     case (test_name)
       "occupancy_meet": test_occupancy_meet();
+      "swap_intake":    test_swap_intake();
       default:          super.run_test();
     endcase
   endtask

@@ -77,10 +77,15 @@ same holds for the edit mode of a frame on its way through the editor.
 
 A swap is placed at the completion of its COMMAND write, so a descriptor
 taken while that write is in flight is given the old bank. The filter verdict
-and the admission of such a descriptor are judged against both banks, but its
-shaper queue, eligibility time and meter verdict are predicted for the old
-bank only. A test that swaps under traffic must therefore hold descriptor
-intake during the COMMAND write, as top_swap_traffic and top_swap_rates do.
+and the admission of such a descriptor are judged against both banks. When
+it is read although the old bank discards it, it takes the first unshaped
+route that passes within the APB window, which its statistics then follow,
+and its order in the transmission queue is not checked. Its shaper queue,
+eligibility time and meter verdict are predicted for the old bank only. A
+test that swaps under traffic with banks that differ in any of these must
+therefore hold descriptor intake during the COMMAND write, as
+top_swap_traffic and top_swap_rates do. top_swap_intake keeps intake running
+and varies only the filter verdict between the banks.
 
 The shared pool size follows a change of a minimum within 50 cycles (34 in
 the small build), so an admission in that time is judged against both the
