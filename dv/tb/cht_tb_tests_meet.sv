@@ -61,7 +61,6 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     int unsigned     reads_discerning = 0;
     int unsigned     outside = 0;
     int unsigned     peak = 0;
-    int unsigned     enq_index = 0;
     string           name = {"top_occupancy_meet_", build};
 
     bring_up();

@@ -155,7 +155,7 @@ The following table describes the case.
 | Expected      | Section 5.5 states that which frames pass and which expire depends only on the order of the checks of the meter. The key 33,536 has reached the deadline, so the test predicted head expiry |
 | Seen          | The head was checked at key 33,536, passed and was released with that key, 28 ticks after its deadline. Section 9.4 allows this, because local time had not reached the deadline when the head was routed. The model and the RTL agree |
 | Specification | Profile meter engine, section 5.5, and eligibility calendar, section 9.4 |
-| Decision      | Closed, specification. Section 5.5 now states that a key less than 64 ticks past the deadline is checked when the head is routed before local time reaches the deadline and is discarded otherwise, and that a key 64 ticks or more past it is never checked. A key from the deadline to 64 ticks after it is checked or not depending on the cycle of its routing, so the statement of section 5.5 holds only for keys outside that window. top_meter_hold_shared now moves each t5 so that no granule start falls in the window. top_meter_hold_deadline places the key of a lone held head 0, 1, 16 and 40 ticks past its deadline, where section 9.4 with the latencies of section 9.7 routes the head before local time reaches the deadline, and checks the outcome of section 9.4 against the model's meter: the head is checked at that key, a pass releases it after its deadline and a hold leads to head expiry at the next key. Keys 64 and 100 ticks past the deadline expire without a check. Keys from 50 to 63 ticks past the deadline are not tested, because section 9.4 leaves their outcome to the routing cycle. |
+| Decision      | Closed, specification. Section 5.5 now states that a key less than 64 ticks past the deadline is checked when the head is routed before local time reaches the deadline and is discarded otherwise, and that a key 64 ticks or more past it is never checked. A key from the deadline to 64 ticks after it is checked or not depending on the cycle of its routing, so the statement of section 5.5 holds only for keys outside that window. top_meter_hold_shared now moves each t5 so that no granule start falls in the window. top_meter_hold_deadline places the key of a lone held head 0, 1, 16 and 40 ticks past its deadline, where section 9.4 with the latencies of section 9.7 routes the head before local time reaches the deadline, and checks the outcome of section 9.4 against the model's meter: the head is checked at that key, a pass releases it after its deadline and a hold leads to head expiry at the next key. Keys 64 and 100 ticks past the deadline expire without a check. Keys from 50 to 63 ticks past the deadline, whose outcome section 9.4 leaves to the routing cycle, are placed by top_meter_hold_deadline_late, which accepts either a check with the model's verdict or head expiry at that key. |
 
 ### 2.11 Swap while a gate list waits for its first cycle
 
