@@ -277,6 +277,10 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     int unsigned     unmatched = 0;
     int unsigned     reversals = 0;
     int unsigned     pending_worst = 0;
+    longint          last_old = -1;
+    longint          first_new = -1;
+    longint          write_shortest = -1;
+    longint          write_longest = 0;
     string           name = {"top_swap_intake_", build};
 
     bring_up();
@@ -327,6 +331,9 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
       check(!error && !aborted, $sformatf("swap %0d: PSLVERR %0d, aborted %0d", r, error, aborted));
       shadow_bank = 1 - shadow_bank;
       swaps.push_back(note);
+      if (write_shortest < 0 || note.last - note.setup < write_shortest)
+        write_shortest = note.last - note.setup;
+      if (note.last - note.setup > write_longest) write_longest = note.last - note.setup;
       swapped = cycle;
       do begin
         apb_read("STATUS", 0, status);
@@ -354,6 +361,7 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
         int          old_verdict;
         int          new_verdict;
         bit          in_write;
+        longint      setup;
         while (next < swaps.size() && frame.accept_cycle > swaps[next].last) begin
           next++;
           seen_new = 0;
@@ -364,10 +372,12 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
           old_verdict = filter_in_bank(frame, swaps[next].old_bank);
           new_verdict = filter_in_bank(frame, 1 - swaps[next].old_bank);
           in_write    = frame.accept_cycle > swaps[next].setup;
+          setup       = swaps[next].setup;
         end else begin
           old_verdict = filter_in_bank(frame, 1 - swaps[$].old_bank);
           new_verdict = filter_in_bank(frame, swaps[$].old_bank);
           in_write    = 0;
+          setup       = 0;
         end
 
         // Outside the write one bank is in force
@@ -380,7 +390,7 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
                 frame.handle,
                 frame.accept_cycle,
                 next,
-                swaps[next].setup,
+                setup,
                 seen,
                 old_verdict,
                 new_verdict
@@ -407,7 +417,13 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
         if (seen == new_verdict) begin
           seen_new = 1;
           window_new++;
-        end else if (seen_new) begin
+          if (first_new < 0 || longint'(frame.accept_cycle) - setup < first_new)
+            first_new = longint'(frame.accept_cycle) - setup;
+        end else begin
+          if (longint'(frame.accept_cycle) - setup > last_old)
+            last_old = longint'(frame.accept_cycle) - setup;
+        end
+        if (seen != new_verdict && seen_new) begin
           reversals++;
           fail($sformatf(
                "handle 0x%04h accepted in cycle %0d during swap %0d has the old verdict after a descriptor with the new one",
@@ -423,6 +439,9 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
         "MEASURED swaps with intake running: %0d swaps, %0d descriptors, %0d accepted during a COMMAND write (%0d of them with distinct verdicts, %0d of those under the new bank), %0d outside the writes with distinct verdicts and %0d with equal ones, %0d verdicts matching neither bank, %0d reversals, longest swap_pending %0d cycles [make test, %s]",
         swaps.size(), sent.size(), window_total, window_told, window_new, fixed_told, fixed_same,
         unmatched, reversals, pending_worst, name);
+    $display(
+        "MEASURED swap cycle within the COMMAND write: writes of %0d to %0d cycles from the setup edge, old verdicts up to %0d cycles and new verdicts from %0d cycles after it [make test, %s]",
+        write_shortest, write_longest, last_old, first_new, name);
     check(window_told != 0,
           "no descriptor with distinct verdicts was accepted during a swap write");
     check(fixed_told > sent.size() / 2, $sformatf(
