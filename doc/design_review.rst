@@ -383,3 +383,11 @@ The findings and their coverage are listed in the following table.
      - low
      - A rule for the user in section 11.5, with no change to the block.
      - None
+   * - D-14
+     - A descriptor taken during the COMMAND write that swaps the banks had
+       no test, and the model left the transmission-queue statistics of a
+       read out when its own bank discarded the descriptor.
+     - medium
+     - The model takes the first unshaped route that passes within the
+       APB window. No change to the block.
+     - top_swap_intake (filter verdicts only)
