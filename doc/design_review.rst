@@ -337,8 +337,9 @@ The findings and their coverage are listed in the following table.
      - medium
      - Section 5.5 states both outcomes. The calendar is unchanged.
      - top_meter_hold_deadline (keys 0 to 40 ticks past the deadline are
-       checked, 64 and 100 expire). Keys 50 to 63 ticks past it are not
-       tested, because their outcome depends on the routing cycle.
+       checked, 64 and 100 expire) and top_meter_hold_deadline_late (keys
+       50 to 63 ticks past it, each either checked with the model's verdict
+       or expired, never both).
    * - D-9
      - A swap while a port waits for the first cycle of its gate list. In
        the next idle cycle the port read the old bank's list again and

@@ -143,4 +143,4 @@ gate-level test of the netlist have not been run.
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
-| rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it |
+| rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it; top_core_reset_minimum and top_apb_reset_minimum test exactly these lengths |
