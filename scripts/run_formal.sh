@@ -20,6 +20,7 @@ done
 
 passed=0
 failed=0
+known=0
 mkdir -p "$out_root"
 
 # A unit's prove.sh prints one PASS or FAIL line per task and exits non-zero
@@ -33,6 +34,7 @@ for script in "$root"/dv/formal/*/prove.sh; do
   status=${PIPESTATUS[0]}
   unit_passed=$(grep -c '^PASS ' "$log")
   unit_failed=$(grep -c '^FAIL ' "$log")
+  unit_known=$(grep -c '^KNOWN ' "$log")
   if [ "$status" -ne 0 ] && [ "$unit_failed" -eq 0 ]; then
     echo "FAIL  $unit: prove.sh exited with $status and reported no failed task"
     unit_failed=1
@@ -44,7 +46,11 @@ for script in "$root"/dv/formal/*/prove.sh; do
   echo "$unit: $unit_passed passed, $unit_failed failed in $((SECONDS - start)) s"
   passed=$((passed + unit_passed))
   failed=$((failed + unit_failed))
+  known=$((known + unit_known))
 done
 
+if [ "$known" -gt 0 ]; then
+  echo "${known} known-issue tasks failed as listed"
+fi
 echo "${passed} passed, ${failed} failed"
 [ "$failed" -eq 0 ]

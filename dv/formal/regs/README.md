@@ -37,9 +37,52 @@ Two cover statements show that the proof is not vacuous. The first holds a
 swap pending with an old record in the last stage. The second completes a swap
 while the first and last stages still hold records.
 
-The proof does not show that a swap completes. A stage that holds records of
-the new bank and passes none keeps `swap_pending` raised, which is safe but has
-no bound.
+The ownership proof alone does not show that a swap completes. The
+completion proof (`cht_regs_swap_bound_props.sv`, section 3) runs
+`cht_regs_swap` in the same harness and follows the time since the flip.
+The drain event is a cycle after the flip in which the pipeline holds no
+record, or in which a record of the new bank is decided at the last stage.
+The following table lists its assertions.
+
+| Property | Meaning |
+|----------|---------|
+| Clear after drain | Once the drain event has happened and every port runs the active bank, `swap_pending` is low 6 cycles later at the latest. |
+| Pending at the flip | `swap_pending` is high in the cycle of `swap`. |
+| Completion bound | With every port starting a gate cycle on the new list within M cycles of the flip and the drain event within N cycles, `swap_pending` is low from cycle max(N + 5, M + 1) after the flip. |
+
+The first two hold for every environment of the harness. The bound is proved
+with N = M = 8, which gives 13 cycles. With a limit of 12 the proof fails
+with a trace that drains at cycle 8, so the bound is exact. Runs by hand with
+other values confirmed the formula (N = 3 and M = 9 hold at 10 and fail at
+9, N = 10 and M = 2 hold at 15 and fail at 14). The design clears 5 cycles
+after the drain event at the latest. A limit of 5 also holds and 4 fails,
+so the 6 cycles of the specification leave one cycle of margin.
+
+A bound on the old records alone does not bound the swap. With every port
+moving within 8 cycles and no old record left after 8 cycles, the stuck
+cover reaches cycle 63 after the flip with `swap_pending` still high, every
+stage fed with new records and each of them discarded before the last stage.
+The specification allows this (the swap may stay pending until the first gap
+in the traffic).
+
+The bank proof (`cht_regs_bank_props.sv`) runs `cht_regs_core`, the register
+file behind the APB synchronizer, with free APB requests, a free table owner
+and free status inputs. `swap_pending` is raised with `ctl.swap` and falls
+at any later cycle, which covers every behaviour of `cht_regs_swap`. The
+following table lists its assertions.
+
+| Property | Meaning |
+|----------|---------|
+| No banked request | No request to a banked table is placed on `tbl_req` while `swap_pending` is high. |
+| Thresholds kept | The buffer thresholds of the old bank keep their value while `swap_pending` stays high. |
+| Old bank not named (known) | No write to a banked table names the old bank while `swap_pending` is high. |
+
+The third property fails. A table write placed before a swap keeps its bank
+until the table owner answers. When that swap drains and a second swap
+follows before the answer, the write names the old bank of the second swap
+while it is pending. The trace reaches this at step 10. The case is listed
+in the top-level failure list (`dv/tb/FAILURES.md`) and the task runs as a
+known issue.
 
 ## 3. Sizes and tasks
 
@@ -47,10 +90,26 @@ The proof uses four stages (as at the top level), two ports and a 2-bit
 occupancy counter, so a stage holds at most three records. The tasks are
 listed in the following table.
 
-| Task  | Engine       | Depth     | Run time |
-|-------|--------------|-----------|----------|
-| pdr   | abc pdr      | unbounded | about 10 s |
-| reach | smtbmc yices | cover, 24 | about 1 s |
+| Proof                      | Task         | Engine       | Depth          | Run time |
+|----------------------------|--------------|--------------|----------------|----------|
+| Ownership                  | pdr          | abc pdr      | full           | about 10 s |
+| Ownership                  | reach        | smtbmc yices | cover, 24      | about 1 s |
+| Clear after drain          | pdr          | abc pdr      | full           | about 3 s |
+| Clear after drain          | reach        | smtbmc yices | cover, 24      | about 2 s |
+| Completion bound           | drain_pdr    | abc pdr      | full           | about 5 s |
+| Completion bound           | drain_reach  | smtbmc yices | cover, 24      | about 3 s |
+| Old records only           | stuck_reach  | smtbmc yices | cover, 70      | about 11 s |
+| No banked request, thresholds | pdr       | abc pdr      | full           | about 20 s |
+| No banked request, thresholds | reach     | smtbmc yices | cover, 24      | about 4 s |
+| Old bank not named (known) | across_swaps | smtbmc yices | bmc, 16        | about 6 s |
+
+The completion tasks are in `cht_regs_swap_bound.sby` and the bank tasks in
+`cht_regs_bank.sby`. The bank proof uses the small build configuration.
+The reach tasks show that no proof is vacuous. The clear cover holds a swap
+pending 4 cycles after the drain event and completes a swap while the first
+and last stages hold records. The bound cover holds a swap pending 12 cycles
+after the flip. The bank covers show a held banked write while a swap is
+pending and a threshold write landing in the shadow bank.
 
 ## 4. Simulation assertions
 
@@ -70,7 +129,9 @@ of section 6, the swap test with seed 20 stopped on `a_old_record_pending`.
 The proofs are run from the repository root with `dv/formal/regs/prove.sh`,
 or with every other unit's proofs by `make formal`. The script prints one
 `PASS` or `FAIL` line per task and exits non-zero when any task fails, times
-out or is undecided.
+out or is undecided. The known task prints `KNOWN` when it ends in a
+counterexample and `FAIL` otherwise, so a fixed design or a broken harness
+is noticed.
 
 ## 6. Results
 
