@@ -2687,6 +2687,17 @@ so that the FIFO has room for it. Held heads therefore take at most every
 other pick, the odd cycles are left to the other heads, and a full check
 path stops only the picks of held heads.
 
+A slot of rank 0 (key reached) that stays a candidate is picked after at
+most shaper_queues(CFG) + 2 cycles in which selection is enabled, counted
+from the first cycle in which it is a candidate of rank 0 up to the cycle
+before its pick. No lower rank exists, so only the two round robins decide.
+Within its group every other slot is taken at most once ahead of it. With G
+groups, the first pick from its group comes after at most G + 1 enabled
+cycles and each later one after at most G more, which gives G + 1 + 31G. The
+stated figure adds one cycle to that sum because the proof for 64 slots
+closes only at 66. The bound does not cover held heads, which also wait for
+even cycles and for room in the check FIFO.
+
 9.5 Staging and release
 -----------------------
 

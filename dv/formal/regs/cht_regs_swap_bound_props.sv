@@ -328,7 +328,7 @@ module cht_regs_swap_bound_props #(
       cover (swapped && swap_pending && since_swap == '1 && !old_record && gates_moved);
 `elsif DRAIN_LIMIT
       cover (swapped && swap_pending && 32'(age) >= BOUND - 1);
-      `else
+`else
       cover (armed && swap_pending && 32'(waited) >= SPEC_WAIT - 2);
       cover (armed && !swap_pending && stage_count[0] != '0 && stage_count[STAGES-1] != '0);
 `endif

@@ -96,6 +96,41 @@ module cht_regs_swap_sva #(
   end
 
   // ===========================================================================
+  // Cycles since the drain event
+  // ===========================================================================
+  // The drain event is a cycle after the flip in which no stage holds a
+  // record or a record of the new bank is decided. Once it has happened and
+  // every port runs the active bank, the swap must clear within 6 cycles.
+
+  logic       drain_seen;
+  logic       drained;
+  logic       armed;
+  logic [2:0] waited;
+
+  assign drained = drain_seen || held == '0 ||
+      (pass_valid[STAGES-1] && pass_bank[STAGES-1] == active_bank);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_seen <= 1'b0;
+      armed      <= 1'b0;
+      waited     <= '0;
+    end else if (swap) begin
+      drain_seen <= 1'b0;
+      armed      <= 1'b0;
+      waited     <= '0;
+    end else if (swap_pending) begin
+      drain_seen <= drained;
+      if (armed || (drained && gate_bank == {PORTS{active_bank}})) begin
+        armed <= 1'b1;
+        if (waited != '1) begin
+          waited <= waited + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -106,6 +141,9 @@ module cht_regs_swap_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     ((gate_bank ^ {PORTS{active_bank}}) & gate_kept & ~(gate_bank ^ gate_bank_last)) != '0 |->
       swap_pending);
+
+  a_clear_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) armed && waited >= 3'd6 |-> !swap_pending || swap);
 
 endmodule
 

@@ -60,8 +60,9 @@ so the 6 cycles of the specification leave one cycle of margin.
 
 A bound on the old records alone does not bound the swap. With every port
 moving within 8 cycles and no old record left after 8 cycles, the stuck
-cover reaches cycle 63 after the flip with `swap_pending` still high, every
-stage fed with new records and each of them discarded before the last stage.
+cover reaches cycle 63 after the flip with `swap_pending` still high. In such
+a trace the pipeline never runs empty and every new record is discarded
+before the last stage.
 The specification allows this (the swap may stay pending until the first gap
 in the traffic).
 
@@ -88,20 +89,20 @@ known issue.
 
 The proof uses four stages (as at the top level), two ports and a 2-bit
 occupancy counter, so a stage holds at most three records. The tasks are
-listed in the following table.
+listed in the following table, with the run times of one `make formal`.
 
-| Proof                      | Task         | Engine       | Depth          | Run time |
-|----------------------------|--------------|--------------|----------------|----------|
-| Ownership                  | pdr          | abc pdr      | full           | about 10 s |
-| Ownership                  | reach        | smtbmc yices | cover, 24      | about 1 s |
-| Clear after drain          | pdr          | abc pdr      | full           | about 3 s |
-| Clear after drain          | reach        | smtbmc yices | cover, 24      | about 2 s |
-| Completion bound           | drain_pdr    | abc pdr      | full           | about 5 s |
-| Completion bound           | drain_reach  | smtbmc yices | cover, 24      | about 3 s |
-| Old records only           | stuck_reach  | smtbmc yices | cover, 70      | about 11 s |
-| No banked request, thresholds | pdr       | abc pdr      | full           | about 20 s |
-| No banked request, thresholds | reach     | smtbmc yices | cover, 24      | about 4 s |
-| Old bank not named (known) | across_swaps | smtbmc yices | bmc, 16        | about 6 s |
+| Proof                         | Task         | Engine       | Depth     | Run time |
+|-------------------------------|--------------|--------------|-----------|----------|
+| Ownership                     | pdr          | abc pdr      | full      | 8 s |
+| Ownership                     | reach        | smtbmc yices | cover, 24 | 2 s |
+| Clear after drain             | pdr          | abc pdr      | full      | 2 s |
+| Clear after drain             | reach        | smtbmc yices | cover, 24 | 2 s |
+| Completion bound              | drain_pdr    | abc pdr      | full      | 6 s |
+| Completion bound              | drain_reach  | smtbmc yices | cover, 24 | 2 s |
+| Old records only              | stuck_reach  | smtbmc yices | cover, 70 | 12 s |
+| No banked request, thresholds | pdr          | abc pdr      | full      | 24 s |
+| No banked request, thresholds | reach        | smtbmc yices | cover, 24 | 3 s |
+| Old bank not named (known)    | across_swaps | smtbmc yices | bmc, 16   | about 6 s, ends in its counterexample |
 
 The completion tasks are in `cht_regs_swap_bound.sby` and the bank tasks in
 `cht_regs_bank.sby`. The bank proof uses the small build configuration.
@@ -113,9 +114,10 @@ pending and a threshold write landing in the shadow bank.
 
 ## 4. Simulation assertions
 
-`cht_regs_swap_sva.sv` states both properties as concurrent SVA and is bound
-to `cht_regs_swap` in the register file unit testbench
-(`dv/unit/regs/tb_cht_regs.f`). A discard does not tell its bank, so in
+`cht_regs_swap_sva.sv` states both ownership properties and the clear after
+drain as concurrent SVA and is bound to `cht_regs_swap` in the register file
+unit testbench (`dv/unit/regs/tb_cht_regs.f`). Whether the `regs_swap` tests
+reach the armed state of `a_clear_after_drain` was not measured. A discard does not tell its bank, so in
 simulation a stage is known to hold an old record only when it holds more
 records than the new bank can account for. That check is weaker than the
 proof. The testbench moves `gate_bank` to the shadow bank a few cycles before
@@ -135,8 +137,9 @@ is noticed.
 
 ## 6. Results
 
-Both tasks printed PASS with `make formal` (Yosys 0.69 with sby), and every
-`regs_*` test passed with the assertions bound (`make test TESTS='regs_*'`).
+Every task printed PASS with `make formal` (Yosys 0.69 with sby), apart from
+the known task, which ended in its counterexample as listed. Every `regs_*`
+test passed with the assertions bound (`make test TESTS='regs_*'`, 21 tests).
 As a control, a copy of `cht_regs_swap.sv` in which an empty stage counts as
 drained without waiting for the stages ahead of it fails the pdr task at step
 8 with an old record in a drained stage. This is a deliberate test fault, not
