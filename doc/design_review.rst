@@ -392,3 +392,12 @@ The findings and their coverage are listed in the following table.
      - The model takes the first unshaped route that passes within the
        APB window. No change to the block.
      - top_swap_intake (filter verdicts only)
+   * - D-15
+     - A table write placed before a swap kept its bank, so when the table
+       owner took longer than a whole swap, a second swap left the write
+       landing in the old bank while swap_pending was high. Found by a
+       proof, not by simulation.
+     - medium
+     - A write of COMMAND with SWAP set waits, like a table window
+       transfer, until the table operation is done (sections 3.6 and 3.7).
+     - cht_regs_bank.sby across_swaps (full proof), regs_table

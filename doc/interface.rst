@@ -354,9 +354,9 @@ Reads of a write-only register return 0 without error.
 
 Without table waits, a transfer ends at most 6 pclk cycles plus 12 clk cycles
 after its access phase starts. An access refused because a swap is pending
-ends within the same bound and never waits for the swap. A transfer that touches the table window while
-a table operation is in progress waits, with PREADY low, until that operation
-is done (3.6). Transfers are served one at a time in order, so a register
+ends within the same bound and never waits for the swap. A transfer that touches the table window, and
+a write of COMMAND with SWAP set, wait with PREADY low while a table operation
+is in progress, until that operation is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
 
 3.2 Register map
@@ -732,9 +732,11 @@ tbl_rsp.done. A read then loads tbl_rsp.rdata into TBL_DATA. TBL_STATUS bit 0
 (busy) is 1 from the command until done, and TABLE_DONE is set at done.
 
 The TBL_COMMAND write itself completes at once. Any later transfer to
-TBL_SELECT, TBL_INDEX, TBL_DATA or TBL_COMMAND waits with PREADY low until
-the operation is done and is then executed, so a read of TBL_DATA after a read
-command returns the entry. TBL_STATUS and every other register stay
+TBL_SELECT, TBL_INDEX, TBL_DATA or TBL_COMMAND, and any write of COMMAND with
+SWAP set, waits with PREADY low until the operation is done and is then
+executed, so a read of TBL_DATA after a read command returns the entry, and
+a table write always lands in the bank that was the shadow bank at its
+command. TBL_STATUS and every other register stay
 accessible during the operation. The owner of each table answers within 512
 core cycles, which bounds the extra wait of one window transfer to 512 core
 cycles.
@@ -800,8 +802,8 @@ Meeting                                    Outcome
 =========================================  ==================================
 Counter write and counter event            written value + 1
 IRQ_STATUS clear and event of that flag    flag stays set
-Swap during a table operation              the operation keeps the bank it
-                                           was issued with
+Swap during a table operation              the COMMAND write waits until
+                                           the operation is done (3.6)
 Banked table command while swap pending    PSLVERR, no table request
 Swap pending clears and a waiting access   swap_pending is sampled in the
                                            cycle in which the access is

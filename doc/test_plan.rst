@@ -270,9 +270,23 @@ A held request granted within 5     cht_rr_arb, 5          abc pdr     full
 cycles, one-hot grant               requesters
 Editor tag stage                    cht_editor_tag         abc pdr,    full
                                                            induction
+swap_pending clears within 6        cht_regs_swap, 4       abc pdr     full
+cycles of the drain event, and      stages, 2 ports
+within max(N + 5, M + 1) of the
+swap when records drain within N
+and gate lists move within M
+No banked table request while a     cht_regs_core, small   abc pdr     full
+swap is pending, old thresholds     build
+kept, every banked request names
+the shadow bank
+A waiting rank-0 candidate picked   cht_calendar_selector, abc pdr,    full
+within shaper_queues + 2 enabled    64 slots, 8 ranks      k-induction
+cycles (split into three lemmas)
 ==================================  =====================  ==========  ==========
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
-manager, the completion of a swap and the progress of the calendar's
-selector are not proved, because abc pdr did not finish within 10 minutes
-at larger sizes.
+manager and the transmission queue beyond 12 cycles are not proved, because
+abc pdr did not finish within 10 minutes at larger sizes. The selector
+bound is proved at 64 slots only, and the figure for the two builds
+follows from the same round robins by reasoning. Held heads are not part of
+the selector proof.

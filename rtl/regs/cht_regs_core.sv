@@ -161,6 +161,7 @@ module cht_regs_core
   logic                                                   decode_error;
 
   logic                                                   window_access;
+  logic                                                   swap_access;
   logic                                                   blocked;
   logic                                                   fire;
   logic                                                   idle;
@@ -217,8 +218,12 @@ module cht_regs_core
   // applied, but not acknowledged, so a later request is never answered with
   // an earlier response.
 
+  // A swap also waits for a table operation, so that the operation lands in
+  // the bank that was the shadow bank when it was issued and never in one
+  // that a swap has made active or old
   assign window_access = kind inside {R_TBL_SELECT, R_TBL_INDEX, R_TBL_DATA, R_TBL_COMMAND};
-  assign blocked       = window_access && tbl_req.valid && status.init_done;
+  assign swap_access   = kind == R_COMMAND && cmd_write && cmd_wdata[CMD_SWAP];
+  assign blocked       = (window_access || swap_access) && tbl_req.valid && status.init_done;
   assign fire          = (state == ST_EXECUTE) && !blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,7 +413,7 @@ module cht_regs_core
 
   // The old bank stays closed to APB until the swap has drained
   assign swap_refused = status.swap_pending && (
-      (kind == R_COMMAND && cmd_write && cmd_wdata[CMD_SWAP]) ||
+      swap_access ||
       (kind == R_TBL_COMMAND && cmd_write && BANKED[tbl_select]) ||
       kind inside {R_CLASS_MIN, R_PORT_MIN, R_ALPHA, R_MARKED_ALPHA});
 

@@ -141,6 +141,32 @@ module cht_regs_bank_props
     shadow_last <= csr.buffer[!csr.active_bank];
   end
 
+  // A swap right after a banked write that was held for a while, as when the
+  // swap waited for it
+  logic [1:0] write_held;
+  logic [1:0] since_write_done;
+  logic       write_done_recent;
+
+  assign write_done_recent = since_write_done != 2'd3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_held       <= '0;
+      since_write_done <= 2'd3;
+    end else begin
+      if (banked_request && tbl_req.write && !tbl_rsp.done) begin
+        write_held <= (write_held == 2'd3) ? write_held : write_held + 2'd1;
+      end else begin
+        write_held <= '0;
+      end
+      if (banked_request && tbl_req.write && tbl_rsp.done && write_held == 2'd3) begin
+        since_write_done <= '0;
+      end else if (since_write_done != 2'd3) begin
+        since_write_done <= since_write_done + 2'd1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       assert (!(status.swap_pending && banked_request && issued));
@@ -151,11 +177,11 @@ module cht_regs_bank_props
   end
 
 `ifdef ACROSS_SWAPS
-  // A write placed before a swap keeps its bank. Two swaps while it waits
-  // for the table owner leave it naming the old bank of the second swap.
+  // A swap waits for the table operation, so a request on the table bus
+  // names the shadow bank for as long as it is held
   always_comb begin
     if (rst_n) begin
-      assert (!(status.swap_pending && banked_request && tbl_req.write && tbl_req.bank == old_bank));
+      assert (!(banked_request && (status.swap_pending || tbl_req.bank == csr.active_bank)));
     end
   end
 `endif
@@ -166,7 +192,7 @@ module cht_regs_bank_props
 
   always_comb begin
     if (rst_n) begin
-      cover (status.swap_pending && banked_request && tbl_req.write && !issued);
+      cover (ctl.swap && write_done_recent);
       cover (checked && !status.swap_pending && bank_last == csr.active_bank &&
              csr.buffer[old_bank] != shadow_last);
     end

@@ -21,21 +21,6 @@ The following table describes the case.
 | Specification | Transmission selection, section 10.7 (entry after the last entry) |
 | Decision      | Open, test. The RTL follows sections 10.4 and 10.7.1. The testbench MAC reports 8 bytes a cycle, far above the 2.5 Gb/s line rate of the small build (186 class 2 frames left in the 6,000 ns after the list, where the line carries 22). The large build shows the same counts, with 186 frames where a 10 Gb/s line carries 89. The class 2 frames sent through the hold mask while the port waited for T0 advanced G(p) by their durations N, so at T0 G(p) lies past every close time of the four cycles, A = G(p) gives R = 0 and no class 0 or 1 frame fits. This was found by reasoning from the frame counts and section 10.4, and G(p) was not traced in the simulation. The test needs a MAC that drains at the line rate, or a start with G(p) no later than T0, and its rows stay `known` until then. Section 10.7.1 now states this case. |
 
-### 1.2 Table write names the old bank after two swaps
-
-This case was found by the bank proof of the register file (section 2 of
-the register file proofs) and not by a simulation test. The following table
-describes it.
-
-| Item          | Value |
-|---------------|-------|
-| Tests         | `cht_regs_bank.sby across_swaps` (make formal, listed as known) |
-| Stimulus      | Active bank 0. A TBL_COMMAND write to table 0 is placed on the table bus with bank 1. Before the stream filter answers, COMMAND is written with SWAP set, so the active bank becomes 1 and swap_pending rises. The swap drains (no descriptor in flight, no gate list running), swap_pending falls, and COMMAND is written with SWAP set again, so the active bank becomes 0. The table request is still held |
-| Expected      | While swap_pending is 1 the shadow bank cannot be reached from APB, so no write lands in bank 1 before the second swap has drained |
-| Seen          | `tbl_req` holds the write to table 0 with bank 1 in the cycle after the second flip, with swap_pending high (step 10 of the trace, where the owner had not answered for 6 cycles). When the owner answers, descriptors accepted before the second swap can read an entry that changed under them |
-| Specification | Register file, section 3.5.1 (shadow bank closed while pending) against section 3.7 (a table operation keeps the bank it was issued with) |
-| Decision      | Open, specification. The RTL follows section 3.7, and the two sections disagree once a table operation outlasts a whole swap. The owner may take up to 512 core cycles (section 3.6), while an idle block with no running gate list clears swap_pending within 6 (section 3.5.1), so software that polls SWAP_DONE and swaps again can meet it. Refusing a swap while a banked table operation is busy, or holding the flip until it is done, would close it. |
-
 ## 2 Closed cases
 
 ### 2.1 s_axis_tready high during initialization
@@ -184,3 +169,18 @@ The following table describes the case.
 | Seen          | Small build: ``gate_bank[0]`` showed bank 1 four cycles after the swap, but a class 0 frame was dequeued at 12,014 ns, just after bank 0's base_time, so the port still ran bank 0's list |
 | Specification | Transmission selection, section 10.7 (wait state) |
 | Decision      | Closed, RTL, with section 10.7 made explicit. In idle the engine took the list and base time of its old bank in the cycle in which b was updated to the active bank, so it went back to wait on bank 0's list while ``gate_bank`` showed bank 1. The engine now leaves idle only when b equals the active bank. A return from wait to idle also drops a fetch of entry 0 that was not yet made, because a grant in the cycle of the next entry into wait would have landed the old bank's entry as the new list's entry 0. Both builds pass and their rows are `pass`. |
+
+### 2.12 Table write names the old bank after two swaps
+
+This case was found by the bank proof of the register file (section 2 of
+the register file proofs) and not by a simulation test. The following table
+describes it.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | `cht_regs_bank.sby across_swaps` (make formal) |
+| Stimulus      | Active bank 0. A TBL_COMMAND write to table 0 is placed on the table bus with bank 1. Before the stream filter answers, COMMAND is written with SWAP set, so the active bank becomes 1 and swap_pending rises. The swap drains (no descriptor in flight, no gate list running), swap_pending falls, and COMMAND is written with SWAP set again, so the active bank becomes 0. The table request is still held |
+| Expected      | While swap_pending is 1 the shadow bank cannot be reached from APB, so no write lands in bank 1 before the second swap has drained |
+| Seen          | `tbl_req` holds the write to table 0 with bank 1 in the cycle after the second flip, with swap_pending high (step 10 of the trace, where the owner had not answered for 6 cycles). When the owner answers, descriptors accepted before the second swap can read an entry that changed under them |
+| Specification | Register file, section 3.5.1 (shadow bank closed while pending) against section 3.7 (a table operation keeps the bank it was issued with) |
+| Decision      | Closed, specification and RTL. A write of COMMAND with SWAP set now waits, like a table window transfer, until a table operation in progress is done (sections 3.1, 3.6 and 3.7), so a table operation always lands in the bank that was the shadow bank at its command. `across_swaps` is now a full proof (abc pdr) that a banked request on the table bus names the shadow bank and is never held while a swap is pending. |

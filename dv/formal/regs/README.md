@@ -76,14 +76,16 @@ following table lists its assertions.
 |----------|---------|
 | No banked request | No request to a banked table is placed on `tbl_req` while `swap_pending` is high. |
 | Thresholds kept | The buffer thresholds of the old bank keep their value while `swap_pending` stays high. |
-| Old bank not named (known) | No write to a banked table names the old bank while `swap_pending` is high. |
+| Shadow bank named | A request to a banked table on `tbl_req` names the shadow bank and is never held while `swap_pending` is high. |
 
-The third property fails. A table write placed before a swap keeps its bank
-until the table owner answers. When that swap drains and a second swap
-follows before the answer, the write names the old bank of the second swap
-while it is pending. The trace reaches this at step 10. The case is listed
-in the top-level failure list (`dv/tb/FAILURES.md`) and the task runs as a
-known issue.
+A write of COMMAND with SWAP set waits while a table operation is in
+progress, so the bank of a table operation never changes under it. Before
+that wait was added, a table write placed before a swap kept its bank until
+the owner answered, and when that swap drained and a second one followed
+before the answer, the write named the old bank of the second swap while it
+was pending (step 10 of the trace). The third task found this. With the
+wait in the RTL it is a full proof, and a copy without the wait still fails
+it.
 
 ## 3. Sizes and tasks
 
@@ -102,15 +104,15 @@ listed in the following table, with the run times of one `make formal`.
 | Old records only              | stuck_reach  | smtbmc yices | cover, 70 | 12 s |
 | No banked request, thresholds | pdr          | abc pdr      | full      | 24 s |
 | No banked request, thresholds | reach        | smtbmc yices | cover, 24 | 3 s |
-| Old bank not named (known)    | across_swaps | smtbmc yices | bmc, 16   | about 6 s, ends in its counterexample |
+| Shadow bank named             | across_swaps | abc pdr      | full      | 24 s |
 
 The completion tasks are in `cht_regs_swap_bound.sby` and the bank tasks in
 `cht_regs_bank.sby`. The bank proof uses the small build configuration.
 The reach tasks show that no proof is vacuous. The clear cover holds a swap
 pending 4 cycles after the drain event and completes a swap while the first
 and last stages hold records. The bound cover holds a swap pending 12 cycles
-after the flip. The bank covers show a held banked write while a swap is
-pending and a threshold write landing in the shadow bank.
+after the flip. The bank covers show a swap executed right after a banked write that was
+held for three cycles, and a threshold write landing in the shadow bank.
 
 ## 4. Simulation assertions
 
@@ -131,14 +133,12 @@ of section 6, the swap test with seed 20 stopped on `a_old_record_pending`.
 The proofs are run from the repository root with `dv/formal/regs/prove.sh`,
 or with every other unit's proofs by `make formal`. The script prints one
 `PASS` or `FAIL` line per task and exits non-zero when any task fails, times
-out or is undecided. The known task prints `KNOWN` when it ends in a
-counterexample and `FAIL` otherwise, so a fixed design or a broken harness
-is noticed.
+out or is undecided. A task listed as known would print `KNOWN` when it
+ends in a counterexample and `FAIL` otherwise. None is listed now.
 
 ## 6. Results
 
-Every task printed PASS with `make formal` (Yosys 0.69 with sby), apart from
-the known task, which ended in its counterexample as listed. Every `regs_*`
+Every task printed PASS with `dv/formal/regs/prove.sh` (Yosys 0.69 with sby). Every `regs_*`
 test passed with the assertions bound (`make test TESTS='regs_*'`, 21 tests).
 As a control, a copy of `cht_regs_swap.sv` in which an empty stage counts as
 drained without waiting for the stages ahead of it fails the pdr task at step
