@@ -32,6 +32,9 @@
 #define APB_WINDOW_DEFAULT   64
 #define VERSIONS_MAX         8
 
+/* An edit mode write is in csr this many cycles after its reported completion */
+#define MODE_SETTLE          2
+
 #define HANDLES              65536u
 #define MESSAGES_MAX         256
 
@@ -219,6 +222,10 @@ struct cht_model {
     uint64_t releases_seen;
     uint64_t ambiguous;
     uint64_t two_outcome;
+    uint64_t mode_frames;
+    uint64_t mode_ambiguous;
+    unsigned mode_floor[CHT_MAX_PORTS];
+    int      mode_chosen[CHT_MAX_PORTS];
     uint64_t contested;
     uint64_t discards[CHT_NUM_REASONS];
     uint64_t reset_lost;
@@ -507,6 +514,7 @@ void cht_model_core_reset(cht_model_t *model)
     cht_select_reset(model->select);
     cht_config_reset(&model->config, &model->build, model->large);
     cht_regulators_reset(model->regulators);
+    memset(model->mode_floor, 0, sizeof model->mode_floor);
 }
 
 void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
@@ -1648,21 +1656,83 @@ static unsigned load_delay(const uint8_t *bytes, unsigned length)
            bytes[19];
 }
 
+/* The edit mode write in force when a frame can have been selected. Its
+ * selection lies between the descriptor's acceptance and two cycles before
+ * its read request. A write was executed in the core no earlier than the
+ * APB window before its reported completion and no later than that
+ * completion, so entries in between give the ambiguous window of a frame. */
+static void mode_window(const cht_model_t *model, const record_t *record, unsigned port,
+                        unsigned *low, unsigned *high)
+{
+    const cht_mode_history_t *history = &model->config.modes[port];
+    uint64_t                  earliest = record->cycle;
+    uint64_t                  latest   = record->out_cycle >= 2 ? record->out_cycle - 2 : 0;
+    unsigned                  k;
+
+    *low  = 0;
+    *high = 0;
+    for (k = 1; k < history->count; k++) {
+        if (history->items[k].cycle + MODE_SETTLE <= earliest)
+            *low = k;
+        if (history->items[k].cycle <= latest + model->apb_window)
+            *high = k;
+    }
+}
+
+/* t1 of the delay tag that the frame would carry in insert mode */
+static uint32_t insert_t1(const record_t *record, const uint8_t *bytes, unsigned length,
+                          uint32_t t2)
+{
+    uint32_t delay;
+
+    if (record->route.shaped || length < CHT_TAG_OFFSET + CHT_TAG_BYTES)
+        return record->key;
+    delay = load_delay(bytes, length);
+    return delay == 0xFFFFFFFFu ? record->now : t2 - delay;
+}
+
+static void check_insert_tag(cht_model_t *model, const record_t *record, const uint8_t *bytes,
+                             unsigned length, uint32_t t2)
+{
+    uint32_t delay;
+    uint32_t seen;
+
+    if (length < CHT_TAG_OFFSET + CHT_TAG_BYTES)
+        return;
+    delay = load_delay(bytes, length);
+    seen  = t2 - delay;
+    if (record->route.shaped) {
+        CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->key),
+              "handle 0x%04x released early: tag gives t1 = %u, release key %u",
+              record->desc.handle, seen, record->key);
+        CHECK(model, delay == 0xFFFFFFFFu || seen == record->key,
+              "handle 0x%04x tag gives t1 = %u, release key %u", record->desc.handle, seen,
+              record->key);
+    } else if (delay != 0xFFFFFFFFu) {
+        CHECK(model, !cht_time_before(seen, record->now) &&
+                         !cht_time_before(record->out_now, seen),
+              "unshaped handle 0x%04x tag gives t1 = %u, outside its descriptor time %u "
+              "and read time %u", record->desc.handle, seen, record->now, record->out_now);
+    }
+}
+
 void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes,
                          unsigned length, int abort, uint32_t t2, uint64_t cycle)
 {
-    list_t         *list;
-    record_t       *record;
-    cht_edit_job_t  job;
-    uint8_t        *expected;
-    unsigned        first;
-    unsigned        last;
-    unsigned        version;
-    int             matched = 0;
-    unsigned        first_length = 0;
-    int             first_abort  = 0;
-    unsigned        errors = 0;
-    uint32_t        t1;
+    list_t             *list;
+    record_t           *record;
+    cht_mode_history_t *history;
+    cht_edit_job_t      job;
+    uint8_t            *expected;
+    unsigned            first;
+    unsigned            last;
+    unsigned            version;
+    unsigned            low;
+    unsigned            high;
+    unsigned            k;
+    unsigned            chosen = 0;
+    int                 matched = 0;
+    unsigned            errors = 0;
 
     advance(model, cycle);
     model->frames++;
@@ -1670,6 +1740,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
         CHECK(model, 0, "frame on port %u out of range", port);
         return;
     }
+    model->mode_chosen[port] = -1;
     list = &model->port_out[port];
     while (list->head < list->count && list->items[list->head] == NULL)
         list->head++;
@@ -1693,7 +1764,7 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     job.latency_class = record->route.shaped ? record->route.latency_class : 0;
     job.t2            = t2;
 
-    /* The edit mode and EtherType are sampled at the first input beat */
+    /* The EtherType is sampled at the first input beat */
     first = cht_config_at(&model->config, record->out_cycle ? record->out_cycle - 1 : 0);
     last  = cht_config_at(&model->config, cycle + model->apb_window);
 
@@ -1702,46 +1773,40 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
      * admission decision, which lies after the descriptor and before its
      * read request. */
     regulate_upto(model, record);
-    t1 = record->key;
-    if (cht_config_csr(&model->config, first)->port[port].edit_mode == CHT_MODE_INSERT &&
-        length >= CHT_TAG_OFFSET + CHT_TAG_BYTES) {
-        uint32_t delay = load_delay(bytes, length);
-        uint32_t seen  = t2 - delay;
-        if (record->route.shaped) {
-            CHECK(model, delay == 0xFFFFFFFFu || !cht_time_before(seen, record->key),
-                  "handle 0x%04x released early: tag gives t1 = %u, release key %u",
-                  record->desc.handle, seen, record->key);
-            CHECK(model, delay == 0xFFFFFFFFu || seen == record->key,
-                  "handle 0x%04x tag gives t1 = %u, release key %u", record->desc.handle,
-                  seen, record->key);
-        } else if (delay != 0xFFFFFFFFu) {
-            CHECK(model, !cht_time_before(seen, record->now) &&
-                             !cht_time_before(record->out_now, seen),
-                  "unshaped handle 0x%04x tag gives t1 = %u, outside its descriptor time %u "
-                  "and read time %u", record->desc.handle, seen, record->now, record->out_now);
-            t1 = seen;
-        } else {
-            t1 = record->now;
+
+    /* Modes of a port are taken in write order across its frames, so the
+     * lowest matching entry at or above the floor is chosen */
+    history = &model->config.modes[port];
+    mode_window(model, record, port, &low, &high);
+    if (low < model->mode_floor[port])
+        low = model->mode_floor[port];
+    model->mode_frames++;
+    for (k = low + 1; k <= high; k++) {
+        if (history->items[k].mode != history->items[low].mode) {
+            model->mode_ambiguous++;
+            for (k = low + 1; k <= high; k++)
+                history->items[k].ambiguous++;
+            break;
         }
     }
-    job.t1 = t1;
 
     expected = (unsigned char *)malloc(CHT_MAX_BYTES + 64);
-    for (version = first; version <= last && !matched; version++) {
-        const cht_csr_t *csr = cht_config_csr(&model->config, version);
-        unsigned         out_length;
-        int              out_abort;
+    for (k = low; k <= high && !matched; k++) {
+        for (version = first; version <= last && !matched; version++) {
+            unsigned out_length;
+            int      out_abort;
 
-        job.mode      = csr->port[port].edit_mode;
-        job.ethertype = csr->ethertype;
-        out_length    = cht_edit_frame(&job, record->data, record->data_length,
-                                       record->read_error, expected, &out_abort, &errors);
-        if (version == first) {
-            first_length = out_length;
-            first_abort  = out_abort;
+            job.mode      = history->items[k].mode;
+            job.ethertype = cht_config_csr(&model->config, version)->ethertype;
+            job.t1        = job.mode == CHT_MODE_INSERT ? insert_t1(record, bytes, length, t2)
+                                                        : record->key;
+            out_length    = cht_edit_frame(&job, record->data, record->data_length,
+                                           record->read_error, expected, &out_abort, &errors);
+            if (out_length == length && out_abort == abort && memcmp(expected, bytes, length) == 0) {
+                matched = 1;
+                chosen  = k;
+            }
         }
-        if (out_length == length && out_abort == abort && memcmp(expected, bytes, length) == 0)
-            matched = 1;
     }
 
     /* Error events follow the last MAC beat by one cycle, whatever the mode */
@@ -1753,29 +1818,81 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
         event_add(&model->error_log[2][port], cycle + 1);
 
     model->checks++;
-    if (!matched) {
-        const cht_csr_t *csr = cht_config_csr(&model->config, first);
-        unsigned         i;
-        unsigned         out_length;
-        int              out_abort;
+    if (matched) {
+        model->mode_floor[port]  = chosen;
+        model->mode_chosen[port] = (int)history->items[chosen].mode;
+        if (history->items[chosen].mode == CHT_MODE_INSERT)
+            check_insert_tag(model, record, bytes, length, t2);
+    } else {
+        unsigned i;
+        unsigned out_length;
+        int      out_abort;
+        unsigned seen_mode = 0;
 
-        job.mode      = csr->port[port].edit_mode;
-        job.ethertype = csr->ethertype;
+        /* Name a mode outside the window when one explains the frame */
+        for (k = 0; k < history->count; k++) {
+            job.mode      = history->items[k].mode;
+            job.ethertype = cht_config_csr(&model->config, last)->ethertype;
+            job.t1        = job.mode == CHT_MODE_INSERT ? insert_t1(record, bytes, length, t2)
+                                                        : record->key;
+            out_length    = cht_edit_frame(&job, record->data, record->data_length,
+                                           record->read_error, expected, &out_abort, &errors);
+            if (out_length == length && out_abort == abort &&
+                memcmp(expected, bytes, length) == 0) {
+                seen_mode = 1 + job.mode;
+                break;
+            }
+        }
+        job.mode      = history->items[low].mode;
+        job.ethertype = cht_config_csr(&model->config, first)->ethertype;
+        job.t1        = job.mode == CHT_MODE_INSERT ? insert_t1(record, bytes, length, t2)
+                                                    : record->key;
         out_length    = cht_edit_frame(&job, record->data, record->data_length,
                                        record->read_error, expected, &out_abort, &errors);
         for (i = 0; i < length && i < out_length && expected[i] == bytes[i]; i++)
             ;
-        message(model, 1, "frame for handle 0x%04x on port %u (mode %u, tag %d, length %u, "
-                "errors 0x%x): seen %u bytes abort %d, expected %u bytes abort %d, first "
-                "difference at byte %u (seen 0x%02x, expected 0x%02x)", record->desc.handle, port,
-                job.mode, job.tag_present, job.length, errors, length, abort, first_length,
-                first_abort, i, i < length ? bytes[i] : 0, i < out_length ? expected[i] : 0);
+        message(model, 1, "frame for handle 0x%04x on port %u (modes %u to %u of writes %u to "
+                "%u, tag %d, length %u, errors 0x%x): seen %u bytes abort %d, expected %u bytes "
+                "abort %d, first difference at byte %u (seen 0x%02x, expected 0x%02x)%s%s",
+                record->desc.handle, port, history->items[low].mode, history->items[high].mode,
+                low, high, job.tag_present, job.length, errors, length, abort, out_length,
+                out_abort, i, i < length ? bytes[i] : 0, i < out_length ? expected[i] : 0,
+                seen_mode ? ", frame matches mode " : "",
+                seen_mode ? (seen_mode == 1 ? "transparent" : seen_mode == 2 ? "insert" : "strip")
+                          : "");
     }
 
     free(expected);
     free(record->data);
     record->data     = NULL;
     record->has_data = 0;
+}
+
+int cht_model_frame_mode(const cht_model_t *model, unsigned port)
+{
+    return port < CHT_MAX_PORTS ? model->mode_chosen[port] : -1;
+}
+
+/* Frames whose window held more than one mode, per write of the port */
+void cht_model_mode_summary(const cht_model_t *model, unsigned port, char *text, unsigned size)
+{
+    const cht_mode_history_t *history = &model->config.modes[port];
+    unsigned                  used    = 0;
+    unsigned                  k;
+
+    text[0] = '\0';
+    if (port >= CHT_MAX_PORTS)
+        return;
+    used = (unsigned)snprintf(text, size, "port %u writes %u ambiguous", port,
+                              history->count - 1);
+    for (k = 1; k < history->count && used < size; k++)
+        used += (unsigned)snprintf(text + used, size - used, " %u", history->items[k].ambiguous);
+}
+
+uint64_t cht_model_mode_ambiguous(const cht_model_t *model, uint64_t *frames)
+{
+    *frames = model->mode_frames;
+    return model->mode_ambiguous;
 }
 
 /* ==========================================================================

@@ -257,6 +257,12 @@ uint64_t    cht_model_errors(const cht_model_t *model);
 const char *cht_model_next_message(cht_model_t *model);
 void        cht_model_summary(const cht_model_t *model, char *text, unsigned size);
 
+/* Edit mode of the last frame on a port (-1 when it matched none) */
+int      cht_model_frame_mode(const cht_model_t *model, unsigned port);
+void     cht_model_mode_summary(const cht_model_t *model, unsigned port, char *text,
+                                unsigned size);
+uint64_t cht_model_mode_ambiguous(const cht_model_t *model, uint64_t *frames);
+
 /* Configuration and prediction queries, used by the self-test */
 const cht_build_t *cht_model_build(const cht_model_t *model);
 int  cht_model_filter(cht_model_t *model, const cht_desc_in_t *desc, unsigned *traffic_class,

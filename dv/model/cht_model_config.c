@@ -102,6 +102,21 @@ static void push_version(cht_config_t *config, const cht_csr_t *csr, uint64_t cy
     config->count++;
 }
 
+static void push_mode(cht_config_t *config, unsigned port, unsigned mode, uint64_t cycle)
+{
+    cht_mode_history_t *history = &config->modes[port];
+
+    if (history->count == history->capacity) {
+        history->capacity = history->capacity ? 2 * history->capacity : 16;
+        history->items    = (cht_mode_write_t *)realloc(history->items,
+                                                        history->capacity * sizeof history->items[0]);
+    }
+    history->items[history->count].mode      = mode;
+    history->items[history->count].cycle     = cycle;
+    history->items[history->count].ambiguous = 0;
+    history->count++;
+}
+
 void cht_config_init(cht_config_t *config, const cht_build_t *build, int large)
 {
     memset(config, 0, sizeof *config);
@@ -122,6 +137,8 @@ void cht_config_free(cht_config_t *config, const cht_build_t *build)
         free(config->stream[b]);
     }
     cht_meter_tables_free(config->meters);
+    for (s = 0; s < CHT_MAX_PORTS; s++)
+        free(config->modes[s].items);
     free(config->csr);
     free(config->cycle);
     memset(config, 0, sizeof *config);
@@ -145,6 +162,10 @@ void cht_config_reset(cht_config_t *config, const cht_build_t *build, int large)
     memset(config->table_data, 0, sizeof config->table_data);
     csr_reset_values(&csr, build, large);
     push_version(config, &csr, 0);
+    for (s = 0; s < CHT_MAX_PORTS; s++) {
+        config->modes[s].count = 0;
+        push_mode(config, s, CHT_PORT_EDIT_MODE_RESET, 0);
+    }
 }
 
 unsigned cht_config_latest(const cht_config_t *config)
@@ -272,7 +293,10 @@ void cht_config_write(cht_config_t *config, const cht_build_t *build, uint32_t a
         } else if (addr >= CHT_PORT_EDIT_MODE(0) && addr < CHT_PORT_EDIT_MODE(build->ports)) {
             p = (addr - CHT_PORT_EDIT_MODE(0)) / 32;
             switch ((addr - CHT_PORT_EDIT_MODE(0)) % 32) {
-            case 0x00: csr.port[p].edit_mode      = data & 3u; break;
+            case 0x00:
+                csr.port[p].edit_mode = data & 3u;
+                push_mode(config, p, csr.port[p].edit_mode, cycle);
+                break;
             case 0x04: csr.port[p].pcp_tc_map     = data & CHT_PORT_PCP_TC_MAP_MASK; break;
             case 0x08: csr.port[p].lc_tc_map      = data & CHT_PORT_LC_TC_MAP_MASK; break;
             case 0x0C: csr.port[p].tc_shaped      = data & CHT_PORT_TC_SHAPED_MASK; break;

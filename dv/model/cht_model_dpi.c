@@ -147,6 +147,24 @@ const char *cht_dpi_summary(void *model)
     return text;
 }
 
+int cht_dpi_frame_mode(void *model, unsigned port)
+{
+    return cht_model_frame_mode(MODEL(model), port);
+}
+
+const char *cht_dpi_mode_summary(void *model, unsigned port)
+{
+    static char text[1024];
+
+    cht_model_mode_summary(MODEL(model), port, text, sizeof text);
+    return text;
+}
+
+uint64_t cht_dpi_mode_ambiguous(void *model, uint64_t *frames)
+{
+    return cht_model_mode_ambiguous(MODEL(model), frames);
+}
+
 /* ==========================================================================
  * Pure functions for the self-test
  * ========================================================================== */

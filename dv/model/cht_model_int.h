@@ -58,6 +58,20 @@ typedef struct {
     unsigned             capacity;
 } cht_entry_history_t;
 
+/* Edit mode writes of one port in write order. Entry 0 is the reset
+ * value of the epoch. */
+typedef struct {
+    unsigned mode;
+    uint64_t cycle;
+    unsigned ambiguous;
+} cht_mode_write_t;
+
+typedef struct {
+    cht_mode_write_t *items;
+    unsigned          count;
+    unsigned          capacity;
+} cht_mode_history_t;
+
 /* Every APB write opens a configuration version. Version 0 is the reset
  * state of the epoch. */
 typedef struct {
@@ -67,6 +81,7 @@ typedef struct {
     unsigned   capacity;
 
     cht_entry_history_t *stream[2];
+    cht_mode_history_t   modes[CHT_MAX_PORTS];
 
     unsigned table_select;
     unsigned table_index;

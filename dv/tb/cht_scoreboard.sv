@@ -107,6 +107,18 @@ import "DPI-C" function longint unsigned cht_dpi_checks(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
 import "DPI-C" function string cht_dpi_next_message(chandle model);
 import "DPI-C" function string cht_dpi_summary(chandle model);
+import "DPI-C" function int cht_dpi_frame_mode(
+  chandle model,
+  int unsigned port
+);
+import "DPI-C" function string cht_dpi_mode_summary(
+  chandle model,
+  int unsigned port
+);
+import "DPI-C" function longint unsigned cht_dpi_mode_ambiguous(
+  chandle model,
+  output longint unsigned frames
+);
 
 // Selection, gates and statistics (dv/model/cht_model_select.c)
 import "DPI-C" function void cht_dpi_select_clock(

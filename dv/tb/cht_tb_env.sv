@@ -489,6 +489,13 @@ class cht_tb_env;
     sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
     gate_frame(port);
 
+    // The mode is fixed at selection, which the testbench cannot see, so the
+    // frame is checked in the mode that the model placed it in
+    begin
+      int mode = cht_dpi_frame_mode(sb.model, port);
+      if (mode >= 0) frame.edit_mode = mode;
+    end
+
     // Errors as the editor must see them
     fcs_error      = !cht_tb_fcs_good(frame.data);
     length_error   = frame.data.size() != frame.desc.length;

@@ -442,6 +442,8 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     finish_test(400_000);
   endtask
 
+  `include "cht_tb_tests_mode.svh"
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -450,6 +452,7 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     case (test_name)
       "regulator_shared":    test_regulator_shared();
       "meter_hold_deadline": test_meter_hold_deadline();
+      "edit_mode_change":    test_edit_mode_change();
       default:               super.run_test();
     endcase
   endtask
