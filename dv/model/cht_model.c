@@ -61,6 +61,7 @@ typedef struct record {
     int      outcome;
     unsigned reason;
     uint64_t out_cycle;
+    uint64_t select_first;
     uint32_t out_now;
     int      must_discard;
     int      judged;
@@ -1474,6 +1475,10 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         }
     }
 
+    record->select_first = record->cycle;
+    if (model->reads.count >= 5 &&
+        model->reads.items[model->reads.count - 5]->out_cycle + 1 > record->select_first)
+        record->select_first = model->reads.items[model->reads.count - 5]->out_cycle + 1;
     check_priority(model, record, cycle);
     select_fate(model, record);
     if (record->route_valid && port < model->build.ports)
@@ -1656,17 +1661,19 @@ static unsigned load_delay(const uint8_t *bytes, unsigned length)
            bytes[19];
 }
 
-/* The edit mode write in force when a frame can have been selected. Its
- * selection lies between the descriptor's acceptance and two cycles before
- * its read request. A write was executed in the core no earlier than the
- * APB window before its reported completion and no later than that
- * completion, so entries in between give the ambiguous window of a frame. */
+/* The edit mode writes that can have been in force when a frame was
+ * selected. The selection follows the descriptor and the acceptance of the
+ * previous dequeue, which follows the read request five places earlier in
+ * read-request order, and it comes at least 4 cycles before its own read
+ * request. A write was executed in the core no earlier than
+ * the APB window before its reported completion and no later than that
+ * completion. */
 static void mode_window(const cht_model_t *model, const record_t *record, unsigned port,
                         unsigned *low, unsigned *high)
 {
     const cht_mode_history_t *history = &model->config.modes[port];
-    uint64_t                  earliest = record->cycle;
-    uint64_t                  latest   = record->out_cycle >= 2 ? record->out_cycle - 2 : 0;
+    uint64_t                  earliest = record->select_first;
+    uint64_t                  latest   = record->out_cycle >= 4 ? record->out_cycle - 4 : 0;
     unsigned                  k;
 
     *low  = 0;

@@ -72,8 +72,19 @@ visible).
 
 An APB write is reported when it completes, a few cycles after the core has
 applied it. A write that completed within 64 cycles (`+sb_apb_window=N`)
-after a descriptor's result may or may not apply to that descriptor, and the
-same holds for the edit mode of a frame on its way through the editor.
+after a descriptor's result may or may not apply to that descriptor.
+
+The edit mode of a frame is fixed at its selection (sections 10.2 and 11.3),
+which the testbench cannot observe. The model keeps the PORT_EDIT_MODE writes
+of each port in write order and allows a frame every write that can have been
+in force between its descriptor handshake and two cycles before its read
+request. A write counts as certainly in force 2 cycles after its reported
+completion and as possibly in force from the APB window before it. Among the
+allowed writes the lowest one at or above that of the port's previous frame
+that reproduces the frame is taken, so the modes of a port never go back in
+write order. The test prints, per write, the frames whose window held more
+than one mode. The EtherType is still taken from the versions between the
+read request and the APB window after the last beat.
 
 A swap is placed at the completion of its COMMAND write, so a descriptor
 taken while that write is in flight is given the old bank. The filter verdict
