@@ -86,6 +86,24 @@ write order. The test prints, per write, the frames whose window held more
 than one mode. The EtherType is still taken from the versions between the
 read request and the APB window after the last beat.
 
+The following table lists deliberate test bugs that were applied to a copy
+of the model, never to this one, to see whether top_edit_mode_change_small
+(seed 812) catches a frame edited in a mode that was not in force.
+
+| Deliberate model bug                                   | Result |
+|--------------------------------------------------------|--------|
+| Every write recorded as the next mode in the rotation  | Fails, first frame on port 1   |
+| Writes placed 3,000 cycles after their completion      | Fails, a frame in the new mode judged as one that had to keep the old |
+| Writes placed 3,000 cycles before their completion     | Fails, a frame in the old mode judged as one that had to take the new |
+| Writes placed 80 cycles after their completion         | Fails |
+| Writes placed 80 cycles before their completion        | Fails |
+| Floor moved to the newest allowed write after a frame  | Passes |
+
+The last row shows that the write order per port is only weakly exercised.
+A frame rarely sees two writes in its window, so a model that is too strict
+about the order goes unnoticed, and a design that went back to an older mode
+would be caught only when the later frame's window already excludes it.
+
 A swap is placed at the completion of its COMMAND write, so a descriptor
 taken while that write is in flight is given the old bank. The filter verdict
 and the admission of such a descriptor are judged against both banks, but its
