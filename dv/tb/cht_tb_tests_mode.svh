@@ -38,15 +38,17 @@
   endtask
 
   task test_edit_mode_change();
+    bit short_frames = $test$plusargs("mode_short");
+    int unsigned mean_bytes = short_frames ? 96 : MODE_MEAN_BYTES;
     real port_bytes_per_cycle = real'(cfg.line_rate_mbps) / (8.0 * 480.0);
-    int unsigned frame_cycles = int'(real'(MODE_MEAN_BYTES + WIRE_OVERHEAD) / port_bytes_per_cycle);
+    int unsigned frame_cycles = int'(real'(mean_bytes + WIRE_OVERHEAD) / port_bytes_per_cycle);
     int unsigned burst_gap = frame_cycles / (2 * MODE_PORTS);
     int unsigned quiet_gap = 2 * frame_cycles;
     int unsigned frames = P == 16 ? 640 : 480;
     int unsigned actions[MAX_PORTS][5];
     longint unsigned window_frames;
     longint unsigned ambiguous;
-    string name = {"top_edit_mode_change_", build};
+    string name = {short_frames ? "top_edit_mode_change_short_" : "top_edit_mode_change_", build};
 
     bring_up();
     for (int p = 0; p < MODE_PORTS; p++) set_edit_mode(p, p % 3);
@@ -66,7 +68,7 @@
     for (int i = 0; i < frames; i++) begin
       route_e      route = random_route();
       frame_spec_t spec = spec_route(route, $urandom_range(P - 1), i % MODE_PORTS);
-      spec.length_max = 1514;
+      spec.length_max = short_frames ? 128 : 1514;
       spec.gap = (i % (MODE_BURST + MODE_QUIET)) < MODE_BURST ? $urandom_range(burst_gap) :
           $urandom_range(quiet_gap, quiet_gap / 2);
       if (route == ROUTE_SHAPED) spec.proc_lead = $urandom_range(400);

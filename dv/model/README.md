@@ -87,22 +87,24 @@ than one mode. The EtherType is still taken from the versions between the
 read request and the APB window after the last beat.
 
 The following table lists deliberate test bugs that were applied to a copy
-of the model, never to this one, to see whether top_edit_mode_change_small
-(seed 812) catches a frame edited in a mode that was not in force.
+of the model, never to this one, to see whether the edit mode tests catch a
+frame edited in a mode that was not in force. The tests are
+top_edit_mode_change_small (seed 812) and top_edit_mode_change_short_small
+(seed 814, frames of 64 to 128 bytes).
 
-| Deliberate model bug                                   | Result |
-|--------------------------------------------------------|--------|
-| Every write recorded as the next mode in the rotation  | Fails, first frame on port 1   |
-| Writes placed 3,000 cycles after their completion      | Fails, a frame in the new mode judged as one that had to keep the old |
-| Writes placed 3,000 cycles before their completion     | Fails, a frame in the old mode judged as one that had to take the new |
-| Writes placed 80 cycles after their completion         | Fails |
-| Writes placed 80 cycles before their completion        | Fails |
-| Floor moved to the newest allowed write after a frame  | Passes |
+| Deliberate model bug                                   | top_edit_mode_change_small | top_edit_mode_change_short_small |
+|--------------------------------------------------------|----------------------------|----------------------------------|
+| Every write recorded as the next mode in the rotation  | Fails                      | Not run                          |
+| Writes placed 3,000 cycles after their completion      | Fails                      | Not run                          |
+| Writes placed 3,000 cycles before their completion     | Fails                      | Not run                          |
+| Writes placed 300 cycles after their completion        | Fails                      | Not run                          |
+| Writes placed 80 cycles after their completion         | Fails                      | Not run                          |
+| Writes placed 80 cycles before their completion        | Fails                      | Not run                          |
+| Floor moved to the newest allowed write after a frame  | Passes                     | Fails                            |
 
-The last row shows that the write order per port is only weakly exercised.
-A frame rarely sees two writes in its window, so a model that is too strict
-about the order goes unnoticed, and a design that went back to an older mode
-would be caught only when the later frame's window already excludes it.
+The last row shows that the write order per port needs short frames to be
+exercised. With long frames a frame rarely sees two writes in its window, so
+a model that is too strict about the order goes unnoticed there.
 
 A swap is placed at the completion of its COMMAND write, so a descriptor
 taken while that write is in flight is given the old bank. The filter verdict
