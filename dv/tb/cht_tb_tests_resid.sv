@@ -560,6 +560,8 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     finish_test(400_000);
   endtask
 
+  `include "cht_tb_tests_mode.svh"
+
   // ===========================================================================
   // Dispatch
   // ===========================================================================
@@ -569,6 +571,7 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
       "regulator_shared":         test_regulator_shared();
       "meter_hold_deadline":      test_meter_hold_deadline(0);
       "meter_hold_deadline_late": test_meter_hold_deadline(1);
+      "edit_mode_change":         test_edit_mode_change();
       default:                    super.run_test();
     endcase
   endtask

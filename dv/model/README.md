@@ -72,8 +72,39 @@ visible).
 
 An APB write is reported when it completes, a few cycles after the core has
 applied it. A write that completed within 64 cycles (`+sb_apb_window=N`)
-after a descriptor's result may or may not apply to that descriptor, and the
-same holds for the edit mode of a frame on its way through the editor.
+after a descriptor's result may or may not apply to that descriptor.
+
+The edit mode of a frame is fixed at its selection (sections 10.2 and 11.3),
+which the testbench cannot observe. The model keeps the PORT_EDIT_MODE writes
+of each port in write order and allows a frame every write that can have been
+in force between its descriptor handshake and two cycles before its read
+request. A write counts as certainly in force 2 cycles after its reported
+completion and as possibly in force from the APB window before it. Among the
+allowed writes the lowest one at or above that of the port's previous frame
+that reproduces the frame is taken, so the modes of a port never go back in
+write order. The test prints, per write, the frames whose window held more
+than one mode. The EtherType is still taken from the versions between the
+read request and the APB window after the last beat.
+
+The following table lists deliberate test bugs that were applied to a copy
+of the model, never to this one, to see whether the edit mode tests catch a
+frame edited in a mode that was not in force. The tests are
+top_edit_mode_change_small (seed 812) and top_edit_mode_change_short_small
+(seed 814, frames of 64 to 128 bytes).
+
+| Deliberate model bug                                   | top_edit_mode_change_small | top_edit_mode_change_short_small |
+|--------------------------------------------------------|----------------------------|----------------------------------|
+| Every write recorded as the next mode in the rotation  | Fails                      | Not run                          |
+| Writes placed 3,000 cycles after their completion      | Fails                      | Not run                          |
+| Writes placed 3,000 cycles before their completion     | Fails                      | Not run                          |
+| Writes placed 300 cycles after their completion        | Fails                      | Not run                          |
+| Writes placed 80 cycles after their completion         | Fails                      | Not run                          |
+| Writes placed 80 cycles before their completion        | Fails                      | Not run                          |
+| Floor moved to the newest allowed write after a frame  | Passes                     | Fails                            |
+
+The last row shows that the write order per port needs short frames to be
+exercised. With long frames a frame rarely sees two writes in its window, so
+a model that is too strict about the order goes unnoticed there.
 
 A swap is placed at the completion of its COMMAND write, so a descriptor
 taken while that write is in flight is given the old bank. The filter verdict
