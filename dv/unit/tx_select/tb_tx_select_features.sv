@@ -79,11 +79,81 @@ module tb_tx_select_features;
   int          owed        [ PORTS];
   int          owed_from   [ PORTS] [$];
   int          owed_bytes  [ PORTS] [$];
+  int          owed_record [ PORTS] [$];
   record_t     records     [     $];
   int unsigned checks;
+  longint      sync_jump;
   int          cycle;
   string       test_name;
   logic        debug;
+
+  // Line-rate MAC, in fifths of a nanosecond so both byte times are exact
+  localparam longint BYTE_FIFTHS = (CFG.line_rate_mbps >= 10000) ? 4 : 16;
+
+  // A frame starts on the wire once its bytes are owed and the previous
+  // frame and its gap have passed. It holds the wire for its wire length
+  // (preamble, edited bytes, gap), and each edited byte is reported in the
+  // first cycle whose synchronized time has reached the end of that byte.
+  class line_mac;
+    localparam int PREAMBLE_BYTES = 8;
+    localparam int WIRE_EXTRA = 20;
+
+    longint wire_free       [PORTS];
+    longint busy_since      [PORTS];
+    longint byte_due        [PORTS] [$];
+    int     bytes_left      [PORTS] [$];
+    longint wire_start[int];
+    longint wire_end[int];
+
+    function void clear();
+      foreach (wire_free[port]) begin
+        wire_free[port]  = 0;
+        busy_since[port] = 0;
+        byte_due[port].delete();
+        bytes_left[port].delete();
+      end
+      wire_start.delete();
+      wire_end.delete();
+    endfunction
+
+    function void start(int port, int index, int edited_bytes, longint now_fifths);
+      longint first = (wire_free[port] > now_fifths) ? wire_free[port] : now_fifths;
+      if (wire_free[port] < now_fifths) busy_since[port] = now_fifths;
+      wire_start[index] = first;
+      wire_end[index]   = first + longint'(edited_bytes + WIRE_EXTRA) * BYTE_FIFTHS;
+      wire_free[port]   = wire_end[index];
+      byte_due[port].push_back(first + longint'(PREAMBLE_BYTES + 1) * BYTE_FIFTHS);
+      bytes_left[port].push_back(edited_bytes);
+    endfunction
+
+    function logic [3:0] report(int port, longint now_fifths);
+      logic [3:0] reported = '0;
+      while (reported < 8 && byte_due[port].size() != 0 && byte_due[port][0] <= now_fifths) begin
+        reported++;
+        byte_due[port][0] += BYTE_FIFTHS;
+        bytes_left[port][0]--;
+        if (bytes_left[port][0] == 0) begin
+          void'(byte_due[port].pop_front());
+          void'(bytes_left[port].pop_front());
+        end
+      end
+      return reported;
+    endfunction
+
+    function int unreported(int port);
+      int total = 0;
+      foreach (bytes_left[port][index]) total += bytes_left[port][index];
+      return total;
+    endfunction
+  endclass
+
+  line_mac mac = new();
+  logic    mac_line_rate;
+
+  // Loop bounds of step(), set at run time. A constant bound lets Verilator
+  // unroll the loops at every caller, which slows the C++ build by minutes.
+  int      port_count;
+  int      queue_count;
 
   task automatic fail(input string message);
     $display("TEST FAILED cycle=%0d %s", cycle, message);
@@ -105,6 +175,22 @@ module tb_tx_select_features;
       end
       default: return length;
     endcase
+  endfunction
+
+  // Edited bytes dequeued and not yet reported
+  function automatic int owed_bytes_total(input int port);
+    int total = 0;
+    foreach (owed_bytes[port][index]) total += owed_bytes[port][index];
+    return total + owed[port] + mac.unreported(port);
+  endfunction
+
+  // Wire time in synchronized nanoseconds, rounded outwards
+  function automatic longint wire_start_ns(input int index);
+    return mac.wire_start.exists(index) ? mac.wire_start[index] / 5 : -1;
+  endfunction
+
+  function automatic longint wire_end_ns(input int index);
+    return mac.wire_end.exists(index) ? (mac.wire_end[index] + 4) / 5 : -1;
   endfunction
 
   task automatic step();
@@ -132,21 +218,33 @@ module tb_tx_select_features;
       records.push_back(record);
       owed_from[record.port].push_back(cycle + 3);
       owed_bytes[record.port].push_back(edited(record.port, queue));
+      owed_record[record.port].push_back(records.size() - 1);
     end
 
-    // The MAC drains each port at 8 bytes a cycle once the count holds them
     beats = '0;
-    for (int port = 0; port < PORTS; port++) begin
+    for (int port = 0; port < port_count; port++) begin
+      // Owed frames to the MAC, which is either paced at the line rate or
+      // drains 8 bytes a cycle once the count holds them
       while (owed_from[port].size() != 0 && owed_from[port][0] <= cycle) begin
-        owed[port] += owed_bytes[port].pop_front();
+        if (mac_line_rate) begin
+          mac.start(port, owed_record[port][0], owed_bytes[port][0], longint'(sync_time) * 5);
+        end else begin
+          owed[port] += owed_bytes[port][0];
+        end
         void'(owed_from[port].pop_front());
+        void'(owed_bytes[port].pop_front());
+        void'(owed_record[port].pop_front());
       end
-      beats[port] = 4'((owed[port] < 8) ? owed[port] : 8);
-      owed[port] -= int'(beats[port]);
+      if (mac_line_rate) begin
+        beats[port] = mac.report(port, longint'(sync_time) * 5);
+      end else begin
+        beats[port] = 4'((owed[port] < 8) ? owed[port] : 8);
+        owed[port] -= int'(beats[port]);
+      end
     end
     mac_bytes <= beats;
 
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
+    for (int queue = 0; queue < queue_count; queue++) begin
       shown[queue]             = backlog[queue] != 0 && cycle + 1 >= hide_until[queue];
       heads[queue]             = '0;
       heads[queue].id          = desc_id_t'(queue);
@@ -156,7 +254,8 @@ module tb_tx_select_features;
     tq_nonempty <= shown;
     tq_head     <= heads;
     now         <= now + 1'b1;
-    sync_time   <= sync_time + SYNC_W'(NS_PER_CYCLE);
+    sync_time   <= sync_time + SYNC_W'(NS_PER_CYCLE) + SYNC_W'(sync_jump);
+    sync_jump = 0;
   endtask
 
   task automatic run_cycles(input int count);
@@ -377,6 +476,7 @@ module tb_tx_select_features;
     int     window;
     int     cycle_time;
     int     duration;
+    mac_line_rate         = 1'b1;
     t0                    = 20000;
     window                = (CFG.line_rate_mbps >= 10000) ? 2000 : 8000;
     cycle_time            = (CFG.line_rate_mbps >= 10000) ? 4000 : 16000;
@@ -420,6 +520,7 @@ module tb_tx_select_features;
     int     swap_cycle;
     int     flip_cycle;
     int     per_cycle;
+    mac_line_rate         = 1'b1;
     t0                    = 20000;
     per_cycle             = 2000 / ((CFG.line_rate_mbps >= 10000) ? 68 : 269) - 1;
     csr.port[0].edit_mode = EDIT_TRANSPARENT;
@@ -604,6 +705,7 @@ module tb_tx_select_features;
     int     swap_cycle;
     int     flip_cycle;
     int     per_window;
+    mac_line_rate         = 1'b1;
     t0                    = 12000;
     t1                    = 14000;
     per_window            = 1000 / wire_ns(84) - 1;
@@ -671,16 +773,22 @@ module tb_tx_select_features;
   // Class 0 is open for the first 1,000 ns and class 1 for the second
   // 1,000 ns of a 2,000 ns cycle from T0. The enable bit of the running list
   // is cleared 300 ns into the fourth cycle, so the port finishes that cycle
-  // and from its end E the hold mask opens class 2 alone.
+  // and from its end E the hold mask opens class 2 alone. The MAC runs at
+  // the line rate and the port at the reset byte limit of 192 bytes. Class 2
+  // frames sent through the hold mask before T0 advance G(p) by their wire
+  // time, so with a limit of 4,000 bytes the small build's wire stays busy
+  // past E and no window of the list could be used.
   task automatic case_gate_list_disable();
     longint t0;
     longint list_end;
     longint phase;
     int     per_window;
-    t0                    = 12000;
-    list_end              = t0 + 4 * 2000;
-    per_window            = 1000 / wire_ns(84) - 1;
-    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    t0                     = 12000;
+    list_end               = t0 + 4 * 2000;
+    per_window             = 1000 / wire_ns(84) - 1;
+    mac_line_rate          = 1'b1;
+    csr.port[0].edit_mode  = EDIT_TRANSPARENT;
+    csr.port[0].byte_limit = 16'd192;
     table_write(TBL_GATE, 1'b0, 0, entry_word(8'h01, 1000));
     table_write(TBL_GATE, 1'b0, 1, entry_word(8'h02, 1000));
     table_write(TBL_GATE, 1'b0, 17, timing_word(8'h04, 0));
@@ -691,6 +799,9 @@ module tb_tx_select_features;
       backlog[class_index]      = -1;
     end
 
+    while (longint'(sync_time) < t0) run_cycles(1);
+    $display("gate_list_disable: at T0 the wire is busy until %0d ns, O(p) holds %0d bytes",
+             mac.wire_free[0] / 5, owed_bytes_total(0));
     while (longint'(sync_time) < t0 + 3 * 2000 + 300) run_cycles(1);
     table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 2000, 1, 1'b0));
     while (longint'(sync_time) < list_end + 3 * 2000) run_cycles(1);
@@ -737,6 +848,569 @@ module tb_tx_select_features;
           ));
     check(count_between(2, 0, t0) > 0, "class 2 sent nothing while the list waited");
     check(gate_bank[0] == 1'b0, "gate_bank of port 0 left bank 0");
+  endtask
+
+  // ===========================================================================
+  // Gate schedule in synchronized time
+  // ===========================================================================
+  // Each plan row is a list that ports 0 to plan_ports - 1 run from from_ns
+  // to to_ns. A frame of a class in plan_classes must hold the wire, gap
+  // included, inside one run of entries that open its class.
+
+  typedef struct {
+    longint from_ns;
+    longint to_ns;
+    longint base;
+    int     cycle_time;
+    int     entries;
+    int     mask[16];
+    int     interval[16];
+  } plan_t;
+
+  plan_t plan[$];
+  int    plan_ports;
+  int    plan_classes;
+
+  // Per-port late start of a window's first frame: sync_time register,
+  // engine step, the 4-cycle gate view, selection and the round robin of
+  // the ports in use
+  function automatic int late_ns(input int ports_used);
+    return NS_PER_CYCLE * (10 + 2 * ports_used);
+  endfunction
+
+  // Fetch of an entry that becomes current after its start
+  localparam int FETCH_NS = NS_PER_CYCLE * (2 * PORTS + 8);
+
+  // Frames of duration ns that fit a window whose first frame is projected
+  // from lead to lead + late after the window opens
+  function automatic int fit(input longint window, input int lead, input int late,
+                             input int duration);
+    longint room = window - lead - late;
+    return (room < duration) ? 0 : int'(room / duration);
+  endfunction
+
+  function automatic logic entry_at(input longint at_ns, output longint entry_start,
+                                    output longint entry_end, output int mask);
+    foreach (plan[row]) begin
+      longint cycle_start;
+      if (at_ns < plan[row].from_ns || at_ns >= plan[row].to_ns || at_ns < plan[row].base) continue;
+      cycle_start = plan[row].base + (at_ns - plan[row].base) / plan[row].cycle_time
+          * plan[row].cycle_time;
+      entry_start = cycle_start;
+      for (int entry = 0; entry < plan[row].entries; entry++) begin
+        if (entry == plan[row].entries - 1) entry_end = cycle_start + plan[row].cycle_time;
+        else entry_end = entry_start + plan[row].interval[entry];
+        if (at_ns < entry_end) begin
+          if (entry_start < plan[row].from_ns) entry_start = plan[row].from_ns;
+          if (entry_end > plan[row].to_ns) entry_end = plan[row].to_ns;
+          mask = plan[row].mask[entry];
+          return 1'b1;
+        end
+        entry_start = entry_end;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic window_of(input int traffic_class, input longint at_ns,
+                                     output longint open_ns, output longint close_ns);
+    longint entry_start;
+    longint entry_end;
+    int     mask;
+    if (!entry_at(at_ns, open_ns, close_ns, mask) || !mask[traffic_class]) return 1'b0;
+    repeat (64) begin
+      if (!entry_at(close_ns, entry_start, entry_end, mask) || !mask[traffic_class]) break;
+      close_ns = entry_end;
+    end
+    repeat (64) begin
+      if (!entry_at(open_ns - 1, entry_start, entry_end, mask) || !mask[traffic_class]) break;
+      open_ns = entry_start;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every planned frame dequeued before the given time, measured at the MAC
+  task automatic check_wire(input longint dequeued_before);
+    longint open_ns;
+    longint close_ns;
+    longint start_ns;
+    longint end_ns;
+    logic   opened;
+    foreach (records[index]) begin
+      if (records[index].port >= plan_ports || !plan_classes[records[index].traffic_class]
+          || records[index].sync_ns >= dequeued_before) begin
+        continue;
+      end
+      start_ns = wire_start_ns(index);
+      end_ns   = wire_end_ns(index);
+      check(start_ns >= 0, $sformatf(
+            "port %0d class %0d frame dequeued at %0d ns never reached the wire",
+            records[index].port,
+            records[index].traffic_class,
+            records[index].sync_ns
+            ));
+      opened = window_of(records[index].traffic_class, start_ns, open_ns, close_ns);
+      check(opened && end_ns <= close_ns, $sformatf(
+            "port %0d class %0d on the wire from %0d to %0d ns, outside every open window",
+            records[index].port,
+            records[index].traffic_class,
+            start_ns,
+            end_ns
+            ));
+    end
+  endtask
+
+  function automatic int count_wire(input int port, input int traffic_class, input longint from_ns,
+                                    input longint to_ns);
+    int     total = 0;
+    longint start_ns;
+    foreach (records[index]) begin
+      start_ns = wire_start_ns(index);
+      if (records[index].port == port && records[index].traffic_class == traffic_class
+          && start_ns >= from_ns && start_ns < to_ns) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic check_count(input string label, input int port, input int traffic_class,
+                             input longint from_ns, input longint to_ns, input int lowest,
+                             input int highest);
+    int seen = count_wire(port, traffic_class, from_ns, to_ns);
+    if (debug && (seen < lowest || seen > highest)) begin
+      foreach (records[index]) begin
+        longint start_ns = wire_start_ns(index);
+        if (records[index].port == port && start_ns >= from_ns - 1500 && start_ns < to_ns + 200)
+        begin
+          $display("port %0d class %0d cycle %0d dequeued %0d ns, wire %0d to %0d ns", port,
+                   records[index].traffic_class, records[index].cycle, records[index].sync_ns,
+                   start_ns, wire_end_ns(index));
+        end
+      end
+    end
+    check(seen >= lowest && seen <= highest, $sformatf(
+          "%s: port %0d class %0d sent %0d frames from %0d to %0d ns, expected %0d to %0d",
+          label,
+          port,
+          traffic_class,
+          seen,
+          from_ns,
+          to_ns,
+          lowest,
+          highest
+          ));
+  endtask
+
+  function automatic plan_t two_entry_plan(input longint base, input int first_mask,
+                                           input int first_interval, input int cycle_time);
+    plan_t row;
+    row.from_ns     = base;
+    row.to_ns       = base + 1000 * longint'(cycle_time);
+    row.base        = base;
+    row.cycle_time  = cycle_time;
+    row.entries     = 2;
+    row.mask        = '{default: 0};
+    row.interval    = '{default: 0};
+    row.mask[0]     = first_mask;
+    row.interval[0] = first_interval;
+    row.interval[1] = cycle_time - first_interval;
+    return row;
+  endfunction
+
+  task automatic gated_ports(input int ports_used, input int classes, input int lead);
+    plan_ports    = ports_used;
+    mac_line_rate = 1'b1;
+    for (int port = 0; port < ports_used; port++) begin
+      csr.port[port].edit_mode  = EDIT_TRANSPARENT;
+      csr.port[port].byte_limit = 16'd192;
+      for (int bank = 0; bank < 2; bank++) begin
+        table_write(TBL_GATE, 1'(bank), port * 32 + 17, timing_word(8'h00, lead));
+      end
+      for (int class_index = 0; class_index < classes; class_index++) begin
+        frame_length[port*NUM_TC+class_index] = 64;
+        frame_tagged[port*NUM_TC+class_index] = 1'b0;
+        backlog[port*NUM_TC+class_index]      = -1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Swap while entry 0 is fetched
+  // ---------------------------------------------------------------------------
+  // Bank 0 opens class 0 for the first 600 ns and bank 1 class 1 for the
+  // first 400 ns of a 1,000 ns cycle. Each trial enables the shadow bank's
+  // list from Tn, then the active bank's list, which sends ports 0 to 3 to
+  // wait and fetch entry 0, and swaps the banks k cycles after the last
+  // write (k = 0 to 24). With the writes 5 cycles apart per port this
+  // places the swap 0 to 40 cycles after the enable, so on some ports the
+  // fetch is in flight. Every port must then run the other bank's list from
+  // Tn and send only its class. The list is disabled in its third cycle, so
+  // it stops at Tn + 3,000.
+
+  task automatic case_gate_fetch_swap();
+    localparam int USED = 4;
+    localparam int LEAD = 40;
+    int     first_interval [2];
+    int     second_interval[2];
+    int     lowest;
+    int     highest;
+    int     duration;
+    longint next_base;
+    logic   next_bank;
+    first_interval  = '{600, 400};
+    second_interval = '{400, 600};
+    duration        = wire_ns(84);
+    plan_classes    = 8'h03;
+    gated_ports(USED, 2, LEAD);
+    for (int port = 0; port < USED; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        table_write(TBL_GATE, 1'(bank), port * 32, entry_word(1 << bank, first_interval[bank]));
+        table_write(TBL_GATE, 1'(bank), port * 32 + 1, entry_word(8'h00, second_interval[bank]));
+      end
+    end
+
+    for (int trial = 0; trial < 25; trial++) begin
+      next_bank = !csr.active_bank;
+      next_base = longint'(sync_time) + 1500;
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, next_bank, port * 32 + 16, schedule_word(next_base, 1000, 1, 1'b1));
+      end
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, !next_bank, port * 32 + 16, schedule_word(
+                    longint'(sync_time) + 4000, 1000, 1, 1'b1));
+      end
+      run_cycles(trial);
+      @(negedge clk);
+      csr.active_bank = next_bank;
+      plan.push_back(two_entry_plan(next_base, 1 << next_bank, first_interval[next_bank], 1000));
+      plan[$].to_ns = next_base + 3000;
+
+      while (longint'(sync_time) < next_base + 2100) run_cycles(1);
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, next_bank, port * 32 + 16, schedule_word(next_base, 1000, 1, 1'b0));
+      end
+      while (longint'(sync_time) < next_base + 3200) run_cycles(1);
+
+      lowest  = fit(first_interval[next_bank], LEAD, late_ns(USED), duration);
+      highest = fit(first_interval[next_bank], LEAD, 0, duration);
+      for (int port = 0; port < USED; port++) begin
+        check(gate_bank[port] == next_bank, $sformatf(
+              "trial %0d: gate_bank of port %0d is not bank %0d", trial, port, next_bank));
+        for (int list_cycle = 0; list_cycle < 3; list_cycle++) begin
+          longint open_ns = next_base + list_cycle * 1000;
+          check_count($sformatf("fetch_swap trial %0d", trial), port, int'(next_bank), open_ns,
+                      open_ns + first_interval[next_bank], lowest, highest);
+        end
+      end
+    end
+    check_wire(longint'(sync_time));
+    $display("gate_fetch_swap: %0d frames in 25 trials", records.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Swap and stop while waiting, under traffic
+  // ---------------------------------------------------------------------------
+  // While a port waits, bank 0 holds class 0 open and bank 1 class 1. The
+  // lists open class 2 (bank 0) and class 3 (bank 1) for a single 3,000 ns
+  // entry. Each trial sends ports 0 to 3 to wait on the active bank's list,
+  // swaps to the other bank, whose list is enabled from Tn, and disables
+  // that list 2 * trial cycles later. The wait state has no exit on a
+  // disabled list, so a port that was already waiting on the new list runs
+  // its one cycle from Tn and returns to idle at its end. A disable that
+  // lands before the port has left idle keeps it idle. Both outcomes are
+  // accepted while the disable lands within 12 cycles of the swap, and
+  // from then on the cycle must run. The line never idles in this case, and
+  // every frame moves G(p) by N, which is rounded up from the wire time
+  // (68 ns for 67.2 ns at 10 Gb/s), so G(p) runs ahead of the wire by the
+  // difference for every frame since the line was last idle. The lowest
+  // count of the list's class allows for that and for up to five frames
+  // still on the wire at Tn.
+
+  task automatic case_gate_swap_stop();
+    localparam int USED = 4;
+    localparam int LEAD = 40;
+    localparam int LIST_NS = 3000;
+    int     first_index;
+    int     swap_cycle;
+    int     stop_cycle;
+    int     duration;
+    int     backlog_ns;
+    int     drift_ns;
+    int     listed;
+    int     old_class;
+    int     new_class;
+    longint next_base;
+    longint end_ns;
+    logic   next_bank;
+    duration     = wire_ns(84);
+    backlog_ns   = 5 * duration;
+    plan_classes = 8'h0C;
+    gated_ports(USED, 4, LEAD);
+    for (int port = 0; port < USED; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        table_write(TBL_GATE, 1'(bank), port * 32, entry_word(8'h04 << bank, LIST_NS));
+        table_write(TBL_GATE, 1'(bank), port * 32 + 17, timing_word(8'h01 << bank, LEAD));
+      end
+    end
+
+    for (int trial = 0; trial < 21; trial++) begin
+      next_bank   = !csr.active_bank;
+      old_class   = int'(!next_bank);
+      new_class   = int'(next_bank);
+      next_base   = longint'(sync_time) + 1200;
+      end_ns      = next_base + LIST_NS + 2000;
+      first_index = records.size();
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, next_bank, port * 32 + 16, schedule_word(next_base, LIST_NS, 0, 1'b1
+                    ));
+      end
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, !next_bank, port * 32 + 16, schedule_word(
+                    longint'(sync_time) + 9000, LIST_NS, 0, 1'b1));
+      end
+      run_cycles(100);
+      @(negedge clk);
+      csr.active_bank = next_bank;
+      swap_cycle      = cycle;
+      run_cycles(2 * trial);
+      stop_cycle = cycle;
+      for (int port = 0; port < USED; port++) begin
+        table_write(TBL_GATE, next_bank, port * 32 + 16, schedule_word(next_base, LIST_NS, 0, 1'b0
+                    ));
+      end
+      plan.push_back(two_entry_plan(next_base, 8'h04 << next_bank, LIST_NS, LIST_NS));
+      plan[$].entries = 1;
+      plan[$].to_ns   = next_base + LIST_NS;
+      while (longint'(sync_time) < end_ns) run_cycles(1);
+
+      for (int index = first_index; index < records.size(); index++) begin
+        int served = records[index].traffic_class;
+        check(served != 2 + old_class, $sformatf(
+              "trial %0d: port %0d sent class %0d at %0d ns, the old list never runs",
+              trial,
+              records[index].port,
+              served,
+              records[index].sync_ns
+              ));
+        if (served == old_class) begin
+          check(records[index].cycle <= swap_cycle + 10, $sformatf(
+                "trial %0d: port %0d sent class %0d %0d cycles after the swap",
+                trial,
+                records[index].port,
+                served,
+                records[index].cycle - swap_cycle
+                ));
+        end
+        if (served == new_class) begin
+          check(records[index].cycle >= swap_cycle + 2, $sformatf(
+                "trial %0d: port %0d sent class %0d before the swap",
+                trial,
+                records[index].port,
+                served
+                ));
+        end
+      end
+
+      for (int port = 0; port < USED; port++) begin
+        string label = $sformatf("swap_stop trial %0d", trial);
+        listed = count_wire(port, 2 + new_class, 0, end_ns + 100000);
+        drift_ns = int'(((next_base + LIST_NS) * 5 - mac.busy_since[port]) / (84 * BYTE_FIFTHS)
+            + 1) * (duration * 5 - 84 * int'(BYTE_FIFTHS)) / 5 + 1;
+        if (port == 0) begin
+          $display(
+              "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy (gain up to %0d ns)",
+              trial, listed, 2 + new_class, next_base - mac.busy_since[0] / 5, drift_ns);
+        end
+        if (listed != 0 || stop_cycle + 5 * port - swap_cycle >= 12) begin
+          check_count(label, port, 2 + new_class, next_base, next_base + LIST_NS, fit(
+                      LIST_NS, LEAD, late_ns(USED) + backlog_ns + drift_ns, duration), fit(
+                      LIST_NS, LEAD, 0, duration));
+          foreach (records[index]) begin
+            if (index < first_index || records[index].port != port) continue;
+            check(
+                records[index].traffic_class != new_class
+                  || records[index].sync_ns < next_base + 8 * NS_PER_CYCLE
+                  || records[index].sync_ns >= next_base + LIST_NS,
+                $sformatf(
+                "%s: port %0d class %0d dequeued at %0d ns while the list ran",
+                label,
+                port,
+                new_class,
+                records[index].sync_ns
+                ));
+          end
+        end
+
+        // The hold mask keeps the line busy once the list has stopped
+        check_count(label, port, new_class, next_base + LIST_NS + 400, end_ns - 300,
+                    int'((end_ns - 300 - next_base - LIST_NS - 400) * 5 / (84 * BYTE_FIFTHS)) - 1,
+                    1000);
+      end
+    end
+    check_wire(longint'(sync_time));
+    $display("gate_swap_stop: %0d frames in 21 trials, line busy from %0d ns", records.size(),
+             mac.busy_since[0] / 5);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle end with the entry 0 fetch outstanding
+  // ---------------------------------------------------------------------------
+  // Entry 0 opens class 0 for 600 ns, entry 1 shuts every gate for 1,000 ns
+  // and the last entry opens class 1 for the remaining 400 ns of a 2,000 ns
+  // cycle. In every second cycle synchronized time jumps, during entry 1
+  // with the wire idle, to 2j ns before the cycle end (j = 0 to 40). The
+  // port then enters the last entry and fetches the next entry 0, and s
+  // reaches the cycle end while that fetch may still be outstanding. The
+  // next cycle must keep its time base, so its class 0 frames stay inside
+  // the planned window and lose at most the fetch time.
+
+  task automatic case_gate_cycle_fetch();
+    localparam int USED = 4;
+    localparam int LEAD = 40;
+    localparam int CYCLES = 82;
+    longint base;
+    longint cycle_start;
+    int     duration;
+    int     late;
+    duration     = wire_ns(84);
+    plan_classes = 8'h03;
+    gated_ports(USED, 2, LEAD);
+    base = longint'(sync_time) + 1000;
+    for (int port = 0; port < USED; port++) begin
+      table_write(TBL_GATE, 1'b0, port * 32, entry_word(8'h01, 600));
+      table_write(TBL_GATE, 1'b0, port * 32 + 1, entry_word(8'h00, 1000));
+      table_write(TBL_GATE, 1'b0, port * 32 + 2, entry_word(8'h02, 400));
+      table_write(TBL_GATE, 1'b0, port * 32 + 16, schedule_word(base, 2000, 2, 1'b1));
+    end
+    plan.push_back(two_entry_plan(base, 8'h01, 600, 2000));
+    plan[0].entries     = 3;
+    plan[0].interval[1] = 1000;
+    plan[0].mask[2]     = 8'h02;
+    plan[0].interval[2] = 400;
+    plan[0].to_ns       = base + CYCLES * 2000;
+
+    for (int list_cycle = 0; list_cycle < CYCLES; list_cycle++) begin
+      cycle_start = base + list_cycle * 2000;
+      while (longint'(sync_time) < cycle_start + 900) run_cycles(1);
+      if (list_cycle == CYCLES - 1) begin
+        for (int port = 0; port < USED; port++) begin
+          table_write(TBL_GATE, 1'b0, port * 32 + 16, schedule_word(base, 2000, 2, 1'b0));
+        end
+      end
+      if (list_cycle % 2 == 1) begin
+        for (int port = 0; port < USED; port++) begin
+          check(mac.wire_free[port] <= longint'(sync_time) * 5 && owed_from[port].size() == 0,
+                $sformatf("port %0d wire busy at the time jump of cycle %0d", port, list_cycle));
+        end
+        @(negedge clk);
+        sync_jump = cycle_start + 2000 - 2 * (list_cycle / 2) - (longint'(sync_time) +
+                                                                  NS_PER_CYCLE);
+      end
+    end
+    while (longint'(sync_time) < base + CYCLES * 2000 + 200) run_cycles(1);
+
+    check_wire(longint'(sync_time));
+    for (int list_cycle = 0; list_cycle < CYCLES; list_cycle++) begin
+      cycle_start = base + list_cycle * 2000;
+      late = late_ns(USED) + ((list_cycle % 2 == 0 && list_cycle > 0) ? FETCH_NS : 0);
+      for (int port = 0; port < USED; port++) begin
+        check_count($sformatf("cycle_fetch cycle %0d", list_cycle), port, 0, cycle_start,
+                    cycle_start + 600, fit(600, LEAD, late, duration), fit(600, LEAD, 0, duration));
+        if (list_cycle % 2 == 1) begin
+          check_count($sformatf("cycle_fetch cycle %0d", list_cycle), port, 1, cycle_start + 1600,
+                      cycle_start + 2000, 0, 0);
+        end else begin
+          check_count($sformatf("cycle_fetch cycle %0d", list_cycle), port, 1, cycle_start + 1600,
+                      cycle_start + 2000, fit(400, LEAD, late_ns(USED), duration), fit(
+                      400, LEAD, 0, duration));
+        end
+      end
+    end
+    check(gate_bank[0] == 1'b0, "gate_bank of port 0 left bank 0");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window over three entries
+  // ---------------------------------------------------------------------------
+  // Entries 0 to 2 open classes 0, 1 and 2 for I ns each (500 ns in the
+  // large build, 2,000 in the small), and entry 3 shuts them for I ns.
+  // Class 1 sends 1,400-byte frames (W = 1,420), which need more than two
+  // entries and fit the three, and class 2 700-byte frames (W = 720), which
+  // need more than one entry and fit two. The gate check sees a window as
+  // closing at the end of the entry after the current one, so class 1 may
+  // never leave while the list runs, and class 2 leaves in every cycle.
+  // After six cycles the list stops and the hold mask opens class 1 alone.
+
+  task automatic case_gate_long_window();
+    localparam int LEAD = 40;
+    localparam int CYCLES = 6;
+    int     interval;
+    int     long_ns;
+    int     middle_ns;
+    longint base;
+    longint list_end;
+    interval     = (CFG.line_rate_mbps >= 10000) ? 500 : 2000;
+    long_ns      = wire_ns(1420);
+    middle_ns    = wire_ns(720);
+    plan_classes = 8'h07;
+    gated_ports(1, 3, LEAD);
+    frame_length[1] = 1400;
+    frame_length[2] = 700;
+    check(long_ns > 2 * interval && long_ns + LEAD <= 3 * interval,
+          "class 1 frames do not need exactly three entries");
+    check(middle_ns + LEAD > interval && middle_ns + LEAD + late_ns(1) <= 2 * interval,
+          "class 2 frames do not need exactly two entries");
+
+    base     = longint'(sync_time) + 1000;
+    list_end = base + CYCLES * 4 * interval;
+    for (int entry = 0; entry < 4; entry++) begin
+      table_write(TBL_GATE, 1'b0, entry, entry_word((entry < 3) ? 8'h07 : 8'h00, interval));
+    end
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(base, 4 * interval, 3, 1'b1));
+    plan.push_back(two_entry_plan(base, 8'h07, interval, 4 * interval));
+    plan[0].entries     = 4;
+    plan[0].mask[1]     = 8'h07;
+    plan[0].interval[1] = interval;
+    plan[0].mask[2]     = 8'h07;
+    plan[0].interval[2] = interval;
+    plan[0].interval[3] = interval;
+    plan[0].to_ns       = list_end;
+
+    while (longint'(sync_time) < list_end - 4 * interval + 100) run_cycles(1);
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(base, 4 * interval, 3, 1'b0));
+    while (longint'(sync_time) < list_end + 100) run_cycles(1);
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h02, LEAD));
+    while (longint'(sync_time) < list_end + 3 * long_ns) run_cycles(1);
+
+    foreach (records[index]) begin
+      if (records[index].traffic_class == 1) begin
+        check(records[index].sync_ns >= list_end, $sformatf(
+              "class 1 frame of %0d ns dequeued at %0d ns while the list ran",
+              long_ns,
+              records[index].sync_ns
+              ));
+      end else begin
+        longint start_ns = wire_start_ns(index);
+        check(start_ns < list_end, $sformatf(
+              "class %0d on the wire at %0d ns after the list stopped",
+              records[index].traffic_class,
+              start_ns
+              ));
+      end
+    end
+    check_wire(list_end);
+    for (int list_cycle = 0; list_cycle < CYCLES; list_cycle++) begin
+      longint cycle_start = base + list_cycle * 4 * interval;
+      check_count($sformatf("long_window cycle %0d", list_cycle), 0, 2, cycle_start,
+                  cycle_start + 3 * interval, 1, 3 * interval / middle_ns);
+      check_count($sformatf("long_window cycle %0d", list_cycle), 0, 0, cycle_start,
+                  cycle_start + 3 * interval, 1, 3 * interval / wire_ns(84));
+    end
+    check(count_wire(0, 1, list_end, list_end + 3 * long_ns) >= 1,
+          "class 1 sent nothing through the hold mask after the list");
+    $display("long_window: classes 0 1 2 sent %0d %0d %0d", count_wire(0, 0, 0, list_end + 100000),
+             count_wire(0, 1, 0, list_end + 100000), count_wire(0, 2, 0, list_end + 100000));
   endtask
 
   // 1,500-byte frames (W = 1,520) at I = 0.5 byte per tick. Port 0 has
@@ -975,7 +1649,14 @@ module tb_tx_select_features;
       frame_tagged[queue] = 1'b0;
       hide_until[queue]   = 0;
     end
-    for (int port = 0; port < PORTS; port++) owed[port] = 0;
+    for (int port = 0; port < PORTS; port++) begin
+      owed[port] = 0;
+    end
+    mac.clear();
+    mac_line_rate   = $test$plusargs("line_rate_mac");
+    sync_jump       = 0;
+    port_count      = PORTS;
+    queue_count     = NUM_TQ;
 
     rst_n           = 1'b0;
     enable          = 1'b0;
@@ -1003,6 +1684,10 @@ module tb_tx_select_features;
       "tables":            case_tables();
       "gate_wait_swap":    case_gate_wait_swap();
       "gate_list_disable": case_gate_list_disable();
+      "gate_fetch_swap":   case_gate_fetch_swap();
+      "gate_swap_stop":    case_gate_swap_stop();
+      "gate_cycle_fetch":  case_gate_cycle_fetch();
+      "gate_long_window":  case_gate_long_window();
       "cbs_floor":         case_cbs_floor();
       "cbs_ceiling":       case_cbs_ceiling();
       "drr_limits":        case_drr_limits();

@@ -8,18 +8,18 @@ is closed.
 
 ## 1 Open cases
 
-### 1.1 Gate list disabled in the active bank while it runs
+### 1.1 Projected wire-free time ahead of a busy line
 
 The following table describes the case.
 
 | Item          | Value |
 |---------------|-------|
-| Tests         | tx_select_gate_list_disable_small, tx_select_gate_list_disable_large (unit testbench of transmission selection) |
-| Stimulus      | Port 0, classes 0, 1 and 2 backlogged with 64-byte frames, hold_mask 0x04. A two-entry list (class 0 for 1,000 ns, class 1 for 1,000 ns, cycle 2,000 ns) runs from 12,000 ns. The schedule entry of the active bank is rewritten with list_enable 0 at 18,300 ns, during entry 0 of the fourth cycle |
-| Expected      | The list finishes its fourth cycle, so class 1 sends in its last entry (19,000 to 20,000 ns), and the engine returns to idle at 20,000 ns, after which the hold mask opens class 2 alone |
-| Seen          | Small build: classes 0 and 1 sent no frame in any of the four list cycles (12,000 to 20,000 ns), although each 1,000 ns window gives a budget of 312 bytes against a wire length of 84. Class 2 sent one frame at the start of the list and 186 frames from 20,000 ns, so the return to idle at the end of the cycle was seen. A window of one entry whose following entry shuts the class may therefore admit nothing, which needs its own case. With both entries open (tx_select_gate_wait_swap, tx_select_list_swap) the class does send |
-| Specification | Transmission selection, section 10.7 (entry after the last entry) |
-| Decision      | Open, test. The RTL follows sections 10.4 and 10.7.1. The testbench MAC reports 8 bytes a cycle, far above the 2.5 Gb/s line rate of the small build (186 class 2 frames left in the 6,000 ns after the list, where the line carries 22). The large build shows the same counts, with 186 frames where a 10 Gb/s line carries 89. The class 2 frames sent through the hold mask while the port waited for T0 advanced G(p) by their durations N, so at T0 G(p) lies past every close time of the four cycles, A = G(p) gives R = 0 and no class 0 or 1 frame fits. This was found by reasoning from the frame counts and section 10.4, and G(p) was not traced in the simulation. The test needs a MAC that drains at the line rate, or a start with G(p) no later than T0, and its rows stay `known` until then. Section 10.7.1 now states this case. |
+| Tests         | tx_select_gate_swap_stop_large (unit testbench of transmission selection, MAC at the line rate) |
+| Stimulus      | Ports 0 to 3 with classes 0 to 3 backlogged with 64-byte frames and byte limit 192. The hold masks keep class 0 (bank 0) or class 1 (bank 1) open, so the line never idles. Each trial swaps to a bank whose one-entry list (3,000 ns, class 2 or 3) is enabled and then disables it, so the list runs one cycle |
+| Expected      | A class whose gate stays open for 3,000 ns sends as many frames as the wire carries once the frames already queued at the start have left |
+| Seen          | In trial 2, port 0's class 3 sent 37 frames in its cycle. With the wire busy for 247 ns at the start, a projection that follows the wire allows at least 39. Section 10.4 makes every frame add N = ceil(W * ns_per_byte / 2^16) to G(p), which is 68 ns for the 67.2 ns of an 84-byte frame at 10 Gb/s (0.2 ns of 268.8 ns at 2.5 Gb/s). While the line stays busy, G(p) is never stale and gains this difference for every frame. The test bounds the gain from the MAC's own count of frames since the line was last idle and passes with that bound |
+| Specification | Transmission selection, sections 10.4 and 10.7.1 |
+| Decision      | Open, specification. Nothing in section 10 bounds the gain. In the run state a gain beyond the two entries of the look-ahead shuts every class until the wire drains, so the loss stays below the open time. In the idle and wait states the hold mask admits frames without a budget, so a port that sends at line rate through the hold mask (the reset state with 64-byte frames, for example) gains 0.8 ns per frame until G(p) is 2^30 ns ahead and counts as stale, and a list enabled after one second of such traffic would find G(p) about 12 ms ahead and send nothing until s reaches it. This was found by reasoning from section 10.4 and from the counts of the test above, and it was not run as a test of its own |
 
 ## 2 Closed cases
 
@@ -169,3 +169,16 @@ The following table describes the case.
 | Seen          | Small build: ``gate_bank[0]`` showed bank 1 four cycles after the swap, but a class 0 frame was dequeued at 12,014 ns, just after bank 0's base_time, so the port still ran bank 0's list |
 | Specification | Transmission selection, section 10.7 (wait state) |
 | Decision      | Closed, RTL, with section 10.7 made explicit. In idle the engine took the list and base time of its old bank in the cycle in which b was updated to the active bank, so it went back to wait on bank 0's list while ``gate_bank`` showed bank 1. The engine now leaves idle only when b equals the active bank. A return from wait to idle also drops a fetch of entry 0 that was not yet made, because a grant in the cycle of the next entry into wait would have landed the old bank's entry as the new list's entry 0. Both builds pass and their rows are `pass`. |
+
+### 2.12 Gate list disabled in the active bank while it runs
+
+The following table describes the case.
+
+| Item          | Value |
+|---------------|-------|
+| Tests         | tx_select_gate_list_disable_small, tx_select_gate_list_disable_large (unit testbench of transmission selection) |
+| Stimulus      | Port 0, classes 0, 1 and 2 backlogged with 64-byte frames, hold_mask 0x04. A two-entry list (class 0 for 1,000 ns, class 1 for 1,000 ns, cycle 2,000 ns) runs from 12,000 ns. The schedule entry of the active bank is rewritten with list_enable 0 at 18,300 ns, during entry 0 of the fourth cycle |
+| Expected      | The list finishes its fourth cycle, so class 1 sends in its last entry (19,000 to 20,000 ns), and the engine returns to idle at 20,000 ns, after which the hold mask opens class 2 alone |
+| Seen          | With the testbench MAC reporting 8 bytes a cycle and byte limit 4,000, classes 0 and 1 sent no frame in any of the four list cycles in either build |
+| Specification | Transmission selection, sections 10.4, 10.7 and 10.7.1 |
+| Decision      | Closed, test. The MAC of the gate cases now sends each frame at the line rate, and the test was run again in both builds. With byte limit 4,000 the class 2 frames sent through the hold mask before T0 filled the outstanding count (4,045 bytes at T0 in the small build, 4,035 in the large), so the wire itself was busy until 29,013 ns in the small build and 16,245 ns in the large build. The small build then sent no class 0 or 1 frame in the list, which section 10.4 requires because G(p) follows those frames, and the large build sent its first class 0 and 1 frames in the third cycle and passed. The test now runs port 0 at the reset byte limit of 192 bytes, which leaves the wire busy until 12,885 ns (small) and 12,213 ns (large) at T0. Both builds pass. The small build sends 0, 3, 3 and 3 class 0 frames and 3 class 1 frames per cycle, the large build 9, 14, 14 and 14 class 0 frames and 14 class 1 frames per cycle, and class 2 sends 11 (small) and 33 (large) frames in the 6,000 ns after the list. The rows are `pass`. |
