@@ -1120,10 +1120,10 @@ module tb_tx_select_features;
   // its one cycle from Tn and returns to idle at its end. A disable that
   // lands before the port has left idle keeps it idle. Both outcomes are
   // accepted while the disable lands within 12 cycles of the swap, and
-  // from then on the cycle must run. The line never idles in this case, and
-  // every frame moves G(p) by N, which is rounded up from the wire time
-  // (68 ns for 67.2 ns at 10 Gb/s), so G(p) runs ahead of the wire by the
-  // difference for every frame since the line was last idle. The lowest
+  // from then on the cycle must run. The line idles only at the end of a
+  // list cycle. Every frame moves G(p) by N, which is rounded up from the
+  // wire time (68 ns for 67.2 ns at 10 Gb/s), so G(p) runs ahead of the
+  // wire by the difference for every frame since the line was last idle. The lowest
   // count of the list's class allows for that and for up to five frames
   // still on the wire at Tn.
 
@@ -1137,6 +1137,7 @@ module tb_tx_select_features;
     int     duration;
     int     backlog_ns;
     int     drift_ns;
+    longint busy_from   [USED];
     int     listed;
     int     old_class;
     int     new_class;
@@ -1182,6 +1183,8 @@ module tb_tx_select_features;
       plan.push_back(two_entry_plan(next_base, 8'h04 << next_bank, LIST_NS, LIST_NS));
       plan[$].entries = 1;
       plan[$].to_ns   = next_base + LIST_NS;
+      while (longint'(sync_time) < next_base) run_cycles(1);
+      for (int port = 0; port < USED; port++) busy_from[port] = mac.busy_since[port];
       while (longint'(sync_time) < end_ns) run_cycles(1);
 
       for (int index = first_index; index < records.size(); index++) begin
@@ -1214,13 +1217,13 @@ module tb_tx_select_features;
 
       for (int port = 0; port < USED; port++) begin
         string label = $sformatf("swap_stop trial %0d", trial);
-        listed = count_wire(port, 2 + new_class, 0, end_ns + 100000);
-        drift_ns = int'(((next_base + LIST_NS) * 5 - mac.busy_since[port]) / (84 * BYTE_FIFTHS)
-            + 1) * (duration * 5 - 84 * int'(BYTE_FIFTHS)) / 5 + 1;
+        listed = count_wire(port, 2 + new_class, next_base, next_base + LIST_NS);
+        drift_ns = int'(((next_base + LIST_NS) * 5 - busy_from[port]) / (84 * BYTE_FIFTHS) + 1)
+            * (duration * 5 - 84 * int'(BYTE_FIFTHS)) / 5 + 1;
         if (port == 0) begin
           $display(
               "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy (gain up to %0d ns)",
-              trial, listed, 2 + new_class, next_base - mac.busy_since[0] / 5, drift_ns);
+              trial, listed, 2 + new_class, next_base - busy_from[0] / 5, drift_ns);
         end
         if (listed != 0 || stop_cycle + 5 * port - swap_cycle >= 12) begin
           check_count(label, port, 2 + new_class, next_base, next_base + LIST_NS, fit(

@@ -15,9 +15,9 @@ The following table describes the case.
 | Item          | Value |
 |---------------|-------|
 | Tests         | tx_select_gate_swap_stop_large (unit testbench of transmission selection, MAC at the line rate) |
-| Stimulus      | Ports 0 to 3 with classes 0 to 3 backlogged with 64-byte frames and byte limit 192. The hold masks keep class 0 (bank 0) or class 1 (bank 1) open, so the line never idles. Each trial swaps to a bank whose one-entry list (3,000 ns, class 2 or 3) is enabled and then disables it, so the list runs one cycle |
+| Stimulus      | Ports 0 to 3 with classes 0 to 3 backlogged with 64-byte frames and byte limit 192. The hold masks keep class 0 (bank 0) or class 1 (bank 1) open, so the line idles only at the end of a list cycle that ran. Each trial swaps to a bank whose one-entry list (3,000 ns, class 2 or 3) is enabled and then disables it, so the list runs one cycle |
 | Expected      | A class whose gate stays open for 3,000 ns sends as many frames as the wire carries once the frames already queued at the start have left |
-| Seen          | In trial 2, port 0's class 3 sent 37 frames in its cycle. With the wire busy for 247 ns at the start, a projection that follows the wire allows at least 39. Section 10.4 makes every frame add N = ceil(W * ns_per_byte / 2^16) to G(p), which is 68 ns for the 67.2 ns of an 84-byte frame at 10 Gb/s (0.2 ns of 268.8 ns at 2.5 Gb/s). While the line stays busy, G(p) is never stale and gains this difference for every frame. The test bounds the gain from the MAC's own count of frames since the line was last idle and passes with that bound |
+| Seen          | Port 0 sent 37 class 3 frames in the list cycle of trial 2, which starts 13,730 ns after its line last went busy, and 39 frames in each of trials 3 to 20, which start 3,180 ns after it. Section 10.4 makes every frame add N = ceil(W * ns_per_byte / 2^16) to G(p), which is 68 ns for the 67.2 ns of an 84-byte frame at 10 Gb/s (0.2 ns of 268.8 ns at 2.5 Gb/s). While the line stays busy, G(p) is never stale and gains this difference for every frame, about 126 ns or two frames over the extra 10,550 ns of trial 2. The test bounds the gain from the MAC's own count of frames since the line was last idle and passes with that bound |
 | Specification | Transmission selection, sections 10.4 and 10.7.1 |
 | Decision      | Open, specification. Nothing in section 10 bounds the gain. In the run state a gain beyond the two entries of the look-ahead shuts every class until the wire drains, so the loss stays below the open time. In the idle and wait states the hold mask admits frames without a budget, so a port that sends at line rate through the hold mask (the reset state with 64-byte frames, for example) gains 0.8 ns per frame until G(p) is 2^30 ns ahead and counts as stale, and a list enabled after one second of such traffic would find G(p) about 12 ms ahead and send nothing until s reaches it. This was found by reasoning from section 10.4 and from the counts of the test above, and it was not run as a test of its own |
 
