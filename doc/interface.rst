@@ -3091,19 +3091,22 @@ F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
 other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
 fraction, so F(p) never falls behind local time by more than one cycle.
 
-Each port also keeps a projected wire-free time G(p) in whole nanoseconds of
-synchronized time, 32 bits compared modulo 2^32 with the low word of
-``sync_time`` (s, see above). Its value is 0 after reset. The gates use
-G(p), and a frame's nanosecond duration is
-N = ceil(W * ns_per_byte / 2^16), with ns_per_byte the port's Q8.16 value in
-the gate configuration of the bank the port runs (10.8), read in cycle H + 2.
-For a dequeue accepted in cycle H, G(p) equals max(G(p) as held in cycle
+Each port also keeps a projected wire-free time X(p) in nanoseconds of
+synchronized time, with 32 integer bits compared modulo 2^32 with the low
+word of ``sync_time`` (s, see above) and 16 fraction bits. Its value is 0
+after reset. The gates use G(p) = ceil(X(p)), the whole nanosecond at or after
+it. A frame's nanosecond duration is N = W * ns_per_byte / 2^16, an exact
+product with 16 fraction bits, with ns_per_byte the port's Q8.16 value in the
+gate configuration of the bank the port runs (10.8), read in cycle H + 2.
+For a dequeue accepted in cycle H, X(p) equals max(X(p) as held in cycle
 H + 4, A) + N from cycle H + 6, where A is the start time that the gate check
 formed for the port in the selection that led to the dequeue (10.7). The
-maximum is taken modulo 2^32. G(p) is stale in cycle k when G(p) minus s of
-cycle k, modulo 2^32, is 2^30 or more, and in every cycle without an update a
-stale G(p) is set to s of that cycle. G(p) is kept while ``sync_time_valid``
-is low, and it is updated the same way.
+maximum is taken modulo 2^32. Because N is not rounded, X(p) gains nothing
+on a busy line from one frame to the next, and G(p) lies less than 1 ns
+after X(p). G(p) is stale in cycle k when G(p) minus s of cycle k, modulo
+2^32, is 2^30 or more, and in every cycle without an update a stale X(p) is
+set to s of that cycle with a zero fraction. X(p) is kept while
+``sync_time_valid`` is low, and it is updated the same way.
 
 10.5 Credit-based shapers
 -------------------------

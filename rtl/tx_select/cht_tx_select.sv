@@ -523,45 +523,58 @@ module cht_tx_select
   } partial_t;
 
   typedef struct packed {
-    port_index_t          port;
-    logic [PRODUCT_W-1:0] scaled;
-    time_t                nanoseconds;
-    time_t                start;
+    port_index_t           port;
+    logic [PRODUCT_W-1:0]  scaled;
+    time_t                 nanoseconds;
+    logic [FRACTION_W-1:0] ns_fraction;
+    time_t                 start;
   } duration_t;
 
   typedef struct packed {
-    port_index_t        port;
-    time_t              base;
-    logic [WHOLE_W-1:0] whole;
-    fraction_sum_t      fraction;
-    time_t              base_ns;
-    time_t              nanoseconds;
+    port_index_t           port;
+    time_t                 base;
+    logic [WHOLE_W-1:0]    whole;
+    fraction_sum_t         fraction;
+    time_t                 base_ns;
+    time_t                 nanoseconds;
+    logic                  ns_round;
+    logic [FRACTION_W-1:0] ns_slack;
   } based_t;
 
-  logic                                          partial_valid;
-  partial_t                                      partial;
-  logic                                          duration_valid;
-  duration_t                                     duration;
-  logic                                          based_valid;
-  based_t                                        based;
-  logic      [       RATE_W-1:0]                 rate;
-  logic                                          base_stale;
+  logic                                              partial_valid;
+  partial_t                                          partial;
+  logic                                              duration_valid;
+  duration_t                                         duration;
+  logic                                              based_valid;
+  based_t                                            based;
+  logic          [       RATE_W-1:0]                 rate;
+  logic                                              base_stale;
 
-  time_t     [        PORTS-1:0]                 free_time;
-  logic      [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
+  time_t         [        PORTS-1:0]                 free_time;
+  logic          [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
 
-  logic      [NS_PER_BYTE_W-1:0]                 ns_rate;
-  /* verilator lint_off UNUSEDSIGNAL */  // the fraction only feeds the round-up carry
-  logic      [ NS_PRODUCT_W-1:0]                 ns_scaled;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
+  logic          [NS_PER_BYTE_W-1:0]                 ns_rate;
+  logic          [ NS_PRODUCT_W-1:0]                 ns_scaled;
+  logic                                              ns_after_start;
+  fraction_sum_t                                     ns_excess_projected;
+  fraction_sum_t                                     ns_excess_start;
+  fraction_sum_t                                     ns_excess;
 
   assign rate = csr.port[sized.port].ticks_per_byte;
   assign base_stale = stale(free_time[duration.port], now);
   assign ns_rate = timing[gate_bank[sized.port]][sized.port].ns_per_byte;
 
-  // Whole nanoseconds, rounded up
-  assign ns_scaled = NS_PRODUCT_W'(partial.ns_low) + (NS_PRODUCT_W'(partial.ns_high) << NS_HALF_W)
-                     + NS_PRODUCT_W'({FRACTION_W{1'b1}});
+  assign ns_scaled = NS_PRODUCT_W'(partial.ns_low) + (NS_PRODUCT_W'(partial.ns_high) << NS_HALF_W);
+
+  // G(p) is held as its ceiling and the slack below it, and each frame adds
+  // its exact duration, so rounding never accumulates while the line stays
+  // busy. An excess above zero rounds the new end up by one.
+  assign ns_after_start = time_before(duration.start, projected_ns[duration.port]);
+  assign ns_excess_projected = fraction_sum_t'(duration.ns_fraction)
+                               - fraction_sum_t'(projected_slack[duration.port]);
+  assign ns_excess_start = fraction_sum_t'(duration.ns_fraction);
+  assign ns_excess = ns_after_start ? ns_excess_projected : ns_excess_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,14 +602,15 @@ module cht_tx_select
       duration.port        <= partial.port;
       duration.scaled      <= PRODUCT_W'(partial.low) + (PRODUCT_W'(partial.high) << RATE_HALF_W);
       duration.nanoseconds <= time_t'(ns_scaled[NS_PRODUCT_W-1:FRACTION_W]);
+      duration.ns_fraction <= ns_scaled[FRACTION_W-1:0];
       duration.start       <= partial.start;
     end
     if (duration_valid) begin
       based.port <= duration.port;
       based.nanoseconds <= duration.nanoseconds;
-      based.base_ns <= time_before(
-          projected_ns[duration.port], duration.start
-      ) ? duration.start : projected_ns[duration.port];
+      based.base_ns <= ns_after_start ? projected_ns[duration.port] : duration.start;
+      based.ns_round <= !ns_excess[FRACTION_W] && ns_excess[FRACTION_W-1:0] != '0;
+      based.ns_slack <= -ns_excess[FRACTION_W-1:0];
       based.base <= base_stale ? now : free_time[duration.port];
       based.whole <= duration.scaled[PRODUCT_W-1:FRACTION_W];
       based.fraction <= fraction_sum_t'(duration.scaled[FRACTION_W-1:0])
@@ -609,13 +623,16 @@ module cht_tx_select
   // time load, because the byte limit keeps a real projection far closer.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      projected_ns <= '0;
+      projected_ns    <= '0;
+      projected_slack <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (based_valid && based.port == port_index_t'(port)) begin
-          projected_ns[port] <= based.base_ns + based.nanoseconds;
+          projected_ns[port]    <= based.base_ns + based.nanoseconds + time_t'(based.ns_round);
+          projected_slack[port] <= based.ns_slack;
         end else if (stale(projected_ns[port], sync_now)) begin
-          projected_ns[port] <= sync_now;
+          projected_ns[port]    <= sync_now;
+          projected_slack[port] <= '0;
         end
       end
     end
