@@ -36,11 +36,10 @@ package require json
 
 proc worst_checks {delay corner count {scope all}} {
   set file_name $::reports/synth_${delay}_[string tolower $corner]_$scope.json
-  set limits [list]
-  if {$scope eq "internal"} {
-    set limits [list -from [all_registers -clock_pins] -to [all_registers -data_pins]]
-  }
-  report_checks -path_delay $delay -scenes $corner -group_path_count $count \
+  set limits [path_limits $scope]
+  # Enough endpoints that the filter below still leaves count of them
+  set fetch [expr {$scope in {input output} ? 100 * $count : $count}]
+  report_checks -path_delay $delay -scenes $corner -group_path_count $fetch \
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack \
     {*}$limits -format json > $file_name
   set handle [open $file_name]
@@ -48,12 +47,43 @@ proc worst_checks {delay corner count {scope all}} {
   close $handle
   set data_checks [list]
   foreach check $checks {
-    if {[dict get $check path_group] ne "asynchronous"} {
+    if {[dict get $check path_group] ne "asynchronous" && [in_scope $check $scope]} {
       lappend data_checks $check
     }
   }
+  if {[llength $data_checks] < $count && [llength $checks] >= $fetch} {
+    error "the worst $fetch $scope paths at $corner hold fewer than $count of that kind"
+  }
   set data_checks [lsort -command compare_slack $data_checks]
   return [lrange $data_checks 0 [expr {$count - 1}]]
+}
+
+# Path kinds by start and end point. An input or output path is told apart
+# by whether its other end is a port, so that RAM macro pins count as
+# internal ends.
+proc path_limits {scope} {
+  switch -- $scope {
+    all      { return [list] }
+    internal { return [list -from [all_registers -clock_pins] -to [all_registers -data_pins]] }
+    input    { return [list -from [all_inputs -no_clocks]] }
+    output   { return [list -to [all_outputs]] }
+    through  { return [list -from [all_inputs -no_clocks] -to [all_outputs]] }
+  }
+  error "unknown path scope $scope"
+}
+
+proc is_port {point} {
+  return [expr {[string first / $point] < 0}]
+}
+
+proc in_scope {check scope} {
+  set start_port [is_port [dict get $check startpoint]]
+  set end_port   [is_port [dict get $check endpoint]]
+  switch -- $scope {
+    input   { return [expr {!$end_port}] }
+    output  { return [expr {!$start_port}] }
+    default { return 1 }
+  }
 }
 
 proc compare_slack {left right} {
@@ -130,6 +160,20 @@ foreach check [worst_checks max WC 3] {
 puts $summary "worst register-to-register setup paths at WC"
 foreach check [worst_checks max WC 3 internal] {
   puts $summary [check_line $check]
+}
+foreach {scope title} {
+  input   "input-to-register"
+  output  "register-to-output"
+  through "input-to-output"
+} {
+  puts $summary "worst $title setup paths at WC"
+  set checks [worst_checks max WC 3 $scope]
+  if {[llength $checks] == 0} {
+    puts $summary "  none"
+  }
+  foreach check $checks {
+    puts $summary [check_line $check]
+  }
 }
 puts $summary "worst hold paths at BC (slack ps, depth, start -> end)"
 foreach check [worst_checks min BC 3] {
