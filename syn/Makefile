@@ -47,6 +47,8 @@ synth-small:
 synth-large:
 	$(call synth_and_time,cht_tm,large)
 
+# A submodule also takes UNIT_DIR and TOP_PARAMS (config.mk), for example
+# UNIT=cht_calendar_staging UNIT_DIR=calendar TOP_PARAMS="ENTRIES 32"
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<top module>"; exit 1; }
 	$(call synth_and_time,$(UNIT),large)

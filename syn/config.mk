@@ -10,7 +10,8 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 # -----------------------------------------------------------------------------
 # DESIGN_NAME is cht_tm or one unit top (cht_qm, cht_calendar, ...). A unit is
 # read from rtl/<unit>/<unit>.f and keeps its default configuration, which is
-# the large build.
+# the large build. A submodule can be run alone by naming its unit directory
+# in UNIT_DIR and its parameters as name-value pairs in TOP_PARAMS.
 
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= cht_tm
@@ -20,7 +21,7 @@ export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(CHT_BUILD)
 ifeq ($(DESIGN_NAME),cht_tm)
   FILE_LISTS = rtl/cht_tm.f rtl/common/syn.f
 else
-  UNIT_DIR   = $(patsubst cht_%,%,$(DESIGN_NAME))
+  UNIT_DIR  ?= $(patsubst cht_%,%,$(DESIGN_NAME))
   FILE_LISTS = rtl/$(UNIT_DIR)/$(UNIT_DIR).f rtl/common/syn.f
 endif
 
@@ -31,6 +32,7 @@ RTL_FILES := $(shell cd $(REPO_DIR) && awk \
 
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
 export VERILOG_DEFINES    = -D CHT_BUILD_$(shell echo $(CHT_BUILD) | tr a-z A-Z)
+export VERILOG_TOP_PARAMS = $(TOP_PARAMS)
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 # -----------------------------------------------------------------------------
