@@ -6,7 +6,6 @@ module cht_calendar_staging
   import cht_pkg::*;
 #(
     parameter  int ENTRIES = 16,
-    localparam int INDEX_W = $clog2(ENTRIES),
     localparam int FILL_W  = $clog2(ENTRIES + 1)
 ) (
     input logic  clk,
@@ -37,18 +36,6 @@ module cht_calendar_staging
     return result;
   endfunction
 
-  function automatic logic [INDEX_W-1:0] encode(logic [ENTRIES-1:0] onehot);
-    logic [INDEX_W-1:0] index;
-    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
-      logic [ENTRIES-1:0] weight;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        weight[entry] = entry[bit_index];
-      end
-      index[bit_index] = |(onehot & weight);
-    end
-    return index;
-  endfunction
-
   // ===========================================================================
   // Entries, oldest at index 0
   // ===========================================================================
@@ -71,7 +58,6 @@ module cht_calendar_staging
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] oldest_eligible;
   logic [ENTRIES-1:0] present_select;
-  logic [INDEX_W-1:0] present_index;
   logic               remove;
   logic [ENTRIES-1:0] remove_select;
   logic [ENTRIES-1:0] shift;
@@ -81,13 +67,20 @@ module cht_calendar_staging
 
   // A presented entry stays until taken, even if an older one becomes eligible
   assign present_select  = locked_q ? locked_select_q : oldest_eligible;
-  assign present_index   = encode(present_select);
   assign release_valid   = locked_q || (eligible != '0);
-  assign release_entry   = entry_q[present_index];
 
-  assign remove          = release_valid && release_ready;
-  assign remove_select   = remove ? present_select : '0;
-  assign shift           = prefix_or(remove_select);
+  // The entry is picked by an AND-OR of the one-hot select rather than by an
+  // encoded index, because this path ends at an output port.
+  always_comb begin
+    release_entry = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      release_entry = release_entry | (present_select[entry] ? entry_q[entry] : '0);
+    end
+  end
+
+  assign remove        = release_valid && release_ready;
+  assign remove_select = remove ? present_select : '0;
+  assign shift         = prefix_or(remove_select);
 
   // ===========================================================================
   // Per-entry flags before the shift
@@ -224,6 +217,11 @@ module cht_calendar_staging
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> $onehot(
       present_select & valid_q
   ));
+
+  a_present_select_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      present_select
+  ) && (present_select & ~valid_q) == '0);
 `endif
 
 endmodule
