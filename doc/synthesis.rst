@@ -91,11 +91,10 @@ which has not been run.
 The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
-``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar, the rows
-were measured on earlier revisions of the units, as noted under the table.
-No other row was re-measured after the
-frames-in-flight count was added to cht_qm or after the rst_n term was
-removed from the handshake outputs of cht_meter.
+``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar and
+cht_meter, the rows were measured on earlier revisions of the units, as
+noted under the table. No other row was re-measured after the
+frames-in-flight count was added to cht_qm.
 
 =================  =======  ======  ===========  ========  ===================  =======
 Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  Hold BC
@@ -106,32 +105,99 @@ cht_tx_select      390,906  2       51,503       -526      127                  
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
 cht_regs           36,593   0       4,682.2      451       1,335                -12
 cht_qm             159,578  120     299,958      112       521                  -12
-cht_calendar       438,643  16      59,975.3     -450      294                  19
-cht_meter          105,205  52      119,128      -162      895                  0
+cht_calendar       438,678  16      59,972.9     -419      320                  14
+cht_meter          105,499  52      119,244.7    426       976                  -0.06
 cht_regulator      54,256   11      45,027.8     200       721                  -11
 cht_stats          34,805   188     56,340.1     685       774                  -12
 =================  =======  ======  ===========  ========  ===================  =======
 
-The cht_meter, cht_regulator, cht_stats, cht_regs and cht_tx_select rows
-were measured on the revisions of those units in this release, before the
-last changes to the meter's ring table and the regulator's eligibility of
-damped frames. The cht_meter miss of 162 ps was the path from the rst_n port
-to in_ready, which the unit's port budget cannot meet, and its worst
-register-to-register path had 895 ps. That path has since been removed
-(section 3.1). The cht_tx_select miss of 526 ps runs
-from the enable port into the deficit counters under the same budget. The
-cht_qm row was measured after buffer admission was re-pipelined so that
-the occupancy write port is driven from flip-flops. The cht_calendar row was
-measured with the look-ahead of 64 cycles, the urgency ranks, the staging
-set of 32 entries, the pop buffer of six entries and the held heads picked
-in even cycles, before the urgency rank was formed from the lead alone
-(section 3.1). Its miss of 450 ps runs from the lookahead port through the
-two chained subtractions of the rank into rank_q, and its worst
-register-to-register path has +294 ps, so no register-to-register path
-misses. The run took about an hour, most of it in technology mapping. The
-other rows were measured on the first landing of the units.
+The cht_regulator, cht_stats, cht_regs and cht_tx_select rows were
+measured on the revisions of those units in this release, before the last
+change to the regulator's eligibility of damped frames. The cht_tx_select
+miss of 526 ps runs from the enable port into the deficit counters under
+the unit's port budget. The cht_qm row was measured after buffer admission
+was re-pipelined so that the occupancy write port is driven from
+flip-flops. The cht_calendar and cht_meter rows were measured on the
+revisions of section 3.1, and the other rows on the first landing of the
+units.
 
-3.1 Port paths removed and kept
+3.1 Calendar and meter
+----------------------
+
+The calendar was measured with the urgency rank formed from the lead alone,
+and the meter with rst_n removed from its handshake outputs. Both runs used
+the large build's sizes and are summarized in the following table. The port
+column gives the worst path that starts or ends at a port, which has only
+the unit's share of the period (section 2).
+
+============  =====  =======  ===========  ==========  ==========  ==============================================
+Unit          Build  Cells    Area (um^2)  Reg-to-reg  Port paths  Make target
+============  =====  =======  ===========  ==========  ==========  ==============================================
+cht_calendar  large  438,678  59,972.9     +320        -419        ``make -C syn synth-unit UNIT=cht_calendar``
+cht_meter     large  105,499  119,244.7    +976        +426        ``make -C syn synth-unit UNIT=cht_meter``
+============  =====  =======  ===========  ==========  ==========  ==============================================
+
+The port paths of the two runs are split by kind in the following table.
+Slacks are worst setup at WC in picoseconds. Neither unit has a path from an
+input port to an output port.
+
+============  ===================  ==================  ====================================
+Unit          Input to register    Register to output  Other end in the whole block
+============  ===================  ==================  ====================================
+cht_calendar  -419, lookahead to   -84, staging        lookahead is a flip-flop of
+              rank_q               valid_q to          cht_time_base. release_entry feeds
+                                   release_entry       the append decode of cht_qm
+                                                       without a register.
+cht_meter     +687, tbl_req to     +426, phase to      Not traced
+              the table request    in_ready
+              registers
+============  ===================  ==================  ====================================
+
+The calendar run took 67 minutes of wall time, 60 of them in Yosys, and
+the meter run 7 minutes. The two ran side by side on a machine shared with
+other simulations and one other synthesis. The meter's hold slack of
+-0.06 ps is the flip-flop to output port case of section 2, and the
+calendar's worst hold slack is +14 ps. Before buffering, the meter run
+reports 107 maximum slew and capacitance violations.
+
+The miss of 419 ps from ``lookahead`` ends on rank_q through the update and
+hold bypasses of the rank, which are formed once and then driven to the
+rank register of each of the 1,024 slots. Forming the rank from the lead
+alone gained 31 ps. In the whole block ``lookahead`` is driven directly by a
+flip-flop of cht_time_base, so this path is register to register there and
+has about 960 ps more than in the unit run (the input delay of 1,042 ps
+less a clock-to-output delay of about 80 ps). That would leave it with
+roughly +540 ps, an estimate, because ``make -C syn synth-large`` has not
+been run.
+
+The miss of 84 ps to ``release_entry`` ran through the oldest-eligible
+search of the staging set, the encoder of its index and a 32-way
+multiplexer of that index. cht_qm decodes ``release_entry`` into the
+append logic of the transmission queues without a register, so in the whole
+block the calendar must still keep this path within its half of the
+period. The staging set now
+picks the presented entry by an AND-OR of the one-hot select, which removes
+the encoder and the index fan-out from the path without changing any
+cycle. The whole calendar has not been synthesized again since. The
+staging set was run alone with its calendar size, before and after the
+change, and its results are given in the following table.
+
+==========  ======  ===========  ==================  ==========
+Revision    Cells   Area (um^2)  Register to output  Reg-to-reg
+==========  ======  ===========  ==================  ==========
+Index mux   39,687  5,087.9      +160                +1,154
+AND-OR mux  36,030  4,787.0      +310                +1,125
+==========  ======  ===========  ==================  ==========
+
+Both rows were measured by ``make -C syn synth-unit
+UNIT=cht_calendar_staging UNIT_DIR=calendar TOP_PARAMS="ENTRIES 32"``, in
+about 10 minutes each. Alone, the staging set has 244 ps more on this path
+than inside the calendar run, where it is mapped in one netlist with the
+rest of the calendar. The gain of 150 ps is therefore expected to carry over
+to the calendar, but the calendar's own slack after the change has not been
+measured.
+
+3.2 Port paths removed and kept
 -------------------------------
 
 The rst_n term was removed from in_ready and from the other handshake
@@ -140,8 +206,8 @@ check_rsp_valid, trace_valid and tbl_rsp.done). Each of these outputs is
 also gated by a flip-flop that the asynchronous reset clears (init_done,
 table_done, queue_decided or the valid bits of the datapath), so it stays
 low throughout reset, as the meter's reset rules require, and the reset port
-no longer reaches an output. The unit has not been re-synthesized since, so
-its row above and its port paths below are those of the earlier revision.
+no longer reaches an output. The run of section 3.1 confirms that the unit
+has no path from an input port to an output port left.
 
 The path from m_axis_tready to mac_bytes in cht_editor was kept. The count
 on mac_bytes belongs to the beat that the MAC accepts in the same cycle, and
@@ -157,13 +223,13 @@ minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
 the distance into the window is the complement of lead bits 5 to 3, so the
 second 32-bit subtraction that followed the lead in each of the 128 scanner
 lanes and in the update and hold bypasses was removed. The change was made
-because that cone set the worst port path of the unit (-450 ps), and it has
-not been re-measured, and an elaboration
-check requires the look-ahead to stay a power of two. The ranks of section
+because that cone set the worst port path of the unit (-450 ps), and it
+gained 31 ps (section 3.1). An elaboration check requires the look-ahead to
+stay a power of two. The ranks of section
 9.3 of the interface specification are unchanged, which a Yosys SAT proof of
 the old and new rank functions showed for every key and look-ahead time.
 
-3.2 Worst paths
+3.3 Worst paths
 ---------------
 
 The three worst setup paths at WC of each unit run are listed in the
@@ -188,9 +254,12 @@ cht_regs           393    11     status[62] (port)        u_counters.length_coun
 cht_regs           393    13     status[54] (port)        u_counters.read_count[136]
 cht_regs           394    12     status[62] (port)        u_counters.drop_count[319]
 cht_qm             112    --     u_shaper.enqueue1_sq[0]  cal_update[102] (port)
-cht_calendar       -450   30     lookahead[0] (port)      rank_q[2123]
-cht_calendar       -450   30     lookahead[0] (port)      rank_q[2122]
-cht_calendar       -450   30     lookahead[0] (port)      rank_q[2121]
+cht_calendar       -419   28     lookahead[0] (port)      rank_q[1469]
+cht_calendar       -419   28     lookahead[0] (port)      rank_q[1466]
+cht_calendar       -411   29     lookahead[0] (port)      rank_q[1592]
+cht_meter          426    12     phase                    in_ready (port)
+cht_meter          565    10     queue_head[1]            out[147] (port)
+cht_meter          565    10     queue_head[1]            out[146] (port)
 =================  =====  =====  =======================  ===================================
 
 The worst register-to-register setup path of each unit run is listed in the
@@ -205,7 +274,8 @@ cht_tx_select      1,139  17     sized[33]               outstanding[219]
 cht_stream_filter  1,352  10     lookup_valid            table bank 0 macro addr_in[0]
 cht_regs           1,312  13     u_core.kind[4]          u_counters.fcs_count[49]
 cht_qm             521    --     u_shaper.enqueue2_link  shaper link RAM macro address pin
-cht_calendar       294    35     phase_q[1]              due_q[937]
+cht_calendar       320    33     phase_q[1]              due_q[839]
+cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
 
 4. Whole-block results
@@ -297,18 +367,21 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    share compare without a register.
 cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
                    mac_bytes at the unit's port budget, kept because the count
-                   must be reported in the cycle of acceptance (section 3.1)
-cht_meter          The row predates the removal of rst_n from the handshake         Not re-measured
-                   outputs, so the figures after that change are not known
+                   must be reported in the cycle of acceptance (section 3.2)
+cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
-All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
-                   an output port
-cht_calendar       Setup miss of 450 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
-                   unit's port budget. The rank was shortened afterwards and has
-                   not been re-measured.
+All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
+                   to an output port
+cht_calendar       Setup miss of 419 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
+                   unit's port budget. The port is driven by a flip-flop of
+                   cht_time_base, so the whole block should meet it (section 3.1).
+cht_calendar       Setup miss of 84 ps from the staging set to release_entry at     ``make -C syn synth-unit UNIT=cht_calendar``
+                   the unit's port budget, measured before the one-hot release
+                   multiplexer. The staging set alone gained 150 ps from that
+                   change, and the calendar has not been run again (section 3.1).
 cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
 cht_qm             them out at full size, which is not expected to fit the machine
 =================  ===============================================================  =========================================
