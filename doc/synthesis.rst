@@ -37,14 +37,18 @@ Target                              Design
 ``make -C syn synth-small``         cht_tm, small build
 ``make -C syn synth-large``         cht_tm, large build
 ``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes
+``UNIT_DIR=d TOP_PARAMS="P v"``     Added to synth-unit, a submodule u of
+                                    rtl/d with top parameter P set to v
 ``make -C syn pnr``                 cht_tm small build whole, then each
                                     large-build unit, to detailed routing
 ==================================  ===========================================
 
 The summary of a run gives the cell count, the number of RAM macros of each
 kind, the area, the worst setup and hold slack at each corner, the three
-worst setup paths at the slow corner (port paths included) and the three
-worst register-to-register setup paths.
+worst setup paths at the slow corner (port paths included), and the three
+worst setup paths of each kind: register to register, input to register,
+register to output and input to output. An input or output path ending on
+a RAM macro pin counts as one to or from a register.
 
 2. Corners and constraints
 ==========================
