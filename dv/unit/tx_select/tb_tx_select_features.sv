@@ -1121,11 +1121,10 @@ module tb_tx_select_features;
   // lands before the port has left idle keeps it idle. Both outcomes are
   // accepted while the disable lands within 12 cycles of the swap, and
   // from then on the cycle must run. The line idles only at the end of a
-  // list cycle. Every frame moves G(p) by N, which is rounded up from the
-  // wire time (68 ns for 67.2 ns at 10 Gb/s), so G(p) runs ahead of the
-  // wire by the difference for every frame since the line was last idle. The lowest
-  // count of the list's class allows for that and for up to five frames
-  // still on the wire at Tn.
+  // list cycle. Every frame moves the projection by its exact wire time, so
+  // G(p) lies less than 1 ns after the wire however long the line has been
+  // busy. The lowest count of the list's class allows for that nanosecond
+  // and for up to five frames still on the wire at Tn.
 
   task automatic case_gate_swap_stop();
     localparam int USED = 4;
@@ -1218,11 +1217,10 @@ module tb_tx_select_features;
       for (int port = 0; port < USED; port++) begin
         string label = $sformatf("swap_stop trial %0d", trial);
         listed = count_wire(port, 2 + new_class, next_base, next_base + LIST_NS);
-        drift_ns = int'(((next_base + LIST_NS) * 5 - busy_from[port]) / (84 * BYTE_FIFTHS) + 1)
-            * (duration * 5 - 84 * int'(BYTE_FIFTHS)) / 5 + 1;
+        drift_ns = 1;
         if (port == 0) begin
           $display(
-              "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy (gain up to %0d ns)",
+              "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy (allowance %0d ns)",
               trial, listed, 2 + new_class, next_base - busy_from[0] / 5, drift_ns);
         end
         if (listed != 0 || stop_cycle + 5 * port - swap_cycle >= 12) begin

@@ -131,7 +131,7 @@ gate-level test of the netlist have not been run.
 | Worst register-to-register setup slack of the whole small build is +28 ps before layout | The path from the transmission selection bank select into the deficit counters is 45 cells deep |
 | `make pnr` not run | No layout, routing or post-layout slack |
 | Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
-| Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
+| Unit port path setup misses at the unit budget: calendar -419 ps (lookahead input to the urgency ranks), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the calendar's lookahead input is driven from a flip-flop of the time base, so the real budget is seen only in the whole-block run, which has not been run at large sizes |
 | Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
 | Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
 | A held head whose keys lag local time is checked at one granule start after another until its key reaches its deadline, so with granules near the check time of up to 64 cycles it can stay past its deadline in real time | Expiry needs both local time and key past the deadline (section 5.5); the specification advises granules well above 64 cycles and does not enforce it |
@@ -139,7 +139,7 @@ gate-level test of the netlist have not been run.
 | The whole queue manager is not proved, the transmission queue only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md, dv/formal/calendar/README.md); the selector figure of both builds follows by reasoning |
 | A swap during its COMMAND write with intake running is tested for filter verdicts only; eligibility, tags and shaper queues of descriptors taken inside that write are not checked | The model predicts those for the old bank only inside the write, so the tests that vary them hold intake during it (top_swap_intake varies the filter verdicts) |
 | tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
-| Calendar unit run at large sizes: -450 ps from the lookahead port to the urgency ranks, 438,643 cells | The rank now takes one subtraction instead of two; the unit has not been synthesized again (make -C syn synth-unit UNIT=cht_calendar takes about an hour) |
+| The calendar has not been synthesized again since its release entry is picked with a one-hot select (its last run gave -84 ps from the staging set to release_entry, which the queue manager does not register) | The unit run takes 67 minutes; the staging set alone gained 150 ps (+310 ps) with make -C syn synth-unit UNIT=cht_calendar_staging UNIT_DIR=calendar |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
