@@ -401,3 +401,15 @@ The findings and their coverage are listed in the following table.
      - A write of COMMAND with SWAP set waits, like a table window
        transfer, until the table operation is done (sections 3.6 and 3.7).
      - cht_regs_bank.sby across_swaps (full proof), regs_table
+   * - D-16
+     - Each frame moved the gates' projected wire-free time G(p) by its wire
+       time rounded up to a nanosecond, so on a line kept busy through the
+       hold mask G(p) gained 0.8 ns per 64-byte frame at 10 Gb/s without
+       bound, and a list enabled after a second of such traffic would admit
+       nothing for about 12 ms. Found by reasoning from a unit test's frame
+       counts.
+     - medium
+     - The projection X(p) keeps 16 fraction bits and adds the exact wire
+       time, and the gates use its ceiling (section 10.4).
+     - tx_select_gate_swap_stop (allowance for the projection 1 ns); the
+       idle-state gain was not run as a test of its own

@@ -19,7 +19,7 @@ The following table describes the case.
 | Expected      | A class whose gate stays open for 3,000 ns sends as many frames as the wire carries once the frames already queued at the start have left |
 | Seen          | Port 0 sent 37 class 3 frames in the list cycle of trial 2, which starts 13,730 ns after its line last went busy, and 39 frames in each of trials 3 to 20, which start 3,180 ns after it. Section 10.4 makes every frame add N = ceil(W * ns_per_byte / 2^16) to G(p), which is 68 ns for the 67.2 ns of an 84-byte frame at 10 Gb/s (0.2 ns of 268.8 ns at 2.5 Gb/s). While the line stays busy, G(p) is never stale and gains this difference for every frame, about 126 ns or two frames over the extra 10,550 ns of trial 2. The test bounds the gain from the MAC's own count of frames since the line was last idle and passes with that bound |
 | Specification | Transmission selection, sections 10.4 and 10.7.1 |
-| Decision      | Open, specification. Nothing in section 10 bounds the gain. In the run state a gain beyond the two entries of the look-ahead shuts every class until the wire drains, so the loss stays below the open time. In the idle and wait states the hold mask admits frames without a budget, so a port that sends at line rate through the hold mask (the reset state with 64-byte frames, for example) gains 0.8 ns per frame until G(p) is 2^30 ns ahead and counts as stale, and a list enabled after one second of such traffic would find G(p) about 12 ms ahead and send nothing until s reaches it. This was found by reasoning from section 10.4 and from the counts of the test above, and it was not run as a test of its own |
+| Decision      | Open, cause not traced. The reasoning above holds for the rounding, so section 10.4 and the RTL now carry the gates' projection with 16 fraction bits and add each frame's exact wire time, and G(p) is its ceiling (review row D-16). After that change trial 2 still sends 37 frames against 39 in trials 3 to 20, so the rounding does not explain the difference in this test. Both builds pass with the allowance for the projection cut from the frame count to 1 ns, because the lowest count also allows for frames still on the wire at the list start. The unbounded gain in the idle and wait states that the rounding caused is gone by construction and was not run as a test of its own |
 
 ## 2 Closed cases
 
