@@ -138,7 +138,7 @@ gate-level test of the netlist have not been run.
 | A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
 | The whole queue manager is not proved, the transmission queue only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md, dv/formal/calendar/README.md); the selector figure of both builds follows by reasoning |
 | A swap during its COMMAND write with intake running is tested for filter verdicts only; eligibility, tags and shaper queues of descriptors taken inside that write are not checked | The model predicts those for the old bank only inside the write, so the tests that vary them hold intake during it (top_swap_intake varies the filter verdicts) |
-| tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
+| In tx_select_gate_swap_stop_large, the list cycle of trial 2, which starts after 13,730 ns of busy line, sends 37 frames against 39 in later trials | Within the test's bound; not traced (dv/tb/FAILURES.md, case 1.1). The per-frame rounding first suspected is removed (review row D-16) and the count is unchanged |
 | The calendar has not been synthesized again since its release entry is picked with a one-hot select (its last run gave -84 ps from the staging set to release_entry, which the queue manager does not register) | The unit run takes 67 minutes; the staging set alone gained 150 ps (+310 ps) with make -C syn synth-unit UNIT=cht_calendar_staging UNIT_DIR=calendar |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
