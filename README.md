@@ -45,8 +45,9 @@ decides when each frame may leave. The large build serves 16 ports at
   credit-based shaper or deficit round robin, time-aware gates on
   synchronized time with double-banked lists and a guard band, a limit on
   bytes in flight to the MAC and round robin between ports.
-- Egress editor per port: delay tag insert, update or strip, FCS check and
-  regeneration, inverted FCS on bad input.
+- Egress editor per port: delay tag insert, update or strip in the edit
+  mode read at each frame's selection, FCS check and regeneration, inverted
+  FCS on bad input.
 - Statistics per stream, shaper queue and transmission queue, one RAM per
   writing path, read through the table window.
 - Time base with prescaler, time load and snapshot capture, and an APB4
@@ -110,6 +111,10 @@ doc/synthesis.rst gives them in full.
 | Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered; burst 2.000 cycles per enqueue and 1.973 per release; worst entry 1 cycle in 11,425; 0 drops | top_hold_release_rate_large |
 | Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound; worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
+| Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order | 24 swaps, 363 descriptors inside the write, none matching neither bank, no reversal | top_swap_intake_large |
+| Edit mode rewritten with frames in flight | every frame edited in a mode in force at its selection, in write order per port | 640 frames, 81 inside a write's window, 0 mismatches | top_edit_mode_change_large |
+| Occupancy read while its stream is admitted and freed | every update up to two cycles before done included | 606 reads, 79 with an update in that window, 0 outside | top_occupancy_meet_large |
+| Strip mode, 64-byte tagged frames back to back | one beat per cycle | 8 cycles per frame | editor_strip_rate_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
