@@ -373,7 +373,8 @@ module cht_tx_select_gate
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
-      logic projected_later;
+      logic  projected_later;
+      time_t start;
 
       // Snapshot of the engine
       snap_current_end[port]  <= current[port].end_time;
@@ -383,16 +384,11 @@ module cht_tx_select_gate
 
       // Start and remaining time
       projected_later = time_before(snap_lead_time[port], projected[port]);
+      start = projected_later ? projected[port] : snap_lead_time[port];
       remain_rate[port] <= snap_rate[port];
-      remain_start[port] <= projected_later ? projected[port] : snap_lead_time[port];
-      remain_current[port] <= clamp_remaining(
-          projected_later ? snap_current_end[port] - projected[port]
-                          : snap_current_end[port] - snap_lead_time[port]
-      );
-      remain_upcoming[port] <= clamp_remaining(
-          projected_later ? snap_upcoming_end[port] - projected[port]
-                          : snap_upcoming_end[port] - snap_lead_time[port]
-      );
+      remain_start[port] <= start;
+      remain_current[port] <= clamp_remaining(snap_current_end[port] - start);
+      remain_upcoming[port] <= clamp_remaining(snap_upcoming_end[port] - start);
 
       // Budget in bytes
       budget_start[port] <= remain_start[port];

@@ -66,19 +66,20 @@ package cht_tx_select_pkg;
   // Edited length plus wire overhead, as the editor sends the frame
   function automatic logic [LEN_W:0] frame_wire_length(len_t length, logic tag_present,
                                                        logic [1:0] edit_mode);
-    logic [LEN_W:0] wide;
-    wide = (LEN_W + 1)'(length);
+    logic [LEN_W:0] overhead;
+    logic           strip_short;
+    strip_short = edit_mode == EDIT_STRIP && tag_present && length < len_t'(MIN_FRAME + TAG_BYTES);
     case (edit_mode)
       EDIT_INSERT:
-      return tag_present ? wide + (LEN_W + 1)'(WIRE_OVERHEAD)
-                                      : wide + (LEN_W + 1)'(TAG_BYTES + WIRE_OVERHEAD);
-      EDIT_STRIP: begin
-        if (!tag_present) return wide + (LEN_W + 1)'(WIRE_OVERHEAD);
-        if (length < len_t'(MIN_FRAME + TAG_BYTES)) return (LEN_W + 1)'(MIN_FRAME + WIRE_OVERHEAD);
-        return wide + (LEN_W + 1)'(WIRE_OVERHEAD - TAG_BYTES);
-      end
-      default: return wide + (LEN_W + 1)'(WIRE_OVERHEAD);
+      overhead = tag_present ? (LEN_W + 1)'(WIRE_OVERHEAD)
+                                        : (LEN_W + 1)'(TAG_BYTES + WIRE_OVERHEAD);
+      EDIT_STRIP:
+      overhead = tag_present ? (LEN_W + 1)'(WIRE_OVERHEAD - TAG_BYTES)
+                                       : (LEN_W + 1)'(WIRE_OVERHEAD);
+      default: overhead = (LEN_W + 1)'(WIRE_OVERHEAD);
     endcase
+    if (strip_short) return (LEN_W + 1)'(MIN_FRAME + WIRE_OVERHEAD);
+    return (LEN_W + 1)'(length) + overhead;
   endfunction
 
 endpackage

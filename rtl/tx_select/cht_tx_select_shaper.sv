@@ -31,10 +31,12 @@ module cht_tx_select_shaper
 );
 
   localparam int FRACTION_W = 16;
-  localparam int CREDIT_W = 18 + FRACTION_W;
+  localparam int WHOLE_W = 18;
+  localparam int CREDIT_W = WHOLE_W + FRACTION_W;
   localparam int DEFICIT_W = 18;
 
   typedef logic signed [CREDIT_W-1:0] credit_t;
+  typedef logic signed [WHOLE_W-1:0] whole_t;
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [DEFICIT_W:0] deficit_sum_t;
 
@@ -44,43 +46,122 @@ module cht_tx_select_shaper
   credit_t  [NUM_TQ-1:0] credit;
   deficit_t [NUM_TQ-1:0] deficit;
 
-  // ===========================================================================
-  // Credits
-  // ===========================================================================
-  // The charge cycle skips the hi_credit clamp, so it needs one add and one
-  // compare like the accrual. A class is backlogged in every charge cycle.
+  function automatic deficit_t saturate(deficit_sum_t sum);
+    if (sum > deficit_sum_t'(DEFICIT_MAX)) return DEFICIT_MAX;
+    if (sum < deficit_sum_t'(DEFICIT_MIN)) return DEFICIT_MIN;
+    return deficit_t'(sum);
+  endfunction
 
-  credit_t  [NUM_TQ-1:0] credit_next;
+  // ===========================================================================
+  // Queue decode
+  // ===========================================================================
+  // The visited and the charged queue are each picked out of the class state
+  // by an AND-OR tree over a decoded select, so one adder serves every class.
+
+  typedef struct packed {
+    credit_t                   raised;
+    logic [CREDIT_LIMIT_W-1:0] lo_credit;
+    deficit_t                  deficit;
+  } charge_pick_t;
+
+  typedef struct packed {
+    deficit_t             deficit;
+    logic [QUANTUM_W-1:0] quantum;
+  } visit_pick_t;
+
+  logic         [NUM_TQ-1:0] visit_hit;
+  logic         [NUM_TQ-1:0] charge_hit;
+  charge_pick_t              charge_pick;
+  visit_pick_t               visit_pick;
 
   always_comb begin
     for (int queue = 0; queue < NUM_TQ; queue++) begin
-      credit_t accrual;
-      credit_t raised;
-      credit_t over_high;
-      credit_t charged;
-      credit_t above_floor;
-      credit_t high;
-      credit_t floor_value;
-      credit_t cost;
+      visit_hit[queue]  = visit_valid && visit_queue == QUEUE_INDEX_W'(queue);
+      charge_hit[queue] = charge_valid && charge_queue == QUEUE_INDEX_W'(queue);
+    end
+  end
 
-      accrual     = advance ? credit_t'(shaper[queue].idle_slope) : '0;
-      high        = credit_t'({shaper[queue].hi_credit, {FRACTION_W{1'b0}}});
-      floor_value = credit_t'({shaper[queue].lo_credit, {FRACTION_W{1'b0}}});
-      cost        = credit_t'({charge_bytes, {FRACTION_W{1'b0}}});
+  // ===========================================================================
+  // Credit accrual
+  // ===========================================================================
+  // H and L are whole bytes, so their compares only need the integer part.
 
-      raised      = credit[queue] + accrual;
-      over_high   = raised - high;
-      charged     = raised - cost;
-      above_floor = charged + floor_value;
+  credit_t [NUM_TQ-1:0] raised;
+  logic    [NUM_TQ-1:0] below_high;
 
+  always_comb begin
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      whole_t over_high;
+      raised[queue] = credit[queue]
+          + (advance ? credit_t'(shaper[queue].idle_slope) : credit_t'(0));
+      over_high = raised[queue][CREDIT_W-1:FRACTION_W] - whole_t'(shaper[queue].hi_credit);
+      below_high[queue] = over_high[WHOLE_W-1];
+    end
+  end
+
+  // ===========================================================================
+  // Charged and visited class
+  // ===========================================================================
+
+  charge_pick_t [NUM_TQ-1:0] charge_level;
+  visit_pick_t  [NUM_TQ-1:0] visit_level;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
+      charge_level[queue] = '0;
+      visit_level[queue]  = '0;
+      if (charge_hit[queue]) begin
+        charge_level[queue].raised    = raised[queue];
+        charge_level[queue].lo_credit = shaper[queue].lo_credit;
+        charge_level[queue].deficit   = deficit[queue];
+      end
+      if (visit_hit[queue]) begin
+        visit_level[queue].deficit = deficit[queue];
+        visit_level[queue].quantum = shaper[queue].quantum;
+      end
+    end
+    for (int span = NUM_TQ / 2; span > 0; span = span / 2) begin
+      for (int node = 0; node < span; node++) begin
+        charge_level[node] = charge_pick_t'(charge_level[2*node] | charge_level[2*node+1]);
+        visit_level[node]  = visit_pick_t'(visit_level[2*node] | visit_level[2*node+1]);
+      end
+    end
+    charge_pick = charge_level[0];
+    visit_pick  = visit_level[0];
+  end
+
+  // ===========================================================================
+  // Credit charge
+  // ===========================================================================
+
+  whole_t  charged_whole;
+  whole_t  above_floor;
+  credit_t charged;
+
+  assign charged_whole = charge_pick.raised[CREDIT_W-1:FRACTION_W] - whole_t'(charge_bytes);
+  assign above_floor = charged_whole + whole_t'(charge_pick.lo_credit);
+  assign charged = above_floor[WHOLE_W-1]
+      ? -credit_t'({charge_pick.lo_credit, {FRACTION_W{1'b0}}})
+      : {charged_whole, charge_pick.raised[FRACTION_W-1:0]};
+
+  // ===========================================================================
+  // Credit rules
+  // ===========================================================================
+
+  credit_t [NUM_TQ-1:0] credit_next;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_TQ; queue++) begin
       if (shaper[queue].algorithm != ALG_CBS) begin
         credit_next[queue] = '0;
-      end else if (charge_valid && charge_queue == QUEUE_INDEX_W'(queue)) begin
-        credit_next[queue] = above_floor[CREDIT_W-1] ? -floor_value : charged;
+      end else if (charge_hit[queue]) begin
+        credit_next[queue] = charged;
       end else if (backlogged[queue]) begin
-        credit_next[queue] = over_high[CREDIT_W-1] ? raised : high;
+        credit_next[queue] = below_high[queue] ? raised[queue]
+                                               : credit_t'({shaper[queue].hi_credit,
+                                                            {FRACTION_W{1'b0}}});
       end else if (credit[queue][CREDIT_W-1]) begin
-        credit_next[queue] = raised[CREDIT_W-1] ? raised : '0;
+        credit_next[queue] = raised[queue][CREDIT_W-1] ? raised[queue] : '0;
       end else begin
         credit_next[queue] = '0;
       end
@@ -91,24 +172,26 @@ module cht_tx_select_shaper
   // Deficits
   // ===========================================================================
 
+  deficit_t visited;
+  deficit_t paid;
+
+  assign visited = saturate(
+      deficit_sum_t'(visit_pick.deficit) + deficit_sum_t'({1'b0, visit_pick.quantum})
+  );
+  assign paid = saturate(
+      deficit_sum_t'(charge_pick.deficit) - deficit_sum_t'({1'b0, charge_bytes})
+  );
+
   deficit_t [NUM_TQ-1:0] deficit_next;
 
   always_comb begin
     for (int queue = 0; queue < NUM_TQ; queue++) begin
-      deficit_sum_t sum;
-      if (visit_valid && visit_queue == QUEUE_INDEX_W'(queue)) begin
-        sum = deficit_sum_t'(deficit[queue]) + deficit_sum_t'({1'b0, shaper[queue].quantum});
-      end else begin
-        sum = deficit_sum_t'(deficit[queue]) - deficit_sum_t'({1'b0, charge_bytes});
-      end
-
       if (shaper[queue].algorithm != ALG_DRR) begin
         deficit_next[queue] = '0;
-      end else if ((visit_valid && visit_queue == QUEUE_INDEX_W'(queue))
-                   || (charge_valid && charge_queue == QUEUE_INDEX_W'(queue))) begin
-        if (sum > deficit_sum_t'(DEFICIT_MAX)) deficit_next[queue] = DEFICIT_MAX;
-        else if (sum < deficit_sum_t'(DEFICIT_MIN)) deficit_next[queue] = DEFICIT_MIN;
-        else deficit_next[queue] = deficit_t'(sum);
+      end else if (visit_hit[queue]) begin
+        deficit_next[queue] = visited;
+      end else if (charge_hit[queue]) begin
+        deficit_next[queue] = paid;
       end else if (!backlogged[queue]) begin
         deficit_next[queue] = '0;
       end else begin
@@ -153,6 +236,12 @@ module cht_tx_select_shaper
 
   a_visit_apart_from_charge :
   assert property (@(posedge clk) disable iff (!rst_n) !visit_meets_charge);
+
+  a_one_visit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(visit_hit));
+
+  a_one_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(charge_hit));
 `endif
 
 endmodule
