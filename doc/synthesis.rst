@@ -113,6 +113,33 @@ measured with the keys held in a packed array of flip-flops, a look-ahead of
 16 cycles and a staging set of 16 entries. The other rows were measured on
 the first landing of the units.
 
+The cht_tx_select row was measured before its credit and deficit arithmetic
+was reworked. The charged class and the visited class are now picked out of
+the per-class state by an AND-OR tree, so one adder serves the charge of
+every credit, one the visit and one the charge of every deficit. The
+hi_credit and lo_credit compares use the integer part of the credit, the gate
+budget subtracts the chosen start time once, and the wire length of a
+waiting head is formed with one adder. The behaviour is unchanged. A Yosys
+equivalence proof (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of
+cht_tx_select_shaper against the previous revision passed at the sizes of
+both builds, and one of cht_tx_select_gate passed at the large build's sizes.
+The figures before and after the rework are given in the following table.
+
+==========================  ==========  ============  ============================================
+Figure                      Before      After         Measured by
+==========================  ==========  ============  ============================================
+Cells                       390,906     Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
+Area (um^2)                 51,503      Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
+Reg-to-reg setup WC (ps)    127         Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
+==========================  ==========  ============  ============================================
+
+The figures before the rework are the ones recorded in the unit results
+table, which were taken on the same transmission selection RTL. A second
+run of the old RTL was stopped in technology mapping after 55 minutes to
+leave the machine to the run of the new RTL. The run of the new RTL was
+still in technology mapping (ABC) after 50 minutes, so the reworked unit has
+no cell count, area or slack yet.
+
 The three worst setup paths at WC of each unit run are listed in the
 following table, with the logic depth in cells between launch and capture.
 
@@ -200,6 +227,8 @@ cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to      
                    mac_bytes at the unit's port budget
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
+cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
+                   deficit arithmetic are not known
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
 All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
