@@ -38,7 +38,8 @@ The findings and their coverage are listed in the following table.
        A release compares head with tail, and a release and an enqueue that
        meet on a one-element queue are resolved in one stage.
      - qm_meet (every relative cycle offset), top_collision,
-       top_same_stream, queue-manager assertions
+       top_same_stream, queue-manager assertions, make formal (shaper queue
+       order and ownership, full proof at 2 descriptors and 13 cycles at 4)
    * - R-2
      - A stream idle for 5 s at one tick per cycle. Its stored bucket and
        group times now compare as 1.9 x 10^9 ticks in the future, and every
@@ -81,7 +82,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Superseded by R-17. The calendar has no heap and one slot per shaper
        queue.
-     - calendar_full, calendar_random
+     - calendar_full, calendar_random, top_hold_release_rate_large (line
+       rate beside 192 holding meters)
    * - R-7
      - At line rate every slot has an enqueue into one queue and a release
        from another, and both count into one statistics RAM.
@@ -113,7 +115,9 @@ The findings and their coverage are listed in the following table.
        bank until no descriptor accepted before the swap can read it and
        every port runs a gate cycle on the new list (section 3.5).
      - regs_swap, top_swap_stall, top_swap_stall_descriptors,
-       top_swap_traffic
+       top_swap_traffic, top_swap_rates (rates, deltas, link delays and
+       meter and buffer thresholds swapped under traffic), make formal
+       (old-bank ownership, full proof)
    * - R-11
      - After a core reset alone the MAC holds an open frame and the packet
        buffer a valid beat, so every later read is paired with the previous
@@ -137,7 +141,8 @@ The findings and their coverage are listed in the following table.
      - high
      - Appends to empty queues write flip-flops, the rest pass an append
        FIFO. Extended by R-18.
-     - txq_mixed, top_release_flood
+     - txq_mixed, top_release_flood, make formal (transmission queue
+       order, bounded at 12 cycles)
    * - R-14
      - Streams X and Y share a shaper queue. X has no meter and sends ten
        times its contract, its bucket time sets the group time to 800 us, and
@@ -198,9 +203,8 @@ The findings and their coverage are listed in the following table.
      - high
      - The lag g - G is signed. A check dated at or before G is evaluated at
        G and never lowers G (section 5.3).
-     - meter_directed (this case), meter_unit_dated_before; no directed
-       top-level sequence of this case, though the hold tests make checks
-       dated before G
+     - meter_directed, meter_unit_dated_before, top_meter_dated_before
+       (this case at the top level, with a recount of every window)
    * - M-2
      - A pass dated at the start of granule 63 sets G = 63 while local time
        is still in granule 62. A sweeper visit reads the lag as 2^28 - 1 and
@@ -218,10 +222,15 @@ The findings and their coverage are listed in the following table.
      - high
      - Each meter lane queues two head checks and gives one the slot after
        it has lost four. Ready is low for at most 24 cycles and an answer
-       comes within 56 (section 5.9). Head checks are in the budget of
+       comes within 56 (section 5.9). The calendar picks held heads only in
+       every other cycle and while its check FIFO has room, and its pop
+       buffer holds six entries, so a pop is presented in at least one of
+       every two cycles (section 9.7). Head checks are in the budget of
        section 1.8.
-     - meter_directed (lane pressure). The release rate beside many held
-       heads at line rate is not measured.
+     - meter_directed (lane pressure), calendar_check_block (pops beside a
+       stopped check path), top_hold_release_rate (0.360 conforming
+       releases per cycle against 0.360 offered beside up to 179 held
+       heads)
    * - M-4
      - A hold-mode stream at ten times its profile holds each of its heads
        up to its hold limit, and a conforming stream in the same shaper
@@ -230,7 +239,9 @@ The findings and their coverage are listed in the following table.
      - The specification states the delay and makes hold mode a rule for the
        user on streams alone in their shaper queue (section 5.5). The block
        does not check the rule. The isolation target polices in drop mode.
-     - No test of the stated bound
+       Section 5.5.1 gives the latest release of a queue-mate.
+     - top_meter_hold_shared (every queue-mate against the bound of
+       section 5.5.1), calendar_mates (every pop against the bound)
    * - M-5
      - Replicated descriptors of two 1,518-byte streams on one meter collect
        8.3 x 10^10 bytes in a 2^30-cycle window, and a 36-bit difference
@@ -284,11 +295,16 @@ The findings and their coverage are listed in the following table.
    * - D-4
      - A regulated stream that is not damped and exceeds its contract raises
        the group eligibility time of its queue, and its queue-mates wait up
-       to its maximum residence time.
-     - medium
-     - None. The nonconforming rule covers damped streams only, as
-       specified. Streams without a damper must be policed by a meter.
-     - No test
+       to its maximum residence time. A damped queue-mate delayed this way
+       charges its bucket from the raised eligibility, and 54 of its 80
+       conforming frames were discarded as nonconforming.
+     - high
+     - None in the block. Section 6.10 states the queue-mates' bound and
+       makes a meter in drop mode, or a queue of its own, a rule for the
+       user on such a stream.
+     - top_regulator_shared (the case, against the bound),
+       top_regulator_shared_metered (no drop and delay within delta once
+       the stream is metered)
    * - D-5
      - A time load of 2^31 ticks or more makes the lag of every meter read
        with the wrong sign.
@@ -303,3 +319,43 @@ The findings and their coverage are listed in the following table.
      - A write of a meter's ring state index loads S and restarts the meter
        (section 5.8).
      - meter_unit_sum_wrap, meter_directed
+   * - D-7
+     - A backlogged hold-mode queue brings each head to the front close to
+       its deadline with an old key. Its one check is dated before G and
+       held, the head expires as local time passes its deadline, G never
+       advances, and the stream passes nothing again.
+     - high
+     - A held head is discarded only when both local time and its key have
+       reached its deadline, and a hold answer inside the look-ahead is due
+       at once (sections 5.5, 9.4 and 9.6).
+     - top_meter_hold, top_meter_hold_wrap, top_meter_hold_swap,
+       calendar_hold
+   * - D-8
+     - A held head whose next key lies less than 64 ticks past its deadline
+       is checked when it is routed before local time reaches the deadline
+       and expires otherwise, which section 5.5 did not allow.
+     - medium
+     - Section 5.5 states both outcomes. The calendar is unchanged.
+     - top_meter_hold_deadline (keys 0 to 40 ticks past the deadline are
+       checked, 64 and 100 expire). Keys 50 to 63 ticks past it are not
+       tested, because their outcome depends on the routing cycle.
+   * - D-9
+     - A swap while a port waits for the first cycle of its gate list. In
+       the next idle cycle the port read the old bank's list again and
+       started it at the old base time, while gate_bank already showed the
+       new bank.
+     - high
+     - The port leaves idle only when its bank equals the active bank, and
+       a fetch still pending when the wait state returns to idle is dropped
+       (section 10.7).
+     - tx_select_gate_wait_swap
+   * - D-10
+     - A class whose gate window is one entry sent no frame in any cycle of
+       its list in a unit test.
+     - low
+     - None in the block, judged from the frame counts and not yet traced
+       in simulation. The test's MAC accepts frames far above the line
+       rate, so the projected wire-free time runs ahead of the list and
+       every window reads as closed, as sections 10.4 and 10.7.1 require.
+       The test must drain at the line rate.
+     - tx_select_gate_list_disable (fails, listed known)

@@ -173,10 +173,17 @@ second against 240 M slots per second.
 The meter engine does one operation per slot in each of its two lanes
 (section 5.9). At 64-byte line rate with random meters the enqueue checks
 take about half of the issue cycles of each lane, which leaves about 240 M
-head checks per second for held heads. A head check never takes a pop or a
-release of the calendar, and the engine keeps ``check_req_ready`` low for at
-most 24 cycles at a time, so a full check path holds back only the calendar's
-check FIFO.
+head checks per second for held heads. The engine keeps
+``check_req_ready`` low for at most 24 cycles at a time.
+
+Pops and head checks share the selector of the calendar, which picks at
+most one head per cycle (section 9.4). Each check of a held head takes one
+pick, and a held head whose key is ahead of local time is checked at most
+once per granule of its meter. Held heads are picked only in even cycles
+and only while the check FIFO has room, so the odd cycles give the other
+queues one pick per slot, the rate at which the queue manager accepts pops,
+whatever the number of held heads and however long ``check_req_ready`` stays
+low.
 
 1.9 Resets and initialization
 -----------------------------
@@ -691,7 +698,19 @@ at least 2 core cycles after the flip.
 
 A table operation issued before the swap keeps the bank it was issued with
 (3.7). Frames that are already queued keep the eligibility time they were
-given. ``gate_bank`` comes from transmission selection (section 10.7). A port
+given, and they are not checked again against a new maximum residence time.
+
+The bucket empty time of each regulator and the group eligibility time of
+each shaper queue are not banked, so they carry over a swap. The first frame
+of the new bank on a regulator computes SET and BFT (section 6.3) from the
+bucket empty time left by the old bank, so the credit built up under the old
+rate is valued at the new rate and capped at the new burst. A frame of the
+new bank takes an eligibility time no earlier than that of the old-bank
+frames ahead of it in its shaper queue. After a swap that lowers a delta,
+such a frame can therefore wait up to the old delta less the new delta
+beyond its own delta.
+
+``gate_bank`` comes from transmission selection (section 10.7). A port
 that runs no list follows the active bank one cycle later, so only ports with
 a running list can hold the swap.
 
@@ -1155,14 +1174,71 @@ drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the s
 =======  ====  ====  ==============================================================
 
 A held head is never popped, so no later frame of its shaper queue can pass
-it. A held head therefore delays every frame behind it in its shaper queue by
-up to the hold limit of its meter, after which the calendar discards it with
-reason head expiry. Hold mode must only be used for a stream that is alone
-in its shaper queue (egress port, ingress port and latency class). The block
-does not check this rule. To police a stream that shares its queue, the
-meter is used without hold mode.
+it. The calendar checks it at its key and then at each next_key, in order,
+until a check passes. It is discarded with reason head expiry in the first
+routing (section 9.4) in which both local time and its key have reached its
+deadline. A head is therefore never discarded before its deadline, and never
+while a key of its chain before the deadline is unchecked. A key less than
+64 ticks past the deadline is checked when the head is routed before local
+time reaches the deadline, and the head is discarded otherwise, so for such
+a key the outcome depends on when the head reached the front of its queue.
+A key 64 ticks or more past the deadline is never checked.
+A head that reaches the front of its queue with a key far behind local time
+is checked at one granule start after another until its key catches up. One
+such check takes about 20 cycles when its lane has no enqueue checks and at
+most 64 cycles (section 5.5.1), so a meter in hold mode should use granules
+of well above 64 cycles.
+
+Hold mode must only be used for a stream that is alone in its shaper queue
+(egress port, ingress port and latency class). The block does not check
+this rule. To police a stream that shares its queue, the meter is used
+without hold mode.
 
 A head check is evaluated whether or not its meter is still in hold mode.
+
+5.5.1 Delay of queue-mates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the rule is broken, held heads delay the frames behind them. Let X1 to
+Xm be frames of one shaper queue in queue order, X1 the head and Xm = F a
+frame with check = 0, and let each Xj between them be a held head or a frame
+with check = 0. The quantities of the bound are listed in the following
+table.
+
+======  ====================================================================
+Symbol  Meaning
+======  ====================================================================
+A(t)    First cycle in which ``lookahead`` has reached time t
+N(t)    First cycle in which ``now`` has reached time t, equal to A(t) + 64
+Yj      Cycle in which the calendar update that makes Xj the head is
+        presented
+nj      Number of head checks of Xj, 0 for a frame with check = 0
+Kj      Key of Xj in its last routing: its eligibility when check = 0, the
+        key whose check passed, or the key with which it was discarded
+======  ====================================================================
+
+The keys of a held head run from its eligibility through the next_key of
+each hold answer, so a reference model that replays the checks of the meter
+knows nj and Kj. A discarded head has Kj at or after its deadline. When
+no other slot of the calendar presents a pop or check request or holds a
+staged entry, the queue manager accepts every pop within 2 cycles, its
+discard port is ready, the staging set has room and ``release_ready`` is
+high, the following holds for j from 1 to m - 1.
+
+.. code-block:: text
+
+   Y(j+1) <= max(Yj + 2, A(Kj) + 8) + 64 x nj + 9
+
+F is then accepted on the release port of the calendar no later than the
+largest of Ym + 10 and N(Kj) + 1 + rj, taken over every Xj that is
+released and not discarded, F included, where rj is the number of released
+frames among X(j+1) to Xm. The 64 cycles per check allow 1 cycle for the
+turn of held heads (section 9.4), 5 cycles from candidate to check request,
+56 from acceptance to answer and 2 until the slot is ready again. The 9
+cycles per head allow 1 cycle for the turn, 5 to the pop, 2 for its
+acceptance and 1 for the answering update. A held head whose meter
+checks no other queue and whose keys keep pace with local time is discarded
+with Kj less than one granule plus 64 cycles after its deadline.
 
 5.6 Sweeper
 -----------
@@ -1743,6 +1819,16 @@ range of section 1.7.
 
 With these rules every stored time lies between now - 2^30 - 2^28 and
 now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.
+
+A regulated stream without a damper that exceeds its contract raises the
+group eligibility time of its shaper queue, and its queue-mates wait for it.
+Because every frame that passes has E - t5 below its own M, a queue-mate's
+eligibility is at most the latest t7 or t5 + M of the frames that passed
+ahead of it and of its own. A damped queue-mate delayed in this way charges
+its own bucket from the raised eligibility, so its next frames can be
+discarded as nonconforming. A regulated stream without a damper must
+therefore be policed by a meter in drop mode (section 5) or be alone in its
+shaper queue. The block does not check this rule.
 
 6.11 Verification
 -----------------
@@ -2511,13 +2597,16 @@ valid    1      The slot holds the head of its shaper queue
 due      1      The key was found not later than ``lookahead``
 busy     1      The head was picked and waits for a pop answer or a check answer
 passed   1      The head passed its head check and is popped without another
-rank     3      Urgency of the key, set by the last scan or update (9.3)
+check    1      The record has check = 1, copied from the last update
+rank     3      Urgency of the key, set by the last scan, update or hold answer
 key      32     Eligibility time of the head
 record   76     Head record (cht_head_t) without its key, in a register file
 =======  =====  ===============================================================
 
-A slot is a candidate when it is valid, due and not busy. Reset clears the
-four flags of every slot, empties the staging set and the pipeline, and
+A slot is a candidate when it is valid, due and not busy. A slot that holds
+a held head, with check = 1 in its record and passed = 0, is a candidate
+only in the cycles listed in section 9.4. Reset clears the flags of every
+slot, empties the staging set and the pipeline, and
 restarts the scan at phase 0. The key and the record are not reset, because
 they are read only while the slot is valid.
 
@@ -2570,12 +2659,14 @@ The register file is read in the cycle after the pick, and the head is
 routed in the cycle after that, as follows.
 
 * A head whose record has check = 1 while passed = 0 goes to a head check
-  (section 9.6), unless local time has reached ``head.deadline`` in the
-  routing cycle. In that case it is popped with drop = 1.
+  (section 9.6), unless both local time and the slot key have reached
+  ``head.deadline`` in the routing cycle. In that case it is popped with
+  drop = 1. A head whose key is still before its deadline is checked at that
+  key even after local time has passed the deadline.
 * Every other head is popped with drop = 0.
 
 Check requests wait in a 4-entry FIFO and are presented in pick order.
-Pops wait in a 4-entry buffer. A waiting pop counts as reached from the
+Pops wait in a 6-entry buffer. A waiting pop counts as reached from the
 cycle after ``now`` has reached its key. The buffer presents the oldest
 reached pop, and when no pop is reached, the pop with the earliest key (the
 oldest of equal keys). Once presented, a pop stays presented and unchanged
@@ -2585,9 +2676,16 @@ are picked close together to the staging set in key order. Heads whose
 keys have already passed keep pick order, so a long burst of one key keeps
 its mix of slots. A pop with drop = 0 is presented only while
 the staging set has a free entry. A pop with drop = 1 never enters the
-staging set and is presented regardless. Selection pauses while either the
-buffer or the FIFO could not take every head already in the pipeline. The
-slot stays busy after its pop until the answering update takes effect.
+staging set and is presented regardless. Selection pauses while the buffer
+could not take every head already in the pipeline. The slot stays busy after
+its pop until the answering update takes effect.
+
+A held head is a candidate only in even cycles, counting the first cycle
+with ``rst_n`` high as cycle 0, and only while the entries of the check FIFO
+and the heads in the three stages from pick to routing number at most 4,
+so that the FIFO has room for it. Held heads therefore take at most every
+other pick, the odd cycles are left to the other heads, and a full check
+path stops only the picks of held heads.
 
 9.5 Staging and release
 -----------------------
@@ -2627,9 +2725,11 @@ effect at the end of cycle c + 1.
 
 * Pass clears busy and sets passed. The slot is still due, so it is picked
   again and popped with drop = 0, without another deadline test.
-* Hold writes ``check_rsp.next_key`` as the key and clears due and busy. The
-  scanner flags the slot again once ``lookahead`` reaches the new key, and
-  the head is then checked again.
+* Hold writes ``check_rsp.next_key`` as the key and clears busy. Like an
+  update, it sets due when the new key is not later than ``lookahead`` in
+  cycle c + 1 and sets the rank from that ``lookahead``. Otherwise it clears
+  due, and the scanner flags the slot again once ``lookahead`` reaches the
+  new key. The head is then checked again.
 
 Because a held head is never popped, its successor stays in the shaper queue
 and cannot overtake it. A head popped with drop = 1 is discarded by the queue
@@ -2672,7 +2772,10 @@ presented in cycle K - 64 or earlier, and let its pop be accepted in cycle p.
 
 * From cycle K - 48 to cycle p - 1, a pop is presented in every cycle in
   which the staging set has a free entry, as long as no head with check = 1
-  is in the calendar.
+  is in the calendar. With held heads in the calendar, and whatever
+  ``check_req_ready`` does, a pop is presented in at least one of every two
+  consecutive cycles in that interval while the staging set has a free
+  entry.
 * From cycle max(p, K) + 1 until h is accepted on the release port, a
   release is presented in every cycle.
 
@@ -2695,7 +2798,7 @@ p + 1.
 Operations in one cycle are resolved as follows.
 
 * An update and the scan of the same slot: the update decides due.
-* A hold answer and the scan of the same slot: due is cleared.
+* A hold answer and the scan of the same slot: the answer decides due.
 * An update and a check answer of different slots both take effect. They
   never concern the same slot (section 9.9).
 * A pick never meets an update or a check answer of its slot, because a
@@ -2738,7 +2841,19 @@ with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
 against its own copy of the slot. In the tests without held heads it checks
 both rules of 9.7 for every head whose update came at least 64 cycles before
-its key. Each test runs on both builds, and its cases are listed in the
+its key.
+
+In calendar_check_block the testbench checks, for every head without a
+check, that a pop is presented in one of every two cycles as 9.7 states for
+a calendar with held heads. The test fails unless at least 100 such heads
+were timed and 100 pops were taken while ``check_req_ready`` had been low
+for 64 cycles or more. In calendar_mates it checks every pop against the
+bound of section 5.5.1, a pop cycle of at most max(Yj + 2, A(Kj) + 8) +
+64 x nj + 8, and fails unless at least 100 checked and 20 discarded heads
+were seen. Its meter answers come within 8 cycles, so the test does not
+reach the 56 cycles of 5.9.
+
+Each test runs on both builds, and its cases are listed in the
 following table.
 
 ===========================  ==================================================
@@ -2755,6 +2870,9 @@ calendar_hold                Held heads with pass, hold and deadline drop
 calendar_order               Held head followed by successors with its old key
 calendar_latency             Sparse traffic, release latency against 9.7
 calendar_prescale            One tick every 3 cycles
+calendar_check_block         Half the heads held, ``check_req_ready`` low in
+                             every other block of 300 cycles
+calendar_mates               One shaper queue, half its heads held
 ===========================  ==================================================
 
 Release latency is counted from the first cycle in which ``now`` reaches the
@@ -2767,13 +2885,14 @@ Test                 Heads  Staged before key   Within 6 cycles  Maximum  Uncont
 ===================  =====  ==================  ===============  =======  ===========
 calendar_latency     120    120                 120              1        58, all at 1
 calendar_random      3,168  3,168               3,168            5        0
-calendar_full        1,536  1,536               1,534            7        0
-calendar_coincident  4,424  4,424               2,292            24       0
+calendar_full        1,549  1,549               1,548            9        0
+calendar_coincident  4,287  4,287               2,299            25       0
 ===================  =====  ==================  ===============  =======  ===========
 
 In calendar_coincident every head was staged before its key, and the delays
-beyond 6 cycles are those of groups of up to 24 heads with one key leaving
-at one per cycle (9.7).
+beyond 6 cycles are those of heads that wait behind others of the same key,
+which leave at one per cycle, and behind cycles with ``release_ready`` low.
+The test checks the release rule of 9.7 for every one of them.
 
 The entry of a released frame into an empty transmission queue was measured
 at the top level by the tests of the following table (make test). Latency is
@@ -2785,9 +2904,9 @@ are keyed 256 ticks after their arrival.
 ===========================  =======  =======  ============
 Test                         Samples  Worst    Above 6
 ===========================  =======  =======  ============
-top_release_flood_large      2,154    1        0
+top_release_flood_large      2,139    1        0
 top_release_latency_large    600      4        0
-top_throughput_entry_large   7,862    1        0
+top_throughput_entry_large   7,876    1        0
 ===========================  =======  =======  ============
 
 
@@ -3058,13 +3177,14 @@ uses.
 State  Behaviour
 =====  ==========================================================================
 idle   No list runs. b follows the active bank with one cycle of delay.
-       When the list of bank b is enabled, the valid bit is set and no fetch
-       of the port is in flight, the engine enters wait with start time
-       T0 = base_time of b.
+       When b equals the active bank, the list of bank b is enabled, the
+       valid bit is set and no fetch of the port is in flight, the engine
+       enters wait with start time T0 = base_time of b.
 wait   Entry 0 of bank b is fetched. When the registered ``sync_time``
        (64 bits) is T0 or later and entry 0 is known, the engine enters run
        with entry 0 as the current entry. An active bank other than b returns
-       it to idle.
+       it to idle. A fetch of entry 0 not yet made is then dropped, and one
+       in flight is discarded.
 run    The current entry and its end time E set the gates. When s reaches E
        (modulo 2^32) and the following entry is known, that entry becomes
        current.
@@ -3131,7 +3251,11 @@ passes the check has a projected end A + N at or before the close time. The
 guard band is therefore exact for the projection. Frames on the wire also end
 in their window when the projection is not early, which requires lead to
 cover the loop from the selection to the MAC's first byte plus 9 cycles of
-selection latency, and the MAC to send at the port's line rate. The reset
+selection latency, and the MAC to send at the port's line rate. Frames sent
+through the hold mask in the idle and wait states also advance G(p). A MAC
+that reports bytes faster than the line rate in those states can therefore
+leave G(p) past the close times of the first entries, and those entries admit
+no frame until s reaches G(p). The reset
 values are 0.8 ns per byte (ns_per_byte 0x00_CCCC) with 1.25 bytes per ns
 (0x1400) in the large build, and 3.2 ns per byte (0x03_3333) with 0.3125
 bytes per ns (0x0500) in the small build.

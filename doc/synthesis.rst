@@ -13,7 +13,19 @@ PDK's fakeram macros by the RAM wrappers when ``SYNTHESIS`` is defined.
 
 The whole block is synthesized in both builds, so every path between units
 is timed as it is built. A unit can also be synthesized alone with its
-default configuration, which is the large build. The make targets are listed
+default configuration, which is the large build.
+
+A unit run is flattened before mapping. The whole block instead keeps its
+hierarchy through technology mapping (``SYNTH_HIERARCHICAL`` in the flow),
+because the flattened block goes to abc as one netlist, and that single call
+did not finish in over an hour on the small build. With the hierarchy kept,
+every module above 1,000 NAND2 equivalents is mapped by its own abc call
+and smaller modules are flattened into their parents. The netlist is still
+timed whole by OpenSTA, so every path that crosses a unit boundary is
+timed. Logic is not optimized across a kept boundary, so a constant that
+enters a unit through a port (such as the top bits of an identifier in the
+small build) is not propagated into it, and the whole-block cell count is
+somewhat higher than that of a flattened run. The make targets are listed
 in the following table. Each run leaves ``synth_summary.txt``, full path
 reports and JSON path lists in
 ``build/syn/reports/asap7/<design>_<build>/base/``.
@@ -79,11 +91,11 @@ which has not been run.
 The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
-``make -C syn synth-unit UNIT=<unit>``. The rows were measured on earlier
-revisions of the units, as noted under the table, and none of them was
-measured after the look-ahead of 64 cycles, the urgency ranks and the
-staging set of 32 entries were added to cht_calendar, or after the
-frames-in-flight count was added to cht_qm.
+``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar, the rows
+were measured on earlier revisions of the units, as noted under the table.
+No other row was re-measured after the
+frames-in-flight count was added to cht_qm or after the rst_n term was
+removed from the handshake outputs of cht_meter.
 
 =================  =======  ======  ===========  ========  ===================  =======
 Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  Hold BC
@@ -94,7 +106,7 @@ cht_tx_select      390,906  2       51,503       -526      127                  
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
 cht_regs           36,593   0       4,682.2      451       1,335                -12
 cht_qm             159,578  120     299,958      112       521                  -12
-cht_calendar       358,002  16      48,663.4     154       937                  18
+cht_calendar       438,643  16      59,975.3     -450      294                  19
 cht_meter          105,205  52      119,128      -162      895                  0
 cht_regulator      54,256   11      45,027.8     200       721                  -11
 cht_stats          34,805   188     56,340.1     685       774                  -12
@@ -103,15 +115,56 @@ cht_stats          34,805   188     56,340.1     685       774                  
 The cht_meter, cht_regulator, cht_stats, cht_regs and cht_tx_select rows
 were measured on the revisions of those units in this release, before the
 last changes to the meter's ring table and the regulator's eligibility of
-damped frames. The cht_meter miss of 162 ps is the path from the rst_n port
+damped frames. The cht_meter miss of 162 ps was the path from the rst_n port
 to in_ready, which the unit's port budget cannot meet, and its worst
-register-to-register path has 895 ps. The cht_tx_select miss of 526 ps runs
+register-to-register path had 895 ps. That path has since been removed
+(section 3.1). The cht_tx_select miss of 526 ps runs
 from the enable port into the deficit counters under the same budget. The
 cht_qm row was measured after buffer admission was re-pipelined so that
 the occupancy write port is driven from flip-flops. The cht_calendar row was
-measured with the keys held in a packed array of flip-flops, a look-ahead of
-16 cycles and a staging set of 16 entries. The other rows were measured on
-the first landing of the units.
+measured with the look-ahead of 64 cycles, the urgency ranks, the staging
+set of 32 entries, the pop buffer of six entries and the held heads picked
+in even cycles, before the urgency rank was formed from the lead alone
+(section 3.1). Its miss of 450 ps runs from the lookahead port through the
+two chained subtractions of the rank into rank_q, and its worst
+register-to-register path has +294 ps, so no register-to-register path
+misses. The run took about an hour, most of it in technology mapping. The
+other rows were measured on the first landing of the units.
+
+3.1 Port paths removed and kept
+-------------------------------
+
+The rst_n term was removed from in_ready and from the other handshake
+outputs of cht_meter (check_req_ready, out_valid, discard_valid,
+check_rsp_valid, trace_valid and tbl_rsp.done). Each of these outputs is
+also gated by a flip-flop that the asynchronous reset clears (init_done,
+table_done, queue_decided or the valid bits of the datapath), so it stays
+low throughout reset, as the meter's reset rules require, and the reset port
+no longer reaches an output. The unit has not been re-synthesized since, so
+its row above and its port paths below are those of the earlier revision.
+
+The path from m_axis_tready to mac_bytes in cht_editor was kept. The count
+on mac_bytes belongs to the beat that the MAC accepts in the same cycle, and
+transmission selection subtracts it from the outstanding count in that
+cycle, as sections 10.4 and 11.7 of the interface specification state. A
+register on mac_bytes would report every beat one cycle late, which changes
+that behaviour. In a run of the whole block the path ends on the outstanding
+counts of transmission selection, where the small-build run of section 4
+gave it a slack of +170 ps.
+
+The urgency rank of cht_calendar is formed from the lead (``lookahead``
+minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
+the distance into the window is the complement of lead bits 5 to 3, so the
+second 32-bit subtraction that followed the lead in each of the 128 scanner
+lanes and in the update and hold bypasses was removed. The change was made
+because that cone set the worst port path of the unit (-450 ps), and it has
+not been re-measured, and an elaboration
+check requires the look-ahead to stay a power of two. The ranks of section
+9.3 of the interface specification are unchanged, which a Yosys SAT proof of
+the old and new rank functions showed for every key and look-ahead time.
+
+3.2 Worst paths
+---------------
 
 The cht_tx_select row was measured before its credit and deficit arithmetic
 was reworked. The charged class and the visited class are now picked out of
@@ -162,9 +215,9 @@ cht_regs           393    11     status[62] (port)        u_counters.length_coun
 cht_regs           393    13     status[54] (port)        u_counters.read_count[136]
 cht_regs           394    12     status[62] (port)        u_counters.drop_count[319]
 cht_qm             112    --     u_shaper.enqueue1_sq[0]  cal_update[102] (port)
-cht_calendar       154    20     u_staging.valid_q[1]     release_entry[86] (port)
-cht_calendar       154    20     u_staging.valid_q[1]     release_entry[78] (port)
-cht_calendar       156    20     u_staging.valid_q[1]     release_entry[87] (port)
+cht_calendar       -450   30     lookahead[0] (port)      rank_q[2123]
+cht_calendar       -450   30     lookahead[0] (port)      rank_q[2122]
+cht_calendar       -450   30     lookahead[0] (port)      rank_q[2121]
 =================  =====  =====  =======================  ===================================
 
 The worst register-to-register setup path of each unit run is listed in the
@@ -179,7 +232,7 @@ cht_tx_select      1,139  17     sized[33]               outstanding[219]
 cht_stream_filter  1,352  10     lookup_valid            table bank 0 macro addr_in[0]
 cht_regs           1,312  13     u_core.kind[4]          u_counters.fcs_count[49]
 cht_qm             521    --     u_shaper.enqueue2_link  shaper link RAM macro address pin
-cht_calendar       937    22     phase_q[1]              due_q[631]
+cht_calendar       294    35     phase_q[1]              due_q[937]
 =================  =====  =====  ======================  ==================================
 
 4. Whole-block results
@@ -205,12 +258,58 @@ Worst register-to-register setup slack, WC  +658 ps, calendar staging set to the
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
 ==========================================  =================================================
 
-A run of ``make -C syn synth-small`` on the complete design of this release
-was started and was still in technology mapping after more than an hour, so
-the complete small build has no figures. ``make -C syn synth-large`` was not
-run. The large build has four times the calendar slots and meter rows of the
-small build, and transmission selection alone is 390,906 cells at its sizes,
-which is past what this machine can map in the time available.
+A flattened run of ``make -C syn synth-small`` on the complete design of
+this release was still in technology mapping after more than an hour. A
+flattened block is mapped by one abc call, which runs on one core, and the
+flow's speed script repeats its restructuring and mapping five times over the
+whole netlist. The size itself does not come from a missed RAM macro. No
+inferred memory above 4,096 bits is left in the design, and the largest
+that stays in flip-flops is the 3,584-bit tail table of the queue manager's
+shaper. The largest netlists are the calendar's own logic and the shaper
+and gate logic of transmission selection, as the following table shows.
+
+The hierarchical run of ``make -C syn synth-small`` was started on the same
+design. The time of its largest abc calls, from the start of one call to
+the start of the next, is given in the following table.
+
+=====================================  ==============  =========
+Module                                 Netlist (MB)    Minutes
+=====================================  ==============  =========
+cht_tx_select_shaper                   14.2            5.9
+cht_calendar (own logic)               10.1            6.6
+cht_tx_select_gate                     9.9             4.9
+cht_meter_datapath                     4.7             1.9
+cht_qm_admit                           4.4             1.6
+cht_calendar_staging                   3.6             1.8
+cht_qm_txq                             2.7             1.9
+=====================================  ==============  =========
+
+The hierarchical run of ``make -C syn synth-small`` finished, including
+timing, in 57 minutes on a machine shared with three other synthesis runs.
+Mapping took 52 minutes, of which abc took 38. Its figures are given in
+the following table. The cell count is not comparable with the flattened
+run above, which predates the meter, regulator, shapers and statistics
+unit, and whose constants were propagated across unit boundaries.
+
+==========================================  =================================================
+Figure                                      Value
+==========================================  =================================================
+Cells                                       778,272 (100,372 of them in the calendar)
+Area                                        254,603.5 um^2 including RAM macros
+RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
+                                            14 fakeram_256x128, 10 fakeram_256x64,
+                                            4 fakeram7_128x64, 62 fakeregfile_128x64)
+Worst setup slack, WC                       +28 ps, register to register
+Worst register-to-register setup slack, WC  +28 ps, active_bank of transmission selection to
+                                            the shaper's deficit counters, 45 cells deep
+Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+                                            (pslverr, irq, prdata)
+==========================================  =================================================
+
+``make -C syn synth-large`` was not run. Its calendar has four times the
+slots and its meter four times the rows of the small build, and the unit
+runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
+cells.
 
 5. Known issues
 ===============
@@ -224,7 +323,10 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    occupancy RAM write nets. The occupancy RAM output feeds the
                    share compare without a register.
 cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
-                   mac_bytes at the unit's port budget
+                   mac_bytes at the unit's port budget, kept because the count
+                   must be reported in the cycle of acceptance (section 3.1)
+cht_meter          The row predates the removal of rst_n from the handshake         Not re-measured
+                   outputs, so the figures after that change are not known
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
@@ -233,14 +335,14 @@ cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at
                    the unit's port budget
 All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
                    an output port
-cht_calendar       The staging set grew from 16 to 32 entries, and its release      Not measured
-                   choice already set the worst port path of the unit. Its timing
-                   at 32 entries is not known.
+cht_calendar       Setup miss of 450 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
+                   unit's port budget. The rank was shortened afterwards and has
+                   not been re-measured.
 cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
 cht_qm             them out at full size, which is not expected to fit the machine
 =================  ===============================================================  =========================================
 
 The following have not been run: ``make -C syn pnr``, so there is no layout,
-routing, DRC or post-layout slack, ``make -C syn synth`` to completion on
-the current design, and the gate-level test of the synthesized netlist in
-Icarus.
+routing, DRC or post-layout slack, ``make -C syn synth-large`` and so
+``make -C syn synth`` as a whole, and the gate-level test of the
+synthesized netlist in Icarus.

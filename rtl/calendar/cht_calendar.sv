@@ -37,6 +37,10 @@ module cht_calendar
   localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  // Two pops more than the check FIFO, so that the heads in flight leave
+  // room for the pop that waits for the queue manager and the next one
+  localparam int POP_DEPTH = 6;
+  localparam int POP_CNT_W = $clog2(POP_DEPTH + 1);
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
   localparam int RANKS = 8;
   localparam int RANK_W = $clog2(RANKS);
@@ -44,23 +48,28 @@ module cht_calendar
 
   typedef logic [RANK_W-1:0] rank_t;
 
+  localparam int LEAD_W = $clog2(LOOKAHEAD);
+  localparam int STEP_W = LEAD_W - RANK_SHIFT;
+
   // Urgency of a key seen against the look-ahead time. With t the key minus
   // the look-ahead time plus LOOKAHEAD, rank 0 is t <= 0, rank j is
   // (j - 1) * LOOKAHEAD / 8 < t <= j * LOOKAHEAD / 8, and the top rank also
-  // takes every later key.
+  // takes every later key. LOOKAHEAD is a power of two, so inside the window
+  // (t - 1) / 8 is the complement of lead bits LEAD_W - 1 to RANK_SHIFT and
+  // needs no second subtraction after the lead.
   function automatic rank_t urgency(time_t key, time_t ahead);
-    time_t lead;
-    time_t remaining;
-    lead      = ahead - key;
-    remaining = TIME_W'(LOOKAHEAD - 1) - lead;
+    time_t              lead;
+    logic  [STEP_W-1:0] step;
+    lead = ahead - key;
+    step = ~lead[LEAD_W-1:RANK_SHIFT];
     if (lead[TIME_W-1]) begin
       return rank_t'(RANKS - 1);
-    end else if (lead >= TIME_W'(LOOKAHEAD)) begin
+    end else if (lead[TIME_W-2:LEAD_W] != '0) begin
       return '0;
-    end else if ((remaining >> RANK_SHIFT) >= TIME_W'(RANKS - 1)) begin
+    end else if (32'(step) >= RANKS - 1) begin
       return rank_t'(RANKS - 1);
     end else begin
-      return rank_t'(remaining >> RANK_SHIFT) + 1'b1;
+      return rank_t'(step) + 1'b1;
     end
   endfunction
 
@@ -111,6 +120,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] busy_q;
   logic  [ SLOTS-1:0] passed_q;
   logic  [ SLOTS-1:0] head_mark_q;
+  logic  [ SLOTS-1:0] check_q;
   time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
   rank_t [ SLOTS-1:0] rank_q;
 
@@ -122,11 +132,15 @@ module cht_calendar
   logic  [ SLOTS-1:0] hold_select;
   logic  [ SLOTS-1:0] mark_select;
   logic               update_due;
+  logic               hold_due;
   logic  [ SLOTS-1:0] scan_set;
   logic  [ SLOTS-1:0] scan_visit;
   rank_t              update_rank;
+  rank_t              hold_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
+  logic  [ SLOTS-1:0] held;
+  logic               check_open;
 
   assign update_slot = update_q.sq[SLOT_W-1:0];
   assign answer_slot = answer_q.sq[SLOT_W-1:0];
@@ -140,23 +154,30 @@ module cht_calendar
   // Bypass: a key already inside the look-ahead is due at once
   assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
   assign update_rank = urgency(update_q.head.key, lookahead);
+  assign hold_due = time_reached(lookahead, answer_q.next_key);
+  assign hold_rank = urgency(answer_q.next_key, lookahead);
 
-  assign candidate = valid_q & due_q & ~busy_q;
+  // Held heads sit out odd cycles and a full check path, so that pops keep
+  // every other pick
+  assign held = check_q & ~passed_q;
+  assign candidate = valid_q & due_q & ~busy_q & ~(check_open ? '0 : held);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q  <= '0;
-      due_q    <= '0;
-      busy_q   <= '0;
-      passed_q <= '0;
+      valid_q     <= '0;
+      due_q       <= '0;
+      busy_q      <= '0;
+      passed_q    <= '0;
       head_mark_q <= '0;
+      check_q     <= '0;
     end else begin
       valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
       due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
-                | (update_due ? update_select : '0);
+                | (update_due ? update_select : '0) | (hold_due ? hold_select : '0);
       busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
       passed_q <= (passed_q & ~update_select) | pass_select;
       head_mark_q <= (head_mark_q & ~update_select) | mark_select;
+      check_q <= (check_q & ~update_select) | (update_q.set && update_q.head.check ? update_select : '0);
     end
   end
 
@@ -224,6 +245,8 @@ module cht_calendar
     always_ff @(posedge clk) begin
       if (update_select[slot] && update_q.set) begin
         rank_q[slot] <= update_rank;
+      end else if (hold_select[slot]) begin
+        rank_q[slot] <= hold_rank;
       end else if (scan_visit[slot]) begin
         rank_q[slot] <= lane_rank[slot/PHASES];
       end
@@ -235,6 +258,8 @@ module cht_calendar
   // ===========================================================================
 
   logic                   select_enable;
+  logic                   check_turn_q;
+  logic                   check_room;
   logic                   group_valid;
   logic                   pick_valid;
   logic  [    SLOT_W-1:0] pick_slot;
@@ -246,15 +271,30 @@ module cht_calendar
   logic                   read_passed_q;
   logic                   read_mark_q;
 
-  logic  [FIFO_CNT_W-1:0] pop_count;
+  logic  [ POP_CNT_W-1:0] pop_count;
   logic  [FIFO_CNT_W-1:0] check_count;
   logic  [FIFO_CNT_W-1:0] in_flight;
 
-  // Pick only when both FIFOs can take every head already in the pipeline
+  // Pick only when the pop buffer can take every head already in the
+  // pipeline, since a held head past its deadline is popped too
   assign in_flight = FIFO_CNT_W'(group_valid) + FIFO_CNT_W'(slot_valid_q)
                    + FIFO_CNT_W'(read_valid_q);
-  assign select_enable = (pop_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH))
-                      && (check_count + in_flight < FIFO_CNT_W'(FIFO_DEPTH));
+  assign select_enable = ((POP_CNT_W + 1)'(pop_count) + (POP_CNT_W + 1)'(in_flight)
+                        < (POP_CNT_W + 1)'(POP_DEPTH));
+
+  // A held head is picked only when the check FIFO has room for it and for
+  // every head ahead of it. Stage 1 and stage 3 of the selector are two
+  // cycles apart, so both see held heads in the same turn.
+  assign check_room = (check_count + in_flight <= FIFO_CNT_W'(FIFO_DEPTH));
+  assign check_open = check_turn_q && check_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_turn_q <= 1'b1;
+    end else begin
+      check_turn_q <= !check_turn_q;
+    end
+  end
 
   cht_calendar_selector #(
       .SLOTS(SLOTS),
@@ -326,6 +366,8 @@ module cht_calendar
 
   cht_head_t           read_head;
   logic                check_route;
+  logic                late;
+  logic                key_late;
   logic                expired;
   logic                pop_push;
   logic                check_push;
@@ -347,7 +389,12 @@ module cht_calendar
       };
 
   assign check_route = read_head.check && !read_passed_q;
-  assign expired = time_reached(now, read_head.deadline);
+  // Expire only once the key has also reached the deadline. A head whose key
+  // lags local time is still checked at every key before its deadline, so
+  // its verdicts do not depend on how late it reached the front.
+  assign late = time_reached(now, read_head.deadline);
+  assign key_late = time_reached(read_key_q, read_head.deadline);
+  assign expired = late && key_late;
   assign pop_push = read_valid_q && !(check_route && !expired);
   assign check_push = read_valid_q && check_route && !expired;
 
@@ -371,24 +418,24 @@ module cht_calendar
   // Picks come in round-robin order, not key order. The buffer offers its
   // earliest key first so that a burst of heads due together reaches the
   // age-ordered staging set in key order.
-  cht_cal_pop_t                  pop_entry_q         [FIFO_DEPTH];
-  logic         [FIFO_DEPTH-1:0] pop_full_q;
-  logic         [FIFO_DEPTH-1:0] pop_free_first;
-  logic         [FIFO_DEPTH-1:0] pop_earliest;
-  logic         [FIFO_DEPTH-1:0] pop_choice;
-  logic         [FIFO_DEPTH-1:0] pop_locked_select_q;
-  logic                          pop_locked_q;
-  logic                          pop_head_valid;
-  logic                          pop_head_ready;
-  cht_cal_pop_t                  pop_head;
-  logic                          staging_room;
+  cht_cal_pop_t                 pop_entry_q         [POP_DEPTH];
+  logic         [POP_DEPTH-1:0] pop_full_q;
+  logic         [POP_DEPTH-1:0] pop_free_first;
+  logic         [POP_DEPTH-1:0] pop_earliest;
+  logic         [POP_DEPTH-1:0] pop_choice;
+  logic         [POP_DEPTH-1:0] pop_locked_select_q;
+  logic                         pop_locked_q;
+  logic                         pop_head_valid;
+  logic                         pop_head_ready;
+  cht_cal_pop_t                 pop_head;
+  logic                         staging_room;
 
   assign pop_fifo_ready = (pop_full_q != '1);
 
   always_comb begin
     logic lower_free;
     lower_free = 1'b0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       pop_free_first[entry] = !pop_full_q[entry] && !lower_free;
       lower_free = lower_free || !pop_full_q[entry];
     end
@@ -396,8 +443,8 @@ module cht_calendar
 
   always_comb begin
     pop_count = '0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      pop_count = pop_count + FIFO_CNT_W'(pop_full_q[entry]);
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
+      pop_count = pop_count + POP_CNT_W'(pop_full_q[entry]);
     end
   end
 
@@ -405,22 +452,22 @@ module cht_calendar
   // is pushed, and a reached flag per pop. Keeping them in flip-flops leaves
   // the key compares out of the pop path, which already holds the staging
   // compare.
-  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_before_q;
-  logic [FIFO_DEPTH-1:0][FIFO_DEPTH-1:0] pop_older_q;
-  logic [FIFO_DEPTH-1:0]                 pop_reached_q;
-  logic [FIFO_DEPTH-1:0]                 push_before;
+  logic [POP_DEPTH-1:0][POP_DEPTH-1:0] pop_before_q;
+  logic [POP_DEPTH-1:0][POP_DEPTH-1:0] pop_older_q;
+  logic [POP_DEPTH-1:0]                pop_reached_q;
+  logic [POP_DEPTH-1:0]                push_before;
 
   always_comb begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       push_before[entry] = time_before(pop_push_data.head.key, pop_entry_q[entry].head.key);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       if (pop_push && pop_free_first[entry]) begin
         pop_reached_q[entry] <= time_reached(now, pop_push_data.head.key);
-        for (int other = 0; other < FIFO_DEPTH; other++) begin
+        for (int other = 0; other < POP_DEPTH; other++) begin
           pop_before_q[entry][other] <= push_before[other];
           pop_before_q[other][entry] <= !push_before[other];
           pop_older_q[entry][other]  <= 1'b0;
@@ -435,9 +482,9 @@ module cht_calendar
   // Reached pops go first, oldest first, so that a burst of equal keys keeps
   // pick order and its mix of slots. The rest go by key, oldest first on a tie.
   always_comb begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      logic [FIFO_DEPTH-1:0] ahead;
-      for (int other = 0; other < FIFO_DEPTH; other++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
+      logic [POP_DEPTH-1:0] ahead;
+      for (int other = 0; other < POP_DEPTH; other++) begin
         if (other == entry || !pop_full_q[other]) begin
           ahead[other] = 1'b0;
         end else if (pop_reached_q[other] && pop_reached_q[entry]) begin
@@ -458,7 +505,7 @@ module cht_calendar
 
   always_comb begin
     pop_head = pop_entry_q[0];
-    for (int entry = 1; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 1; entry < POP_DEPTH; entry++) begin
       if (pop_choice[entry]) begin
         pop_head = pop_entry_q[entry];
       end
@@ -480,7 +527,7 @@ module cht_calendar
 
   // Entries need no reset, one is read only while its full flag is set
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
       if (pop_push && pop_free_first[entry]) begin
         pop_entry_q[entry] <= pop_push_data;
       end
@@ -540,6 +587,10 @@ module cht_calendar
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if ((LOOKAHEAD & (LOOKAHEAD - 1)) != 0 || LOOKAHEAD < RANKS) begin : g_lookahead_check
+    $error("cht_calendar: lookahead_cycles must be a power of two of at least 8");
+  end
 
 `ifndef SYNTHESIS
   // Queue manager's and meter's view of each slot

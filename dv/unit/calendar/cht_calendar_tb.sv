@@ -85,6 +85,9 @@ module cht_calendar_tb;
     int     release_block;         // release_ready low in every third block of this many cycles
     bit     fill_staging;          // the staging set must fill up
     int     check_ready_permille;
+    int     check_block;           // check_req_ready low in every other block of this many cycles
+    bit     pop_turns;             // pops of other heads keep every other cycle beside held heads
+    bit     mates_bound;           // one queue, every pop against the queue-mate bound
     int     prescale;
     longint start_time;
     bit     fill_all;              // every slot valid at once
@@ -193,6 +196,12 @@ module cht_calendar_tb;
   int          staged_early;
   int          staged_late;
   int          popped_ahead_least;
+  int          pop_turn_heads;
+  int          check_low_run;
+  int          blocked_pops;
+  int          mates_heads;
+  int          mates_checked;
+  int          mates_dropped;
   bit          pop_taken_seen     [   ];
 
   function automatic void fail(input string message);
@@ -389,6 +398,30 @@ module cht_calendar_tb;
           "%s record of sq %0d is %p, expected %p", port, frame.sq, seen, frame.head));
   endfunction
 
+  // Queue-mate bound: the pop of a head comes by
+  // max(Y + 2, A(K) + 8) + 64 n + 8, one cycle before the update of its successor
+  function automatic void check_mates(input frame_t frame, input bit drop);
+    longint start;
+    longint limit;
+    start = cycle_reaching(frame.key) - LOOKAHEAD + 8;
+    if (start < frame.update_cycle + 2) begin
+      start = frame.update_cycle + 2;
+    end
+    limit = start + 64 * longint'(frame.check_count) + 8;
+    check(cycle <= limit, $sformatf(
+          "pop of sq %0d in cycle %0d after the queue-mate bound %0d (update %0d, key %0d, %0d checks)",
+          frame.sq,
+          cycle,
+          limit,
+          frame.update_cycle,
+          frame.key,
+          frame.check_count
+          ));
+    mates_heads++;
+    mates_checked += int'(frame.check_count != 0);
+    mates_dropped += int'(drop);
+  endfunction
+
   function automatic void observe_pop();
     int     sq;
     frame_t frame;
@@ -413,6 +446,9 @@ module cht_calendar_tb;
 
     frame.pop_offer_cycle = pop_offer[sq];
     frame.pop_cycle       = cycle;
+    if (knobs.mates_bound) begin
+      check_mates(frame, pop.drop);
+    end
     check_offer(frame);
     pop_offer[sq]  = -1;
     slot_state[sq] = SLOT_POPPED;
@@ -421,6 +457,8 @@ module cht_calendar_tb;
     if (pop.drop) begin
       check(frame.checked && !passed[sq], $sformatf("drop of unchecked head, sq %0d", sq));
       check(now_wide >= frame.deadline, $sformatf("drop of sq %0d before its deadline", sq));
+      check(frame.key >= frame.deadline, $sformatf(
+            "drop of sq %0d with key %0d before its deadline %0d", sq, frame.key, frame.deadline));
       free_ids.push_back(int'(frame.head.id));
       dropped++;
     end else begin
@@ -451,8 +489,8 @@ module cht_calendar_tb;
         $sformatf("check request of sq %0d is %p", sq, check_req));
     check(head[sq].key <= time_at(cycle + LOOKAHEAD), $sformatf(
           "check of sq %0d before its key entered the look-ahead", sq));
-    check(head[sq].deadline > time_at(head[sq].ready_cycle), $sformatf(
-          "check of sq %0d after its deadline, not a drop", sq));
+    check(head[sq].key < head[sq].deadline || head[sq].deadline > time_at(head[sq].ready_cycle),
+          $sformatf("check of sq %0d after its deadline, not a drop", sq));
     slot_state[sq] = SLOT_CHECKING;
 
     begin
@@ -559,8 +597,37 @@ module cht_calendar_tb;
       end
       for (longint index = first; index < frame.pop_cycle; index++) begin
         check(pop_seen[index] != -1 || full_seen[index], $sformatf(
-              "no pop presented in cycle %0d while sq %0d waited for its pop (update %0d, offer %0d, pop %0d, reach %0d)", index, frame.sq, frame.update_cycle, frame.pop_offer_cycle, frame.pop_cycle, reach));
+              "no pop presented in cycle %0d while sq %0d waited for its pop (update %0d, offer %0d, pop %0d, reach %0d)",
+              index,
+              frame.sq,
+              frame.update_cycle,
+              frame.pop_offer_cycle,
+              frame.pop_cycle,
+              reach
+              ));
       end
+    end else if (!frame.checked && knobs.pop_turns) begin
+      // Held heads take even cycles only, so with held heads waiting a pop
+      // is still presented in one of every two cycles
+      longint first;
+      first = reach - 48;
+      if (first < frame.update_cycle + 3) begin
+        first = frame.update_cycle + 3;
+      end
+      for (longint index = first; index < frame.pop_cycle; index++) begin
+        check(pop_seen[index] != -1 || pop_seen[index-1] != -1 || full_seen[index], $sformatf(
+              "no pop presented in cycles %0d and %0d while sq %0d waited for its pop (update %0d, pop %0d, reach %0d)",
+              index - 1,
+              index,
+              frame.sq,
+              frame.update_cycle,
+              frame.pop_cycle,
+              reach
+              ));
+      end
+      pop_turn_heads++;
+    end
+    if (!frame.checked && (knobs.check_permille == 0 && !knobs.check_first || knobs.pop_turns)) begin
       if (frame.pop_cycle < reach) begin
         staged_early++;
       end else begin
@@ -612,6 +679,12 @@ module cht_calendar_tb;
     release_seen[cycle]   = release_valid ? int'(release_entry.sq) : -1;
     ready_seen[cycle]     = release_ready;
     full_seen[cycle]      = staging.size() >= CFG.staging_entries;
+
+    // Pops taken while the check path has been stopped for a while
+    check_low_run         = check_req_ready ? 0 : check_low_run + 1;
+    if (pop_valid && pop_ready && !pop.head.check && check_low_run >= 64) begin
+      blocked_pops++;
+    end
   endfunction
 
   // ===========================================================================
@@ -683,6 +756,9 @@ module cht_calendar_tb;
     knobs.pop_stall_permille   = 50;
     knobs.release_permille     = 950;
     knobs.check_ready_permille = 800;
+    knobs.check_block          = 0;
+    knobs.pop_turns            = 1'b0;
+    knobs.mates_bound          = 1'b0;
     knobs.prescale             = 1;
     knobs.start_time           = longint'($urandom);
     knobs.fill_all             = 1'b0;
@@ -764,6 +840,40 @@ module cht_calendar_tb;
         knobs.release_permille     = 1000;
         knobs.check_ready_permille = 1000;
       end
+      "check_block": begin
+        knobs.check_permille       = 500;
+        knobs.pass_permille        = 100;
+        knobs.hold_min             = 1;
+        knobs.hold_max             = 16;
+        knobs.deadline_min         = 2000;
+        knobs.deadline_max         = 4000;
+        knobs.offset_min           = 80;
+        knobs.offset_max           = 300;
+        knobs.arrival_permille     = 300;
+        knobs.check_ready_permille = 1000;
+        knobs.check_block          = 300;
+        knobs.pop_stall_permille   = 0;
+        knobs.release_permille     = 1000;
+        knobs.pop_turns            = 1'b1;
+      end
+      "mates": begin
+        knobs.queue_count          = 1;
+        knobs.traffic_cycles       = 40000;
+        knobs.arrival_permille     = 40;
+        knobs.offset_min           = -200;
+        knobs.offset_max           = 100;
+        knobs.check_permille       = 500;
+        knobs.pass_permille        = 300;
+        knobs.hold_min             = 8;
+        knobs.hold_max             = 64;
+        knobs.deadline_min         = 0;
+        knobs.deadline_max         = 600;
+        knobs.update_max           = 1;
+        knobs.pop_stall_permille   = 0;
+        knobs.release_permille     = 1000;
+        knobs.check_ready_permille = 1000;
+        knobs.mates_bound          = 1'b1;
+      end
       "prescale": begin
         knobs.prescale         = 3;
         knobs.arrival_permille = 100;
@@ -789,7 +899,9 @@ module cht_calendar_tb;
     release_ready <= chance(
         knobs.release_permille
     ) && (knobs.release_block == 0 || (cycle / knobs.release_block) % 3 != 2);
-    check_req_ready <= chance(knobs.check_ready_permille);
+    check_req_ready <= chance(
+        knobs.check_ready_permille
+    ) && (knobs.check_block == 0 || (cycle / knobs.check_block) % 2 == 0);
   endfunction
 
   function automatic bit model_idle();
@@ -853,6 +965,10 @@ module cht_calendar_tb;
     $display(
         "calendar %s: cycles in which a reached entry waited for an older one of its queue %0d",
         test_name, overtakes_held);
+    $display("calendar %s: heads timed beside held heads %0d, pops with the check path stopped %0d",
+             test_name, pop_turn_heads, blocked_pops);
+    $display("calendar %s: queue-mate bound met by %0d heads, %0d of them checked, %0d dropped",
+             test_name, mates_heads, mates_checked, mates_dropped);
   endfunction
 
   int unsigned seed;
@@ -877,6 +993,12 @@ module cht_calendar_tb;
     on_time            = 0;
     uncontested        = 0;
     uncontested_max    = 0;
+    pop_turn_heads     = 0;
+    check_low_run      = 0;
+    blocked_pops       = 0;
+    mates_heads        = 0;
+    mates_checked      = 0;
+    mates_dropped      = 0;
     offers_bypass      = 0;
     overtakes_held     = 0;
     offers_scanned     = 0;
@@ -997,6 +1119,20 @@ module cht_calendar_tb;
         offers_bypass,
         offers_scanned
         ));
+    if (knobs.mates_bound) begin
+      check(mates_checked >= 100 && mates_dropped >= 20, $sformatf(
+            "queue-mate bound met by %0d checked and %0d dropped heads only",
+            mates_checked,
+            mates_dropped
+            ));
+    end
+    if (knobs.pop_turns) begin
+      check(pop_turn_heads >= 100 && blocked_pops >= 100, $sformatf(
+            "only %0d heads timed beside held heads and %0d pops with the check path stopped",
+            pop_turn_heads,
+            blocked_pops
+            ));
+    end
     repeat (4) @(posedge clk);
     check(!pop_valid && !release_valid && !check_req_valid, "outputs busy after drain");
 

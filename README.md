@@ -74,11 +74,15 @@ with scapy, and zlib.
 | `make lint` | Verilator -Wall and slang on both builds |
 | `make test` | All unit and top-level tests, ends with `N passed, N failed` |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
+| `make test COVERAGE=1` | The same tests built with line, branch and cover-point coverage |
+| `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
+| `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
 | `bash .ci/run` | Everything CI runs |
 
-The test command is `make test`. A subset runs with
-`make test TESTS='qm_* calendar_*'`.
+The test command is `make test COVERAGE=1`, which CI runs so that the same
+run gives the coverage data. Plain `make test` runs the same tests without
+coverage. A subset runs with `make test TESTS='qm_* calendar_*'`.
 
 ## Measured results
 
@@ -103,11 +107,16 @@ doc/synthesis.rst gives them in full.
 | Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
 | Time-aware gates, frames outside their window | none | 0 of 2,794 frames; 14 frames ending just after a list start are not judged, because the hold mask before a list has no guard band | top_gates_large |
+| Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered; burst 2.000 cycles per enqueue and 1.973 per release; worst entry 1 cycle in 11,425; 0 drops | top_hold_release_rate_large |
+| Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound; worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
+| Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +170 ps worst setup, +658 ps register to register, 321,231 cells, on a revision before the meter, regulator, shapers and statistics were added; the complete design did not finish mapping | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.9 % of lines (822 of 823), 99.4 % of branches (955 of 961), 13 of 13 cover points hit; 93.8 % and 91.6 % as verilator_coverage counts every instance without exclusions | make coverage |
+| SymbiYosys proofs at small sizes | every proof passes | 17 of 17 tasks (depths in doc/test_plan.rst, section 7) | make formal |
 | Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make pnr`), the full-size `make -C syn synth-large` and the
@@ -117,18 +126,23 @@ gate-level test of the netlist have not been run.
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 1,216 s on 8 cores (tests 989 s), against an aim of ten minutes | About 270 tests and 30 mutant builds; lint, elaboration and the frame check already run beside the tests and every Verilator build shares one object cache |
-| Coverage and formal targets are not in CI | Every unit now runs at the top level, so CI should add coverage, formal proofs and the full mutant set; not yet built. One sby proof (editor tag stage) is in dv/formal/editor |
-| `make -C syn synth-large` not run | The small build alone took about 34 minutes on this machine, and the large build has four times the calendar slots and meter rows |
+| `bash .ci/run` took 2,958 s on 8 cores (tests with coverage 1,871 s, from an empty compiler cache), against an aim of half an hour | About 300 tests built with coverage and 30 mutant builds; lint, elaboration, proofs and the frame check run beside the tests, and the coverage merge beside the mutants |
+| `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
+| Worst register-to-register setup slack of the whole small build is +28 ps before layout | The path from the transmission selection bank select into the deficit counters is 45 cells deep |
 | `make pnr` not run | No layout, routing or post-layout slack |
 | Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
 | Unit port-to-port setup misses at the unit budget: meter -162 ps (rst_n to in_ready), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the real budget is seen only in the whole-block run |
 | Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
-| top_meter_hold_small, top_meter_hold_wrap_small and top_meter_hold_swap_small fail and are listed as known: held heads leave with their deadline as release key, which is neither their eligibility nor a granule start | Not yet analysed; the large-build runs of the same tests pass |
-| No directed top-level test of the M-1 case of doc/design_review.rst | Covered at unit level by meter_directed and meter_unit_dated_before |
-| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block, and no test of the stated bound |
-| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time | The nonconforming rule covers damped streams only; such streams must be policed by a meter |
-| The release rate beside many held heads at line rate is not measured | No test yet |
+| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
+| A held head whose keys lag local time is checked at one granule start after another until its key reaches its deadline, so with granules near the check time of up to 64 cycles it can stay past its deadline in real time | Expiry needs both local time and key past the deadline (section 5.5); the specification advises granules well above 64 cycles and does not enforce it |
+| A held key 50 to 63 ticks past its deadline is not tested | Its outcome depends on the routing cycle (section 5.5); top_meter_hold_deadline tests 0 to 40 ticks and 64 and 100 |
+| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
+| Formal proofs are full for the swap ownership, FIFO, skid buffer and arbiter, full for the shaper queue only at 2 descriptors (bounded at 13 cycles at 4), and bounded at 12 cycles for the transmission queue; the whole queue manager, swap completion and the calendar selector's progress are not proved | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md) |
+| The meter assertion on open head checks was not compared with sections 5.9 and 5.10 at one head check per cycle | The calendar presents at most one held-head check every other cycle, so the case no longer arises at the top level |
+| A descriptor taken in the cycle of a swap, or during the APB write of the swap, is not tested at the top level | The model knows the swap time only to within the APB transfer, so the swap tests hold intake during that write |
+| tx_select_gate_list_disable fails (listed known): classes 0 and 1 send nothing while their list runs | Judged a fault of the test from its frame counts and sections 10.4 and 10.7.1, not yet traced in simulation: its MAC model accepts 8 bytes a cycle, far above the line rate, so the projected wire-free time runs ahead of the list and every window reads as closed (dv/tb/FAILURES.md, case 1.1); the test must drain at the line rate |
+| The occupancy table read meeting an admission or free of its stream has no directed test | Section 7.10 promises only that updates up to two cycles before done are applied |
+| Calendar unit run at large sizes: -450 ps from the lookahead port to the urgency ranks, 438,643 cells | The rank now takes one subtraction instead of two; the unit has not been synthesized again (make -C syn synth-unit UNIT=cht_calendar takes about an hour) |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | Strip mode takes 9 cycles for a tagged frame of 64 bytes or less | The tag stage spends one cycle closing the tag gap; 8 beats in 9 cycles is still far above a 10 Gb/s line |
 | The edit mode of a port must not change while it has frames dequeued and not yet sent | The editor samples the mode at the first beat and transmission selection at dequeue |
