@@ -22,18 +22,23 @@ FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
 STA_EXE    := $(shell command -v sta)
 
+# Build and hierarchy of a unit run
+BUILD      ?= large
+HIER       ?= 0
+
 .PHONY: synth synth-small synth-large synth-unit synth-units pnr pnr-small pnr-units clean
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-layout timing
 # -----------------------------------------------------------------------------
-# $(1) design top, $(2) build. OpenSTA runs inside the flow's environment so
-# that it reads the same corner libraries, netlist and SDC as the layout.
+# $(1) design top, $(2) build, $(3) 1 to keep the hierarchy of a unit. OpenSTA
+# runs inside the flow's environment so that it reads the same corner
+# libraries, netlist and SDC as the layout.
 
 define synth_and_time
 	@test -x "$(STA_EXE)" || { echo "OpenSTA (sta) is not on PATH"; exit 1; }
-	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) synth
-	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) OPENROAD_EXE=$(STA_EXE) \
+	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_HIER=$(3) synth
+	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_HIER=$(3) OPENROAD_EXE=$(STA_EXE) \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
 	@cat $(BUILD_DIR)/reports/asap7/$(1)_$(2)/base/synth_summary.txt
 endef
@@ -49,7 +54,8 @@ synth-large:
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<top module>"; exit 1; }
-	$(call synth_and_time,$(UNIT),large)
+	@case "$(BUILD)" in small|large) ;; *) echo "BUILD must be small or large"; exit 1;; esac
+	$(call synth_and_time,$(UNIT),$(BUILD),$(HIER))
 
 synth-units:
 	@for unit in $(UNITS); do \

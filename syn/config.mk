@@ -9,8 +9,7 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 # Design and sources
 # -----------------------------------------------------------------------------
 # DESIGN_NAME is cht_tm or one unit top (cht_qm, cht_calendar, ...). A unit is
-# read from rtl/<unit>/<unit>.f and keeps its default configuration, which is
-# the large build.
+# read from rtl/<unit>/<unit>.f and built with the sizes of CHT_BUILD.
 
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= cht_tm
@@ -22,6 +21,10 @@ ifeq ($(DESIGN_NAME),cht_tm)
 else
   UNIT_DIR   = $(patsubst cht_%,%,$(DESIGN_NAME))
   FILE_LISTS = rtl/$(UNIT_DIR)/$(UNIT_DIR).f rtl/common/syn.f
+  # A unit top defaults to the large sizes, so a small run sets its CFG
+  ifeq ($(CHT_BUILD),small)
+    export VERILOG_TOP_PARAMS = CFG cht_pkg::CHT_SMALL
+  endif
 endif
 
 # One level of nested -f lists, as used by the unit lists
@@ -47,7 +50,11 @@ export ADDER_MAP_FILE     =
 # netlist of several hundred thousand cells that a single abc call did not
 # finish in over an hour, while kept modules are mapped one at a time and a
 # module used by several instances (one editor per port) is mapped once.
+# A unit run keeps its hierarchy only when asked (CHT_HIER=1).
+CHT_HIER ?= 0
 ifeq ($(DESIGN_NAME),cht_tm)
+  export SYNTH_HIERARCHICAL = 1
+else ifeq ($(CHT_HIER),1)
   export SYNTH_HIERARCHICAL = 1
 endif
 
