@@ -185,3 +185,17 @@ last beat accepted by the MAC, and transmission selection offers a port only
 while its count is below 8. The head job then always finds room in its
 editor, whatever the byte limit. Eight frames of 64 bytes cover 258 cycles
 at 10 Gb/s, well beyond the loop through the packet buffer.
+
+2.10 Active and shadow shaper copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Transmission selection holds its shaper table in flip-flops as an active copy
+and a shadow copy instead of bank 0 and bank 1. Selection, credits and
+deficits read the active copy directly, so no bank multiplexer sits between
+the registered active bank and the credit and deficit arithmetic. The copies
+are exchanged at the clock edge at which the registered active bank takes a
+new ``csr.active_bank``, and a TBL_SHAPER write lands after the exchange in
+the copy that holds its bank from the next cycle on. A read takes the copy
+that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
+10.9 of the interface specification is unchanged: a write and a swap both
+take effect in the cycle after they are seen.

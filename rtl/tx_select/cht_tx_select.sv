@@ -160,18 +160,19 @@ module cht_tx_select
   cht_tx_select_tables #(
       .CFG(CFG)
   ) u_tables (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .active_bank  (active_bank),
-      .tbl_req      (tbl_req),
-      .tbl_rsp      (tbl_rsp),
-      .shaper       (shaper),
-      .schedule     (schedule),
-      .timing       (timing),
-      .fetch_slot   (fetch_slot),
-      .fetch_valid  (fetch_valid),
-      .fetch_address(fetch_address),
-      .fetch_data   (fetch_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active_bank     (active_bank),
+      .next_active_bank(csr.active_bank),
+      .tbl_req         (tbl_req),
+      .tbl_rsp         (tbl_rsp),
+      .shaper          (shaper),
+      .schedule        (schedule),
+      .timing          (timing),
+      .fetch_slot      (fetch_slot),
+      .fetch_valid     (fetch_valid),
+      .fetch_address   (fetch_address),
+      .fetch_data      (fetch_data)
   );
 
   cht_tx_select_shaper #(

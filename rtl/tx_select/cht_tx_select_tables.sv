@@ -15,6 +15,7 @@ module cht_tx_select_tables
     input logic clk,
     input logic rst_n,
     input logic active_bank,
+    input logic next_active_bank,
 
     // Table bus
     input  cht_tbl_req_t tbl_req,
@@ -40,11 +41,15 @@ module cht_tx_select_tables
   // Configuration registers
   // ===========================================================================
 
-  shaper_entry_t  [1:0][NUM_TQ-1:0] shaper_bank;
-  gate_schedule_t [1:0][ PORTS-1:0] schedule_bank;
-  gate_timing_t   [1:0][ PORTS-1:0] timing_bank;
+  // The shaper table is held as an active and a shadow copy rather than as
+  // bank 0 and bank 1, and the two are exchanged at a swap. Selection, credits
+  // and deficits then read flip-flops with no bank multiplexer in front.
+  shaper_entry_t  [NUM_TQ-1:0]            shaper_active;
+  shaper_entry_t  [NUM_TQ-1:0]            shaper_shadow;
+  gate_schedule_t [       1:0][PORTS-1:0] schedule_bank;
+  gate_timing_t   [       1:0][PORTS-1:0] timing_bank;
 
-  assign shaper   = shaper_bank[active_bank];
+  assign shaper   = shaper_active;
   assign schedule = schedule_bank;
   assign timing   = timing_bank;
 
@@ -60,29 +65,34 @@ module cht_tx_select_tables
     TARGET_TIMING
   } target_e;
 
-  logic        [              1:0] stage;
-  logic                            phase;
-  logic                            mine;
-  logic                            taken;
-  target_e                         target;
-  logic        [CLASS_INDEX_W-1:0] class_index;
-  logic        [ PORT_INDEX_W-1:0] port_index;
-  logic        [              4:0] slot;
-  logic                            write_q;
-  logic        [   TBL_DATA_W-1:0] rdata_q;
-  logic                            entry_wait;
-  logic                            table_access;
-  logic                            table_read_q;
-  logic        [  LIST_ADDR_W-1:0] table_address;
-  logic        [  LIST_ADDR_W-1:0] table_address_q;
+  logic          [              1:0] stage;
+  logic                              phase;
+  logic                              mine;
+  logic                              taken;
+  target_e                           target;
+  logic          [CLASS_INDEX_W-1:0] class_index;
+  logic          [ PORT_INDEX_W-1:0] port_index;
+  logic          [              4:0] slot;
+  logic                              write_q;
+  logic          [   TBL_DATA_W-1:0] rdata_q;
+  logic                              entry_wait;
+  logic                              table_access;
+  logic                              table_read_q;
+  logic          [  LIST_ADDR_W-1:0] table_address;
+  logic          [  LIST_ADDR_W-1:0] table_address_q;
   /* verilator lint_off UNUSEDSIGNAL */  // no field reaches bit 112
-  logic        [   TBL_DATA_W-1:0] wdata;
+  logic          [   TBL_DATA_W-1:0] wdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                            ram_enable;
-  logic                            ram_write;
-  logic        [  LIST_ADDR_W-1:0] ram_address;
-  gate_entry_t                     ram_wdata;
+  logic                              swap;
+  logic                              active_write;
+  logic                              shadow_write;
+  shaper_entry_t                     shaper_wdata;
+
+  logic                              ram_enable;
+  logic                              ram_write;
+  logic          [  LIST_ADDR_W-1:0] ram_address;
+  gate_entry_t                       ram_wdata;
 
   assign mine = tbl_req.valid && (tbl_req.table_id == TBL_SHAPER || tbl_req.table_id == TBL_GATE);
   assign taken = mine && stage == '0;
@@ -103,6 +113,20 @@ module cht_tx_select_tables
   end
 
   assign table_address = {port_index, tbl_req.bank, slot[GATE_INDEX_W-1:0]};
+
+  assign swap = next_active_bank != active_bank;
+  assign active_write = taken && tbl_req.write && target == TARGET_SHAPER
+      && tbl_req.bank == next_active_bank;
+  assign shadow_write = taken && tbl_req.write && target == TARGET_SHAPER
+      && tbl_req.bank != next_active_bank;
+
+  always_comb begin
+    shaper_wdata.algorithm  = wdata[1:0];
+    shaper_wdata.idle_slope = wdata[32+:SLOPE_W];
+    shaper_wdata.hi_credit  = wdata[64+:CREDIT_LIMIT_W];
+    shaper_wdata.lo_credit  = wdata[80+:CREDIT_LIMIT_W];
+    shaper_wdata.quantum    = wdata[96+:QUANTUM_W];
+  end
 
   // ===========================================================================
   // Sequencing
@@ -144,12 +168,29 @@ module cht_tx_select_tables
   // Register writes and reads
   // ===========================================================================
 
+  // Shaper copies
+  // A write lands after the exchange, in the copy that holds its bank from
+  // the next cycle on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < NUM_TQ; queue++) begin
+        shaper_active[queue] <= '0;
+        shaper_shadow[queue] <= '0;
+      end
+    end else begin
+      if (swap) begin
+        shaper_active <= shaper_shadow;
+        shaper_shadow <= shaper_active;
+      end
+      if (active_write) shaper_active[class_index] <= shaper_wdata;
+      if (shadow_write) shaper_shadow[class_index] <= shaper_wdata;
+    end
+  end
+
+  // Gate schedule and timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int bank = 0; bank < 2; bank++) begin
-        for (int queue = 0; queue < NUM_TQ; queue++) begin
-          shaper_bank[bank][queue] <= '0;
-        end
         schedule_bank[bank] <= '0;
         for (int port = 0; port < PORTS; port++) begin
           timing_bank[bank][port].hold_mask    <= '1;
@@ -160,13 +201,6 @@ module cht_tx_select_tables
       end
     end else if (taken && tbl_req.write) begin
       case (target)
-        TARGET_SHAPER: begin
-          shaper_bank[tbl_req.bank][class_index].algorithm  <= wdata[1:0];
-          shaper_bank[tbl_req.bank][class_index].idle_slope <= wdata[32+:SLOPE_W];
-          shaper_bank[tbl_req.bank][class_index].hi_credit  <= wdata[64+:CREDIT_LIMIT_W];
-          shaper_bank[tbl_req.bank][class_index].lo_credit  <= wdata[80+:CREDIT_LIMIT_W];
-          shaper_bank[tbl_req.bank][class_index].quantum    <= wdata[96+:QUANTUM_W];
-        end
         TARGET_SCHEDULE: begin
           schedule_bank[tbl_req.bank][port_index].base_time   <= wdata[0+:SYNC_W];
           schedule_bank[tbl_req.bank][port_index].cycle_time  <= wdata[64+:INTERVAL_W];
@@ -189,9 +223,10 @@ module cht_tx_select_tables
   gate_timing_t   read_timing;
   gate_entry_t    list_rdata;
 
-  assign read_shaper   = shaper_bank[tbl_req.bank][class_index];
+  assign read_shaper = (tbl_req.bank == active_bank) ? shaper_active[class_index]
+                                                     : shaper_shadow[class_index];
   assign read_schedule = schedule_bank[tbl_req.bank][port_index];
-  assign read_timing   = timing_bank[tbl_req.bank][port_index];
+  assign read_timing = timing_bank[tbl_req.bank][port_index];
 
   always_ff @(posedge clk) begin
     if (taken) begin
@@ -280,6 +315,27 @@ module cht_tx_select_tables
 
   a_done_follows_take :
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> ##3 tbl_rsp.done);
+
+  logic                              active_write_q;
+  logic          [CLASS_INDEX_W-1:0] written_class_q;
+  shaper_entry_t                     written_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_write_q <= 1'b0;
+    end else begin
+      active_write_q <= active_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    written_class_q <= class_index;
+    written_entry_q <= shaper_wdata;
+  end
+
+  a_shaper_write_applies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_write_q |-> shaper[written_class_q] == written_entry_q);
 `endif
 
 endmodule
