@@ -12,10 +12,11 @@ in ``syn/constraint.sdc``. RAMs larger than 4,096 bits are tiled onto the
 PDK's fakeram macros by the RAM wrappers when ``SYNTHESIS`` is defined.
 
 The whole block is synthesized in both builds, so every path between units
-is timed as it is built. A unit can also be synthesized alone with its
-default configuration, which is the large build.
+is timed as it is built. A unit can also be synthesized alone, at the
+large build's sizes unless ``BUILD=small`` is given, in which case its CFG
+parameter is set to the small configuration.
 
-A unit run is flattened before mapping. The whole block instead keeps its
+A unit run is flattened before mapping unless ``HIER=1`` is given. The whole block instead keeps its
 hierarchy through technology mapping (``SYNTH_HIERARCHICAL`` in the flow),
 because the flattened block goes to abc as one netlist, and that single call
 did not finish in over an hour on the small build. With the hierarchy kept,
@@ -36,7 +37,11 @@ Target                              Design
 ``make -C syn synth``               cht_tm, small build and then large build
 ``make -C syn synth-small``         cht_tm, small build
 ``make -C syn synth-large``         cht_tm, large build
-``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes
+``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes,
+                                    flattened
+``BUILD=small``, ``HIER=1``         Options of ``synth-unit``: the small
+                                    build's sizes, and the unit's own
+                                    submodules kept through mapping
 ``make -C syn pnr``                 cht_tm small build whole, then each
                                     large-build unit, to detailed routing
 ==================================  ===========================================
@@ -163,35 +168,62 @@ check requires the look-ahead to stay a power of two. The ranks of section
 9.3 of the interface specification are unchanged, which a Yosys SAT proof of
 the old and new rank functions showed for every key and look-ahead time.
 
-3.2 Worst paths
+3.2 Transmission selection rework
+---------------------------------
+
+The credit and deficit arithmetic of cht_tx_select was reworked. The charged
+class and the visited class are picked out of the per-class state by an
+AND-OR tree, so one adder serves the charge of every credit, one the visit
+and one the charge of every deficit. The hi_credit and lo_credit compares
+use the integer part of the credit, the gate budget subtracts the chosen
+start time once, and the wire length of a waiting head is formed with one
+adder. The behaviour is unchanged. A Yosys equivalence proof
+(``equiv_make``, ``equiv_simple``, ``equiv_induct``) of cht_tx_select_shaper
+against the previous revision passed at the sizes of both builds, and one of
+cht_tx_select_gate passed at the large build's sizes.
+
+The shaper table is also held as an active and a shadow copy that are
+exchanged at a swap (section 2.10 of the microarchitecture notes), so the
+credits and deficits read flip-flops with no bank multiplexer in front. Both
+changes were measured together against the transmission selection RTL
+before them, at the small build's sizes with the unit's submodules kept.
+The figures are given in the following table. Each column was measured by
+``make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1``, one run
+after the other on a machine shared with another synthesis run and several
+simulations.
+
+===================================  ==========  ============  ======
+Figure                               Before      After         Change
+===================================  ==========  ============  ======
+Cells                                228,541     Not measured
+Area (um^2, with 1 fakeram_256x64)   28,962.0    Not measured
+cht_tx_select_tables cells           80,967      Not measured
+cht_tx_select_shaper cells           71,570      Not measured
+cht_tx_select_gate cells             62,594      Not measured
+cht_tx_select own cells              13,409      Not measured
+Setup WNS, WC (ps)                   -558        Not measured
+Reg-to-reg setup WNS, WC (ps)        -13         Not measured
+active_bank to deficit (ps, depth)   -13, 48     Not measured
+Hold WNS, BC (ps)                    -6          Not measured
+Wall time of the run (min)           59          Not measured
+===================================  ==========  ============  ======
+
+The setup WNS of both runs is the port path from ``enable`` into the
+deficit counters, which the unit's port budget cannot meet (section 2). The
+worst path from active_bank was reported by OpenSTA on each run's netlist
+(``report_checks -from`` the active_bank flip-flop ``-to`` the deficit
+flip-flops). Before the change it ran through the bank multiplexer of the
+shaper table, whose select net drives every bit of both banks without
+buffering before placement (about 330 ps), then through the algorithm field
+into the visit decode and the deficit adder.
+The run of the changed RTL was still in technology mapping when these
+notes were written, so its column is not filled in.
+
+The large build was not synthesized again. Its row in the unit table above
+predates both changes.
+
+3.3 Worst paths
 ---------------
-
-The cht_tx_select row was measured before its credit and deficit arithmetic
-was reworked. The charged class and the visited class are now picked out of
-the per-class state by an AND-OR tree, so one adder serves the charge of
-every credit, one the visit and one the charge of every deficit. The
-hi_credit and lo_credit compares use the integer part of the credit, the gate
-budget subtracts the chosen start time once, and the wire length of a
-waiting head is formed with one adder. The behaviour is unchanged. A Yosys
-equivalence proof (``equiv_make``, ``equiv_simple``, ``equiv_induct``) of
-cht_tx_select_shaper against the previous revision passed at the sizes of
-both builds, and one of cht_tx_select_gate passed at the large build's sizes.
-The figures before and after the rework are given in the following table.
-
-==========================  ==========  ============  ============================================
-Figure                      Before      After         Measured by
-==========================  ==========  ============  ============================================
-Cells                       390,906     Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
-Area (um^2)                 51,503      Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
-Reg-to-reg setup WC (ps)    127         Not measured  ``make -C syn synth-unit UNIT=cht_tx_select``
-==========================  ==========  ============  ============================================
-
-The figures before the rework are the ones recorded in the unit results
-table, which were taken on the same transmission selection RTL. A second
-run of the old RTL was stopped in technology mapping after 55 minutes to
-leave the machine to the run of the new RTL. The run of the new RTL was
-still in technology mapping (ABC) after 50 minutes, so the reworked unit has
-no cell count, area or slack yet.
 
 The three worst setup paths at WC of each unit run are listed in the
 following table, with the logic depth in cells between launch and capture.
@@ -306,6 +338,10 @@ Worst hold slack, BC                        -12 ps, flip-flops that drive output
                                             (pslverr, irq, prdata)
 ==========================================  =================================================
 
+The shaper bank multiplexer at the start of the worst path was removed
+afterwards (section 3.2). The whole block has not been synthesized since, so
+its slack after that change is not known.
+
 ``make -C syn synth-large`` was not run. Its calendar has four times the
 slots and its meter four times the rows of the small build, and the unit
 runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
@@ -330,7 +366,8 @@ cht_meter          The row predates the removal of rst_n from the handshake     
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
-                   deficit arithmetic are not known
+                   deficit arithmetic and the shaper copies are known only at the
+                   small build's sizes (section 3.2)
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
 All but calendar   Hold misses of 6 ps to 12 ps at BC from a flip-flop straight to  Each unit's ``synth-unit`` run
