@@ -195,29 +195,36 @@ simulations.
 ===================================  ==========  ============  ======
 Figure                               Before      After         Change
 ===================================  ==========  ============  ======
-Cells                                228,541     Not measured
-Area (um^2, with 1 fakeram_256x64)   28,962.0    Not measured
-cht_tx_select_tables cells           80,967      Not measured
-cht_tx_select_shaper cells           71,570      Not measured
-cht_tx_select_gate cells             62,594      Not measured
-cht_tx_select own cells              13,409      Not measured
-Setup WNS, WC (ps)                   -558        Not measured
-Reg-to-reg setup WNS, WC (ps)        -13         Not measured
-active_bank to deficit (ps, depth)   -13, 48     Not measured
-Hold WNS, BC (ps)                    -6          Not measured
-Wall time of the run (min)           59          Not measured
+Cells                                228,541     206,545       -10 %
+Area (um^2, with 1 fakeram_256x64)   28,962.0    27,628.9      -5 %
+cht_tx_select_tables cells           80,967      76,034        -6 %
+cht_tx_select_shaper cells           71,570      58,400        -18 %
+cht_tx_select_gate cells             62,594      58,991        -6 %
+cht_tx_select own cells              13,409      13,119        -2 %
+Setup WNS, WC (ps)                   -558        -455
+Reg-to-reg setup WNS, WC (ps)        -13         135
+active_bank to deficit (ps, depth)   -13, 48     No path
+Hold WNS, BC (ps)                    -6          -5
+Wall time of the run (min)           59          63
 ===================================  ==========  ============  ======
 
-The setup WNS of both runs is the port path from ``enable`` into the
-deficit counters, which the unit's port budget cannot meet (section 2). The
-worst path from active_bank was reported by OpenSTA on each run's netlist
-(``report_checks -from`` the active_bank flip-flop ``-to`` the deficit
-flip-flops). Before the change it ran through the bank multiplexer of the
-shaper table, whose select net drives every bit of both banks without
+The setup WNS of both runs is the port path from ``enable`` into the deficit
+counters, which the unit's port budget cannot meet (section 2). The worst
+register-to-register path before the change was the active_bank path below.
+The worst path from active_bank was reported by OpenSTA on each run's
+netlist (``report_checks -from`` the active_bank flip-flop ``-to`` the
+deficit flip-flops). Before the change it ran through the bank multiplexer
+of the shaper table, whose select net drives every bit of both banks without
 buffering before placement (about 330 ps), then through the algorithm field
-into the visit decode and the deficit adder.
-The run of the changed RTL was still in technology mapping when these
-notes were written, so its column is not filled in.
+into the visit decode and the deficit adder. After the change no path leads
+from active_bank to the deficit counters. The worst register path into them
+has +242 ps and 40 cells, from the registered dequeue request through the
+visit decode and the deficit adder. The worst register-to-register path of
+the unit is now +135 ps and 40 cells, from charge_valid into the credits.
+The cell counts by module show where each change acts. The shaper and gate
+modules carry the shared arithmetic (-18 % and -6 % cells), and the tables
+module carries the shaper copies (-6 % cells, +5 % area, because its
+flip-flops now have an exchange input).
 
 The large build was not synthesized again. Its row in the unit table above
 predates both changes.
