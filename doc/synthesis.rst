@@ -12,10 +12,11 @@ in ``syn/constraint.sdc``. RAMs larger than 4,096 bits are tiled onto the
 PDK's fakeram macros by the RAM wrappers when ``SYNTHESIS`` is defined.
 
 The whole block is synthesized in both builds, so every path between units
-is timed as it is built. A unit can also be synthesized alone with its
-default configuration, which is the large build.
+is timed as it is built. A unit can also be synthesized alone, at the
+large build's sizes unless ``BUILD=small`` is given, in which case its CFG
+parameter is set to the small configuration.
 
-A unit run is flattened before mapping. The whole block instead keeps its
+A unit run is flattened before mapping unless ``HIER=1`` is given. The whole block instead keeps its
 hierarchy through technology mapping (``SYNTH_HIERARCHICAL`` in the flow),
 because the flattened block goes to abc as one netlist, and that single call
 did not finish in over an hour on the small build. With the hierarchy kept,
@@ -36,9 +37,13 @@ Target                              Design
 ``make -C syn synth``               cht_tm, small build and then large build
 ``make -C syn synth-small``         cht_tm, small build
 ``make -C syn synth-large``         cht_tm, large build
-``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes
-``UNIT_DIR=d TOP_PARAMS="P v"``     Added to synth-unit, a submodule u of
-                                    rtl/d with top parameter P set to v
+``make -C syn synth-unit UNIT=u``   One unit top at the large build's sizes,
+                                    flattened
+``BUILD=small``, ``HIER=1``         Options of ``synth-unit``: the small
+                                    build's sizes, and the unit's own
+                                    submodules kept through mapping
+``UNIT_DIR=d TOP_PARAMS="P v"``     Options of ``synth-unit``: a submodule
+                                    u of rtl/d with top parameter P set to v
 ``make -C syn pnr``                 cht_tm small build whole, then each
                                     large-build unit, to detailed routing
 ==================================  ===========================================
@@ -233,7 +238,68 @@ stay a power of two. The ranks of section
 9.3 of the interface specification are unchanged, which a Yosys SAT proof of
 the old and new rank functions showed for every key and look-ahead time.
 
-3.3 Worst paths
+3.3 Transmission selection rework
+---------------------------------
+
+The credit and deficit arithmetic of cht_tx_select was reworked. The charged
+class and the visited class are picked out of the per-class state by an
+AND-OR tree, so one adder serves the charge of every credit, one the visit
+and one the charge of every deficit. The hi_credit and lo_credit compares
+use the integer part of the credit, the gate budget subtracts the chosen
+start time once, and the wire length of a waiting head is formed with one
+adder. The behaviour is unchanged. A Yosys equivalence proof
+(``equiv_make``, ``equiv_simple``, ``equiv_induct``) of cht_tx_select_shaper
+against the previous revision passed at the sizes of both builds, and one of
+cht_tx_select_gate passed at the large build's sizes.
+
+The shaper table is also held as an active and a shadow copy that are
+exchanged at a swap (section 2.10 of the microarchitecture notes), so the
+credits and deficits read flip-flops with no bank multiplexer in front. Both
+changes were measured together against the transmission selection RTL
+before them, at the small build's sizes with the unit's submodules kept.
+The figures are given in the following table. Each column was measured by
+``make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1``, one run
+after the other on a machine shared with another synthesis run and several
+simulations.
+
+===================================  ==========  ============  ======
+Figure                               Before      After         Change
+===================================  ==========  ============  ======
+Cells                                228,541     206,545       -10 %
+Area (um^2, with 1 fakeram_256x64)   28,962.0    27,628.9      -5 %
+cht_tx_select_tables cells           80,967      76,034        -6 %
+cht_tx_select_shaper cells           71,570      58,400        -18 %
+cht_tx_select_gate cells             62,594      58,991        -6 %
+cht_tx_select own cells              13,409      13,119        -2 %
+Setup WNS, WC (ps)                   -558        -455
+Reg-to-reg setup WNS, WC (ps)        -13         135
+active_bank to deficit (ps, depth)   -13, 48     No path
+Hold WNS, BC (ps)                    -6          -5
+Wall time of the run (min)           59          63
+===================================  ==========  ============  ======
+
+The setup WNS of both runs is the port path from ``enable`` into the deficit
+counters, which the unit's port budget cannot meet (section 2). The worst
+register-to-register path before the change was the active_bank path below.
+The worst path from active_bank was reported by OpenSTA on each run's
+netlist (``report_checks -from`` the active_bank flip-flop ``-to`` the
+deficit flip-flops). Before the change it ran through the bank multiplexer
+of the shaper table, whose select net drives every bit of both banks without
+buffering before placement (about 330 ps), then through the algorithm field
+into the visit decode and the deficit adder. After the change no path leads
+from active_bank to the deficit counters. The worst register path into them
+has +242 ps and 40 cells, from the registered dequeue request through the
+visit decode and the deficit adder. The worst register-to-register path of
+the unit is now +135 ps and 40 cells, from charge_valid into the credits.
+The cell counts by module show where each change acts. The shaper and gate
+modules carry the shared arithmetic (-18 % and -6 % cells), and the tables
+module carries the shaper copies (-6 % cells, +5 % area, because its
+flip-flops now have an exchange input).
+
+The large build was not synthesized again. Its row in the unit table above
+predates both changes.
+
+3.4 Worst paths
 ---------------
 
 The three worst setup paths at WC of each unit run are listed in the
@@ -353,6 +419,10 @@ Worst hold slack, BC                        -12 ps, flip-flops that drive output
                                             (pslverr, irq, prdata)
 ==========================================  =================================================
 
+The shaper bank multiplexer at the start of the worst path was removed
+afterwards (section 3.2). The whole block has not been synthesized since, so
+its slack after that change is not known.
+
 ``make -C syn synth-large`` was not run. Its calendar has four times the
 slots and its meter four times the rows of the small build, and the unit
 runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
@@ -375,6 +445,9 @@ cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to      
 cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
+cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
+                   deficit arithmetic and the shaper copies are known only at the
+                   small build's sizes (section 3.3)
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run

@@ -9,9 +9,9 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 # Design and sources
 # -----------------------------------------------------------------------------
 # DESIGN_NAME is cht_tm or one unit top (cht_qm, cht_calendar, ...). A unit is
-# read from rtl/<unit>/<unit>.f and keeps its default configuration, which is
-# the large build. A submodule can be run alone by naming its unit directory
-# in UNIT_DIR and its parameters as name-value pairs in TOP_PARAMS.
+# read from rtl/<unit>/<unit>.f and built with the sizes of CHT_BUILD. A
+# submodule can be run alone by naming its unit directory in UNIT_DIR and its
+# parameters as name-value pairs in TOP_PARAMS.
 
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= cht_tm
@@ -23,6 +23,10 @@ ifeq ($(DESIGN_NAME),cht_tm)
 else
   UNIT_DIR  ?= $(patsubst cht_%,%,$(DESIGN_NAME))
   FILE_LISTS = rtl/$(UNIT_DIR)/$(UNIT_DIR).f rtl/common/syn.f
+  # A unit top defaults to the large sizes, so a small run sets its CFG
+  ifeq ($(CHT_BUILD),small)
+    SIZE_PARAMS = CFG cht_pkg::CHT_SMALL
+  endif
 endif
 
 # One level of nested -f lists, as used by the unit lists
@@ -32,7 +36,7 @@ RTL_FILES := $(shell cd $(REPO_DIR) && awk \
 
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
 export VERILOG_DEFINES    = -D CHT_BUILD_$(shell echo $(CHT_BUILD) | tr a-z A-Z)
-export VERILOG_TOP_PARAMS = $(TOP_PARAMS)
+export VERILOG_TOP_PARAMS = $(strip $(SIZE_PARAMS) $(TOP_PARAMS))
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 # -----------------------------------------------------------------------------
@@ -49,7 +53,11 @@ export ADDER_MAP_FILE     =
 # netlist of several hundred thousand cells that a single abc call did not
 # finish in over an hour, while kept modules are mapped one at a time and a
 # module used by several instances (one editor per port) is mapped once.
+# A unit run keeps its hierarchy only when asked (CHT_HIER=1).
+CHT_HIER ?= 0
 ifeq ($(DESIGN_NAME),cht_tm)
+  export SYNTH_HIERARCHICAL = 1
+else ifeq ($(CHT_HIER),1)
   export SYNTH_HIERARCHICAL = 1
 endif
 
