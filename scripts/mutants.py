@@ -245,8 +245,11 @@ def relocate():
         if len(matches) == 1:
             print(f"mutant {row['id']}: line {row['line']} moved to {matches[0]}")
             row["line"] = str(matches[0])
+        elif matches:
+            print(f"mutant {row['id']}: text found on {len(matches)} lines, row left at "
+                  f"line {row['line']} to be set by hand")
         else:
-            print(f"mutant {row['id']}: line gone ({len(matches)} matches)")
+            print(f"mutant {row['id']}: line gone")
     write_table(rows)
     return 0
 
