@@ -133,9 +133,9 @@ gate-level test of the netlist have not been run.
 |---|---|
 | `bash .ci/run` took 2,958 s on 8 cores (tests with coverage 1,871 s, from an empty compiler cache), against an aim of half an hour | About 300 tests built with coverage and 30 mutant builds; lint, elaboration, proofs and the frame check run beside the tests, and the coverage merge beside the mutants |
 | `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
-| Worst register-to-register setup slack of the whole small build is +28 ps before layout | The path from the transmission selection bank select into the deficit counters is 45 cells deep |
+| The whole small build was last synthesized before the transmission selection rework, at +28 ps worst setup (bank select into a deficit counter, 45 cells) | The shaper table is now held as active and shadow copies, so that path is gone in the unit run (make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1, worst register path +135 ps); the whole build was not run again |
 | `make pnr` not run | No layout, routing or post-layout slack |
-| Transmission selection is 390,906 cells at large-build sizes | Both banks of the shaper table sit in flip-flops and every class has its own credit and deficit arithmetic; it needs a time-shared credit update or a RAM-held shadow bank |
+| Transmission selection was 390,906 cells at large-build sizes before its rework, which saves 10 % of cells at small sizes (206,545 against 228,541) | The large build was not synthesized again; the shadow bank in flip-flops and a credit adder per class remain, and doc/synthesis.rst (section 3.3) estimates a RAM-held shadow bank |
 | Unit port path setup misses at the unit budget: calendar -419 ps (lookahead input to the urgency ranks), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the calendar's lookahead input is driven from a flip-flop of the time base, so the real budget is seen only in the whole-block run, which has not been run at large sizes |
 | Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
 | Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
