@@ -413,3 +413,22 @@ The findings and their coverage are listed in the following table.
        time, and the gates use its ceiling (section 10.4).
      - tx_select_gate_swap_stop (allowance for the projection 1 ns); the
        idle-state gain was not run as a test of its own
+   * - D-17
+     - The bank multiplexer in front of the shaper table set the worst
+       register path of the whole small build, from the active bank into a
+       deficit counter (+28 ps, 45 cells).
+     - low
+     - The shaper table is held as an active and a shadow copy, exchanged
+       at a swap, so selection, credits and deficits read flip-flops
+       directly. The unit run at small sizes finds no path from the active
+       bank to the deficits.
+     - tx_select_tables, tx_select_list_swap, top_swap_*, assertion
+       a_shaper_write_applies
+   * - D-18
+     - The calendar's release entry reached the queue manager, which decodes
+       it without a register, through an encoder and a 32-way multiplexer
+       (-84 ps at the unit's port budget).
+     - medium
+     - A one-hot AND-OR select in the staging set (+310 ps in the staging
+       set's own run). The calendar has not been synthesized again.
+     - calendar_*, top_release*, top_hold*
