@@ -37,15 +37,17 @@ VERILATOR_FLAGS = [
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
 # -O0, the runtime library at -O1. gcc spends over ten minutes at -O1 on one
-# function of each of these testbenches: the port configuration writes of
-# the register core at the top level, and the initial block that holds the
-# whole test sequence of the tx_select feature testbench. -Og compiles the
-# first in about a minute and slows the top-level tests by about a tenth.
-# The feature tests take under a minute each without optimisation, so their
-# testbench is not optimised at all.
+# generated file of each of these testbenches: a sequential block of the top
+# level, the calendar's per-slot rank registers in the calendar testbench at
+# large sizes, and the initial block that holds the whole test sequence of
+# the tx_select feature testbench. -Og compiles the first in about a minute
+# and slows the top-level tests by about a tenth. The feature tests take
+# under a minute each without optimisation, so their testbench is not
+# optimised at all.
 OPTIMISATION = {
     "dv/tb/tb.f": "-Og",
     "dv/tb/three_hop.f": "-Og",
+    "dv/unit/calendar/calendar_tb.f": "-Og",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
 DEFAULT_OPTIMISATION = "-O1"
