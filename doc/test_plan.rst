@@ -233,9 +233,9 @@ are waived as equivalent, with the reasons given in the table.
 
 Row 7 (the check FIFO compare of the calendar's pick condition) left the
 table when that condition was rewritten, and row 32 was drawn in its place.
-Row 20 keeps its fault, the dropped negation of the tag stage's input term,
-on the output step condition that replaced its line when strip mode was
-made to take one beat per cycle. Row 33 was written by hand. It lets a clear of IRQ_STATUS win over an event
+Row 20 (the tag stage's output step condition) left the table when strip
+mode was made to take one beat per cycle, and row 34 was drawn in the same
+unit in its place (seed editor-tag-rework). Row 33 was written by hand. It lets a clear of IRQ_STATUS win over an event
 of the same flag in the same cycle, which regs_irq_meet catches through a
 one-cycle drop of ``irq``.
 

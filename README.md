@@ -120,9 +120,9 @@ doc/synthesis.rst gives them in full.
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.9 % of lines (822 of 823), 99.4 % of branches (955 of 961), 13 of 13 cover points hit; 93.8 % and 91.6 % as verilator_coverage counts every instance without exclusions | make coverage |
-| SymbiYosys proofs at small sizes | every proof passes | 17 of 17 tasks (depths in doc/test_plan.rst, section 7) | make formal |
-| Deliberate one-line test bugs, 30 rows across every unit | every one caught or proved equivalent | 28 killed, 2 waived as equivalent with reasons | make mutants |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (825 of 825), 99.8 % of branches (973 of 975), 13 of 13 cover points hit; 94.0 % and 92.1 % as verilator_coverage counts every instance without exclusions | make coverage |
+| SymbiYosys proofs at small sizes | every proof passes | 31 of 31 tasks (depths in doc/test_plan.rst, section 7) | make formal |
+| Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make pnr`), the full-size `make -C syn synth-large` and the
 gate-level test of the netlist have not been run.
