@@ -131,7 +131,7 @@ gate-level test of the netlist have not been run.
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 2,958 s on 8 cores (tests with coverage 1,871 s, from an empty compiler cache), against an aim of half an hour | About 300 tests built with coverage and 30 mutant builds; lint, elaboration, proofs and the frame check run beside the tests, and the coverage merge beside the mutants |
+| `bash .ci/run` took 2,155 s on 8 cores (tests with coverage 2,028 s, from an empty compiler cache, with other simulations running), against an aim of half an hour | 336 tests built with coverage; one generated file of the calendar testbench took gcc over ten minutes at -O1 and is now built at -Og; mutants run one row per core and took about two minutes |
 | `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
 | The whole small build was last synthesized before the transmission selection rework, at +28 ps worst setup (bank select into a deficit counter, 45 cells) | The shaper table is now held as active and shadow copies, so that path is gone in the unit run (make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1, worst register path +135 ps); the whole build was not run again |
 | `make pnr` not run | No layout, routing or post-layout slack |
