@@ -132,6 +132,21 @@ swap and a list disabled while it runs          tx_select_cbs_ceiling_*,
 Received frames longer than their job           editor_long_*
 Statistics totals against the model             every top-level test, stats_*
 A stalled MAC beside line-rate ports            top_port_stall_*, qm_stall_*
+Gate list entry fetched across a swap, a swap   tx_select_gate_fetch_swap_*,
+then a disable, a cycle end during a fetch and  tx_select_gate_swap_stop_*,
+a window over three entries                     tx_select_gate_cycle_fetch_*,
+                                                tx_select_gate_long_window_*
+Edit mode rewritten with frames in flight       top_edit_mode_change_*,
+                                                editor_mode_change_*,
+                                                tx_select_mode_change_*
+Strip mode at one beat per cycle                editor_strip_rate_*
+Held keys 50 to 63 ticks past the deadline      top_meter_hold_deadline_late_*
+Descriptors taken during the swap's COMMAND     top_swap_intake_*
+write
+Occupancy read meeting admissions and frees     top_occupancy_meet_*
+Each reset at its minimum length                top_core_reset_minimum_*,
+                                                top_apb_reset_minimum_*
+A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
 ==============================================  ================================
 
 The corner cases are also checked as cover points, which are bound into the
