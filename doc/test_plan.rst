@@ -294,9 +294,9 @@ No banked table request while a     cht_regs_core, small   abc pdr     full
 swap is pending, old thresholds     build
 kept, every banked request names
 the shadow bank
-A waiting rank-0 candidate picked   cht_calendar_selector, abc pdr,    full
-within shaper_queues + 2 enabled    64 slots, 8 ranks      k-induction
-cycles (split into three lemmas)
+A waiting rank-0 candidate picked   cht_calendar_selector  abc pdr,    full
+within shaper_queues + 2 enabled    at 64 slots and 8      k-induction
+cycles (split into three lemmas)    ranks
 ==================================  =====================  ==========  ==========
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
