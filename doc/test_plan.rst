@@ -295,8 +295,8 @@ swap is pending, old thresholds     build
 kept, every banked request names
 the shadow bank
 A waiting rank-0 candidate picked   cht_calendar_selector  abc pdr,    full
-within shaper_queues + 2 enabled    at 64 slots and 8      k-induction
-cycles (split into three lemmas)    ranks
+within shaper_queues + 2 enabled    at 64 slots and 8      induction
+cycles (split into three lemmas)    ranks                  at k = 4
 ==================================  =====================  ==========  ==========
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
