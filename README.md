@@ -120,7 +120,7 @@ doc/synthesis.rst gives them in full.
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (825 of 825), 99.8 % of branches (973 of 975), 13 of 13 cover points hit; 94.0 % and 92.1 % as verilator_coverage counts every instance without exclusions | make coverage |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (833 of 833), 99.6 % of branches (985 of 989), 13 of 13 cover points hit; 94.3 % and 92.0 % as verilator_coverage counts every instance without exclusions | make coverage |
 | SymbiYosys proofs at small sizes | every proof passes | 31 of 31 tasks (depths in doc/test_plan.rst, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 
@@ -131,7 +131,7 @@ gate-level test of the netlist have not been run.
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 2,155 s on 8 cores (tests with coverage 2,028 s, from an empty compiler cache, with other simulations running), against an aim of half an hour | 336 tests built with coverage; one generated file of the calendar testbench took gcc over ten minutes at -O1 and is now built at -Og; mutants run one row per core and took about two minutes |
+| `bash .ci/run` took 1,824 s on 8 cores (tests with coverage 1,731 s, from an empty compiler cache), against an aim of half an hour | 336 tests built with coverage, the top-level ones taking about 5,000 core-seconds of simulation; builds are ordered costliest first and mutants run one row per core |
 | `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
 | The whole small build was last synthesized before the transmission selection rework, at +28 ps worst setup (bank select into a deficit counter, 45 cells) | The shaper table is now held as active and shadow copies, so that path is gone in the unit run (make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1, worst register path +135 ps); the whole build was not run again |
 | `make pnr` not run | No layout, routing or post-layout slack |
