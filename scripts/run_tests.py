@@ -9,6 +9,7 @@ import argparse
 import concurrent.futures
 import contextlib
 import fnmatch
+import glob
 import hashlib
 import os
 import re
@@ -57,7 +58,9 @@ DEFAULT_OPTIMISATION = "-O1"
 # point from taking minutes to compile. The cover points are bound into the
 # RTL modules, and a bind to a module that a build lacks is ignored.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
-COVERAGE_FILES = ["dv/coverage/coverage.vlt", "dv/coverage/cht_cover.sv"]
+COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
+    os.path.relpath(path, ROOT)
+    for path in glob.glob(os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")))
 
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTILINE)
