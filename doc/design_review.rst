@@ -432,3 +432,20 @@ The findings and their coverage are listed in the following table.
      - A one-hot AND-OR select in the staging set (+310 ps in the staging
        set's own run). The calendar has not been synthesized again.
      - calendar_*, top_release*, top_hold*
+   * - D-19
+     - The fix of D-16 did not hold on a busy line. There the selection's
+       start A equals G(p), the ceiling of X(p), and the projection took
+       max(X(p), A) as its base, so X(p) still gained the rounding with every
+       frame (0.8 ns per 64-byte frame at 10 Gb/s). In
+       tx_select_gate_swap_stop_large the gap between G(p) and s grew from
+       201 ns to 339 ns over the 13,730 ns of busy line before the list of
+       trial 2, which sent 37 frames against 39 in trials 3 to 20. Found by
+       tracing the projection per frame.
+     - medium
+     - The base is X(p) with its fraction whenever A is at most G(p)
+       (section 10.4). The gap then stays between 190 ns and 201 ns, and
+       every list cycle that runs on port 0 of the large build sends 40
+       frames.
+     - tx_select_gate_swap_stop (lowest count from the wire time still owed
+       at the list start), which fails the earlier projection in the large
+       build

@@ -3098,12 +3098,14 @@ after reset. The gates use G(p) = ceil(X(p)), the whole nanosecond at or after
 it. A frame's nanosecond duration is N = W * ns_per_byte / 2^16, an exact
 product with 16 fraction bits, with ns_per_byte the port's Q8.16 value in the
 gate configuration of the bank the port runs (10.8), read in cycle H + 2.
-For a dequeue accepted in cycle H, X(p) equals max(X(p) as held in cycle
-H + 4, A) + N from cycle H + 6, where A is the start time that the gate check
-formed for the port in the selection that led to the dequeue (10.7). The
-maximum is taken modulo 2^32. Because N is not rounded, X(p) gains nothing
-on a busy line from one frame to the next, and G(p) lies less than 1 ns
-after X(p). G(p) is stale in cycle k when G(p) minus s of cycle k, modulo
+For a dequeue accepted in cycle H, X(p) equals B + N from cycle H + 6, where
+A is the start time that the gate check formed for the port in the selection
+that led to the dequeue (10.7). The base B is X(p) as held in cycle H + 4
+when A is at most G(p) of that cycle, compared modulo 2^32, and A otherwise.
+On a busy line A equals G(p), which is X(p) rounded up, so the base is then
+X(p) itself to avoid adding the rounding once per frame. Because N is not
+rounded either, X(p) gains nothing on a busy line from one frame to the next,
+and G(p) lies less than 1 ns after X(p). G(p) is stale in cycle k when G(p) minus s of cycle k, modulo
 2^32, is 2^30 or more, and in every cycle without an update a stale X(p) is
 set to s of that cycle with a zero fraction. X(p) is kept while
 ``sync_time_valid`` is low, and it is updated the same way.

@@ -557,7 +557,7 @@ module cht_tx_select
   logic          [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
   logic          [NS_PER_BYTE_W-1:0]                 ns_rate;
   logic          [ NS_PRODUCT_W-1:0]                 ns_scaled;
-  logic                                              ns_after_start;
+  logic                                              ns_from_projected;
   fraction_sum_t                                     ns_excess_projected;
   fraction_sum_t                                     ns_excess_start;
   fraction_sum_t                                     ns_excess;
@@ -571,11 +571,15 @@ module cht_tx_select
   // G(p) is held as its ceiling and the slack below it, and each frame adds
   // its exact duration, so rounding never accumulates while the line stays
   // busy. An excess above zero rounds the new end up by one.
-  assign ns_after_start = time_before(duration.start, projected_ns[duration.port]);
+  //
+  // A start equal to G(p) came from G(p) itself, so the frame is added to
+  // X(p) with its slack. Taking that start as the base would round X(p) up
+  // once per frame on a busy line.
+  assign ns_from_projected = !time_before(projected_ns[duration.port], duration.start);
   assign ns_excess_projected = fraction_sum_t'(duration.ns_fraction)
                                - fraction_sum_t'(projected_slack[duration.port]);
   assign ns_excess_start = fraction_sum_t'(duration.ns_fraction);
-  assign ns_excess = ns_after_start ? ns_excess_projected : ns_excess_start;
+  assign ns_excess = ns_from_projected ? ns_excess_projected : ns_excess_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -609,7 +613,7 @@ module cht_tx_select
     if (duration_valid) begin
       based.port <= duration.port;
       based.nanoseconds <= duration.nanoseconds;
-      based.base_ns <= ns_after_start ? projected_ns[duration.port] : duration.start;
+      based.base_ns <= ns_from_projected ? projected_ns[duration.port] : duration.start;
       based.ns_round <= !ns_excess[FRACTION_W] && ns_excess[FRACTION_W-1:0] != '0;
       based.ns_slack <= -ns_excess[FRACTION_W-1:0];
       based.base <= base_stale ? now : free_time[duration.port];

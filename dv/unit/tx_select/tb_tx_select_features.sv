@@ -1122,9 +1122,12 @@ module tb_tx_select_features;
   // accepted while the disable lands within 12 cycles of the swap, and
   // from then on the cycle must run. The line idles only at the end of a
   // list cycle. Every frame moves the projection by its exact wire time, so
-  // G(p) lies less than 1 ns after the wire however long the line has been
-  // busy. The lowest count of the list's class allows for that nanosecond
-  // and for up to five frames still on the wire at Tn.
+  // G(p) stays within lead plus 1 ns of the wire however long the line has
+  // been busy. The lowest count of the list's class therefore allows, beside
+  // lead, the selection latency and that nanosecond, only for the wire time
+  // that the MAC still owes at Tn for the frames sent through the hold mask.
+  // This count fails a projection that gains 0.8 ns per frame at 10 Gb/s
+  // over the 13,730 ns of busy line before the list of trial 2.
 
   task automatic case_gate_swap_stop();
     localparam int USED = 4;
@@ -1134,8 +1137,9 @@ module tb_tx_select_features;
     int     swap_cycle;
     int     stop_cycle;
     int     duration;
-    int     backlog_ns;
-    int     drift_ns;
+    int     lowest;
+    longint held_end;
+    longint room;
     longint busy_from   [USED];
     int     listed;
     int     old_class;
@@ -1144,7 +1148,6 @@ module tb_tx_select_features;
     longint end_ns;
     logic   next_bank;
     duration     = wire_ns(84);
-    backlog_ns   = 5 * duration;
     plan_classes = 8'h0C;
     gated_ports(USED, 4, LEAD);
     for (int port = 0; port < USED; port++) begin
@@ -1217,15 +1220,27 @@ module tb_tx_select_features;
       for (int port = 0; port < USED; port++) begin
         string label = $sformatf("swap_stop trial %0d", trial);
         listed = count_wire(port, 2 + new_class, next_base, next_base + LIST_NS);
-        drift_ns = 1;
+
+        // Wire time still owed at Tn, in fifths of a nanosecond
+        held_end = 5 * next_base;
+        foreach (records[index]) begin
+          if (records[index].port != port || records[index].traffic_class == 2 + new_class
+              || records[index].sync_ns >= next_base + 8 * NS_PER_CYCLE
+              || !mac.wire_end.exists(index)) begin
+            continue;
+          end
+          if (mac.wire_end[index] > held_end) held_end = mac.wire_end[index];
+        end
+        room = 5 * longint'(LIST_NS - LEAD - late_ns(USED) - 1) - (held_end - 5 * next_base);
+        lowest = (room < 0) ? 0 : int'(room / (84 * BYTE_FIFTHS));
         if (port == 0) begin
           $display(
-              "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy (allowance %0d ns)",
-              trial, listed, 2 + new_class, next_base - busy_from[0] / 5, drift_ns);
+              "gate_swap_stop: trial %0d port 0 sent %0d class %0d frames in its list cycle, %0d ns after the line went busy, %0d ns owed at Tn, lowest %0d",
+              trial, listed, 2 + new_class, next_base - busy_from[0] / 5,
+              (held_end - 5 * next_base) / 5, lowest);
         end
         if (listed != 0 || stop_cycle + 5 * port - swap_cycle >= 12) begin
-          check_count(label, port, 2 + new_class, next_base, next_base + LIST_NS, fit(
-                      LIST_NS, LEAD, late_ns(USED) + backlog_ns + drift_ns, duration), fit(
+          check_count(label, port, 2 + new_class, next_base, next_base + LIST_NS, lowest, fit(
                       LIST_NS, LEAD, 0, duration));
           foreach (records[index]) begin
             if (index < first_index || records[index].port != port) continue;
