@@ -305,3 +305,22 @@ abc pdr did not finish within 10 minutes at larger sizes. The selector
 bound is proved at 64 slots only, and the figure for the two builds
 follows from the same round robins by reasoning. Held heads are not part of
 the selector proof.
+
+8. Known issues
+---------------
+
+The following table lists the limits of the checks that remain open.
+
+================================================  ==========================================
+Issue                                             Reason
+================================================  ==========================================
+Strict priority between unshaped classes is not   Only released frames serve as witnesses,
+checked by the scoreboard                         because the release probe gives their
+                                                  append cycle
+The scapy tag check masks the marked flag         Only the model predicts the meter's
+                                                  verdict, and it checks the bit in its
+                                                  match of the whole frame
+The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
+against a range, not one value                    which lies between the descriptor's
+                                                  acceptance and its read request
+================================================  ==========================================
