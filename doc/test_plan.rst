@@ -37,6 +37,17 @@ The scoreboard checks the following invariants on every top-level test:
 * every accepted descriptor ends in exactly one read request or one discard,
 * every FCS the editor writes is checked with zlib's CRC-32.
 
+The tests that write tags (``top_edit_mode_change_*``, ``top_damper_tags_*``
+and ``top_three_hop_*``) are listed with ``+tag_capture``. Their MAC models
+write every frame to ``<test>.tags`` in the test's build folder, with the
+tag that the scoreboard expects: the EtherType of the register, the flags
+from the model's route and the delay from the model's eligibility time (a
+range for unshaped frames, see section 8). After the simulation
+``dv/tb/check_tags.py`` parses each written tag with a scapy layer of the tag
+format and checks every FCS with zlib's CRC-32. A missing file, a file without
+a written tag, a line that does not parse or a single disagreement fails the
+test.
+
 The window-count invariant of the meter is checked by the meter unit
 testbench on every check, against its own recount of the admitted frames,
 and at the top level by reading rings through the table window during
@@ -321,6 +332,6 @@ The scapy tag check masks the marked flag         Only the model predicts the me
                                                   verdict, and it checks the bit in its
                                                   match of the whole frame
 The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
-against a range, not one value                    which lies between the descriptor's
-                                                  acceptance and its read request
+against a range, not one value (up to 5,909       which lies between the descriptor's
+ticks wide in top_edit_mode_change_small)         acceptance and its read request
 ================================================  ==========================================

@@ -65,6 +65,12 @@ COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTILINE)
 
+# Tests with +tag_capture write their MAC frames to the build folder, and
+# the scapy tag check of those frames is part of the test's result
+TAG_CAPTURE = "+tag_capture"
+TAG_CHECK = os.path.join(ROOT, "dv", "tb", "check_tags.py")
+VENV_PYTHON = os.path.join(ROOT, "build", "venv", "bin", "python3")
+
 
 class Cores:
     """Cores handed to the costliest waiting request that fits in those free."""
@@ -166,8 +172,12 @@ def build(test, jobs, coverage):
 def run(test, timeout, coverage):
     directory = build_dir(test, coverage)
     log = os.path.join(directory, f"{test['name']}.log")
-    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
-               *test["plusargs"]]
+    capture = os.path.join(directory, f"{test['name']}.tags")
+    plusargs = [f"{TAG_CAPTURE}={capture}" if plusarg == TAG_CAPTURE else plusarg
+                for plusarg in test["plusargs"]]
+    if os.path.exists(capture):
+        os.remove(capture)
+    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2", *plusargs]
     data = os.path.join(COVERAGE, f"{test['name']}.dat")
     failed_data = os.path.join(COVERAGE, "failed", f"{test['name']}.dat")
     if coverage:
@@ -185,11 +195,17 @@ def run(test, timeout, coverage):
         text = (expired.stdout or b"").decode(errors="replace")
         text += f"\nwall-clock time-out after {timeout} s\n"
         code = -1
-    with open(log, "w") as out:
-        out.write(text)
     match = PASS_LINE.search(text)
     passed = (code == 0 and match is not None and int(match.group(1)) > 0
               and ERROR_LINE.search(text) is None)
+    if TAG_CAPTURE in test["plusargs"]:
+        python = VENV_PYTHON if os.path.exists(VENV_PYTHON) else sys.executable
+        check = subprocess.run([python, TAG_CHECK, capture], cwd=ROOT,
+                               capture_output=True, text=True)
+        text += check.stdout + check.stderr
+        passed = passed and check.returncode == 0
+    with open(log, "w") as out:
+        out.write(text)
 
     # Only passing tests count towards coverage
     if coverage and not passed and os.path.exists(data):

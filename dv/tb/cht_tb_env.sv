@@ -90,6 +90,11 @@ class cht_tb_env;
   cht_tb_pbuf      pbuf;
   cht_tb_mac       mac;
 
+  // Instance number in a chain, which names the MAC in the frame capture
+  static int unsigned instances;
+  int unsigned     unit;
+  string           capture_path;
+
   // Configuration as programmed, for the frame checks
   int unsigned     edit_mode          [       MAX_PORTS];
   int unsigned     tag_ethertype;
@@ -141,6 +146,8 @@ class cht_tb_env;
     sb             = new(build);
     pbuf           = new(P);
     mac            = new(P, cfg.line_rate_mbps);
+    unit           = instances++;
+    if ($value$plusargs("tag_capture=%s", capture_path)) cht_tb_mac::capture_open(capture_path);
   endfunction
 
   // ===========================================================================
@@ -400,7 +407,9 @@ class cht_tb_env;
   endfunction
 
   function void check_tag(cht_tb_frame frame, int unsigned port, byte unsigned bytes[$],
-                          int tag_first);
+                          int tag_first, output int unsigned ethertype_expected,
+                          output bit [7:0] flags_expected, output bit [31:0] delay_low,
+                          output bit [31:0] delay_high);
     bit          [ 7:0] flags;
     bit          [31:0] delay;
     bit          [31:0] span_low;
@@ -408,6 +417,8 @@ class cht_tb_env;
     bit                 shaped;
     int unsigned        latency_class;
 
+    if (tag_first == TAG_OFFSET) ethertype_expected = tag_ethertype;
+    else ethertype_expected = {frame.data[TAG_OFFSET], frame.data[TAG_OFFSET+1]};
     if (tag_first == TAG_OFFSET)
       check({bytes[TAG_OFFSET], bytes[TAG_OFFSET+1]} == 16'(tag_ethertype), $sformatf(
             "port %0d handle 0x%04h: tag EtherType %02h%02h",
@@ -432,6 +443,7 @@ class cht_tb_env;
       shaped        = frame.desc.stream_valid && stream_is_shaped(frame.desc.stream);
       latency_class = shaped ? stream_latency_class(frame.desc.stream) : 0;
     end
+    flags_expected = {1'b0, shaped, 4'b0000, 2'(latency_class)};
     flags = bytes[TAG_OFFSET+2];
     check(flags[6:0] == {shaped, 4'b0000, 2'(latency_class)} && bytes[TAG_OFFSET+3] == 0, $sformatf(
           "port %0d handle 0x%04h: tag flags %02h reserved %02h, expected shaped %0d class %0d",
@@ -458,6 +470,8 @@ class cht_tb_env;
     end
     if (span_low[31]) span_low = 32'hFFFF_FFFF;
     if (span_high[31]) span_high = 32'hFFFF_FFFF;
+    delay_low  = span_low;
+    delay_high = span_high;
     check(delay >= span_low && delay <= span_high, $sformatf(
           "port %0d handle 0x%04h: tag delay %0d, expected %0d to %0d",
           port,
@@ -478,6 +492,10 @@ class cht_tb_env;
     bit           edited;
     bit           abort_expected;
     int unsigned  size;
+    int unsigned  ethertype_expected;
+    bit    [ 7:0] flags_expected;
+    bit    [31:0] delay_low;
+    bit    [31:0] delay_high;
 
     check(read_order[port].size() != 0, $sformatf(
           "port %0d sent a frame without a read request", port));
@@ -539,7 +557,9 @@ class cht_tb_env;
              ));
     end
     tb_checks++;
-    if (tag_first >= 0) check_tag(frame, port, mac.bytes[port], tag_first);
+    if (tag_first >= 0)
+      check_tag(frame, port, mac.bytes[port], tag_first, ethertype_expected, flags_expected,
+                delay_low, delay_high);
 
     // New FCS through zlib, inverted for a frame in error
     if (edited)
@@ -556,6 +576,11 @@ class cht_tb_env;
             frame.read_error,
             length_error
             ));
+
+    // The marked bit is the meter's verdict, which only the model predicts
+    // in its match of the whole frame, so the capture masks it
+    mac.capture(unit, port, edited ? !(fcs_error || frame.read_error || length_error) : !fcs_error,
+                tag_first >= 0, ethertype_expected, flags_expected, 8'h7F, delay_low, delay_high);
 
     frame.state      = FRAME_DELIVERED;
     frame.done_cycle = cycle;

@@ -304,6 +304,10 @@ class cht_tb_mac;
 
   bit              tready           [cht_pkg::MAX_PORTS];
 
+  // Frame capture, one file for every MAC of the run
+  static int       capture_file;
+  static longint unsigned captured;
+
   function new(int unsigned ports, int unsigned line_rate_mbps);
     this.ports    = ports;
     rate          = line_rate_mbps;
@@ -362,6 +366,38 @@ class cht_tb_mac;
       credit[port] -= GAP * BYTE_COST;
     end
     return last;
+  endfunction
+
+  // ===========================================================================
+  // Frame capture
+  // ===========================================================================
+
+  static function void capture_open(string path);
+    if (capture_file != 0) return;
+    capture_file = $fopen(path, "w");
+    if (capture_file == 0) $fatal(1, "cannot open the frame capture %s", path);
+  endfunction
+
+  static function bit capturing();
+    return capture_file != 0;
+  endfunction
+
+  // The closed frame of a port with what the scoreboard expects of it. The
+  // file is flushed per frame because a failing test stops without closing it.
+  function void capture(int unsigned unit, int unsigned port, bit fcs_good, bit tag_written,
+                        int unsigned ethertype, bit [7:0] flags, bit [7:0] mask,
+                        int unsigned delay_low, int unsigned delay_high);
+    if (capture_file == 0) return;
+    $fwrite(capture_file, "unit=%0d port=%0d fcs=%s", unit, port, fcs_good ? "good" : "bad");
+    if (tag_written)
+      $fwrite(capture_file, " tag=written ethertype=%04h flags=%02h mask=%02h delay=%0d-%0d",
+              16'(ethertype), flags, mask, delay_low, delay_high);
+    else $fwrite(capture_file, " tag=none");
+    $fwrite(capture_file, " bytes=");
+    foreach (bytes[port][i]) $fwrite(capture_file, "%02h", bytes[port][i]);
+    $fwrite(capture_file, "\n");
+    $fflush(capture_file);
+    captured++;
   endfunction
 
   function void step();
