@@ -68,6 +68,9 @@ def parse_line(text):
         raise ValueError(f"frame of {len(frame)} bytes")
     expected = None
     if fields["tag"] == "written":
+        for key in ("ethertype", "flags", "mask", "delay"):
+            if key not in fields:
+                raise ValueError(f"no {key} field")
         low, separator, high = fields["delay"].partition("-")
         if not separator:
             raise ValueError("bad delay range")
