@@ -1084,10 +1084,10 @@ granule n.
 --------------------
 
 The check time t of an enqueue check is the processing timestamp of the
-descriptor (``desc.proc_time``, t5). The check time of a head check is the
-key of the head (``check_req.key``). Neither depends on when the check runs
-in the pipeline, so a reference model predicts every result from the order
-of the checks alone.
+descriptor (``desc.proc_time``, t5). The check time of a head check is
+``check_req.key``, which the calendar sets as section 5.5 describes. Neither
+depends on when the check runs in the meter pipeline, so a reference model
+predicts every result from the order of the checks and their check times.
 
 A check first finds its evaluation granule e and the number L of granules
 that have passed since G. Let g = t >> k and let d be (g - G) modulo
@@ -1162,11 +1162,15 @@ in the check flag of the head record, and with ``deadline`` = t5 + the
 meter's hold limit (modulo 2^32). The hold limit must be less than 2^30
 ticks.
 
-When the calendar selects such a head, it sends a head check (section 9.6)
-with the head's key as check time. The engine evaluates it as in 5.3 with the
-configuration of the bank active when the check is issued, and answers it
-exactly once with ``check_rsp_valid`` high for one cycle. The answers are
-listed in the following table.
+When the calendar selects such a head, it sends a head check (section 9.6).
+The check time t is the later of the head's key and local time in the cycle
+in which the calendar routes the check, compared modulo 2^32. A key that
+lags local time is therefore checked in the current granule, and a key that
+the look-ahead has made due ahead of local time is checked at the key. The
+engine evaluates the check as in 5.3 with the configuration of the bank
+active when the check is issued, and answers it exactly once with
+``check_rsp_valid`` high for one cycle. The answers are listed in the
+following table.
 
 =======  ====  ====  ==============================================================
 Verdict  pass  mark  Effect
@@ -1177,21 +1181,58 @@ drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the s
                      of the granule after e
 =======  ====  ====  ==============================================================
 
-A held head is never popped, so no later frame of its shaper queue can pass
-it. The calendar checks it at its key and then at each next_key, in order,
-until a check passes. It is discarded with reason head expiry in the first
-routing (section 9.4) in which both local time and its key have reached its
-deadline. A head is therefore never discarded before its deadline, and never
-while a key of its chain before the deadline is unchecked. A key less than
-64 ticks past the deadline is checked when the head is routed before local
-time reaches the deadline, and the head is discarded otherwise, so for such
-a key the outcome depends on when the head reached the front of its queue.
-A key 64 ticks or more past the deadline is never checked.
-A head that reaches the front of its queue with a key far behind local time
-is checked at one granule start after another until its key catches up. One
-such check takes about 20 cycles when its lane has no enqueue checks and at
-most 64 cycles (section 5.5.1), so a meter in hold mode should use granules
-of well above 64 cycles.
+A held head is never popped with drop = 0 before a check passes, so no later
+frame of its shaper queue can pass it. The calendar checks it at its key and
+then at each next_key, every time at the later of that key and local time,
+until a check passes. Because e is never before the granule of t and the
+next check is dated at or after next_key, every check of a head falls in a
+later granule than the check before it.
+
+Let D be the deadline of the head. A head whose key or local time has
+reached D can only be released at or after D, so the calendar discards it
+instead, as follows.
+
+* A routing in which local time or the key has reached D pops the head with
+  drop = 1 and sends no check. A key is due at most 64 cycles ahead of local
+  time, so no head is discarded before A(D) (section 5.5.1).
+* A head that passed is popped with drop = 0 only if local time has not
+  reached D in the cycle in which the queue manager accepts the pop.
+  Otherwise it is popped with drop = 1. The pass has already added c to S,
+  and c stays in S because the engine is not told of the discard. S thus
+  follows from the checks and their verdicts alone and never from the cycle
+  of an expiry.
+* A hold answer with a next_key beyond the look-ahead leaves the head
+  waiting until the calendar flags that key due. A head whose last check was
+  held just before D is therefore discarded up to one granule after D, at
+  the bound of section 5.5.1.
+
+Every check of a held head is dated before D, and every released held head
+has a key before D and a pop accepted before local time reached D. In
+particular, a pop of a head with check = 1 has drop = 1 exactly when its key,
+or local time in the cycle in which the pop is accepted, has reached D. A
+time load makes local time jump, and this rule then holds only for heads
+that become the head of their queue after the load.
+
+A reference model predicts the checks of a held head as follows. Let K1 be
+its key when it becomes the head and K(i+1) the next_key of the i-th hold
+answer. The i-th check time is ti = later(Ki, ni), where ni is local time in
+a cycle from c + 2 to p - 1. Here c is the cycle in which the update or the
+hold answer that set Ki was presented to the calendar, and p is the cycle in
+which the i-th check request is first presented. ti is seen on the check
+request as ``check_req.key``. When Ki is not before ``now`` in cycle p - 1,
+ti equals Ki. Otherwise ti is Ki or any value of ``now`` in that window
+that is later than Ki, and the model must accept every one of them. Given the check times seen, the
+meter's verdicts, next_key values and sums follow exactly from 5.3. The
+outcome of a head then depends on cycle timing only through the ti of a
+lagging key and through the acceptance cycle of a pop, which decides
+between release and discard by the rule above.
+
+Granules of every size that the registers accept can be used with hold
+mode. With a granule shorter than the check round trip (about 20 cycles
+when the lane has no enqueue checks, at most 64) successive checks of a head
+skip granules, because each one is dated at local time. Every check time
+lies between ``now`` and ``lookahead`` of its routing cycle, so head checks
+meet the first rule of 5.13 whatever the keys.
 
 Hold mode must only be used for a stream that is alone in its shaper queue
 (egress port, ingress port and latency class). The block does not check
@@ -1217,13 +1258,21 @@ N(t)    First cycle in which ``now`` has reached time t, equal to A(t) + 64
 Yj      Cycle in which the calendar update that makes Xj the head is
         presented
 nj      Number of head checks of Xj, 0 for a frame with check = 0
-Kj      Key of Xj in its last routing: its eligibility when check = 0, the
-        key whose check passed, or the key with which it was discarded
+Kj      Slot key of Xj in its last routing: its eligibility when its
+        check flag is 0, the key whose check passed, or the key with which
+        it was discarded
+D(j)    Deadline of Xj when Xj is a held head
 ======  ====================================================================
 
-The keys of a held head run from its eligibility through the next_key of
-each hold answer, so a reference model that replays the checks of the meter
-knows nj and Kj. A discarded head has Kj at or after its deadline. When
+The keys of a held head are its eligibility and the next_key of each hold
+answer. A reference model takes the check times from the check requests
+(5.5) and replays the meter, which gives nj and Kj. Every check of Xj is
+dated before D(j) and in a later granule than the one before, so nj is at
+most (g(D(j) - 1) - g(t1)) mod 2^(32 - k) + 1, where t1 is the time of its
+first check and g(t) = t >> k. The first check is dated no earlier than
+local time when Xj becomes the head, so a head that reaches the front with
+a key far behind local time is checked at most once per granule that
+remains before its deadline. When
 no other slot of the calendar presents a pop or check request or holds a
 staged entry, the queue manager accepts every pop within 2 cycles, its
 discard port is ready, the staging set has room and ``release_ready`` is
@@ -1240,9 +1289,18 @@ frames among X(j+1) to Xm. The 64 cycles per check allow 1 cycle for the
 turn of held heads (section 9.4), 5 cycles from candidate to check request,
 56 from acceptance to answer and 2 until the slot is ready again. The 9
 cycles per head allow 1 cycle for the turn, 5 to the pop, 2 for its
-acceptance and 1 for the answering update. A held head whose meter
-checks no other queue and whose keys keep pace with local time is discarded
-with Kj less than one granule plus 64 cycles after its deadline.
+acceptance and 1 for the answering update.
+
+A discarded held head leaves earlier than the first bound gives. A check
+routed before N(D(j)) is answered and its slot is ready again by
+N(D(j)) + 64, and the next routing discards the head. When its meter checks
+no other queue, the last next_key is less than one granule after D(j), and
+
+.. code-block:: text
+
+   Y(j+1) <= max(Yj + 2, N(D(j)) + 64, A(Kj) + 8) + 9
+
+for every discarded Xj.
 
 5.6 Sweeper
 -----------
@@ -2663,11 +2721,12 @@ the order is free, and a verifier must not depend on it.
 The register file is read in the cycle after the pick, and the head is
 routed in the cycle after that, as follows.
 
-* A head whose record has check = 1 while passed = 0 goes to a head check
-  (section 9.6), unless both local time and the slot key have reached
-  ``head.deadline`` in the routing cycle. In that case it is popped with
-  drop = 1. A head whose key is still before its deadline is checked at that
-  key even after local time has passed the deadline.
+* A head whose record has check = 1 is popped with drop = 1 when ``now``
+  or the slot key has reached ``head.deadline`` in the routing cycle,
+  whether or not it has passed.
+* Otherwise a head with check = 1 and passed = 0 goes to a head check
+  (section 9.6), dated at the later of the slot key and ``now`` in the
+  routing cycle.
 * Every other head is popped with drop = 0.
 
 Check requests wait in a 4-entry FIFO and are presented in pick order.
@@ -2681,7 +2740,11 @@ are picked close together to the staging set in key order. Heads whose
 keys have already passed keep pick order, so a long burst of one key keeps
 its mix of slots. A pop with drop = 0 is presented only while
 the staging set has a free entry. A pop with drop = 1 never enters the
-staging set and is presented regardless. Selection pauses while the buffer
+staging set and is presented regardless. A waiting pop of a head with
+check = 1 and drop = 0 is presented with drop = 1 from the first cycle in
+which ``now`` has reached ``head.deadline``, even when it was already
+presented. This is the only change that a presented pop can undergo, and
+``pop_valid`` stays asserted through it. Selection pauses while the buffer
 could not take every head already in the pipeline. The slot stays busy after
 its pop until the answering update takes effect.
 
@@ -2732,15 +2795,18 @@ is a safeguard that does not depend on those latencies.
 --------------
 
 A head with check = 1 is not popped when it is picked. Its check request
-carries the slot, the record's meter and length, and the slot key as the
-check time. The slot stays busy until the answer. The meter answers every
-accepted request exactly once, in a later cycle, with ``check_rsp_valid``
+carries the slot, the record's meter and length, and the check time in
+``check_req.key``, which is the later of the slot key and ``now`` in the
+routing cycle (section 5.5). The slot key itself is not changed. The slot
+stays busy until the answer. The meter answers every accepted request exactly once, in a later cycle, with ``check_rsp_valid``
 asserted for one cycle and at most one answer per cycle. Answers for
 different slots may come in any order. An answer presented in cycle c takes
 effect at the end of cycle c + 1.
 
 * Pass clears busy and sets passed. The slot is still due, so it is picked
-  again and popped with drop = 0, without another deadline test.
+  again and popped, with drop = 0 unless the deadline has been reached
+  (section 9.4). A pass that comes after local time has reached the
+  deadline therefore leads to a pop with drop = 1.
 * Hold writes ``check_rsp.next_key`` as the key and clears busy. Like an
   update, it sets due when the new key is not later than ``lookahead`` in
   cycle c + 1 and sets the rank from that ``lookahead``. Otherwise it clears
@@ -2768,6 +2834,8 @@ Slot becomes a candidate in cycle d            Pop or check request presented in
                                                cycle d + 3, d + 4 or d + 5
 Pop accepted in cycle p, ``now`` first         Release presented in cycle
 reaches the key in cycle k                     max(p, k) + 1
+``now`` first reaches the deadline of a        Pop presented with drop = 1
+waiting pop with check = 1 in cycle c          from cycle c
 =============================================  ================================
 
 No release is presented before its key. In every cycle in which
@@ -2844,8 +2912,10 @@ The following rules must hold. Assertions in the unit check each of them.
 
 The unit also asserts its own guarantees: a slot is picked only when it is a
 candidate, a pop names a valid slot that waits for its pop, no release is
-presented before its key, and the staging set never holds more than 32
-entries.
+presented before its key, the staging set never holds more than 32
+entries, no pop with check = 1 and drop = 0 is accepted once ``now`` has
+reached its deadline, and every check request is dated before its
+deadline and not before ``now`` in its routing cycle.
 
 9.10 Verification
 -----------------
