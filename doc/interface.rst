@@ -2798,8 +2798,9 @@ A head with check = 1 is not popped when it is picked. Its check request
 carries the slot, the record's meter and length, and the check time in
 ``check_req.key``, which is the later of the slot key and ``now`` in the
 routing cycle (section 5.5). The slot key itself is not changed. The slot
-stays busy until the answer. The meter answers every accepted request exactly once, in a later cycle, with ``check_rsp_valid``
-asserted for one cycle and at most one answer per cycle. Answers for
+stays busy until the answer. The meter answers every accepted request
+exactly once, in a later cycle, with ``check_rsp_valid`` asserted for one
+cycle and at most one answer per cycle. Answers for
 different slots may come in any order. An answer presented in cycle c takes
 effect at the end of cycle c + 1.
 
