@@ -368,7 +368,9 @@ module cht_calendar
   logic                check_route;
   logic                late;
   logic                key_late;
+  logic                key_behind;
   logic                expired;
+  time_t               check_time;
   logic                pop_push;
   logic                check_push;
   cht_cal_pop_t        pop_push_data;
@@ -388,27 +390,23 @@ module cht_calendar
           deadline: read_record.deadline
       };
 
+  // Deadline and check-time compares run side by side, none after another
   assign check_route = read_head.check && !read_passed_q;
-  // Expire only once the key has also reached the deadline. A head whose key
-  // lags local time is still checked at every key before its deadline, so
-  // its verdicts do not depend on how late it reached the front.
   assign late = time_reached(now, read_head.deadline);
   assign key_late = time_reached(read_key_q, read_head.deadline);
-  assign expired = late && key_late;
+  assign key_behind = time_before(read_key_q, now);
+  assign expired = read_head.check && (late || key_late);
+  assign check_time = key_behind ? now : read_key_q;
   assign pop_push = read_valid_q && !(check_route && !expired);
   assign check_push = read_valid_q && check_route && !expired;
 
-  assign pop_push_data = '{
-          sq: sq_t'(read_slot_q),
-          drop: check_route && expired,
-          head: read_head
-      };
+  assign pop_push_data = '{sq: sq_t'(read_slot_q), drop: expired, head: read_head};
 
   assign check_push_data = '{
           sq: sq_t'(read_slot_q),
           meter: read_head.meter,
           length: read_head.length,
-          key: read_key_q
+          key: check_time
       };
 
   // ===========================================================================
@@ -428,6 +426,7 @@ module cht_calendar
   logic                         pop_head_valid;
   logic                         pop_head_ready;
   cht_cal_pop_t                 pop_head;
+  logic         [POP_DEPTH-1:0] pop_expired;
   logic                         staging_room;
 
   assign pop_fifo_ready = (pop_full_q != '1);
@@ -499,6 +498,16 @@ module cht_calendar
     end
   end
 
+  // A passed head turns into a drop once now reaches its deadline, even
+  // while it is offered. The compares sit before the entry mux, so the pop
+  // port sees one compare and not a compare behind the mux.
+  always_comb begin
+    for (int entry = 0; entry < POP_DEPTH; entry++) begin
+      pop_expired[entry] = pop_entry_q[entry].drop || (pop_entry_q[entry].head.check
+                         && time_reached(now, pop_entry_q[entry].head.deadline));
+    end
+  end
+
   // An offered pop stays offered until it is taken
   assign pop_choice = pop_locked_q ? pop_locked_select_q : pop_earliest;
   assign pop_head_valid = (pop_full_q != '0);
@@ -510,6 +519,7 @@ module cht_calendar
         pop_head = pop_entry_q[entry];
       end
     end
+    pop_head.drop = (pop_choice & pop_expired) != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -690,10 +700,33 @@ module cht_calendar
       now, release_entry.head.key
   ));
 
+  // Drop may rise on an offered pop, nothing else may change
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     pop_valid && !pop_ready |=> pop_valid && $stable(
-      pop
+      pop.sq
+  ) && $stable(
+      pop.head
+  ) && (pop.drop || !$past(
+      pop.drop
+  )));
+
+  a_pop_before_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_valid && pop.head.check && !pop.drop |-> !time_reached(
+      now, pop.head.deadline
+  ));
+
+  a_pop_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && pop.drop |-> pop.head.check);
+
+  a_check_dated :
+  assert property (@(posedge clk) disable iff (!rst_n) check_push |-> !time_before(
+      check_push_data.key, now
+  ) && !time_reached(
+      check_push_data.key, read_head.deadline
+  ) && !time_before(
+      check_push_data.key, read_key_q
   ));
 
   a_release_held :

@@ -68,13 +68,17 @@ module cht_calendar_tb;
     int     queue_count;           // queues drawn from, spread over all slots
     int     offset_min;            // key relative to local time at arrival
     int     offset_max;
+    int     first_key;             // lower bound of the first key of a queue, from local time
     int     quantum;               // keys rounded up to a multiple, 1 for none
     int     check_permille;        // frames marked for a head check
     int     pass_permille;         // check answers that pass
-    int     hold_min;              // hold moves the key by this much
+    int     hold_min;              // hold moves the check time by this much
     int     hold_max;
+    int     granule;               // granule exponent of the meters, -1 for hold_min to hold_max
+    int     meter_count;           // meters drawn from, so that slots share them
     int     deadline_min;          // deadline relative to the key
     int     deadline_max;
+    bit     deadline_from_now;     // deadline relative to local time at arrival
     int     answer_max;            // check answer delay, 1 to this
     int     update_max;            // pop answer delay, 1 to this
     int     burst;                 // frames per arrival, one queue
@@ -92,6 +96,11 @@ module cht_calendar_tb;
     longint start_time;
     bit     fill_all;              // every slot valid at once
     int     min_uncontested;       // heads the latency check must see
+    int     min_caught_up;         // checks dated at local time after a lagging key
+    int     min_late_passes;       // passes followed by a drop at the deadline
+    int     min_turned;            // offered pops turned into drops
+    int     min_key_expiries;      // drops with the key still before the deadline
+    int     min_wrapped;           // checks dated across the wrap of local time
   } knobs_t;
 
   knobs_t knobs;
@@ -111,6 +120,8 @@ module cht_calendar_tb;
     longint    deadline;
     bit        checked;
     int        check_count;
+    longint    first_check;      // time of the first check, -1 before it
+    longint    last_check;
     longint    ready_cycle;      // slot state holds the latest update or answer
     longint    update_cycle;
     longint    pop_offer_cycle;
@@ -176,6 +187,17 @@ module cht_calendar_tb;
   int          locked_serial;
   bit          last_pop_taken;
   longint      pop_offer          [SLOTS];
+  longint      check_offered      [SLOTS];
+  bit          kept_offered       [SLOTS];
+  longint      meter_granule      [int];
+
+  // Held-head outcomes
+  int          caught_up;
+  int          late_passes;
+  int          turned;
+  int          key_expiries;
+  int          wrapped;
+  int          check_limit_heads;
 
   // Per-cycle activity, -1 when idle and -2 when two slots met
   int          pop_seen           [   ];
@@ -269,7 +291,10 @@ module cht_calendar_tb;
                              ? (slot_state[sq] == SLOT_EMPTY && backlog[sq].size() == 0)
                              : chance(knobs.check_permille);
     frame.check_count = 0;
-    frame.deadline = key + longint'(draw(knobs.deadline_min, knobs.deadline_max));
+    frame.first_check = -1;
+    frame.last_check = -1;
+    frame.deadline = (knobs.deadline_from_now ? now_wide : key) +
+        longint'(draw(knobs.deadline_min, knobs.deadline_max));
     frame.head.id = desc_id_t'(free_ids[slot_index]);
     frame.head.key = time_t'(key);
     frame.head.length = len_t'($urandom_range(64, 1522));
@@ -277,7 +302,7 @@ module cht_calendar_tb;
     frame.head.marked = 1'($urandom);
     frame.head.tag_present = 1'($urandom);
     frame.head.check = frame.checked;
-    frame.head.meter = meter_t'($urandom);
+    frame.head.meter = meter_t'($urandom_range(knobs.meter_count - 1));
     frame.head.deadline = time_t'(frame.deadline);
     frame.update_cycle = -1;
     frame.pop_offer_cycle = -1;
@@ -408,6 +433,16 @@ module cht_calendar_tb;
       start = frame.update_cycle + 2;
     end
     limit = start + 64 * longint'(frame.check_count) + 8;
+    if (drop) begin
+      longint expiry;
+      expiry = cycle_reaching(frame.deadline) + 64;
+      if (expiry < start) begin
+        expiry = start;
+      end
+      if (expiry + 8 < limit) begin
+        limit = expiry + 8;
+      end
+    end
     check(cycle <= limit, $sformatf(
           "pop of sq %0d in cycle %0d after the queue-mate bound %0d (update %0d, key %0d, %0d checks)",
           frame.sq,
@@ -440,8 +475,45 @@ module cht_calendar_tb;
     if (pop_offer[sq] < 0) begin
       pop_offer[sq] = cycle;
     end
+
+    // A checked head is dropped exactly when its key or local time has
+    // reached its deadline, in every cycle of the offer
+    if (frame.checked) begin
+      bit expired;
+      expired = now_wide >= frame.deadline || frame.key >= frame.deadline;
+      check(pop.drop == expired, $sformatf(
+            "pop of sq %0d with drop %0b, key %0d, local time %0d, deadline %0d",
+            sq,
+            pop.drop,
+            frame.key,
+            now_wide,
+            frame.deadline
+            ));
+      if (!pop.drop) begin
+        kept_offered[sq] = 1'b1;
+      end else if (kept_offered[sq]) begin
+        kept_offered[sq] = 1'b0;
+        turned++;
+      end
+    end else begin
+      check(!pop.drop, $sformatf("drop of unchecked head, sq %0d", sq));
+    end
     if (!pop_ready) begin
       return;
+    end
+    kept_offered[sq] = 1'b0;
+
+    // At most one check per granule left before the deadline
+    if (frame.checked && knobs.granule >= 0 && frame.first_check >= 0) begin
+      longint limit;
+      limit = ((frame.deadline - 1) >> knobs.granule) - (frame.first_check >> knobs.granule) + 1;
+      check(longint'(frame.check_count) <= limit, $sformatf(
+            "sq %0d checked %0d times, more than the %0d granules before its deadline",
+            sq,
+            frame.check_count,
+            limit
+            ));
+      check_limit_heads++;
     end
 
     frame.pop_offer_cycle = pop_offer[sq];
@@ -455,10 +527,8 @@ module cht_calendar_tb;
     answers.push_back('{sq: sq, due_cycle: cycle + longint'(draw(1, knobs.update_max))});
 
     if (pop.drop) begin
-      check(frame.checked && !passed[sq], $sformatf("drop of unchecked head, sq %0d", sq));
-      check(now_wide >= frame.deadline, $sformatf("drop of sq %0d before its deadline", sq));
-      check(frame.key >= frame.deadline, $sformatf(
-            "drop of sq %0d with key %0d before its deadline %0d", sq, frame.key, frame.deadline));
+      late_passes += int'(passed[sq]);
+      key_expiries += int'(frame.key < frame.deadline);
       free_ids.push_back(int'(frame.head.id));
       dropped++;
     end else begin
@@ -472,36 +542,98 @@ module cht_calendar_tb;
     end
   endfunction
 
+  // Check time against the routing window: the later of the key and local
+  // time in a cycle from two after the key was set to one before the offer
   function automatic void observe_check();
-    int sq;
+    int       sq;
+    longint   key;
+    longint   seen;
+    longint   earliest;
+    longint   latest;
+    bit       allowed;
+    verdict_t verdict;
 
-    if (!(check_req_valid && check_req_ready)) begin
+    if (!check_req_valid) begin
       return;
     end
     sq = int'(check_req.sq);
     check(sq < SLOTS, "check of a slot out of range");
+    if (slot_state[sq] == SLOT_WAITING && check_offered[sq] < 0) begin
+      check_offered[sq] = cycle;
+    end
+    if (!check_req_ready) begin
+      return;
+    end
+
     check(slot_state[sq] == SLOT_WAITING, $sformatf(
           "check of sq %0d in state %s", sq, slot_state[sq].name()));
     check(head[sq].checked && !passed[sq], $sformatf("check of sq %0d not due one", sq));
-    check(
-        check_req.meter == head[sq].head.meter && check_req.length == head[sq].head.length
-          && check_req.key == time_t'(head[sq].key),
-        $sformatf("check request of sq %0d is %p", sq, check_req));
+    check(check_req.meter == head[sq].head.meter && check_req.length == head[sq].head.length,
+          $sformatf("check request of sq %0d is %p", sq, check_req));
     check(head[sq].key <= time_at(cycle + LOOKAHEAD), $sformatf(
           "check of sq %0d before its key entered the look-ahead", sq));
-    check(head[sq].key < head[sq].deadline || head[sq].deadline > time_at(head[sq].ready_cycle),
-          $sformatf("check of sq %0d after its deadline, not a drop", sq));
+
+    key      = head[sq].key;
+    seen     = now_wide + longint'(signed'(check_req.key - time_t'(now_wide)));
+    earliest = time_at(head[sq].ready_cycle);
+    latest   = time_at(check_offered[sq] - 1);
+    if (key >= latest) begin
+      allowed = (seen == key);
+    end else begin
+      allowed = (seen == key && key >= earliest) || (seen > key && seen >= earliest
+                && seen <= latest);
+    end
+    check(allowed, $sformatf(
+          "check of sq %0d dated %0d, key %0d, local time %0d to %0d in its routing window",
+          sq,
+          seen,
+          key,
+          earliest,
+          latest
+          ));
+    check(seen < head[sq].deadline, $sformatf(
+          "check of sq %0d dated %0d at or after its deadline %0d", sq, seen, head[sq].deadline));
+    if (head[sq].last_check >= 0) begin
+      check(seen > head[sq].last_check, $sformatf(
+            "check of sq %0d dated %0d, not after its last check %0d", sq, seen, head[sq].last_check
+            ));
+      if (knobs.granule >= 0) begin
+        check((seen >> knobs.granule) > (head[sq].last_check >> knobs.granule), $sformatf(
+              "check of sq %0d dated %0d in the granule of its last check %0d",
+              sq,
+              seen,
+              head[sq].last_check
+              ));
+      end
+    end
+    caught_up += int'(seen > key);
+    wrapped += int'(((seen ^ key) >> 32) != 0 || ((seen ^ head[sq].deadline) >> 32) != 0);
+    if (head[sq].first_check < 0) begin
+      head[sq].first_check = seen;
+    end
+    head[sq].last_check = seen;
+    check_offered[sq] = -1;
     slot_state[sq] = SLOT_CHECKING;
 
-    begin
-      verdict_t verdict;
-      verdict.sq = sq;
-      verdict.due_cycle = cycle + longint'(draw(1, knobs.answer_max));
-      verdict.pass = knobs.hold_first ? (head[sq].check_count != 0) : chance(knobs.pass_permille);
-      head[sq].check_count++;
-      verdict.next_key = head[sq].key + longint'(draw(knobs.hold_min, knobs.hold_max));
-      verdicts.push_back(verdict);
+    // Meter: a check dated at or before its meter's last granule counts there
+    verdict.sq = sq;
+    verdict.due_cycle = cycle + longint'(draw(1, knobs.answer_max));
+    verdict.pass = knobs.hold_first ? (head[sq].check_count != 0) : chance(knobs.pass_permille);
+    head[sq].check_count++;
+    if (knobs.granule >= 0) begin
+      longint granule;
+      int     meter;
+      meter   = int'(check_req.meter);
+      granule = seen >> knobs.granule;
+      if (meter_granule.exists(meter) && meter_granule[meter] > granule) begin
+        granule = meter_granule[meter];
+      end
+      meter_granule[meter] = granule;
+      verdict.next_key = (granule + 1) << knobs.granule;
+    end else begin
+      verdict.next_key = seen + longint'(draw(knobs.hold_min, knobs.hold_max));
     end
+    verdicts.push_back(verdict);
   endfunction
 
   // Release port against the staging rule, every cycle
@@ -739,13 +871,17 @@ module cht_calendar_tb;
     knobs.queue_count          = SLOTS;
     knobs.offset_min           = -8;
     knobs.offset_max           = 300;
+    knobs.first_key            = -64;
     knobs.quantum              = 1;
     knobs.check_permille       = 0;
     knobs.pass_permille        = 500;
     knobs.hold_min             = 1;
     knobs.hold_max             = 64;
+    knobs.granule              = -1;
+    knobs.meter_count          = 1 << METER_W;
     knobs.deadline_min         = 0;
     knobs.deadline_max         = 400;
+    knobs.deadline_from_now    = 1'b0;
     knobs.answer_max           = 8;
     knobs.update_max           = 6;
     knobs.release_block        = 0;
@@ -763,6 +899,11 @@ module cht_calendar_tb;
     knobs.start_time           = longint'($urandom);
     knobs.fill_all             = 1'b0;
     knobs.min_uncontested      = 0;
+    knobs.min_caught_up        = 0;
+    knobs.min_late_passes      = 0;
+    knobs.min_turned           = 0;
+    knobs.min_key_expiries     = 0;
+    knobs.min_wrapped          = 0;
 
     case (test_name)
       "random": begin
@@ -874,6 +1015,85 @@ module cht_calendar_tb;
         knobs.check_ready_permille = 1000;
         knobs.mates_bound          = 1'b1;
       end
+      "granule_min": begin
+        knobs.first_key         = -300;
+        knobs.granule           = 0;
+        knobs.meter_count       = 16;
+        knobs.check_permille    = 600;
+        knobs.pass_permille     = 150;
+        knobs.offset_min        = -300;
+        knobs.offset_max        = 100;
+        knobs.deadline_from_now = 1'b1;
+        knobs.deadline_min      = 50;
+        knobs.deadline_max      = 400;
+        knobs.answer_max        = 40;
+        knobs.queue_count       = 64;
+        knobs.min_caught_up     = 200;
+        knobs.min_key_expiries  = 20;
+      end
+      "granule_trip": begin
+        knobs.first_key         = -2000;
+        knobs.granule           = 5;
+        knobs.check_permille    = 600;
+        knobs.pass_permille     = 150;
+        knobs.offset_min        = -2000;
+        knobs.offset_max        = 100;
+        knobs.deadline_from_now = 1'b1;
+        knobs.deadline_min      = 100;
+        knobs.deadline_max      = 800;
+        knobs.answer_max        = 56;
+        knobs.queue_count       = 64;
+        knobs.min_caught_up     = 200;
+        knobs.min_key_expiries  = 20;
+      end
+      "late_pass": begin
+        knobs.first_key          = -100;
+        knobs.granule            = 4;
+        knobs.check_permille     = 800;
+        knobs.pass_permille      = 700;
+        knobs.offset_min         = -100;
+        knobs.offset_max         = 60;
+        knobs.deadline_from_now  = 1'b1;
+        knobs.deadline_min       = 20;
+        knobs.deadline_max       = 120;
+        knobs.answer_max         = 120;
+        knobs.pop_stall_permille = 700;
+        knobs.queue_count        = 64;
+        knobs.min_late_passes    = 20;
+        knobs.min_turned         = 5;
+      end
+      "lag": begin
+        knobs.first_key         = -400000;
+        knobs.granule           = 3;
+        knobs.check_permille    = 700;
+        knobs.pass_permille     = 100;
+        knobs.offset_min        = -400000;
+        knobs.offset_max        = -100000;
+        knobs.deadline_from_now = 1'b1;
+        knobs.deadline_min      = 60;
+        knobs.deadline_max      = 600;
+        knobs.answer_max        = 30;
+        knobs.queue_count       = 64;
+        knobs.min_caught_up     = 200;
+        knobs.min_key_expiries  = 20;
+      end
+      "hold_wrap": begin
+        knobs.first_key         = -3000;
+        knobs.start_time        = 64'h1_0000_0000 - 6000;
+        knobs.traffic_cycles    = 12000;
+        knobs.granule           = 2;
+        knobs.check_permille    = 700;
+        knobs.pass_permille     = 200;
+        knobs.offset_min        = -3000;
+        knobs.offset_max        = 100;
+        knobs.deadline_from_now = 1'b1;
+        knobs.deadline_min      = 40;
+        knobs.deadline_max      = 500;
+        knobs.answer_max        = 40;
+        knobs.queue_count       = 64;
+        knobs.min_caught_up     = 200;
+        knobs.min_wrapped       = 20;
+      end
       "prescale": begin
         knobs.prescale         = 3;
         knobs.arrival_permille = 100;
@@ -969,6 +1189,12 @@ module cht_calendar_tb;
              test_name, pop_turn_heads, blocked_pops);
     $display("calendar %s: queue-mate bound met by %0d heads, %0d of them checked, %0d dropped",
              test_name, mates_heads, mates_checked, mates_dropped);
+    $display(
+        "calendar %s: checks dated after their key %0d, across the wrap %0d, heads within the check limit %0d",
+        test_name, caught_up, wrapped, check_limit_heads);
+    $display(
+        "calendar %s: drops after a pass %0d, offered pops turned to drops %0d, drops with the key before the deadline %0d",
+        test_name, late_passes, turned, key_expiries);
   endfunction
 
   int unsigned seed;
@@ -1018,10 +1244,20 @@ module cht_calendar_tb;
     for (int sq = 0; sq < SLOTS; sq++) begin
       slot_state[sq]    = SLOT_EMPTY;
       passed[sq]        = 1'b0;
-      last_key[sq]      = knobs.start_time - 64;
+      last_key[sq]      = knobs.start_time + longint'(knobs.first_key);
       last_serial[sq]   = -1;
       insert_queued[sq] = 1'b0;
       pop_offer[sq]     = -1;
+    end
+    caught_up         = 0;
+    late_passes       = 0;
+    turned            = 0;
+    key_expiries      = 0;
+    wrapped           = 0;
+    check_limit_heads = 0;
+    for (int sq = 0; sq < SLOTS; sq++) begin
+      check_offered[sq] = -1;
+      kept_offered[sq]  = 1'b0;
     end
     queue_stride = SLOTS / knobs.queue_count;
     for (int index = 0; index < knobs.queue_count; index++) begin
@@ -1133,6 +1369,18 @@ module cht_calendar_tb;
             blocked_pops
             ));
     end
+    check(
+        caught_up >= knobs.min_caught_up && late_passes >= knobs.min_late_passes
+          && turned >= knobs.min_turned && key_expiries >= knobs.min_key_expiries
+          && wrapped >= knobs.min_wrapped,
+        $sformatf(
+        "held heads seen: %0d caught up, %0d late passes, %0d turned, %0d key expiries, %0d wrapped",
+        caught_up,
+        late_passes,
+        turned,
+        key_expiries,
+        wrapped
+        ));
     repeat (4) @(posedge clk);
     check(!pop_valid && !release_valid && !check_req_valid, "outputs busy after drain");
 
