@@ -432,3 +432,21 @@ The findings and their coverage are listed in the following table.
      - A one-hot AND-OR select in the staging set (+310 ps in the staging
        set's own run). The calendar has not been synthesized again.
      - calendar_*, top_release*, top_hold*
+   * - D-19
+     - A held head was checked at its key and then at the start of each
+       following granule, and it expired only once both local time and its
+       key had reached the deadline. With granules near the check round trip
+       (about 20 to 64 cycles) every re-check moved the key by one granule
+       while local time moved further, so a head reaching the front with a
+       lagging key could pass and be released well after its deadline. A
+       pass answered after the deadline was also popped with drop = 0.
+     - high
+     - A head check is dated at the later of the slot key and local time in
+       its routing cycle, a checked head is popped with drop = 1 once its key
+       or local time has reached the deadline, and a pop of a passed head
+       turns into a drop while it waits once local time reaches the
+       deadline. A pass keeps c in the meter's sum. The rule that granules
+       be well above 64 cycles is withdrawn (sections 5.5 and 9.4).
+     - calendar_granule_min, calendar_granule_trip, calendar_late_pass,
+       calendar_lag, calendar_hold_wrap (both builds), assertions
+       a_pop_before_deadline and a_check_dated

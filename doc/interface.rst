@@ -2926,7 +2926,14 @@ It keeps a FIFO of head records per shaper queue with non-decreasing keys,
 answers every pop with an update after 1 to 6 cycles, and answers head checks
 with random pass and hold verdicts. It predicts the release port in every
 cycle from the rule of section 9.5 and checks every pop and check request
-against its own copy of the slot. In the tests without held heads it checks
+against its own copy of the slot. Every check time must lie in the window
+of section 5.5, fall before the deadline and after the previous check of the
+head, and every presented pop of a head with check = 1 must carry drop = 1
+exactly when its key or ``now`` has reached its deadline. In the tests with
+a granule the testbench's meter answers a hold with the start of the granule
+after the later of the check's granule and the last granule of its meter,
+and the testbench checks that a head is checked at most once per granule
+left before its deadline (5.5.1). In the tests without held heads it checks
 both rules of 9.7 for every head whose update came at least 64 cycles before
 its key.
 
@@ -2936,8 +2943,14 @@ a calendar with held heads. The test fails unless at least 100 such heads
 were timed and 100 pops were taken while ``check_req_ready`` had been low
 for 64 cycles or more. In calendar_mates it checks every pop against the
 bound of section 5.5.1, a pop cycle of at most max(Yj + 2, A(Kj) + 8) +
-64 x nj + 8, and fails unless at least 100 checked and 20 discarded heads
-were seen. Its meter answers come within 8 cycles, so the test does not
+64 x nj + 8, and for a discarded head also max(Yj + 2, N(D(j)) + 64,
+A(Kj) + 8) + 8. It fails unless at least 100 checked and 20 discarded heads
+were seen. The tests with a granule fail unless at least 200 checks were
+dated after their key. calendar_granule_min, calendar_granule_trip and
+calendar_lag also need 20 heads discarded with a key before the deadline,
+calendar_late_pass needs 20 discarded heads that had passed and 5 presented
+pops that turned to drops, and calendar_hold_wrap needs 20 checks whose key,
+check time or deadline lie on different sides of the wrap. Its meter answers come within 8 cycles, so the test does not
 reach the 56 cycles of 5.9.
 
 Each test runs on both builds, and its cases are listed in the
@@ -2960,6 +2973,15 @@ calendar_prescale            One tick every 3 cycles
 calendar_check_block         Half the heads held, ``check_req_ready`` low in
                              every other block of 300 cycles
 calendar_mates               One shaper queue, half its heads held
+calendar_granule_min         Granule of 1 tick, keys up to 300 ticks behind
+                             local time, 16 meters shared by 64 queues
+calendar_granule_trip        Granule of 32 ticks, near the check round trip,
+                             answers after up to 56 cycles
+calendar_late_pass           Passes answered up to 120 cycles late, deadlines
+                             20 to 120 ticks after arrival, pops stalled
+calendar_lag                 Keys 100,000 to 400,000 ticks behind local time
+calendar_hold_wrap           Held heads with lagging keys while local time
+                             wraps
 ===========================  ==================================================
 
 Release latency is counted from the first cycle in which ``now`` reaches the

@@ -110,6 +110,11 @@ programs                                        _srts_*, top_meter_leaky_*,
                                                 top_meter_srts_*
 Held heads re-checked, passed and expired       top_meter_hold_*, calendar_hold_*,
                                                 top_meter_hold_deadline_*
+Held heads with keys behind local time,         calendar_granule_min_*,
+granules of 1 tick and near the check round     calendar_granule_trip_*,
+trip, passes after the deadline, wrap           calendar_lag_*,
+                                                calendar_late_pass_*,
+                                                calendar_hold_wrap_*
 Head checks dated before the last granule       top_meter_dated_before_*,
                                                 meter_unit_dated_before_*
 Queue-mates behind held heads                   top_meter_hold_shared_*,

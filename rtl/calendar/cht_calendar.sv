@@ -572,10 +572,12 @@ module cht_calendar
   // Staging and release
   // ===========================================================================
 
+  logic                                               stage_write;
   logic                                               stage_insert;
   cht_release_t                                       stage_entry;
   logic         [$clog2(CFG.staging_entries + 1)-1:0] stage_count;
 
+  assign stage_write  = pop_head_valid && pop_ready;
   assign stage_insert = pop_valid && pop_ready && !pop.drop;
   assign stage_entry  = '{sq: pop.sq, head: pop.head};
 
@@ -585,6 +587,7 @@ module cht_calendar
       .clk          (clk),
       .rst_n        (rst_n),
       .now          (now),
+      .insert_write (stage_write),
       .insert_valid (stage_insert),
       .insert_entry (stage_entry),
       .room         (staging_room),

@@ -12,6 +12,7 @@ module cht_calendar_staging
     input logic  rst_n,
     input time_t now,
 
+    input  logic         insert_write,
     input  logic         insert_valid,
     input  cht_release_t insert_entry,
     output logic         room,
@@ -145,11 +146,15 @@ module cht_calendar_staging
 
   assign tail = count_q - FILL_W'(remove);
 
+  // The tail entry is written on insert_write and made valid on insert_valid.
+  // The calendar decides a drop late in the cycle, and this keeps that
+  // decision off the select of every entry bit. The tail is never a valid
+  // entry, so a write that is not made valid changes nothing.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (insert_valid && (tail == FILL_W'(entry))) begin
+      if (insert_write && (tail == FILL_W'(entry))) begin
         entry_next[entry]   = insert_entry;
-        valid_next[entry]   = 1'b1;
+        valid_next[entry]   = insert_valid;
         reached_next[entry] = insert_reached;
         blocked_next[entry] = insert_blocked;
       end else if (shift[entry]) begin
@@ -195,6 +200,9 @@ module cht_calendar_staging
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> room);
+
+  a_insert_written :
+  assert property (@(posedge clk) disable iff (!rst_n) insert_valid |-> insert_write);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= FILL_W'(ENTRIES));

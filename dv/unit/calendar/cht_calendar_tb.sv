@@ -1060,6 +1060,7 @@ module cht_calendar_tb;
         knobs.pop_stall_permille = 700;
         knobs.queue_count        = 64;
         knobs.min_late_passes    = 20;
+        knobs.min_caught_up      = 200;
         knobs.min_turned         = 5;
       end
       "lag": begin
