@@ -1175,8 +1175,8 @@ following table.
 =======  ====  ====  ==============================================================
 Verdict  pass  mark  Effect
 =======  ====  ====  ==============================================================
-pass     1     0     The head is released, c is added to S
-mark     1     1     The head is released and marked, c is added to S
+pass     1     0     The head passes, c is added to S
+mark     1     1     The head passes and is marked, c is added to S
 drop     0     0     The head is held, next_key = ((e + 1) << k) mod 2^32, the start
                      of the granule after e
 =======  ====  ====  ==============================================================
@@ -1202,16 +1202,16 @@ instead, as follows.
   follows from the checks and their verdicts alone and never from the cycle
   of an expiry.
 * A hold answer with a next_key beyond the look-ahead leaves the head
-  waiting until the calendar flags that key due. A head whose last check was
-  held just before D is therefore discarded up to one granule after D, at
-  the bound of section 5.5.1.
+  waiting until the calendar flags that key due. A head whose last check
+  before D is answered with a hold is therefore discarded up to one granule
+  after D, within the bound of section 5.5.1.
 
 Every check of a held head is dated before D, and every released held head
-has a key before D and a pop accepted before local time reached D. In
-particular, a pop of a head with check = 1 has drop = 1 exactly when its key,
-or local time in the cycle in which the pop is accepted, has reached D. A
-time load makes local time jump, and this rule then holds only for heads
-that become the head of their queue after the load.
+has a key before D and a pop accepted before local time reached D. Seen
+from the pop port, a pop of a head with check = 1 has drop = 1 exactly when
+its key, or local time in the cycle in which the pop is accepted, has
+reached D. A time load makes local time jump, and this rule then holds only
+for heads that become the head of their queue after the load.
 
 A reference model predicts the checks of a held head as follows. Let K1 be
 its key when it becomes the head and K(i+1) the next_key of the i-th hold
@@ -1221,11 +1221,11 @@ hold answer that set Ki was presented to the calendar, and p is the cycle in
 which the i-th check request is first presented. ti is seen on the check
 request as ``check_req.key``. When Ki is not before ``now`` in cycle p - 1,
 ti equals Ki. Otherwise ti is Ki or any value of ``now`` in that window
-that is later than Ki, and the model must accept every one of them. Given the check times seen, the
-meter's verdicts, next_key values and sums follow exactly from 5.3. The
-outcome of a head then depends on cycle timing only through the ti of a
-lagging key and through the acceptance cycle of a pop, which decides
-between release and discard by the rule above.
+that is later than Ki, and the model must accept every one of them. Given
+the check times seen, the meter's verdicts, next_key values and sums follow
+exactly from 5.3. The outcome of a head then depends on cycle timing only
+through the ti of a lagging key and through the acceptance cycle of a pop,
+which decides between release and discard by the rule above.
 
 Granules of every size that the registers accept can be used with hold
 mode. With a granule shorter than the check round trip (about 20 cycles
