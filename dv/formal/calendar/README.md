@@ -82,6 +82,13 @@ The pick bound is not bound into the calendar unit testbench. It needs a
 counter per slot and holds only for heads without a check, and this was not
 done.
 
+The deadline rule of held heads is formed in the routing stage and the pop
+buffer, outside the selector, and is not proved. It is checked in
+simulation by the assertions `a_check_dated` (a check is dated at or after
+its key and `now` and before its deadline) and `a_pop_before_deadline` (no
+pop with check = 1 and drop = 0 is presented once `now` has reached its
+deadline) in every calendar unit test.
+
 ## 5. Running
 
 The proofs are run from the repository root with
