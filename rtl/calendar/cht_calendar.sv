@@ -535,11 +535,15 @@ module cht_calendar
     end
   end
 
-  // Entries need no reset, one is read only while its full flag is set
+  // Entries need no reset, one is read only while its full flag is set. A
+  // deadline drop is kept once seen, so that a time load that moves now back
+  // cannot take it from an offered pop.
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < POP_DEPTH; entry++) begin
       if (pop_push && pop_free_first[entry]) begin
         pop_entry_q[entry] <= pop_push_data;
+      end else if (pop_expired[entry]) begin
+        pop_entry_q[entry].drop <= 1'b1;
       end
     end
   end
