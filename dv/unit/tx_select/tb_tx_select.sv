@@ -31,6 +31,7 @@ module tb_tx_select;
   cht_tbl_req_t                   tbl_req;
   cht_tbl_rsp_t                   tbl_rsp;
   logic         [ PORTS-1:0]      gate_bank;
+  logic         [ PORTS-1:0]      port_allow;
 
   cht_tx_select #(
       .CFG(CFG)
@@ -46,7 +47,7 @@ module tb_tx_select;
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
-      .port_allow     ('1),
+      .port_allow     (port_allow),
       .sync_time      (sync_time),
       .sync_time_valid(sync_time_valid),
       .tbl_req        (tbl_req),
@@ -74,6 +75,7 @@ module tb_tx_select;
   int              hide_until       [NUM_TQ];
   mac_frame_t      mac_frames       [ PORTS] [$];
   int              beat_every       [ PORTS];
+  int              allow_hold       [ PORTS];
   int              next_id;
 
   // ===========================================================================
@@ -123,6 +125,9 @@ module tb_tx_select;
   int          backpressure_cycles;
   int          mode_races;
   int          mode_change_percent;
+  int          allow_blocks;
+  int          allow_releases;
+  int          allow_percent;
 
   task automatic fail(input string message);
     $display("TEST FAILED cycle=%0d %s", cycle, message);
@@ -201,8 +206,10 @@ module tb_tx_select;
       for (int class_index = 0; class_index < NUM_TC; class_index++) begin
         has_class |= visible(port * NUM_TC + class_index);
       end
-      offered[port] = has_class && port_open_model[port] && (cycle - last_accept_cycle[port] > 3);
+      offered[port] = has_class && port_open_model[port] && (cycle - last_accept_cycle[port] > 3)
+          && port_allow[port];
       if (has_class && !port_open_model[port]) limit_blocks++;
+      if (has_class && port_open_model[port] && !port_allow[port]) allow_blocks++;
       any_offered |= offered[port];
       offered_count += int'(offered[port]);
     end
@@ -382,6 +389,24 @@ module tb_tx_select;
       csr.port[$urandom_range(PORTS-1)].edit_mode <= 2'($urandom);
     end
 
+    // Queue manager full for a random stretch of cycles
+    if (allow_percent < 100) begin
+      logic [PORTS-1:0] allow;
+      allow = port_allow;
+      for (int port = 0; port < PORTS; port++) begin
+        if (allow_hold[port] > 0) begin
+          allow_hold[port]--;
+        end else begin
+          logic next;
+          next = ($urandom_range(99) < allow_percent);
+          if (!allow[port] && next) allow_releases++;
+          allow[port]      = next;
+          allow_hold[port] = $urandom_range(1, 40);
+        end
+      end
+      port_allow <= allow;
+    end
+
     dequeue_ready <= ($urandom_range(99) < ready_percent);
     now           <= now + 1'b1;
   endtask
@@ -417,6 +442,9 @@ module tb_tx_select;
     backpressure_cycles = 0;
     mode_races          = 0;
     mode_change_percent = 0;
+    allow_blocks        = 0;
+    allow_releases      = 0;
+    allow_percent       = 100;
     pending_model       = 1'b0;
     request_model       = '0;
     last_winner         = PORTS - 1;
@@ -460,6 +488,10 @@ module tb_tx_select;
         ready_percent       = 60;
         mode_change_percent = 40;
       end
+      "port_allow": begin
+        arrival_per_mille = 200;
+        allow_percent     = 50;
+      end
       "random": begin
         arrival_per_mille = 80;
         ready_percent = 70;
@@ -478,6 +510,7 @@ module tb_tx_select;
       last_accept_cycle[port] = -100;
       port_open_model[port]   = 1'b0;
       free_model[port]        = 0;
+      allow_hold[port]        = 0;
     end
     for (int queue = 0; queue < NUM_TQ; queue++) hide_until[queue] = 0;
 
@@ -492,6 +525,7 @@ module tb_tx_select;
     sync_time       = 64'd1_000_000;
     sync_time_valid = 1'b0;
     tbl_req         = '0;
+    port_allow      = '1;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -519,6 +553,7 @@ module tb_tx_select;
         selections, priority_choices, crowded_selections, limit_blocks, withdrawals,
         backpressure_cycles);
     $display("coverage: mode_races=%0d", mode_races);
+    $display("coverage: allow_blocks=%0d allow_releases=%0d", allow_blocks, allow_releases);
 
     if (selections < 250) fail("too few selections");
     case (test_name)
@@ -531,6 +566,10 @@ module tb_tx_select;
       "byte_limit": if (limit_blocks < 100) fail("byte limit never held back a port");
       "mode_change":
       if (mode_races < 20) fail("too few mode changes between selection and acceptance");
+      "port_allow": begin
+        if (allow_blocks < 100) fail("port_allow never held back an open port");
+        if (allow_releases < 20) fail("too few ports released by port_allow");
+      end
       "random": begin
         if (withdrawals == 0) fail("no request was withdrawn by enable");
         if (backpressure_cycles == 0) fail("no request was held by dequeue_ready");
