@@ -10,21 +10,21 @@ module cht_cover_tx_select #(
     parameter int PORTS   = 16,
     parameter int ENTRY_W = 74
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         enable,
-    input logic                         active_bank,
-    input logic [        PORTS*8-1:0]   tq_nonempty,
-    input logic [          PORTS-1:0]   port_allow,
-    input logic                         dequeue_valid,
-    input logic                         dequeue_ready,
-    input logic [                3:0]   dequeue_port,
-    input logic [                2:0]   dequeue_class,
-    input logic                         table_valid,
-    input logic [                3:0]   table_id,
-    input logic [PORTS*8*ENTRY_W-1:0]   shaper,
-    input logic [          PORTS-1:0]   port_has_class,
-    input logic [          PORTS-1:0]   port_open
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       enable,
+    input logic                       active_bank,
+    input logic [        PORTS*8-1:0] tq_nonempty,
+    input logic [          PORTS-1:0] port_allow,
+    input logic                       dequeue_valid,
+    input logic                       dequeue_ready,
+    input logic [                3:0] dequeue_port,
+    input logic [                2:0] dequeue_class,
+    input logic                       table_valid,
+    input logic [                3:0] table_id,
+    input logic [PORTS*8*ENTRY_W-1:0] shaper,
+    input logic [          PORTS-1:0] port_has_class,
+    input logic [          PORTS-1:0] port_open
 );
 
   localparam logic [3:0] TBL_GATE = 4'd4;
@@ -63,7 +63,8 @@ module cht_cover_tx_select #(
 
   // Port held back
   c_tx_select_byte_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) enable && (port_has_class & ~port_open) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    enable && (port_has_class & ~port_open) != '0);
 
   c_tx_select_port_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) enable && (port_traffic & ~port_allow) != '0);
@@ -171,11 +172,11 @@ module cht_cover_tx_gate #(
     parameter int PORTS  = 16,
     parameter int VIEW_W = 25
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [PORTS*VIEW_W-1:0]   view,
-    input logic [     PORTS*8-1:0]   fits,
-    input logic [     PORTS*8-1:0]   tq_nonempty
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [PORTS*VIEW_W-1:0] view,
+    input logic [     PORTS*8-1:0] fits,
+    input logic [     PORTS*8-1:0] tq_nonempty
 );
 
   logic [PORTS*8-1:0] nonempty_q = '0;
@@ -399,15 +400,27 @@ module cht_cover_regs_apb #(
   logic access;
   logic access_start;
   logic error;
+  logic core_error;
+  logic aligned;
+  logic in_map;
   logic clean;
   logic full_write;
+  logic fixed;
+  logic value_refused;
+  logic shadow_register;
 
-  assign core_down    = !rst_n || !init_done;
-  assign access       = psel && penable;
-  assign access_start = access && !access_q;
-  assign error        = access && pready && pslverr;
-  assign clean        = !down_seen && !core_down && paddr[1:0] == 2'b00 && mapped(paddr);
-  assign full_write   = pwrite && pstrb == 4'hF;
+  assign core_down       = !rst_n || !init_done;
+  assign access          = psel && penable;
+  assign access_start    = access && !access_q;
+  assign error           = access && pready && pslverr;
+  assign core_error      = error && !down_seen && !core_down;
+  assign aligned         = paddr[1:0] == 2'b00;
+  assign in_map          = mapped(paddr);
+  assign clean           = core_error && aligned && in_map;
+  assign full_write      = pwrite && pstrb == 4'hF;
+  assign fixed           = read_only(paddr);
+  assign value_refused   = bad_value(paddr, pwdata);
+  assign shadow_register = threshold(paddr);
 
   always_ff @(posedge pclk) begin
     rst_q1     <= rst_n;
@@ -423,38 +436,34 @@ module cht_cover_regs_apb #(
   cover property (@(posedge pclk) disable iff (!presetn) error && (down_seen || core_down));
 
   c_regs_error_misaligned :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    error && !down_seen && !core_down && paddr[1:0] != 2'b00);
+  cover property (@(posedge pclk) disable iff (!presetn) core_error && !aligned);
 
   c_regs_error_unmapped :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    error && !down_seen && !core_down && paddr[1:0] == 2'b00 && !mapped(paddr));
+  cover property (@(posedge pclk) disable iff (!presetn) core_error && aligned && !in_map);
 
   c_regs_error_partial_write :
-  cover property (@(posedge pclk) disable iff (!presetn) error && clean && pwrite && pstrb != 4'hF);
+  cover property (@(posedge pclk) disable iff (!presetn) clean && pwrite && pstrb != 4'hF);
 
   c_regs_error_read_only :
-  cover property (@(posedge pclk) disable iff (!presetn) error && clean && full_write && read_only(paddr));
+  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && fixed);
 
   c_regs_error_bad_value :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    error && clean && full_write && bad_value(paddr, pwdata));
+  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && value_refused);
 
   c_regs_error_not_idle :
   cover property (@(posedge pclk) disable iff (!presetn)
-    error && clean && full_write && paddr == 16'h0030 && pwdata[0]);
+    clean && full_write && paddr == 16'h0030 && pwdata[0]);
 
   c_regs_error_swap_command :
   cover property (@(posedge pclk) disable iff (!presetn)
-    error && clean && full_write && paddr == 16'h0030 && pwdata[2] && !pwdata[0]);
+    clean && full_write && paddr == 16'h0030 && pwdata[2] && !pwdata[0]);
 
   c_regs_error_swap_threshold :
   cover property (@(posedge pclk) disable iff (!presetn)
-    error && clean && (!pwrite || pstrb == 4'hF) && threshold(paddr));
+    clean && (!pwrite || pstrb == 4'hF) && shadow_register);
 
   c_regs_error_swap_table :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    error && clean && full_write && paddr == 16'h0098);
+  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && paddr == 16'h0098);
 
   // Access phase starting just after a reset, within two pclk edges of it
   c_regs_access_after_core_reset :
@@ -590,13 +599,13 @@ module cht_cover_stats #(
   logic read_tq;
   logic sq_hit;
 
-  assign admit_count   = admit_valid && admitted && admit_stream_valid && 32'(admit_stream) < STREAMS;
+  assign admit_count = admit_valid && admitted && admit_stream_valid && 32'(admit_stream) < STREAMS;
   assign enqueue_count = admit_valid && admitted && admit_shaped;
-  assign drop_count    = drop_valid && drop_stream_valid && 32'(drop_stream) < STREAMS;
+  assign drop_count = drop_valid && drop_stream_valid && 32'(drop_stream) < STREAMS;
 
   assign read_admit = table_valid && !table_write && table_id == 4'd8;
-  assign read_sq    = table_valid && !table_write && table_id == 4'd9;
-  assign read_tq    = table_valid && !table_write && table_id == 4'd10;
+  assign read_sq = table_valid && !table_write && table_id == 4'd9;
+  assign read_tq = table_valid && !table_write && table_id == 4'd10;
 
   assign sq_hit = (enqueue_count && 32'(admit_sq) == 32'(table_index))
       || (release_valid && 32'(release_sq) == 32'(table_index))
