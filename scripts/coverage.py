@@ -2,7 +2,7 @@
 # =============================================================================
 # coverage.py : merge test coverage and check the RTL targets
 # =============================================================================
-"""Usage: coverage.py [--data DIR] [--exclusions FILE] [--plan FILE]"""
+"""Usage: coverage.py [--data DIR] [--exclusions FILE] [--plan FILE] [--waivers GLOB]"""
 
 import argparse
 import fnmatch
@@ -21,6 +21,9 @@ SUMMARY = re.compile(r"^\s*(\w+)\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
 EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+((?:\w+\+)?\d+(?:-\d+)?|synthesis-off)\s+"
                        r"(line|branch|both)(?::(\w+))?\s+(\S.*)$")
 PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
+WAIVER = re.compile(r"^(\S+)\s+(\S.*)$")
+COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\s+property\b")
+FUNCTIONAL = ("user", "covergroup")
 
 
 def read_points(path):
@@ -37,7 +40,10 @@ def read_points(path):
             for item in match.group(1).split("\x01")[1:]:
                 key, _, value = item.partition("\x02")
                 fields[key] = value
-            for key in ("f", "l", "t", "o"):
+            # Covergroup bins carry their name in h and have no comment
+            required = ("f", "l", "t", "h", "bin") if fields.get("t") == "covergroup" \
+                else ("f", "l", "t", "o")
+            for key in required:
                 if key not in fields:
                     raise ValueError(f"{path}:{number}: record without field {key}")
             fields["count"] = int(match.group(2))
@@ -145,6 +151,41 @@ def read_plan(path):
     return names
 
 
+def read_waivers(paths):
+    rows = {}
+    for path in paths:
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.strip()
+                if not text or text.startswith("#"):
+                    continue
+                where = f"{os.path.basename(path)}:{number}"
+                match = WAIVER.match(text)
+                if not match:
+                    raise ValueError(f"{where}: expected NAME REASON")
+                name = match.group(1)
+                if name in rows:
+                    raise ValueError(f"{where}: {name} is already waived at {rows[name]['where']}")
+                rows[name] = dict(reason=match.group(2), where=where)
+    return rows
+
+
+def source_labels():
+    # Cover property labels of the bound cover files, which every coverage
+    # build compiles
+    labels = {}
+    pattern = os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")
+    for path in sorted(glob.glob(pattern)):
+        with open(path) as handle:
+            for name in COVER_LABEL.findall(handle.read()):
+                labels[name] = os.path.relpath(path, ROOT)
+    return labels
+
+
+def functional_name(point):
+    return point["h"] if point["t"] == "covergroup" else point["o"]
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "rtl"
@@ -160,6 +201,8 @@ def main():
     parser.add_argument("--exclusions",
                         default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--plan", default=os.path.join(ROOT, "doc", "test_plan.rst"))
+    parser.add_argument("--waivers",
+                        default=os.path.join(ROOT, "dv", "coverage", "functional_waivers*.txt"))
     options = parser.parse_args()
 
     passed = failed = 0
@@ -191,6 +234,9 @@ def main():
         points = read_points(merged)
         exclusions = read_exclusions(options.exclusions)
         plan_names = read_plan(options.plan)
+        waiver_files = sorted(glob.glob(options.waivers))
+        waivers = read_waivers(waiver_files)
+        labels = source_labels()
     except (OSError, ValueError) as error:
         print(error)
         print("0 passed, 1 failed")
@@ -288,20 +334,50 @@ def main():
         result(overall[kind][1] > 0 and value >= TARGET,
                f"RTL {kind} coverage {value:.1f}% against {TARGET:.0f}%")
 
-    # Cover points of the test plan
+    # Functional cover points and covergroup bins. Copies of a point in other
+    # instances, builds and tests are summed by name.
     covers = {}
     for point in points:
-        if point["t"] == "user":
-            covers[point["o"]] = covers.get(point["o"], 0) + point["count"]
+        if point["t"] in FUNCTIONAL:
+            name = functional_name(point)
+            covers[name] = covers.get(name, 0) + point["count"]
+
+    print()
+    if not waiver_files:
+        result(False, f"no waiver file matches {os.path.relpath(options.waivers, ROOT)}")
+    for name in sorted(set(labels) - set(covers)):
+        result(False, f"cover point {name} of {labels[name]} is not in the coverage data")
+    for name, row in sorted(waivers.items()):
+        if name not in covers:
+            result(False, f"waiver {row['where']} names {name}, which is no cover point "
+                   "in the coverage data")
+        elif covers[name] > 0:
+            result(False, f"waiver {row['where']} names {name}, which was hit "
+                   f"{covers[name]} times")
+    missed_covers = sorted(name for name, count in covers.items()
+                           if count == 0 and name not in waivers)
+    for name in missed_covers:
+        result(False, f"cover point {name} never hit and not waived")
+    hit = sum(1 for count in covers.values() if count > 0)
+    waived = sum(1 for name in covers if name in waivers and covers[name] == 0)
+    print(f"{len(covers)} functional cover points and bins, {hit} hit, {waived} waived, "
+          f"{len(missed_covers)} missed")
+    for name in sorted(covers):
+        if name in waivers and covers[name] == 0:
+            print(f"waived {name}: {waivers[name]['reason']}")
+    result(bool(covers) and not missed_covers,
+           f"every functional cover point hit or waived ({hit} hit, {waived} waived "
+           f"of {len(covers)})")
+
+    # Cover point tables of the test plan
     if not plan_names:
         result(False, f"no cover point table in {os.path.relpath(options.plan, ROOT)}")
     for name in plan_names:
         if name not in covers:
-            result(False, f"cover point {name} is not in the coverage data")
-        else:
-            result(covers[name] > 0, f"cover point {name} hit {covers[name]} times")
+            result(False, f"cover point {name} of the test plan is not in the coverage data")
     for name in sorted(set(covers) - set(plan_names)):
-        print(f"note  cover point {name} is not listed in the test plan")
+        if name.startswith("c_"):
+            print(f"note  cover point {name} is not listed in the test plan")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

@@ -1326,6 +1326,48 @@ module cht_qm_tb;
     wait_cycles(80);
   endtask
 
+  // Class minimums above the pool, so the free list runs out while every
+  // class is still below its minimum
+  task automatic test_minimum_above_pool();
+    int per_class;
+    int total;
+    int first;
+    int admitted;
+    int refused;
+    per_class = N / (PORTS * NUM_TC) + 1;
+    total     = PORTS * NUM_TC * per_class;
+    set_buffer(per_class, 0, 0, 0);
+    wait_cycles(80);
+    for (int s = 0; s < STREAMS; s++) stream_share[s] = 0;
+    exact           = 1'b1;
+    pop_percent     = 0;
+    dequeue_percent = 0;
+    first           = frames.size();
+    for (int index = 0; index < total; index++) begin
+      send(new_frame((index / NUM_TC) % PORTS, 0, 1'b0, 0, index % NUM_TC, -1, 1'b0));
+    end
+    wait (enq_list.size() == 0);
+    wait_cycles(40);
+
+    admitted = 0;
+    refused  = 0;
+    for (int serial = first; serial < frames.size(); serial++) begin
+      admitted += int'(frames[serial].expect_outcome == EXPECT_ADMIT);
+      refused += int'(frames[serial].refused);
+    end
+    $display("minimum_above_pool: %0d frames, %0d admitted, %0d refused", total, admitted,
+             refused);
+    check(admitted == N, "every descriptor admitted on a minimum");
+    check(refused == total - N, "frames beyond the pool refused");
+    check(free_count == '0, "free_count with the pool full");
+
+    pop_percent     = 100;
+    dequeue_percent = 100;
+    drain(8 * N);
+    set_buffer(8, 32, 0, 15);
+    wait_cycles(80);
+  endtask
+
   // Dynamic thresholds and marked frames against the model
   task automatic test_threshold();
     int alphas[4];
@@ -1486,6 +1528,7 @@ module cht_qm_tb;
       "drop":            test_drop();
       "stall":           test_stall();
       "occupancy_table": test_occupancy_table();
+      "minimum_above_pool": test_minimum_above_pool();
       default:           fail({"unknown test ", test_name});
     endcase
     $display("frames %0d, jobs %0d, refusals %0d, expiries %0d", frames.size(), jobs_seen,

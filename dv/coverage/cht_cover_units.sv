@@ -1,0 +1,665 @@
+// =============================================================================
+// cht_cover_units.sv : cover points of the descriptor pipeline units
+// =============================================================================
+
+// =============================================================================
+// Stream filter
+// =============================================================================
+
+module cht_cover_filter_units (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       discard_fire,
+    input logic [3:0] reason
+);
+
+  c_filter_drop_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
+
+  c_filter_drop_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
+
+  c_filter_drop_priority :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
+
+  c_filter_drop_oversize :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
+
+  c_filter_drop_class_map :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
+
+endmodule
+
+bind cht_stream_filter cht_cover_filter_units u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .discard_fire(discard_valid && discard_ready),
+    .reason      (discard.reason)
+);
+
+// =============================================================================
+// Meter engine
+// =============================================================================
+
+module cht_cover_meter_units (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       discard_fire,
+    input logic [3:0] reason,
+    input logic       check_answer,
+    input logic       check_pass,
+    input logic       check_mark,
+    input logic       sweep_steals
+);
+
+  c_meter_drop_meter :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
+
+  c_meter_head_answer_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) check_answer && !check_pass);
+
+  c_meter_head_answer_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) check_answer && check_pass && check_mark);
+
+  // Rule 1 of the issue order wins over a waiting enqueue check of its lane
+  c_meter_sweep_steals_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_steals);
+
+endmodule
+
+// The sweeper grant is internal, no port shows a lost issue cycle
+bind cht_meter cht_cover_meter_units u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .discard_fire(discard_valid && discard_ready),
+    .reason      (discard.reason),
+    .check_answer(check_rsp_valid),
+    .check_pass  (check_rsp.pass),
+    .check_mark  (check_rsp.mark),
+    .sweep_steals(init_done && sweep_urgent && enqueue_here)
+);
+
+module cht_cover_meter_checks (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        evaluate,
+    input logic        check,
+    input logic        sweep,
+    input logic        restart,
+    input logic        first_use,
+    input logic        time_load,
+    input logic        lag_negative,
+    input logic        lag_zero,
+    input logic        lag_small,
+    input logic        lag_wraps,
+    input logic        sweep_moves,
+    input logic        result,
+    input logic        result_check,
+    input logic        head,
+    input logic        frames,
+    input logic [ 1:0] verdict,
+    input logic [ 3:0] enable,
+    input logic [ 3:0] jumping,
+    input logic [ 3:0] near_zero,
+    input logic [ 3:0] index,
+    input logic        sum_wraps
+);
+
+  logic pass;
+  logic mark;
+  logic drop;
+  logic enqueue_check;
+  logic head_check;
+  logic single_window;
+  logic several_windows;
+
+  assign pass            = verdict == 2'd0;
+  assign mark            = verdict == 2'd1;
+  assign drop            = verdict[1];
+  assign enqueue_check   = result && result_check && !head;
+  assign head_check      = result && result_check && head;
+  assign single_window   = $countones(enable) == 1;
+  assign several_windows = $countones(enable) > 1;
+
+  // Lag of a check
+  c_meter_lag_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && !restart && lag_zero);
+
+  c_meter_lag_within_ring :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && check && !restart && !lag_negative && !lag_zero && lag_small);
+
+  c_meter_lag_negative :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && check && !restart && lag_negative);
+
+  c_meter_lag_granule_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && check && !restart && !lag_negative && !lag_zero && lag_wraps);
+
+  // Restarts
+  c_meter_restart_first_use :
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && first_use);
+
+  c_meter_restart_granule_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && check && restart && !first_use && !time_load);
+
+  c_meter_restart_time_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && check && !first_use && time_load);
+
+  // Sweeper visits that rewrite G
+  c_meter_sweep_moves_lag :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && sweep && sweep_moves && !restart);
+
+  c_meter_sweep_moves_restart :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    evaluate && sweep && restart && !first_use);
+
+  // Verdicts by kind and unit of the sums
+  c_meter_enqueue_pass_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && pass);
+
+  c_meter_enqueue_mark_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && mark);
+
+  c_meter_enqueue_drop_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && drop);
+
+  c_meter_enqueue_pass_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && pass);
+
+  c_meter_enqueue_mark_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && mark);
+
+  c_meter_enqueue_drop_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && drop);
+
+  c_meter_head_pass_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && pass);
+
+  c_meter_head_mark_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && mark);
+
+  c_meter_head_hold_bytes :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && drop);
+
+  c_meter_head_pass_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && pass);
+
+  c_meter_head_mark_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && mark);
+
+  c_meter_head_hold_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && drop);
+
+  // Programs of the admit table, each with a window over its threshold
+  c_meter_leaky_bucket_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result && result_check && single_window && ((enable & ~jumping & near_zero & index) != '0));
+
+  c_meter_jumping_window_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result && result_check && single_window && ((enable & jumping & index) != '0));
+
+  c_meter_multi_window_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result && result_check && several_windows && ((enable & index) != '0));
+
+  c_meter_multi_window_both_over :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result && result_check && several_windows && ($countones(enable & index) > 1));
+
+  // Running sum passing 2^44
+  c_meter_sum_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    result && result_check && !drop && sum_wraps);
+
+endmodule
+
+// Lag, restart and window program are internal to the check pipeline. The
+// lag is sampled where the evaluation granule is chosen, the rest where the
+// verdict leaves.
+bind cht_meter_datapath cht_cover_meter_checks u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .evaluate    (valid[4]),
+    .check       (stage[4].is_check),
+    .sweep       (stage[4].op.kind == cht_meter_pkg::KIND_SWEEP),
+    .restart     (k_changed),
+    .first_use   (stage[4].last_k == cht_meter_pkg::K_EMPTY),
+    .time_load   (stage[4].last_k != cht_meter_pkg::K_EMPTY
+                  && stage[4].last_epoch != stage[4].op.epoch),
+    .lag_negative(lag_negative),
+    .lag_zero    (lag_zero),
+    .lag_small   (lag_small),
+    .lag_wraps   ((stage[4].granule & stage[4].field_mask) < stage[4].last_granule),
+    .sweep_moves (sweep_moves),
+    .result      (valid[9]),
+    .result_check(stage[9].is_check),
+    .head        (stage[9].op.kind == cht_meter_pkg::KIND_HEAD),
+    .frames      (stage[9].cfg.general.frames),
+    .verdict     (stage[9].verdict),
+    .enable      ({stage[9].cfg.window[3].enable,
+                   stage[9].cfg.window[2].enable,
+                   stage[9].cfg.window[1].enable,
+                   stage[9].cfg.window[0].enable}),
+    .jumping     ({stage[9].cfg.window[3].jumping,
+                   stage[9].cfg.window[2].jumping,
+                   stage[9].cfg.window[1].jumping,
+                   stage[9].cfg.window[0].jumping}),
+    .near_zero   ({stage[9].cfg.window[3].near_offset == '0,
+                   stage[9].cfg.window[2].near_offset == '0,
+                   stage[9].cfg.window[1].near_offset == '0,
+                   stage[9].cfg.window[0].near_offset == '0}),
+    .index       (stage[9].index),
+    .sum_wraps   (stage[9].sum_plus < stage[9].sum_in)
+);
+
+// =============================================================================
+// Regulator stage
+// =============================================================================
+
+module cht_cover_regulator_units (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       discard_fire,
+    input logic [3:0] reason,
+    input logic       out_fire,
+    input logic       shaped,
+    input logic       at_arrival
+);
+
+  c_regulator_drop_nonconforming :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
+
+  c_regulator_drop_residence :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
+
+  c_regulator_eligible_at_arrival :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && shaped && at_arrival);
+
+  c_regulator_eligible_later :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && shaped && !at_arrival);
+
+endmodule
+
+bind cht_regulator cht_cover_regulator_units u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .discard_fire(discard_valid && discard_ready),
+    .reason      (discard.reason),
+    .out_fire    (out_valid && out_ready),
+    .shaped      (out.shaped),
+    .at_arrival  (out.eligibility == out.desc.proc_time)
+);
+
+module cht_cover_regulator_state (
+    input logic clk,
+    input logic rst_n,
+    input logic frame,
+    input logic sweep,
+    input logic passes,
+    input logic regulated,
+    input logic damped,
+    input logic damper_wait,
+    input logic by_bucket,
+    input logic by_group,
+    input logic group_ties_damper,
+    input logic bet_expired,
+    input logic ge_expired,
+    input logic bet_refill
+);
+
+  c_regulator_eligible_by_bucket :
+  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && by_bucket);
+
+  c_regulator_eligible_by_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    frame && passes && by_group && !group_ties_damper);
+
+  c_regulator_eligible_by_damper :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    frame && passes && damped && damper_wait && !by_bucket && !by_group);
+
+  c_regulator_damped_regulated_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && damped && regulated);
+
+  c_regulator_bucket_full :
+  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && regulated && bet_refill);
+
+  c_regulator_sweep_rewrites_bucket :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep && bet_expired);
+
+  c_regulator_sweep_rewrites_group :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep && ge_expired);
+
+endmodule
+
+// Which term set the eligibility time is decided inside the state block
+bind cht_regulator_state cht_cover_regulator_state u_cover_units (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .frame            (decide_op == OP_FRAME),
+    .sweep            (decide_op == OP_SWEEP),
+    .passes           (frame_passes),
+    .regulated        (decide_regulated),
+    .damped           (decide_damped),
+    .damper_wait      (decide_offset != '0),
+    .by_bucket        (pick_set),
+    .by_group         (pick_ge),
+    .group_ties_damper(ge_offset == damper_offset),
+    .bet_expired      (bet_expired),
+    .ge_expired       (ge_expired),
+    .bet_refill       (!below_bft)
+);
+
+module cht_cover_damper (
+    input logic clk,
+    input logic rst_n,
+    input logic lookup,
+    input logic tag_saturates,
+    input logic age_saturates,
+    input logic late
+);
+
+  // Result five cycles after the lookup, saturation three and four
+  logic [5:1] lookup_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_q <= '0;
+    end else begin
+      lookup_q <= {lookup_q[4:1], lookup};
+    end
+  end
+
+  c_damper_late :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[5] && late);
+
+  c_damper_in_time :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[5] && !late);
+
+  c_damper_tag_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[3] && tag_saturates);
+
+  c_damper_age_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[4] && age_saturates);
+
+endmodule
+
+// The saturating sums have no port of their own
+bind cht_damper cht_cover_damper u_cover_units (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lookup       (lookup_valid),
+    .tag_saturates(tag_sum[$bits(tag_sum)-1]),
+    .age_saturates(age_sum[$bits(age_sum)-1]),
+    .late         (late)
+);
+
+// =============================================================================
+// Calendar
+// =============================================================================
+
+module cht_cover_calendar_units #(
+    parameter int SLOTS   = 1024,
+    parameter int STAGING = 32
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                [31:0] now,
+    input logic                [31:0] lookahead,
+    input logic                       update_set,
+    input logic                [31:0] update_key,
+    input logic                       pop_fire,
+    input logic                       pop_drop,
+    input logic                       release_fire,
+    input logic                [31:0] release_sq,
+    input logic                [31:0] release_key,
+    input logic                         check_past_deadline,
+    input logic [$clog2(STAGING+1)-1:0] stage_count,
+    input logic                         pop_waiting,
+    input logic [          SLOTS-1:0] candidates
+);
+
+  logic [31:0] last_key = '0;
+  logic [31:0] last_sq = '0;
+  logic        released = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released <= 1'b0;
+    end else if (release_fire) begin
+      released <= 1'b1;
+      last_key <= release_key;
+      last_sq  <= release_sq;
+    end
+  end
+
+  c_calendar_update_due_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    update_set && $signed(lookahead - update_key) >= 0 && $signed(now - update_key) < 0);
+
+  c_calendar_update_key_reached :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    update_set && $signed(now - update_key) >= 0);
+
+  c_calendar_many_due :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(candidates) >= 16);
+
+  c_calendar_coincident_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    release_fire && released && release_key == last_key && release_sq != last_sq);
+
+  c_calendar_release_key_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    release_fire && released && last_key[31] && !release_key[31]);
+
+  c_calendar_staging_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(stage_count) == STAGING && pop_waiting);
+
+  c_calendar_pop_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) pop_fire && pop_drop);
+
+  c_calendar_check_past_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) check_past_deadline);
+
+endmodule
+
+// Staging fill, due candidates and the held deadline are internal
+bind cht_calendar cht_cover_calendar_units #(
+    .SLOTS  (SLOTS),
+    .STAGING(CFG.staging_entries)
+) u_cover_units (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .now           (now),
+    .lookahead     (lookahead),
+    .update_set    (update_valid && update.set),
+    .update_key    (update.head.key),
+    .pop_fire      (pop_valid && pop_ready),
+    .pop_drop      (pop.drop),
+    .release_fire  (release_valid && release_ready),
+    .release_sq    (32'(release_entry.sq)),
+    .release_key   (release_entry.head.key),
+    .check_past_deadline(check_push && late),
+    .stage_count   (stage_count),
+    .pop_waiting   (pop_head_valid),
+    .candidates    (valid_q & due_q & ~busy_q)
+);
+
+// =============================================================================
+// Queue manager
+// =============================================================================
+
+module cht_cover_qm_units (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       discard_fire,
+    input logic [3:0] reason
+);
+
+  c_qm_drop_share :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
+
+  c_qm_drop_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
+
+  c_qm_drop_head_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+
+endmodule
+
+bind cht_qm cht_cover_qm_units u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .discard_fire(discard_valid && discard_ready),
+    .reason      (discard.reason)
+);
+
+module cht_cover_admission (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       decision,
+    input logic       admit,
+    input logic [1:0] pool,
+    input logic [3:0] reason,
+    input logic       marked,
+    input logic       rule_admits,
+    input logic       free_available
+);
+
+  c_admit_class_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd0);
+
+  c_admit_port_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd1);
+
+  c_admit_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision && admit && pool == 2'd2 && !marked);
+
+  c_admit_marked_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && marked);
+
+  c_refuse_marked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision && !admit && marked && reason == 4'd10);
+
+  c_refuse_share :
+  cover property (@(posedge clk) disable iff (!rst_n) decision && !admit && reason == 4'd9);
+
+  c_refuse_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision && !admit && !marked && reason == 4'd10);
+
+  c_refuse_free_list_empty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    decision && rule_admits && !free_available && reason == 4'd10);
+
+endmodule
+
+// The pool of a decision is reported only by the admission block
+bind cht_qm_admit cht_cover_admission u_cover_units (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .decision      (decision_valid),
+    .admit         (decision_admit),
+    .pool          (decision_pool),
+    .reason        (decision_reason),
+    .marked        (decision_enq.marked),
+    .rule_admits   (!stage2_share_fail && (stage2_class_ok || stage2_port_ok || shared_ok)),
+    .free_available(free_available)
+);
+
+// =============================================================================
+// Top level
+// =============================================================================
+
+module cht_cover_top_discards (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       discard_fire,
+    input logic [3:0] reason
+);
+
+  // Separate names per build, because the data of both builds are merged
+`ifdef CHT_BUILD_SMALL
+  c_top_drop_malformed_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
+
+  c_top_drop_stream_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
+
+  c_top_drop_priority_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
+
+  c_top_drop_oversize_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
+
+  c_top_drop_class_map_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
+
+  c_top_drop_meter_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
+
+  c_top_drop_nonconforming_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
+
+  c_top_drop_residence_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
+
+  c_top_drop_share_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
+
+  c_top_drop_buffer_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
+
+  c_top_drop_head_expiry_small :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+`else
+  c_top_drop_malformed_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
+
+  c_top_drop_stream_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
+
+  c_top_drop_priority_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
+
+  c_top_drop_oversize_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
+
+  c_top_drop_class_map_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
+
+  c_top_drop_meter_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
+
+  c_top_drop_nonconforming_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
+
+  c_top_drop_residence_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
+
+  c_top_drop_share_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
+
+  c_top_drop_buffer_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
+
+  c_top_drop_head_expiry_large :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+`endif
+
+endmodule
+
+bind cht_tm cht_cover_top_discards u_cover_units (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .discard_fire(discard_valid && discard_ready),
+    .reason      (discard.reason)
+);
