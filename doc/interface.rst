@@ -2379,6 +2379,9 @@ qm_drop         Pops with drop = 1 on a third of the shaped heads
 qm_stall        Port 0 reports no sent frame while frames keep arriving for every
                 port. The other ports must finish all their frames, port 0 must
                 take exactly 8 jobs, and everything drains once port 0 resumes
+qm_free_empty   Class minimums above the pool, so the free list runs out while
+                every class is below its minimum and the next frames are
+                refused with reason buffer
 ==============  ===============================================================
 
 8. Transmission queues

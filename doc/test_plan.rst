@@ -181,6 +181,180 @@ with its reason in ``dv/coverage/exclusions.txt``, are checked by
 ``make coverage`` after ``make test COVERAGE=1``. A point counts as hit when
 any instance of its line in either build hit it.
 
+4.1 Descriptor pipeline coverage
+--------------------------------
+
+The functional coverage of the stream filter, meter engine, regulator stage,
+damper, calendar and buffer admission is kept in
+``dv/coverage/cht_cover_units.sv``. Its cover modules are bound into the
+units and sample their ports and the discard port of the top level. A point
+samples a signal inside its unit only where no port shows the case, and the
+cover file says so at each such bind. The lag past the ring, the held heads
+at their deadline, the wrap of local time with keys waiting and exhaustion
+with minimums held are points of the previous table.
+
+``make coverage`` counts every cover point and covergroup bin in the merged
+data of the test list. A point or bin that was never hit fails the target
+unless a line of a waiver file (``dv/coverage/functional_waivers*.txt``)
+names it and gives the reason. A waiver fails when it names a point that is
+missing from the data or that was hit, and a cover point of the bound cover
+files that is missing from the data fails as well. The output gives the
+number of points and bins, how many were hit and how many were waived. The
+discard reasons at the top level are named by build, because the data of
+both builds are merged by name and each reason must be seen in each build.
+
+The points are listed in the following table, each with one test that hits
+it.
+
+===================================  ==============================================  =============================
+Cover point                          Event                                           Test
+===================================  ==============================================  =============================
+c_filter_drop_malformed              The filter discards with reason malformed       filter_reasons_small
+c_filter_drop_stream                 The filter discards with reason stream          filter_reasons_small
+c_filter_drop_priority               The filter discards with reason priority        filter_reasons_small
+c_filter_drop_oversize               The filter discards with reason oversize        filter_reasons_small
+c_filter_drop_class_map              The filter discards with reason class map       filter_reasons_small
+c_meter_drop_meter                   The meter engine discards with reason meter     meter_unit_leaky_small
+c_meter_enqueue_pass_bytes           An enqueue check of a byte meter passes         meter_unit_leaky_small
+c_meter_enqueue_mark_bytes           An enqueue check of a byte meter marks          meter_unit_random_small
+c_meter_enqueue_drop_bytes           An enqueue check of a byte meter drops          meter_unit_leaky_small
+c_meter_enqueue_pass_frames          An enqueue check of a frame meter passes        meter_unit_leaky_small
+c_meter_enqueue_mark_frames          An enqueue check of a frame meter marks         meter_unit_random_small
+c_meter_enqueue_drop_frames          An enqueue check of a frame meter drops         meter_unit_leaky_small
+c_meter_head_pass_bytes              A head check of a byte meter passes             meter_unit_leaky_small
+c_meter_head_mark_bytes              A head check of a byte meter marks              meter_unit_random_small
+c_meter_head_hold_bytes              A head check of a byte meter holds the head     meter_unit_leaky_small
+c_meter_head_pass_frames             A head check of a frame meter passes            meter_unit_back_to_back_small
+c_meter_head_mark_frames             A head check of a frame meter marks             meter_unit_random_small
+c_meter_head_hold_frames             A head check of a frame meter holds the head    meter_unit_back_to_back_small
+c_meter_head_answer_hold             A hold answer leaves on the check response      meter_unit_jumping_small
+                                     port
+c_meter_head_answer_mark             A mark answer leaves on the check response      meter_unit_random_small
+                                     port
+c_meter_leaky_bucket_over            The single window of a leaky bucket is over     meter_unit_leaky_small
+                                     its threshold
+c_meter_jumping_window_over          The single jumping window is over its           meter_unit_jumping_small
+                                     threshold
+c_meter_multi_window_over            One window of a multi-window meter is over its  meter_unit_srts_small
+                                     threshold
+c_meter_multi_window_both_over       Two or more windows of one meter are over       meter_unit_srts_small
+                                     their thresholds
+c_meter_lag_zero                     A check is dated in granule G                   meter_unit_lag_small
+c_meter_lag_within_ring              A check finds 1 to 31 granules passed since G   meter_unit_lag_small
+c_meter_lag_negative                 A check is dated before granule G               meter_unit_dated_before_small
+c_meter_lag_granule_wrap             The granule number wraps between G and a check  meter_unit_sweeper_wrap_small
+c_meter_restart_first_use            The first check of a meter after reset          meter_unit_leaky_small
+                                     restarts it
+c_meter_restart_granule_change       A check finds kS differing from k, as after a   meter_unit_random_small
+                                     swap to a bank with another k
+c_meter_restart_time_load            A check finds TS differing from T after a time  meter_unit_time_jump_small
+                                     load
+c_meter_sweep_moves_lag              A sweeper visit moves G of a meter 33 or more   meter_unit_sweeper_wrap_small
+                                     granules behind
+c_meter_sweep_moves_restart          A sweeper visit restarts a meter whose k or T   meter_unit_time_jump_small
+                                     changed
+c_meter_sweep_steals_slot            A sweeper visit takes the issue cycle of a      meter_unit_back_to_back_small
+                                     waiting enqueue check
+c_meter_sum_wrap                     A passed check carries the running sum past     meter_unit_sum_wrap_small
+                                     2^44
+c_regulator_drop_nonconforming       The regulator stage discards with reason        regulator_discard_small
+                                     nonconforming
+c_regulator_drop_residence           The regulator stage discards with reason        regulator_discard_small
+                                     residence
+c_regulator_eligible_at_arrival      A shaped frame leaves with E = t5               regulator_busy_small
+c_regulator_eligible_later           A shaped frame leaves with E after t5           regulator_idle_small
+c_regulator_eligible_by_bucket       SET of the bucket sets E                        regulator_idle_small
+c_regulator_eligible_by_group        GE of the shaper queue sets E, above the        regulator_b2b_small
+                                     damper time
+c_regulator_eligible_by_damper       The damper time t7 sets E                       regulator_tags_small
+c_regulator_damped_regulated_passes  A damped frame with a regulator conforms and    regulator_allowance_small
+                                     passes
+c_regulator_bucket_full              A passing frame finds its bucket full (E at or  regulator_idle_small
+                                     after BFT)
+c_regulator_sweep_rewrites_bucket    The expiry sweep rewrites an expired BET        regulator_busy_small
+c_regulator_sweep_rewrites_group     The expiry sweep rewrites an expired GE         regulator_busy_small
+c_damper_late                        The damper finds a frame late (A >= D)          regulator_tags_small
+c_damper_in_time                     The damper finds a frame in time (A < D)        regulator_tags_small
+c_damper_tag_saturated               Tag plus link delay saturates at all ones       regulator_tags_small
+c_damper_age_saturated               The upstream age A saturates at all ones        regulator_tags_small
+c_calendar_update_due_at_once        An update brings a key already reached by the   calendar_bypass_small
+                                     look-ahead time
+c_calendar_update_key_reached        An update brings a key already reached by       calendar_latency_small
+                                     local time
+c_calendar_many_due                  Sixteen or more slots are candidates at once    calendar_check_block_small
+c_calendar_coincident_release        Two slots release one after the other with the  calendar_coincident_small
+                                     same key
+c_calendar_staging_full              The staging set is full while a pop waits       calendar_stall_small
+c_calendar_check_past_deadline       A held head is checked after local time passed  calendar_hold_small
+                                     its deadline, its key still before it
+c_calendar_pop_expired               A held head is popped with drop = 1             calendar_hold_small
+c_calendar_release_key_wrap          A release key follows one from before the wrap  calendar_wrap_small
+                                     of local time
+c_qm_drop_share                      The queue manager discards with reason share    qm_stream_small
+c_qm_drop_buffer                     The queue manager discards with reason buffer   qm_exhaust_small
+c_qm_drop_head_expiry                The queue manager discards with reason head     qm_drop_small
+                                     expiry
+c_admit_class_reserve                A frame is admitted to its class reserve (rule  qm_basic_small
+                                     2)
+c_admit_port_reserve                 A frame is admitted to its port reserve (rule   qm_exhaust_small
+                                     3)
+c_admit_shared                       An unmarked frame is admitted to the shared     qm_exhaust_small
+                                     pool (rule 4)
+c_admit_marked_shared                A marked frame is admitted to the shared pool   qm_threshold_small
+                                     (rule 5)
+c_refuse_share                       A frame is refused by its stream share (rule    qm_stream_small
+                                     1)
+c_refuse_buffer                      An unmarked frame is refused with reason        qm_exhaust_small
+                                     buffer (rule 6)
+c_refuse_marked                      A marked frame is refused with reason buffer    qm_threshold_small
+c_refuse_free_list_empty             A frame admitted by a rule is refused because   qm_free_empty_small
+                                     the free list is empty
+c_top_drop_malformed_large           The block discards with reason malformed,       top_drops_large
+                                     large build
+c_top_drop_stream_large              The block discards with reason stream, large    top_drops_large
+                                     build
+c_top_drop_priority_large            The block discards with reason priority, large  top_drops_large
+                                     build
+c_top_drop_oversize_large            The block discards with reason oversize, large  top_drops_large
+                                     build
+c_top_drop_class_map_large           The block discards with reason class map,       top_drops_large
+                                     large build
+c_top_drop_meter_large               The block discards with reason meter, large     top_meter_dated_before_large
+                                     build
+c_top_drop_nonconforming_large       The block discards with reason nonconforming,   top_regulator_discards_large
+                                     large build
+c_top_drop_residence_large           The block discards with reason residence,       top_regulator_discards_large
+                                     large build
+c_top_drop_share_large               The block discards with reason share, large     top_drops_large
+                                     build
+c_top_drop_buffer_large              The block discards with reason buffer, large    top_exhaustion_large
+                                     build
+c_top_drop_head_expiry_large         The block discards with reason head expiry,     top_meter_hold_deadline_large
+                                     large build
+c_top_drop_malformed_small           The block discards with reason malformed,       top_drops_small
+                                     small build
+c_top_drop_stream_small              The block discards with reason stream, small    top_drops_small
+                                     build
+c_top_drop_priority_small            The block discards with reason priority, small  top_drops_small
+                                     build
+c_top_drop_oversize_small            The block discards with reason oversize, small  top_drops_small
+                                     build
+c_top_drop_class_map_small           The block discards with reason class map,       top_drops_small
+                                     small build
+c_top_drop_meter_small               The block discards with reason meter, small     top_meter_dated_before_small
+                                     build
+c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_discards_small
+                                     small build
+c_top_drop_residence_small           The block discards with reason residence,       top_regulator_discards_small
+                                     small build
+c_top_drop_share_small               The block discards with reason share, small     top_drops_small
+                                     build
+c_top_drop_buffer_small              The block discards with reason buffer, small    top_exhaustion_small
+                                     build
+c_top_drop_head_expiry_small         The block discards with reason head expiry,     top_meter_hold_deadline_small
+                                     small build
+===================================  ==============================================  =============================
+
 5. Choice of delta
 ------------------
 

@@ -354,26 +354,28 @@ def main():
         elif covers[name] > 0:
             result(False, f"waiver {row['where']} names {name}, which was hit "
                    f"{covers[name]} times")
+    absent = sorted(set(labels) - set(covers))
     missed_covers = sorted(name for name, count in covers.items()
                            if count == 0 and name not in waivers)
     for name in missed_covers:
         result(False, f"cover point {name} never hit and not waived")
     hit = sum(1 for count in covers.values() if count > 0)
     waived = sum(1 for name in covers if name in waivers and covers[name] == 0)
-    print(f"{len(covers)} functional cover points and bins, {hit} hit, {waived} waived, "
-          f"{len(missed_covers)} missed")
+    total = len(covers) + len(absent)
+    print(f"{total} functional cover points and bins, {hit} hit, {waived} waived, "
+          f"{len(missed_covers)} missed, {len(absent)} not in the data")
     for name in sorted(covers):
         if name in waivers and covers[name] == 0:
             print(f"waived {name}: {waivers[name]['reason']}")
-    result(bool(covers) and not missed_covers,
+    result(bool(covers) and not missed_covers and not absent,
            f"every functional cover point hit or waived ({hit} hit, {waived} waived "
-           f"of {len(covers)})")
+           f"of {total})")
 
     # Cover point tables of the test plan
     if not plan_names:
         result(False, f"no cover point table in {os.path.relpath(options.plan, ROOT)}")
     for name in plan_names:
-        if name not in covers:
+        if name not in covers and name not in labels:
             result(False, f"cover point {name} of the test plan is not in the coverage data")
     for name in sorted(set(covers) - set(plan_names)):
         if name.startswith("c_"):

@@ -61,13 +61,14 @@ module cht_cover_meter_units (
   c_meter_head_answer_mark :
   cover property (@(posedge clk) disable iff (!rst_n) check_answer && check_pass && check_mark);
 
-  // Rule 1 of the issue order wins over a waiting enqueue check of its lane
+  // Sweeper wins the issue cycle
   c_meter_sweep_steals_slot :
   cover property (@(posedge clk) disable iff (!rst_n) sweep_steals);
 
 endmodule
 
-// The sweeper grant is internal, no port shows a lost issue cycle
+// Samples the sweeper grant inside the unit, because no port shows an issue
+// cycle taken from a waiting enqueue check.
 bind cht_meter cht_cover_meter_units u_cover_units (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -195,7 +196,7 @@ module cht_cover_meter_checks (
   c_meter_head_hold_frames :
   cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && drop);
 
-  // Programs of the admit table, each with a window over its threshold
+  // Admit table programs over threshold
   c_meter_leaky_bucket_over :
   cover property (@(posedge clk) disable iff (!rst_n)
     result && result_check && single_window && ((enable & ~jumping & near_zero & index) != '0));
@@ -219,9 +220,9 @@ module cht_cover_meter_checks (
 
 endmodule
 
-// Lag, restart and window program are internal to the check pipeline. The
-// lag is sampled where the evaluation granule is chosen, the rest where the
-// verdict leaves.
+// Lag, restart, sum unit and window program are internal to the check
+// pipeline, so they are sampled there. The lag is taken where the evaluation
+// granule is chosen, the rest where the verdict leaves.
 bind cht_meter_datapath cht_cover_meter_checks u_cover_units (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -338,7 +339,8 @@ module cht_cover_regulator_state (
 
 endmodule
 
-// Which term set the eligibility time is decided inside the state block
+// Samples the state block, because only it knows which term set the
+// eligibility time and which stored times the sweep rewrote.
 bind cht_regulator_state cht_cover_regulator_state u_cover_units (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -365,7 +367,7 @@ module cht_cover_damper (
     input logic late
 );
 
-  // Result five cycles after the lookup, saturation three and four
+  // Lookup to result pipeline
   logic [5:1] lookup_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -390,7 +392,7 @@ module cht_cover_damper (
 
 endmodule
 
-// The saturating sums have no port of their own
+// Samples the saturating sums inside the damper, which reach no port.
 bind cht_damper cht_cover_damper u_cover_units (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -469,7 +471,8 @@ module cht_cover_calendar_units #(
 
 endmodule
 
-// Staging fill, due candidates and the held deadline are internal
+// Staging fill, due candidates and the deadline test of the routing stage
+// are internal, so those points sample the unit's own signals.
 bind cht_calendar cht_cover_calendar_units #(
     .SLOTS  (SLOTS),
     .STAGING(CFG.staging_entries)
@@ -562,7 +565,8 @@ module cht_cover_admission (
 
 endmodule
 
-// The pool of a decision is reported only by the admission block
+// Samples the admission block, because the pool of a decision reaches no
+// port of the queue manager.
 bind cht_qm_admit cht_cover_admission u_cover_units (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -586,7 +590,8 @@ module cht_cover_top_discards (
     input logic [3:0] reason
 );
 
-  // Separate names per build, because the data of both builds are merged
+  // Named by build, because the data of both builds are merged by name and
+  // each reason must be seen in each build.
 `ifdef CHT_BUILD_SMALL
   c_top_drop_malformed_small :
   cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);

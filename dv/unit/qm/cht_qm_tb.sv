@@ -1328,7 +1328,7 @@ module cht_qm_tb;
 
   // Class minimums above the pool, so the free list runs out while every
   // class is still below its minimum
-  task automatic test_minimum_above_pool();
+  task automatic test_free_empty();
     int per_class;
     int total;
     int first;
@@ -1355,7 +1355,7 @@ module cht_qm_tb;
       admitted += int'(frames[serial].expect_outcome == EXPECT_ADMIT);
       refused += int'(frames[serial].refused);
     end
-    $display("minimum_above_pool: %0d frames, %0d admitted, %0d refused", total, admitted,
+    $display("free_empty: %0d frames, %0d admitted, %0d refused", total, admitted,
              refused);
     check(admitted == N, "every descriptor admitted on a minimum");
     check(refused == total - N, "frames beyond the pool refused");
@@ -1528,7 +1528,7 @@ module cht_qm_tb;
       "drop":            test_drop();
       "stall":           test_stall();
       "occupancy_table": test_occupancy_table();
-      "minimum_above_pool": test_minimum_above_pool();
+      "free_empty":      test_free_empty();
       default:           fail({"unknown test ", test_name});
     endcase
     $display("frames %0d, jobs %0d, refusals %0d, expiries %0d", frames.size(), jobs_seen,
