@@ -81,38 +81,51 @@ bind cht_meter cht_cover_meter_units u_cover_units (
 );
 
 module cht_cover_meter_checks (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        evaluate,
-    input logic        check,
-    input logic        sweep,
-    input logic        restart,
-    input logic        first_use,
-    input logic        time_load,
-    input logic        lag_negative,
-    input logic        lag_zero,
-    input logic        lag_small,
-    input logic        lag_wraps,
-    input logic        sweep_moves,
-    input logic        result,
-    input logic        result_check,
-    input logic        head,
-    input logic        frames,
-    input logic [ 1:0] verdict,
-    input logic [ 3:0] enable,
-    input logic [ 3:0] jumping,
-    input logic [ 3:0] near_zero,
-    input logic [ 3:0] index,
-    input logic        sum_wraps
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   evaluate,
+    input logic                                   check,
+    input logic                                   sweep,
+    input logic                                   restart,
+    input logic                                   first_use,
+    input logic                                   epoch_changed,
+    input logic                                   lag_negative,
+    input logic                                   lag_zero,
+    input logic                                   lag_small,
+    input logic                                   lag_wraps,
+    input logic                                   sweep_moves,
+    input logic                                   result,
+    input logic                                   result_check,
+    input logic                                   head,
+    input logic                                   frames,
+    input logic                             [1:0] verdict,
+    input cht_meter_pkg::cht_meter_window_t [3:0] windows,
+    input logic                             [3:0] index,
+    input logic                                   sum_wraps
 );
 
-  logic pass;
-  logic mark;
-  logic drop;
-  logic enqueue_check;
-  logic head_check;
-  logic single_window;
-  logic several_windows;
+  logic       time_load;
+  logic [3:0] enable;
+  logic [3:0] jumping;
+  logic [3:0] near_zero;
+  logic       pass;
+  logic       mark;
+  logic       drop;
+  logic       enqueue_check;
+  logic       head_check;
+  logic       single_window;
+  logic       several_windows;
+  logic       several_over;
+
+  assign time_load = !first_use && epoch_changed;
+
+  always_comb begin
+    for (int w = 0; w < 4; w++) begin
+      enable[w]    = windows[w].enable;
+      jumping[w]   = windows[w].jumping;
+      near_zero[w] = windows[w].near_offset == '0;
+    end
+  end
 
   assign pass            = verdict == 2'd0;
   assign mark            = verdict == 2'd1;
@@ -121,6 +134,7 @@ module cht_cover_meter_checks (
   assign head_check      = result && result_check && head;
   assign single_window   = $countones(enable) == 1;
   assign several_windows = $countones(enable) > 1;
+  assign several_over    = $countones(enable & index) > 1;
 
   // Lag of a check
   c_meter_lag_zero :
@@ -147,17 +161,14 @@ module cht_cover_meter_checks (
     evaluate && check && restart && !first_use && !time_load);
 
   c_meter_restart_time_load :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && check && !first_use && time_load);
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && !first_use && time_load);
 
   // Sweeper visits that rewrite G
   c_meter_sweep_moves_lag :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && sweep && sweep_moves && !restart);
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && sweep && sweep_moves && !restart);
 
   c_meter_sweep_moves_restart :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && sweep && restart && !first_use);
+  cover property (@(posedge clk) disable iff (!rst_n) evaluate && sweep && restart && !first_use);
 
   // Verdicts by kind and unit of the sums
   c_meter_enqueue_pass_bytes :
@@ -211,12 +222,11 @@ module cht_cover_meter_checks (
 
   c_meter_multi_window_both_over :
   cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && several_windows && ($countones(enable & index) > 1));
+    result && result_check && several_windows && several_over);
 
   // Running sum passing 2^44
   c_meter_sum_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && !drop && sum_wraps);
+  cover property (@(posedge clk) disable iff (!rst_n) result && result_check && !drop && sum_wraps);
 
 endmodule
 
@@ -224,39 +234,27 @@ endmodule
 // pipeline, so they are sampled there. The lag is taken where the evaluation
 // granule is chosen, the rest where the verdict leaves.
 bind cht_meter_datapath cht_cover_meter_checks u_cover_units (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .evaluate    (valid[4]),
-    .check       (stage[4].is_check),
-    .sweep       (stage[4].op.kind == cht_meter_pkg::KIND_SWEEP),
-    .restart     (k_changed),
-    .first_use   (stage[4].last_k == cht_meter_pkg::K_EMPTY),
-    .time_load   (stage[4].last_k != cht_meter_pkg::K_EMPTY
-                  && stage[4].last_epoch != stage[4].op.epoch),
-    .lag_negative(lag_negative),
-    .lag_zero    (lag_zero),
-    .lag_small   (lag_small),
-    .lag_wraps   ((stage[4].granule & stage[4].field_mask) < stage[4].last_granule),
-    .sweep_moves (sweep_moves),
-    .result      (valid[9]),
-    .result_check(stage[9].is_check),
-    .head        (stage[9].op.kind == cht_meter_pkg::KIND_HEAD),
-    .frames      (stage[9].cfg.general.frames),
-    .verdict     (stage[9].verdict),
-    .enable      ({stage[9].cfg.window[3].enable,
-                   stage[9].cfg.window[2].enable,
-                   stage[9].cfg.window[1].enable,
-                   stage[9].cfg.window[0].enable}),
-    .jumping     ({stage[9].cfg.window[3].jumping,
-                   stage[9].cfg.window[2].jumping,
-                   stage[9].cfg.window[1].jumping,
-                   stage[9].cfg.window[0].jumping}),
-    .near_zero   ({stage[9].cfg.window[3].near_offset == '0,
-                   stage[9].cfg.window[2].near_offset == '0,
-                   stage[9].cfg.window[1].near_offset == '0,
-                   stage[9].cfg.window[0].near_offset == '0}),
-    .index       (stage[9].index),
-    .sum_wraps   (stage[9].sum_plus < stage[9].sum_in)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .evaluate     (valid[4]),
+    .check        (stage[4].is_check),
+    .sweep        (stage[4].op.kind == cht_meter_pkg::KIND_SWEEP),
+    .restart      (k_changed),
+    .first_use    (stage[4].last_k == cht_meter_pkg::K_EMPTY),
+    .epoch_changed(stage[4].last_epoch != stage[4].op.epoch),
+    .lag_negative (lag_negative),
+    .lag_zero     (lag_zero),
+    .lag_small    (lag_small),
+    .lag_wraps    ((stage[4].granule & stage[4].field_mask) < stage[4].last_granule),
+    .sweep_moves  (sweep_moves),
+    .result       (valid[9]),
+    .result_check (stage[9].is_check),
+    .head         (stage[9].op.kind == cht_meter_pkg::KIND_HEAD),
+    .frames       (stage[9].cfg.general.frames),
+    .verdict      (stage[9].verdict),
+    .windows      (stage[9].cfg.window),
+    .index        (stage[9].index),
+    .sum_wraps    (stage[9].sum_plus < stage[9].sum_in)
 );
 
 // =============================================================================
@@ -410,44 +408,51 @@ module cht_cover_calendar_units #(
     parameter int SLOTS   = 1024,
     parameter int STAGING = 32
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                [31:0] now,
-    input logic                [31:0] lookahead,
-    input logic                       update_set,
-    input logic                [31:0] update_key,
-    input logic                       pop_fire,
-    input logic                       pop_drop,
-    input logic                       release_fire,
-    input logic                [31:0] release_sq,
-    input logic                [31:0] release_key,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                 31:0] now,
+    input logic [                 31:0] lookahead,
+    input logic                         update_set,
+    input logic [                 31:0] update_key,
+    input logic                         pop_fire,
+    input logic                         pop_drop,
+    input logic                         release_fire,
+    input logic [                 31:0] release_sq,
+    input logic [                 31:0] release_key,
     input logic                         check_past_deadline,
     input logic [$clog2(STAGING+1)-1:0] stage_count,
     input logic                         pop_waiting,
-    input logic [          SLOTS-1:0] candidates
+    input logic [            SLOTS-1:0] candidates
 );
 
-  logic [31:0] last_key = '0;
-  logic [31:0] last_sq = '0;
-  logic        released = 1'b0;
+  logic [31:0] last_key;
+  logic [31:0] last_sq;
+  logic        released;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       released <= 1'b0;
     end else if (release_fire) begin
       released <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_fire) begin
       last_key <= release_key;
       last_sq  <= release_sq;
     end
   end
 
   c_calendar_update_due_at_once :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    update_set && $signed(lookahead - update_key) >= 0 && $signed(now - update_key) < 0);
+  cover property (@(posedge clk) disable iff (!rst_n) update_set && $signed(
+      lookahead - update_key
+  ) >= 0 && $signed(
+      now - update_key
+  ) < 0);
 
   c_calendar_update_key_reached :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    update_set && $signed(now - update_key) >= 0);
+  cover property (@(posedge clk) disable iff (!rst_n) update_set && $signed(now - update_key) >= 0);
 
   c_calendar_many_due :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(candidates) >= 16);
@@ -477,21 +482,21 @@ bind cht_calendar cht_cover_calendar_units #(
     .SLOTS  (SLOTS),
     .STAGING(CFG.staging_entries)
 ) u_cover_units (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .now           (now),
-    .lookahead     (lookahead),
-    .update_set    (update_valid && update.set),
-    .update_key    (update.head.key),
-    .pop_fire      (pop_valid && pop_ready),
-    .pop_drop      (pop.drop),
-    .release_fire  (release_valid && release_ready),
-    .release_sq    (32'(release_entry.sq)),
-    .release_key   (release_entry.head.key),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .now                (now),
+    .lookahead          (lookahead),
+    .update_set         (update_valid && update.set),
+    .update_key         (update.head.key),
+    .pop_fire           (pop_valid && pop_ready),
+    .pop_drop           (pop.drop),
+    .release_fire       (release_valid && release_ready),
+    .release_sq         (32'(release_entry.sq)),
+    .release_key        (release_entry.head.key),
     .check_past_deadline(check_push && late),
-    .stage_count   (stage_count),
-    .pop_waiting   (pop_head_valid),
-    .candidates    (valid_q & due_q & ~busy_q)
+    .stage_count        (stage_count),
+    .pop_waiting        (pop_head_valid),
+    .candidates         (valid_q & due_q & ~busy_q)
 );
 
 // =============================================================================
@@ -542,8 +547,7 @@ module cht_cover_admission (
   cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd1);
 
   c_admit_shared :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    decision && admit && pool == 2'd2 && !marked);
+  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd2 && !marked);
 
   c_admit_marked_shared :
   cover property (@(posedge clk) disable iff (!rst_n) decision && admit && marked);
