@@ -147,6 +147,7 @@ Occupancy read meeting admissions and frees     top_occupancy_meet_*
 Each reset at its minimum length                top_core_reset_minimum_*,
                                                 top_apb_reset_minimum_*
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
+Free list empty with class minimums unused      qm_free_empty_*
 ==============================================  ================================
 
 The corner cases are also checked as cover points, which are bound into the
@@ -319,7 +320,7 @@ c_top_drop_oversize_large            The block discards with reason oversize, la
                                      build
 c_top_drop_class_map_large           The block discards with reason class map,       top_drops_large
                                      large build
-c_top_drop_meter_large               The block discards with reason meter, large     top_meter_dated_before_large
+c_top_drop_meter_large               The block discards with reason meter, large     top_meter_leaky_large
                                      build
 c_top_drop_nonconforming_large       The block discards with reason nonconforming,   top_regulator_discards_large
                                      large build
@@ -341,7 +342,7 @@ c_top_drop_oversize_small            The block discards with reason oversize, sm
                                      build
 c_top_drop_class_map_small           The block discards with reason class map,       top_drops_small
                                      small build
-c_top_drop_meter_small               The block discards with reason meter, small     top_meter_dated_before_small
+c_top_drop_meter_small               The block discards with reason meter, small     top_meter_leaky_small
                                      build
 c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_discards_small
                                      small build
