@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : merge test coverage and check the RTL targets
+# coverage.py : merge test coverage, check RTL and cover point targets
 # =============================================================================
 """Usage: coverage.py [--data DIR] [--exclusions FILE] [--plan FILE] [--waivers GLOB]"""
 
