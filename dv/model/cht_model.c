@@ -92,6 +92,24 @@ typedef struct record {
     unsigned        meter_bank;
     uint32_t        key;
     cht_meter_cfg_t hold_cfg;
+
+    /* Held head: its slot key and the checks seen on the probe */
+    uint32_t hold_key;
+    unsigned hold_checks;
+    int      check_open;
+    int      hold_passed;
+    int      expect_pass;
+    int      expect_mark;
+    uint32_t expect_next;
+    uint32_t check_time;
+
+    /* Descriptor taken while a swap write was in flight */
+    unsigned swap;
+    unsigned bank;
+    int      bank_known;
+    int      bank_shown;
+    int      bank_assumed;
+    int      settled;
 } record_t;
 
 typedef struct {
@@ -180,6 +198,19 @@ static void event_range(const event_log_t *log, uint64_t first, uint64_t last, u
     *high = log->base + (uint32_t)possible;
 }
 
+/* A COMMAND write with SWAP set, from its setup phase to its completion */
+typedef struct {
+    size_t   first_seq;
+    size_t   end_seq;
+    int      open;
+    int      applied;
+    unsigned old_bank;
+    unsigned version;
+    size_t   new_first;
+    size_t   old_last;
+    int      reversed;
+} swap_t;
+
 struct cht_model {
     cht_build_t   build;
     int           large;
@@ -197,6 +228,7 @@ struct cht_model {
 
     record_t **pending_by_handle;
     record_t **data_by_handle;
+    record_t **last_by_handle;
     list_t    *shaper;
     list_t    *transmission;
     list_t    *releases;
@@ -214,6 +246,15 @@ struct cht_model {
 
     cht_regulators_t *regulators;
     size_t            regulate_next;
+    size_t            settle_next;
+
+    record_t **open_check;
+    uint64_t   held_counts[CHT_HELD_COUNTS];
+
+    swap_t  *swaps;
+    size_t   swap_count;
+    size_t   swap_capacity;
+    uint64_t window_counts[CHT_WINDOW_COUNTS];
 
     uint64_t checks;
     uint64_t errors;
@@ -363,6 +404,11 @@ static void epoch_clear(cht_model_t *model)
     model->regulate_next = 0;
     memset(model->pending_by_handle, 0, HANDLES * sizeof(record_t *));
     memset(model->data_by_handle, 0, HANDLES * sizeof(record_t *));
+    memset(model->last_by_handle, 0, HANDLES * sizeof(record_t *));
+    if (model->open_check)
+        memset(model->open_check, 0, shaper_queues(&model->build) * sizeof(record_t *));
+    model->settle_next = 0;
+    model->swap_count  = 0;
     for (q = 0; q < shaper_queues(&model->build); q++) {
         list_clear(&model->shaper[q]);
         list_clear(&model->releases[q]);
@@ -420,6 +466,9 @@ cht_model_t *cht_model_create(int large)
     model->held_max          = (int64_t *)calloc(model->counters.count, sizeof(int64_t));
     model->pending_by_handle = (record_t **)calloc(HANDLES, sizeof(record_t *));
     model->data_by_handle    = (record_t **)calloc(HANDLES, sizeof(record_t *));
+    model->last_by_handle    = (record_t **)calloc(HANDLES, sizeof(record_t *));
+    model->open_check        = (record_t **)calloc(shaper_queues(&model->build),
+                                                   sizeof(record_t *));
     queues                   = shaper_queues(&model->build);
     model->shaper            = (list_t *)calloc(queues, sizeof(list_t));
     model->releases          = (list_t *)calloc(queues, sizeof(list_t));
@@ -465,6 +514,9 @@ void cht_model_destroy(cht_model_t *model)
     free(model->held_max);
     free(model->pending_by_handle);
     free(model->data_by_handle);
+    free(model->last_by_handle);
+    free(model->open_check);
+    free(model->swaps);
     free(model->shaper);
     free(model->releases);
     free(model->transmission);
@@ -518,12 +570,15 @@ void cht_model_core_reset(cht_model_t *model)
     memset(model->mode_floor, 0, sizeof model->mode_floor);
 }
 
+static void settle_upto(cht_model_t *model, size_t end, int force);
+
 void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
 {
     unsigned index;
 
     advance(model, cycle);
     if (addr == 0x0030u && (data & 1u)) {
+        settle_upto(model, model->record_count, 1);
         cht_meter_engine_time_load(model->meter, model->time_load_value);
         model->seen_count = 0;
         cht_regulators_time_load(model->regulators);
@@ -658,12 +713,286 @@ static void set_route(cht_model_t *model, record_t *record, const cht_filter_t *
 static void meter_route(cht_model_t *model, record_t *record, unsigned version);
 static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now);
 
+/* Settle age: a descriptor this many cycles old whose filter discard has not
+ * been seen passed the filter, while no output of the filter is stalled */
+#define SETTLE_AGE 24
+
+static void filter_in_bank(const cht_model_t *model, const record_t *record, unsigned bank,
+                           cht_filter_t *result)
+{
+    cht_config_filter_bank(&model->config, &model->build, &record->desc, bank, record->version,
+                           result);
+}
+
+static int same_fate(const cht_model_t *model, const record_t *record, unsigned old_bank,
+                     const cht_filter_t results[2])
+{
+    const cht_csr_t   *csr = cht_config_csr(&model->config, record->version);
+    cht_stream_entry_t entries[2];
+    unsigned           b;
+
+    if (results[0].shaped != results[1].shaped ||
+        results[0].latency_class != results[1].latency_class ||
+        results[0].traffic_class != results[1].traffic_class ||
+        results[0].share != results[1].share)
+        return 0;
+    if (memcmp(&csr->buffer[0], &csr->buffer[1], sizeof csr->buffer[0]) != 0)
+        return 0;
+    if (!record->desc.stream_valid)
+        return 1;
+    for (b = 0; b < 2; b++)
+        cht_config_entry(&model->config, old_bank ^ b, record->desc.stream, record->version,
+                         &entries[b]);
+    if (entries[0].meter_valid != entries[1].meter_valid ||
+        entries[0].regulator_valid != entries[1].regulator_valid ||
+        entries[0].damp != entries[1].damp)
+        return 0;
+    if (entries[0].meter_valid) {
+        cht_meter_cfg_t meters[2];
+
+        if (entries[0].meter != entries[1].meter)
+            return 0;
+        for (b = 0; b < 2; b++)
+            cht_meter_cfg_at(model->config.meters, old_bank ^ b,
+                             entries[0].meter % model->build.meters, record->version, &meters[b]);
+        if (memcmp(&meters[0], &meters[1], sizeof meters[0]) != 0)
+            return 0;
+    }
+    if (!results[0].shaped)
+        return 1;
+    if (entries[0].regulator_valid) {
+        cht_regulator_entry_t regulators[2];
+
+        if (entries[0].regulator != entries[1].regulator)
+            return 0;
+        for (b = 0; b < 2; b++)
+            cht_regulator_entry(model->regulators, old_bank ^ b, entries[0].regulator,
+                                record->version, &regulators[b]);
+        if (memcmp(&regulators[0], &regulators[1], sizeof regulators[0]) != 0)
+            return 0;
+    }
+    if (entries[0].damp &&
+        (cht_damper_delta(model->regulators, old_bank, record->desc.egress_port,
+                          results[0].latency_class, record->version) !=
+             cht_damper_delta(model->regulators, old_bank ^ 1u, record->desc.egress_port,
+                              results[0].latency_class, record->version) ||
+         cht_damper_link_delay(model->regulators, old_bank, record->desc.ingress_port,
+                               record->version) !=
+             cht_damper_link_delay(model->regulators, old_bank ^ 1u, record->desc.ingress_port,
+                                   record->version)))
+        return 0;
+    return 1;
+}
+
+/* Bank of a descriptor taken during a swap write, from the verdicts of the
+ * other descriptors of that write. The verdicts switch once, in intake
+ * order. */
+static int bank_from_order(cht_model_t *model, record_t *record)
+{
+    const swap_t *swap = &model->swaps[record->swap - 1];
+
+    if (!swap->open && !swap->applied)
+        record->bank = swap->old_bank;
+    else if (record->seq > swap->new_first && swap->new_first != SIZE_MAX)
+        record->bank = swap->old_bank ^ 1u;
+    else if (record->seq + 1 < swap->old_last)
+        record->bank = swap->old_bank;
+    else
+        return 0;
+    record->bank_known = 1;
+    model->window_counts[CHT_WINDOW_ORDERED]++;
+    return 1;
+}
+
+/* A descriptor whose verdict has not shown its bank when a later event
+ * needs its fate. One that only one bank passes is taken as passing, and a
+ * filter discard of it that comes afterwards is reported. */
+static void bank_assume(cht_model_t *model, record_t *record)
+{
+    const swap_t *swap = &model->swaps[record->swap - 1];
+    cht_filter_t  results[2];
+    unsigned      b;
+
+    for (b = 0; b < 2; b++)
+        filter_in_bank(model, record, swap->old_bank ^ b, &results[b]);
+    record->bank = swap->old_bank;
+    if ((results[0].reason == CHT_REASON_NONE) != (results[1].reason == CHT_REASON_NONE)) {
+        record->bank         = results[0].reason == CHT_REASON_NONE ? swap->old_bank
+                                                                    : swap->old_bank ^ 1u;
+        record->bank_known   = 1;
+        record->bank_assumed = 1;
+        model->window_counts[CHT_WINDOW_ASSUMED]++;
+    } else if (results[0].reason != CHT_REASON_NONE) {
+        /* Discarded by the filter in both banks, the discard shows which */
+    } else if (same_fate(model, record, swap->old_bank, results)) {
+        model->window_counts[CHT_WINDOW_SAME]++;
+    } else {
+        CHECK(model, 0, "handle 0x%04x, taken during swap write %u, passes the filter in both "
+              "banks, which give it different fates, and no verdict shows which bank it took",
+              record->desc.handle, record->swap);
+    }
+}
+
+/* The verdict of a descriptor taken during a swap write shows its bank when
+ * only one bank gives that verdict. A filter reason shows the bank that
+ * gives it, and a read or a later discard the bank that passes it. */
+static void bank_from_verdict(cht_model_t *model, record_t *record, int read, unsigned reason)
+{
+    swap_t      *swap;
+    cht_filter_t results[2];
+    int          match[2];
+    unsigned     bank;
+    unsigned     b;
+
+    if (!record->swap)
+        return;
+    swap = &model->swaps[record->swap - 1];
+    if (!swap->applied && !swap->open)
+        return;
+    for (b = 0; b < 2; b++) {
+        filter_in_bank(model, record, swap->old_bank ^ b, &results[b]);
+        match[b] = !read && reason >= CHT_REASON_MALFORMED && reason <= CHT_REASON_CLASS_MAP
+                       ? results[b].reason == reason
+                       : results[b].reason == CHT_REASON_NONE;
+    }
+    if (match[0] == match[1])
+        return;
+    bank = match[0] ? swap->old_bank : swap->old_bank ^ 1u;
+    if (record->bank_known)
+        CHECK(model, record->bank == bank,
+              "handle 0x%04x, taken during swap write %u, shows bank %u by its verdict, but the "
+              "model had to take bank %u %s", record->desc.handle, record->swap, bank,
+              record->bank, record->bank_assumed ? "before its filter result was seen"
+                                                 : "from the verdicts of the other descriptors");
+    record->bank       = bank;
+    record->bank_known = 1;
+    record->bank_shown = 1;
+    model->window_counts[CHT_WINDOW_SHOWN]++;
+    if (bank != swap->old_bank && (swap->new_first == SIZE_MAX || record->seq < swap->new_first))
+        swap->new_first = record->seq;
+    if (bank == swap->old_bank && record->seq + 1 > swap->old_last)
+        swap->old_last = record->seq + 1;
+    if (swap->new_first != SIZE_MAX && swap->old_last > swap->new_first + 1 && !swap->reversed) {
+        swap->reversed = 1;
+        CHECK(model, 0, "swap write %u: handle 0x%04x shows the old bank after a descriptor "
+              "taken before it showed the new one", record->swap, record->desc.handle);
+    }
+}
+
+/* Route, meter check and queue place of one descriptor, in intake order. A
+ * descriptor of a swap write waits until its bank is known, or until force
+ * is set. */
+static int settle_one(cht_model_t *model, record_t *record, int force)
+{
+    cht_filter_t route;
+    unsigned     bank;
+
+    if (record->settled)
+        return 1;
+    if (record->swap && !record->bank_known && !bank_from_order(model, record)) {
+        if (!force)
+            return 0;
+        bank_assume(model, record);
+    }
+    bank = record->swap ? record->bank
+                        : cht_config_csr(&model->config, record->version)->active_bank;
+    filter_in_bank(model, record, bank, &route);
+    set_route(model, record, &route);
+    meter_route(model, record, record->version);
+    if (record->swap && record->metered)
+        model->window_counts[CHT_WINDOW_METERED]++;
+    if (record->route_valid) {
+        if (route.shaped) {
+            list_push(&model->shaper[record->queue], record);
+            list_push(&model->releases[record->queue], record);
+        } else {
+            list_push(&model->transmission[record->queue], record);
+        }
+    }
+    record->settled = 1;
+    message(model, 0, "descriptor handle 0x%04x cycle %llu bank %u filter %u %s queue %u",
+            record->desc.handle, (unsigned long long)record->cycle, bank, route.reason,
+            route.shaped ? "sq" : "tq", record->queue);
+    return 1;
+}
+
+/* Settles every descriptor before end, forcing those that wait */
+static void settle_upto(cht_model_t *model, size_t end, int force)
+{
+    if (end > model->record_count)
+        end = model->record_count;
+    while (model->settle_next < end && settle_one(model, model->records[model->settle_next], force))
+        model->settle_next++;
+}
+
+/* Settles what can be settled, forcing descriptors past the settle age */
+static void settle_aged(cht_model_t *model)
+{
+    while (model->settle_next < model->record_count) {
+        record_t *record = model->records[model->settle_next];
+        if (!settle_one(model, record, record->cycle + SETTLE_AGE <= model->cycle))
+            return;
+        model->settle_next++;
+    }
+}
+
+void cht_model_swap_open(cht_model_t *model, uint64_t cycle)
+{
+    swap_t *swap;
+
+    advance(model, cycle);
+    if (model->swap_count == model->swap_capacity) {
+        model->swap_capacity = model->swap_capacity ? 2 * model->swap_capacity : 16;
+        model->swaps = (swap_t *)realloc(model->swaps, model->swap_capacity * sizeof(swap_t));
+    }
+    swap = &model->swaps[model->swap_count++];
+    memset(swap, 0, sizeof *swap);
+    swap->first_seq = model->record_count;
+    swap->end_seq   = model->record_count;
+    swap->open      = 1;
+    swap->old_bank  = cht_config_csr(&model->config, cht_config_latest(&model->config))
+                         ->active_bank;
+    swap->new_first = SIZE_MAX;
+}
+
+/* Called after the completion of the write has been reported, or with
+ * applied = 0 when it was refused */
+void cht_model_swap_close(cht_model_t *model, uint64_t cycle, int applied)
+{
+    swap_t *swap;
+
+    advance(model, cycle);
+    if (model->swap_count == 0 || !model->swaps[model->swap_count - 1].open)
+        return;
+    swap          = &model->swaps[model->swap_count - 1];
+    swap->open    = 0;
+    swap->applied = applied;
+    swap->end_seq = model->record_count;
+    swap->version = cht_config_latest(&model->config);
+    settle_aged(model);
+}
+
+uint64_t cht_model_window_count(const cht_model_t *model, unsigned which)
+{
+    return which < CHT_WINDOW_COUNTS ? model->window_counts[which] : 0;
+}
+
+/* A swap whose write started after the descriptor was taken */
+static int swap_after(const cht_model_t *model, unsigned version, const record_t *record)
+{
+    size_t i;
+
+    for (i = 0; i < model->swap_count; i++)
+        if (model->swaps[i].applied && model->swaps[i].version == version)
+            return record->seq < model->swaps[i].first_seq;
+    return 0;
+}
+
 void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_t cycle,
                           uint32_t now)
 {
-    record_t    *record;
-    cht_filter_t route;
-    unsigned     version = cht_config_latest(&model->config);
+    record_t *record;
+    unsigned  version = cht_config_latest(&model->config);
 
     advance(model, cycle);
     model->descriptors++;
@@ -679,29 +1008,21 @@ void cht_model_descriptor(cht_model_t *model, const cht_desc_in_t *desc, uint64_
     record->version     = version;
     record->eligibility = desc->proc_time;
     record->key         = desc->proc_time;
+    if (model->swap_count && model->swaps[model->swap_count - 1].open) {
+        record->swap = (unsigned)model->swap_count;
+        model->window_counts[CHT_WINDOW_TAKEN]++;
+    }
     time_seen(model, cycle, now);
-    cht_config_filter(&model->config, &model->build, desc, version, version, &route);
-    set_route(model, record, &route);
-    meter_route(model, record, version);
 
     if (model->record_count == model->record_capacity) {
         model->record_capacity = model->record_capacity ? 2 * model->record_capacity : 1024;
         model->records         = (record_t **)realloc(model->records,
                                                       model->record_capacity * sizeof(record_t *));
     }
-    model->records[model->record_count++]         = record;
+    model->records[model->record_count++]            = record;
     model->pending_by_handle[desc->handle & 0xFFFFu] = record;
-
-    if (record->route_valid) {
-        if (route.shaped) {
-            list_push(&model->shaper[record->queue], record);
-            list_push(&model->releases[record->queue], record);
-        } else {
-            list_push(&model->transmission[record->queue], record);
-        }
-    }
-    message(model, 0, "descriptor handle 0x%04x cycle %llu filter %u %s queue %u", desc->handle,
-            (unsigned long long)cycle, route.reason, route.shaped ? "sq" : "tq", record->queue);
+    model->last_by_handle[desc->handle & 0xFFFFu]    = record;
+    settle_aged(model);
 }
 
 /* ==========================================================================
@@ -755,13 +1076,14 @@ static void regulate(cht_model_t *model, record_t *record)
 
 static void regulate_upto(cht_model_t *model, const record_t *record)
 {
+    settle_upto(model, record->seq + 1, 1);
     while (model->regulate_next <= record->seq && model->regulate_next < model->record_count)
         regulate(model, model->records[model->regulate_next++]);
 }
 
 int cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *eligibility)
 {
-    record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+    record_t *record = model->last_by_handle[handle & 0xFFFFu];
 
     *eligibility = 0;
     if (record == NULL)
@@ -780,11 +1102,11 @@ uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index
 
 int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *latency_class)
 {
-    const record_t *record = model->pending_by_handle[handle & 0xFFFFu];
+    const record_t *record = model->last_by_handle[handle & 0xFFFFu];
 
     *shaped        = 0;
     *latency_class = 0;
-    if (record == NULL || !record->route_valid)
+    if (record == NULL || !record->settled || !record->route_valid)
         return 0;
     *shaped        = record->route.shaped;
     *latency_class = record->route.shaped ? record->route.latency_class : 0;
@@ -793,6 +1115,7 @@ int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *
 
 void cht_model_settle(cht_model_t *model)
 {
+    settle_upto(model, model->record_count, 1);
     if (model->record_count)
         regulate_upto(model, model->records[model->record_count - 1]);
 }
@@ -1111,7 +1434,7 @@ static void meter_route(cht_model_t *model, record_t *record, unsigned version)
 
     record->metered = 0;
     record->hold    = 0;
-    cht_config_filter(config, &model->build, &record->desc, version, version, &route);
+    route           = record->route;
     if (route.reason != CHT_REASON_NONE || !record->desc.stream_valid)
         return;
     cht_config_entry(config, route.bank, record->desc.stream, version, &entry);
@@ -1137,6 +1460,10 @@ static void judge(cht_model_t *model, record_t *record)
     unsigned            last;
     unsigned            bank_version;
     unsigned            version;
+    unsigned            choice_bank[VERSIONS_MAX];
+    unsigned            choice_version[VERSIONS_MAX];
+    unsigned            choices = 0;
+    unsigned            choice;
     unsigned            allowed = 0;
     unsigned            pools   = 0;
     int                 share_ok = 0;
@@ -1145,6 +1472,7 @@ static void judge(cht_model_t *model, record_t *record)
     int                 accepting = 0;
     char                text[160];
 
+    settle_upto(model, record->seq + 1, 1);
     regulate_upto(model, record);
 
     /* Frees certainly applied before this enqueue was decided */
@@ -1196,15 +1524,37 @@ static void judge(cht_model_t *model, record_t *record)
     if (last > first)
         model->ambiguous++;
 
-    /* The bank is sampled at the handshake, the stream entry and port
-     * registers at the lookup and the thresholds one cycle into admission,
-     * each no earlier than the one before */
-    for (bank_version = first; bank_version <= bank_last; bank_version++) {
-        for (version = bank_version; version <= last; version++) {
+    /* The bank is sampled at the handshake. A descriptor taken during a swap
+     * write has the bank its verdict shows, or either one while none does,
+     * and one taken before the write started has the old bank. */
+    if (record->swap) {
+        const swap_t *swap = &model->swaps[record->swap - 1];
+
+        choice_bank[choices]      = record->bank_known ? record->bank : swap->old_bank;
+        choice_version[choices++] = first;
+        if (!record->bank_known && swap->applied) {
+            choice_bank[choices]      = swap->old_bank ^ 1u;
+            choice_version[choices++] = first;
+        }
+    } else {
+        for (bank_version = first; bank_version <= bank_last; bank_version++) {
+            if (swap_after(model, bank_version, record))
+                break;
+            choice_bank[choices]      = cht_config_csr(config, bank_version)->active_bank;
+            choice_version[choices++] = bank_version;
+        }
+    }
+
+    /* The stream entry and port registers are sampled at the lookup and the
+     * thresholds one cycle into admission, each no earlier than the one
+     * before */
+    for (choice = 0; choice < choices; choice++) {
+        for (version = choice_version[choice]; version <= last; version++) {
             cht_filter_t route;
             unsigned     threshold_version;
 
-            cht_config_filter(config, &model->build, &record->desc, bank_version, version, &route);
+            cht_config_filter_bank(config, &model->build, &record->desc, choice_bank[choice],
+                                   version, &route);
             if (route.reason != CHT_REASON_NONE) {
                 allowed |= ALLOW(route.reason);
                 continue;
@@ -1411,6 +1761,10 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
     if (record == NULL)
         return;
     model->pending_by_handle[handle & 0xFFFFu] = NULL;
+    bank_from_verdict(model, record, 0, reason);
+    settle_upto(model, record->seq + 1, 1);
+    if (record->swap && reason > CHT_REASON_CLASS_MAP)
+        model->window_counts[CHT_WINDOW_LATER_DISCARD]++;
     CHECK(model, stream_valid == record->desc.stream_valid &&
                      (!stream_valid || stream == record->desc.stream),
           "discard of handle 0x%04x carries stream %d/%u, descriptor had %d/%u", handle,
@@ -1440,14 +1794,15 @@ void cht_model_discard(cht_model_t *model, uint32_t handle, int stream_valid, ui
         }
     }
     judge_ready(model, 0);
+    settle_aged(model);
 }
 
-/* A descriptor taken while a swap write was in flight can have the new bank,
- * although the model places the swap at the completion of the write. A read
- * of one that the model's own bank discards takes the first route that passes
- * within the APB window, so that its statistics follow the route it took. It
- * was never placed in a transmission queue of the model, so its order is not
- * checked. */
+/* A descriptor taken within the APB window before a write of a port
+ * register or a swap without its setup phase reported can see the new
+ * value. A read of one that the model's own version discards takes the
+ * first route that passes within the window, so that its statistics follow
+ * the route it took. It was never placed in a transmission queue of the
+ * model, so its order is not checked. */
 static int route_for_read(cht_model_t *model, record_t *record)
 {
     unsigned first = cht_config_at(&model->config, record->cycle ? record->cycle - 1 : 0);
@@ -1476,6 +1831,8 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     if (record == NULL)
         return;
     model->pending_by_handle[handle & 0xFFFFu] = NULL;
+    bank_from_verdict(model, record, 1, 0);
+    settle_upto(model, record->seq + 1, 1);
     model->read_count++;
     record->outcome   = OUT_READ;
     record->out_cycle = cycle;
@@ -1491,7 +1848,11 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     CHECK(model, !record->must_discard,
           "handle 0x%04x read after a later frame of its queue was read", handle);
 
-    late_route = !record->route_valid && route_for_read(model, record);
+    late_route = !record->route_valid && !record->swap && route_for_read(model, record);
+    if (record->swap && record->route_valid && record->route.shaped)
+        model->window_counts[record->bank == model->swaps[record->swap - 1].old_bank
+                                 ? CHT_WINDOW_READ_OLD
+                                 : CHT_WINDOW_READ_NEW]++;
     if (record->route_valid && !late_route) {
         if (record->route.shaped) {
             regulate_upto(model, record);
@@ -1522,36 +1883,7 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         list_push(&model->port_out[port], record);
     model->data_by_handle[handle & 0xFFFFu] = record;
     judge_ready(model, 0);
-}
-
-#define HOLD_CHECKS_MAX 65536u
-
-/* Head checks of a held frame that were answered with hold, from its
- * eligibility up to the key stop. Each one must give drop, or the head
- * would have left at that key. */
-static unsigned hold_drops(cht_model_t *model, record_t *record, const cht_meter_cfg_t *cfg,
-                           uint32_t stop, uint32_t now, uint32_t *last_key)
-{
-    cht_meter_result_t result;
-    uint32_t           key   = record->eligibility;
-    unsigned           drops = 0;
-
-    while (cht_time_before(key, stop) && drops < HOLD_CHECKS_MAX) {
-        unsigned verdict = cht_meter_engine_check(model->meter, cfg, record->meter,
-                                                  cht_meter_engine_time(model->meter, now, key),
-                                                  record->desc.length, &result);
-        if (verdict != CHT_VERDICT_DROP) {
-            CHECK(model, 0, "held handle 0x%04x passes its meter %u at key %u but was held "
-                  "until %u", record->desc.handle, record->meter, key, stop);
-            break;
-        }
-        drops++;
-        key = result.next_key;
-    }
-    CHECK(model, drops < HOLD_CHECKS_MAX, "held handle 0x%04x needs more than %u head checks "
-          "to reach key %u", record->desc.handle, HOLD_CHECKS_MAX, stop);
-    *last_key = key;
-    return drops;
+    settle_aged(model);
 }
 
 static void hold_cfg_now(cht_model_t *model, const record_t *record, cht_meter_cfg_t *cfg)
@@ -1562,51 +1894,189 @@ static void hold_cfg_now(cht_model_t *model, const record_t *record, cht_meter_c
                      cht_config_latest(&model->config), cfg);
 }
 
-/* A held head leaves when its check at the release key passes. The checks
- * use the bank active at the release. */
-static void hold_release(cht_model_t *model, record_t *record, uint32_t t1, uint32_t now)
+static uint32_t hold_deadline(const record_t *record)
 {
-    cht_meter_cfg_t    cfg;
-    cht_meter_result_t result;
-    unsigned           verdict;
-    unsigned           drops;
-    uint32_t           key;
-
-    hold_cfg_now(model, record, &cfg);
-    drops = hold_drops(model, record, &cfg, t1, now, &key);
-    CHECK(model, key == t1, "held handle 0x%04x released with key %u, but its hold answers "
-          "lead from eligibility %u to key %u", record->desc.handle, t1, record->eligibility,
-          key);
-    cht_select_recheck(model->select, record->queue, drops);
-    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
-                                     cht_meter_engine_time(model->meter, now, t1),
-                                     record->desc.length, &result);
-    CHECK(model, verdict != CHT_VERDICT_DROP,
-          "held handle 0x%04x released with key %u, but its meter %u gives drop there (counts "
-          "%llu %llu %llu %llu)", record->desc.handle, t1, record->meter,
-          (unsigned long long)result.count[0], (unsigned long long)result.count[1],
-          (unsigned long long)result.count[2], (unsigned long long)result.count[3]);
-    CHECK(model, t1 == record->eligibility ||
-                     (t1 & ((1u << (cfg.granule_shift > 25 ? 25 : cfg.granule_shift)) - 1u)) == 0,
-          "held handle 0x%04x released with key %u, neither its eligibility %u nor a granule "
-          "start", record->desc.handle, t1, record->eligibility);
-    record->check_marked = verdict == CHT_VERDICT_MARK;
-    record->key          = t1;
+    return record->desc.proc_time + record->hold_cfg.hold_limit;
 }
 
-/* An expired held head was checked at every key before its deadline. Keys
- * from the deadline up to one look-ahead later may or may not have been
- * checked before the head was routed to expiry. */
-static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now)
+/* Oldest frame of a shaper queue that the calendar can hold as its head */
+static record_t *queue_head(cht_model_t *model, unsigned sq)
 {
-    cht_meter_cfg_t cfg;
-    uint32_t        deadline = record->desc.proc_time + record->hold_cfg.hold_limit;
-    uint32_t        key;
+    list_t *list = &model->releases[sq];
+    size_t  i;
+
+    for (i = list->head; i < list->count; i++) {
+        record_t *record = list->items[i];
+        if (record == NULL || record->released || record->outcome == OUT_DISCARD)
+            continue;
+        regulate_upto(model, record);
+        if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
+            continue;
+        return record;
+    }
+    return NULL;
+}
+
+/* A head check seen on the probe. Its time is the later of the slot key
+ * and local time in the routing cycle, which lies from 2 cycles after the
+ * answer that set the key (the descriptor, for the first check) to the
+ * cycle before the request was first presented. The meter is replayed at
+ * the time seen, with the bank active now. */
+void cht_model_head_check(cht_model_t *model, uint32_t sq, uint32_t meter, uint32_t length,
+                          uint32_t time, uint32_t now_before, uint32_t floor, int floor_known,
+                          uint64_t cycle)
+{
+    record_t          *record;
+    cht_meter_cfg_t    cfg;
+    cht_meter_result_t result;
+    uint32_t           key;
+    uint32_t           lower;
+    unsigned           verdict;
+
+    advance(model, cycle);
+    settle_aged(model);
+    model->held_counts[CHT_HELD_CHECKS]++;
+    if (sq >= shaper_queues(&model->build)) {
+        CHECK(model, 0, "head check of shaper queue %u out of range", sq);
+        return;
+    }
+    record = queue_head(model, sq);
+    CHECK(model, record != NULL && record->hold, "head check of shaper queue %u at time %u, "
+          "whose head in the model is %s", sq, time, record == NULL ? "missing" : "not held");
+    if (record == NULL || !record->hold)
+        return;
+    CHECK(model, !record->check_open, "second head check of handle 0x%04x at time %u while its "
+          "check at %u is unanswered", record->desc.handle, time, record->check_time);
+    CHECK(model, meter == record->meter && length == record->desc.length,
+          "head check of shaper queue %u names meter %u and length %u, its head handle 0x%04x "
+          "has meter %u and length %u", sq, meter, length, record->desc.handle, record->meter,
+          record->desc.length);
+
+    key   = record->hold_checks ? record->hold_key : record->eligibility;
+    lower = record->hold_checks && floor_known ? floor : record->now;
+    CHECK(model, cht_time_before(time, hold_deadline(record)),
+          "head check of handle 0x%04x dated %u, at or after its deadline %u",
+          record->desc.handle, time, hold_deadline(record));
+    if (time != key) {
+        model->held_counts[CHT_HELD_LAGGING]++;
+        CHECK(model, cht_time_before(key, time) && cht_time_before(key, now_before) &&
+                         !cht_time_before(now_before, time) && !cht_time_before(time, lower),
+              "head check of handle 0x%04x dated %u for slot key %u, but only the key or a "
+              "later local time from %u to %u is allowed", record->desc.handle, time, key,
+              lower, now_before);
+    }
 
     hold_cfg_now(model, record, &cfg);
-    cht_select_recheck(model->select, record->queue,
-                       hold_drops(model, record, &cfg, deadline, now, &key));
-    cht_select_recheck_open(model->select, record->queue);
+    verdict = cht_meter_engine_check(model->meter, &cfg, record->meter,
+                                     cht_meter_engine_time(model->meter, now_before, time),
+                                     record->desc.length, &result);
+    record->hold_key      = key;
+    record->hold_checks++;
+    record->check_open    = 1;
+    record->check_time    = time;
+    record->expect_pass   = verdict != CHT_VERDICT_DROP;
+    record->expect_mark   = verdict == CHT_VERDICT_MARK;
+    record->expect_next   = result.next_key;
+    model->open_check[sq] = record;
+}
+
+void cht_model_head_answer(cht_model_t *model, uint32_t sq, int pass, int mark,
+                           uint32_t next_key, uint64_t cycle)
+{
+    record_t *record = sq < shaper_queues(&model->build) ? model->open_check[sq] : NULL;
+
+    advance(model, cycle);
+    CHECK(model, record != NULL, "head check answer for shaper queue %u without an open check",
+          sq);
+    if (record == NULL)
+        return;
+    model->open_check[sq] = NULL;
+    record->check_open    = 0;
+    CHECK(model, pass == record->expect_pass && (!pass || mark == record->expect_mark) &&
+                     (pass || next_key == record->expect_next),
+          "head check of handle 0x%04x at %u answered pass %d mark %d next key %u, the model "
+          "gives pass %d mark %d next key %u", record->desc.handle, record->check_time, pass,
+          mark, next_key, record->expect_pass, record->expect_mark, record->expect_next);
+    if (pass) {
+        record->hold_passed  = 1;
+        record->check_marked = mark;
+    } else {
+        record->hold_key = next_key;
+        cht_select_recheck(model->select, record->queue, 1);
+    }
+}
+
+/* A held head leaves with the slot key of its passing check, which lies
+ * before its deadline */
+static void hold_release(cht_model_t *model, record_t *record, uint32_t t1)
+{
+    model->held_counts[CHT_HELD_RELEASED]++;
+    CHECK(model, record->hold_passed, "held handle 0x%04x released with key %u, but no head "
+          "check of it has passed", record->desc.handle, t1);
+    CHECK(model, t1 == record->hold_key, "held handle 0x%04x released with key %u, but its "
+          "check passed at slot key %u", record->desc.handle, t1, record->hold_key);
+    CHECK(model, cht_time_before(t1, hold_deadline(record)), "held handle 0x%04x released with "
+          "key %u, at or after its deadline %u", record->desc.handle, t1, hold_deadline(record));
+    record->key = t1;
+}
+
+/* An expired head was routed when local time or its key had reached its
+ * deadline, or its pass was popped once local time had. A key is due at
+ * most one look-ahead ahead of local time. */
+static void hold_expiry(cht_model_t *model, record_t *record, uint32_t now)
+{
+    const cht_csr_t *csr      = cht_config_csr(&model->config, cht_config_latest(&model->config));
+    unsigned         prescale = csr->prescale ? csr->prescale : 1u;
+    uint32_t         deadline = hold_deadline(record);
+    uint32_t         key      = record->hold_checks ? record->hold_key : record->eligibility;
+    uint32_t         ahead    = (64u + prescale - 1u) / prescale;
+
+    model->held_counts[CHT_HELD_EXPIRED]++;
+    CHECK(model, !record->check_open, "held handle 0x%04x discarded for head expiry while its "
+          "check at %u is unanswered", record->desc.handle, record->check_time);
+    if (record->hold_passed || cht_time_before(key, deadline))
+        CHECK(model, !cht_time_before(now, deadline), "held handle 0x%04x discarded for head "
+              "expiry at local time %u, before its deadline %u, with slot key %u%s",
+              record->desc.handle, now, deadline, key,
+              record->hold_passed ? " after a passing check" : "");
+    else
+        CHECK(model, !cht_time_before(now + ahead, deadline), "held handle 0x%04x discarded "
+              "for head expiry at local time %u, more than one look-ahead before its "
+              "deadline %u", record->desc.handle, now, deadline);
+}
+
+/* Slot j (32 for the running sum) of a meter's ring as a read in granule e
+ * sees it, with the bank active now. Only the low 32 - k bits of e are
+ * given, so it is placed next to local time. */
+uint64_t cht_model_meter_slot(cht_model_t *model, unsigned meter, uint32_t granule,
+                              uint32_t now, unsigned slot)
+{
+    const cht_csr_t *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
+    cht_meter_cfg_t  cfg;
+    uint64_t         slots[CHT_METER_RING];
+    uint64_t         sum;
+    int64_t          seen;
+    unsigned         k;
+
+    meter %= model->build.meters;
+    cht_meter_cfg_at(model->config.meters, csr->active_bank, meter,
+                     cht_config_latest(&model->config), &cfg);
+    k = cfg.granule_shift > 25 ? 25 : cfg.granule_shift;
+    cht_meter_engine_view(model->meter, &cfg, meter,
+                          cht_meter_engine_time(model->meter, now, granule << k), slots, &sum,
+                          &seen);
+    return slot < CHT_METER_RING ? slots[slot] : sum;
+}
+
+uint64_t cht_model_held_count(const cht_model_t *model, unsigned which)
+{
+    return which < CHT_HELD_COUNTS ? model->held_counts[which] : 0;
+}
+
+void cht_model_time(cht_model_t *model, uint64_t cycle, uint32_t now)
+{
+    advance(model, cycle);
+    time_seen(model, cycle, now);
 }
 
 void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
@@ -1614,7 +2084,10 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
 {
     list_t *list;
     size_t  i;
+    int     attempt;
 
+    advance(model, cycle);
+    settle_aged(model);
     model->release_probe = 1;
     model->releases_seen++;
     CHECK(model, sq < shaper_queues(&model->build), "release of shaper queue %u out of range", sq);
@@ -1623,33 +2096,42 @@ void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32
     CHECK(model, cht_time_reached(now, t1), "release of shaper queue %u at time %u before its "
           "key %u", sq, now, t1);
 
+    /* A frame taken in the last few cycles is settled only when no other
+     * frame matches */
     list = &model->releases[sq];
-    for (i = list->head; i < list->count; i++) {
-        record_t *record = list->items[i];
-        if (record == NULL || record->released || record->outcome == OUT_DISCARD)
-            continue;
-        regulate_upto(model, record);
-        if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
-            continue;
-        if (record->key == t1 || (record->hold && !cht_time_before(t1, record->key))) {
-            if (record->hold)
-                hold_release(model, record, t1, now);
-            record->released     = 1;
-            record->append_cycle = cycle;
-            list->items[i]       = NULL;
-            list_push(&model->appended[record->desc.egress_port * CHT_NUM_TC +
-                                       record->route.traffic_class],
-                      record);
+    for (attempt = 0; attempt < 2; attempt++) {
+        for (i = list->head; i < list->count; i++) {
+            record_t *record = list->items[i];
+            if (record == NULL || record->released || record->outcome == OUT_DISCARD)
+                continue;
+            regulate_upto(model, record);
+            if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
+                continue;
+            if (record->key == t1 || (record->hold && !cht_time_before(t1, record->key))) {
+                if (record->hold)
+                    hold_release(model, record, t1);
+                if (record->swap)
+                    model->window_counts[CHT_WINDOW_RELEASED]++;
+                record->released     = 1;
+                record->append_cycle = cycle;
+                list->items[i]       = NULL;
+                list_push(&model->appended[record->desc.egress_port * CHT_NUM_TC +
+                                           record->route.traffic_class],
+                          record);
+                break;
+            }
+            if (record->outcome == OUT_PENDING) {
+                record->must_discard = 1;
+                continue;
+            }
+            CHECK(model, 0, "release of shaper queue %u with t1 %u, but handle 0x%04x with "
+                  "eligibility %u is the oldest admitted frame", sq, t1, record->desc.handle,
+                  record->eligibility);
+            return;
+        }
+        if (i < list->count || model->settle_next == model->record_count)
             break;
-        }
-        if (record->outcome == OUT_PENDING) {
-            record->must_discard = 1;
-            continue;
-        }
-        CHECK(model, 0, "release of shaper queue %u with t1 %u, but handle 0x%04x with "
-              "eligibility %u is the oldest admitted frame", sq, t1, record->desc.handle,
-              record->eligibility);
-        return;
+        settle_upto(model, model->record_count, 1);
     }
     model->checks++;
     if (i == list->count)
@@ -2036,6 +2518,7 @@ void cht_model_final_check(cht_model_t *model)
     unsigned pending = 0;
     unsigned undelivered = 0;
 
+    settle_upto(model, model->record_count, 1);
     judge_ready(model, 1);
     for (i = 0; i < model->record_count; i++) {
         record_t *record = model->records[i];
@@ -2069,6 +2552,15 @@ void cht_model_summary(const cht_model_t *model, char *text, unsigned size)
         if (model->discards[reason])
             used += (unsigned)snprintf(text + used, size - used, " %s=%llu", reason_name(reason),
                                        (unsigned long long)model->discards[reason]);
+    if (used < size && model->window_counts[CHT_WINDOW_TAKEN])
+        used += (unsigned)snprintf(
+            text + used, size - used, " swap-write %llu (bank shown %llu, from order %llu, "
+            "assumed %llu, same fate %llu)",
+            (unsigned long long)model->window_counts[CHT_WINDOW_TAKEN],
+            (unsigned long long)model->window_counts[CHT_WINDOW_SHOWN],
+            (unsigned long long)model->window_counts[CHT_WINDOW_ORDERED],
+            (unsigned long long)model->window_counts[CHT_WINDOW_ASSUMED],
+            (unsigned long long)model->window_counts[CHT_WINDOW_SAME]);
     if (used < size)
         snprintf(text + used, size - used, " config-window %llu two-outcome %llu "
                  "priority-contested %llu lost-at-reset %llu checks %llu errors %llu",

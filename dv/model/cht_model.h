@@ -277,12 +277,54 @@ int      cht_model_eligibility(cht_model_t *model, uint32_t handle, uint32_t *el
 uint32_t cht_model_regulator_state(cht_model_t *model, int group, unsigned index, int *known);
 uint64_t cht_model_late_count(cht_model_t *model, unsigned shaper_queue);
 
-/* Route that the filter gave a descriptor still waiting for its fate */
+/* Route that the filter gave the last descriptor with the handle, once its
+ * bank is known */
 int cht_model_route(cht_model_t *model, uint32_t handle, int *shaped, unsigned *latency_class);
 
 /* Brings the regulator stage up to the last descriptor before the
  * statistics are compared */
 void cht_model_settle(cht_model_t *model);
+
+/* A COMMAND write with SWAP set, from its setup phase to its completion.
+ * A descriptor taken in between can have either bank, and the model takes
+ * the one that its filter verdict shows. */
+enum cht_window_count {
+    CHT_WINDOW_TAKEN,
+    CHT_WINDOW_SHOWN,
+    CHT_WINDOW_ORDERED,
+    CHT_WINDOW_ASSUMED,
+    CHT_WINDOW_SAME,
+    CHT_WINDOW_READ_OLD,
+    CHT_WINDOW_READ_NEW,
+    CHT_WINDOW_RELEASED,
+    CHT_WINDOW_METERED,
+    CHT_WINDOW_LATER_DISCARD,
+    CHT_WINDOW_COUNTS
+};
+
+/* Head checks of held heads between the calendar and the meter engine, as
+ * the testbench probes them */
+enum cht_held_count {
+    CHT_HELD_CHECKS,
+    CHT_HELD_LAGGING,
+    CHT_HELD_RELEASED,
+    CHT_HELD_EXPIRED,
+    CHT_HELD_COUNTS
+};
+
+void     cht_model_head_check(cht_model_t *model, uint32_t sq, uint32_t meter, uint32_t length,
+                              uint32_t time, uint32_t now_before, uint32_t floor,
+                              int floor_known, uint64_t cycle);
+void     cht_model_head_answer(cht_model_t *model, uint32_t sq, int pass, int mark,
+                               uint32_t next_key, uint64_t cycle);
+uint64_t cht_model_held_count(const cht_model_t *model, unsigned which);
+void     cht_model_time(cht_model_t *model, uint64_t cycle, uint32_t now);
+uint64_t cht_model_meter_slot(cht_model_t *model, unsigned meter, uint32_t granule,
+                              uint32_t now, unsigned slot);
+
+void     cht_model_swap_open(cht_model_t *model, uint64_t cycle);
+void     cht_model_swap_close(cht_model_t *model, uint64_t cycle, int applied);
+uint64_t cht_model_window_count(const cht_model_t *model, unsigned which);
 
 #ifdef __cplusplus
 }

@@ -284,6 +284,51 @@ uint64_t cht_dpi_late_count(void *model, unsigned shaper_queue)
     return cht_model_late_count(MODEL(model), shaper_queue);
 }
 
+void cht_dpi_swap_open(void *model, uint64_t cycle)
+{
+    cht_model_swap_open(MODEL(model), cycle);
+}
+
+void cht_dpi_swap_close(void *model, uint64_t cycle, int applied)
+{
+    cht_model_swap_close(MODEL(model), cycle, applied);
+}
+
+uint64_t cht_dpi_window_count(void *model, unsigned which)
+{
+    return cht_model_window_count(MODEL(model), which);
+}
+
+void cht_dpi_head_check(void *model, unsigned sq, unsigned meter, unsigned length,
+                        unsigned time, unsigned now_before, unsigned floor, int floor_known,
+                        uint64_t cycle)
+{
+    cht_model_head_check(MODEL(model), sq, meter, length, time, now_before, floor, floor_known,
+                         cycle);
+}
+
+void cht_dpi_head_answer(void *model, unsigned sq, int pass, int mark, unsigned next_key,
+                         uint64_t cycle)
+{
+    cht_model_head_answer(MODEL(model), sq, pass, mark, next_key, cycle);
+}
+
+uint64_t cht_dpi_held_count(void *model, unsigned which)
+{
+    return cht_model_held_count(MODEL(model), which);
+}
+
+uint64_t cht_dpi_meter_slot(void *model, unsigned meter, unsigned granule, unsigned now,
+                            unsigned slot)
+{
+    return cht_model_meter_slot(MODEL(model), meter, granule, now, slot);
+}
+
+void cht_dpi_time(void *model, uint64_t cycle, unsigned now)
+{
+    cht_model_time(MODEL(model), cycle, now);
+}
+
 unsigned cht_dpi_duration(unsigned bytes, unsigned ticks_per_byte)
 {
     return cht_duration(bytes, ticks_per_byte);

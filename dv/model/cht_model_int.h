@@ -120,6 +120,10 @@ unsigned            cht_meter_engine_check(cht_meter_engine_t *engine,
                                            const cht_meter_cfg_t *cfg, unsigned meter,
                                            int64_t time, unsigned length,
                                            cht_meter_result_t *result);
+void                cht_meter_engine_view(const cht_meter_engine_t *engine,
+                                          const cht_meter_cfg_t *cfg, unsigned meter,
+                                          int64_t time, uint64_t slots[CHT_METER_RING],
+                                          uint64_t *sum, int64_t *granule);
 void                cht_meter_engine_summary(const cht_meter_engine_t *engine,
                                              uint64_t counts[4]);
 

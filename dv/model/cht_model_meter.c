@@ -371,6 +371,24 @@ unsigned cht_meter_engine_check(cht_meter_engine_t *engine, const cht_meter_cfg_
     return verdict;
 }
 
+/* Ring and running sum as a ring read issued at the time sees them (5.8) */
+void cht_meter_engine_view(const cht_meter_engine_t *engine, const cht_meter_cfg_t *cfg,
+                           unsigned meter, int64_t time, uint64_t slots[CHT_METER_RING],
+                           uint64_t *sum, int64_t *granule)
+{
+    const cht_meter_state_t *state = &engine->state[meter % engine->meters];
+    cht_meter_result_t       result;
+    unsigned                 j;
+
+    cht_meter_evaluate(cfg, state, time, 0, &result);
+    for (j = 0; j < CHT_METER_RING; j++) {
+        unsigned age = (unsigned)((uint64_t)(result.granule - 1 - (int64_t)j) % CHT_METER_RING);
+        slots[j]     = age < result.passed ? state->sum : state->ring[j];
+    }
+    *sum     = state->sum;
+    *granule = result.granule;
+}
+
 void cht_meter_engine_summary(const cht_meter_engine_t *engine, uint64_t counts[4])
 {
     counts[0] = engine->checks;

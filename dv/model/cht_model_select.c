@@ -333,7 +333,6 @@ void cht_select_reset(cht_select_t *select)
     memset(select->sq, 0, sq_count(build) * sizeof(sq_stats_t));
     memset(select->tq, 0, build->ports * CHT_NUM_TC * sizeof(tq_stats_t));
     select->unpredicted_marks = 0;
-    select->unpredicted_rechecks = 0;
 }
 
 void cht_select_clock(cht_select_t *select, uint64_t cycle, uint64_t sync_time)

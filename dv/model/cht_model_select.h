@@ -90,7 +90,6 @@ void          cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned
                                    unsigned length);
 void          cht_select_late(cht_select_t *select, unsigned sq);
 void          cht_select_recheck(cht_select_t *select, unsigned sq, unsigned count);
-void          cht_select_recheck_open(cht_select_t *select, unsigned sq);
 
 /* Statistics expected after the traffic has drained. known is 0 for a word
  * that the model cannot predict. */

@@ -111,7 +111,6 @@ struct cht_select {
     uint8_t        *sq_used;
     uint8_t        *tq_used;
     int             unpredicted_marks;
-    int             unpredicted_rechecks;
 };
 
 static inline unsigned sq_count(const cht_build_t *build)

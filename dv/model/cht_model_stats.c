@@ -62,16 +62,6 @@ void cht_select_recheck(cht_select_t *select, unsigned sq, unsigned count)
     select->sq[sq].rechecks += count;
 }
 
-/* The head of an expired held frame may have had one more check near its
- * deadline, so the re-check counts are left out of the comparison */
-void cht_select_recheck_open(cht_select_t *select, unsigned sq)
-{
-    if (sq >= sq_count(&select->build))
-        return;
-    select->sq_used[sq]          = 1;
-    select->unpredicted_rechecks = 1;
-}
-
 /* ==========================================================================
  * Entries
  * ========================================================================== */
@@ -90,8 +80,6 @@ uint32_t cht_stats_mask(const cht_select_t *select, unsigned table, unsigned wor
 {
     if (table == TABLE_STAT_ADMIT && select->unpredicted_marks && (word == 2 || word == 3))
         return word == 2 ? 0x000000FFu : 0xFFFFFFF0u;
-    if (table == TABLE_STAT_SQ && select->unpredicted_rechecks && word == 3)
-        return 0;
     return 0xFFFFFFFFu;
 }
 

@@ -102,6 +102,54 @@ import "DPI-C" function longint unsigned cht_dpi_late_count(
   chandle model,
   int unsigned shaper_queue
 );
+import "DPI-C" function void cht_dpi_swap_open(
+  chandle model,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_swap_close(
+  chandle model,
+  longint unsigned cycle,
+  int applied
+);
+import "DPI-C" function longint unsigned cht_dpi_window_count(
+  chandle model,
+  int unsigned which
+);
+import "DPI-C" function void cht_dpi_head_check(
+  chandle model,
+  int unsigned sq,
+  int unsigned meter,
+  int unsigned length,
+  int unsigned time_value,
+  int unsigned now_before,
+  int unsigned floor_value,
+  int floor_known,
+  longint unsigned cycle
+);
+import "DPI-C" function void cht_dpi_head_answer(
+  chandle model,
+  int unsigned sq,
+  int pass,
+  int mark,
+  int unsigned next_key,
+  longint unsigned cycle
+);
+import "DPI-C" function longint unsigned cht_dpi_held_count(
+  chandle model,
+  int unsigned which
+);
+import "DPI-C" function longint unsigned cht_dpi_meter_slot(
+  chandle model,
+  int unsigned meter,
+  int unsigned granule,
+  int unsigned now,
+  int unsigned slot
+);
+import "DPI-C" function void cht_dpi_time(
+  chandle model,
+  longint unsigned cycle,
+  int unsigned now
+);
 import "DPI-C" function void cht_dpi_final_check(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_checks(chandle model);
 import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
@@ -335,6 +383,48 @@ class cht_scoreboard;
 
   function longint unsigned late_count(int unsigned shaper_queue);
     return cht_dpi_late_count(model, shaper_queue);
+  endfunction
+
+  // A COMMAND write with SWAP set, from its setup phase to its completion
+  function void swap_open(longint unsigned cycle);
+    cht_dpi_swap_open(model, cycle);
+    drain();
+  endfunction
+
+  function void swap_close(longint unsigned cycle, bit applied);
+    cht_dpi_swap_close(model, cycle, int'(applied));
+    drain();
+  endfunction
+
+  function longint unsigned window_count(int unsigned which);
+    return cht_dpi_window_count(model, which);
+  endfunction
+
+  // Head checks between the calendar and the meter engine
+  function void head_check(int unsigned sq, int unsigned meter, int unsigned length,
+                           int unsigned check_time, int unsigned now_before,
+                           int unsigned floor_time, bit floor_known, longint unsigned cycle);
+    note_cycle(cycle);
+    cht_dpi_head_check(model, sq, meter, length, check_time, now_before, floor_time,
+                       int'(floor_known), cycle);
+    drain();
+  endfunction
+
+  function void head_answer(int unsigned sq, bit pass, bit mark, int unsigned next_key,
+                            longint unsigned cycle);
+    note_cycle(cycle);
+    cht_dpi_head_answer(model, sq, int'(pass), int'(mark), next_key, cycle);
+    drain();
+  endfunction
+
+  function longint unsigned held_count(int unsigned which);
+    return cht_dpi_held_count(model, which);
+  endfunction
+
+  // Local time of a cycle, for events that carry none
+  function void note_time(longint unsigned cycle, int unsigned now);
+    note_cycle(cycle);
+    cht_dpi_time(model, cycle, now);
   endfunction
 
   function void final_check();

@@ -307,6 +307,8 @@ class cht_tb_env;
     frame.eligibility = sb.eligibility(handle);
     read_count++;
     sb.read_request(vif.rdreq, cycle, vif.local_time);
+    if (!frame.route_known)
+      frame.route_known = sb.route(handle, frame.route_shaped, frame.route_latency_class);
     sb.frame_data(vif.rdreq.port, handle, frame.data, frame.read_error);
     read_order[vif.rdreq.port].push_back(frame);
     pbuf.request(frame, vif.rdreq.port, cycle);

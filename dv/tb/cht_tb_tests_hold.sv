@@ -174,7 +174,43 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
     end
   endfunction
 
+  // Every head check goes to the scoreboard with local time in the cycle
+  // before the request was first presented and 2 cycles after the answer
+  // that set its key, which bound its time when the key lags local time
+  bit              check_presented;
+  time_t           check_now_before;
+  time_t           time_before_cycle;
+  longint unsigned floor_cycle[int unsigned];
+  time_t           floor_time [int unsigned];
+
+  function void feed_checks();
+    foreach (floor_cycle[sq])
+    if (floor_cycle[sq] == cycle) begin
+      floor_time[sq] = vif.local_time;
+      floor_cycle.delete(sq);
+    end
+    if (vif.check_req_valid && !check_presented) begin
+      check_presented  = 1;
+      check_now_before = time_before_cycle;
+    end
+    if (vif.check_req_valid && vif.check_req_ready) begin
+      int unsigned sq = 32'(vif.check_req.sq);
+      sb.head_check(sq, 32'(vif.check_req.meter), 32'(vif.check_req.length), vif.check_req.key,
+                    check_now_before, floor_time.exists(sq) ? floor_time[sq] : 0,
+                    floor_time.exists(sq), cycle);
+      check_presented = 0;
+    end
+    if (vif.check_rsp_valid) begin
+      int unsigned sq = 32'(vif.check_rsp.sq);
+      sb.head_answer(sq, vif.check_rsp.pass, vif.check_rsp.mark, vif.check_rsp.next_key, cycle);
+      floor_cycle[sq] = cycle + 2;
+      floor_time.delete(sq);
+    end
+    time_before_cycle = vif.local_time;
+  endfunction
+
   function void watch_checks();
+    feed_checks();
     if (vif.check_req_valid && vif.check_req_ready) begin
       int unsigned sq = 32'(vif.check_req.sq);
       check(!check_open.exists(sq), $sformatf(
@@ -220,10 +256,12 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
             vif.discard.handle
         )) begin
       cht_desc_t desc = live[vif.discard.handle].desc;
+      sb.note_time(cycle + 1, vif.local_time);
       held_now.delete(shaper_queue(desc.egress_port, desc.ingress_port, HOLD_CLASS));
     end
     super.on_clock();
     if (vif.rst_n !== 1'b1) return;
+    if (expiry_watch) watch_expiry_release();
     if (vif.release_valid && vif.release_ready) watch_release();
     if (vif.dequeue_valid && vif.dequeue_ready) begin
       int unsigned tq = 32'(vif.dequeue.port) * 8 + 32'(vif.dequeue.traffic_class);
@@ -451,9 +489,238 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
           ));
   endtask
 
+  // ===========================================================================
+  // Held-head expiry at short granules
+  // ===========================================================================
+  // Two frame-mode hold meters run beside 64-byte traffic at the line rate of
+  // every port. Meter 20 has the smallest granule the registers accept, one
+  // tick, and passes one frame per 32 ticks. Meter 21 has granules of 32
+  // ticks, near the round trip of a head check, and passes two frames per
+  // four granules. Each hold stream is alone in its shaper queue and is
+  // offered about a third more than its profile, so heads wait, keys lag
+  // local time and some heads reach their deadline. The scoreboard replays
+  // every head check at the time seen on the probe. The test checks every
+  // held release against the deadline in its head record and every head
+  // expiry against its deadline, and reads both rings at the end against the
+  // model.
+
+  localparam int unsigned EXPIRY_METERS = 2;
+  localparam int unsigned EXPIRY_METER[EXPIRY_METERS] = '{20, 21};
+  localparam int unsigned EXPIRY_SHIFT[EXPIRY_METERS] = '{0, 5};
+  localparam int unsigned EXPIRY_WINDOW[EXPIRY_METERS] = '{5, 2};
+  localparam int unsigned EXPIRY_DEPTH[EXPIRY_METERS] = '{1, 2};
+  localparam int unsigned EXPIRY_LIMIT[EXPIRY_METERS] = '{400, 800};
+  localparam int unsigned EXPIRY_GAP[EXPIRY_METERS] = '{24, 48};
+  localparam int unsigned EXPIRY_INGRESS[EXPIRY_METERS] = '{1, 2};
+  localparam int unsigned EXPIRY_EGRESS[EXPIRY_METERS] = '{2, 3};
+
+  // Scoreboard counts of head checks, in the order of the model's
+  // cht_held_count
+  localparam int unsigned HELD_CHECKS = 0;
+  localparam int unsigned HELD_LAGGING = 1;
+  localparam int unsigned HELD_RELEASED = 2;
+  localparam int unsigned HELD_EXPIRED = 3;
+
+  bit              expiry_watch;
+  longint unsigned release_idle_last;
+  int unsigned     expiry_released   [EXPIRY_METERS];
+  int unsigned     expiry_after      [EXPIRY_METERS];
+  int unsigned     expiry_key_late;
+  int unsigned     expiry_release_late;
+
+  function int expiry_index(int unsigned sq);
+    for (int m = 0; m < EXPIRY_METERS; m++)
+    if (sq == shaper_queue(EXPIRY_EGRESS[m], EXPIRY_INGRESS[m], HOLD_CLASS)) return m;
+    return -1;
+  endfunction
+
+  // A pop with drop = 0 is accepted before local time reaches the deadline,
+  // and from then on a release is presented in every cycle until the head
+  // leaves. With one tick per cycle, a release that local time shows
+  // d ticks past the deadline therefore needs release_valid in each of the
+  // d cycles before it.
+  function void watch_expiry_release();
+    if (vif.release_valid !== 1'b1) release_idle_last = cycle;
+    if (vif.release_valid && vif.release_ready) begin
+      int    m = expiry_index(32'(vif.release_entry.sq));
+      time_t key = vif.release_entry.head.key;
+      time_t deadline = vif.release_entry.head.deadline;
+      int    late = int'(vif.local_time - deadline);
+      if (m < 0) return;
+      expiry_released[m]++;
+      if (!time_before(key, deadline)) begin
+        expiry_key_late++;
+        fail($sformatf("held head of meter %0d released with key %0d, deadline %0d",
+                       EXPIRY_METER[m], key, deadline));
+      end
+      if (late > 0) begin
+        expiry_after[m]++;
+        if (release_idle_last >= cycle - longint'(late)) begin
+          expiry_release_late++;
+          fail($sformatf(
+               "held head of meter %0d released at local time %0d, %0d ticks after its deadline %0d, with no release presented in cycle %0d",
+               EXPIRY_METER[m],
+               vif.local_time,
+               late,
+               deadline,
+               release_idle_last
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // Every slot and the running sum of a ring against the model, each read
+  // at its own granule
+  task compare_ring_model(int unsigned meter);
+    logic [127:0] data;
+    for (int index = 0; index <= 16; index++) begin
+      int unsigned e;
+      read_entry(TBL_METER_RING, 32 * meter + index, data);
+      if (index == 16) begin
+        longint unsigned wanted;
+        e      = data[107:76];
+        wanted = cht_dpi_meter_slot(sb.model, meter, e, vif.local_time, 32);
+        check(data[43:0] == wanted[43:0], $sformatf(
+              "meter %0d running sum %0d, model %0d", meter, data[43:0], wanted));
+        continue;
+      end
+      e = data[119:88];
+      for (int half = 0; half < 2; half++) begin
+        longint unsigned wanted = cht_dpi_meter_slot(sb.model, meter, e, vif.local_time,
+                                                     2 * index + half);
+        check(data[44*half+:44] == wanted[43:0], $sformatf(
+              "meter %0d slot %0d reads %0d at e %0d, model %0d",
+              meter,
+              2 * index + half,
+              data[44*half+:44],
+              e,
+              wanted
+              ));
+      end
+    end
+    ring_checks++;
+  endtask
+
+  task test_meter_hold_expiry();
+    string           name = {"top_meter_hold_expiry_", build};
+    longint unsigned span = P == 16 ? 36_000 : 60_000;
+    real             interval;
+    longint unsigned start;
+    cht_tb_frame     frames          [$];
+    int unsigned     expired         [EXPIRY_METERS];
+    int unsigned     offered         [EXPIRY_METERS];
+    int unsigned     background = 0;
+
+    default_streams();
+    for (int m = 0; m < EXPIRY_METERS; m++) begin
+      int unsigned stream = HOLD_FIRST + m;
+      int unsigned meter = EXPIRY_METER[m];
+      stream_cfg[stream]             = stream_plain(1, HOLD_CLASS);
+      stream_cfg[stream].meter_valid = 1;
+      stream_cfg[stream].meter       = meter;
+      stream_meter[stream]           = meter;
+      programs[meter]            = program_leaky(1, EXPIRY_SHIFT[m], EXPIRY_WINDOW[m],
+                                                 EXPIRY_DEPTH[m]);
+      programs[meter].hold       = 1;
+      programs[meter].hold_limit = EXPIRY_LIMIT[m];
+      expired[m]                 = 0;
+      offered[m]                 = 0;
+      expiry_released[m]         = 0;
+      expiry_after[m]            = 0;
+    end
+    programs_with_streams = 1;
+    bring_up();
+    apb_expect("PRESCALE", 0, 1);
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+
+    // Background of 64-byte frames at the line rate of every port, on
+    // unshaped streams, best effort and shaped streams of latency classes 0
+    // to 2, and the two hold streams at their own gaps
+    interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
+               real'(cfg.line_rate_mbps) / real'(P);
+    start    = cycle + 200;
+    for (real at = 0; at < real'(span); at += interval) begin
+      frame_spec_t spec = spec_default($urandom_range(P - 1), $urandom_range(P - 1));
+      cht_tb_frame frame;
+      int unsigned pick = $urandom_range(9);
+      if (pick < 5) begin
+        int unsigned shaped[6] = '{0, 1, 2, 4, 5, 6};
+        spec.stream_valid = 1;
+        spec.stream       = shaped[$urandom_range(5)];
+      end else if (pick < 8) begin
+        spec.stream_valid = 1;
+        spec.stream       = SHAPED_STREAMS + $urandom_range(UNSHAPED_STREAMS - 1);
+      end
+      spec.length_max  = MIN_FRAME;
+      spec.tag         = 0;
+      frame            = make_frame(spec);
+      frame.not_before = start + longint'(at);
+      frames.push_back(frame);
+      background++;
+    end
+    for (int m = 0; m < EXPIRY_METERS; m++) begin
+      longint unsigned at = start;
+      while (at < start + span) begin
+        frame_spec_t spec = spec_default(EXPIRY_INGRESS[m], EXPIRY_EGRESS[m]);
+        cht_tb_frame frame;
+        spec.stream_valid = 1;
+        spec.stream       = HOLD_FIRST + m;
+        spec.length_max   = MIN_FRAME;
+        spec.tag          = 0;
+        frame             = make_frame(spec);
+        frame.not_before  = at;
+        frames.push_back(frame);
+        offered[m]++;
+        at += $urandom_range(EXPIRY_GAP[m] / 2, 3 * EXPIRY_GAP[m] / 2);
+      end
+    end
+    frames.sort with (item.not_before);
+    foreach (frames[n]) queue_frame(frames[n]);
+
+    expiry_watch = 1;
+    drain(600_000);
+    expiry_watch = 0;
+    foreach (frames[n]) begin
+      int m = int'(frames[n].desc.stream) - HOLD_FIRST;
+      if (!frames[n].desc.stream_valid || m < 0 || m >= EXPIRY_METERS) continue;
+      if (frames[n].state == FRAME_DISCARDED && frames[n].reason == DROP_HEAD_EXPIRY) expired[m]++;
+      check(frames[n].state == FRAME_DELIVERED || (frames[n].state == FRAME_DISCARDED &&
+            frames[n].reason == DROP_HEAD_EXPIRY), $sformatf(
+            "held handle 0x%04h of meter %0d ends in state %s, reason %0d",
+            frames[n].handle,
+            EXPIRY_METER[m],
+            frames[n].state.name(),
+            frames[n].reason
+            ));
+    end
+
+    // Rings of both meters against the model once their queues are empty
+    for (int m = 0; m < EXPIRY_METERS; m++) compare_ring_model(EXPIRY_METER[m]);
+
+    for (int m = 0; m < EXPIRY_METERS; m++)
+      $display(
+          "MEASURED hold meter %0d with granules of %0d ticks: %0d frames offered, %0d released (%0d of them accepted on the release port after the deadline), %0d expired [make test, %s]",
+          EXPIRY_METER[m], 1 << EXPIRY_SHIFT[m], offered[m], expiry_released[m], expiry_after[m],
+          expired[m], name);
+    $display(
+        "MEASURED head checks of held heads: %0d checks, %0d dated at local time behind their key, %0d held releases and %0d expiries replayed, %0d releases with a key at or after the deadline, %0d released later than the release rule allows, %0d background frames [make test, %s]",
+        sb.held_count(HELD_CHECKS), sb.held_count(HELD_LAGGING), sb.held_count(HELD_RELEASED),
+        sb.held_count(HELD_EXPIRED), expiry_key_late, expiry_release_late, background, name);
+    for (int m = 0; m < EXPIRY_METERS; m++) begin
+      check(expiry_released[m] > 20, $sformatf(
+            "meter %0d released only %0d held heads", EXPIRY_METER[m], expiry_released[m]));
+      check(expired[m] > 0, $sformatf("no held head of meter %0d expired", EXPIRY_METER[m]));
+    end
+    check(sb.held_count(HELD_LAGGING) > 0, "no head check was dated at local time");
+    check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
+    finish_test(400_000);
+  endtask
+
   task run_test();
     case (test_name)
       "hold_release_rate": test_hold_release_rate();
+      "meter_hold_expiry": test_meter_hold_expiry();
       default:             super.run_test();
     endcase
   endtask

@@ -212,19 +212,46 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
   // ===========================================================================
   // Five unshaped streams have entries that give a different filter verdict
   // in the two banks (enable, maximum SDU and priority check, in both
-  // directions). Each round sends a burst at one descriptor per slot and
-  // swaps in its middle without holding intake, then waits for swap_pending
-  // to clear. The core executes the swap between the setup phase of the
-  // COMMAND write and its PREADY, and a descriptor takes the bank of its
-  // acceptance cycle. So a descriptor accepted before the setup phase must
-  // have the old verdict, one accepted after the transfer ended must have
-  // the new one, and in between the verdicts switch once, in intake order.
+  // directions). Four shaped streams check a priority that differs between
+  // the banks, so every frame of them passes in exactly one bank, and the
+  // banks differ in what decides their fate: the rate of one regulator, the
+  // burst of another with the latency class and so the shaper queue, the
+  // damper deltas and link delays, and the meter thresholds. Each round
+  // sends a burst at one descriptor per slot and swaps in its middle without
+  // holding intake, then waits for swap_pending to clear. The core executes
+  // the swap between the setup phase of the COMMAND write and its PREADY, and
+  // a descriptor takes the bank of its acceptance cycle. So a descriptor
+  // accepted before the setup phase must have the old verdict, one accepted
+  // after the transfer ended must have the new one, and in between the
+  // verdicts switch once, in intake order. The scoreboard is told of the
+  // write, and it predicts the eligibility time, shaper queue, meter verdict
+  // and tag of a descriptor taken in between from the bank that the
+  // descriptor's own verdict shows.
 
   localparam int unsigned SWAP_FIRST_STREAM = SHAPED_STREAMS;
   localparam int unsigned SWAP_STREAMS = 5;
+  localparam int unsigned SWAP_SHAPED_FIRST = SHAPED_STREAMS + UNSHAPED_STREAMS;
+  localparam int unsigned SWAP_SHAPED_STREAMS = 4;
   localparam int unsigned SWAP_BURST = 48;
   localparam int unsigned SWAP_SHORT_SDU = 100;
   localparam int unsigned SWAP_CHECKED_PCP = 3;
+  localparam int unsigned SWAP_PCP[2] = '{2, 4};
+  localparam int unsigned SWAP_REGULATOR = 100;
+  localparam int unsigned SWAP_METER = 6;
+  localparam int unsigned SWAP_DAMPED_CLASS = 2;
+
+  // Scoreboard counts of descriptors taken during a swap write, in the order
+  // of the model's cht_window_count
+  localparam int unsigned WINDOW_TAKEN = 0;
+  localparam int unsigned WINDOW_SHOWN = 1;
+  localparam int unsigned WINDOW_ORDERED = 2;
+  localparam int unsigned WINDOW_ASSUMED = 3;
+  localparam int unsigned WINDOW_SAME = 4;
+  localparam int unsigned WINDOW_READ_OLD = 5;
+  localparam int unsigned WINDOW_READ_NEW = 6;
+  localparam int unsigned WINDOW_RELEASED = 7;
+  localparam int unsigned WINDOW_METERED = 8;
+  localparam int unsigned WINDOW_LATER_DISCARD = 9;
 
   typedef struct {
     longint unsigned setup;
@@ -250,6 +277,80 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     return entry;
   endfunction
 
+  function stream_cfg_t swap_shaped_entry(int unsigned index, bit second);
+    stream_cfg_t entry = stream_plain(1, 0);
+    entry.pcp_check = 1;
+    entry.pcp       = SWAP_PCP[second];
+    case (index)
+      0: begin
+        entry.regulator_valid = 1;
+        entry.regulator       = SWAP_REGULATOR;
+      end
+      1: begin
+        entry.latency_class   = second ? 3 : 1;
+        entry.regulator_valid = 1;
+        entry.regulator       = SWAP_REGULATOR + 1;
+      end
+      2: begin
+        entry.latency_class = SWAP_DAMPED_CLASS;
+        entry.damp          = 1;
+      end
+      default: begin
+        entry.meter_valid = 1;
+        entry.meter       = SWAP_METER;
+      end
+    endcase
+    return entry;
+  endfunction
+
+  // Rate and burst of the two regulators in each bank
+  function regulator_cfg_t swap_regulator(int unsigned index, bit second);
+    regulator_cfg_t entry;
+    entry.residence = 400_000;
+    if (index == 0) begin
+      entry.rate  = second ? 32'h2_0000 : 32'h8000;
+      entry.burst = second ? 1500 : 300;
+    end else begin
+      entry.rate  = RATE_ONE;
+      entry.burst = second ? 3000 : 200;
+    end
+    return entry;
+  endfunction
+
+  // Marks above the first window and drops above the second, with limits
+  // eight times higher in the second bank
+  function program_t swap_program(bit second);
+    program_t entry = program_base(0, 6);
+    entry.window[0] = sliding(0, 4, second ? 2400 : 300);
+    entry.window[1] = sliding(0, 4, second ? 5600 : 700);
+    entry.admit[1]  = 2'd1;
+    return entry;
+  endfunction
+
+  // Regulators, dampers and the meter of one bank, written to the shadow bank
+  task write_swap_tables(bit second);
+    apb_write("TBL_SELECT", 0, 32'(TBL_REGULATOR));
+    for (int r = 0; r < 2; r++) begin
+      regulator_cfg_t entry = swap_regulator(r, second);
+      apb_write("TBL_INDEX", 0, SWAP_REGULATOR + r);
+      apb_write("TBL_DATA", 0, entry.rate);
+      apb_write("TBL_DATA", 1, entry.burst);
+      apb_write("TBL_DATA", 2, entry.residence);
+      apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+    end
+    apb_write("TBL_SELECT", 0, 32'(TBL_DAMPER));
+    for (int p = 0; p < P; p++) begin
+      apb_write("TBL_INDEX", 0, 4 * p + SWAP_DAMPED_CLASS);
+      apb_write("TBL_DATA", 0, second ? 1200 : 400);
+      apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+      apb_write("TBL_INDEX", 0, DAMPER_LINK_BASE + p);
+      apb_write("TBL_DATA", 0, second ? 150 : 10);
+      apb_write("TBL_COMMAND", 0, cht_tb_const("TBL_COMMAND_WRITE"));
+    end
+    for (int part = 0; part < 3; part++)
+      write_entry(TBL_METER_CFG, 4 * SWAP_METER + part, pack_program(swap_program(second), part));
+  endtask
+
   function int filter_in_bank(cht_tb_frame frame, int unsigned bank);
     return cht_dpi_filter_bank(
         sb.model,
@@ -262,6 +363,11 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
         frame.desc.tag_present,
         bank
     );
+  endfunction
+
+  function bit swap_shaped(cht_tb_frame frame);
+    return frame.desc.stream_valid && frame.desc.stream >= SWAP_SHAPED_FIRST &&
+        frame.desc.stream < SWAP_SHAPED_FIRST + SWAP_SHAPED_STREAMS;
   endfunction
 
   task test_swap_intake();
@@ -277,22 +383,40 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     int unsigned     unmatched = 0;
     int unsigned     reversals = 0;
     int unsigned     pending_worst = 0;
+    int unsigned     shaped_read          [2] = '{0, 0};
+    int unsigned     shaped_held          [2] = '{0, 0};
+    int unsigned     shaped_later         [2] = '{0, 0};
+    int unsigned     class_mismatch = 0;
+    int unsigned     first_bank;
     longint          last_old = -1;
     longint          first_new = -1;
     longint          write_shortest = -1;
     longint          write_longest = 0;
     string           name = {"top_swap_intake_", build};
 
-    bring_up();
-    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
-
     // First entries active, second entries in the shadow bank
+    default_streams();
     for (int i = 0; i < SWAP_STREAMS; i++) stream_cfg[SWAP_FIRST_STREAM+i] = swap_entry(i, 0);
-    commit_config();
+    for (int i = 0; i < SWAP_SHAPED_STREAMS; i++)
+      stream_cfg[SWAP_SHAPED_FIRST+i] = swap_shaped_entry(i, 0);
+    for (int r = 0; r < 2; r++) regulator_cfg[SWAP_REGULATOR+r] = swap_regulator(r, 0);
+    for (int p = 0; p < P; p++) begin
+      set_delta(p, SWAP_DAMPED_CLASS, 400);
+      set_link_delay(p, 10);
+    end
+    programs[SWAP_METER]  = swap_program(0);
+    programs_with_streams = 1;
+    bring_up();
+    first_bank = 1 - shadow_bank;
+    for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_INSERT);
     apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
     for (int i = 0; i < SWAP_STREAMS; i++) write_stream(SWAP_FIRST_STREAM + i, swap_entry(i, 1));
+    for (int i = 0; i < SWAP_SHAPED_STREAMS; i++)
+      write_stream(SWAP_SHAPED_FIRST + i, swap_shaped_entry(i, 1));
+    write_swap_tables(1);
 
-    // Bursts at one descriptor per slot, with room to drain between them
+    // Bursts at one descriptor per slot, half of them shaped, with room to
+    // drain between them
     base = accepted_count;
     for (int r = 0; r < int'(rounds); r++) begin
       for (int i = 0; i < int'(SWAP_BURST); i++) begin
@@ -300,11 +424,17 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
             ROUTE_UNSHAPED, $urandom_range(P - 1), $urandom_range(P - 1)
         );
         cht_tb_frame frame;
-        spec.stream     = SWAP_FIRST_STREAM + $urandom_range(SWAP_STREAMS - 1);
-        spec.pcp        = $urandom_range(6);
+        if ($urandom_range(1)) begin
+          spec.stream = SWAP_SHAPED_FIRST + $urandom_range(SWAP_SHAPED_STREAMS - 1);
+          spec.pcp    = SWAP_PCP[$urandom_range(1)];
+          spec.tag    = -1;
+        end else begin
+          spec.stream = SWAP_FIRST_STREAM + $urandom_range(SWAP_STREAMS - 1);
+          spec.pcp    = $urandom_range(6);
+          spec.tag    = 0;
+        end
         spec.length_min = SWAP_SHORT_SDU + 1;
         spec.length_max = 200;
-        spec.tag        = 0;
         spec.gap        = i == 0 ? 2_500 : 0;
         frame           = make_frame(spec);
         sent.push_back(frame);
@@ -325,9 +455,11 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
       @(posedge vif.pclk);
       note.setup    = cycle;
       note.old_bank = 1 - shadow_bank;
+      sb.swap_open(cycle);
       apb_transfer(1, cht_tb_reg("COMMAND", 0), cht_tb_const("COMMAND_SWAP"), rdata, error, aborted,
                    1);
       note.last = cycle;
+      sb.swap_close(cycle, !error && !aborted);
       check(!error && !aborted, $sformatf("swap %0d: PSLVERR %0d, aborted %0d", r, error, aborted));
       shadow_bank = 1 - shadow_bank;
       swaps.push_back(note);
@@ -350,7 +482,8 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     end
     finish_test(200_000);
 
-    // Verdict of every descriptor against the bank of its acceptance
+    // Verdict of every descriptor against the bank of its acceptance. Only
+    // the reasons of the filter are verdicts, and a later discard passed it.
     sent.sort with (item.accept_cycle);
     begin
       int next = 0;
@@ -362,6 +495,7 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
         int          new_verdict;
         bit          in_write;
         longint      setup;
+        if (seen > int'(DROP_CLASS_MAP)) seen = 0;
         while (next < swaps.size() && frame.accept_cycle > swaps[next].last) begin
           next++;
           seen_new = 0;
@@ -432,6 +566,34 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
                next
                ));
         end
+
+        // A shaped frame that passed takes the latency class of the bank
+        // that passes it, and the model has checked its eligibility, meter
+        // verdict and tag against that bank
+        if (swap_shaped(frame) && seen == 0) begin
+          int unsigned shown = seen == new_verdict ? 1 : 0;
+          int unsigned bank = shown ? 1 - swaps[next].old_bank : swaps[next].old_bank;
+          stream_cfg_t entry = swap_shaped_entry(frame.desc.stream - SWAP_SHAPED_FIRST,
+                                                 bank != first_bank);
+          if (frame.state == FRAME_DISCARDED) begin
+            shaped_later[shown]++;
+            continue;
+          end
+          shaped_read[shown]++;
+          if (frame.eligibility != frame.desc.proc_time) shaped_held[shown]++;
+          if (!frame.route_known || frame.route_latency_class != entry.latency_class) begin
+            class_mismatch++;
+            fail($sformatf(
+                 "handle 0x%04h of stream %0d shows the %s bank, route known %0d with latency class %0d, entry class %0d",
+                 frame.handle,
+                 frame.desc.stream,
+                 shown ? "new" : "old",
+                 frame.route_known,
+                 frame.route_latency_class,
+                 entry.latency_class
+                 ));
+          end
+        end
       end
     end
 
@@ -442,12 +604,37 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
     $display(
         "MEASURED swap cycle within the COMMAND write: writes of %0d to %0d cycles from the setup edge, old verdicts up to %0d cycles and new verdicts from %0d cycles after it [make test, %s]",
         write_shortest, write_longest, last_old, first_new, name);
+    $display(
+        "MEASURED shaped frames taken during a COMMAND write: %0d read under the old bank (%0d held past arrival) and %0d under the new bank (%0d held), %0d and %0d discarded after the filter, %0d with the wrong latency class [make test, %s]",
+        shaped_read[0], shaped_held[0], shaped_read[1], shaped_held[1], shaped_later[0], shaped_later[1], class_mismatch, name);
+    $display(
+        "MEASURED scoreboard on descriptors taken during a COMMAND write: %0d taken, %0d with the bank shown by their own verdict, %0d from intake order, %0d taken as passing before their filter result, %0d with equal fates in both banks, %0d metered, %0d shaped reads under the old bank and %0d under the new, %0d released, %0d discarded after the filter [make test, %s]",
+        sb.window_count(WINDOW_TAKEN), sb.window_count(WINDOW_SHOWN),
+        sb.window_count(WINDOW_ORDERED), sb.window_count(WINDOW_ASSUMED),
+        sb.window_count(WINDOW_SAME), sb.window_count(WINDOW_METERED),
+        sb.window_count(WINDOW_READ_OLD), sb.window_count(WINDOW_READ_NEW),
+        sb.window_count(WINDOW_RELEASED), sb.window_count(WINDOW_LATER_DISCARD), name);
     check(window_told != 0,
           "no descriptor with distinct verdicts was accepted during a swap write");
     check(fixed_told > sent.size() / 2, $sformatf(
           "only %0d of %0d descriptors have distinct verdicts in the two banks",
           fixed_told,
           sent.size()
+          ));
+    check(shaped_read[0] != 0 && shaped_read[1] != 0, $sformatf(
+          "shaped frames read from a COMMAND write: %0d under the old bank, %0d under the new",
+          shaped_read[0],
+          shaped_read[1]
+          ));
+    check(shaped_held[0] != 0 && shaped_held[1] != 0,
+          "no shaped frame of a COMMAND write was held past its arrival under one of the banks");
+    check(sb.window_count(WINDOW_READ_OLD) == shaped_read[0] &&
+              sb.window_count(WINDOW_READ_NEW) == shaped_read[1],
+          "the scoreboard placed the shaped frames of the COMMAND writes in other banks");
+    check(sb.window_count(WINDOW_RELEASED) == shaped_read[0] + shaped_read[1], $sformatf(
+          "%0d releases matched for %0d shaped frames read from the COMMAND writes",
+          sb.window_count(WINDOW_RELEASED),
+          shaped_read[0] + shaped_read[1]
           ));
   endtask
 

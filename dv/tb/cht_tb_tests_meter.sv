@@ -541,8 +541,11 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         key = next_key;
       end
       traced[n].expect_key = key;
-      check(traced[n].expect_read || time_reached(key, deadline + LOOKAHEAD_TICKS), $sformatf(
-            "held handle 0x%04h reaches key %0d within a look-ahead after its deadline %0d",
+      // A pass close to the deadline can be popped after local time has
+      // reached it and then expires, so a prediction keeps one look-ahead
+      // clear of that case
+      check(!traced[n].expect_read || time_before(key + LOOKAHEAD_TICKS, deadline), $sformatf(
+            "held handle 0x%04h passes at key %0d, within a look-ahead of its deadline %0d",
             traced[n].handle,
             key,
             deadline
@@ -657,8 +660,12 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       if (vif.discard.reason == DROP_HEAD_EXPIRY) begin
         check(hold_deadline.exists(vif.discard.handle), $sformatf(
               "head expiry of handle 0x%04h, which had no hold-mode meter", vif.discard.handle));
-        check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= 0, $sformatf(
-              "handle 0x%04h expired at time %0d, before its deadline %0d",
+        // A head whose key has reached its deadline is discarded once the
+        // key is due, up to one look-ahead before the deadline. The
+        // scoreboard decides which of the two applies.
+        check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= -int'(LOOKAHEAD_TICKS),
+              $sformatf(
+              "handle 0x%04h expired at time %0d, more than one look-ahead before its deadline %0d",
               vif.discard.handle,
               vif.local_time,
               hold_deadline[vif.discard.handle]

@@ -197,12 +197,13 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
   // admits one frame per four granules of 256 ticks and a hold limit of 600
   // ticks. Each round sends F1 at granule start + 16, which passes, and F2,
   // which is held until the window frees four granules later. F2's t5 places
-  // one of its granule starts at its deadline plus an offset. When the
-  // offset is below one look-ahead less the routing latency, the head is
-  // routed before local time reaches the deadline and is checked at that key.
-  // From one look-ahead on it expires without a check. The late variant
-  // places the key 50 to 63 ticks past the deadline, once on a passing and
-  // once on a held granule, and accepts a check or head expiry there.
+  // one of its granule starts at its deadline plus an offset. A key at or
+  // after the deadline is never checked, and the head expires once that key
+  // is due. A key one tick before the deadline is checked and passes. The
+  // late variant places the key 50 to 63 ticks past the deadline, once on a
+  // passing and once on a held granule, where every head must expire without
+  // a check. Every key of these heads lies ahead of local time, so each check
+  // is dated at its key.
 
   localparam int unsigned DEADLINE_METER = 9;
   localparam int unsigned DEADLINE_STREAM = 3;
@@ -213,8 +214,6 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
   localparam int unsigned DEADLINE_FIRST = 16;
   localparam int unsigned DEADLINE_LEAD = 1500;
 
-  // Cycles from lookahead reaching a key to the routing of a lone held head:
-  // due within 7, a candidate in the next even cycle, presented by d + 5
   localparam int unsigned ROUTE_LATEST = 14;
 
   typedef struct {
@@ -272,16 +271,9 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
       traced[n].expect_read = 0;
       traced[n].holds       = 0;
       forever begin
-        int          past = int'(key - deadline);
         longint      wide = reference + longint'($signed(32'(key - 32'(reference))));
         int unsigned verdict;
-        if (past >= int'(LOOKAHEAD_TICKS)) break;
-        check(past < int'(LOOKAHEAD_TICKS - ROUTE_LATEST), $sformatf(
-              "handle 0x%04h reaches key %0d, %0d ticks past its deadline, where the routing cycle decides",
-              traced[n].handle,
-              key,
-              past
-              ));
+        if (time_reached(key, deadline)) break;
         verdict = cht_dpi_meter_check(
             sandbox,
             wide,
@@ -295,66 +287,11 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
         );
         wanted_checks.push_back('{key, 0, verdict != 2, verdict != 2 ? 0 : next_key, 1});
         if (verdict != 2) begin
+          // The pop of a pass this close to the deadline can come after
+          // local time has reached it, and then the head expires. The
+          // scoreboard judges which of the two happened.
           traced[n].expect_read = 1;
-          break;
-        end
-        traced[n].holds++;
-        key = next_key;
-      end
-      traced[n].expect_key = key;
-    end
-    cht_dpi_meter_destroy(sandbox);
-  endfunction
-
-  // A key 50 to 63 ticks past the deadline is checked only when the head is
-  // routed before local time reaches the deadline, and the calendar
-  // latencies leave that cycle open. What stays fixed is the model's verdict
-  // for a check made there, head expiry at that key otherwise, no expiry
-  // before the deadline and no read of an expired head. The replay takes such
-  // a check where the design made one, so the model's meter sees the same
-  // checks as the design's.
-  int unsigned late_open[int unsigned];
-  bit          late_checked[int unsigned];
-
-  function void predict_late_fates(longint reference);
-    chandle          sandbox = meter_sandbox(DEADLINE_METER);
-    longint unsigned count                                   [4];
-    longint          granule;
-    int unsigned     next_key;
-    wanted_checks.delete();
-    late_open.delete();
-    late_checked.delete();
-    foreach (traced[n]) begin
-      time_t key = traced[n].eligibility;
-      time_t deadline = traced[n].t5 + DEADLINE_LIMIT;
-      traced[n].predicted   = 1;
-      traced[n].expect_read = 0;
-      traced[n].holds       = 0;
-      forever begin
-        int          past = int'(key - deadline);
-        int unsigned seen = wanted_checks.size();
-        longint      wide = reference + longint'($signed(32'(key - 32'(reference))));
-        int unsigned verdict;
-        if (past >= int'(LOOKAHEAD_TICKS)) break;
-        if (past >= int'(LOOKAHEAD_TICKS - ROUTE_LATEST)) begin
-          late_open[n]    = past;
-          late_checked[n] = seen < seen_checks.size() && seen_checks[seen].key == key;
-          if (!late_checked[n]) break;
-        end
-        verdict = cht_dpi_meter_check(
-            sandbox,
-            wide,
-            traced[n].length,
-            count[0],
-            count[1],
-            count[2],
-            count[3],
-            granule,
-            next_key
-        );
-        wanted_checks.push_back('{key, 0, verdict != 2, verdict != 2 ? 0 : next_key, 1});
-        if (verdict != 2) begin
-          traced[n].expect_read = 1;
+          if (!time_before(key + LOOKAHEAD_TICKS, deadline)) traced[n].predicted = 0;
           break;
         end
         traced[n].holds++;
@@ -376,10 +313,9 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     int unsigned late_checks = 0;
     int unsigned late_passes = 0;
     int unsigned expired = 0;
-    int unsigned planned_checks = 0;
-    int unsigned planned_passes = 0;
     int unsigned open_checked = 0;
-    int unsigned open_passed = 0;
+    int unsigned near_read = 0;
+    int unsigned near_expired = 0;
     string name = {late ? "top_meter_hold_deadline_late_" : "top_meter_hold_deadline_", build};
 
     if (late) begin
@@ -405,13 +341,6 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
           '{40, 1}
       };
     end
-
-    if (!late)
-      foreach (cases[r])
-        if (cases[r].offset >= 0 && cases[r].offset < int'(LOOKAHEAD_TICKS)) begin
-          planned_checks++;
-          if (!cases[r].last_hold) planned_passes++;
-        end
 
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
@@ -449,8 +378,7 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
           "%0d of %0d frames entered the queue", traced.size(), 2 * cases.size()));
 
     reference = longint'(vif.local_time) + (64'd1 << 32);
-    if (late) predict_late_fates(reference);
-    else predict_deadline_fates(reference);
+    predict_deadline_fates(reference);
     check_hold_fates();
     foreach (traced[n])
       check(!(traced[n].read && traced[n].expired), $sformatf(
@@ -518,44 +446,30 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
         "MEASURED held heads with a key up to one look-ahead past the deadline: %0d checks at such keys, %0d of them passed and released after the deadline, %0d heads expired [make test, %s]",
         late_checks, late_passes, expired, name);
 
-    // Either outcome of section 5.5 is permitted in the open window, and the
-    // model's verdict decides a check that was made
-    if (late) begin
-      foreach (traced[n]) begin
-        if (n % 2 == 0) continue;
-        check(late_open.exists(n), $sformatf(
-              "handle 0x%04h never reached a key 50 to 63 ticks past its deadline", traced[n].handle
-              ));
-        if (!late_open.exists(n)) continue;
-        if (late_checked[n]) open_checked++;
-        if (late_checked[n] && traced[n].read) open_passed++;
-        check(late_checked[n] || traced[n].expired, $sformatf(
-              "handle 0x%04h neither checked nor expired at key %0d ticks past its deadline",
+    // F2 expires once a key at or after its deadline is due, without a
+    // check there
+    foreach (traced[n]) begin
+      int offset = cases[n/2].offset;
+      if (n % 2 == 0) continue;
+      if (offset >= 0) begin
+        check(traced[n].expired && !traced[n].read, $sformatf(
+              "handle 0x%04h with a key %0d ticks past its deadline was not discarded for head expiry",
               traced[n].handle,
-              late_open[n]
+              offset
               ));
-        begin
-          string granule_kind = cases[n/2].last_hold ? "held" : "passing";
-          string outcome = "expired without a check";
-          if (late_checked[n] && traced[n].read) outcome = "checked, passed and read";
-          else if (late_checked[n]) outcome = "checked, held and expired";
-          $display("key %0d ticks past the deadline on a %s granule: %s", late_open[n],
-                   granule_kind, outcome);
-        end
+        if (traced[n].expired) open_checked++;
+      end else if (!traced[n].predicted) begin
+        if (traced[n].read) near_read++;
+        if (traced[n].expired) near_expired++;
       end
-      $display(
-          "MEASURED keys 50 to 63 ticks past the deadline: %0d of %0d checked (%0d passed and read), %0d expired without a check [make test, %s]",
-          open_checked, late_open.size(), open_passed, late_open.size() - open_checked, name);
-      check(
-          late_checks == open_checked, $sformatf(
-          "%0d checks at keys past a deadline, %0d of them in the replay", late_checks, open_checked
-          ));
-    end else begin
-      check(late_checks == planned_checks, $sformatf(
-            "%0d checks at keys past a deadline, %0d planned", late_checks, planned_checks));
-      check(late_passes == planned_passes, $sformatf(
-            "%0d passes at keys past a deadline, %0d planned", late_passes, planned_passes));
     end
+    check(late_checks == 0, $sformatf("%0d head checks at keys at or after a deadline", late_checks));
+    $display(
+        "MEASURED passes within a look-ahead of the deadline: %0d read, %0d expired because the pop came after local time reached the deadline [make test, %s]",
+        near_read, near_expired, name);
+    $display(
+        "MEASURED held heads whose key reaches the deadline: %0d of %0d expired without a check at that key [make test, %s]",
+        open_checked, late ? cases.size() : cases.size() - 1, name);
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     finish_test(400_000);
   endtask

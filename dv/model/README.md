@@ -46,7 +46,9 @@ printed and the test fails at `final_check`.
 | Read request | Handle waits for a fate, port and length match, the model allows admission, no later frame of the same shaper queue or unshaped transmission queue was read first, local time has reached the eligibility time of a shaped frame, a shaped frame was released first (when the release probe is used) |
 | Admission | A stream with a non-zero share never holds more than its share |
 | Strict priority | No frame of a port is read while a released frame of a higher class of that port has shown a head since before the earliest cycle in which the read frame can have been selected (section 10.2). The selection follows the acceptance of the previous dequeue, which follows the read request four places earlier in read-request order. Only released frames serve as witnesses, because the release probe gives their append cycle. |
-| Release probe | Local time has reached the key, and the key is the eligibility time of the oldest waiting frame of that shaper queue |
+| Release probe | Local time has reached the key, and the key is the eligibility time of the oldest waiting frame of that shaper queue, or for a held frame the slot key of its passing head check, which lies before its deadline |
+| Head check probe | The head is the oldest waiting held frame of the queue, with its meter and length. The check is dated before the deadline, at the slot key or at a local time later than the key between 2 cycles after the answer that set the key (the descriptor, for the first check) and the cycle before the request was first presented. The answer equals the model's meter at that time (section 5.5). |
+| Head expiry | No head check of the frame is unanswered. When its key lies before its deadline or it has passed, local time has reached the deadline, otherwise local time is no more than one look-ahead before it |
 | MAC frame | Frames of a port leave in read-request order, and every byte, the length and the abort flag equal the model's edit (section 11) of the bytes the packet buffer sent. The tag of a shaped frame gives t1 = t2 - delay equal to its eligibility time. The tag of an unshaped frame gives a t1 between its descriptor and its read request. |
 | APB read (optional) | Identification, configuration, shadow-bank and table-window registers equal the model, and the drop and frame-error counters lie between the events certainly and possibly counted by then |
 | End of test | Every descriptor ended in exactly one read request or one discard, and every read frame reached the MAC |
@@ -106,17 +108,27 @@ The last row shows that the write order per port needs short frames to be
 exercised. With long frames a frame rarely sees two writes in its window, so
 a model that is too strict about the order goes unnoticed there.
 
-A swap is placed at the completion of its COMMAND write, so a descriptor
-taken while that write is in flight is given the old bank. The filter verdict
-and the admission of such a descriptor are judged against both banks. When
-it is read although the old bank discards it, it takes the first unshaped
-route that passes within the APB window, which its statistics then follow,
-and its order in the transmission queue is not checked. Its shaper queue,
-eligibility time and meter verdict are predicted for the old bank only. A
-test that swaps under traffic with banks that differ in any of these must
-therefore hold descriptor intake during the COMMAND write, as
-top_swap_traffic and top_swap_rates do. top_swap_intake keeps intake running
-and varies only the filter verdict between the banks.
+The testbench tells the model when a COMMAND write with SWAP set starts its
+setup phase and when it completes. A descriptor taken in between can have
+either bank, and the model predicts its route, meter verdict, eligibility
+time, admission and tag from the bank that its own filter verdict shows. A
+filter reason shows the bank that gives it, and a read or a later discard
+shows the bank that passes it. The verdicts switch once in intake order, so a
+descriptor after one that showed the new bank has the new bank, and one
+before a descriptor that showed the old bank has the old bank. A descriptor
+whose bank is still open when a later event needs its fate, and which only
+one bank passes, is taken as passing in that bank once it is 24 cycles old,
+and a filter discard of it that comes afterwards is reported. One that both
+banks pass with different fates, and whose bank no verdict shows, is
+reported as a mismatch, because its fate cannot be predicted. A descriptor
+taken before the setup phase has the old bank. A swap write that the model
+is not told of is placed at its completion, so a descriptor taken while it
+is in flight is given the old bank, and a test that swaps in this way under
+traffic holds descriptor intake during the write, as top_swap_traffic and
+top_swap_rates do. When such a descriptor is read although the old bank
+discards it, it takes the first unshaped route that passes within the APB
+window, which its statistics then follow, and its order in the transmission
+queue is not checked.
 
 The shared pool size follows a change of a minimum within 50 cycles (34 in
 the small build), so an admission in that time is judged against both the
@@ -171,11 +183,7 @@ frame counts as marked when its meter marked it at enqueue, because the
 admission event carries the enqueue record's flag and a mark from a later head
 check does not reach it. A late tag is counted when the damper of section 6.2
 reports one for a frame that reaches the regulator stage. Hold re-checks are
-the head checks answered with hold. For a released held head they are the keys
-from its eligibility up to its release key, each of which must give drop. For
-an expired held head the keys before its deadline are counted, but a key up to
-one look-ahead after the deadline may also have been checked, so word 3 of
-TBL_STAT_SQ is left out of the comparison in any run with a head expiry. The expected entries are exact only after the traffic has
+the head checks answered with hold, counted from the probe. The expected entries are exact only after the traffic has
 drained. A table write loads the counters, which is exact only when no event
 of that entry is in flight.
 
@@ -220,17 +228,24 @@ in force when the descriptor was accepted. A drop must be discarded with
 reason meter, and a mark sets the marked flag, which the model checks in
 the delay tag and in buffer admission (rule 5 of section 7.5).
 
-A record of a hold-mode meter is checked when its release is seen on the
-release probe, with the release key as the check time and the active
-bank's configuration. The verdict there must not be drop, and the key must
-be the frame's eligibility time or the start of a granule. The checks that
-held the head are not seen at the ports, and they cannot change a later
-count for a stream alone in its shaper queue. Head checks of different
-queues on one meter are applied in release order, which the specification
-allows only within the look-ahead. A discard with reason head expiry is
-allowed wherever admission is, and its timing is checked by the test. The
-frames that such a head held are not returned to the admission counters,
-so admissions near a threshold after an expiry are judged more loosely.
+A record of a hold-mode meter is checked through the head checks that the
+testbench probes between the calendar and the meter engine. The check time
+seen on the probe is taken as it is, once the model has found it allowed by
+section 5.5: the slot key, or a local time later than the key within the
+cycles that the section gives, and before the deadline. The model replays
+the meter at that time with the active bank's configuration and compares
+the answer. The first key of a head is its eligibility time, and each hold
+answer gives the next one. The release key must be the slot key of the
+passing check. The update that makes a frame the head is not probed, so the
+first check of a head is bounded below by local time at its descriptor, not
+by the update. Head checks of different queues on one meter are applied in
+probe order, which is their issue order only within the look-ahead. A
+discard with reason head expiry is judged by the rule of section 5.5: after
+a pass, or with a key before the deadline, local time must have reached the
+deadline, and otherwise the key must have, which allows a discard up to one
+look-ahead before it. The frames that such a head held are not returned to
+the admission counters, so admissions near a threshold after an expiry are
+judged more loosely.
 
 The self-test test/tb_model_meter_selftest.sv works four programs through
 by hand (a sliding window of frames, a jumping window with a sliding cap,
