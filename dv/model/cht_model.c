@@ -1899,7 +1899,10 @@ static uint32_t hold_deadline(const record_t *record)
     return record->desc.proc_time + record->hold_cfg.hold_limit;
 }
 
-/* Oldest frame of a shaper queue that the calendar can hold as its head */
+/* Oldest held frame of a shaper queue that has not passed. Only the head of
+ * a queue is checked, and a frame ahead of it that has passed or that has
+ * check = 0 was popped and can wait in the staging set while its successor
+ * is checked. */
 static record_t *queue_head(cht_model_t *model, unsigned sq)
 {
     list_t *list = &model->releases[sq];
@@ -1907,7 +1910,8 @@ static record_t *queue_head(cht_model_t *model, unsigned sq)
 
     for (i = list->head; i < list->count; i++) {
         record_t *record = list->items[i];
-        if (record == NULL || record->released || record->outcome == OUT_DISCARD)
+        if (record == NULL || record->released || record->outcome == OUT_DISCARD ||
+            !record->hold || record->hold_passed)
             continue;
         regulate_upto(model, record);
         if (record->regulate_reason != CHT_REASON_NONE && record->outcome == OUT_PENDING)
@@ -1941,9 +1945,9 @@ void cht_model_head_check(cht_model_t *model, uint32_t sq, uint32_t meter, uint3
         return;
     }
     record = queue_head(model, sq);
-    CHECK(model, record != NULL && record->hold, "head check of shaper queue %u at time %u, "
-          "whose head in the model is %s", sq, time, record == NULL ? "missing" : "not held");
-    if (record == NULL || !record->hold)
+    CHECK(model, record != NULL, "head check of shaper queue %u at time %u, which holds no "
+          "held frame in the model", sq, time);
+    if (record == NULL)
         return;
     CHECK(model, !record->check_open, "second head check of handle 0x%04x at time %u while its "
           "check at %u is unanswered", record->desc.handle, time, record->check_time);

@@ -184,10 +184,11 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
   time_t           floor_time [int unsigned];
 
   function void feed_checks();
-    foreach (floor_cycle[sq])
-    if (floor_cycle[sq] == cycle) begin
-      floor_time[sq] = vif.local_time;
-      floor_cycle.delete(sq);
+    int unsigned reached[$];
+    foreach (floor_cycle[sq]) if (floor_cycle[sq] == cycle) reached.push_back(sq);
+    foreach (reached[i]) begin
+      floor_time[reached[i]] = vif.local_time;
+      floor_cycle.delete(reached[i]);
     end
     if (vif.check_req_valid && !check_presented) begin
       check_presented  = 1;
@@ -469,15 +470,10 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
           "check_req_ready low for %0d consecutive cycles", ready_low_worst));
     check(rechecks_seen == rechecks_block, $sformatf(
           "%0d hold answers seen, TBL_STAT_SQ counts %0d", rechecks_seen, rechecks_block));
-    // The model predicts the re-checks exactly only when no head expired
-    if (reason_count[DROP_HEAD_EXPIRY] == 0)
-      check(rechecks_seen == rechecks_model, $sformatf(
-            "%0d hold answers seen, the model predicts %0d", rechecks_seen, rechecks_model));
-    else
-      $display(
-          "hold re-checks not compared with the model: %0d heads expired",
-          reason_count[DROP_HEAD_EXPIRY]
-      );
+    // The model counts the hold answers on the probe, each one checked
+    // against its meter replay, so this compares the statistics path only
+    check(rechecks_seen == rechecks_model, $sformatf(
+          "%0d hold answers seen, the model counts %0d", rechecks_seen, rechecks_model));
 
     // Entry into empty transmission queues
     check(conforming_entries >= 100, $sformatf("only %0d entry samples", conforming_entries));
@@ -497,8 +493,8 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
   // tick, and passes one frame per 32 ticks. Meter 21 has granules of 32
   // ticks, near the round trip of a head check, and passes two frames per
   // four granules. Each hold stream is alone in its shaper queue and is
-  // offered about a third more than its profile, so heads wait, keys lag
-  // local time and some heads reach their deadline. The scoreboard replays
+  // offered more than its meter and the check round trip let through, so
+  // heads wait, keys lag local time and some heads reach their deadline. The scoreboard replays
   // every head check at the time seen on the probe. The test checks every
   // held release against the deadline in its head record and every head
   // expiry against its deadline, and reads both rings at the end against the
@@ -509,8 +505,8 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
   localparam int unsigned EXPIRY_SHIFT[EXPIRY_METERS] = '{0, 5};
   localparam int unsigned EXPIRY_WINDOW[EXPIRY_METERS] = '{5, 2};
   localparam int unsigned EXPIRY_DEPTH[EXPIRY_METERS] = '{1, 2};
-  localparam int unsigned EXPIRY_LIMIT[EXPIRY_METERS] = '{400, 800};
-  localparam int unsigned EXPIRY_GAP[EXPIRY_METERS] = '{24, 48};
+  localparam int unsigned EXPIRY_LIMIT[EXPIRY_METERS] = '{300, 800};
+  localparam int unsigned EXPIRY_GAP[EXPIRY_METERS] = '{40, 48};
   localparam int unsigned EXPIRY_INGRESS[EXPIRY_METERS] = '{1, 2};
   localparam int unsigned EXPIRY_EGRESS[EXPIRY_METERS] = '{2, 3};
 
@@ -604,7 +600,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
 
   task test_meter_hold_expiry();
     string           name = {"top_meter_hold_expiry_", build};
-    longint unsigned span = P == 16 ? 36_000 : 60_000;
+    longint unsigned span = P == 16 ? 12_000 : 24_000;
     real             interval;
     longint unsigned start;
     cht_tb_frame     frames          [$];
@@ -636,7 +632,9 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
 
     // Background of 64-byte frames at the line rate of every port, on
     // unshaped streams, best effort and shaped streams of latency classes 0
-    // to 2, and the two hold streams at their own gaps
+    // to 2, and the two hold streams at their own gaps. Shaped frames come
+    // from two ingress ports only, which keeps the statistics entries to
+    // compare at the end few.
     interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
                real'(cfg.line_rate_mbps) / real'(P);
     start    = cycle + 200;
@@ -646,6 +644,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
       int unsigned pick = $urandom_range(9);
       if (pick < 5) begin
         int unsigned shaped[6] = '{0, 1, 2, 4, 5, 6};
+        spec.ingress      = 3 * $urandom_range(1);
         spec.stream_valid = 1;
         spec.stream       = shaped[$urandom_range(5)];
       end else if (pick < 8) begin

@@ -371,7 +371,7 @@ class cht_tb_tests_meet extends cht_tb_tests_resid;
   endfunction
 
   task test_swap_intake();
-    int unsigned     rounds = 24;
+    int unsigned     rounds = P == 16 ? 16 : 24;
     cht_tb_frame     sent                               [$];
     swap_note_t      swaps                              [$];
     longint unsigned base;

@@ -819,7 +819,11 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         read_count, reason_count[DROP_HEAD_EXPIRY], expiries_checked, release_count);
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     check(reason_count[DROP_HEAD_EXPIRY] > 0, "no held head reached its deadline");
-    check(read_count > 20, "hold mode released almost nothing");
+    // The profile passes two frames per 256 ticks, at most about 47 in the
+    // run and 23 before the swap, and a head that reaches the front after
+    // its deadline expires, so ten releases show that hold mode passes
+    // frames at all
+    check(read_count >= 10, $sformatf("hold mode released only %0d frames", read_count));
     if (variant == "wrap")
       check(vif.local_time < 32'h8000_0000, "local time did not wrap during the test");
     if (variant == "swap")

@@ -74,6 +74,15 @@ module tb_model_selftest;
     int unsigned now,
     longint unsigned cycle
   );
+  import "DPI-C" function void cht_dpi_swap_open(
+    chandle model,
+    longint unsigned cycle
+  );
+  import "DPI-C" function void cht_dpi_swap_close(
+    chandle model,
+    longint unsigned cycle,
+    int applied
+  );
   import "DPI-C" function void cht_dpi_final_check(chandle model);
   import "DPI-C" function longint unsigned cht_dpi_errors(chandle model);
   import "DPI-C" function string cht_dpi_next_message(chandle model);
@@ -792,6 +801,32 @@ module tb_model_selftest;
   // in cycle 301 or later. A class 7 head released in cycle 200 must then
   // leave port 2 before a class 0 frame of that port. Released in cycle 350
   // it may not have been visible yet.
+  // Three descriptors of stream 7 taken during a swap write. The old bank
+  // checks priority 2 and the new one priority 4, so each verdict shows a
+  // bank: the first is read under the old bank and the second under the
+  // new one. The third is discarded for its priority, which shows the new
+  // bank for priority 2 and, planted, the old bank for priority 4 after the
+  // second had already shown the new one.
+  task automatic test_swap_window();
+    for (int planted = 0; planted < 2; planted++) begin
+      chandle model = cht_dpi_create(1);
+      stream_write(model, 7, 0, 32'h342F_9000);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 0);
+      stream_write(model, 7, 0, 32'h382F_9000);
+      cht_dpi_swap_open(model, 200);
+      cht_dpi_descriptor(model, 1, 7, 0, 3, 2, 100, 0, 201, 1, 0, 0, 201, 201);
+      cht_dpi_descriptor(model, 1, 7, 0, 3, 4, 100, 0, 203, 2, 0, 0, 203, 203);
+      cht_dpi_descriptor(model, 1, 7, 0, 3, planted ? 4 : 2, 100, 0, 205, 3, 0, 0, 205, 205);
+      cht_dpi_discard(model, 3, 1, 7, PRIORITY, 211);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 230);
+      cht_dpi_swap_close(model, 230, 1);
+      read_and_send(model, 1, 3, 300, 300);
+      read_and_send(model, 2, 3, 310, 310);
+      if (planted) expect_caught(model, "old verdict after a new one in one swap write");
+      else expect_clean(model, "verdicts of one swap write switching once");
+    end
+  endtask
+
   task automatic test_priority();
     chandle model;
 
@@ -1286,6 +1321,7 @@ module tb_model_selftest;
     test_buffer();
     test_pool_delay();
     test_order();
+    test_swap_window();
     test_priority();
     test_registers();
     test_regulator();
