@@ -389,9 +389,10 @@ The findings and their coverage are listed in the following table.
        no test, and the model left the transmission-queue statistics of a
        read out when its own bank discarded the descriptor.
      - medium
-     - The model takes the first unshaped route that passes within the
-       APB window. No change to the block.
-     - top_swap_intake (filter verdicts only)
+     - The model is told of the write and predicts such a descriptor from
+       the bank that its filter verdict shows. No change to the block.
+     - top_swap_intake (filter verdicts, and the eligibility time, shaper
+       queue, meter verdict and tag of shaped streams whose banks differ)
    * - D-15
      - A table write placed before a swap kept its bank, so when the table
        owner took longer than a whole swap, a second swap left the write
@@ -449,4 +450,8 @@ The findings and their coverage are listed in the following table.
        be well above 64 cycles is withdrawn (sections 5.5 and 9.4).
      - calendar_granule_min, calendar_granule_trip, calendar_late_pass,
        calendar_lag, calendar_hold_wrap (both builds), assertions
-       a_pop_before_deadline and a_check_dated
+       a_pop_before_deadline and a_check_dated, and at the top level
+       top_meter_hold_expiry (granules of 1 and 32 ticks beside line-rate
+       traffic, every check time, release and expiry judged by the model),
+       top_meter_hold_deadline and top_meter_hold_deadline_late (both
+       builds)

@@ -146,13 +146,55 @@ Edit mode rewritten with frames in flight       top_edit_mode_change_*,
                                                 tx_select_mode_change_*
 Strip mode at one beat per cycle                editor_strip_rate_*
 Held keys 50 to 63 ticks past the deadline      top_meter_hold_deadline_late_*
+expire without a check
 Descriptors taken during the swap's COMMAND     top_swap_intake_*
-write
+write, with eligibility time, shaper queue,
+meter verdict and tag from the bank that each
+descriptor's verdict shows
+Held-head expiry with granules of 1 and 32      top_meter_hold_expiry_*
+ticks beside line-rate traffic, every release
+and expiry against its deadline
 Occupancy read meeting admissions and frees     top_occupancy_meet_*
 Each reset at its minimum length                top_core_reset_minimum_*,
                                                 top_apb_reset_minimum_*
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
 ==============================================  ================================
+
+In top_swap_intake the scoreboard is told of each COMMAND write that swaps
+the banks, and it predicts every descriptor taken during the write from the
+bank that the descriptor's own filter verdict shows. The shaped streams of
+the test differ between the banks in regulator rate and burst, latency class,
+damper delta, link delay and meter thresholds. The results of ``make test``
+are given in the following table. No run had a scoreboard mismatch.
+
+===========  ======  ========================  ===============  ===============
+Build        Swaps   Taken during the write    Bank shown by    Shaped frames
+                                               own verdict      read, old / new
+===========  ======  ========================  ===============  ===============
+Large        16      238                       232              26 / 30
+Small        24      361                       355              46 / 54
+===========  ======  ========================  ===============  ===============
+
+The held-head tests were run on the calendar before and after the change of
+review finding D-19. Before it, top_meter_hold_expiry failed in both builds
+on a head of the one-tick meter that was released 239 ticks (large build)
+and 165 ticks (small build) after its deadline, and both deadline tests
+failed on a head check dated at or after the deadline. After it, every test
+of the following table passes (``make test``).
+
+===============================  =====  ======  ==============  ========  ========
+Test                             Build  Checks  Dated at local  Held      Expiries
+                                                time            releases
+===============================  =====  ======  ==============  ========  ========
+top_meter_hold_expiry_large      large  1,207   966             452       101
+top_meter_hold_expiry_small      small  2,187   1,860           662       434
+===============================  =====  ======  ==============  ========  ========
+
+No held release had a key at or after its deadline or was accepted on the
+release port later than the release rule of section 9.5 allows, and both
+rings read back as the model predicts. In top_meter_hold_deadline and its
+late variant every head whose key reached its deadline expired without a
+check at that key, 9 and 28 heads in each build.
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once

@@ -128,7 +128,10 @@ traffic holds descriptor intake during the write, as top_swap_traffic and
 top_swap_rates do. When such a descriptor is read although the old bank
 discards it, it takes the first unshaped route that passes within the APB
 window, which its statistics then follow, and its order in the transmission
-queue is not checked.
+queue is not checked. The summary line counts the descriptors taken during a
+swap write as `swap-write`, with how many of them showed their bank by their
+own verdict, took it from intake order, were taken as passing, or had the
+same fate in both banks.
 
 The shared pool size follows a change of a minimum within 50 cycles (34 in
 the small build), so an admission in that time is judged against both the
