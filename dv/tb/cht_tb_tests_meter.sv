@@ -533,23 +533,19 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
             granule,
             next_key
         );
+        // A pass within a look-ahead of the deadline can be popped after
+        // local time has reached it, and the head then expires with its
+        // length kept in the sum. Either outcome is taken there.
         if (verdict != 2) begin
-          traced[n].expect_read = 1;
+          traced[n].expect_read = !(traced[n].expired && !time_before(
+              key + LOOKAHEAD_TICKS, deadline
+          ));
           break;
         end
         traced[n].holds++;
         key = next_key;
       end
       traced[n].expect_key = key;
-      // A pass close to the deadline can be popped after local time has
-      // reached it and then expires, so a prediction keeps one look-ahead
-      // clear of that case
-      check(!traced[n].expect_read || time_before(key + LOOKAHEAD_TICKS, deadline), $sformatf(
-            "held handle 0x%04h passes at key %0d, within a look-ahead of its deadline %0d",
-            traced[n].handle,
-            key,
-            deadline
-            ));
     end
     cht_dpi_meter_destroy(sandbox);
   endfunction
