@@ -133,6 +133,14 @@ swap write as `swap-write`, with how many of them showed their bank by their
 own verdict, took it from intake order, were taken as passing, or had the
 same fate in both banks.
 
+The following table lists a deliberate test bug that was applied to a copy
+of the model, never to this one, to see whether top_swap_intake catches a
+fate predicted from the wrong bank.
+
+| Deliberate model bug | top_swap_intake_small (seed 742) |
+|---|---|
+| Regulator and damper tables of a descriptor taken during a swap write read from the other bank | Fails, a release key matches no waiting frame |
+
 The shared pool size follows a change of a minimum within 50 cycles (34 in
 the small build), so an admission in that time is judged against both the
 old and the new size.
