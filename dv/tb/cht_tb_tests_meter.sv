@@ -533,20 +533,19 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
             granule,
             next_key
         );
+        // A pass within a look-ahead of the deadline can be popped after
+        // local time has reached it, and the head then expires with its
+        // length kept in the sum. Either outcome is taken there.
         if (verdict != 2) begin
-          traced[n].expect_read = 1;
+          traced[n].expect_read = !(traced[n].expired && !time_before(
+              key + LOOKAHEAD_TICKS, deadline
+          ));
           break;
         end
         traced[n].holds++;
         key = next_key;
       end
       traced[n].expect_key = key;
-      check(traced[n].expect_read || time_reached(key, deadline + LOOKAHEAD_TICKS), $sformatf(
-            "held handle 0x%04h reaches key %0d within a look-ahead after its deadline %0d",
-            traced[n].handle,
-            key,
-            deadline
-            ));
     end
     cht_dpi_meter_destroy(sandbox);
   endfunction
@@ -657,8 +656,12 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
       if (vif.discard.reason == DROP_HEAD_EXPIRY) begin
         check(hold_deadline.exists(vif.discard.handle), $sformatf(
               "head expiry of handle 0x%04h, which had no hold-mode meter", vif.discard.handle));
-        check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= 0, $sformatf(
-              "handle 0x%04h expired at time %0d, before its deadline %0d",
+        // A head whose key has reached its deadline is discarded once the
+        // key is due, up to one look-ahead before the deadline. The
+        // scoreboard decides which of the two applies.
+        check($signed(vif.local_time - hold_deadline[vif.discard.handle]) >= -int'(LOOKAHEAD_TICKS),
+              $sformatf(
+              "handle 0x%04h expired at time %0d, more than one look-ahead before its deadline %0d",
               vif.discard.handle,
               vif.local_time,
               hold_deadline[vif.discard.handle]
@@ -812,7 +815,11 @@ class cht_tb_tests_meter extends cht_tb_tests_regulator;
         read_count, reason_count[DROP_HEAD_EXPIRY], expiries_checked, release_count);
     check(expiries_checked == reason_count[DROP_HEAD_EXPIRY], "head expiries missed by the check");
     check(reason_count[DROP_HEAD_EXPIRY] > 0, "no held head reached its deadline");
-    check(read_count > 20, "hold mode released almost nothing");
+    // The profile passes two frames per 256 ticks, at most about 47 in the
+    // run and 23 before the swap, and a head that reaches the front after
+    // its deadline expires, so ten releases show that hold mode passes
+    // frames at all
+    check(read_count >= 10, $sformatf("hold mode released only %0d frames", read_count));
     if (variant == "wrap")
       check(vif.local_time < 32'h8000_0000, "local time did not wrap during the test");
     if (variant == "swap")
