@@ -1160,7 +1160,8 @@ A meter in hold mode is not checked at enqueue and its state is not
 touched. Its records leave with ``hold`` = 1, which the queue manager places
 in the check flag of the head record, and with ``deadline`` = t5 + the
 meter's hold limit (modulo 2^32). The hold limit must be less than 2^30
-ticks.
+ticks. The hold flag and the hold limit are read with the rest of the
+meter's configuration, from the bank carried in the record (section 5.7).
 
 When the calendar selects such a head, it sends a head check (section 9.6).
 The check time t is the later of the head's key and local time in the cycle

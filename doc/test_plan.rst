@@ -189,7 +189,7 @@ Small        24      361                       355              46 / 54
 ===========  ======  ========================  ===============  ===============
 
 The held-head tests were run on the calendar before and after the change of
-review finding D-19. Before it, top_meter_hold_expiry failed in both builds
+review finding D-20. Before it, top_meter_hold_expiry failed in both builds
 on a head of the one-tick meter that was released 239 ticks (large build)
 and 165 ticks (small build) after its deadline, and both deadline tests
 failed on a head check dated at or after the deadline. After it, every test
