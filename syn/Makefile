@@ -82,3 +82,41 @@ pnr-units:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+# The small build's netlist replays a stimulus recorded from the RTL test
+# gate_smoke in Icarus, and the testbench then checks its outputs in place of
+# the RTL. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the Icarus
+# run short to measure its speed, and gate-rtl runs the same flow with the RTL
+# standing in for the netlist.
+
+GATE_RESULTS := $(BUILD_DIR)/results/asap7/cht_tm_small/base
+GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
+                  $(GATE_RESULTS)/1_2_yosys.v)
+GATE_DIR     ?= build/gate
+GATE_SEED    ?= 7
+GATE_CYCLES  ?= 0
+GATE_RUN      = cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
+                GATE_CYCLES=$(GATE_CYCLES) GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+                FLOW_HOME=$(FLOW_HOME) JOBS=$(NUM_CORES) bash dv/gate/run_gate.sh
+
+.PHONY: gate gate-rtl gate-netlist gate-check-netlist
+
+gate-check-netlist:
+	@test -s "$(GATE_NETLIST)" || { echo "no netlist at $(GATE_NETLIST): run make -C syn synth-small or set GATE_NETLIST"; exit 1; }
+
+gate: gate-check-netlist
+	$(GATE_RUN) record
+	$(GATE_RUN) bench-netlist
+	$(GATE_RUN) replay-netlist
+
+# The Icarus stage alone, from the last recorded stimulus
+gate-netlist: gate-check-netlist
+	$(GATE_RUN) bench-netlist
+
+gate-rtl:
+	$(GATE_RUN) record
+	$(GATE_RUN) bench-rtl
+	$(GATE_RUN) replay-rtl

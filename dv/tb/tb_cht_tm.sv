@@ -2,6 +2,14 @@
 // tb_cht_tm.sv : top-level testbench harness of Chamois-TM
 // =============================================================================
 
+// Gate-level replay swaps the device and the test class
+`ifndef CHT_TB_DUT
+`define CHT_TB_DUT cht_tm
+`endif
+`ifndef CHT_TB_CLASS
+`define CHT_TB_CLASS cht_tb_tests_meet
+`endif
+
 module tb_cht_tm;
   import cht_pkg::*;
 
@@ -60,7 +68,7 @@ module tb_cht_tm;
   logic [P-1:0]                  m_axis_tlast;
   logic [P-1:0]                  m_axis_tuser;
 
-  cht_tm #(
+  `CHT_TB_DUT #(
       .CFG(CFG)
   ) u_dut (
       .clk            (tbi.clk),
@@ -183,7 +191,7 @@ module tb_cht_tm;
   // Test
   // ===========================================================================
 
-  cht_tb_tests_meet env;
+  `CHT_TB_CLASS env;
 
   always @(posedge tbi.clk) if (env != null) env.on_clock();
 

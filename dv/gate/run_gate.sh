@@ -1,0 +1,137 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_gate.sh : record, gate-level replay and testbench replay stages
+# =============================================================================
+# Usage: run_gate.sh record|bench-rtl|bench-netlist|replay-rtl|replay-netlist
+# from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST, FLOW_HOME
+# and JOBS in the environment.
+
+set -o errexit -o nounset -o pipefail
+
+GATE_DIR=${GATE_DIR:-build/gate}
+GATE_SEED=${GATE_SEED:-7}
+GATE_CYCLES=${GATE_CYCLES:-0}
+FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+JOBS=${JOBS:-2}
+STDCELL_DIR=$FLOW_HOME/platforms/asap7/verilog/stdcell
+TEST_ARGS=(+test=gate_smoke "+seed=$GATE_SEED")
+
+VERILATOR_FLAGS=(--binary --timing --assert --x-assign unique --x-initial unique
+                 -Wno-fatal -Wno-lint -Wno-style --output-groups 0 -j "$JOBS"
+                 -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+                 +define+CHT_BUILD_SMALL)
+
+fail() {
+  echo "GATE FAILED: $*" >&2
+  exit 1
+}
+
+# ---------------------------------------------------------------------------
+# Verilator builds and runs
+# ---------------------------------------------------------------------------
+
+# Testbench file list with the gate test class ahead of the harness
+testbench_list() {
+  local list=$1
+  shift
+  mkdir -p "$(dirname "$list")"
+  { sed 's#^dv/tb/tb_cht_tm.sv$#+incdir+dv/gate\ndv/gate/cht_tb_tests_gate.sv\n&#' dv/tb/tb.f
+    printf '%s\n' "+define+CHT_TB_CLASS=cht_tb_tests_gate" "$@"; } > "$list"
+}
+
+verilate() {
+  local directory=$1 list=$2 top=$3
+  mkdir -p "$directory"
+  echo "verilator $top from $list"
+  verilator "${VERILATOR_FLAGS[@]}" -f "$list" --top-module "$top" -Mdir "$directory" -o sim \
+    > "$directory/build.log" 2>&1 || fail "build of $top, see $directory/build.log"
+}
+
+# A testbench run passes on its closing line alone, with no error printed
+run_testbench() {
+  local directory=$1 log=$2
+  shift 2
+  local status=0
+  "$directory/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" "$@" > "$log" 2>&1 || status=$?
+  grep -E "^gate|^traffic|^gate smoke|^regulation|TEST" "$log" || true
+  [[ $status -eq 0 ]] || fail "$log exits with $status"
+  grep -qE "^TEST PASSED checks=[1-9]" "$log" || fail "$log has no passing line"
+  ! grep -qE "%Error|%Fatal|Assertion failed|TEST FAILED" "$log" || fail "$log reports an error"
+}
+
+check_bench_log() {
+  local log=$1 status=$2
+  grep -E "^gate bench|^UNKNOWN|GATE BENCH|^fake" "$log" | tail -n 30 || true
+  [[ $status -eq 0 ]] || fail "$log exits with $status"
+  grep -q "^GATE BENCH PASSED" "$log" || fail "$log has no passing line"
+  ! grep -qE "GATE BENCH FAILED|%Error|%Fatal" "$log" || fail "$log reports an error"
+}
+
+# ---------------------------------------------------------------------------
+# Stages
+# ---------------------------------------------------------------------------
+
+record() {
+  testbench_list "$GATE_DIR/record.f" dv/gate/cht_gate_recorder.sv
+  verilate "$GATE_DIR/record" "$GATE_DIR/record.f" tb_cht_tm
+  run_testbench "$GATE_DIR/record" "$GATE_DIR/record.log" \
+    "+gate_record=$GATE_DIR/stimulus.txt" "+gate_widths=$GATE_DIR/cht_gate_widths.vh"
+  [[ -s $GATE_DIR/stimulus.txt ]] || fail "no stimulus was recorded"
+  echo "stimulus: $(grep -c '^[0-9]' "$GATE_DIR/stimulus.txt") lines in $GATE_DIR/stimulus.txt"
+}
+
+bench_rtl() {
+  [[ -s $GATE_DIR/cht_gate_widths.vh ]] || fail "record the stimulus first"
+  printf '%s\n' -f rtl/cht_tm.f +incdir+dv/gate "+incdir+$GATE_DIR" dv/gate/cht_gate_bench.v \
+    > "$GATE_DIR/bench_rtl.f"
+  verilate "$GATE_DIR/bench_rtl" "$GATE_DIR/bench_rtl.f" cht_gate_bench
+  mkdir -p "$GATE_DIR/rtl"
+  local status=0
+  "$GATE_DIR/bench_rtl/sim" +verilator+rand+reset+2 "+gate_stimulus=$GATE_DIR/stimulus.txt" \
+    "+gate_outputs=$GATE_DIR/rtl/outputs.txt" > "$GATE_DIR/rtl/bench.log" 2>&1 || status=$?
+  check_bench_log "$GATE_DIR/rtl/bench.log" $status
+}
+
+bench_netlist() {
+  local netlist=${GATE_NETLIST:-}
+  [[ -n $netlist && -s $netlist ]] || fail "netlist '${netlist}' is missing, run make -C syn synth-small or set GATE_NETLIST"
+  [[ -s $GATE_DIR/cht_gate_widths.vh ]] || fail "record the stimulus first"
+  [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
+  local out=$GATE_DIR/netlist
+  mkdir -p "$out"
+  python3 dv/gate/cht_gate_rams.py "$netlist" "$out/rams.v"
+  python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
+  echo "iverilog $netlist"
+  /usr/bin/time -v iverilog -g2012 -DCHT_GATE_NETLIST -s cht_gate_bench -o "$out/bench.vvp" \
+    -I dv/gate -I "$GATE_DIR" -I "$out" dv/gate/cht_gate_bench.v "$netlist" "$out/rams.v" \
+    "$STDCELL_DIR"/asap7sc7p5t_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
+  grep -E "Elapsed|Maximum resident" "$out/compile.log"
+  local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
+  [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
+  local status=0
+  /usr/bin/time -v vvp -n "$out/bench.vvp" "${args[@]}" > "$out/bench.log" 2>&1 || status=$?
+  grep -E "Elapsed|Maximum resident" "$out/bench.log"
+  if [[ $GATE_CYCLES -ne 0 ]]; then
+    grep -E "^gate bench|^UNKNOWN|GATE BENCH" "$out/bench.log" | tail -n 5
+    fail "GATE_CYCLES=$GATE_CYCLES cuts the run short, so it is a speed measurement only"
+  fi
+  check_bench_log "$out/bench.log" $status
+}
+
+replay() {
+  local outputs=$1
+  [[ -s $outputs ]] || fail "no output trace $outputs"
+  testbench_list "$GATE_DIR/replay.f" dv/gate/cht_gate_replay.sv "+define+CHT_TB_DUT=cht_gate_replay"
+  verilate "$GATE_DIR/replay" "$GATE_DIR/replay.f" tb_cht_tm
+  run_testbench "$GATE_DIR/replay" "${outputs%.txt}_replay.log" \
+    "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
+}
+
+case ${1:-} in
+  record)         record ;;
+  bench-rtl)      bench_rtl ;;
+  bench-netlist)  bench_netlist ;;
+  replay-rtl)     replay "$GATE_DIR/rtl/outputs.txt" ;;
+  replay-netlist) replay "$GATE_DIR/netlist/outputs.txt" ;;
+  *)              fail "unknown stage '${1:-}'" ;;
+esac
