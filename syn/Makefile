@@ -90,7 +90,7 @@ clean:
 # gate_smoke in Icarus, and the testbench then checks its outputs in place of
 # the RTL. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the Icarus
 # run short to measure its speed, and gate-rtl runs the same flow with the RTL
-# standing in for the netlist.
+# standing in for the netlist, then checks that a corrupted trace fails.
 
 GATE_RESULTS := $(BUILD_DIR)/results/asap7/cht_tm_small/base
 GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
@@ -120,3 +120,4 @@ gate-rtl:
 	$(GATE_RUN) record
 	$(GATE_RUN) bench-rtl
 	$(GATE_RUN) replay-rtl
+	$(GATE_RUN) replay-corrupt

@@ -129,9 +129,7 @@ module cht_gate_bench;
   wire                              check_rsp_valid;
   wire [`CHT_GATE_W_check_rsp-1:0] check_rsp;
 
-`ifdef CHT_GATE_NETLIST
-  `include "cht_gate_netlist_probes.vh"
-`else
+  // The netlist keeps the hierarchy, so these nets keep their RTL names
   assign init_done        = u_dut.init_done;
   assign release_valid    = u_dut.release_valid;
   assign release_ready    = u_dut.release_ready;
@@ -147,7 +145,6 @@ module cht_gate_bench;
   assign check_req        = u_dut.check_req;
   assign check_rsp_valid  = u_dut.check_rsp_valid;
   assign check_rsp        = u_dut.check_rsp;
-`endif
 
   wire [OBSERVED_W-1:0] observed = {`CHT_GATE_OUTPUTS, `CHT_GATE_PROBES};
 

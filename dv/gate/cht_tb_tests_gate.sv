@@ -12,79 +12,88 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   // ===========================================================================
   // Streams and sizes
   // ===========================================================================
+  // Few streams, damper entries and ingress ports keep the table writes of the
+  // bring-up and the statistics read at the end short, because the gate-level
+  // simulator pays for every cycle.
 
-  localparam int GATE_FRAMES = 320;
+  localparam int GATE_FRAMES = 256;
   localparam int GATE_LENGTH_MAX = 256;
+  localparam int GATE_INGRESS = 2;
+  localparam int GATE_SHAPED = 4;
+  localparam int GATE_UNSHAPED = 2;
   localparam int GATE_METERED = 1;
   localparam int GATE_REGULATED = 2;
   localparam int GATE_REGULATOR = 3;
   localparam int GATE_METER = 5;
 
-  bit gate_metering;
   int unsigned metered_accepted;
+  int unsigned regulated_accepted;
 
-  // The meter program joins the banked tables of the second commit
+  // The meter program joins the banked tables of the commit
   virtual task commit_tables();
     super.commit_tables();
-    if (gate_metering)
-      for (int part = 0; part < 3; part++)
-        write_entry(TBL_METER_CFG, 4 * GATE_METER + part, pack_program(
-                    program_leaky(0, 4, 3, 2500), part));
+    for (int part = 0; part < 3; part++)
+      write_entry(TBL_METER_CFG, 4 * GATE_METER + part, pack_program(program_leaky(1, 4, 3, 3),
+                                                                     part));
   endtask
 
-  // Every fourth frame goes to the given shaped stream, the rest take any route
-  function void queue_gate(int unsigned count, int unsigned stream);
+  // Shaped, unshaped and best-effort frames in turn, half of the shaped ones
+  // on the metered and the regulated stream
+  function void queue_gate(int unsigned count);
     for (int i = 0; i < count; i++) begin
-      route_e      route = i % 4 == 0 ? ROUTE_SHAPED : random_route();
-      frame_spec_t spec = spec_route(route, $urandom_range(P - 1), $urandom_range(P - 1));
+      route_e      route = route_e'((i + 2) % 3);
+      frame_spec_t spec = spec_route(route, $urandom_range(GATE_INGRESS - 1), $urandom_range(P - 1));
       cht_tb_frame frame;
-      if (i % 4 == 0) spec.stream = stream;
+      case (route)
+        ROUTE_SHAPED: begin
+          spec.stream    = i % 2 ? $urandom_range(GATE_SHAPED - 1) : (i % 4 ? GATE_METERED : GATE_REGULATED);
+          spec.proc_lead = $urandom_range(100);
+        end
+        ROUTE_UNSHAPED: spec.stream = SHAPED_STREAMS + $urandom_range(GATE_UNSHAPED - 1);
+        default: ;
+      endcase
       spec.length_max = GATE_LENGTH_MAX;
       spec.gap        = $urandom_range(8);
-      if (route == ROUTE_SHAPED) spec.proc_lead = $urandom_range(100);
-      frame = make_frame(spec);
+      frame           = make_frame(spec);
       made.push_back(frame);
       queue_frame(frame);
     end
   endfunction
 
   function void on_clock();
-    if (gate_metering && vif.desc_valid && vif.desc_ready && vif.desc.stream_valid &&
-        32'(vif.desc.stream) == GATE_METERED)
-      metered_accepted++;
+    if (vif.desc_valid && vif.desc_ready && vif.desc.stream_valid) begin
+      if (32'(vif.desc.stream) == GATE_METERED) metered_accepted++;
+      if (32'(vif.desc.stream) == GATE_REGULATED) regulated_accepted++;
+    end
     super.on_clock();
   endfunction
 
   // ===========================================================================
   // Test
   // ===========================================================================
-  // One regulated and damped shaped stream from the first bank, then a swap
-  // that adds a meter on another shaped stream, with shaped, unshaped and
-  // best-effort traffic in both halves.
+  // One bank holds the streams, a regulated and damped stream, a metered
+  // stream and its meter program, and the bring-up's swap makes it active.
 
   task test_gate_smoke();
-    default_streams();
+    stream_cfg.delete();
+    for (int s = 0; s < GATE_SHAPED; s++) stream_cfg[s] = stream_plain(1, s % 4);
+    for (int s = 0; s < GATE_UNSHAPED; s++) stream_cfg[SHAPED_STREAMS+s] = stream_plain(0, 0);
     regulate_stream(GATE_REGULATED, GATE_REGULATOR, RATE_ONE, 3000, 400_000, 1);
-    for (int p = 0; p < P; p++) begin
-      for (int l = 0; l < 4; l++) set_delta(p, l, 200);
-      set_link_delay(p, 40);
-    end
+    for (int p = 0; p < P; p++) set_delta(p, GATE_REGULATED % 4, 200);
+    stream_cfg[GATE_METERED].meter_valid = 1;
+    stream_cfg[GATE_METERED].meter       = GATE_METER;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
 
-    queue_gate(GATE_FRAMES / 2, GATE_REGULATED);
-    drain(200_000);
-
-    stream_cfg[GATE_METERED].meter_valid = 1;
-    stream_cfg[GATE_METERED].meter       = GATE_METER;
-    gate_metering                        = 1;
-    commit_config();
-    queue_gate(GATE_FRAMES / 2, GATE_METERED);
+    queue_gate(GATE_FRAMES);
     finish_test(200_000);
 
-    $display("gate smoke: %0d frames accepted, %0d delivered, %0d on the metered stream, %0d meter drops",
-             accepted_count, delivered_count, metered_accepted, reason_count[DROP_METER]);
-    check(metered_accepted != 0, "no frame of the metered stream was accepted");
+    $display(
+        "gate smoke: %0d frames accepted, %0d delivered, %0d on the metered stream, %0d meter drops, %0d on the regulated stream",
+        accepted_count, delivered_count, metered_accepted, reason_count[DROP_METER],
+        regulated_accepted);
+    check(metered_accepted != 0 && regulated_accepted != 0,
+          "no frame of the metered or the regulated stream was accepted");
     report_regulation();
   endtask
 

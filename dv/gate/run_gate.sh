@@ -2,7 +2,7 @@
 # =============================================================================
 # run_gate.sh : record, gate-level replay and testbench replay stages
 # =============================================================================
-# Usage: run_gate.sh record|bench-rtl|bench-netlist|replay-rtl|replay-netlist
+# Usage: run_gate.sh record|bench-rtl|bench-netlist|replay-rtl|replay-netlist|replay-corrupt
 # from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST, FLOW_HOME
 # and JOBS in the environment.
 
@@ -53,7 +53,7 @@ run_testbench() {
   shift 2
   local status=0
   "$directory/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" "$@" > "$log" 2>&1 || status=$?
-  grep -E "^gate|^traffic|^gate smoke|^regulation|TEST" "$log" || true
+  grep -E "^gate|^traffic|^statistics|^scoreboard|^regulation|TEST" "$log" || true
   [[ $status -eq 0 ]] || fail "$log exits with $status"
   grep -qE "^TEST PASSED checks=[1-9]" "$log" || fail "$log has no passing line"
   ! grep -qE "%Error|%Fatal|Assertion failed|TEST FAILED" "$log" || fail "$log reports an error"
@@ -100,10 +100,9 @@ bench_netlist() {
   local out=$GATE_DIR/netlist
   mkdir -p "$out"
   python3 dv/gate/cht_gate_rams.py "$netlist" "$out/rams.v"
-  python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
   echo "iverilog $netlist"
-  /usr/bin/time -v iverilog -g2012 -DCHT_GATE_NETLIST -s cht_gate_bench -o "$out/bench.vvp" \
-    -I dv/gate -I "$GATE_DIR" -I "$out" dv/gate/cht_gate_bench.v "$netlist" "$out/rams.v" \
+  /usr/bin/time -v iverilog -g2012 -s cht_gate_bench -o "$out/bench.vvp" \
+    -I dv/gate -I "$GATE_DIR" dv/gate/cht_gate_bench.v "$netlist" "$out/rams.v" \
     "$STDCELL_DIR"/asap7sc7p5t_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
   grep -E "Elapsed|Maximum resident" "$out/compile.log"
   local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
@@ -127,11 +126,50 @@ replay() {
     "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
 }
 
+# The RTL trace with one data bit of port 0 flipped for 20 ns of beats must
+# fail the replay, or the replay could not tell a wrong netlist from a right one
+replay_corrupt() {
+  local outputs=$GATE_DIR/rtl/outputs.txt corrupt=$GATE_DIR/rtl/corrupt.txt
+  [[ -s $outputs ]] || fail "no output trace $outputs"
+  python3 - "$GATE_DIR/cht_gate_widths.vh" "$outputs" "$corrupt" <<'PYTHON'
+import re, sys
+widths = dict(re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(sys.argv[1]).read()))
+width = {name: int(value) for name, value in widths.items()}
+ports = width["PORTS"]
+data_bit = width["PROBES"] + 3 + width["pdata"] + width["time"] + 2 * ports + ports * width["keep"]
+valid_bit = data_bit + ports * width["data"]
+lines = open(sys.argv[2]).read().splitlines()
+beats = [number for number, line in enumerate(lines)
+         if re.fullmatch(r"\d+ [0-9a-f]+", line) and int(line.split()[1], 16) >> valid_bit & 1]
+start, flipped = None, 0
+for number in beats[len(beats) // 2:]:
+    at, digits = lines[number].split()
+    start = int(at) if start is None else start
+    if int(at) > start + 20000:
+        break
+    lines[number] = f"{at} {int(digits, 16) ^ (1 << (data_bit + 8)):0{len(digits)}x}"
+    flipped += 1
+if flipped == 0:
+    sys.exit("no beat of port 0 in the trace")
+open(sys.argv[3], "w").write("\n".join(lines) + "\n")
+print(f"flipped bit 8 of port 0 data in {flipped} lines from {start} ps")
+PYTHON
+  local log=$GATE_DIR/rtl/corrupt_replay.log status=0
+  "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
+    "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
+  grep -m 1 "TEST FAILED" "$log" || true
+  if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
+    fail "the replay passes a corrupted trace, see $log"
+  fi
+  echo "the corrupted trace fails the replay as it must"
+}
+
 case ${1:-} in
   record)         record ;;
   bench-rtl)      bench_rtl ;;
   bench-netlist)  bench_netlist ;;
   replay-rtl)     replay "$GATE_DIR/rtl/outputs.txt" ;;
   replay-netlist) replay "$GATE_DIR/netlist/outputs.txt" ;;
+  replay-corrupt) replay_corrupt ;;
   *)              fail "unknown stage '${1:-}'" ;;
 esac
