@@ -222,12 +222,14 @@ module cht_gate_bench;
   // One line per step with any change, at the whole picosecond at or before
   // it, holding the values at the end of that step.
 
-  integer trace;
-  real    last_line;
+  integer      trace;
+  real         last_line;
+  reg   [63:0] stamp;
 
   always @(observed) begin
     if (trace != 0 && $realtime != last_line) begin
-      $fstrobe(trace, "%0d %h", $rtoi($realtime), observed);
+      stamp = $rtoi($realtime);
+      $fstrobe(trace, "%0d %h", stamp, observed);
       last_line = $realtime;
     end
   end
@@ -252,6 +254,8 @@ module cht_gate_bench;
   reg  [1023:0]         path;
   reg  [63:0]           cycle_limit;
   reg                   clk_rise;
+  reg  [63:0]           last_unknown_cycle;
+  reg  [63:0]           reset_cycle;
   reg                   pclk_rise;
 
   task bench_fail;
@@ -296,6 +300,8 @@ module cht_gate_bench;
     apb_in_reset     = 0;
     events           = 0;
     clk_cycles       = 0;
+    last_unknown_cycle = 0;
+    reset_cycle      = 0;
     end_at           = 0;
     last_line        = -1.0;
     clk              = 1'bx;
@@ -326,6 +332,7 @@ module cht_gate_bench;
       clk_rise  = value[STIMULUS_W-1] === 1'b1 && clk === 1'b0;
       pclk_rise = value[STIMULUS_W-2] === 1'b1 && pclk === 1'b0;
       if (after_reset) check_known(clk_rise, pclk_rise);
+      else if (unknown(`CHT_GATE_CONTROLS)) last_unknown_cycle = clk_cycles;
       if (clk_rise) clk_cycles = clk_cycles + 1;
       clk  = value[STIMULUS_W-1];
       pclk = value[STIMULUS_W-2];
@@ -339,8 +346,10 @@ module cht_gate_bench;
       // Reset state as applied
       if (rst_n === 1'b0) core_in_reset = 1;
       if (presetn === 1'b0) apb_in_reset = 1;
-      if (!after_reset && core_in_reset && apb_in_reset && rst_n === 1'b1 && presetn === 1'b1)
+      if (!after_reset && core_in_reset && apb_in_reset && rst_n === 1'b1 && presetn === 1'b1) begin
         after_reset = 1;
+        reset_cycle = clk_cycles;
+      end
       if (clk_rise && clk_cycles % 4096 == 0)
         $display("gate bench: %0d clk cycles at %0d ps", clk_cycles, $rtoi($realtime));
     end
@@ -360,6 +369,8 @@ module cht_gate_bench;
              clk_cycles, $rtoi($realtime));
     $display("gate bench: %0d event points and %0d qualified samples checked for unknown values",
              checked_events, qualified_checks);
+    $display("gate bench: control outputs known from clk cycle %0d on, reset released at cycle %0d",
+             last_unknown_cycle + 1, reset_cycle);
     if (!after_reset || checked_events == 0) bench_fail("the stimulus never released both resets");
     if (end_at == 0) bench_fail("the stimulus has no end line");
     if (errors != 0) begin
