@@ -305,3 +305,97 @@ abc pdr did not finish within 10 minutes at larger sizes. The selector
 bound is proved at 64 slots only, and the figure for the two builds
 follows from the same round robins by reasoning. Held heads are not part of
 the selector proof.
+
+8. Gate-level simulation
+------------------------
+
+The synthesized netlist of the small build is simulated in Icarus Verilog
+with the PDK's cell models, at zero delay and from unknown state, with no
+initial value anywhere. Icarus has neither DPI nor classes, so the
+testbench cannot run in it. The top-level test ``gate_smoke`` is instead
+recorded on the RTL and replayed on the netlist in three steps:
+
+1. The test runs on the RTL in Verilator, and a recorder bound into
+   ``cht_tm`` writes every input, both clocks and both resets included,
+   with its time, once per time step in which any input changes.
+2. The replay bench ``dv/gate/cht_gate_bench.v`` applies that stimulus to
+   the netlist in Icarus and writes every output of ``cht_tm`` and every
+   net that the testbench probes, at each change. Clock edges are applied
+   at their recorded time and every other input 100 ps later, or halfway to
+   the next recorded event where that is nearer, so that no input changes
+   at a clock edge.
+3. The testbench runs the test again with ``cht_gate_replay`` in place of
+   ``cht_tm``. It drives the recorded outputs at their recorded times
+   through nonblocking assignments, so the monitors sample them exactly as
+   they sample the RTL, and it fails the test if the inputs that the
+   testbench drives before any rising edge of clk or pclk differ from the
+   recording. The monitors, scoreboard and reference model then check the
+   netlist as in any RTL test, counters and statistics included.
+
+The test brings the block up over APB with four shaped and two unshaped
+streams, a regulator and damper on one shaped stream and a meter on another,
+all written to the shadow bank and made active by one swap. It then sends
+256 frames of at most 256 bytes, shaped, unshaped and best-effort in turn,
+from two ingress ports to all eight egress ports, which run the three edit
+modes. The two ingress ports and the few streams keep the bring-up and the
+statistics read at the end short, because every cycle costs time in Icarus.
+
+The bench checks the following values for unknown or floating bits before
+every recorded event once both resets have been released, which covers
+every point at which the testbench samples.
+
+==============================================  ================================
+Value                                           Checked
+==============================================  ================================
+desc_ready, rdreq_valid, discard_valid,         Always
+s_axis_tready, m_axis_tvalid, pready, pslverr,
+irq, local_time
+Valid and ready of every probed net,            Always
+init_done, tq_nonempty
+rdreq, discard, release entry, dequeue, head    While the valid is high, at a
+check request and response                      clk edge
+m_axis_tdata, tkeep, tlast and tuser of a port  While the port's tvalid is high,
+                                                at a clk edge
+prdata, pslverr                                 In an access phase with pready
+                                                high, at a pclk edge
+==============================================  ================================
+
+The platform's RAM models do not fit the design: their writes OR the new
+word into the old one, two of the macros have only empty black boxes, and
+the register file model has one port where the design uses a read and a
+write port. ``dv/gate/cht_gate_rams.py`` therefore writes a model of every
+macro that the netlist instantiates. A read returns the addressed word one
+cycle later and the output is unknown after any cycle without a read, and
+an unknown enable, write or address corrupts the output and, for a write,
+the whole array. A read of the register file word being written in the same
+cycle returns the old word, as the RTL model does. The cells are the
+``asap7sc7p5t_*`` models of the PDK, whose flip-flops are UDPs.
+
+The targets are run from ``syn/Makefile`` and are not part of CI. They are
+listed in the following table.
+
+================================  ==============================================
+Target                            Action
+================================  ==============================================
+``make -C syn gate``              Record, replay on the netlist in Icarus,
+                                  replay into the testbench
+``make -C syn gate-netlist``      The Icarus step alone, from the last
+                                  recording
+``make -C syn gate-rtl``          The same flow with the RTL in place of the
+                                  netlist (built by Verilator), then a replay
+                                  of a trace with flipped data bits, which
+                                  must fail
+``GATE_NETLIST=file``             Netlist to simulate, by default
+                                  ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
+                                  (``1_synth.v`` where the flow writes one)
+``GATE_CYCLES=n``                 Stops Icarus after n clk cycles to measure
+                                  its speed, which never passes
+``GATE_SEED=n``                   Seed of the test, 7 by default
+================================  ==============================================
+
+The netlist must match the RTL cycle for cycle. A netlist that behaves
+differently but still legally, for example a response one cycle later,
+fails the replay as a divergence of the inputs, and so does any difference
+in the timing of a reset or clock-domain crossing. Zero-delay simulation
+finds no timing fault, and the probed nets are found by their RTL names,
+which the netlist keeps because its hierarchy is kept.

@@ -69,21 +69,21 @@ module cht_gate_replay
   // Probed nets, named as in cht_tm
   // ===========================================================================
 
-  logic                              init_done;
-  logic                              release_valid;
-  logic                              release_ready;
-  cht_release_t                      release_entry;
-  logic                              dequeue_valid;
-  logic                              dequeue_ready;
-  cht_dequeue_t                      dequeue;
-  logic                [NUM_TQ-1:0]  tq_nonempty;
-  logic                              filter_enq_valid;
-  logic                              filter_enq_ready;
-  logic                              check_req_valid;
-  logic                              check_req_ready;
-  cht_head_check_req_t               check_req;
-  logic                              check_rsp_valid;
-  cht_head_check_rsp_t               check_rsp;
+  logic                             init_done;
+  logic                             release_valid;
+  logic                             release_ready;
+  cht_release_t                     release_entry;
+  logic                             dequeue_valid;
+  logic                             dequeue_ready;
+  cht_dequeue_t                     dequeue;
+  logic                [NUM_TQ-1:0] tq_nonempty;
+  logic                             filter_enq_valid;
+  logic                             filter_enq_ready;
+  logic                             check_req_valid;
+  logic                             check_req_ready;
+  cht_head_check_req_t              check_req;
+  logic                             check_rsp_valid;
+  cht_head_check_rsp_t              check_rsp;
 
   localparam int INPUT_W = $bits(`CHT_GATE_INPUTS);
   localparam int STIMULUS_W = INPUT_W + 2;
@@ -112,7 +112,7 @@ module cht_gate_replay
     logic [OBSERVED_W-1:0] value = '0;
     int                    count = digits.len();
     for (int i = 0; i < count; i++) begin
-      byte         character = digits[count-1-i];
+      byte        character = digits[count-1-i];
       logic [3:0] nibble;
       if (character >= "0" && character <= "9") nibble = 4'(character - "0");
       else if (character >= "a" && character <= "f") nibble = 4'(character - "a" + 10);
@@ -154,7 +154,9 @@ module cht_gate_replay
     if (handle == 0) replay_fail({"cannot read ", path});
     observed      = '0;
     outputs_ended = 0;
-    while ($fgets(line, handle) != 0) begin
+    while ($fgets(
+        line, handle
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "end %d", at) == 1) begin
         outputs_end   = at;
@@ -177,19 +179,21 @@ module cht_gate_replay
   // must equal the recorded ones before that edge, and the recording must
   // have the same edge at the same time.
 
-  int                    stimulus_handle;
-  bit                    stimulus_next;
-  longint                next_time;
-  logic [STIMULUS_W-1:0] next_value;
-  logic [STIMULUS_W-1:0] expected;
-  longint unsigned       clk_edges;
-  longint unsigned       pclk_edges;
+  int                               stimulus_handle;
+  bit                               stimulus_next;
+  longint                           next_time;
+  logic            [STIMULUS_W-1:0] next_value;
+  logic            [STIMULUS_W-1:0] expected;
+  longint unsigned                  clk_edges;
+  longint unsigned                  pclk_edges;
 
   function automatic void read_stimulus();
     string line;
     string digits;
     stimulus_next = 0;
-    while ($fgets(line, stimulus_handle) != 0) begin
+    while ($fgets(
+        line, stimulus_handle
+    ) != 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "end %d", next_time) == 1) return;
       if ($sscanf(line, "%d %h", next_time, next_value) != 2)
@@ -237,6 +241,10 @@ module cht_gate_replay
   final
     $display(
         "gate replay: %0d clk and %0d pclk edges matched the stimulus, %0d netlist output lines, %0d unknown digits read as zero",
-        clk_edges, pclk_edges, output_lines, unknown_digits);
+        clk_edges,
+        pclk_edges,
+        output_lines,
+        unknown_digits
+    );
 
 endmodule

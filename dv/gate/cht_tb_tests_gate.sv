@@ -31,22 +31,25 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
 
   // The meter program joins the banked tables of the commit
   virtual task commit_tables();
+    program_t entry = program_leaky(1, 4, 3, 3);
     super.commit_tables();
     for (int part = 0; part < 3; part++)
-      write_entry(TBL_METER_CFG, 4 * GATE_METER + part, pack_program(program_leaky(1, 4, 3, 3),
-                                                                     part));
+      write_entry(TBL_METER_CFG, 4 * GATE_METER + part, pack_program(entry, part));
   endtask
 
   // Shaped, unshaped and best-effort frames in turn, half of the shaped ones
   // on the metered and the regulated stream
   function void queue_gate(int unsigned count);
     for (int i = 0; i < count; i++) begin
-      route_e      route = route_e'((i + 2) % 3);
-      frame_spec_t spec = spec_route(route, $urandom_range(GATE_INGRESS - 1), $urandom_range(P - 1));
+      route_e route = route_e'((i + 2) % 3);
+      frame_spec_t spec = spec_route(
+          route, $urandom_range(GATE_INGRESS - 1), $urandom_range(P - 1)
+      );
       cht_tb_frame frame;
       case (route)
         ROUTE_SHAPED: begin
-          spec.stream    = i % 2 ? $urandom_range(GATE_SHAPED - 1) : (i % 4 ? GATE_METERED : GATE_REGULATED);
+          spec.stream = i % 2 ?
+              $urandom_range(GATE_SHAPED - 1) : (i % 4 ? GATE_METERED : GATE_REGULATED);
           spec.proc_lead = $urandom_range(100);
         end
         ROUTE_UNSHAPED: spec.stream = SHAPED_STREAMS + $urandom_range(GATE_UNSHAPED - 1);
