@@ -350,7 +350,7 @@ module cht_gate_bench;
         after_reset = 1;
         reset_cycle = clk_cycles;
       end
-      if (clk_rise && clk_cycles % 4096 == 0)
+      if (clk_rise && clk_cycles % 1024 == 0)
         $display("gate bench: %0d clk cycles at %0d ps", clk_cycles, $rtoi($realtime));
     end
 

@@ -26,6 +26,14 @@ fail() {
   exit 1
 }
 
+# Wall-clock time of each line, for the simulator's speed
+stamp() {
+  local line
+  while IFS= read -r line; do
+    printf '%(%H:%M:%S)T %s\n' -1 "$line"
+  done
+}
+
 # ---------------------------------------------------------------------------
 # Verilator builds and runs
 # ---------------------------------------------------------------------------
@@ -61,9 +69,9 @@ run_testbench() {
 
 check_bench_log() {
   local log=$1 status=$2
-  grep -E "^gate bench|^UNKNOWN|GATE BENCH|^fake" "$log" | tail -n 30 || true
+  grep -E "gate bench|UNKNOWN|GATE BENCH|Elapsed|Maximum resident" "$log" | tail -n 30 || true
   [[ $status -eq 0 ]] || fail "$log exits with $status"
-  grep -q "^GATE BENCH PASSED" "$log" || fail "$log has no passing line"
+  grep -qE "^([0-9:]+ )?GATE BENCH PASSED" "$log" || fail "$log has no passing line"
   ! grep -qE "GATE BENCH FAILED|%Error|%Fatal" "$log" || fail "$log reports an error"
 }
 
@@ -108,10 +116,9 @@ bench_netlist() {
   local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
   [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
   local status=0
-  /usr/bin/time -v vvp -n "$out/bench.vvp" "${args[@]}" > "$out/bench.log" 2>&1 || status=$?
-  grep -E "Elapsed|Maximum resident" "$out/bench.log"
+  /usr/bin/time -v vvp -n "$out/bench.vvp" "${args[@]}" 2>&1 | stamp > "$out/bench.log" || status=$?
   if [[ $GATE_CYCLES -ne 0 ]]; then
-    grep -E "^gate bench|^UNKNOWN|GATE BENCH" "$out/bench.log" | tail -n 5
+    grep -E "gate bench|UNKNOWN|GATE BENCH|Elapsed|Maximum resident" "$out/bench.log" | tail -n 12
     fail "GATE_CYCLES=$GATE_CYCLES cuts the run short, so it is a speed measurement only"
   fi
   check_bench_log "$out/bench.log" $status
