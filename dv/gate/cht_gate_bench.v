@@ -172,7 +172,10 @@ module cht_gate_bench;
     input [8*24-1:0] name;
     begin
       errors = errors + 1;
-      if (errors <= 20) $display("UNKNOWN %0s at %0d ps", name, $rtoi($realtime));
+      if (errors <= 20) begin
+        $display("UNKNOWN %0s at %0d ps", name, $rtoi($realtime));
+        $fflush;
+      end
     end
   endtask
 
@@ -350,8 +353,11 @@ module cht_gate_bench;
         after_reset = 1;
         reset_cycle = clk_cycles;
       end
-      if (clk_rise && clk_cycles % 1024 == 0)
-        $display("gate bench: %0d clk cycles at %0d ps", clk_cycles, $rtoi($realtime));
+      if (clk_rise && clk_cycles % 1024 == 0) begin
+        $display("gate bench: %0d clk cycles at %0d ps, %0d event points checked, %0d unknown",
+                 clk_cycles, $rtoi($realtime), checked_events, errors);
+        $fflush;
+      end
     end
 
     if (cycle_limit != 0 && clk_cycles >= cycle_limit) begin

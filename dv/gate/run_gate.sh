@@ -107,11 +107,11 @@ bench_netlist() {
   [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
   local out=$GATE_DIR/netlist
   mkdir -p "$out"
-  python3 dv/gate/cht_gate_rams.py "$netlist" "$out/rams.v"
+  python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
   echo "iverilog $netlist"
   /usr/bin/time -v iverilog -g2012 -s cht_gate_bench -o "$out/bench.vvp" \
-    -I dv/gate -I "$GATE_DIR" dv/gate/cht_gate_bench.v "$netlist" "$out/rams.v" \
-    "$STDCELL_DIR"/asap7sc7p5t_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
+    -I dv/gate -I "$GATE_DIR" dv/gate/cht_gate_bench.v "$netlist" "$out/models.v" \
+    "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
   grep -E "Elapsed|Maximum resident" "$out/compile.log"
   local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
   [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
