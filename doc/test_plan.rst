@@ -360,16 +360,24 @@ prdata, pslverr                                 In an access phase with pready
                                                 high, at a pclk edge
 ==============================================  ================================
 
-The platform's RAM models do not fit the design: their writes OR the new
-word into the old one, two of the macros have only empty black boxes, and
-the register file model has one port where the design uses a read and a
-write port. ``dv/gate/cht_gate_rams.py`` therefore writes a model of every
-macro that the netlist instantiates. A read returns the addressed word one
+The combinational cells are the PDK's ``asap7sc7p5t_*`` models. The
+platform's RAM models do not fit the design: their writes OR the new word
+into the old one, two of the macros have only empty black boxes, and the
+register file model has one port where the design uses a read and a write
+port. The PDK's flip-flop models evaluate two UDPs, and the set-reset flop
+eleven more gates of timing conditions, at every clock and data change,
+which made Icarus about 2.5 times slower on a unit netlist.
+``dv/gate/cht_gate_models.py`` therefore writes a model of every RAM macro
+and flip-flop cell that the netlist instantiates, and it refuses a netlist
+with any other sequential cell. A RAM read returns the addressed word one
 cycle later and the output is unknown after any cycle without a read, and
 an unknown enable, write or address corrupts the output and, for a write,
 the whole array. A read of the register file word being written in the same
-cycle returns the old word, as the RTL model does. The cells are the
-``asap7sc7p5t_*`` models of the PDK, whose flip-flops are UDPs.
+cycle returns the old word, as the RTL model does. A flip-flop takes D at
+its clock edge through a nonblocking assignment, and the set-reset flop is
+set or reset at once, set winning, as in the PDK's model. Yosys splits the
+probed vector nets into one wire per bit, and
+``dv/gate/cht_gate_probes.py`` joins them again for the bench.
 
 The targets are run from ``syn/Makefile`` and are not part of CI. They are
 listed in the following table.

@@ -130,6 +130,9 @@ module cht_gate_bench;
   wire [`CHT_GATE_W_check_rsp-1:0] check_rsp;
 
   // The netlist keeps the hierarchy, so these nets keep their RTL names
+`ifdef CHT_GATE_NETLIST
+  `include "cht_gate_netlist_probes.vh"
+`else
   assign init_done        = u_dut.init_done;
   assign release_valid    = u_dut.release_valid;
   assign release_ready    = u_dut.release_ready;
@@ -145,6 +148,7 @@ module cht_gate_bench;
   assign check_req        = u_dut.check_req;
   assign check_rsp_valid  = u_dut.check_rsp_valid;
   assign check_rsp        = u_dut.check_rsp;
+`endif
 
   wire [OBSERVED_W-1:0] observed = {`CHT_GATE_OUTPUTS, `CHT_GATE_PROBES};
 

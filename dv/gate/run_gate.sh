@@ -108,9 +108,10 @@ bench_netlist() {
   local out=$GATE_DIR/netlist
   mkdir -p "$out"
   python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
+  python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
   echo "iverilog $netlist"
-  /usr/bin/time -v iverilog -g2012 -s cht_gate_bench -o "$out/bench.vvp" \
-    -I dv/gate -I "$GATE_DIR" dv/gate/cht_gate_bench.v "$netlist" "$out/models.v" \
+  /usr/bin/time -v iverilog -g2012 -DCHT_GATE_NETLIST -s cht_gate_bench -o "$out/bench.vvp" \
+    -I dv/gate -I "$GATE_DIR" -I "$out" dv/gate/cht_gate_bench.v "$netlist" "$out/models.v" \
     "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
   grep -E "Elapsed|Maximum resident" "$out/compile.log"
   local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
