@@ -89,8 +89,9 @@ clean:
 # The small build's netlist replays a stimulus recorded from the RTL test
 # gate_smoke in Icarus, and the testbench then checks its outputs in place of
 # the RTL. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the Icarus
-# run short to measure its speed, and gate-rtl runs the same flow with the RTL
-# standing in for the netlist, then checks that a corrupted trace fails.
+# run short to measure its speed, GATE_FLOPS=pdk takes the PDK's flip-flop
+# models instead of behavioral ones, and gate-rtl runs the same flow with the
+# RTL standing in for the netlist, then checks that a corrupted trace fails.
 
 GATE_RESULTS := $(BUILD_DIR)/results/asap7/cht_tm_small/base
 GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
@@ -98,8 +99,10 @@ GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)
 GATE_DIR     ?= build/gate
 GATE_SEED    ?= 7
 GATE_CYCLES  ?= 0
+GATE_FLOPS   ?= behavioral
 GATE_RUN      = cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
-                GATE_CYCLES=$(GATE_CYCLES) GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+                GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
+                GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
                 FLOW_HOME=$(FLOW_HOME) JOBS=$(NUM_CORES) bash dv/gate/run_gate.sh
 
 .PHONY: gate gate-rtl gate-netlist gate-check-netlist

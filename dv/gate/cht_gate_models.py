@@ -2,7 +2,7 @@
 # =============================================================================
 # cht_gate_models.py : RAM and flip-flop models for a netlist
 # =============================================================================
-"""Usage: cht_gate_models.py NETLIST OUTPUT
+"""Usage: cht_gate_models.py [--rams-only] NETLIST OUTPUT
 
 Writes one Verilog model for every fakeram or fakeregfile macro and every
 flip-flop cell that NETLIST instantiates.
@@ -151,9 +151,13 @@ def flop_model(cell):
 
 
 def main():
-    if len(sys.argv) != 3:
+    arguments = sys.argv[1:]
+    rams_only = arguments[:1] == ["--rams-only"]
+    if rams_only:
+        arguments = arguments[1:]
+    if len(arguments) != 2:
         sys.exit(__doc__)
-    netlist, output = sys.argv[1:]
+    netlist, output = arguments
     with open(netlist) as handle:
         text = handle.read()
     macros = sorted({(name, int(depth), int(width)) for name, depth, width in MACRO.findall(text)})
@@ -167,7 +171,7 @@ def main():
                                       depth_top=depth - 1,
                                       address_top=max(depth - 1, 1).bit_length() - 1))
             print(f"{name}: {depth} words of {width} bits")
-        for cell in sorted(set(SEQUENTIAL.findall(text))):
+        for cell in [] if rams_only else sorted(set(SEQUENTIAL.findall(text))):
             if not MODELLED.fullmatch(cell):
                 sys.exit(f"{netlist}: no model of sequential cell {cell}")
             out.write(flop_model(cell))

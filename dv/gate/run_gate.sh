@@ -3,14 +3,15 @@
 # run_gate.sh : record, gate-level replay and testbench replay stages
 # =============================================================================
 # Usage: run_gate.sh record|bench-rtl|bench-netlist|replay-rtl|replay-netlist|replay-corrupt
-# from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST, FLOW_HOME
-# and JOBS in the environment.
+# from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST,
+# GATE_CYCLES, GATE_FLOPS, FLOW_HOME and JOBS in the environment.
 
 set -o errexit -o nounset -o pipefail
 
 GATE_DIR=${GATE_DIR:-build/gate}
 GATE_SEED=${GATE_SEED:-7}
 GATE_CYCLES=${GATE_CYCLES:-0}
+GATE_FLOPS=${GATE_FLOPS:-behavioral}
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 JOBS=${JOBS:-2}
 STDCELL_DIR=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -107,12 +108,18 @@ bench_netlist() {
   [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
   local out=$GATE_DIR/netlist
   mkdir -p "$out"
-  python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
+  local cells=("$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v)
+  case $GATE_FLOPS in
+    behavioral) python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v" ;;
+    pdk)        python3 dv/gate/cht_gate_models.py --rams-only "$netlist" "$out/models.v"
+                cells+=("$STDCELL_DIR"/asap7sc7p5t_SEQ_*.v) ;;
+    *)          fail "GATE_FLOPS must be behavioral or pdk" ;;
+  esac
   python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
   echo "iverilog $netlist"
   /usr/bin/time -v iverilog -g2012 -DCHT_GATE_NETLIST -s cht_gate_bench -o "$out/bench.vvp" \
     -I dv/gate -I "$GATE_DIR" -I "$out" dv/gate/cht_gate_bench.v "$netlist" "$out/models.v" \
-    "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
+    "${cells[@]}" > "$out/compile.log" 2>&1 || fail "compile, see $out/compile.log"
   grep -E "Elapsed|Maximum resident" "$out/compile.log"
   local args=("+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
   [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
