@@ -407,3 +407,34 @@ fails the replay as a divergence of the inputs, and so does any difference
 in the timing of a reset or clock-domain crossing. Zero-delay simulation
 finds no timing fault, and the probed nets are found by their RTL names,
 which the netlist keeps because its hierarchy is kept.
+
+The runs made so far are listed in the following table. The netlist is
+that of ``make -C syn synth-small`` on this release, with 765,286 cell
+instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
+
+==============================================  ================================
+Run                                             Result
+==============================================  ================================
+``make -C syn gate-rtl`` (RTL in place of the   Passed. 38,434 clk and 8,027
+netlist)                                        pclk edges matched the
+                                                recording, 256 frames accepted,
+                                                248 delivered, 8 dropped by the
+                                                meter, 13,234 checks, as in the
+                                                recording run. The corrupted
+                                                trace failed on a scoreboard
+                                                mismatch. 4 min 20 s.
+``make -C syn gate-netlist``                    Not finished. Icarus was still
+                                                compiling after 25 min, in its
+                                                event-merging pass, whose time
+                                                grows with the square of the
+                                                flip-flops on one clock.
+``make -C syn gate-netlist GATE_FLOPS=pdk``     Compiled in 2 min 47 s with a
+                                                peak of 8.6 GB, and loaded in
+                                                about 4 min in 3.1 GB. It
+                                                simulated about 1.7 clk cycles
+                                                per second, so the 38,434
+                                                cycles would take over 6 h.
+                                                It was stopped before the end,
+                                                and the replay into the
+                                                testbench was not run.
+==============================================  ================================

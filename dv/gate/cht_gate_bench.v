@@ -193,7 +193,12 @@ module cht_gate_bench;
       checked_events = checked_events + 1;
       if (unknown(`CHT_GATE_CONTROLS)) begin
         unknown_events = unknown_events + 1;
-        report_unknown("control output");
+        if (unknown(desc_ready)) report_unknown("desc_ready");
+        if (unknown(rdreq_valid)) report_unknown("rdreq_valid");
+        if (unknown(discard_valid)) report_unknown("discard_valid");
+        if (unknown(s_axis_tready)) report_unknown("s_axis_tready");
+        if (unknown(m_axis_tvalid)) report_unknown("m_axis_tvalid");
+        if (unknown({pready, pslverr, irq})) report_unknown("pready, pslverr or irq");
       end
       if (unknown({init_done, release_valid, release_ready, dequeue_valid, dequeue_ready,
                    tq_nonempty, filter_enq_valid, filter_enq_ready, check_req_valid,
@@ -367,6 +372,8 @@ module cht_gate_bench;
     if (cycle_limit != 0 && clk_cycles >= cycle_limit) begin
       $display("gate bench: stopped after %0d clk cycles at %0d ps, %0d event points checked",
                clk_cycles, $rtoi($realtime), checked_events);
+      $display("gate bench: %0d event points with an unknown control output, %0d unknown values",
+               unknown_events, errors);
       $display("GATE BENCH PARTIAL: a cut run neither passes nor writes a complete trace");
       $finish;
     end
@@ -379,6 +386,7 @@ module cht_gate_bench;
              clk_cycles, $rtoi($realtime));
     $display("gate bench: %0d event points and %0d qualified samples checked for unknown values",
              checked_events, qualified_checks);
+    $display("gate bench: %0d event points with an unknown control output", unknown_events);
     $display("gate bench: control outputs known from clk cycle %0d on, reset released at cycle %0d",
              last_unknown_cycle + 1, reset_cycle);
     if (!after_reset || checked_events == 0) bench_fail("the stimulus never released both resets");
