@@ -360,23 +360,22 @@ prdata, pslverr                                 In an access phase with pready
                                                 high, at a pclk edge
 ==============================================  ================================
 
-The combinational cells are the PDK's ``asap7sc7p5t_*`` models. The
-platform's RAM models do not fit the design: their writes OR the new word
-into the old one, two of the macros have only empty black boxes, and the
-register file model has one port where the design uses a read and a write
-port. The PDK's flip-flop models evaluate two UDPs, and the set-reset flop
-eleven more gates of timing conditions, at every clock and data change,
-which made Icarus about 2.5 times slower on a unit netlist.
+The cells are the PDK's ``asap7sc7p5t_*`` models. The platform's RAM
+models do not fit the design: their writes OR the new word into the old
+one, two of the macros have only empty black boxes, and the register file
+model has one port where the design uses a read and a write port.
 ``dv/gate/cht_gate_models.py`` therefore writes a model of every RAM macro
-and flip-flop cell that the netlist instantiates, and it refuses a netlist
-with any other sequential cell. A RAM read returns the addressed word one
-cycle later and the output is unknown after any cycle without a read, and
-an unknown enable, write or address corrupts the output and, for a write,
-the whole array. A read of the register file word being written in the same
-cycle returns the old word, as the RTL model does. A flip-flop takes D at
-its clock edge through a nonblocking assignment, and the set-reset flop is
-set or reset at once, set winning, as in the PDK's model. Yosys splits the
-probed vector nets into one wire per bit, and
+that the netlist instantiates. A read returns the addressed word one cycle
+later and the output is unknown after any cycle without a read, and an
+unknown enable, write or address corrupts the output and, for a write, the
+whole array. A read of the register file word being written in the same
+cycle returns the old word, as the RTL model does. With
+``GATE_FLOPS=behavioral`` the script also writes behavioral models of the
+flip-flop cells, which take D at the clock edge through a nonblocking
+assignment, set winning over reset as in the PDK's model. They simulated a
+unit netlist 2.5 times faster than the PDK's UDP models, but Icarus compiles
+them in a time that grows with the square of the flip-flops on one clock.
+Yosys splits the probed vector nets into one wire per bit, and
 ``dv/gate/cht_gate_probes.py`` joins them again for the bench.
 
 The targets are run from ``syn/Makefile`` and are not part of CI. They are
@@ -399,6 +398,8 @@ Target                            Action
 ``GATE_CYCLES=n``                 Stops Icarus after n clk cycles to measure
                                   its speed, which never passes
 ``GATE_SEED=n``                   Seed of the test, 7 by default
+``GATE_FLOPS=behavioral``         Generated flip-flop models in place of the
+                                  PDK's
 ================================  ==============================================
 
 The netlist must match the RTL cycle for cycle. A netlist that behaves
@@ -424,17 +425,27 @@ netlist)                                        pclk edges matched the
                                                 trace failed on a scoreboard
                                                 mismatch. 4 min 20 s.
 ``make -C syn gate-netlist``                    Not finished. Icarus was still
-                                                compiling after 25 min, in its
+``GATE_FLOPS=behavioral``                       compiling after 25 min, in its
                                                 event-merging pass, whose time
                                                 grows with the square of the
                                                 flip-flops on one clock.
-``make -C syn gate-netlist GATE_FLOPS=pdk``     Compiled in 2 min 47 s with a
-                                                peak of 8.6 GB, and loaded in
-                                                about 4 min in 3.1 GB. It
-                                                simulated about 1.7 clk cycles
-                                                per second, so the 38,434
-                                                cycles would take over 6 h.
-                                                It was stopped before the end,
-                                                and the replay into the
-                                                testbench was not run.
+``make -C syn gate-netlist``                    Compiled in 2 min 30 s to 2 min
+                                                47 s with a peak of 8.6 GB, and
+                                                ran in 3.1 GB at about 1.6 clk
+                                                cycles per second, so the
+                                                38,434 cycles would take about
+                                                7 h. The full run was stopped
+                                                after 1,083 cycles and 12 min
+                                                55 s, with no unknown value at
+                                                the 2,424 event points checked
+                                                up to cycle 1,024, and the
+                                                replay into the testbench was
+                                                not run on the netlist.
+``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
+                                                any of the 674 event points
+                                                from the release of both resets
+                                                (cycle 20) to cycle 300,
+                                                control outputs, probes,
+                                                local_time and qualified data
+                                                included. 4 min 34 s.
 ==============================================  ================================

@@ -89,8 +89,8 @@ clean:
 # The small build's netlist replays a stimulus recorded from the RTL test
 # gate_smoke in Icarus, and the testbench then checks its outputs in place of
 # the RTL. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the Icarus
-# run short to measure its speed, GATE_FLOPS=pdk takes the PDK's flip-flop
-# models instead of behavioral ones, and gate-rtl runs the same flow with the
+# run short to measure its speed, GATE_FLOPS=behavioral takes generated
+# flip-flop models instead of the PDK's, and gate-rtl runs the same flow with the
 # RTL standing in for the netlist, then checks that a corrupted trace fails.
 
 GATE_RESULTS := $(BUILD_DIR)/results/asap7/cht_tm_small/base
@@ -99,7 +99,7 @@ GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)
 GATE_DIR     ?= build/gate
 GATE_SEED    ?= 7
 GATE_CYCLES  ?= 0
-GATE_FLOPS   ?= behavioral
+GATE_FLOPS   ?= pdk
 GATE_RUN      = cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
                 GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
                 GATE_NETLIST=$(abspath $(GATE_NETLIST)) \

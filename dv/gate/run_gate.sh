@@ -11,7 +11,7 @@ set -o errexit -o nounset -o pipefail
 GATE_DIR=${GATE_DIR:-build/gate}
 GATE_SEED=${GATE_SEED:-7}
 GATE_CYCLES=${GATE_CYCLES:-0}
-GATE_FLOPS=${GATE_FLOPS:-behavioral}
+GATE_FLOPS=${GATE_FLOPS:-pdk}
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 JOBS=${JOBS:-2}
 STDCELL_DIR=$FLOW_HOME/platforms/asap7/verilog/stdcell
