@@ -241,93 +241,6 @@ with its reason in ``dv/coverage/exclusions.txt``, are checked by
 ``make coverage`` after ``make test COVERAGE=1``. A point counts as hit when
 any instance of its line in either build hit it.
 
-Cover point                     Event                                           Test
-==============================  ==============================================  ================================
-c_tx_select_strict_dequeue      A dequeue of a strict-priority class            tx_select_priority_*
-c_tx_select_cbs_dequeue         A dequeue of a CBS class                        tx_select_cbs_insert_*
-c_tx_select_drr_dequeue         A dequeue of a DRR class                        tx_select_drr_*
-c_tx_select_cbs_hi_credit       A backlogged CBS credit held at hi_credit       tx_select_cbs_ceiling_*
-c_tx_select_cbs_lo_credit       A CBS charge cut at -lo_credit                  tx_select_cbs_floor_*
-c_tx_select_drr_pointer_wrap    A DRR visit that wraps the class pointer        tx_select_drr_*
-c_tx_select_gate_open           A running gate admits a class whose frame fits  tx_select_gate_guard_*
-                                the guard band
-c_tx_select_gate_closed         The mask of a running gate holds a waiting      tx_select_gate_guard_*
-                                class
-c_tx_select_guard_band          An open gate holds a class whose frame does     tx_select_gate_guard_*
-                                not fit before the close time
-c_tx_select_hold_closed         The hold mask of an idle or waiting list holds  tx_select_gate_list_disable_*
-                                a waiting class
-c_tx_select_byte_limit          A port with an eligible class held by its byte  tx_select_byte_limit_*
-                                limit
-c_tx_select_port_stalled        port_allow low while the port has frames        tx_select_port_allow_*
-                                waiting
-c_tx_select_request_waits       A dequeue request not accepted in its first     tx_select_random_*
-                                cycle
-c_tx_select_table_meets_swap    A shaper or gate table request in progress      tx_select_gate_swap_stop_*
-                                when the active bank flips
-c_editor_transparent            A transparent job                               editor_transparent_*
-c_editor_mode_three             A job with edit mode 3, which acts as           editor_random_*
-                                transparent
-c_editor_insert_untagged        An insert job for an untagged frame             editor_insert_*
-c_editor_update_tagged          An insert job for a tagged frame, which         editor_insert_*
-                                updates the tag
-c_editor_strip_tagged           A strip job for a tagged frame                  editor_strip_*
-c_editor_strip_untagged         A strip job for an untagged frame               editor_strip_*
-c_editor_fcs_error              fcs_error pulse                                 editor_random_*
-c_editor_read_error             read_error pulse                                editor_random_*
-c_editor_length_error           length_error pulse                              editor_random_*
-c_editor_abort                  A frame aborted with m_axis_tuser               editor_random_*
-c_editor_back_to_back_input     An input frame starts in the cycle after the    editor_b2b_*
-                                last beat of the one before
-c_editor_back_to_back_output    An output frame starts in the cycle after the   editor_b2b_*
-                                last beat of the one before
-c_regs_error_core_down          PSLVERR for a transfer that met a core reset    regs_core_reset_*
-                                or init_done low
-c_regs_error_misaligned         PSLVERR for paddr[1:0] not zero                 regs_errors_*
-c_regs_error_unmapped           PSLVERR for an address outside the map          regs_errors_*
-c_regs_error_partial_write      PSLVERR for a write with pstrb not 4'hF         regs_errors_*
-c_regs_error_read_only          PSLVERR for a write of a read-only register     regs_errors_*
-c_regs_error_bad_value          PSLVERR for a field value that is not allowed   regs_errors_*
-c_regs_error_not_idle           PSLVERR for a time load while the block is not  regs_errors_*
-                                idle
-c_regs_error_swap_command       PSLVERR for a swap while a swap is pending      regs_swap_*
-c_regs_error_swap_threshold     PSLVERR for a buffer threshold access while a   regs_swap_*
-                                swap is pending
-c_regs_error_swap_table         PSLVERR for a banked table command while a      regs_swap_*
-                                swap is pending
-c_regs_access_after_core_reset  An access phase starts in the first pclk        regs_core_reset_*
-                                cycles after rst_n rises
-c_regs_access_after_apb_reset   An access phase starts in the first pclk        regs_apb_reset_*
-                                cycles after presetn rises
-c_regs_core_reset_in_transfer   rst_n falls during a transfer while presetn     regs_core_reset_*
-                                stays high
-c_regs_apb_reset_in_transfer    presetn falls during a transfer while rst_n     regs_apb_reset_*
-                                stays high
-c_regs_swap_flip                ctl.swap is issued                              regs_swap_*
-c_regs_swap_done                swap_pending clears                             regs_swap_*
-c_regs_swap_waits_table         A swap write waits for a table operation        regs_table_*
-c_regs_table_in_swap            A table operation on a table without banks      regs_swap_*
-                                while a swap is pending
-c_stats_admitted                Admitted frame and byte counters updated        stats_line_rate_*
-c_stats_marked                  Marked frame counter updated                    stats_line_rate_*
-c_stats_dropped                 Dropped frame counter updated                   stats_line_rate_*
-c_stats_enqueued                Enqueued counter updated                        stats_line_rate_*
-c_stats_released                Released counter updated                        stats_line_rate_*
-c_stats_late                    Late tag counter updated                        stats_line_rate_*
-c_stats_recheck                 Hold re-check counter updated                   stats_line_rate_*
-c_stats_dequeued                Dequeued frame and byte counters updated        stats_line_rate_*
-c_stats_read_meets_admit        A TBL_STAT_ADMIT read meets an event of its     stats_meet_*
-                                entry
-c_stats_read_meets_sq           A TBL_STAT_SQ read meets an event of its entry  stats_meet_*
-c_stats_read_meets_tq           A TBL_STAT_TQ read meets an event of its entry  stats_meet_*
-c_top_swap_flip_queued          A swap while frames wait for transmission       top_swap_traffic_small
-c_top_swap_pending_intake       A descriptor taken while the swap is pending    top_swap_stall_descriptors_small
-c_top_swap_done_queued          The swap ends while frames wait for             top_swap_traffic_small
-                                transmission
-c_top_core_reset_alone          Core reset alone with frames queued             top_core_reset_small
-c_top_apb_reset_alone           APB reset alone with frames queued              top_apb_reset_small
-==============================  ==============================================  ================================
-=======
 4.1 Descriptor pipeline cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -516,7 +429,94 @@ in the following table, with a test that hits each of them. A point that no
 test can hit is listed with its reason in
 ``dv/coverage/functional_waivers_ports.txt``.
 
-==============================  ==============================================  =========================
+==============================  ==============================================  ================================
+Cover point                     Event                                           Test
+==============================  ==============================================  ================================
+c_tx_select_strict_dequeue      A dequeue of a strict-priority class            tx_select_priority_*
+c_tx_select_cbs_dequeue         A dequeue of a CBS class                        tx_select_cbs_insert_*
+c_tx_select_drr_dequeue         A dequeue of a DRR class                        tx_select_drr_*
+c_tx_select_cbs_hi_credit       A backlogged CBS credit held at hi_credit       tx_select_cbs_ceiling_*
+c_tx_select_cbs_lo_credit       A CBS charge cut at -lo_credit                  tx_select_cbs_floor_*
+c_tx_select_drr_pointer_wrap    A DRR visit that wraps the class pointer        tx_select_drr_*
+c_tx_select_gate_open           A running gate admits a class whose frame fits  tx_select_gate_guard_*
+                                the guard band
+c_tx_select_gate_closed         The mask of a running gate holds a waiting      tx_select_gate_guard_*
+                                class
+c_tx_select_guard_band          An open gate holds a class whose frame does     tx_select_gate_guard_*
+                                not fit before the close time
+c_tx_select_hold_closed         The hold mask of an idle or waiting list holds  tx_select_gate_list_disable_*
+                                a waiting class
+c_tx_select_byte_limit          A port with an eligible class held by its byte  tx_select_byte_limit_*
+                                limit
+c_tx_select_port_stalled        port_allow low while the port has frames        tx_select_port_allow_*
+                                waiting
+c_tx_select_request_waits       A dequeue request not accepted in its first     tx_select_random_*
+                                cycle
+c_tx_select_table_meets_swap    A shaper or gate table request in progress      tx_select_gate_swap_stop_*
+                                when the active bank flips
+c_editor_transparent            A transparent job                               editor_transparent_*
+c_editor_mode_three             A job with edit mode 3, which acts as           editor_random_*
+                                transparent
+c_editor_insert_untagged        An insert job for an untagged frame             editor_insert_*
+c_editor_update_tagged          An insert job for a tagged frame, which         editor_insert_*
+                                updates the tag
+c_editor_strip_tagged           A strip job for a tagged frame                  editor_strip_*
+c_editor_strip_untagged         A strip job for an untagged frame               editor_strip_*
+c_editor_fcs_error              fcs_error pulse                                 editor_random_*
+c_editor_read_error             read_error pulse                                editor_random_*
+c_editor_length_error           length_error pulse                              editor_random_*
+c_editor_abort                  A frame aborted with m_axis_tuser               editor_random_*
+c_editor_back_to_back_input     An input frame starts in the cycle after the    editor_b2b_*
+                                last beat of the one before
+c_editor_back_to_back_output    An output frame starts in the cycle after the   editor_b2b_*
+                                last beat of the one before
+c_regs_error_core_down          PSLVERR for a transfer that met a core reset    regs_core_reset_*
+                                or init_done low
+c_regs_error_misaligned         PSLVERR for paddr[1:0] not zero                 regs_errors_*
+c_regs_error_unmapped           PSLVERR for an address outside the map          regs_errors_*
+c_regs_error_partial_write      PSLVERR for a write with pstrb not 4'hF         regs_errors_*
+c_regs_error_read_only          PSLVERR for a write of a read-only register     regs_errors_*
+c_regs_error_bad_value          PSLVERR for a field value that is not allowed   regs_errors_*
+c_regs_error_not_idle           PSLVERR for a time load while the block is not  regs_errors_*
+                                idle
+c_regs_error_swap_command       PSLVERR for a swap while a swap is pending      regs_swap_*
+c_regs_error_swap_threshold     PSLVERR for a buffer threshold access while a   regs_swap_*
+                                swap is pending
+c_regs_error_swap_table         PSLVERR for a banked table command while a      regs_swap_*
+                                swap is pending
+c_regs_access_after_core_reset  An access phase starts in the first pclk        regs_core_reset_*
+                                cycles after rst_n rises
+c_regs_access_after_apb_reset   An access phase starts in the first pclk        regs_apb_reset_*
+                                cycles after presetn rises
+c_regs_core_reset_in_transfer   rst_n falls during a transfer while presetn     regs_core_reset_*
+                                stays high
+c_regs_apb_reset_in_transfer    presetn falls during a transfer while rst_n     regs_apb_reset_*
+                                stays high
+c_regs_swap_flip                ctl.swap is issued                              regs_swap_*
+c_regs_swap_done                swap_pending clears                             regs_swap_*
+c_regs_swap_waits_table         A swap write waits for a table operation        regs_table_*
+c_regs_table_in_swap            A table operation on a table without banks      regs_swap_*
+                                while a swap is pending
+c_stats_admitted                Admitted frame and byte counters updated        stats_line_rate_*
+c_stats_marked                  Marked frame counter updated                    stats_line_rate_*
+c_stats_dropped                 Dropped frame counter updated                   stats_line_rate_*
+c_stats_enqueued                Enqueued counter updated                        stats_line_rate_*
+c_stats_released                Released counter updated                        stats_line_rate_*
+c_stats_late                    Late tag counter updated                        stats_line_rate_*
+c_stats_recheck                 Hold re-check counter updated                   stats_line_rate_*
+c_stats_dequeued                Dequeued frame and byte counters updated        stats_line_rate_*
+c_stats_read_meets_admit        A TBL_STAT_ADMIT read meets an event of its     stats_meet_*
+                                entry
+c_stats_read_meets_sq           A TBL_STAT_SQ read meets an event of its entry  stats_meet_*
+c_stats_read_meets_tq           A TBL_STAT_TQ read meets an event of its entry  stats_meet_*
+c_top_swap_flip_queued          A swap while frames wait for transmission       top_swap_traffic_small
+c_top_swap_pending_intake       A descriptor taken while the swap is pending    top_swap_stall_descriptors_small
+c_top_swap_done_queued          The swap ends while frames wait for             top_swap_traffic_small
+                                transmission
+c_top_core_reset_alone          Core reset alone with frames queued             top_core_reset_small
+c_top_apb_reset_alone           APB reset alone with frames queued              top_apb_reset_small
+==============================  ==============================================  ================================
+
 5. Choice of delta
 ------------------
 
@@ -642,7 +642,151 @@ bound is proved at 64 slots only, and the figure for the two builds
 follows from the same round robins by reasoning. Held heads are not part of
 the selector proof.
 
-8. Known issues
+8. Gate-level simulation
+------------------------
+
+The synthesized netlist of the small build is simulated in Icarus Verilog
+with the PDK's cell models, at zero delay and from unknown state, with no
+initial value anywhere. Icarus has neither DPI nor classes, so the
+testbench cannot run in it. The top-level test ``gate_smoke`` is instead
+recorded on the RTL and replayed on the netlist in three steps:
+
+1. The test runs on the RTL in Verilator, and a recorder bound into
+   ``cht_tm`` writes every input, both clocks and both resets included,
+   with its time, once per time step in which any input changes.
+2. The replay bench ``dv/gate/cht_gate_bench.v`` applies that stimulus to
+   the netlist in Icarus and writes every output of ``cht_tm`` and every
+   net that the testbench probes, at each change. Clock edges are applied
+   at their recorded time and every other input 100 ps later, or halfway to
+   the next recorded event where that is nearer, so that no input changes
+   at a clock edge.
+3. The testbench runs the test again with ``cht_gate_replay`` in place of
+   ``cht_tm``. It drives the recorded outputs at their recorded times
+   through nonblocking assignments, so the monitors sample them exactly as
+   they sample the RTL, and it fails the test if the inputs that the
+   testbench drives before any rising edge of clk or pclk differ from the
+   recording. The monitors, scoreboard and reference model then check the
+   netlist as in any RTL test, counters and statistics included.
+
+The test brings the block up over APB with four shaped and two unshaped
+streams, a regulator and damper on one shaped stream and a meter on another,
+all written to the shadow bank and made active by one swap. It then sends
+256 frames of at most 256 bytes, shaped, unshaped and best-effort in turn,
+from two ingress ports to all eight egress ports, which run the three edit
+modes. The two ingress ports and the few streams keep the bring-up and the
+statistics read at the end short, because every cycle costs time in Icarus.
+
+The bench checks the following values for unknown or floating bits before
+every recorded event once both resets have been released, which covers
+every point at which the testbench samples.
+
+==============================================  ================================
+Value                                           Checked
+==============================================  ================================
+desc_ready, rdreq_valid, discard_valid,         Always
+s_axis_tready, m_axis_tvalid, pready, pslverr,
+irq, local_time
+Valid and ready of every probed net,            Always
+init_done, tq_nonempty
+rdreq, discard, release entry, dequeue, head    While the valid is high, at a
+check request and response                      clk edge
+m_axis_tdata, tkeep, tlast and tuser of a port  While the port's tvalid is high,
+                                                at a clk edge
+prdata, pslverr                                 In an access phase with pready
+                                                high, at a pclk edge
+==============================================  ================================
+
+The cells are the PDK's ``asap7sc7p5t_*`` models. The platform's RAM
+models do not fit the design: their writes OR the new word into the old
+one, two of the macros have only empty black boxes, and the register file
+model has one port where the design uses a read and a write port.
+``dv/gate/cht_gate_models.py`` therefore writes a model of every RAM macro
+that the netlist instantiates. A read returns the addressed word one cycle
+later and the output is unknown after any cycle without a read, and an
+unknown enable, write or address corrupts the output and, for a write, the
+whole array. A read of the register file word being written in the same
+cycle returns the old word, as the RTL model does. With
+``GATE_FLOPS=behavioral`` the script also writes behavioral models of the
+flip-flop cells, which take D at the clock edge through a nonblocking
+assignment, set winning over reset as in the PDK's model. They simulated a
+unit netlist 2.5 times faster than the PDK's UDP models, but Icarus compiles
+them in a time that grows with the square of the flip-flops on one clock.
+Yosys splits the probed vector nets into one wire per bit, and
+``dv/gate/cht_gate_probes.py`` joins them again for the bench.
+
+The targets are run from ``syn/Makefile`` and are not part of CI. They are
+listed in the following table.
+
+================================  ==============================================
+Target                            Action
+================================  ==============================================
+``make -C syn gate``              Record, replay on the netlist in Icarus,
+                                  replay into the testbench
+``make -C syn gate-netlist``      The Icarus step alone, from the last
+                                  recording
+``make -C syn gate-rtl``          The same flow with the RTL in place of the
+                                  netlist (built by Verilator), then a replay
+                                  of a trace with flipped data bits, which
+                                  must fail
+``GATE_NETLIST=file``             Netlist to simulate, by default
+                                  ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
+                                  (``1_synth.v`` where the flow writes one)
+``GATE_CYCLES=n``                 Stops Icarus after n clk cycles to measure
+                                  its speed, which never passes
+``GATE_SEED=n``                   Seed of the test, 7 by default
+``GATE_FLOPS=behavioral``         Generated flip-flop models in place of the
+                                  PDK's
+================================  ==============================================
+
+The netlist must match the RTL cycle for cycle. A netlist that behaves
+differently but still legally, for example a response one cycle later,
+fails the replay as a divergence of the inputs, and so does any difference
+in the timing of a reset or clock-domain crossing. Zero-delay simulation
+finds no timing fault, and the probed nets are found by their RTL names,
+which the netlist keeps because its hierarchy is kept.
+
+The runs made so far are listed in the following table. The netlist is
+that of ``make -C syn synth-small`` on this release, with 765,286 cell
+instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
+
+==============================================  ================================
+Run                                             Result
+==============================================  ================================
+``make -C syn gate-rtl`` (RTL in place of the   Passed. 38,434 clk and 8,027
+netlist)                                        pclk edges matched the
+                                                recording, 256 frames accepted,
+                                                248 delivered, 8 dropped by the
+                                                meter, 13,234 checks, as in the
+                                                recording run. The corrupted
+                                                trace failed on a scoreboard
+                                                mismatch. 4 min 20 s.
+``make -C syn gate-netlist``                    Not finished. Icarus was still
+``GATE_FLOPS=behavioral``                       compiling after 25 min, in its
+                                                event-merging pass, whose time
+                                                grows with the square of the
+                                                flip-flops on one clock.
+``make -C syn gate-netlist``                    Compiled in 2 min 30 s to 2 min
+                                                47 s with a peak of 8.6 GB, and
+                                                ran in 3.1 GB at about 1.6 clk
+                                                cycles per second, so the
+                                                38,434 cycles would take about
+                                                7 h. The full run was stopped
+                                                after 1,083 cycles and 12 min
+                                                55 s, with no unknown value at
+                                                the 2,424 event points checked
+                                                up to cycle 1,024, and the
+                                                replay into the testbench was
+                                                not run on the netlist.
+``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
+                                                any of the 674 event points
+                                                from the release of both resets
+                                                (cycle 20) to cycle 300,
+                                                control outputs, probes,
+                                                local_time and qualified data
+                                                included. 4 min 34 s.
+==============================================  ================================
+
+9. Known issues
 ---------------
 
 The following table lists the limits of the checks that remain open.
