@@ -22,11 +22,13 @@ FLOW        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CONFIG) WORK_HOME=$(BUILD_DIR) NUM_CORES=$(NUM_CORES)
 STA_EXE    := $(shell command -v sta)
 
-# Build and hierarchy of a unit run
+# Build, hierarchy and size of a unit run
 BUILD      ?= large
 HIER       ?= 0
+SIZE       ?= $(BUILD)
 
-.PHONY: synth synth-small synth-large synth-unit synth-units pnr pnr-small pnr-units clean
+.PHONY: synth synth-small synth-large synth-unit synth-units pnr pnr-units pnr-reduced pnr-small \
+        pnr-timing pnr-report clean
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-layout timing
@@ -67,18 +69,70 @@ synth-units:
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-# The small build is laid out whole. The large build is past 40,000 cells, so
-# its units are laid out one at a time from the same config and SDC.
+# Every design is routed from the same config and SDC, smallest first, and
+# then timed at both corners on its extracted wires (route_sta.tcl). Each
+# run is capped at PNR_MEMORY_GB of address space, so that a run too large
+# for the machine fails on its own. A failed run is recorded and the next
+# one is started, and the target fails at the end.
 
-pnr: pnr-small pnr-units
+PNR_MEMORY_GB ?= 12
 
-pnr-small:
-	$(FLOW) DESIGN_NAME=cht_tm CHT_BUILD=small route
+# Units at the large build's sizes, all under 40,000 cells
+PNR_UNITS     := cht_time_base cht_editor cht_stream_filter cht_stats cht_regs
+
+# Units past 40,000 cells at the large build's sizes are laid out with the
+# reduced configurations of cht_reduced_pkg.sv, whose names follow the units
+PNR_REDUCED   := cht_regulator cht_meter cht_qm cht_calendar cht_tx_select
+
+reduced_cfg    = CFG cht_reduced_pkg::$(shell echo $(patsubst cht_%,%,$(1)) | tr a-z A-Z)
+
+PNR_LOG        = $(BUILD_DIR)/logs/asap7/$(1)/base
+
+# $(1) design top, $(2) build, $(3) run name, $(4) top parameters
+define pnr_run
+	@mkdir -p $(call PNR_LOG,$(1)_$(3))
+	@echo "pnr $(1)_$(3) start $$(date -u +%H:%M:%S)"
+	-@/usr/bin/time -v -o $(call PNR_LOG,$(1)_$(3))/pnr_time.txt \
+	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
+	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" route \
+	  > $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1 && \
+	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
+	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" \
+	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run \
+	  >> $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1; \
+	  echo $$? > $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt
+	@echo "pnr $(1)_$(3) end $$(date -u +%H:%M:%S) rc $$(cat $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt)"
+
+endef
+
+PNR_DESIGNS    = $(addsuffix _large,$(PNR_UNITS)) $(addsuffix _reduced,$(PNR_REDUCED))
+
+pnr:
+	$(foreach unit,$(PNR_UNITS),$(call pnr_run,$(unit),large,large,))
+	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
+	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS)
 
 pnr-units:
-	@for unit in $(UNITS); do \
-	  $(FLOW) DESIGN_NAME=$$unit CHT_BUILD=large route || exit 1; \
-	done
+	$(foreach unit,$(PNR_UNITS),$(call pnr_run,$(unit),large,large,))
+
+pnr-reduced:
+	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
+
+# The small build whole (778,272 cells) is past the memory of the machine,
+# so it is run apart from pnr to record the stage it reaches under the cap
+pnr-small:
+	$(call pnr_run,cht_tm,small,small,)
+	-python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) cht_tm_small
+
+# Timing of one routed design alone, as the last step of pnr_run
+pnr-timing:
+	@test -n "$(UNIT)" || { echo "pnr-timing needs UNIT=<top module>"; exit 1; }
+	$(FLOW) DESIGN_NAME=$(UNIT) CHT_BUILD=$(BUILD) CHT_SIZE=$(SIZE) \
+	  TOP_PARAMS="$(if $(filter reduced,$(SIZE)),$(call reduced_cfg,$(UNIT)))" \
+	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run
+
+pnr-report:
+	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -16,7 +16,9 @@ REPO_DIR := $(abspath $(SYN_DIR)/..)
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= cht_tm
 export CHT_BUILD         ?= large
-export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(CHT_BUILD)
+# A run with its own sizes in TOP_PARAMS names them in CHT_SIZE (reduced)
+CHT_SIZE                 ?= $(CHT_BUILD)
+export DESIGN_NICKNAME    = $(DESIGN_NAME)_$(CHT_SIZE)
 
 ifeq ($(DESIGN_NAME),cht_tm)
   FILE_LISTS = rtl/cht_tm.f rtl/common/syn.f
@@ -35,6 +37,9 @@ RTL_FILES := $(shell cd $(REPO_DIR) && awk \
   $(FILE_LISTS) | awk 'NF > 0 && $$1 !~ /^\/\//')
 
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
+ifeq ($(CHT_SIZE),reduced)
+  VERILOG_FILES          += $(SYN_DIR)/cht_reduced_pkg.sv
+endif
 export VERILOG_DEFINES    = -D CHT_BUILD_$(shell echo $(CHT_BUILD) | tr a-z A-Z)
 export VERILOG_TOP_PARAMS = $(strip $(SIZE_PARAMS) $(TOP_PARAMS))
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc

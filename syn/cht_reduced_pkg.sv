@@ -1,0 +1,81 @@
+// =============================================================================
+// cht_reduced_pkg.sv : reduced unit sizes for layout runs
+// =============================================================================
+
+package cht_reduced_pkg;
+
+  import cht_pkg::*;
+
+  // Small build values except the sizes that set the unit's cell count
+  localparam cht_cfg_t REGULATOR = '{
+      ports: 2,
+      line_rate_mbps: 2500,
+      streams: 64,
+      meters: 256,
+      descriptors: 4096,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 32,
+      lookahead_cycles: 64,
+      scan_lanes: 32
+  };
+
+  localparam cht_cfg_t METER = '{
+      ports: 8,
+      line_rate_mbps: 2500,
+      streams: 1024,
+      meters: 64,
+      descriptors: 4096,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 32,
+      lookahead_cycles: 64,
+      scan_lanes: 32
+  };
+
+  localparam cht_cfg_t QM = '{
+      ports: 2,
+      line_rate_mbps: 2500,
+      streams: 64,
+      meters: 256,
+      descriptors: 512,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 32,
+      lookahead_cycles: 64,
+      scan_lanes: 32
+  };
+
+  // The selector is built from groups of 32 slots, so 64 slots at least
+  localparam cht_cfg_t CALENDAR = '{
+      ports: 4,
+      line_rate_mbps: 2500,
+      streams: 1024,
+      meters: 256,
+      descriptors: 4096,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 8,
+      lookahead_cycles: 64,
+      scan_lanes: 8
+  };
+
+  localparam cht_cfg_t TX_SELECT = '{
+      ports: 2,
+      line_rate_mbps: 2500,
+      streams: 1024,
+      meters: 256,
+      descriptors: 4096,
+      latency_classes: 4,
+      traffic_classes: 8,
+      ring_entries: 32,
+      staging_entries: 32,
+      lookahead_cycles: 64,
+      scan_lanes: 32
+  };
+
+endpackage
