@@ -82,7 +82,7 @@ PNR_UNITS     := cht_time_base cht_editor cht_stream_filter cht_stats cht_regs
 
 # Units past 40,000 cells at the large build's sizes are laid out with the
 # reduced configurations of cht_reduced_pkg.sv, whose names follow the units
-PNR_REDUCED   := cht_regulator cht_meter cht_qm cht_calendar cht_tx_select
+PNR_REDUCED   := cht_calendar cht_qm cht_regulator cht_tx_select cht_meter
 
 reduced_cfg    = CFG cht_reduced_pkg::$(shell echo $(patsubst cht_%,%,$(1)) | tr a-z A-Z)
 

@@ -21,19 +21,9 @@ package cht_reduced_pkg;
       scan_lanes: 32
   };
 
-  localparam cht_cfg_t METER = '{
-      ports: 8,
-      line_rate_mbps: 2500,
-      streams: 1024,
-      meters: 64,
-      descriptors: 4096,
-      latency_classes: 4,
-      traffic_classes: 8,
-      ring_entries: 32,
-      staging_entries: 32,
-      lookahead_cycles: 64,
-      scan_lanes: 32
-  };
+  // The meter keeps the small build, because 64 meters synthesized to more
+  // cells than the large build's 1,024
+  localparam cht_cfg_t METER = CHT_SMALL;
 
   localparam cht_cfg_t QM = '{
       ports: 2,

@@ -77,7 +77,7 @@ def synth_cells(reports):
     text = need(path.exists() and path.read_text(errors="replace"), "synth_stat.txt", path)
     # A kept hierarchy ends with its totals, a flat netlist has one module
     section = text.split("=== design hierarchy ===")[-1]
-    counts = re.findall(r"^\s+(\d+)\s+[\d.]+\s+cells$", section, re.M)
+    counts = re.findall(r"^\s+(\d+)\s+\S+\s+cells$", section, re.M)
     need(counts or None, "cell count", path)
     return int(counts[-1])
 
