@@ -44,8 +44,16 @@ Target                              Design
                                     submodules kept through mapping
 ``UNIT_DIR=d TOP_PARAMS="P v"``     Options of ``synth-unit``: a submodule
                                     u of rtl/d with top parameter P set to v
-``make -C syn pnr``                 cht_tm small build whole, then each
-                                    large-build unit, to detailed routing
+``make -C syn pnr``                 Every unit to detailed routing and
+                                    timing, smallest first (section 5)
+``make -C syn pnr-units``           The units under 40,000 cells at the
+                                    large build's sizes
+``make -C syn pnr-reduced``         The larger units at reduced sizes
+``make -C syn pnr-small``           cht_tm small build whole, under the
+                                    memory cap
+``make -C syn pnr-timing UNIT=u``   Timing of a routed unit alone
+                                    (``SIZE=reduced`` for a reduced run)
+``make -C syn pnr-report``          The layout results table
 ==================================  ===========================================
 
 The summary of a run gives the cell count, the number of RAM macros of each
@@ -397,31 +405,50 @@ cht_calendar_staging                   3.6             1.8
 cht_qm_txq                             2.7             1.9
 =====================================  ==============  =========
 
-The hierarchical run of ``make -C syn synth-small`` finished, including
-timing, in 57 minutes on a machine shared with three other synthesis runs.
-Mapping took 52 minutes, of which abc took 38. Its figures are given in
-the following table. The cell count is not comparable with the flattened
-run above, which predates the meter, regulator, shapers and statistics
-unit, and whose constants were propagated across unit boundaries.
+The hierarchical run of ``make -C syn synth-small`` on the design of this
+release, after the transmission selection rework, finished including timing
+in 76 minutes, capped at 14 GiB of address space and pinned to one core of
+a machine shared with a layout run and several simulations. Its peak
+resident memory was 3.97 GB. Its figures are given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       778,272 (100,372 of them in the calendar)
-Area                                        254,603.5 um^2 including RAM macros
+Cells                                       765,421 (100,280 of them in the calendar's own
+                                            logic)
+Area                                        254,546.2 um^2 including RAM macros
 RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
                                             14 fakeram_256x128, 10 fakeram_256x64,
                                             4 fakeram7_128x64, 62 fakeregfile_128x64)
-Worst setup slack, WC                       +28 ps, register to register
-Worst register-to-register setup slack, WC  +28 ps, active_bank of transmission selection to
-                                            the shaper's deficit counters, 45 cells deep
+Worst setup slack, WC                       +103 ps, register to register
+Worst register-to-register setup slack, WC  +103 ps, init_done of the damper to the deficit
+                                            counters of transmission selection, 41 cells
+Worst input-to-register setup slack, WC     +161 ps, m_axis_tready to the edit-mode FIFO
+                                            count of its editor, 20 cells
+Worst register-to-output setup slack, WC    +534 ps, init_done of the damper to desc_ready,
+                                            8 cells
+Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata)
 ==========================================  =================================================
 
-The shaper bank multiplexer at the start of the worst path was removed
-afterwards (section 3.2). The whole block has not been synthesized since, so
-its slack after that change is not known.
+The two calendar port paths that the unit runs could not judge (section
+3.1) were timed on this netlist with OpenSTA ``report_checks -through``
+the calendar's ``release_entry`` and ``lookahead`` pins. Both meet with
+margin, as the following table shows. The release path leaves the calendar
+at 714 ps, within its half of the period.
+
+=============  ===========================  ==================================  ========  =====  =======
+Port           Start                        End                                 Setup WC  Cells  Hold BC
+=============  ===========================  ==================================  ========  =====  =======
+release_entry  staging valid_q[0]           entry_live[7] of the first          +529      31     +96
+                                            transmission-queue link of cht_qm
+lookahead      lookahead[4] of              rank_q[245] of the calendar         +748      25     +120
+               cht_time_base
+=============  ===========================  ==================================  ========  =====  =======
+
+These are small-build figures. The large build's calendar has 1,024 slots
+and 128 scanner lanes against 256 and 32, so they do not carry over to it.
 
 ``make -C syn synth-large`` was not run. Its calendar has four times the
 slots and its meter four times the rows of the small build, and the unit
