@@ -455,7 +455,60 @@ slots and its meter four times the rows of the small build, and the unit
 runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
 cells.
 
-5. Known issues
+5. Layout
+=========
+
+Each unit is placed and routed by the stock OpenROAD flow from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, at 30 % core
+utilization and a placement density of 0.55, with RAM macros kept 2 um
+apart. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
+wires with the PDK's OpenRCX rules and times the block with propagated
+clocks at both corners. Recovery and removal checks on the resets are
+included there, because the reset nets are buffered by then. A run is
+signed off when every net is routed, the router reports no DRC violation
+and no setup or hold slack is negative at WC or BC.
+
+The units under 40,000 cells at the large build's sizes are laid out at
+those sizes. The larger units are laid out with a reduced configuration,
+which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
+``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
+first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
+so that a run too large for the machine fails on its own, and the next run
+is started after a failure. The small build whole has 778,272 cells, well
+past what the machine can hold (about 60,000 cells take 18 GB), so it is
+run apart by ``make -C syn pnr-small`` to record the stage it reaches.
+``syn/pnr_report.py`` reads the flow's logs and reports into the results
+table, and it fails when a finished run lacks any of its figures.
+
+5.1 Reduced sizes
+-----------------
+
+The reduced configurations are listed in the following table. Each keeps
+the small build's value in every field that is not named. The cells and
+macros were counted by the flow's synthesis step with the arguments of
+``make -C syn pnr-reduced``.
+
+=============  ===============================================  =======  ======
+Unit           Fields changed from the small build              Cells    Macros
+=============  ===============================================  =======  ======
+cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
+               scan_lanes 8
+cht_qm         ports 2, streams 64, descriptors 512             43,687   10
+cht_regulator  ports 2, streams 64                              46,027   2
+cht_tx_select  ports 2                                          62,271   0
+cht_meter      None                                             --       --
+=============  ===============================================  =======  ======
+
+The calendar cannot go below 64 slots, because its selector is built from
+groups of 32. The reduction brings none of these units under 40,000 cells.
+The queue manager, for example, still has 43,687 cells at 2 ports and 512
+descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
+64 meters, more than the 105,499 of the large build, so it keeps the small
+build's sizes, whose cell count has not been measured. A layout of these
+units below 40,000 cells needs their submodules laid out one at a time,
+which has not been set up.
+
+6. Known issues
 ===============
 
 The open timing and synthesis issues are listed in the following table.
