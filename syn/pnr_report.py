@@ -54,7 +54,7 @@ def step_done(log):
 
 def stage_reached(logs, reports):
     reached = "none"
-    failed = None
+    stopped = None
     for step, name in STEPS:
         log = logs / f"{step}.log"
         # The timing step runs outside the flow's timer and leaves its summary
@@ -67,9 +67,9 @@ def stage_reached(logs, reports):
         else:
             tmp = logs / f"{step}.tmp.log"
             if log.exists() or tmp.exists():
-                failed = name
+                stopped = name
             break
-    return reached, failed
+    return reached, stopped
 
 
 def synth_cells(reports):
@@ -131,8 +131,14 @@ def design_row(build, design):
     logs = build / "logs/asap7" / design / "base"
     reports = build / "reports/asap7" / design / "base"
     row = {"design": design}
-    reached, failed = stage_reached(logs, reports)
-    row["stage"] = reached if failed is None else f"{reached}, {failed} failed"
+    reached, stopped = stage_reached(logs, reports)
+    # A step that left a log is failed only once the run has returned
+    rc_file = logs / "pnr_rc.txt"
+    ended = rc_file.exists() and rc_file.read_text().strip() != "0"
+    if stopped is None:
+        row["stage"] = reached
+    else:
+        row["stage"] = f"{reached}, {stopped} {'failed' if ended else 'not finished'}"
     complete = reached == "route timing"
 
     if step_done(logs / "1_synth.log"):
