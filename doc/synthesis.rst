@@ -496,7 +496,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
 cht_qm         ports 2, streams 64, descriptors 512             43,687   10
 cht_regulator  ports 2, streams 64                              46,027   2
 cht_tx_select  ports 2                                          62,271   0
-cht_meter      None                                             --       --
+cht_meter      None                                             104,000  36
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
@@ -504,7 +504,8 @@ groups of 32. The reduction brings none of these units under 40,000 cells.
 The queue manager, for example, still has 43,687 cells at 2 ports and 512
 descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
 64 meters, more than the 105,499 of the large build, so it keeps the small
-build's sizes, whose cell count has not been measured. A layout of these
+build's sizes. Its row is the sum of its modules in the whole small build of
+section 4, which keeps the unit hierarchy, and is rounded for that reason. A layout of these
 units below 40,000 cells needs their submodules laid out one at a time,
 which has not been set up.
 
@@ -521,7 +522,9 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    share compare without a register.
 cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
                    mac_bytes at the unit's port budget, kept because the count
-                   must be reported in the cycle of acceptance (section 3.2)
+                   must be reported in the cycle of acceptance (section 3.2).
+                   The path has no budget in a unit run, and the layout flow
+                   reported -142 ps on it after global routing.
 cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
@@ -533,14 +536,28 @@ cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
                    to an output port
 cht_calendar       Setup miss of 419 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
-                   unit's port budget. The port is driven by a flip-flop of
-                   cht_time_base, so the whole block should meet it (section 3.1).
+                   unit's port budget. In the whole small build the path is
+                   register to register and has +748 ps (section 4). The large
+                   build's figure is not known.
 cht_calendar       Setup miss of 84 ps from the staging set to release_entry at     ``make -C syn synth-unit UNIT=cht_calendar``
                    the unit's port budget, measured before the one-hot release
-                   multiplexer. The staging set alone gained 150 ps from that
-                   change, and the calendar has not been run again (section 3.1).
-cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
-cht_qm             them out at full size, which is not expected to fit the machine
+                   multiplexer. In the whole small build the path has +529 ps
+                   (section 4). The large build's figure is not known.
+cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
+cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
+cht_tx_select,     not been set up
+cht_meter
+Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
+                   times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
+                   The tree's insertion delay is charged to every
+                   register-to-output path and turns every input path into a
+                   hold miss of about the same size. The reduced calendar after
+                   CTS missed setup by 106 ps from pop_reached_q to pop, with
+                   368 ps of insertion delay and 779 ps of logic, and took
+                   2,964 hold buffers on its inputs.
+Every run          The flow reads the clock period for abc from a plain number      ``clock_period.txt`` of each run
+                   after -period or from ``set clk_period``, and the SDC gives
+                   it as ``$core_period``, so abc maps with no delay target
 =================  ===============================================================  =========================================
 
 The following have not been run: ``make -C syn pnr``, so there is no layout,
