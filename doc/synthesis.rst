@@ -509,6 +509,38 @@ section 4, which keeps the unit hierarchy, and is rounded for that reason. A lay
 units below 40,000 cells needs their submodules laid out one at a time,
 which has not been set up.
 
+5.2 Results
+-----------
+
+The results of the runs that reached routing are given in the following
+table, as ``make -C syn pnr-report`` prints them. Slacks and TNS are in
+picoseconds at the corner named, after the flow's repair and on extracted
+wires. The time_base and editor runs were made by the route target of the
+flow with the arguments of ``make -C syn pnr-units``, one after the other
+on two cores of a shared machine, and timed by ``make -C syn pnr-timing``.
+Wall time and peak memory are those of the route target alone.
+
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+Design             Cells    Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+cht_time_base      1,236    0       594          40 %         +424      0         +17      0        0         0    9           1.4
+cht_editor         10,290   0       4,826        32 %         -135      -511      +24      0        0         0    93          4.2
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+
+cht_time_base meets the sign-off rule. Its worst setup path runs from the
+prescale port to the cycle counter and its worst hold path from the
+sync_time port to the capture register. At WC its worst hold slack is
++3 ps, and at BC its worst setup slack is +773 ps.
+
+cht_editor is routed with no DRC violation and no open net, and misses
+setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
+135 ps at WC and 64 ps at BC. The path runs straight from an input port to
+an output port, so its input and output delays alone take 2,084 ps of the
+2,083 ps period, and no logic can meet it in a unit run (section 3.2). Every
+other path of the unit meets, the worst at WC with +243 ps from
+m_axis_tready to the input skid buffer. The worst hold slack at WC is
++21.5 ps.
+
 6. Known issues
 ===============
 

@@ -34,7 +34,7 @@ COLUMNS = [
     ("unrouted", "Unrouted"),
     ("drc", "DRC"),
     ("wall", "Wall (min)"),
-    ("memory", "Peak (GB)"),
+    ("memory", "Peak (GiB)"),
 ]
 
 
