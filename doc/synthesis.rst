@@ -450,10 +450,15 @@ lookahead      lookahead[4] of              rank_q[245] of the calendar         
 These are small-build figures. The large build's calendar has 1,024 slots
 and 128 scanner lanes against 256 and 32, so they do not carry over to it.
 
-``make -C syn synth-large`` was not run. Its calendar has four times the
-slots and its meter four times the rows of the small build, and the unit
-runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
-cells.
+``make -C syn synth-large`` was started after the small build, capped at
+14 GiB and pinned to one core. After 44 minutes it reached technology
+mapping, the first abc call being the calendar's own logic. When this was
+written, 45 minutes later than that, none of the 176 modules that the small
+build maps one at a time had been mapped, and its resident memory was
+3.2 GB. It had not finished, so it has no figures. Its calendar has four
+times the slots and its meter four times the rows of the small build, and
+the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
+and 390,906 cells.
 
 5. Layout
 =========
@@ -592,7 +597,15 @@ Every run          The flow reads the clock period for abc from a plain number  
                    it as ``$core_period``, so abc maps with no delay target
 =================  ===============================================================  =========================================
 
-The following have not been run: ``make -C syn pnr``, so there is no layout,
-routing, DRC or post-layout slack, ``make -C syn synth-large`` and so
-``make -C syn synth`` as a whole, and the gate-level test of the
-synthesized netlist in Icarus.
+The layout plan was carried out in part. cht_time_base and cht_editor were
+routed and timed (section 5.2). cht_stream_filter, cht_stats and cht_regs
+were queued at the large build's sizes, and the reduced cht_calendar was
+started beside them. When this was written, the reduced calendar had been
+in global routing for 38 minutes of its 89-minute run, and
+cht_stream_filter was in clock tree synthesis, so neither has results.
+After clock tree synthesis the flow reported the reduced calendar's worst
+setup slack as -106 ps, on its register-to-output paths to pop (section 6),
+with no hold miss left after 2,964 hold buffers. The other reduced units
+were not laid out (section 5.1), and ``make -C syn pnr-small`` was not
+attempted, because the units had not finished. The gate-level test of the
+synthesized netlist in Icarus has not been run.
