@@ -452,10 +452,10 @@ and 128 scanner lanes against 256 and 32, so they do not carry over to it.
 
 ``make -C syn synth-large`` was started after the small build, capped at
 14 GiB and pinned to one core. After 44 minutes it reached technology
-mapping, the first abc call being the calendar's own logic. When this was
-written, 45 minutes later than that, none of the 176 modules that the small
-build maps one at a time had been mapped, and its resident memory was
-3.2 GB. It had not finished, so it has no figures. Its calendar has four
+mapping, whose first abc call, on the calendar's own logic, was still
+running when this was written. Of the 176 modules that the small build
+maps one at a time, none had been mapped, and the resident memory was
+3.2 GB. The run had not finished, so it has no figures. Its calendar has four
 times the slots and its meter four times the rows of the small build, and
 the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
 and 390,906 cells.
