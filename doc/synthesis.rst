@@ -100,7 +100,7 @@ there. These paths are listed apart, and their real budget is seen only in a
 run of the whole block, where they end on registers. Every flip-flop that
 drives an output port directly misses hold at BC by up to 12 ps against the
 -50 ps minimum output delay. Hold buffers are inserted by the layout flow,
-which has not been run.
+and no hold miss is left in the routed units (section 5.2).
 
 3. Unit results
 ===============
