@@ -44,8 +44,16 @@ Target                              Design
                                     submodules kept through mapping
 ``UNIT_DIR=d TOP_PARAMS="P v"``     Options of ``synth-unit``: a submodule
                                     u of rtl/d with top parameter P set to v
-``make -C syn pnr``                 cht_tm small build whole, then each
-                                    large-build unit, to detailed routing
+``make -C syn pnr``                 Every unit to detailed routing and
+                                    timing, smallest first (section 5)
+``make -C syn pnr-units``           The units under 40,000 cells at the
+                                    large build's sizes
+``make -C syn pnr-reduced``         The larger units at reduced sizes
+``make -C syn pnr-small``           cht_tm small build whole, under the
+                                    memory cap
+``make -C syn pnr-timing UNIT=u``   Timing of a routed unit alone
+                                    (``SIZE=reduced`` for a reduced run)
+``make -C syn pnr-report``          The layout results table
 ==================================  ===========================================
 
 The summary of a run gives the cell count, the number of RAM macros of each
@@ -92,7 +100,7 @@ there. These paths are listed apart, and their real budget is seen only in a
 run of the whole block, where they end on registers. Every flip-flop that
 drives an output port directly misses hold at BC by up to 12 ps against the
 -50 ps minimum output delay. Hold buffers are inserted by the layout flow,
-which has not been run.
+and no hold miss is left in the routed units (section 5.2).
 
 3. Unit results
 ===============
@@ -397,38 +405,148 @@ cht_calendar_staging                   3.6             1.8
 cht_qm_txq                             2.7             1.9
 =====================================  ==============  =========
 
-The hierarchical run of ``make -C syn synth-small`` finished, including
-timing, in 57 minutes on a machine shared with three other synthesis runs.
-Mapping took 52 minutes, of which abc took 38. Its figures are given in
-the following table. The cell count is not comparable with the flattened
-run above, which predates the meter, regulator, shapers and statistics
-unit, and whose constants were propagated across unit boundaries.
+The hierarchical run of ``make -C syn synth-small`` on the design of this
+release, after the transmission selection rework, finished including timing
+in 76 minutes, capped at 14 GiB of address space and pinned to one core of
+a machine shared with a layout run and several simulations. Its peak
+resident memory was 3.97 GB. Its figures are given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       778,272 (100,372 of them in the calendar)
-Area                                        254,603.5 um^2 including RAM macros
+Cells                                       765,421 (100,280 of them in the calendar's own
+                                            logic)
+Area                                        254,546.2 um^2 including RAM macros
 RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
                                             14 fakeram_256x128, 10 fakeram_256x64,
                                             4 fakeram7_128x64, 62 fakeregfile_128x64)
-Worst setup slack, WC                       +28 ps, register to register
-Worst register-to-register setup slack, WC  +28 ps, active_bank of transmission selection to
-                                            the shaper's deficit counters, 45 cells deep
+Worst setup slack, WC                       +103 ps, register to register
+Worst register-to-register setup slack, WC  +103 ps, init_done of the damper to the deficit
+                                            counters of transmission selection, 41 cells
+Worst input-to-register setup slack, WC     +161 ps, m_axis_tready to the edit-mode FIFO
+                                            count of its editor, 20 cells
+Worst register-to-output setup slack, WC    +534 ps, init_done of the damper to desc_ready,
+                                            8 cells
+Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata)
 ==========================================  =================================================
 
-The shaper bank multiplexer at the start of the worst path was removed
-afterwards (section 3.2). The whole block has not been synthesized since, so
-its slack after that change is not known.
+The two calendar port paths that the unit runs could not judge (section
+3.1) were timed on this netlist with OpenSTA ``report_checks -through``
+the calendar's ``release_entry`` and ``lookahead`` pins. Both meet with
+margin, as the following table shows. The release path leaves the calendar
+at 714 ps, within its half of the period.
 
-``make -C syn synth-large`` was not run. Its calendar has four times the
-slots and its meter four times the rows of the small build, and the unit
-runs of cht_calendar and cht_tx_select at its sizes are 358,002 and 390,906
-cells.
+=============  ===========================  ==================================  ========  =====  =======
+Port           Start                        End                                 Setup WC  Cells  Hold BC
+=============  ===========================  ==================================  ========  =====  =======
+release_entry  staging valid_q[0]           entry_live[7] of the first          +529      31     +96
+                                            transmission-queue link of cht_qm
+lookahead      lookahead[4] of              rank_q[245] of the calendar         +748      25     +120
+               cht_time_base
+=============  ===========================  ==================================  ========  =====  =======
 
-5. Known issues
+These are small-build figures. The large build's calendar has 1,024 slots
+and 128 scanner lanes against 256 and 32, so they do not carry over to it.
+
+``make -C syn synth-large`` was started after the small build, capped at
+14 GiB and pinned to one core. After 44 minutes it reached technology
+mapping, whose first abc call, on the calendar's own logic, was still
+running when this was written. Of the 176 modules that the small build
+maps one at a time, none had been mapped, and the resident memory was
+3.2 GB. The run had not finished, so it has no figures. Its calendar has four
+times the slots and its meter four times the rows of the small build, and
+the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
+and 390,906 cells.
+
+5. Layout
+=========
+
+Each unit is placed and routed by the stock OpenROAD flow from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, at 30 % core
+utilization and a placement density of 0.55, with RAM macros kept 2 um
+apart. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
+wires with the PDK's OpenRCX rules and times the block with propagated
+clocks at both corners. Recovery and removal checks on the resets are
+included there, because the reset nets are buffered by then. A run is
+signed off when every net is routed, the router reports no DRC violation
+and no setup or hold slack is negative at WC or BC.
+
+The units under 40,000 cells at the large build's sizes are laid out at
+those sizes. The larger units are laid out with a reduced configuration,
+which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
+``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
+first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
+so that a run too large for the machine fails on its own, and the next run
+is started after a failure. The small build whole has 778,272 cells, well
+past what the machine can hold (about 60,000 cells take 18 GB), so it is
+run apart by ``make -C syn pnr-small`` to record the stage it reaches.
+``syn/pnr_report.py`` reads the flow's logs and reports into the results
+table, and it fails when a finished run lacks any of its figures.
+
+5.1 Reduced sizes
+-----------------
+
+The reduced configurations are listed in the following table. Each keeps
+the small build's value in every field that is not named. The cells and
+macros were counted by the flow's synthesis step with the arguments of
+``make -C syn pnr-reduced``.
+
+=============  ===============================================  =======  ======
+Unit           Fields changed from the small build              Cells    Macros
+=============  ===============================================  =======  ======
+cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
+               scan_lanes 8
+cht_qm         ports 2, streams 64, descriptors 512             43,687   10
+cht_regulator  ports 2, streams 64                              46,027   2
+cht_tx_select  ports 2                                          62,271   0
+cht_meter      None                                             104,000  36
+=============  ===============================================  =======  ======
+
+The calendar cannot go below 64 slots, because its selector is built from
+groups of 32. The reduction brings none of these units under 40,000 cells.
+The queue manager, for example, still has 43,687 cells at 2 ports and 512
+descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
+64 meters, more than the 105,499 of the large build, so it keeps the small
+build's sizes. Its row is the sum of its modules in the whole small build of
+section 4, which keeps the unit hierarchy, and is rounded for that reason. A layout of these
+units below 40,000 cells needs their submodules laid out one at a time,
+which has not been set up.
+
+5.2 Results
+-----------
+
+The results of the runs that reached routing are given in the following
+table, as ``make -C syn pnr-report`` prints them. Slacks and TNS are in
+picoseconds at the corner named, after the flow's repair and on extracted
+wires. The time_base and editor runs were made by the route target of the
+flow with the arguments of ``make -C syn pnr-units``, one after the other
+on two cores of a shared machine, and timed by ``make -C syn pnr-timing``.
+Wall time and peak memory are those of the route target alone.
+
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+Design             Cells    Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+cht_time_base      1,236    0       594          40 %         +424      0         +17      0        0         0    9           1.4
+cht_editor         10,290   0       4,826        32 %         -135      -511      +24      0        0         0    93          4.2
+=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+
+cht_time_base meets the sign-off rule. Its worst setup path runs from the
+prescale port to the cycle counter and its worst hold path from the
+sync_time port to the capture register. At WC its worst hold slack is
++3 ps, and at BC its worst setup slack is +773 ps.
+
+cht_editor is routed with no DRC violation and no open net, and misses
+setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
+135 ps at WC and 64 ps at BC. The path runs straight from an input port to
+an output port, so its input and output delays alone take 2,084 ps of the
+2,083 ps period, and no logic can meet it in a unit run (section 3.2). Every
+other path of the unit meets, the worst at WC with +243 ps from
+m_axis_tready to the input skid buffer. The worst hold slack at WC is
++21.5 ps.
+
+6. Known issues
 ===============
 
 The open timing and synthesis issues are listed in the following table.
@@ -441,7 +559,9 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    share compare without a register.
 cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
                    mac_bytes at the unit's port budget, kept because the count
-                   must be reported in the cycle of acceptance (section 3.2)
+                   must be reported in the cycle of acceptance (section 3.2).
+                   The path has no budget in a unit run, and the layout flow
+                   reported -142 ps on it after global routing.
 cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
@@ -453,17 +573,39 @@ cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
                    to an output port
 cht_calendar       Setup miss of 419 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
-                   unit's port budget. The port is driven by a flip-flop of
-                   cht_time_base, so the whole block should meet it (section 3.1).
+                   unit's port budget. In the whole small build the path is
+                   register to register and has +748 ps (section 4). The large
+                   build's figure is not known.
 cht_calendar       Setup miss of 84 ps from the staging set to release_entry at     ``make -C syn synth-unit UNIT=cht_calendar``
                    the unit's port budget, measured before the one-hot release
-                   multiplexer. The staging set alone gained 150 ps from that
-                   change, and the calendar has not been run again (section 3.1).
-cht_calendar,      Both units are past 40,000 cells, and ``make -C syn pnr`` lays   Cell counts above
-cht_qm             them out at full size, which is not expected to fit the machine
+                   multiplexer. In the whole small build the path has +529 ps
+                   (section 4). The large build's figure is not known.
+cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
+cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
+cht_tx_select,     not been set up
+cht_meter
+Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
+                   times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
+                   The tree's insertion delay is charged to every
+                   register-to-output path and turns every input path into a
+                   hold miss of about the same size. The reduced calendar after
+                   CTS missed setup by 106 ps from pop_reached_q to pop, with
+                   368 ps of insertion delay and 779 ps of logic, and took
+                   2,964 hold buffers on its inputs.
+Every run          The flow reads the clock period for abc from a plain number      ``clock_period.txt`` of each run
+                   after -period or from ``set clk_period``, and the SDC gives
+                   it as ``$core_period``, so abc maps with no delay target
 =================  ===============================================================  =========================================
 
-The following have not been run: ``make -C syn pnr``, so there is no layout,
-routing, DRC or post-layout slack, ``make -C syn synth-large`` and so
-``make -C syn synth`` as a whole, and the gate-level test of the
-synthesized netlist in Icarus.
+The layout plan was carried out in part. cht_time_base and cht_editor were
+routed and timed (section 5.2). cht_stream_filter, cht_stats and cht_regs
+were queued at the large build's sizes, and the reduced cht_calendar was
+started beside them. When this was written, the reduced calendar had been
+in global routing for 38 minutes of its 89-minute run, and
+cht_stream_filter was in clock tree synthesis, so neither has results.
+After clock tree synthesis the flow reported the reduced calendar's worst
+setup slack as -106 ps, on its register-to-output paths to pop (section 6),
+with no hold miss left after 2,964 hold buffers. The other reduced units
+were not laid out (section 5.1), and ``make -C syn pnr-small`` was not
+attempted, because the units had not finished. The gate-level test of the
+synthesized netlist in Icarus has not been run.
