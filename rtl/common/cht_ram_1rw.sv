@@ -45,7 +45,32 @@ module cht_ram_1rw #(
     end
   end
 `else
-  logic [WIDTH-1:0] memory[DEPTH];
+  localparam int WORDS = (WIDTH + 31) / 32;
+
+  typedef logic [WIDTH-1:0] contents_t[DEPTH];
+
+  // Every word starts at its own value, drawn from the run's reset seed
+  // (+verilator+seed+N) and the instance path. Verilator's random reset alone
+  // gives every element of an array one shared value, which hides a read of a
+  // word that was never written.
+  function automatic contents_t start_contents();
+    contents_t contents;
+    int        seed = 0;
+    string     scope = $sformatf("%m");
+
+    void'($value$plusargs("verilator+seed+%d", seed));
+    foreach (scope[i]) seed = seed * 31 + int'(scope[i]);
+    foreach (contents[i]) begin
+      for (int k = 0; k < WORDS; k++) begin
+        contents[i] = WIDTH'({contents[i], $random(seed)});
+      end
+    end
+    return contents;
+  endfunction
+
+  /* verilator lint_off PROCASSINIT */
+  logic [WIDTH-1:0] memory[DEPTH] = start_contents();
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     if (enable && write) begin
