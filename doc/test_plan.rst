@@ -24,6 +24,15 @@ testbench is built once per build size, at the C++ optimisation level that
 ``scripts/run_tests.py`` gives its file list, and builds and tests start
 costliest first, from the times of the last run or ``scripts/test_times.tsv``.
 
+The initial values follow from the reset seed, which is zero unless a run
+gives one, so a test repeats exactly. The two top_smoke_random_init tests
+draw a new reset seed (``+verilator+seed+N``) on every run and print it in
+their log and in the summary line, so that a failure can be repeated with
+that plusarg. Verilator gives every element of an array the same initial
+value, so the RAM models fill each word from the reset seed and the
+instance path instead, and a read of a word never written returns data
+that differs from word to word and from run to run.
+
 2. Invariants
 -------------
 
@@ -147,6 +156,8 @@ Occupancy read meeting admissions and frees     top_occupancy_meet_*
 Each reset at its minimum length                top_core_reset_minimum_*,
                                                 top_apb_reset_minimum_*
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
+Random initial state of every flip-flop and     top_smoke_random_init_*
+RAM word, with a reset seed drawn per run
 ==============================================  ================================
 
 The corner cases are also checked as cover points, which are bound into the

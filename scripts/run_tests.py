@@ -37,17 +37,16 @@ VERILATOR_FLAGS = [
 
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
-# -O0, the runtime library at -O1. gcc spends over ten minutes at -O1 on one
-# generated file of each of these testbenches: a sequential block of the top
-# level, the calendar's per-slot rank registers in the calendar testbench at
-# large sizes, and the initial block that holds the whole test sequence of
-# the tx_select feature testbench. -Og compiles the first in about a minute
-# and slows the top-level tests by about a tenth. The feature tests take
-# under a minute each without optimisation, so their testbench is not
-# optimised at all.
+# -O0, the runtime library at -O1. The top-level testbenches carry most of the
+# simulation time, so their fast path is compiled at -O2, where no generated
+# file takes gcc over a minute. gcc spends over ten minutes at -O1 on the
+# calendar's per-slot rank registers in the calendar testbench at large sizes,
+# and on the initial block that holds the whole test sequence of the tx_select
+# feature testbench. The feature tests take under a minute each without
+# optimisation, so their testbench is not optimised at all.
 OPTIMISATION = {
-    "dv/tb/tb.f": "-Og",
-    "dv/tb/three_hop.f": "-Og",
+    "dv/tb/tb.f": "-O2",
+    "dv/tb/three_hop.f": "-O2",
     "dv/unit/calendar/calendar_tb.f": "-Og",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
@@ -61,6 +60,10 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs",
 COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
     os.path.relpath(path, ROOT)
     for path in glob.glob(os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")))
+
+# A run listed with this plusarg starts from a reset seed drawn here, which its
+# log and the summary give so that a failure can be run again
+RANDOM_SEED = "+verilator+seed+random"
 
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)", re.MULTILINE)
 ERROR_LINE = re.compile(r"%Error|Assertion failed|TEST FAILED|%Fatal", re.MULTILINE)
@@ -166,8 +169,12 @@ def build(test, jobs, coverage):
 def run(test, timeout, coverage):
     directory = build_dir(test, coverage)
     log = os.path.join(directory, f"{test['name']}.log")
-    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2",
-               *test["plusargs"]]
+    plusargs = list(test["plusargs"])
+    seed = None
+    if RANDOM_SEED in plusargs:
+        seed = 1 + int.from_bytes(os.urandom(4), "little") % 0x7FFFFFFE
+        plusargs[plusargs.index(RANDOM_SEED)] = f"+verilator+seed+{seed}"
+    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2", *plusargs]
     data = os.path.join(COVERAGE, f"{test['name']}.dat")
     failed_data = os.path.join(COVERAGE, "failed", f"{test['name']}.dat")
     if coverage:
@@ -186,6 +193,9 @@ def run(test, timeout, coverage):
         text += f"\nwall-clock time-out after {timeout} s\n"
         code = -1
     with open(log, "w") as out:
+        if seed is not None:
+            out.write(f"random initial state, reset seed {seed}\n")
+        out.write(" ".join([os.path.relpath(command[0], ROOT), *command[1:]]) + "\n")
         out.write(text)
     match = PASS_LINE.search(text)
     passed = (code == 0 and match is not None and int(match.group(1)) > 0
@@ -195,14 +205,17 @@ def run(test, timeout, coverage):
     if coverage and not passed and os.path.exists(data):
         os.makedirs(os.path.dirname(failed_data), exist_ok=True)
         os.replace(data, failed_data)
-    return passed, log, time.time() - start
+    return passed, log, time.time() - start, seed
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=LIST)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=600)
+    # The cycle watchdog of each testbench ends a hung test. The wall-clock
+    # limit only guards against a stuck process, and the longest top-level test
+    # takes several minutes on a loaded two-core machine.
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--coverage", action="store_true",
                         default=os.environ.get("COVERAGE", "") not in ("", "0"))
     parser.add_argument("--first-failure", action="store_true")
@@ -251,7 +264,7 @@ def main():
         for index, test in enumerate(ordered):
             directory = build_dir(test, coverage)
             if directory not in built:
-                ok, log, seconds = build(test, 2, coverage)
+                ok, log, seconds = build(test, options.jobs, coverage)
                 times[os.path.basename(directory)] = seconds
                 if not ok:
                     print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
@@ -263,19 +276,23 @@ def main():
                 break
     else:
         # A run takes one core and a build two, or four for the top-level
-        # testbenches, which compile about a hundred files. The costliest
-        # waiting request goes first, where a build costs its own time and
-        # that of its tests, so the builds behind the longest tests start at
-        # once and the longest tests run first. Every run waits on a thread of
-        # its own, so that all of them are in the queue.
+        # testbenches, which compile about a hundred files. A build never
+        # takes more than half the cores, because a build waiting for every
+        # core to be free would leave cores idle behind the longest tests on a
+        # two-core machine. The costliest waiting request goes first, where a
+        # build costs its own time and that of its tests, so the builds behind
+        # the longest tests start at once and the longest tests run first.
+        # Every run waits on a thread of its own, so that all of them are in
+        # the queue.
         cores = Cores(options.jobs)
+        build_limit = max(1, options.jobs // 2)
 
         def total_cost(directory):
             return build_cost(directory) + sum(map(test_cost, builds[directory]))
 
         def build_then_run(directory):
             test = builds[directory][0]
-            count = min(options.jobs, 4 if test["filelist"].startswith("dv/tb/") else 2)
+            count = min(build_limit, 4 if test["filelist"].startswith("dv/tb/") else 2)
             with cores.held(count, total_cost(directory)):
                 ok, log, seconds = build(test, count, coverage)
             times[os.path.basename(directory)] = seconds
@@ -305,8 +322,10 @@ def main():
             print(f"{'NOT RUN (after a failure)':30s} {name}")
             continue
         if name in results:
-            ok, log, seconds = results[name]
+            ok, log, seconds, seed = results[name]
             where = os.path.relpath(log, ROOT)
+            if seed is not None:
+                where += f"  reset seed {seed}"
         else:
             ok, where, seconds = False, "build failed", 0.0
         if ok:
