@@ -37,16 +37,16 @@ VERILATOR_FLAGS = [
 
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
-# -O0, the runtime library at -O1. The top-level testbenches carry most of the
-# simulation time, so their fast path is compiled at -O2, where no generated
-# file takes gcc over a minute. gcc spends over ten minutes at -O1 on the
-# calendar's per-slot rank registers in the calendar testbench at large sizes,
-# and on the initial block that holds the whole test sequence of the tx_select
-# feature testbench. The feature tests take under a minute each without
-# optimisation, so their testbench is not optimised at all.
+# -O0, the runtime library at -O1. The top-level testbenches run about a sixth
+# faster at -O1 than at -Og, no generated file of theirs takes gcc over a
+# minute at -O1, and -O2 is no faster. gcc spends over ten minutes at -O1 on
+# the calendar's per-slot rank registers in the calendar testbench at large
+# sizes, and on the initial block that holds the whole test sequence of the
+# tx_select feature testbench. The feature tests take under a minute each
+# without optimisation, so their testbench is not optimised at all.
 OPTIMISATION = {
-    "dv/tb/tb.f": "-O2",
-    "dv/tb/three_hop.f": "-O2",
+    "dv/tb/tb.f": "-O1",
+    "dv/tb/three_hop.f": "-O1",
     "dv/unit/calendar/calendar_tb.f": "-Og",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
