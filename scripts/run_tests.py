@@ -38,12 +38,13 @@ VERILATOR_FLAGS = [
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
 # -O0, the runtime library at -O1. The top-level testbenches run about a sixth
-# faster at -O1 than at -Og, no generated file of theirs takes gcc over a
-# minute at -O1, and -O2 is no faster. gcc spends over ten minutes at -O1 on
-# the calendar's per-slot rank registers in the calendar testbench at large
-# sizes, and on the initial block that holds the whole test sequence of the
-# tx_select feature testbench. The feature tests take under a minute each
-# without optimisation, so their testbench is not optimised at all.
+# faster at -O1 than at -Og, and -O2 is no faster. None of their generated
+# files takes gcc much over a minute at -O1 or -O2. gcc spends over ten
+# minutes at -O1 on the calendar's per-slot rank registers in the calendar
+# testbench at large sizes, and on the initial block that holds the whole test
+# sequence of the tx_select feature testbench. The feature tests take under a
+# minute each without optimisation, so their testbench is not optimised at
+# all.
 OPTIMISATION = {
     "dv/tb/tb.f": "-O1",
     "dv/tb/three_hop.f": "-O1",
