@@ -37,17 +37,18 @@ VERILATOR_FLAGS = [
 
 # C++ optimisation of the fast path and the DPI model, by filelist. The slow
 # path (construction and coverage registration) runs once and is compiled at
-# -O0, the runtime library at -O1. The top-level testbenches run about a sixth
-# faster at -O1 than at -Og, and -O2 is no faster. None of their generated
-# files takes gcc much over a minute at -O1 or -O2. gcc spends over ten
-# minutes at -O1 on the calendar's per-slot rank registers in the calendar
-# testbench at large sizes, and on the initial block that holds the whole test
-# sequence of the tx_select feature testbench. The feature tests take under a
-# minute each without optimisation, so their testbench is not optimised at
-# all.
+# -O0, the runtime library at -O1. The top-level tests run about a sixth
+# faster at -O1 or -O2 than at -Og. Their testbenches are compiled at -O2,
+# because one generated file (the register file's sequential block at large
+# sizes) takes gcc under a minute at -O2 but many minutes at -O1. gcc spends
+# over ten minutes at -O1 on the calendar's per-slot rank registers in the
+# calendar testbench at large sizes, and on the initial block that holds the
+# whole test sequence of the tx_select feature testbench. The feature tests
+# take under a minute each without optimisation, so their testbench is not
+# optimised at all.
 OPTIMISATION = {
-    "dv/tb/tb.f": "-O1",
-    "dv/tb/three_hop.f": "-O1",
+    "dv/tb/tb.f": "-O2",
+    "dv/tb/three_hop.f": "-O2",
     "dv/unit/calendar/calendar_tb.f": "-Og",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
