@@ -6,12 +6,14 @@
 # Clocks
 # -----------------------------------------------------------------------------
 # Times are in picoseconds. The APB clock is not fixed by the requirements, so
-# pclk is constrained at 100 MHz as a typical configuration bus rate.
+# pclk is constrained at 100 MHz as a typical configuration bus rate. The flow
+# takes abc's delay target from the first plain number set as clk_period, so
+# the core period keeps that name.
 
-set core_period   2083
+set clk_period    2083
 set apb_period    10000
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 set has_apb       [llength [get_ports -quiet pclk]]
 
