@@ -452,10 +452,11 @@ and 128 scanner lanes against 256 and 32, so they do not carry over to it.
 
 ``make -C syn synth-large`` was started after the small build, capped at
 14 GiB and pinned to one core. After 44 minutes it reached technology
-mapping, whose first abc call, on the calendar's own logic, was still
-running when this was written. Of the 176 modules that the small build
-maps one at a time, none had been mapped, and the resident memory was
-3.2 GB. The run had not finished, so it has no figures. Its calendar has four
+mapping, and its first abc call, on the calendar's own logic, had not
+ended when the run was stopped with the working session at about 45
+minutes. Of the 176 modules that the small build maps one at a time, none
+had been mapped, and the resident memory was 3.2 GB. The run has no
+figures. Its calendar has four
 times the slots and its meter four times the rows of the small build, and
 the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
 and 390,906 cells.
@@ -598,14 +599,18 @@ Every run          The flow reads the clock period for abc from a plain number  
 =================  ===============================================================  =========================================
 
 The layout plan was carried out in part. cht_time_base and cht_editor were
-routed and timed (section 5.2). cht_stream_filter, cht_stats and cht_regs
-were queued at the large build's sizes, and the reduced cht_calendar was
-started beside them. When this was written, the reduced calendar had been
-in global routing for 38 minutes of its 89-minute run, and
-cht_stream_filter was in clock tree synthesis, so neither has results.
-After clock tree synthesis the flow reported the reduced calendar's worst
-setup slack as -106 ps, on its register-to-output paths to pop (section 6),
-with no hold miss left after 2,964 hold buffers. The other reduced units
-were not laid out (section 5.1), and ``make -C syn pnr-small`` was not
-attempted, because the units had not finished. The gate-level test of the
-synthesized netlist in Icarus has not been run.
+routed and timed (section 5.2). cht_stream_filter stopped in clock tree
+synthesis after 20 minutes, when hold repair reached the flow's buffer limit
+(RSZ-0060) with 3,983 buffers inserted and -386 ps of hold slack left on
+its input paths. Those misses come from the port delays set against the
+ideal clock (section 6). cht_stats was in macro placement, and cht_regs had
+not started, when the runs were ended with the working session. The reduced
+cht_calendar reached global routing, with a worst setup slack of -106 ps
+after clock tree synthesis on its register-to-output paths to pop (section
+6) and no hold miss left after 2,964 hold buffers, and was ended there. The
+other reduced units were not laid out (section 5.1), and
+``make -C syn pnr-small`` was not attempted, because the units had not
+finished. ``make -C syn synth-large`` was ended in its first abc call, on
+the calendar, after about 45 minutes. The gate-level test of the
+synthesized netlist is described in the test plan (section 8), and it was
+run on the netlist only up to cycle 1,083.

@@ -79,6 +79,9 @@ with scapy, and zlib.
 | `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
+| `make -C syn synth-small`, `synth-large` | Whole-block synthesis and pre-layout timing |
+| `make -C syn pnr` | Layout of every unit, smallest first, with the results table (doc/synthesis.rst, section 5) |
+| `make -C syn gate-netlist` | Gate-level test of the synthesized small build in Icarus, from X (`gate-rtl` runs the same replay on the RTL) |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -111,40 +114,61 @@ doc/synthesis.rst gives them in full.
 | Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered; burst 2.000 cycles per enqueue and 1.973 per release; worst entry 1 cycle in 11,425; 0 drops | top_hold_release_rate_large |
 | Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound; worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
-| Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order | 24 swaps, 363 descriptors inside the write, none matching neither bank, no reversal | top_swap_intake_large |
+| Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order, and every later fate (route, meter verdict, eligibility, admission, tag) from that bank | 238 descriptors inside the write, 232 of them showing their bank by their own verdict, none matching neither bank, no reversal; 26 and 30 shaped reads under the old and new bank, whose rates, bursts, classes, deltas, link delays and meter thresholds differ, 0 mismatches | top_swap_intake_large |
+| Held heads of hold-mode meters with granules of 1 and 32 ticks beside line-rate traffic | no held frame released at or after its deadline, every expiry discarded with reason head expiry | 1,207 head checks (966 dated at local time), 452 releases and 101 expiries, none released late; 2,187 checks, 662 releases and 434 expiries in the small build | top_meter_hold_expiry_large, top_meter_hold_expiry_small |
 | Edit mode rewritten with frames in flight | every frame edited in a mode in force at its selection, in write order per port | 640 frames, 81 inside a write's window, 0 mismatches | top_edit_mode_change_large |
 | Occupancy read while its stream is admitted and freed | every update up to two cycles before done included | 606 reads, 79 with an update in that window, 0 outside | top_occupancy_meet_large |
+| Tags written by the editor, parsed by scapy and every FCS checked with zlib | every tag as the model expects | 175 tags in 640 frames (edit-mode change), 40 of 40 (damper tags), 720 of 720 (three hops), 0 mismatches | top_edit_mode_change_large, top_damper_tags_large, top_three_hop_small |
 | Strip mode, 64-byte tagged frames back to back | one beat per cycle | 8 cycles per frame | editor_strip_rate_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +28 ps worst setup and register to register (transmission selection bank select to a deficit counter), 778,272 cells, 254,604 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +103 ps register to register (damper init_done to a deficit counter of transmission selection, 41 cells), +161 ps input to register, +534 ps register to output, no input-to-output path; 765,421 cells, 254,546 um^2 with 135 RAM macros, mapped with the unit hierarchy kept | make -C syn synth-small |
+| Calendar port paths in the whole small build | no negative setup slack | release_entry +529 ps, lookahead +748 ps | make -C syn synth-small, then OpenSTA through those pins |
+| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +424 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 9 minutes, 1.4 GiB | make -C syn pnr (pnr-units, pnr-timing) |
+| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes; 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
+| Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
+| Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (833 of 833), 99.6 % of branches (985 of 989), 13 of 13 cover points hit; 94.3 % and 92.0 % as verilator_coverage counts every instance without exclusions | make coverage |
 | SymbiYosys proofs at small sizes | every proof passes | 31 of 31 tasks (depths in doc/test_plan.rst, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 
-Layout (`make pnr`), the full-size `make -C syn synth-large` and the
-gate-level test of the netlist have not been run.
+Layout (`make -C syn pnr`) lays out each unit from one config and SDC,
+smallest first, every run capped in memory. The units under 40,000 cells are
+laid out at the large build's sizes and the larger units at the reduced
+sizes of syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). Only the
+time base and the editor were routed, and the whole small build (765,421
+cells) is beyond what this machine's memory can lay out. The full-size
+`make -C syn synth-large` and the gate-level test of the whole netlist did
+not finish.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 1,824 s on 8 cores (tests with coverage 1,731 s, from an empty compiler cache), against an aim of half an hour | 336 tests built with coverage, the top-level ones taking about 5,000 core-seconds of simulation; builds are ordered costliest first and mutants run one row per core |
-| `make -C syn synth-large` not run, so `make synth` has no complete result | The small build takes 57 minutes on this machine, and the large build has four times the calendar slots and meter rows |
-| The whole small build was last synthesized before the transmission selection rework, at +28 ps worst setup (bank select into a deficit counter, 45 cells) | The shaper table is now held as active and shadow copies, so that path is gone in the unit run (make -C syn synth-unit UNIT=cht_tx_select BUILD=small HIER=1, worst register path +135 ps); the whole build was not run again |
-| `make pnr` not run | No layout, routing or post-layout slack |
-| Transmission selection was 390,906 cells at large-build sizes before its rework, which saves 10 % of cells at small sizes (206,545 against 228,541) | The large build was not synthesized again; the shadow bank in flip-flops and a credit adder per class remain, and doc/synthesis.rst (section 3.3) estimates a RAM-held shadow bank |
-| Unit port path setup misses at the unit budget: calendar -419 ps (lookahead input to the urgency ranks), transmission selection -526 ps (enable to deficit), editor -172 ps | Unit runs split one period between input and output delays; the calendar's lookahead input is driven from a flip-flop of the time base, so the real budget is seen only in the whole-block run, which has not been run at large sizes |
-| Hold misses of 6 to 12 ps on flip-flops that drive output ports | Hold buffers are inserted by the layout flow, which has not been run |
-| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
-| A held head whose keys lag local time is checked at one granule start after another until its key reaches its deadline, so with granules near the check time of up to 64 cycles it can stay past its deadline in real time | Expiry needs both local time and key past the deadline (section 5.5); the specification advises granules well above 64 cycles and does not enforce it |
-| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
+| `taskset -c 0,1 bash .ci/run` is estimated at about 73 minutes on two cores, against 60 | @@CI@@ |
+| `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended @@SYNTHLARGE@@; the large calendar and meter have four times the slots and rows of the small build |
+| The whole small build was synthesized on the revision before the held-head deadline change in the calendar @@SYNTH2@@ | A run takes 76 minutes on this machine; the change adds one time compare at the check routing and six deadline compares before the pop select |
+| Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter, cht_stats, cht_regs and the reduced calendar did not finish, and cht_qm, cht_regulator, cht_tx_select and cht_meter stay past 40,000 cells even at reduced sizes (43,687 to 104,000 cells) | About 30,000 cells route in an hour here and runs go one at a time; those four units need their submodules laid out one at a time, which is not set up. The regulator (54,256 cells) is queued at full size although it is past 40,000 cells |
+| The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,421 cells, against about 60,000 cells in 18 GB on this machine |
+| The routed editor misses setup by 135 ps at WC on m_axis_tready to mac_bytes | A port-to-port path whose input and output delays alone take 2,084 ps of the 2,083 ps period in a unit run; the byte count is reported in the cycle of acceptance (section 11.7), so a fix changes that rule |
+| The SDC sets port delays against the ideal clock, so a unit's clock insertion delay counts against its register-to-output paths (the reduced calendar after clock tree synthesis: -106 ps from pop_reached_q to pop, 368 ps of insertion delay) and turns input paths into hold repairs (2,964 buffers) | A virtual clock with the tree's latency was not set up; the reduced calendar run did not finish |
+| Every synthesis and layout figure above was mapped without an abc delay target | The SDC named the period core_period, which the flow does not read; it is now clk_period, and no run has been made since |
+| Unit port-path setup misses at the unit budget: transmission selection -526 ps (enable to deficit), stream filter -28 ps, editor -172 ps | Unit runs split one period between input and output delays; in the whole small build every path meets (above) |
+| Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
+| The gate-level test of the whole netlist was not completed: the 256-frame gate_smoke test was run on the RTL through the replay flow only, and on the netlist only up to cycle 1,083 | Icarus simulates the 765,421-cell netlist at about 1.6 cycles per second, so the 38,434-cycle test takes about 7 hours; compiling it takes 8.6 GB |
+| The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
+| The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector |
+| The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, looser than section 5.5 | The update that makes a frame the head is not probed |
+| Strict priority between unshaped classes is not checked by the scoreboard | Only released frames serve as witnesses, because the release probe gives their append cycle |
+| The scapy tag check masks the marked flag, and the tag delay of an unshaped frame is checked against a range (up to 5,909 ticks wide in top_edit_mode_change_small) | Only the model predicts the meter's verdict and checks the bit in its match of the whole frame; an unshaped frame's t1 lies between acceptance and its read request |
+| top_smoke_random_init_large/small draw a new reset seed on every run, so their outcome can differ between runs | Deliberate; the seed is printed in the log to reproduce a failure |
+| A few functional cover points are hit by only one test (c_damper_tag_saturated and c_damper_age_saturated by regulator_tags, c_calendar_release_key_wrap by calendar_wrap, c_regulator_eligible_by_group by regulator_b2b) | A change of those tests' stimulus can drop them, and make coverage then fails |
 | The whole queue manager is not proved, the transmission queue only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md, dv/formal/calendar/README.md); the selector figure of both builds follows by reasoning |
-| A swap during its COMMAND write with intake running is tested for filter verdicts only; eligibility, tags and shaper queues of descriptors taken inside that write are not checked | The model predicts those for the old bank only inside the write, so the tests that vary them hold intake during it (top_swap_intake varies the filter verdicts) |
-| In tx_select_gate_swap_stop_large, the list cycle of trial 2, which starts after 13,730 ns of busy line, sends 37 frames against 39 in later trials | Within the test's bound; not traced (dv/tb/FAILURES.md, case 1.1). The per-frame rounding first suspected is removed (review row D-16) and the count is unchanged |
-| The calendar has not been synthesized again since its release entry is picked with a one-hot select (its last run gave -84 ps from the staging set to release_entry, which the queue manager does not register) | The unit run takes 67 minutes; the staging set alone gained 150 ps (+310 ps) with make -C syn synth-unit UNIT=cht_calendar_staging UNIT_DIR=calendar |
+| Transmission selection was 390,906 cells at large-build sizes before its rework, which saves 10 % of cells at small sizes (206,545 against 228,541) | The large build was not synthesized again; the shadow bank in flip-flops and a credit adder per class remain, and doc/synthesis.rst (section 3.3) estimates a RAM-held shadow bank |
+| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
+| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
