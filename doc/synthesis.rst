@@ -603,8 +603,10 @@ routed and timed (section 5.2). cht_stream_filter stopped in clock tree
 synthesis after 20 minutes, when hold repair reached the flow's buffer limit
 (RSZ-0060) with 3,983 buffers inserted and -386 ps of hold slack left on
 its input paths. Those misses come from the port delays set against the
-ideal clock (section 6). cht_stats was in macro placement, and cht_regs had
-not started, when the runs were ended with the working session. The reduced
+ideal clock (section 6). cht_stats stopped after 25 minutes in power grid
+generation (PDN-0179, unable to repair all channels), where its 188 RAM
+macros at a 2 um halo leave channels too narrow for the grid straps.
+cht_regs was stopped by hand in synthesis to free the machine. The reduced
 cht_calendar reached global routing, with a worst setup slack of -106 ps
 after clock tree synthesis on its register-to-output paths to pop (section
 6) and no hold miss left after 2,964 hold buffers, and was ended there. The

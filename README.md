@@ -148,9 +148,9 @@ not finish.
 | Issue | Reason |
 |---|---|
 | `taskset -c 0,1 bash .ci/run` is estimated at about 73 minutes on two cores, against 60 | @@CI@@ |
-| `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended @@SYNTHLARGE@@; the large calendar and meter have four times the slots and rows of the small build |
+| `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended when the run was stopped; the large calendar and meter have four times the slots and rows of the small build |
 | The whole small build was synthesized on the revision before the held-head deadline change in the calendar @@SYNTH2@@ | A run takes 76 minutes on this machine; the change adds one time compare at the check routing and six deadline compares before the pop select |
-| Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter, cht_stats, cht_regs and the reduced calendar did not finish, and cht_qm, cht_regulator, cht_tx_select and cht_meter stay past 40,000 cells even at reduced sizes (43,687 to 104,000 cells) | About 30,000 cells route in an hour here and runs go one at a time; those four units need their submodules laid out one at a time, which is not set up. The regulator (54,256 cells) is queued at full size although it is past 40,000 cells |
+| Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter stopped in clock tree synthesis when hold repair reached the flow's buffer limit (-386 ps left on input paths, see the SDC row), cht_stats stopped in power grid generation (PDN-0179, channels between its 188 RAM macros too narrow at a 2 um halo), cht_regs and the reduced calendar were stopped before routing, and cht_qm, cht_regulator, cht_tx_select and cht_meter stay past 40,000 cells even at reduced sizes (43,687 to 104,000 cells) | About 30,000 cells route in an hour here and runs go one at a time; those four units need their submodules laid out one at a time, which is not set up. The regulator (54,256 cells) is queued at full size although it is past 40,000 cells |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,421 cells, against about 60,000 cells in 18 GB on this machine |
 | The routed editor misses setup by 135 ps at WC on m_axis_tready to mac_bytes | A port-to-port path whose input and output delays alone take 2,084 ps of the 2,083 ps period in a unit run; the byte count is reported in the cycle of acceptance (section 11.7), so a fix changes that rule |
 | The SDC sets port delays against the ideal clock, so a unit's clock insertion delay counts against its register-to-output paths (the reduced calendar after clock tree synthesis: -106 ps from pop_reached_q to pop, 368 ps of insertion delay) and turns input paths into hold repairs (2,964 buffers) | A virtual clock with the tree's latency was not set up; the reduced calendar run did not finish |
