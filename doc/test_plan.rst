@@ -356,8 +356,10 @@ c_calendar_many_due                  Sixteen or more slots are candidates at onc
 c_calendar_coincident_release        Two slots release one after the other with the  calendar_coincident_small
                                      same key
 c_calendar_staging_full              The staging set is full while a pop waits       calendar_stall_small
-c_calendar_check_past_deadline       A held head is checked after local time passed  calendar_hold_small
-                                     its deadline, its key still before it
+c_calendar_check_dated_now           A head check is dated at local time because     calendar_lag_small
+                                     the slot key lags it
+c_calendar_expired_key_before        A held head is discarded because local time     calendar_granule_trip_small
+                                     reached its deadline, its key still before it
 c_calendar_pop_expired               A held head is popped with drop = 1             calendar_hold_small
 c_calendar_release_key_wrap          A release key follows one from before the wrap  calendar_wrap_small
                                      of local time

@@ -419,7 +419,8 @@ module cht_cover_calendar_units #(
     input logic                         release_fire,
     input logic [                 31:0] release_sq,
     input logic [                 31:0] release_key,
-    input logic                         check_past_deadline,
+    input logic                         check_dated_now,
+    input logic                         expired_key_before,
     input logic [$clog2(STAGING+1)-1:0] stage_count,
     input logic                         pop_waiting,
     input logic [            SLOTS-1:0] candidates
@@ -471,8 +472,11 @@ module cht_cover_calendar_units #(
   c_calendar_pop_expired :
   cover property (@(posedge clk) disable iff (!rst_n) pop_fire && pop_drop);
 
-  c_calendar_check_past_deadline :
-  cover property (@(posedge clk) disable iff (!rst_n) check_past_deadline);
+  c_calendar_check_dated_now :
+  cover property (@(posedge clk) disable iff (!rst_n) check_dated_now);
+
+  c_calendar_expired_key_before :
+  cover property (@(posedge clk) disable iff (!rst_n) expired_key_before);
 
 endmodule
 
@@ -493,7 +497,8 @@ bind cht_calendar cht_cover_calendar_units #(
     .release_fire       (release_valid && release_ready),
     .release_sq         (32'(release_entry.sq)),
     .release_key        (release_entry.head.key),
-    .check_past_deadline(check_push && late),
+    .check_dated_now    (check_push && key_behind),
+    .expired_key_before (read_valid_q && check_route && late && !key_late),
     .stage_count        (stage_count),
     .pop_waiting        (pop_head_valid),
     .candidates         (valid_q & due_q & ~busy_q)
