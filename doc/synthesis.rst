@@ -405,9 +405,9 @@ cht_calendar_staging                   3.6             1.8
 cht_qm_txq                             2.7             1.9
 =====================================  ==============  =========
 
-The hierarchical run of ``make -C syn synth-small`` on the design of this
-release, after the transmission selection rework, finished including timing
-in 76 minutes, capped at 14 GiB of address space and pinned to one core of
+The hierarchical run of ``make -C syn synth-small`` on the revision after
+the transmission selection rework and before the held-head deadline change
+of the calendar finished including timing in 76 minutes, capped at 14 GiB of address space and pinned to one core of
 a machine shared with a layout run and several simulations. Its peak
 resident memory was 3.97 GB. Its figures are given in the following table.
 
@@ -432,9 +432,20 @@ Worst hold slack, BC                        -12 ps, flip-flops that drive output
                                             (pslverr, irq, prdata)
 ==========================================  =================================================
 
+The run was repeated on the design of this release, with the held-head
+deadline change, in 82 minutes with a peak of 3.97 GB. It gave 765,887
+cells and 254,541.6 um^2 with the same 135 RAM macros. Its worst setup
+slack at WC is +114 ps register to register (init_done of the meter to the
+deficit counters of transmission selection, 39 cells), +161 ps input to
+register (m_axis_tready to the edit-mode FIFO count, 20 cells) and +520 ps
+register to output (init_done of the damper to desc_ready, 8 cells), with no
+input-to-output path. Its worst hold slack at BC before layout is -12 ps on
+the flip-flops that drive pslverr, irq and prdata.
+
 The two calendar port paths that the unit runs could not judge (section
 3.1) were timed on this netlist with OpenSTA ``report_checks -through``
-the calendar's ``release_entry`` and ``lookahead`` pins. Both meet with
+the calendar's ``release_entry`` and ``lookahead`` pins on the earlier
+netlist. Both meet with
 margin, as the following table shows. The release path leaves the calendar
 at 714 ps, within its half of the period.
 
