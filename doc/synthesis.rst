@@ -464,7 +464,7 @@ and 128 scanner lanes against 256 and 32, so they do not carry over to it.
 ``make -C syn synth-large`` was started after the small build, capped at
 14 GiB and pinned to one core. After 44 minutes it reached technology
 mapping, and its first abc call, on the calendar's own logic, had not
-ended when the run was stopped with the working session at about 45
+ended when the run was stopped by hand at about 45
 minutes. Of the 176 modules that the small build maps one at a time, none
 had been mapped, and the resident memory was 3.2 GB. The run has no
 figures. Its calendar has four
