@@ -22,10 +22,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # charged to every output path after clock tree synthesis. Before the tree
 # is built, the same figure is set as ideal network latency on the real
 # clocks, so both sides of a port path see it. The figure is the insertion
-# delay of a unit's tree on ASAP7 and can be set per run by CHT_CLOCK_ARRIVAL.
+# delay of a unit's tree on ASAP7 and is set per run by CHT_CLOCK_ARRIVAL and
+# CHT_PCLK_ARRIVAL, because the APB side has far fewer flip-flops.
 set clock_arrival 300
+set pclk_arrival  150
 if {[info exists ::env(CHT_CLOCK_ARRIVAL)]} {
   set clock_arrival $::env(CHT_CLOCK_ARRIVAL)
+}
+if {[info exists ::env(CHT_PCLK_ARRIVAL)]} {
+  set pclk_arrival $::env(CHT_PCLK_ARRIVAL)
 }
 
 create_clock -name clk_ports -period $clk_period
@@ -37,8 +42,8 @@ set has_apb       [llength [get_ports -quiet pclk]]
 if {$has_apb} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
   create_clock -name pclk_ports -period $apb_period
-  set_clock_latency $clock_arrival [get_clocks pclk]
-  set_clock_latency -source $clock_arrival [get_clocks pclk_ports]
+  set_clock_latency $pclk_arrival [get_clocks pclk]
+  set_clock_latency -source $pclk_arrival [get_clocks pclk_ports]
 
   # Every signal between clk and pclk passes a cht_sync double flip-flop in a
   # four-phase request and acknowledge handshake, and the request and response
