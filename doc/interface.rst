@@ -1011,8 +1011,10 @@ While ``rst_n`` is low, ``desc_ready``, ``enq_valid``, ``discard_valid`` and
 entry of both banks, one index of both banks per cycle. Counting the first
 cycle with ``rst_n`` high as cycle 0, index k is written in cycle k and
 ``init_done`` rises in cycle CFG.streams. Every stream is therefore disabled until software writes its entry.
-``desc_ready`` stays low until ``init_done`` is high and the ``enable`` input
-(the block's init_done) is high. Table requests wait until ``init_done``.
+``desc_ready`` is high in a cycle only when ``init_done`` is high in that
+cycle and the ``enable`` input (the block's init_done) was high in the cycle
+before, because the filter registers ``enable``. Table requests wait until
+``init_done``.
 
 5. Profile meter engine
 =======================

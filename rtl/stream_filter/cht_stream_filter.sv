@@ -52,6 +52,7 @@ module cht_stream_filter
   logic              lookup_read;
   cht_stream_entry_t lookup_entry;
 
+  logic              enable_q;
   logic              accepting;
   logic              intake_in_ready;
   logic              intake_valid;
@@ -59,7 +60,16 @@ module cht_stream_filter
   intake_t           intake_in;
   intake_t           intake;
 
-  assign accepting = enable && init_done;
+  // enable passes a flip-flop, so no path runs from a port to desc_ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable;
+    end
+  end
+
+  assign accepting = enable_q && init_done;
   assign desc_ready = accepting && intake_in_ready;
 
   // The bank is latched here, once per descriptor
@@ -362,7 +372,9 @@ module cht_stream_filter
   ));
 
   a_closed_until_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable || !init_done |-> !desc_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      enable
+  ) || !init_done |-> !desc_ready);
 
   a_no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)

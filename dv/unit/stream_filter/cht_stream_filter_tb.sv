@@ -149,6 +149,7 @@ module cht_stream_filter_tb;
   int unsigned  latency_max;
   bit           measure_latency;
   int unsigned  init_done_cycle;
+  logic         enable_before;
 
   task automatic fail(string what);
     $display("TEST FAILED cycle %0d: %s", cycle, what);
@@ -157,14 +158,19 @@ module cht_stream_filter_tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_taken = 1'b0;
+      desc_taken    = 1'b0;
+      enable_before = 1'b0;
     end else begin
       if (init_done && init_done_cycle == 0) init_done_cycle = cycle;
       desc_taken = 1'b0;
 
       // Port rules seen from outside
       checks++;
-      if (desc_ready && (!enable || !init_done)) fail("desc_ready high before enable and init");
+      // enable is taken one cycle late
+      if (desc_ready && (!enable_before || !init_done)) begin
+        fail("desc_ready high before enable and init");
+      end
+      enable_before = enable;
       checks++;
       if (!tbl_rsp.done && tbl_rsp.rdata != '0) fail("tbl_rsp.rdata not 0 without done");
 
@@ -695,7 +701,8 @@ module cht_stream_filter_tb;
       for (int index = 0; index < POOL; index++) table_read(index[0], pool[index]);
       program_pool();
       // A descriptor waits while enable is low and is taken once it rises
-      enable     = 1'b0;
+      enable = 1'b0;
+      @(negedge clk);
       desc_valid = 1'b1;
       desc       = random_desc();
       repeat (6) begin
