@@ -472,3 +472,21 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - A layout of the egress editor alone missed setup by 135 ps at WC on
+       the path from m_axis_tready to mac_bytes. The unit's port budget
+       gives the input and the output delay 1,042 ps each, so a path from
+       an input port straight to an output port cannot meet the 2,083 ps
+       period in any unit run.
+     - medium
+     - mac_bytes is driven from a flip-flop and shows the count of the
+       previous cycle. The outstanding count of transmission selection falls
+       one cycle later, which holds a port back by at most one cycle more
+       (sections 10.4 and 11.7). The filter's enable input was registered
+       for the same reason.
+     - editor tests (both builds, mac_bytes checked in every cycle against
+       the count of the cycle before), assertions a_report_one_cycle_late
+       and a_no_report_after_reset, tx_select_byte_limit,
+       top_line_rate_latency, top_port_stall, top_shares and
+       top_largest_frame (small build), and a Yosys search of each unit for
+       paths from an input port to an output port

@@ -226,14 +226,39 @@ low throughout reset, as the meter's reset rules require, and the reset port
 no longer reaches an output. The run of section 3.1 confirms that the unit
 has no path from an input port to an output port left.
 
-The path from m_axis_tready to mac_bytes in cht_editor was kept. The count
-on mac_bytes belongs to the beat that the MAC accepts in the same cycle, and
-transmission selection subtracts it from the outstanding count in that
-cycle, as sections 10.4 and 11.7 of the interface specification state. A
-register on mac_bytes would report every beat one cycle late, which changes
-that behaviour. In a run of the whole block the path ends on the outstanding
-counts of transmission selection, where the small-build run of section 4
-gave it a slack of +170 ps.
+No unit run can meet a path from an input port straight to an output port,
+because the input and output delays alone take 2,084 ps of the 2,083 ps
+period. Every unit was therefore searched for such paths. Each unit was
+read by Yosys with read_slang at the sizes of both builds, flattened and
+mapped to single-bit gates with techmap, and the netlist was walked bit by
+bit from every input through combinational cells alone. RAM macros and
+every flip-flop end a path. At the small build's sizes Yosys itself gave the
+same paths with splitnets and ``select -list i:* %coe* o:* %i``. Without
+splitnets, select follows whole multi-bit wires and also reports false
+paths (one in cht_meter, to in_ready). The paths found are listed in the
+following table.
+
+=================  ==============  ==========================  ====================================
+Unit               Input           Output                      Outcome
+=================  ==============  ==========================  ====================================
+cht_editor         m_axis_tready   mac_bytes                   Removed, mac_bytes is registered
+cht_stream_filter  enable          desc_ready                  Removed, enable is registered
+cht_tx_select      enable          dequeue_valid               Open (section 6)
+cht_calendar       now             pop_valid, pop              Open (section 6)
+=================  ==============  ==========================  ====================================
+
+cht_time_base, cht_regs, cht_meter, cht_regulator, cht_qm and cht_stats
+have none. The search is structural, so a path that no input sequence can
+sensitize would also be listed. In the whole block both open paths run from
+register to register, from the init_done flip-flops of the units and from
+the time base's now register to the queue manager's registers.
+
+mac_bytes now shows the count of the previous cycle, so the outstanding
+count of transmission selection falls one cycle later (sections 10.4 and
+11.7 of the interface specification). The stream filter takes its enable
+input through a flip-flop, so desc_ready follows the block's init_done one
+cycle later (section 4.6). The unit runs of sections 3.4 and 5.2 predate both
+changes and have not been repeated.
 
 The urgency rank of cht_calendar is formed from the lead (``lookahead``
 minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
@@ -553,8 +578,9 @@ cht_editor is routed with no DRC violation and no open net, and misses
 setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
 135 ps at WC and 64 ps at BC. The path runs straight from an input port to
 an output port, so its input and output delays alone take 2,084 ps of the
-2,083 ps period, and no logic can meet it in a unit run (section 3.2). Every
-other path of the unit meets, the worst at WC with +243 ps from
+2,083 ps period, and no logic can meet it in a unit run. mac_bytes has
+since been registered (section 3.2), and the layout has not been repeated.
+Every other path of the unit meets, the worst at WC with +243 ps from
 m_axis_tready to the input skid buffer. The worst hold slack at WC is
 +21.5 ps.
 
@@ -569,19 +595,22 @@ Design             Issue                                                        
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets. The occupancy RAM output feeds the
                    share compare without a register.
-cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to          ``make -C syn synth-unit UNIT=cht_editor``
-                   mac_bytes at the unit's port budget, kept because the count
-                   must be reported in the cycle of acceptance (section 3.2).
-                   The path has no budget in a unit run, and the layout flow
-                   reported -142 ps on it after global routing.
+cht_editor         The unit run and layout figures of sections 3.4 and 5.2,         Not measured since
+                   including the miss on m_axis_tready to mac_bytes, predate the
+                   register on mac_bytes (section 3.2)
 cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
                    deficit arithmetic and the shaper copies are known only at the
                    small build's sizes (section 3.3)
-cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
-                   the unit's port budget
+cht_stream_filter  The unit run figures of section 3.4, including the miss on      Not measured since
+                   enable to desc_ready, predate the register on enable
+                   (section 3.2)
+cht_calendar       Path from the now port to pop_valid and pop through the          Yosys search of section 3.2
+                   deadline compares of the offered pops, which no unit run can
+                   meet. It is not in the unit run of section 3.4, which
+                   predates the compares.
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
                    to an output port
 cht_calendar       Setup miss of 419 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``

@@ -127,7 +127,7 @@ doc/synthesis.rst gives them in full.
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +114 ps register to register (meter init_done to a deficit counter of transmission selection, 39 cells), +161 ps input to register, +520 ps register to output, no input-to-output path; 765,887 cells, 254,542 um^2 with 135 RAM macros, mapped with the unit hierarchy kept; 82 minutes, 3.97 GB | make -C syn synth-small |
 | Calendar port paths in the whole small build | no negative setup slack | release_entry +529 ps, lookahead +748 ps, on the netlist of the revision before the held-head deadline change | make -C syn synth-small, then OpenSTA through those pins |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +424 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 9 minutes, 1.4 GiB | make -C syn pnr (pnr-units, pnr-timing) |
-| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes; 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
+| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes, which a register on mac_bytes has removed since (not laid out again); 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
@@ -153,10 +153,10 @@ not finish.
 | `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended when the run was stopped; the large calendar and meter have four times the slots and rows of the small build |
 | Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter stopped in clock tree synthesis when hold repair reached the flow's buffer limit (-386 ps left on input paths, see the SDC row), cht_stats stopped in power grid generation (PDN-0179, channels between its 188 RAM macros too narrow at a 2 um halo), cht_regs and the reduced calendar were stopped before routing, and cht_qm, cht_regulator, cht_tx_select and cht_meter stay past 40,000 cells even at reduced sizes (43,687 to 104,000 cells) | About 30,000 cells route in an hour here and runs go one at a time; those four units need their submodules laid out one at a time, which is not set up. The regulator (54,256 cells) is queued at full size although it is past 40,000 cells |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
-| The routed editor misses setup by 135 ps at WC on m_axis_tready to mac_bytes | A port-to-port path whose input and output delays alone take 2,084 ps of the 2,083 ps period in a unit run; the byte count is reported in the cycle of acceptance (section 11.7), so a fix changes that rule |
+| The editor's layout, with its setup miss of 135 ps at WC on m_axis_tready to mac_bytes, predates the register on mac_bytes that removed the path | The layout has not been run again |
 | The SDC sets port delays against the ideal clock, so a unit's clock insertion delay counts against its register-to-output paths (the reduced calendar after clock tree synthesis: -106 ps from pop_reached_q to pop, 368 ps of insertion delay) and turns input paths into hold repairs (2,964 buffers) | A virtual clock with the tree's latency was not set up; the reduced calendar run did not finish |
 | Every synthesis and layout figure above was mapped without an abc delay target | The SDC named the period core_period, which the flow does not read; it is now clk_period, and no run has been made since |
-| Unit port-path setup misses at the unit budget: transmission selection -526 ps (enable to deficit), stream filter -28 ps, editor -172 ps | Unit runs split one period between input and output delays; in the whole small build every path meets (above) |
+| Unit port-path setup misses at the unit budget: transmission selection -526 ps (enable to deficit) and -28 ps (enable to dequeue_valid); the calendar also has a path from now to pop_valid and pop, found by a Yosys search (doc/synthesis.rst, section 3.2) and not timed | Unit runs split one period between input and output delays; in the whole small build every path meets (above). The stream filter and editor paths were removed by registers and not timed again |
 | Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
 | The gate-level test of the whole netlist was not completed: the 256-frame gate_smoke test was run on the RTL through the replay flow only, and on the netlist only up to cycle 1,083 | Icarus simulates the small build's netlist of about 765,000 cells at about 1.6 cycles per second, so the 38,434-cycle test takes about 7 hours; compiling it takes 8.6 GB |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
