@@ -3,9 +3,10 @@
 // =============================================================================
 
 module cht_ram_1rw #(
-    parameter  int DEPTH  = 1024,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH          = 1024,
+    parameter  int WIDTH          = 32,
+    parameter  int PERIPHERY_BITS = 8192,
+    localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              enable,
@@ -22,8 +23,9 @@ module cht_ram_1rw #(
 
   if (DEPTH * WIDTH > MACRO_LIMIT_BITS) begin : g_macro
     cht_ram_1rw_tiles #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH         (DEPTH),
+        .WIDTH         (WIDTH),
+        .PERIPHERY_BITS(PERIPHERY_BITS)
     ) u_tiles (
         .clk    (clk),
         .enable (enable),

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module cht_ram_1rw_tiles #(
-    parameter  int DEPTH  = 16384,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH          = 16384,
+    parameter  int WIDTH          = 64,
+    parameter  int PERIPHERY_BITS = 8192,
+    localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              enable,
@@ -18,8 +19,9 @@ module cht_ram_1rw_tiles #(
   // ===========================================================================
   // Macro choice
   // ===========================================================================
-  // Each tile is charged its bits plus 8,192 bits for its periphery, and the
-  // cheapest macro wins. This keeps deep RAMs off a wide read multiplexer.
+  // Each tile is charged its bits plus PERIPHERY_BITS for its periphery, and
+  // the cheapest macro wins. This keeps deep RAMs off a wide read multiplexer.
+  // A larger charge favours fewer, larger macros.
 
   localparam int KINDS = 6;
   localparam int KIND_DEPTH[KINDS] = '{2048, 256, 256, 256, 128, 64};
@@ -29,8 +31,6 @@ module cht_ram_1rw_tiles #(
     return ((DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind]) *
            ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]);
   endfunction
-
-  localparam int PERIPHERY_BITS = 8192;
 
   function automatic int cost_of(int kind);
     return tiles_of(kind) * (KIND_DEPTH[kind] * KIND_WIDTH[kind] + PERIPHERY_BITS);

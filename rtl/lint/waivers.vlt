@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/cht_pkg.sv" -match "*function variable*cfg*
 
 // Package constants serve both builds and units not present in every build
 lint_off -rule UNUSEDPARAM -file "*/cht_pkg.sv"
+
+// The macro choice of the RAM wrapper applies to synthesis only
+lint_off -rule UNUSEDPARAM -file "*/cht_ram_1rw.sv" -match "*PERIPHERY_BITS*"
