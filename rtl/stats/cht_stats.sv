@@ -205,7 +205,7 @@ module cht_stats
       .WIDTH  (ADMIT_W),
       .FIELDS (3),
       .FIELD_W(ADMIT_FIELDS),
-      .LANES  (1)
+      .LANES  (2)
   ) u_admit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -228,7 +228,7 @@ module cht_stats
       .WIDTH  (DROPPED_W),
       .FIELDS (1),
       .FIELD_W(8'(DROPPED_W)),
-      .LANES  (2)
+      .LANES  (3)
   ) u_drop (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -255,7 +255,7 @@ module cht_stats
       .WIDTH  (SQ_COUNT_W),
       .FIELDS (1),
       .FIELD_W(8'(SQ_COUNT_W)),
-      .LANES  (1)
+      .LANES  (2)
   ) u_enqueue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -278,7 +278,7 @@ module cht_stats
       .WIDTH  (SQ_COUNT_W),
       .FIELDS (1),
       .FIELD_W(8'(SQ_COUNT_W)),
-      .LANES  (2)
+      .LANES  (3)
   ) u_release (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -301,7 +301,7 @@ module cht_stats
       .WIDTH  (SQ_COUNT_W),
       .FIELDS (1),
       .FIELD_W(8'(SQ_COUNT_W)),
-      .LANES  (2)
+      .LANES  (3)
   ) u_late (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -324,7 +324,7 @@ module cht_stats
       .WIDTH  (SQ_COUNT_W),
       .FIELDS (1),
       .FIELD_W(8'(SQ_COUNT_W)),
-      .LANES  (2)
+      .LANES  (3)
   ) u_recheck (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -351,7 +351,7 @@ module cht_stats
       .WIDTH  (TQ_W_ENTRY),
       .FIELDS (2),
       .FIELD_W(TQ_FIELDS),
-      .LANES  (2)
+      .LANES  (3)
   ) u_dequeue (
       .clk            (clk),
       .rst_n          (rst_n),

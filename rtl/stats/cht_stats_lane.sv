@@ -1,5 +1,5 @@
 // =============================================================================
-// cht_stats_lane.sv : counter RAM with read-modify-write pipeline
+// cht_stats_lane.sv : one-port counter RAM with read-modify-write pipeline
 // =============================================================================
 
 module cht_stats_lane #(
@@ -60,8 +60,9 @@ module cht_stats_lane #(
   // ===========================================================================
   // The command is registered first, because its address fans out to every
   // macro of the RAM. Then s0 reads the RAM, s1 registers its output, s2
-  // forwards and adds, and s3 writes. The three writes that the s2 read
-  // missed are kept for forwarding.
+  // forwards and adds, and s3 writes. The RAM has one port, so the caller
+  // never issues a read three cycles after a write. The writes that the s2
+  // read missed are kept for forwarding.
 
   logic [        1:0] kind0;
   logic [INDEX_W-1:0] index0;
@@ -82,6 +83,7 @@ module cht_stats_lane #(
   logic [  WIDTH-1:0] history1_value;
   logic [  WIDTH-1:0] history2_value;
 
+  logic               ram_read;
   logic [  WIDTH-1:0] ram_rdata;
   logic [  WIDTH-1:0] base2;
   logic [  WIDTH-1:0] result2;
@@ -154,17 +156,23 @@ module cht_stats_lane #(
   // RAM
   // ===========================================================================
 
-  cht_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH(WIDTH)
+  // Counter RAMs are charged more per macro than the default, so that they
+  // take few, deep macros and leave wide channels for the power grid
+  localparam int PERIPHERY_BITS = 32768;
+
+  assign ram_read = (kind0 == CMD_ADD) || (kind0 == CMD_READ);
+
+  cht_ram_1rw #(
+      .DEPTH         (ENTRIES),
+      .WIDTH         (WIDTH),
+      .PERIPHERY_BITS(PERIPHERY_BITS)
   ) u_ram (
-      .clk          (clk),
-      .read_enable  (kind0 == CMD_ADD || kind0 == CMD_READ),
-      .read_address (index0),
-      .rdata        (ram_rdata),
-      .write_enable (write3),
-      .write_address(index3),
-      .wdata        (value3)
+      .clk    (clk),
+      .enable (ram_read || write3),
+      .write  (write3),
+      .address(write3 ? index3 : index0),
+      .wdata  (value3),
+      .rdata  (ram_rdata)
   );
 
   // ===========================================================================
@@ -174,6 +182,9 @@ module cht_stats_lane #(
 `ifndef SYNTHESIS
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !writes2);
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && write3));
 
   a_command_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

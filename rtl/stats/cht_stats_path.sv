@@ -17,7 +17,8 @@ module cht_stats_path #(
     input logic               clear_valid,
     input logic [INDEX_W-1:0] clear_index,
 
-    // Counter events, at most one per cycle
+    // Counter events, at most one per cycle on three lanes and at most one
+    // in two cycles on two
     input logic               event_valid,
     input logic [INDEX_W-1:0] event_index,
     input logic [  WIDTH-1:0] event_increment,
@@ -71,58 +72,114 @@ module cht_stats_path #(
   // Event register
   // ===========================================================================
 
+  logic               phase;
   logic               event_q;
+  logic               event_held;
+  logic               event_hold;
+  logic               event_pending;
   logic [INDEX_W-1:0] event_index_q;
   logic [  WIDTH-1:0] event_increment_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_q <= 1'b0;
+      phase      <= 1'b0;
+      event_q    <= 1'b0;
+      event_held <= 1'b0;
     end else begin
-      event_q <= event_valid;
+      phase      <= !phase;
+      event_q    <= event_valid;
+      event_held <= event_hold;
     end
   end
 
+  // A held event keeps its fields, because no event follows it in the next
+  // cycle on a path that holds events
   always_ff @(posedge clk) begin
-    event_index_q     <= event_index;
-    event_increment_q <= event_increment;
+    if (event_valid) begin
+      event_index_q     <= event_index;
+      event_increment_q <= event_increment;
+    end
+  end
+
+  assign event_pending = event_q || event_held;
+
+  // ===========================================================================
+  // Lane schedule
+  // ===========================================================================
+  // Lane 0 issues only in cycles of phase 0 and lane 1 only in cycles of
+  // phase 1. A command reads its RAM one cycle after issue and writes it four
+  // cycles after issue, so reads and writes of one lane fall in different
+  // phases and never meet on its single port.
+
+  state_e             state;
+  logic   [LANES-1:0] lane_issued;
+  logic   [LANES-1:0] lane_take_op;
+  logic   [LANES-1:0] lane_take_event;
+
+  if (LANES == 2) begin : g_two_lanes
+    // The operation waits for an event on its first lane and displaces the
+    // event on its last lane. The displaced event is held one cycle and then
+    // issues on the other lane, which the operation has already read.
+    always_comb begin
+      lane_take_op    = '0;
+      lane_take_event = '0;
+      event_hold      = 1'b0;
+      if (state == ST_ISSUE && !lane_issued[phase] && (!event_q || lane_issued[!phase])) begin
+        lane_take_op[phase] = 1'b1;
+        event_hold          = event_q;
+      end else begin
+        lane_take_event[phase] = event_pending;
+      end
+    end
+  end else if (LANES == 3) begin : g_three_lanes
+    // The operation reads the two phase lanes in its first two cycles, while
+    // the events of those cycles go to the spare lane, and then the spare
+    // lane in its third cycle. The spare lane thus issues in three
+    // consecutive cycles, which keeps its reads and writes apart.
+    localparam logic [1:0] SPARE = 2'd2;
+
+    logic [1:0] phase_lane;
+
+    assign phase_lane = {1'b0, phase};
+
+    always_comb begin
+      lane_take_op    = '0;
+      lane_take_event = '0;
+      event_hold      = 1'b0;
+      if (state == ST_ISSUE && !lane_issued[phase_lane]) begin
+        lane_take_op[phase_lane] = 1'b1;
+        lane_take_event[SPARE]   = event_pending;
+      end else begin
+        if (state == ST_ISSUE && !lane_issued[SPARE]) begin
+          lane_take_op[SPARE] = 1'b1;
+        end
+        lane_take_event[phase_lane] = event_pending;
+      end
+    end
+  end else begin : g_bad_lanes
+    $error("cht_stats_path takes two or three lanes");
   end
 
   // ===========================================================================
   // Table operation
   // ===========================================================================
 
-  state_e                            state;
   logic                              op_write_q;
   logic   [INDEX_W-1:0]              op_index_q;
   logic   [  WIDTH-1:0]              op_wdata_q;
-  logic   [  LANES-1:0]              lane_issued;
+  logic   [  WIDTH-1:0]              op_sum;
   logic   [  LANES-1:0]              lane_returned;
-  logic   [  LANES-1:0]              lane_take_op;
   logic   [  LANES-1:0][        1:0] lane_kind;
   logic   [  LANES-1:0][INDEX_W-1:0] lane_index;
   logic   [  LANES-1:0][  WIDTH-1:0] lane_data;
   logic   [  LANES-1:0]              lane_read_valid;
   logic   [  LANES-1:0][  WIDTH-1:0] lane_read_value;
-  logic   [  LANES-1:0][  WIDTH-1:0] lane_value;
+  logic   [  WIDTH-1:0]              returned_value;
 
   assign op_idle = (state == ST_IDLE);
   assign op_done = (state == ST_DONE);
 
-  // Lane 0 takes the operation first and lane 1 in the next cycle, while the
-  // event of each of those cycles goes to the other lane. A path of one lane
-  // takes a cycle without an event instead.
-  always_comb begin
-    lane_take_op = '0;
-    if (state == ST_ISSUE) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (!lane_issued[lane] && (lane == 0 || lane_issued[lane-1])) begin
-          lane_take_op[lane] = (LANES > 1) || !event_q;
-        end
-      end
-    end
-  end
-
+  // The operation loads its data into lane 0 and 0 into the others
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_kind[lane]  = CMD_NONE;
@@ -132,14 +189,8 @@ module cht_stats_path #(
         lane_kind[lane]  = op_write_q ? CMD_LOAD : CMD_READ;
         lane_index[lane] = op_index_q;
         lane_data[lane]  = (lane == 0) ? op_wdata_q : '0;
-      end
-    end
-
-    if (event_q) begin
-      if (!lane_take_op[0]) begin
-        lane_kind[0] = CMD_ADD;
-      end else begin
-        lane_kind[LANES-1] = CMD_ADD;
+      end else if (lane_take_event[lane]) begin
+        lane_kind[lane] = CMD_ADD;
       end
     end
   end
@@ -162,7 +213,7 @@ module cht_stats_path #(
         ST_ISSUE: begin
           lane_issued   <= lane_issued | lane_take_op;
           lane_returned <= lane_returned | lane_read_valid;
-          if (lane_take_op[LANES-1]) begin
+          if (&(lane_issued | lane_take_op)) begin
             state <= ST_WAIT;
           end
         end
@@ -181,6 +232,16 @@ module cht_stats_path #(
     end
   end
 
+  // Lanes return one at a time, so the entry is summed as they come
+  always_comb begin
+    returned_value = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_read_valid[lane]) begin
+        returned_value = lane_read_value[lane];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
       if (op_start) begin
@@ -188,22 +249,13 @@ module cht_stats_path #(
         op_index_q <= INDEX_W'(op_index);
         op_wdata_q <= op_wdata;
       end
-      lane_value <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_read_valid[lane] && !op_write_q) begin
-          lane_value[lane] <= lane_read_value[lane];
-        end
-      end
+      op_sum <= '0;
+    end else if (|lane_read_valid && !op_write_q) begin
+      op_sum <= field_add(op_sum, returned_value);
     end
   end
 
-  always_comb begin
-    op_rdata = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      op_rdata = field_add(op_rdata, lane_value[lane]);
-    end
-  end
+  assign op_rdata = op_sum;
 
   // ===========================================================================
   // Lanes
@@ -243,13 +295,29 @@ module cht_stats_path #(
   a_event_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> 32'(event_index) < ENTRIES);
 
-  if (LANES == 1) begin : g_one_lane
-    a_event_gaps :
-    assert property (@(posedge clk) disable iff (!rst_n) event_valid |=> !event_valid);
-  end
-
   a_op_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) op_start |-> ##[1:7] op_done);
+
+  a_one_return :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_read_valid));
+
+  a_lane_0_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_kind[0] != CMD_NONE |-> !phase);
+
+  a_lane_1_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_kind[1] != CMD_NONE |-> phase);
+
+  a_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_pending |-> |lane_take_event || event_hold);
+
+  if (LANES == 2) begin : g_two_lane_rules
+    a_event_gaps :
+    assert property (@(posedge clk) disable iff (!rst_n) event_valid |=> !event_valid);
+
+    a_held_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) event_held |-> !event_q && !event_hold);
+  end
 `endif
 
 endmodule
