@@ -27,8 +27,8 @@ BUILD      ?= large
 HIER       ?= 0
 SIZE       ?= $(BUILD)
 
-.PHONY: synth synth-small synth-large synth-unit synth-units pnr pnr-units pnr-reduced pnr-small \
-        pnr-timing pnr-report clean
+.PHONY: synth synth-small synth-large synth-unit synth-units macros pnr pnr-units pnr-reduced \
+        pnr-small pnr-timing pnr-report clean
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-layout timing
@@ -64,6 +64,15 @@ synth-unit:
 synth-units:
 	@for unit in $(UNITS); do \
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || exit 1; \
+	done
+
+# RAM macros of every unit and of the whole block in both builds, counted
+# from the wrappers' tiling in a Yosys elaboration without synthesis
+macros:
+	@cd $(REPO_DIR) && for build in small large; do \
+	  for unit in $(UNITS) cht_tm; do \
+	    CHT_UNIT=$$unit CHT_BUILD=$$build yosys -q -c syn/macros.tcl || exit 1; \
+	  done; \
 	done
 
 # -----------------------------------------------------------------------------
