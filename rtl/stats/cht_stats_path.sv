@@ -164,17 +164,17 @@ module cht_stats_path #(
   // Table operation
   // ===========================================================================
 
-  logic                              op_write_q;
-  logic   [INDEX_W-1:0]              op_index_q;
-  logic   [  WIDTH-1:0]              op_wdata_q;
-  logic   [  WIDTH-1:0]              op_sum;
-  logic   [  LANES-1:0]              lane_returned;
-  logic   [  LANES-1:0][        1:0] lane_kind;
-  logic   [  LANES-1:0][INDEX_W-1:0] lane_index;
-  logic   [  LANES-1:0][  WIDTH-1:0] lane_data;
-  logic   [  LANES-1:0]              lane_read_valid;
-  logic   [  LANES-1:0][  WIDTH-1:0] lane_read_value;
-  logic   [  WIDTH-1:0]              returned_value;
+  logic                            op_write_q;
+  logic [INDEX_W-1:0]              op_index_q;
+  logic [  WIDTH-1:0]              op_wdata_q;
+  logic [  WIDTH-1:0]              op_sum;
+  logic [  LANES-1:0]              lane_returned;
+  logic [  LANES-1:0][        1:0] lane_kind;
+  logic [  LANES-1:0][INDEX_W-1:0] lane_index;
+  logic [  LANES-1:0][  WIDTH-1:0] lane_data;
+  logic [  LANES-1:0]              lane_read_valid;
+  logic [  LANES-1:0][  WIDTH-1:0] lane_read_value;
+  logic [  WIDTH-1:0]              returned_value;
 
   assign op_idle = (state == ST_IDLE);
   assign op_done = (state == ST_DONE);
