@@ -472,3 +472,20 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - cht_stats had 188 RAM macros in the large build (50 in the small
+       build), because every counter array was a two-port register file
+       tiled from fakeregfile_128x64. Its layout stopped in power grid
+       generation (PDN-0179), as the channels between the macros at a 2 um
+       halo were too narrow for the straps.
+     - high
+     - Counters in one-port RAMs of deep macros, read and written in
+       opposite phases. Paths whose events can come in every cycle have three
+       lanes and the admission and enqueue paths two, so a table read never
+       loses an event or holds one for more than a cycle. 32 macros in the large build and 25 in the
+       small build (``make -C syn macros``), and ``tbl_rsp.done`` 8 cycles
+       after the request instead of 7.
+     - stats_* (both builds), top_random_small, top_swap_traffic_small,
+       top_directed_small, top_throughput_large, assertions a_one_port,
+       a_event_taken and a_op_bounded, and the bounded proof of the counter
+       path with two and three lanes (dv/formal/stats)

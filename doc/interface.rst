@@ -3906,13 +3906,14 @@ tbl_req, tbl_rsp   in,   table bus            Tables 8, 9 and 10
 12.4 Update rate
 ----------------
 
-Every path takes one event in every cycle without loss, which covers the
-discard port, releases, head check answers and jobs at one per cycle and
-admission events at one per slot. Events of different paths never meet on a
-RAM, so all events of one cycle are counted, including several events on one
-entry. The paths whose events can come in every cycle keep each counter in
-two RAMs (lanes) and add the two values when the entry is read. The
-admission path, whose events come at most once per slot, has one RAM.
+Every path takes the events of its source without loss, which are up to one
+per cycle from the discard port, releases, late events, head check answers
+and jobs, and one per slot from admission. Events of different paths never
+meet on a RAM, so all events of one cycle are counted, including several
+events on one entry. Each counter is kept in two or three one-port RAMs
+(lanes), whose values are added when the entry is read. The paths whose
+events can come in every cycle have three lanes, and the admission and
+enqueue paths, whose events come at most once per slot, have two.
 
 12.5 Table access
 -----------------

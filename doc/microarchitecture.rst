@@ -199,3 +199,50 @@ the copy that holds its bank from the next cycle on. A read takes the copy
 that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 10.9 of the interface specification is unchanged: a write and a swap both
 take effect in the cycle after they are seen.
+
+2.11 Statistics counters in one-port RAMs
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The statistics unit first kept every counter array in a two-port register
+file, which the RAM wrapper tiles from 128x64 macros. The large build then
+had 188 macros in that unit, and its layout could not place the power grid
+straps in the channels between them. Every counter array is now a one-port
+RAM built from a few deep macros. A command reads the RAM one cycle after
+it issues and writes it four cycles after it issues. Lane 0 issues only in
+cycles of phase 0 and lane 1 only in cycles of phase 1, so the reads of a
+lane fall in one phase and its writes in the other, and an event goes to the
+lane of its cycle. The forwarding of the read-modify-write pipeline is
+unchanged.
+
+A table operation must read its entry in every lane, and an event of its
+cycle must still be counted. A path whose events can come in every cycle
+(dropped frames, releases, late tags, hold re-checks and dequeues) has a
+third, spare lane. In each of its first two cycles the operation reads the
+lane of that cycle's phase, while the event of the cycle goes to the spare
+lane, and in its third cycle it reads the spare lane. The spare lane thus issues in three
+consecutive cycles, whose reads and writes never meet. The admission and
+enqueue paths, whose events come at most once per slot, have two lanes. The
+operation waits one cycle when an event takes its first lane. On its last
+lane it displaces the event of that cycle, which is held for one cycle and
+then issues on the other lane, already read by the operation. An operation
+thus issues within three cycles, and ``tbl_rsp.done`` comes 8 cycles after
+the request instead of 7, within the bound of the interface specification.
+Events that are displaced or held fall in the window between the request and
+``done``, where the specification lets a read count them or not.
+
+The lanes and macros of the large build are listed in the following table.
+
+===============================  ============  ======  ===================  ======
+Path                             Entries x     Lanes   Macros per lane      Macros
+                                 bits
+===============================  ============  ======  ===================  ======
+Admitted frames, bytes, marked   4,096 x 100   2       6 fakeram7_2048x39   12
+Dropped frames                   4,096 x 28    3       2 fakeram7_2048x39   6
+Enqueued                         1,024 x 32    2       1 fakeram7_2048x39   2
+Released, late tags, re-checks   1,024 x 32    3 each  1 fakeram7_2048x39   9
+Dequeued frames and bytes        128 x 80      3       1 fakeram_256x128    3
+===============================  ============  ======  ===================  ======
+
+The counter RAMs charge 32,768 bits per macro in the wrapper's choice of
+macro, against 8,192 for other RAMs, so that a dequeue lane takes one
+fakeram_256x128 rather than two fakeram7_128x64.

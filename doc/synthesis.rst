@@ -108,8 +108,8 @@ and no hold miss is left in the routed units (section 5.2).
 The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
-``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar and
-cht_meter, the rows were measured on earlier revisions of the units, as
+``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar, cht_meter
+and cht_stats, the rows were measured on earlier revisions of the units, as
 noted under the table. No other row was re-measured after the
 frames-in-flight count was added to cht_qm.
 
@@ -125,18 +125,20 @@ cht_qm             159,578  120     299,958      112       521                  
 cht_calendar       438,678  16      59,972.9     -419      320                  14
 cht_meter          105,499  52      119,244.7    426       976                  -0.06
 cht_regulator      54,256   11      45,027.8     200       721                  -11
-cht_stats          34,805   188     56,340.1     685       774                  -12
+cht_stats          28,981   32      106,136.5    564       762                  -12
 =================  =======  ======  ===========  ========  ===================  =======
 
-The cht_regulator, cht_stats, cht_regs and cht_tx_select rows were
-measured on the revisions of those units in this release, before the last
-change to the regulator's eligibility of damped frames. The cht_tx_select
-miss of 526 ps runs from the enable port into the deficit counters under
-the unit's port budget. The cht_qm row was measured after buffer admission
-was re-pipelined so that the occupancy write port is driven from
-flip-flops. The cht_calendar and cht_meter rows were measured on the
-revisions of section 3.1, and the other rows on the first landing of the
-units.
+The cht_regulator, cht_regs and cht_tx_select rows were measured on the
+revisions of those units in this release, before the last change to the
+regulator's eligibility of damped frames. The cht_stats row was measured
+after its counters moved to one-port RAMs (section 3.5). Before that change
+the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
+and +774 ps register to register. The cht_tx_select miss of 526 ps runs
+from the enable port into the deficit counters under the unit's port
+budget. The cht_qm row was measured after buffer admission was re-pipelined
+so that the occupancy write port is driven from flip-flops. The cht_calendar
+and cht_meter rows were measured on the revisions of section 3.1, and the
+other rows on the first landing of the units.
 
 3.1 Calendar and meter
 ----------------------
@@ -355,6 +357,42 @@ cht_qm             521    --     u_shaper.enqueue2_link  shaper link RAM macro a
 cht_calendar       320    33     phase_q[1]              due_q[839]
 cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
+
+3.5 RAM macros
+--------------
+
+The RAM macros of each unit are counted by ``make -C syn macros``, which
+elaborates every unit and the whole block in both builds with Yosys
+(``syn/macros.tcl``), keeps the macros chosen by the RAM wrappers as black
+boxes and counts their instances without synthesis. The counts are given in
+the following table.
+
+=================  ===========  ===========
+Unit               Small build  Large build
+=================  ===========  ===========
+cht_time_base      0            0
+cht_regs           0            0
+cht_stream_filter  8            8
+cht_meter          34           52
+cht_regulator      10           11
+cht_qm             28           120
+cht_calendar       4            16
+cht_stats          25           32
+cht_tx_select      1            2
+cht_editor         0            0
+cht_tm             110          241
+=================  ===========  ===========
+
+cht_stats had 188 macros in the large build and 50 in the small build, all
+fakeregfile_128x64, while each of its counter arrays was a two-port register
+file. Its counters are now held in one-port RAMs (section 2.11 of the
+microarchitecture), which take 29 fakeram7_2048x39 and 3 fakeram_256x128 in
+the large build, and 3 fakeram7_2048x39, 8 fakeram_256x128, 11
+fakeram_256x64 and 3 fakeram7_64x256 in the small build. The whole block
+had 135 and 397 macros before the change. The deep macros take more area
+per bit than the register files, and a lane of 1,024 entries fills half of a
+fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2 to
+106,136.5 um^2 (section 3).
 
 4. Whole-block results
 ======================
@@ -616,7 +654,8 @@ synthesis after 20 minutes, when hold repair reached the flow's buffer limit
 its input paths. Those misses come from the port delays set against the
 ideal clock (section 6). cht_stats stopped after 25 minutes in power grid
 generation (PDN-0179, unable to repair all channels), where its 188 RAM
-macros at a 2 um halo leave channels too narrow for the grid straps.
+macros at a 2 um halo leave channels too narrow for the grid straps. The
+unit now has 32 macros (section 3.5) and has not been laid out again.
 cht_regs was stopped by hand in synthesis to free the machine. The reduced
 cht_calendar reached global routing, with a worst setup slack of -106 ps
 after clock tree synthesis on its register-to-output paths to pop (section

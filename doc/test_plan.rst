@@ -646,6 +646,10 @@ the shadow bank
 A waiting rank-0 candidate picked   cht_calendar_selector  abc pdr,    full
 within shaper_queues + 2 enabled    at 64 slots and 8      induction
 cycles (split into three lemmas)    ranks                  at k = 4
+A counter read returns a value      cht_stats_path, 2      abc bmc3    22 cycles
+between the counts at its start     entries of 4 bits,
+and at done, and is done within 7   two and three lanes
+cycles
 ==================================  =====================  ==========  ==========
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
@@ -653,7 +657,9 @@ manager and the transmission queue beyond 12 cycles are not proved, because
 abc pdr did not finish within 10 minutes at larger sizes. The selector
 bound is proved at 64 slots only, and the figure for the two builds
 follows from the same round robins by reasoning. Held heads are not part of
-the selector proof.
+the selector proof. The statistics path is proved only to 22 cycles, because
+abc pdr did not finish, and its read window is checked in simulation by the
+run-time reads of the statistics testbench rather than by SVA.
 
 8. Gate-level simulation
 ------------------------
