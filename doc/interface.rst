@@ -1593,7 +1593,7 @@ Memory                   Entries      Type  Contents
 =======================  ===========  ====  ================================================
 Bucket empty time        CFG.streams  1RW   BET of each regulator, 32 bits
 Group eligibility time   SQ           1RW   GE of each shaper queue, 32 bits
-Regulator, two banks     CFG.streams  1RW   Rate, committed burst and maximum residence time
+Regulator, two banks     CFG.streams  1RW   Rate, burst, maximum residence time and EFD
 Damper delta, two banks  64           1RW   delta per egress port and latency class
 Link delay, two banks    16           1RW   Link delay per ingress port
 =======================  ===========  ====  ================================================
@@ -1675,7 +1675,9 @@ length L (bytes, including the FCS) gives the durations
    SET = BET + LRD               scheduler eligibility time
    BFT = BET + EFD               bucket full time
 
-with all times taken modulo 2^32 and compared as in section 1.7.
+with all times taken modulo 2^32 and compared as in section 1.7. EFD
+depends on the entry only, so it is formed when the entry is written and
+stored with it (section 6.8).
 
 6.4 Eligibility and checks
 --------------------------
@@ -1806,16 +1808,18 @@ overwrites any state it writes.
 The stage answers table requests whose table_id is TBL_REGULATOR (1),
 TBL_DAMPER (6) or TBL_REG_STATE (11), and leaves ``tbl_rsp`` at 0 for every
 other table. It takes one request at a time, once ``init_done`` is high, in a
-phase 0 cycle in which no earlier request is in progress. A request for
-TBL_REGULATOR or TBL_DAMPER is answered with ``tbl_rsp.done`` for one cycle,
-2 cycles after it was taken. A write returns
-``rdata`` = 0, and a read returns the entry with the upper bits 0. ``rdata``
-is 0 in every cycle without done. A write to an index that is not listed is
-ignored, and a read of such an index returns 0. Configuration lookups and
-table accesses use different cycles of the slot, so they never meet on a
-RAM. A write answered before a record is accepted is seen by that record,
-and a write whose request rises after the record's result has been offered
-is not. For a write in between, the outcome is free.
+phase 0 cycle in which no earlier request is in progress. A read of
+TBL_REGULATOR and every request for TBL_DAMPER are answered with
+``tbl_rsp.done`` for one cycle, 2 cycles after it was taken. A write of
+TBL_REGULATOR is answered 23 cycles after it was taken, because EFD is formed
+one bit of B per cycle from the held request before the entry is written.
+A write returns ``rdata`` = 0, and a read returns the entry with the upper
+bits 0. ``rdata`` is 0 in every cycle without done. A write to an index that
+is not listed is ignored, and a read of such an index returns 0.
+Configuration lookups and table accesses use different cycles of the slot,
+so they never meet on a RAM. A write answered before a record is accepted is
+seen by that record, and a write whose request rises after the record's
+result has been offered is not. For a write in between, the outcome is free.
 
 The regulator entry of index r (r below CFG.streams) is placed as follows.
 Every other bit is reserved, written as 0 and read as 0.

@@ -43,10 +43,15 @@ module cht_regulator
   localparam int SLOTS = 5;  // record slots from acceptance to the result
   localparam int RATE_SPLIT = RATE_W / 2;
   localparam int FRACTION_W = 16;  // fraction bits of the rate
+  localparam int PRODUCT_W = BURST_W + RATE_W;
+  localparam int EFD_W = PRODUCT_W - FRACTION_W;
+  localparam int STEP_W = $clog2(BURST_W + 1);
+  localparam logic [FRACTION_W-1:0] ROUND_UP = '1;
 
   typedef logic [REG_ADDR_W-1:0] reg_index_t;
 
   typedef struct packed {
+    logic [EFD_W-1:0]      efd;
     logic [DURATION_W-1:0] residence;
     logic [BURST_W-1:0]    burst;
     logic [RATE_W-1:0]     rate;
@@ -163,12 +168,14 @@ module cht_regulator
     end
   end
 
-  logic table_take;
-  logic table_busy;
-  logic table_step;
-  logic table_write;
-  logic table_bank;
-  logic table_in_range;
+  cht_tbl_rsp_t config_rsp;
+
+  logic         table_take;
+  logic         table_busy;
+  logic         table_read_step;
+  logic         table_bank;
+  logic         table_in_range;
+  logic         table_hit;
 
   assign table_take = tbl_req.valid && tbl_req.table_id == TBL_REGULATOR && config_init_done
                    && !phase && !table_busy;
@@ -176,21 +183,65 @@ module cht_regulator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_busy <= 1'b0;
-      table_step <= 1'b0;
+      table_busy      <= 1'b0;
+      table_read_step <= 1'b0;
     end else begin
-      table_busy <= table_take || (table_busy && !table_step);
-      table_step <= table_busy && !table_step;
+      table_read_step <= table_take && !tbl_req.write;
+      if (table_take) begin
+        table_busy <= 1'b1;
+      end else if (config_rsp.done) begin
+        table_busy <= 1'b0;
+      end
     end
   end
 
-  logic table_hit;
-
   always_ff @(posedge clk) begin
     if (table_take) begin
-      table_write <= tbl_req.write;
-      table_bank  <= tbl_req.bank;
-      table_hit   <= table_in_range;
+      table_bank <= tbl_req.bank;
+      table_hit  <= table_in_range;
+    end
+  end
+
+  // ===========================================================================
+  // EFD of a written entry
+  // ===========================================================================
+  // A write is stored with its EFD, formed one burst bit per cycle while the
+  // request is held. The upper half of the product starts at 2^16 - 1, which
+  // rounds the final product up to whole ticks.
+
+  logic                 burst_start;
+  logic                 burst_pending;
+  logic                 table_store;
+  logic [   STEP_W-1:0] burst_steps;
+  logic [   RATE_W-1:0] burst_rate;
+  logic [PRODUCT_W-1:0] burst_product;
+  logic [     RATE_W:0] burst_sum;
+
+  assign burst_start = table_take && tbl_req.write;
+  assign table_store = burst_pending && burst_steps == '0 && !phase;
+  assign burst_sum   = (RATE_W + 1)'(burst_product[PRODUCT_W-1:BURST_W])
+                     + (RATE_W + 1)'(burst_product[0] ? burst_rate : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_pending <= 1'b0;
+      burst_steps   <= '0;
+    end else if (burst_start) begin
+      burst_pending <= 1'b1;
+      burst_steps   <= STEP_W'(BURST_W);
+    end else if (table_store) begin
+      burst_pending <= 1'b0;
+    end else if (burst_steps != '0) begin
+      burst_steps <= burst_steps - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (burst_start) begin
+      burst_rate    <= tbl_req.wdata[RATE_W-1:0];
+      burst_product <= {RATE_W'(ROUND_UP), tbl_req.wdata[32+:BURST_W]};
+    end else if (burst_steps != '0) begin
+      burst_product <= {burst_sum, burst_product[BURST_W-1:1]};
     end
   end
 
@@ -211,13 +262,17 @@ module cht_regulator
       config_address = config_clear_index;
     end else if (phase) begin
       config_enable[lookup.bank] = lookup_read;
+    end else if (table_store) begin
+      config_enable[table_bank] = table_hit;
+      config_write              = 1'b1;
+      config_address            = reg_index_t'(tbl_req.index);
+      config_wdata.rate         = tbl_req.wdata[RATE_W-1:0];
+      config_wdata.burst        = tbl_req.wdata[32+:BURST_W];
+      config_wdata.residence    = tbl_req.wdata[64+:DURATION_W];
+      config_wdata.efd          = burst_product[PRODUCT_W-1:FRACTION_W];
     end else if (table_take) begin
-      config_enable[tbl_req.bank] = table_in_range;
-      config_write                = tbl_req.write;
+      config_enable[tbl_req.bank] = table_in_range && !tbl_req.write;
       config_address              = reg_index_t'(tbl_req.index);
-      config_wdata.rate           = tbl_req.wdata[RATE_W-1:0];
-      config_wdata.burst          = tbl_req.wdata[32+:BURST_W];
-      config_wdata.residence      = tbl_req.wdata[64+:DURATION_W];
     end
   end
 
@@ -235,8 +290,10 @@ module cht_regulator
     );
   end
 
-  cht_tbl_rsp_t config_rsp;
-  config_t      config_answer;
+  // The EFD is not part of the window entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  config_t config_answer;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign config_answer = config_rdata[table_bank];
 
@@ -245,13 +302,15 @@ module cht_regulator
       config_rsp <= '0;
     end else begin
       config_rsp <= '0;
-      if (table_busy && !table_step) begin
+      if (table_read_step) begin
         config_rsp.done <= 1'b1;
-        if (!table_write && table_hit) begin
+        if (table_hit) begin
           config_rsp.rdata[RATE_W-1:0]     <= config_answer.rate;
           config_rsp.rdata[32+:BURST_W]    <= config_answer.burst;
           config_rsp.rdata[64+:DURATION_W] <= config_answer.residence;
         end
+      end else if (table_store) begin
+        config_rsp.done <= 1'b1;
       end
     end
   end
@@ -290,40 +349,37 @@ module cht_regulator
   // Durations
   // ===========================================================================
 
-  // RAM output registered before the multiplies
+  // RAM output registered before the multiplies, the burst is only read back
+  /* verilator lint_off UNUSEDSIGNAL */
   config_t config_held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     config_held <= config_rdata[lookup.bank];
   end
 
   // Partial products on the two halves of the rate
-  logic [  LEN_W+RATE_SPLIT-1:0] lrd_high_part;
-  logic [  LEN_W+RATE_SPLIT-1:0] lrd_low_part;
-  logic [BURST_W+RATE_SPLIT-1:0] efd_high_part;
-  logic [BURST_W+RATE_SPLIT-1:0] efd_low_part;
-  logic [        DURATION_W-1:0] product_residence;
-  len_t                          frame_length;
+  logic [LEN_W+RATE_SPLIT-1:0] lrd_high_part;
+  logic [LEN_W+RATE_SPLIT-1:0] lrd_low_part;
+  logic [           EFD_W-1:0] product_efd;
+  logic [      DURATION_W-1:0] product_residence;
+  len_t                        frame_length;
 
   assign frame_length = slot_record[2].desc.length;
 
   always_ff @(posedge clk) begin
     lrd_high_part     <= frame_length * config_held.rate[RATE_W-1:RATE_SPLIT];
     lrd_low_part      <= frame_length * config_held.rate[RATE_SPLIT-1:0];
-    efd_high_part     <= config_held.burst * config_held.rate[RATE_W-1:RATE_SPLIT];
-    efd_low_part      <= config_held.burst * config_held.rate[RATE_SPLIT-1:0];
+    product_efd       <= config_held.efd;
     product_residence <= config_held.residence;
   end
 
   // Sum of the parts, rounded up to whole ticks
   localparam int LRD_SUM_W = LEN_W + RATE_W + 1;
-  localparam int EFD_SUM_W = BURST_W + RATE_W + 1;
-  localparam logic [FRACTION_W-1:0] ROUND_UP = '1;
 
   // The fraction bits only carry into the whole ticks
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [ LRD_SUM_W-1:0] lrd_sum;
-  logic  [ EFD_SUM_W-1:0] efd_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   time_t                  lrd;
   time_t                  efd;
@@ -331,12 +387,10 @@ module cht_regulator
 
   assign lrd_sum = {lrd_high_part, RATE_SPLIT'(0)} + LRD_SUM_W'(lrd_low_part)
                  + LRD_SUM_W'(ROUND_UP);
-  assign efd_sum = {efd_high_part, RATE_SPLIT'(0)} + EFD_SUM_W'(efd_low_part)
-                 + EFD_SUM_W'(ROUND_UP);
 
   always_ff @(posedge clk) begin
     lrd                <= time_t'(lrd_sum[LRD_SUM_W-1:FRACTION_W]);
-    efd                <= time_t'(efd_sum[EFD_SUM_W-1:FRACTION_W]);
+    efd                <= time_t'(product_efd);
     duration_residence <= product_residence;
   end
 
@@ -528,6 +582,11 @@ module cht_regulator
   a_one_table_answer :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {config_rsp.done, damper_rsp.done, state_rsp.done}
+  ));
+
+  a_request_held_for_store :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_pending |-> tbl_req.valid && $stable(
+      tbl_req
   ));
 
   a_unshaped_unchanged :
