@@ -35,14 +35,15 @@ SIZE       ?= $(BUILD)
 # -----------------------------------------------------------------------------
 # $(1) design top, $(2) build, $(3) 1 to keep the hierarchy of a unit. OpenSTA
 # runs inside the flow's environment so that it reads the same corner
-# libraries, netlist and SDC as the layout.
+# libraries, netlist and SDC as the layout. A run given CHT_SIZE (reduced)
+# is kept under that name by the flow.
 
 define synth_and_time
 	@test -x "$(STA_EXE)" || { echo "OpenSTA (sta) is not on PATH"; exit 1; }
 	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_HIER=$(3) synth
 	$(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_HIER=$(3) OPENROAD_EXE=$(STA_EXE) \
 	  RUN_SCRIPT=$(CURDIR)/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
-	@cat $(BUILD_DIR)/reports/asap7/$(1)_$(2)/base/synth_summary.txt
+	@cat $(BUILD_DIR)/reports/asap7/$(1)_$(or $(CHT_SIZE),$(2))/base/synth_summary.txt
 endef
 
 # The whole design, so every path between units is timed as it is built
