@@ -199,3 +199,16 @@ the copy that holds its bank from the next cycle on. A read takes the copy
 that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 10.9 of the interface specification is unchanged: a write and a swap both
 take effect in the cycle after they are seen.
+
+2.11 EFD formed at the table write
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+EFD = ceil(B x R / 2^16) depends only on the regulator entry, yet the plan
+formed it for every frame beside LRD, with two 20 x 12 multipliers. The
+regulator stage now forms it when the entry is written, with a shift-and-add
+multiplier that takes one bit of B per cycle from the held request, and
+stores it with the entry as a fourth field. A frame reads EFD with the rest
+of its entry, so only the LRD multipliers remain on the frame path. A
+regulator write is therefore answered 23 cycles after it is taken (section
+6.8 of the interface specification), well within the bound of the table
+window. Reads keep their 2 cycles.

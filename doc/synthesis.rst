@@ -356,6 +356,38 @@ cht_calendar       320    33     phase_q[1]              due_q[839]
 cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
 
+3.5 Regulator EFD per entry
+---------------------------
+
+cht_regulator forms EFD when a regulator entry is written and stores it with
+the entry (section 2.11 of the microarchitecture notes), so the two 20 x 12
+multipliers of the frame path are gone. The change was measured against the
+previous revision of the unit at two reduced sizes. Both columns of a row
+were run by ``make -C syn synth-unit UNIT=cht_regulator CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::REGULATOR"`` with the sizes named, on a
+machine shared with other synthesis runs and simulations. The results are
+given in the following table.
+
+==========================  ======  ======  ===================  ===================
+Sizes (ports, streams)      Cells   Cells   Reg-to-reg setup WC  Reg-to-reg setup WC
+                            before  after   before (ps)          after (ps)
+==========================  ======  ======  ===================  ===================
+2, 64                       46,027  44,356  804                  881
+2, 256                      38,509  35,656  919                  897
+==========================  ======  ======  ===================  ===================
+
+The worst setup path of every run is a port path from ``now`` into the
+expiry age of the state block, with +305 ps to +393 ps. The worst hold
+slack at BC is -11 ps in every run, from a flip-flop straight to an output
+port (section 6). At 64 streams the unit stays above 40,000 cells, because
+its bucket empty times (64 x 32 bits) fall below the 4,096 bits at which the
+RAM wrapper takes a macro and are built of flip-flops. They take 10,363 of
+the 46,263 cells of the run at those sizes that keeps the hierarchy
+(``HIER=1``). From 256 streams they are held in a macro, as in both builds,
+so the reduced configuration now takes 256 streams (section 5.1). The small
+and large builds' sizes were not run again, and the cht_regulator row of the
+unit table predates the change.
+
 4. Whole-block results
 ======================
 
@@ -503,28 +535,35 @@ table, and it fails when a finished run lacks any of its figures.
 The reduced configurations are listed in the following table. Each keeps
 the small build's value in every field that is not named. The cells and
 macros were counted by the flow's synthesis step with the arguments of
-``make -C syn pnr-reduced``.
+``make -C syn pnr-reduced``. The cht_qm and cht_regulator rows were counted
+by ``make -C syn synth-unit CHT_SIZE=reduced`` with the unit's CFG in
+TOP_PARAMS, which runs the same step with the same arguments.
 
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
 =============  ===============================================  =======  ======
 cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
                scan_lanes 8
-cht_qm         ports 2, streams 64, descriptors 512             43,687   10
-cht_regulator  ports 2, streams 64                              46,027   2
+cht_qm         ports 2, streams 8, descriptors 512              39,153   10
+cht_regulator  ports 2, streams 256                             35,656   3
 cht_tx_select  ports 2                                          62,271   0
 cht_meter      None                                             104,000  36
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
-groups of 32. The reduction brings none of these units under 40,000 cells.
-The queue manager, for example, still has 43,687 cells at 2 ports and 512
-descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
+groups of 32. The queue manager and the regulator stage come under 40,000
+cells. The queue manager had 43,687 cells at 64 streams, against 159,578 at
+the large build's sizes. Its stream occupancy memory, one count per stream,
+is built of flip-flops at these sizes, and 8 streams bring the unit under
+the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 64 streams (44,356 after
+the change of section 3.5) and takes 256 streams, the least at which its
+bucket empty times are held in a RAM macro. The calendar, transmission
+selection and meter stay above 40,000 cells. The meter had 118,678 cells at
 64 meters, more than the 105,499 of the large build, so it keeps the small
-build's sizes. Its row is the sum of its modules in the whole small build of
-section 4, which keeps the unit hierarchy, and is rounded for that reason. A layout of these
-units below 40,000 cells needs their submodules laid out one at a time,
-which has not been set up.
+build's sizes. Its row is the sum of its modules in the whole small build
+of section 4, which keeps the unit hierarchy, and is rounded for that
+reason. A layout of those three units below 40,000 cells needs their
+submodules laid out one at a time, which has not been set up.
 
 5.2 Results
 -----------
@@ -592,10 +631,9 @@ cht_calendar       Setup miss of 84 ps from the staging set to release_entry at 
                    the unit's port budget, measured before the one-hot release
                    multiplexer. In the whole small build the path has +529 ps
                    (section 4). The large build's figure is not known.
-cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
-cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
-cht_tx_select,     not been set up
-cht_meter
+cht_tx_select,     Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
+cht_meter          they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
+                   not been set up
 Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
                    times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
                    The tree's insertion delay is charged to every

@@ -6,11 +6,14 @@ package cht_reduced_pkg;
 
   import cht_pkg::*;
 
-  // Small build values except the sizes that set the unit's cell count
+  // Small build values except the sizes that set the unit's cell count.
+  // 256 streams is the least that keeps the bucket empty times in a RAM
+  // macro, as in both builds. At 64 they fall below the RAM wrapper's macro
+  // limit and take about 10,000 cells of flip-flops.
   localparam cht_cfg_t REGULATOR = '{
       ports: 2,
       line_rate_mbps: 2500,
-      streams: 64,
+      streams: 256,
       meters: 256,
       descriptors: 4096,
       latency_classes: 4,
@@ -25,10 +28,12 @@ package cht_reduced_pkg;
   // cells than the large build's 1,024
   localparam cht_cfg_t METER = CHT_SMALL;
 
+  // Few streams, because the stream occupancy counts are flip-flops at these
+  // sizes
   localparam cht_cfg_t QM = '{
       ports: 2,
       line_rate_mbps: 2500,
-      streams: 64,
+      streams: 8,
       meters: 256,
       descriptors: 512,
       latency_classes: 4,
