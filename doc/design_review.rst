@@ -472,3 +472,19 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - The regulator stage formed EFD = ceil(B x R / 2^16) for every frame
+       with two 20 x 12 multipliers, although B and R change only with a
+       table write. The unit had 46,027 cells at the reduced sizes of the
+       layout runs (ports 2, streams 64).
+     - low
+     - EFD is formed by a shift-and-add multiplier when the entry is
+       written and is stored with it, and a regulator write is answered 23
+       cycles after it is taken (section 6.8). The unit has 44,356 cells at
+       the same sizes, and 35,656 against 38,509 at 256 streams, the
+       reduced size now set for layout (``make -C syn synth-unit
+       UNIT=cht_regulator CHT_SIZE=reduced``, section 3.5 of the synthesis
+       and pre-layout timing notes).
+     - regulator_* (both builds), top_regulator_*_small,
+       top_damper_tags_small, top_isolation*_small, top_swap_rates_small,
+       assertion a_request_held_for_store
