@@ -485,6 +485,7 @@ The findings and their coverage are listed in the following table.
        reduced size now set for layout (``make -C syn synth-unit
        UNIT=cht_regulator CHT_SIZE=reduced``, section 3.5 of the synthesis
        and pre-layout timing notes).
-     - regulator_* (both builds), top_regulator_*_small,
-       top_damper_tags_small, top_isolation*_small, top_swap_rates_small,
+     - regulator_* and top_damper_tags (both builds),
+       top_regulator_*_small, top_isolation*_small, top_swap_rates_small,
+       top_regulator_random_large, top_throughput_regulated_large,
        assertion a_request_held_for_store
