@@ -246,3 +246,16 @@ Dequeued frames and bytes        128 x 80      3       1 fakeram_256x128    3
 The counter RAMs charge 32,768 bits per macro in the wrapper's choice of
 macro, against 8,192 for other RAMs, so that a dequeue lane takes one
 fakeram_256x128 rather than two fakeram7_128x64.
+
+2.12 EFD formed at the table write
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+EFD = ceil(B x R / 2^16) depends only on the regulator entry, yet the plan
+formed it for every frame beside LRD, with two 20 x 12 multipliers. The
+regulator stage now forms it when the entry is written, with a shift-and-add
+multiplier that takes one bit of B per cycle from the held request, and
+stores it with the entry as a fourth field. A frame reads EFD with the rest
+of its entry, so only the LRD multipliers remain on the frame path. A
+regulator write is therefore answered 23 cycles after it is taken (section
+6.8 of the interface specification), well within the bound of the table
+window. Reads keep their 2 cycles.
