@@ -29,6 +29,8 @@ rtl/qm/cht_qm_shaper.sv
 rtl/qm/cht_qm_txq_link.sv
 rtl/qm/cht_qm_txq.sv
 rtl/qm/cht_qm.sv
+rtl/calendar/cht_calendar_rank.sv
+rtl/calendar/cht_calendar_group.sv
 rtl/calendar/cht_calendar_selector.sv
 rtl/calendar/cht_calendar_staging.sv
 rtl/calendar/cht_calendar.sv

@@ -54,9 +54,9 @@ bind cht_calendar cht_cover_calendar #(
     .clk          (clk),
     .rst_n        (rst_n),
     .now          (now),
-    .valid        (valid_q),
+    .valid        (slot_valid),
     .update_select(update_select),
-    .hold_select  (hold_select),
+    .hold_select  (answer_q.pass ? '0 : answer_select),
     .read_valid   (read_valid_q),
     .read_slot    (read_slot_q),
     .check_route  (check_route),
@@ -211,7 +211,7 @@ bind cht_tm cht_cover_top u_cover (
     .rst_n         (rst_n),
     .presetn       (presetn),
     .swap          (ctl.swap),
-    .shaped_waiting(|u_calendar.valid_q),
-    .waiting       ((|u_calendar.valid_q) || (|tq_nonempty)),
+    .shaped_waiting(|u_calendar.slot_valid),
+    .waiting       ((|u_calendar.slot_valid) || (|tq_nonempty)),
     .late_valid    (late_valid)
 );

@@ -501,7 +501,7 @@ bind cht_calendar cht_cover_calendar_units #(
     .expired_key_before (read_valid_q && check_route && late && !key_late),
     .stage_count        (stage_count),
     .pop_waiting        (pop_head_valid),
-    .candidates         (valid_q & due_q & ~busy_q)
+    .candidates         (slot_valid & slot_due & ~slot_busy)
 );
 
 // =============================================================================

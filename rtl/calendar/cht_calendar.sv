@@ -35,6 +35,11 @@ module cht_calendar
   localparam int LANES = CFG.scan_lanes;
   localparam int PHASES = SLOTS / LANES;
   localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
+  // Slot groups of the selector, each in its own module
+  localparam int MEMBERS = 32;
+  localparam int MEMBER_W = $clog2(MEMBERS);
+  localparam int GROUPS = SLOTS / MEMBERS;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   // Two pops more than the check FIFO, so that the heads in flight leave
@@ -44,34 +49,8 @@ module cht_calendar
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
   localparam int RANKS = 8;
   localparam int RANK_W = $clog2(RANKS);
-  localparam int RANK_SHIFT = $clog2(LOOKAHEAD / RANKS);
 
   typedef logic [RANK_W-1:0] rank_t;
-
-  localparam int LEAD_W = $clog2(LOOKAHEAD);
-  localparam int STEP_W = LEAD_W - RANK_SHIFT;
-
-  // Urgency of a key seen against the look-ahead time. With t the key minus
-  // the look-ahead time plus LOOKAHEAD, rank 0 is t <= 0, rank j is
-  // (j - 1) * LOOKAHEAD / 8 < t <= j * LOOKAHEAD / 8, and the top rank also
-  // takes every later key. LOOKAHEAD is a power of two, so inside the window
-  // (t - 1) / 8 is the complement of lead bits LEAD_W - 1 to RANK_SHIFT and
-  // needs no second subtraction after the lead.
-  function automatic rank_t urgency(time_t key, time_t ahead);
-    time_t              lead;
-    logic  [STEP_W-1:0] step;
-    lead = ahead - key;
-    step = ~lead[LEAD_W-1:RANK_SHIFT];
-    if (lead[TIME_W-1]) begin
-      return rank_t'(RANKS - 1);
-    end else if (lead[TIME_W-2:LEAD_W] != '0) begin
-      return '0;
-    end else if (32'(step) >= RANKS - 1) begin
-      return rank_t'(RANKS - 1);
-    end else begin
-      return rank_t'(step) + 1'b1;
-    end
-  endfunction
 
   // Head record without its key, which lives in flip-flops
   typedef struct packed {
@@ -112,34 +91,23 @@ module cht_calendar
   end
 
   // ===========================================================================
-  // Slot state
+  // Slot groups
   // ===========================================================================
-
-  logic  [ SLOTS-1:0] valid_q;
-  logic  [ SLOTS-1:0] due_q;
-  logic  [ SLOTS-1:0] busy_q;
-  logic  [ SLOTS-1:0] passed_q;
-  logic  [ SLOTS-1:0] head_mark_q;
-  logic  [ SLOTS-1:0] check_q;
-  time_t [ SLOTS-1:0] key_q;  // packed to stay in flip-flops
-  rank_t [ SLOTS-1:0] rank_q;
 
   logic  [SLOT_W-1:0] update_slot;
   logic  [SLOT_W-1:0] answer_slot;
   logic  [ SLOTS-1:0] update_select;
   logic  [ SLOTS-1:0] answer_select;
-  logic  [ SLOTS-1:0] pass_select;
-  logic  [ SLOTS-1:0] hold_select;
-  logic  [ SLOTS-1:0] mark_select;
   logic               update_due;
   logic               hold_due;
-  logic  [ SLOTS-1:0] scan_set;
-  logic  [ SLOTS-1:0] scan_visit;
   rank_t              update_rank;
   rank_t              hold_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
-  logic  [ SLOTS-1:0] held;
+  rank_t [ SLOTS-1:0] slot_rank;
+  logic  [ SLOTS-1:0] slot_valid;
+  logic  [ SLOTS-1:0] slot_due;
+  logic  [ SLOTS-1:0] slot_busy;
   logic               check_open;
 
   assign update_slot = update_q.sq[SLOT_W-1:0];
@@ -147,58 +115,31 @@ module cht_calendar
 
   assign update_select = update_valid_q ? (SLOTS'(1) << update_slot) : '0;
   assign answer_select = answer_valid_q ? (SLOTS'(1) << answer_slot) : '0;
-  assign pass_select = answer_q.pass ? answer_select : '0;
-  assign hold_select = answer_q.pass ? '0 : answer_select;
-  assign mark_select = answer_q.mark ? pass_select : '0;
 
   // Bypass: a key already inside the look-ahead is due at once
   assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
-  assign update_rank = urgency(update_q.head.key, lookahead);
   assign hold_due = time_reached(lookahead, answer_q.next_key);
-  assign hold_rank = urgency(answer_q.next_key, lookahead);
 
-  // Held heads sit out odd cycles and a full check path, so that pops keep
-  // every other pick
-  assign held = check_q & ~passed_q;
-  assign candidate = valid_q & due_q & ~busy_q & ~(check_open ? '0 : held);
+  cht_calendar_rank #(
+      .LOOKAHEAD(LOOKAHEAD),
+      .RANKS    (RANKS)
+  ) u_update_rank (
+      .key  (update_q.head.key),
+      .ahead(lookahead),
+      .rank (update_rank)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q     <= '0;
-      due_q       <= '0;
-      busy_q      <= '0;
-      passed_q    <= '0;
-      head_mark_q <= '0;
-      check_q     <= '0;
-    end else begin
-      valid_q <= (valid_q & ~update_select) | (update_q.set ? update_select : '0);
-      due_q    <= ((due_q | scan_set) & ~update_select & ~hold_select)
-                | (update_due ? update_select : '0) | (hold_due ? hold_select : '0);
-      busy_q <= (busy_q | pick_select) & ~update_select & ~answer_select;
-      passed_q <= (passed_q & ~update_select) | pass_select;
-      head_mark_q <= (head_mark_q & ~update_select) | mark_select;
-      check_q <= (check_q & ~update_select) | (update_q.set && update_q.head.check ? update_select : '0);
-    end
-  end
+  cht_calendar_rank #(
+      .LOOKAHEAD(LOOKAHEAD),
+      .RANKS    (RANKS)
+  ) u_hold_rank (
+      .key  (answer_q.next_key),
+      .ahead(lookahead),
+      .rank (hold_rank)
+  );
 
-  // Keys need no reset, a key is read only while its slot is valid
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_key
-    always_ff @(posedge clk) begin
-      if (update_select[slot] && update_q.set) begin
-        key_q[slot] <= update_q.head.key;
-      end else if (hold_select[slot]) begin
-        key_q[slot] <= answer_q.next_key;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Scanner
-  // ===========================================================================
-
-  logic  [PHASE_W-1:0] phase_q;
-  logic  [  LANES-1:0] lane_hit;
-  rank_t [  LANES-1:0] lane_rank;
+  // Scan phase, shared by every lane
+  logic [PHASE_W-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,47 +151,46 @@ module cht_calendar
     end
   end
 
-  // Lane l covers slots l * PHASES to l * PHASES + PHASES - 1. Each lane
-  // selects its key with a mux of constant indices, because an index
-  // computed from phase_q would shift the whole key array per lane.
-  time_t [LANES-1:0] lane_key;
-  logic  [LANES-1:0] lane_valid;
+  time_t [GROUPS-1:0] group_read_key;
+  logic  [GROUPS-1:0] group_read_passed;
+  logic  [GROUPS-1:0] group_read_mark;
+  logic  [SLOT_W-1:0] slot_q;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_key[lane]   = key_q[lane*PHASES];
-      lane_valid[lane] = valid_q[lane*PHASES];
-      for (int phase = 1; phase < PHASES; phase++) begin
-        if (phase_q == PHASE_W'(phase)) begin
-          lane_key[lane]   = key_q[lane*PHASES+phase];
-          lane_valid[lane] = valid_q[lane*PHASES+phase];
-        end
-      end
-      lane_hit[lane]  = lane_valid[lane] && time_reached(lookahead, lane_key[lane]);
-      lane_rank[lane] = urgency(lane_key[lane], lookahead);
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int phase = 0; phase < PHASES; phase++) begin
-        scan_set[lane*PHASES+phase]   = lane_hit[lane] && (phase_q == PHASE_W'(phase));
-        scan_visit[lane*PHASES+phase] = (phase_q == PHASE_W'(phase));
-      end
-    end
-  end
-
-  // Ranks need no reset either, a rank is read only for a candidate
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rank
-    always_ff @(posedge clk) begin
-      if (update_select[slot] && update_q.set) begin
-        rank_q[slot] <= update_rank;
-      end else if (hold_select[slot]) begin
-        rank_q[slot] <= hold_rank;
-      end else if (scan_visit[slot]) begin
-        rank_q[slot] <= lane_rank[slot/PHASES];
-      end
-    end
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    cht_calendar_group #(
+        .MEMBERS  (MEMBERS),
+        .PHASES   (PHASES),
+        .LOOKAHEAD(LOOKAHEAD),
+        .RANKS    (RANKS)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .lookahead    (lookahead),
+        .phase        (phase_q),
+        .update_select(update_select[group*MEMBERS+:MEMBERS]),
+        .update_set   (update_q.set),
+        .update_due   (update_due),
+        .update_check (update_q.head.check),
+        .update_key   (update_q.head.key),
+        .update_rank  (update_rank),
+        .answer_select(answer_select[group*MEMBERS+:MEMBERS]),
+        .answer_pass  (answer_q.pass),
+        .answer_mark  (answer_q.mark),
+        .hold_due     (hold_due),
+        .hold_key     (answer_q.next_key),
+        .hold_rank    (hold_rank),
+        .check_open   (check_open),
+        .pick_select  (pick_select[group*MEMBERS+:MEMBERS]),
+        .candidate    (candidate[group*MEMBERS+:MEMBERS]),
+        .rank         (slot_rank[group*MEMBERS+:MEMBERS]),
+        .valid        (slot_valid[group*MEMBERS+:MEMBERS]),
+        .due          (slot_due[group*MEMBERS+:MEMBERS]),
+        .busy         (slot_busy[group*MEMBERS+:MEMBERS]),
+        .read_member  (slot_q[MEMBER_W-1:0]),
+        .read_key     (group_read_key[group]),
+        .read_passed  (group_read_passed[group]),
+        .read_mark    (group_read_mark[group])
+    );
   end
 
   // ===========================================================================
@@ -264,7 +204,6 @@ module cht_calendar
   logic                   pick_valid;
   logic  [    SLOT_W-1:0] pick_slot;
   logic                   slot_valid_q;
-  logic  [    SLOT_W-1:0] slot_q;
   logic                   read_valid_q;
   logic  [    SLOT_W-1:0] read_slot_q;
   time_t                  read_key_q;
@@ -303,7 +242,7 @@ module cht_calendar
       .clk        (clk),
       .rst_n      (rst_n),
       .candidate  (candidate),
-      .rank       (rank_q),
+      .rank       (slot_rank),
       .enable     (select_enable),
       .group_valid(group_valid),
       .pick_valid (pick_valid),
@@ -321,12 +260,18 @@ module cht_calendar
     end
   end
 
+  // Each group reads its member of the picked slot, and the group of the
+  // slot takes the read
+  logic [GROUP_W-1:0] slot_group;
+
+  assign slot_group = GROUP_W'(slot_q >> MEMBER_W);
+
   always_ff @(posedge clk) begin
     slot_q        <= pick_slot;
     read_slot_q   <= slot_q;
-    read_key_q    <= key_q[slot_q];
-    read_passed_q <= passed_q[slot_q];
-    read_mark_q   <= head_mark_q[slot_q];
+    read_key_q    <= group_read_key[slot_group];
+    read_passed_q <= group_read_passed[slot_group];
+    read_mark_q   <= group_read_mark[slot_group];
   end
 
   // ===========================================================================
@@ -609,6 +554,10 @@ module cht_calendar
     $error("cht_calendar: lookahead_cycles must be a power of two of at least 8");
   end
 
+  if (SLOTS % MEMBERS != 0) begin : g_group_check
+    $error("cht_calendar: shaper queues must fill whole groups of 32 slots");
+  end
+
 `ifndef SYNTHESIS
   // Queue manager's and meter's view of each slot
   logic [ SLOTS-1:0] occupied_q;
@@ -682,11 +631,11 @@ module cht_calendar
 
   a_pick_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick_select & (busy_q | ~valid_q | ~due_q)) == '0);
+    (pick_select & (slot_busy | ~slot_valid | ~slot_due)) == '0);
 
   a_pop_slot_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop_valid |-> valid_q[port_pop_slot] && busy_q[port_pop_slot]);
+    pop_valid |-> slot_valid[port_pop_slot] && slot_busy[port_pop_slot]);
 
   a_pop_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) pop_push |-> pop_fifo_ready);
