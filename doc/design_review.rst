@@ -472,3 +472,21 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - The hierarchical run of ``make -C syn synth-large`` was stopped in
+       its first abc call, on the calendar's own logic, after about 45
+       minutes. That logic held the flags, keys, ranks and scanner lanes of all 1,024
+       slots (438,678 cells in the flattened unit run, 4,015 s).
+     - medium
+     - The slots of each group of 32, with their keys, ranks and scanner
+       lanes, are held in cht_calendar_group, one instance per group. The
+       calendar's own logic in the small build fell from 100,792 cells to
+       9,836 (``make -C syn synth-unit UNIT=cht_calendar BUILD=small
+       HIER=1``), and each abc call maps one group. The front end still
+       gives every group a module of its own, so the large build maps 32
+       groups one after another (synthesis notes, section 3.5).
+     - calendar_* (both builds), top_release_latency_small,
+       top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
+       8 and 32. The equivalence with the previous revision was not decided,
+       and two of the six calendar proof tasks timed out on a loaded machine
+       (synthesis notes, section 3.5).

@@ -199,3 +199,40 @@ the copy that holds its bank from the next cycle on. A read takes the copy
 that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 10.9 of the interface specification is unchanged: a write and a swap both
 take effect in the cycle after they are seen.
+
+3. Calendar modules
+-------------------
+
+The calendar keeps its slots in groups of 32, the groups of the selector,
+and each group is one instance of cht_calendar_group. A group holds the
+flags, key and rank of its 32 slots, the scanner lanes that visit them and
+the read multiplexer of its keys and flags. Every instance has the same
+parameters and none is told its own index, so hierarchical synthesis maps
+the group once for all its instances. The modules are listed in the
+following table, with their instances in the large build.
+
+=====================  =========  ===============================================
+Module                 Instances  Contents
+=====================  =========  ===============================================
+cht_calendar           1          Registered update and answer, slot decode, scan
+                                  phase, due flag and rank of the update and hold
+                                  bypasses, read of the picked slot, routing, pop
+                                  buffer, check FIFO
+cht_calendar_group     32         Flags, keys and ranks of 32 slots, four scanner
+                                  lanes, candidate flags, read of one member
+cht_calendar_rank      130        Urgency rank of one key, for each scanner lane
+                                  and for each bypass
+cht_calendar_selector  1          Three-stage pick of one candidate slot
+cht_calendar_staging   1          Staging set and release port
+=====================  =========  ===============================================
+
+The calendar decodes the slot of an update and of a head check answer into
+one-hot selects over all slots and hands each group its 32 bits. The key,
+due flag and rank of the update and of the hold answer are formed once and
+go to every group, and the scan phase counter is shared. Lane l of a group
+visits members 8l to 8l + 7, so slot s is still scanned in phase s mod 8.
+The selector's pick reaches each group as its slice of the pick select,
+which sets the busy flag there. To read the picked slot, every group selects
+its member by the low five bits of the slot number, and the calendar takes
+the group given by the upper bits into the same register as before. The
+cycle timing at the ports is therefore unchanged.

@@ -356,6 +356,86 @@ cht_calendar       320    33     phase_q[1]              due_q[839]
 cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
 
+3.5 Calendar slot groups
+------------------------
+
+The flags, keys and ranks of the calendar's slots and the scanner lanes that
+visit them were moved from cht_calendar into cht_calendar_group, one
+instance per group of 32 slots (section 3 of the microarchitecture notes).
+The behaviour at the ports is meant to be unchanged, cycle for cycle, but
+the equivalence of the two revisions was not proved. At 64 slots, Yosys
+``equiv_induct`` over the flip-flops of both revisions, with the moved
+registers matched under their old names, did not finish within 34
+minutes at its default induction depth of 4 nor within 48 minutes at a
+depth of 1. eqy left the partition of the busy flags undecided at a depth
+of 5 and was stopped before it had run the others. A Yosys miter that optimization reduced to a
+constant was not counted, because a copy with a deliberate fault in the
+busy flag passed it as well. The change was checked by the calendar unit
+tests of both builds, the top-level tests top_release_latency_small,
+top_release_flood_large and top_meter_hold_expiry_small, and calendar
+mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
+reach_group passed, while member and reach_member reached their 10-minute
+limit with a quarter of a core on a loaded machine. Their sources, the
+selector and its harness, are unchanged by the restructuring.
+
+The small build was measured before and after the change by ``make -C syn
+synth-unit UNIT=cht_calendar BUILD=small HIER=1``, one run after the other
+on a machine shared with other syntheses and simulations. Its figures are
+given in the following table. Modules under 1,000 NAND2 equivalents (the
+check FIFO, the group round robin and every cht_calendar_rank) are
+flattened into their parents. Slacks are worst setup at WC and worst hold
+at BC in picoseconds.
+
+=========================================  ========  ========
+Figure                                     Before    After
+=========================================  ========  ========
+Cells                                      144,416   152,697
+Area (um^2, with 4 fakeregfile_128x64)     19,628.8  20,522.2
+cht_calendar own cells                     100,792   9,836
+cht_calendar_group cells, each of 8        None      12,326
+cht_calendar_selector cells                7,449     7,614
+cht_calendar_staging cells                 35,670    35,747
+cht_ram_1r1w_tiles cells                   505       505
+Register to register                       +574      +526
+lookahead to rank_q                        -162      +118
+Register to release_entry                  +247      +283
+Hold                                       +1        +1
+Yosys CPU time (s)                         667       476
+Wall time of the run (min)                 37        72
+=========================================  ========  ========
+
+The calendar's own logic falls from 100,792 to 9,836 cells. Each group is
+mapped by an abc call of its own, and seven of the eight came to 12,326
+cells and one to 12,713. The whole unit grows by 8,281 cells (5.7 %),
+because logic is not optimized across the kept group boundaries. The
+lookahead path still runs through the bypass rank, formed once in the
+calendar, into the rank flip-flops of a group, and now has +118 ps. The
+worst
+setup path of both runs, from ``now`` to ``pop_valid``, runs from an input
+port to an output port and has no budget in a unit run (section 2). The
+second run had less of the machine, so its wall time is longer although
+Yosys used less processor time.
+
+The large build has 32 groups. Before the change, the flattened unit run
+(``make -C syn synth-unit UNIT=cht_calendar``) gave 438,678 cells in
+4,015 s (section 3.1), and ``make -C syn synth-large`` was stopped in its
+first abc call, on the calendar's own logic, after about 45 minutes
+(section 4). After the
+change, ``make -C syn synth-unit UNIT=cht_calendar HIER=1`` reached
+technology mapping after 40 minutes, mapped the calendar's own logic in
+about 7 minutes and then each group in about 3 minutes. The slang front end
+elaborates every instance into a module of its own, named after the
+instance (for example ``cht_calendar_group$cht_calendar.g_group[5].u_group``),
+so each of the 32 groups is mapped by an abc call of its own and not once
+for all. The run was stopped after 70 minutes, with the calendar's own
+logic and 6 of the 32 groups mapped, because the other groups needed about
+85 minutes more. It has no figures, so the large build's cells and its
+port paths release_entry and lookahead were not measured after the
+change. The group modules of one run are identical apart from
+their names, which a dump of the two groups of a 64-slot calendar after
+elaboration showed, so a step that merges identical modules before mapping
+would map the group once. The flow has no such step.
+
 4. Whole-block results
 ======================
 
@@ -592,6 +672,11 @@ cht_calendar       Setup miss of 84 ps from the staging set to release_entry at 
                    the unit's port budget, measured before the one-hot release
                    multiplexer. In the whole small build the path has +529 ps
                    (section 4). The large build's figure is not known.
+cht_calendar       The front end gives each of the 32 slot groups of the large      ``make -C syn synth-unit UNIT=cht_calendar``
+                   build a module of its own, so each is mapped by an abc call of   ``HIER=1``
+                   its own, of about 3 minutes. The hierarchical large run did
+                   not finish, and the large build's cells and port slacks
+                   after the change are not known (section 3.5).
 cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
 cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
 cht_tx_select,     not been set up
