@@ -488,5 +488,6 @@ The findings and their coverage are listed in the following table.
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
        8 and 32. The equivalence with the previous revision was not decided,
-       and two of the six calendar proof tasks timed out on a loaded machine
+       and the member task of the calendar proofs timed out on a loaded
+       machine
        (synthesis notes, section 3.5).

@@ -374,9 +374,11 @@ busy flag passed it as well. The change was checked by the calendar unit
 tests of both builds, the top-level tests top_release_latency_small,
 top_release_flood_large and top_meter_hold_expiry_small, and calendar
 mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
-reach_group passed, while member and reach_member reached their 10-minute
-limit with a quarter of a core on a loaded machine. Their sources, the
-selector and its harness, are unchanged by the restructuring.
+reach_group passed, and reach_member passed when run again on its own.
+member reached its 10-minute limit in both runs, with a quarter of a core
+or less on a loaded machine, and is not counted as passed. The sources of
+these proofs, the selector and its harness, are unchanged by the
+restructuring.
 
 The small build was measured before and after the change by ``make -C syn
 synth-unit UNIT=cht_calendar BUILD=small HIER=1``, one run after the other
