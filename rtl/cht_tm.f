@@ -36,6 +36,7 @@ rtl/tx_select/cht_tx_select_pkg.sv
 rtl/tx_select/cht_tx_select_tables.sv
 rtl/tx_select/cht_tx_select_shaper.sv
 rtl/tx_select/cht_tx_select_gate.sv
+rtl/tx_select/cht_tx_select_port.sv
 rtl/tx_select/cht_tx_select.sv
 rtl/editor/cht_editor_pkg.sv
 rtl/editor/cht_editor_crc.sv

@@ -149,10 +149,10 @@ module cht_cover_tx_shaper #(
 endmodule
 
 // Credits, deficits and the round-robin pointer never leave the shaper, so
-// the limits are sampled on its internal compares
+// the limits are sampled on its internal compares. Each port has its own.
 bind cht_tx_select_shaper cht_cover_tx_shaper #(
-    .PORTS  (PORTS),
-    .ENTRY_W($bits(shaper) / NUM_TQ)
+    .PORTS  (1),
+    .ENTRY_W($bits(shaper) / NUM_TC)
 ) u_cover_ports (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -161,10 +161,10 @@ bind cht_tx_select_shaper cht_cover_tx_shaper #(
     .below_high  (below_high),
     .charge_hit  (charge_hit),
     .charge_valid(charge_valid),
-    .charge_queue(charge_queue),
+    .charge_queue(charge_class),
     .under_floor (above_floor[$bits(above_floor)-1]),
     .visit_valid (visit_valid),
-    .visit_queue (visit_queue),
+    .visit_queue (visit_class),
     .pointer     (pointer)
 );
 
@@ -222,11 +222,11 @@ module cht_cover_tx_gate #(
 
 endmodule
 
-// The gate view and the guard band check are internal to the gate unit, and
-// only their product reaches the selection
+// The gate view and the guard band check are internal to the gate of each
+// port, and only their product reaches the selection
 bind cht_tx_select_gate cht_cover_tx_gate #(
-    .PORTS (PORTS),
-    .VIEW_W($bits(final_view) / PORTS)
+    .PORTS (1),
+    .VIEW_W($bits(final_view))
 ) u_cover_ports (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -58,20 +58,13 @@ module cht_tx_select
   localparam int NS_HALF_W = NS_PER_BYTE_W / 2;
   localparam int NS_PARTIAL_W = WIRE_W + NS_HALF_W;
   localparam int NS_PRODUCT_W = WIRE_W + NS_PER_BYTE_W + 1;
-  localparam int GATED_HOLD = 8;
-  localparam int HOLD_W = $clog2(GATED_HOLD + 1);
   localparam int QUEUE_INDEX_W = $clog2(NUM_TQ);
+  localparam int LIST_ADDR_W = $clog2(PORTS * 2 * GATE_ENTRIES);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
   typedef logic [WIRE_W-1:0] wire_len_t;
   typedef logic [FRACTION_W:0] fraction_sum_t;
-
-  function automatic logic stale(time_t projected, time_t current);
-    time_t ahead;
-    ahead = projected - current;
-    return ahead[TIME_W-1] || ahead[TIME_W-2];
-  endfunction
 
   // ===========================================================================
   // Dequeue pipeline
@@ -98,51 +91,56 @@ module cht_tx_select
     wire_len_t                wire_bytes;
   } sized_t;
 
-  logic           [                     INDEX_W-1:0]            dequeue_index;
-  logic                                                         issued_valid;
-  issued_t                                                      issued;
-  logic                                                         sized_valid;
-  sized_t                                                       sized;
-  logic                                                         counted_valid;
-  port_index_t                                                  counted_port;
-  logic           [               QUEUE_INDEX_W-1:0]            counted_queue;
-  logic                                                         aged_valid;
-  logic           [               QUEUE_INDEX_W-1:0]            aged_queue;
-  logic           [                             1:0]            edit_mode;
-  wire_len_t                                                    edited_length;
-  wire_len_t                                                    wire_length;
+  logic           [      INDEX_W-1:0]                 dequeue_index;
+  logic                                               issued_valid;
+  issued_t                                            issued;
+  logic                                               sized_valid;
+  sized_t                                             sized;
+  logic                                               counted_valid;
+  port_index_t                                        counted_port;
+  logic           [QUEUE_INDEX_W-1:0]                 counted_queue;
+  logic                                               aged_valid;
+  logic           [QUEUE_INDEX_W-1:0]                 aged_queue;
+  logic           [              1:0]                 edit_mode;
+  wire_len_t                                          edited_length;
+  wire_len_t                                          wire_length;
 
   // ===========================================================================
-  // Tables, shapers and gates
+  // Tables and list fetches
   // ===========================================================================
 
-  logic                                                         active_bank;
-  time_t                                                        now_previous;
-  logic                                                         advance;
-  logic           [                      NUM_TQ-1:0]            nonempty_previous;
-  logic           [                      NUM_TQ-1:0]            backlogged;
+  logic                                               active_bank;
+  time_t                                              now_previous;
+  logic                                               advance;
+  logic           [       NUM_TQ-1:0]                 nonempty_previous;
+  logic           [       NUM_TQ-1:0]                 backlogged;
+  logic           [       SYNC_W-1:0]                 sync_q;
+  logic                                               sync_valid_q;
 
-  shaper_entry_t  [                      NUM_TQ-1:0]            shaper;
-  gate_schedule_t [                             1:0][PORTS-1:0] schedule;
-  gate_timing_t   [                             1:0][PORTS-1:0] timing;
-  logic                                                         fetch_slot;
-  logic                                                         fetch_valid;
-  logic           [$clog2(PORTS*2*GATE_ENTRIES)-1:0]            fetch_address;
-  gate_entry_t                                                  fetch_data;
+  shaper_entry_t  [       NUM_TQ-1:0]                 shaper;
+  gate_schedule_t [              1:0][     PORTS-1:0] schedule;
+  gate_timing_t   [              1:0][     PORTS-1:0] timing;
+  logic                                               fetch_slot;
+  logic                                               fetch_valid;
+  logic           [  LIST_ADDR_W-1:0]                 fetch_address;
+  gate_entry_t                                        fetch_data;
 
-  logic           [                      NUM_TQ-1:0]            credit_ok;
-  logic           [                      NUM_TQ-1:0]            deficit_ok;
-  tc_t            [                       PORTS-1:0]            pointer;
-  logic           [                      NUM_TQ-1:0]            gate_open;
-  logic           [                       PORTS-1:0]            view_running;
-  time_t          [                       PORTS-1:0]            start_view;
-  time_t                                                        sync_now;
-  time_t          [                       PORTS-1:0]            projected_ns;
+  logic                                               visit_valid;
+  logic                                               charge_valid;
 
-  logic                                                         visit_valid;
-  logic           [               QUEUE_INDEX_W-1:0]            visit_queue;
-  logic                                                         charge_valid;
-  logic           [               QUEUE_INDEX_W-1:0]            charge_queue;
+  // Offers and kept state of the ports
+  logic           [        PORTS-1:0]                 port_has_class;
+  tc_t            [        PORTS-1:0]                 best_class;
+  logic           [        PORTS-1:0]                 best_visit;
+  time_t          [        PORTS-1:0]                 start_view;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the unit testbench
+  logic           [        PORTS-1:0]                 view_running;
+  outstanding_t   [        PORTS-1:0]                 outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
+  time_t          [        PORTS-1:0]                 free_time;
+  logic           [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
+  time_t          [        PORTS-1:0]                 projected_ns;
+  logic           [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
 
   // Local time advances are seen one cycle late, like the bank
   always_ff @(posedge clk or negedge rst_n) begin
@@ -151,11 +149,15 @@ module cht_tx_select
       now_previous      <= '0;
       advance           <= 1'b0;
       nonempty_previous <= '0;
+      sync_q            <= '0;
+      sync_valid_q      <= 1'b0;
     end else begin
       active_bank       <= csr.active_bank;
       now_previous      <= now;
       advance           <= now != now_previous;
       nonempty_previous <= tq_nonempty;
+      sync_q            <= sync_time;
+      sync_valid_q      <= sync_time_valid;
     end
   end
 
@@ -177,118 +179,54 @@ module cht_tx_select
       .fetch_data      (fetch_data)
   );
 
-  cht_tx_select_shaper #(
-      .CFG(CFG)
-  ) u_shaper (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .shaper      (shaper),
-      .backlogged  (backlogged),
-      .advance     (advance),
-      .visit_valid (visit_valid),
-      .visit_queue (visit_queue),
-      .charge_valid(charge_valid),
-      .charge_queue(charge_queue),
-      .charge_bytes(sized.wire_bytes),
-      .credit_ok   (credit_ok),
-      .deficit_ok  (deficit_ok),
-      .pointer     (pointer)
+  logic        [PORTS-1:0]                   fetch_pending;
+  logic        [PORTS-1:0]                   fetch_bank;
+  logic        [PORTS-1:0][GATE_INDEX_W-1:0] fetch_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // the read address is taken from fetch_port
+  logic        [PORTS-1:0]                   fetch_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_index_t                               fetch_port;
+  logic                                      fetch_any;
+
+  cht_rr_arb #(
+      .REQUESTERS(PORTS)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_slot ? fetch_pending : '0),
+      .advance    (fetch_valid),
+      .grant      (fetch_grant),
+      .grant_index(fetch_port),
+      .grant_valid(fetch_any)
   );
 
-  logic [MAX_PORTS-1:0][1:0] edit_modes;
+  assign fetch_valid = fetch_slot && fetch_any;
+  assign fetch_address = LIST_ADDR_W'({
+    fetch_port, fetch_bank[fetch_port], fetch_index[fetch_port]
+  });
 
-  always_comb begin
-    for (int port = 0; port < MAX_PORTS; port++) begin
-      edit_modes[port] = csr.port[port].edit_mode;
+  // Read data returns the cycle after the read and is registered once more
+  logic        read_valid_q;
+  port_index_t read_port_q;
+  logic        fetched_valid;
+  port_index_t fetched_port;
+  gate_entry_t fetched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q  <= 1'b0;
+      fetched_valid <= 1'b0;
+    end else begin
+      read_valid_q  <= fetch_valid;
+      fetched_valid <= read_valid_q;
     end
   end
 
-  cht_tx_select_gate #(
-      .CFG(CFG)
-  ) u_gate (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .sync_time      (sync_time),
-      .sync_time_valid(sync_time_valid),
-      .active_bank    (active_bank),
-      .schedule       (schedule),
-      .timing         (timing),
-      .projected      (projected_ns),
-      .tq_nonempty    (tq_nonempty),
-      .tq_head        (tq_head),
-      .edit_mode      (edit_modes),
-      .fetch_slot     (fetch_slot),
-      .fetch_valid    (fetch_valid),
-      .fetch_address  (fetch_address),
-      .fetch_data     (fetch_data),
-      .gate_open      (gate_open),
-      .view_running   (view_running),
-      .start_view     (start_view),
-      .gate_bank      (gate_bank),
-      .sync_now       (sync_now)
-  );
-
-  // ===========================================================================
-  // Class eligibility
-  // ===========================================================================
-
-  logic [PORTS-1:0][NUM_TC-1:0] class_eligible;
-  logic [PORTS-1:0][NUM_TC-1:0] drr_eligible;
-  tc_t  [PORTS-1:0]             best_class;
-  logic [PORTS-1:0]             best_visit;
-  logic [PORTS-1:0]             port_has_class;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      logic strict_found;
-      logic drr_found;
-      tc_t  strict_class;
-      tc_t  drr_class;
-      tc_t  current;
-
-      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
-        int queue;
-        queue = port * NUM_TC + class_index;
-        class_eligible[port][class_index] = tq_nonempty[queue] && gate_open[queue]
-            && (shaper[queue].algorithm != ALG_CBS || credit_ok[queue]);
-        drr_eligible[port][class_index] = class_eligible[port][class_index]
-            && shaper[queue].algorithm == ALG_DRR;
-      end
-      port_has_class[port] = (class_eligible[port] != '0);
-
-      // Strict and CBS classes by priority
-      strict_found = 1'b0;
-      strict_class = '0;
-      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
-        if (class_eligible[port][class_index] && !drr_eligible[port][class_index]) begin
-          strict_found = 1'b1;
-          strict_class = tc_t'(class_index);
-        end
-      end
-
-      // Round robin from the pointer, the pointer itself last
-      current   = pointer[port];
-      drr_found = 1'b0;
-      drr_class = current;
-      for (int offset = 1; offset <= NUM_TC; offset++) begin
-        tc_t candidate;
-        candidate = current + tc_t'(offset);
-        if (!drr_found && drr_eligible[port][candidate]) begin
-          drr_found = 1'b1;
-          drr_class = candidate;
-        end
-      end
-
-      if (strict_found) begin
-        best_class[port] = strict_class;
-        best_visit[port] = 1'b0;
-      end else if (drr_eligible[port][current] && deficit_ok[port*NUM_TC+int'(current)]) begin
-        best_class[port] = current;
-        best_visit[port] = 1'b0;
-      end else begin
-        best_class[port] = drr_class;
-        best_visit[port] = 1'b1;
-      end
+  always_ff @(posedge clk) begin
+    if (fetch_valid) read_port_q <= fetch_port;
+    if (read_valid_q) begin
+      fetched_port <= read_port_q;
+      fetched      <= fetch_data;
     end
   end
 
@@ -364,29 +302,6 @@ module cht_tx_select
 
   assign dequeue_valid = pending && enable;
   assign accept        = dequeue_valid && dequeue_ready;
-
-  // A running gate list waits for the nanosecond projection of the last frame
-  logic [PORTS-1:0][HOLD_W-1:0] hold_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_count <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        if (accept && dequeue.port == port_t'(port)) begin
-          hold_count[port] <= HOLD_W'(GATED_HOLD);
-        end else if (hold_count[port] != '0) begin
-          hold_count[port] <= hold_count[port] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      port_held[port] = view_running[port] && hold_count[port] != '0;
-    end
-  end
 
   // ===========================================================================
   // Dequeued frame lengths
@@ -467,9 +382,7 @@ module cht_tx_select
 
   // Visits at acceptance, charges once the wire length is known
   assign visit_valid  = accept && request_visit && shaper[dequeue_index].algorithm == ALG_DRR;
-  assign visit_queue  = dequeue_index;
   assign charge_valid = sized_valid;
-  assign charge_queue = sized.tq;
 
   // A port stays out of the arbitration until its outstanding count and
   // port_open both include the frame it has just dequeued
@@ -478,34 +391,6 @@ module cht_tx_select
     if (issued_valid) port_settling[issued.port] = 1'b1;
     if (sized_valid) port_settling[sized.port] = 1'b1;
     if (counted_valid) port_settling[counted_port] = 1'b1;
-  end
-
-  // ===========================================================================
-  // Outstanding bytes
-  // ===========================================================================
-
-  outstanding_t [PORTS-1:0] outstanding;
-  outstanding_t [PORTS-1:0] outstanding_added;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      outstanding_added[port] = outstanding[port];
-      if (sized_valid && sized.port == port_index_t'(port)) begin
-        outstanding_added[port] = outstanding[port] + outstanding_t'(sized.edited_bytes);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-      port_open   <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        outstanding[port] <= outstanding_added[port] - outstanding_t'(mac_bytes[port]);
-        port_open[port]   <= outstanding[port] < outstanding_t'(csr.port[port].byte_limit);
-      end
-    end
   end
 
   // ===========================================================================
@@ -542,28 +427,24 @@ module cht_tx_select
     logic [FRACTION_W-1:0] ns_slack;
   } based_t;
 
-  logic                                              partial_valid;
-  partial_t                                          partial;
-  logic                                              duration_valid;
-  duration_t                                         duration;
-  logic                                              based_valid;
-  based_t                                            based;
-  logic          [       RATE_W-1:0]                 rate;
-  logic                                              base_stale;
+  logic                              partial_valid;
+  partial_t                          partial;
+  logic                              duration_valid;
+  duration_t                         duration;
+  logic                              based_valid;
+  based_t                            based;
+  logic          [       RATE_W-1:0] rate;
+  logic                              base_stale;
 
-  time_t         [        PORTS-1:0]                 free_time;
-  logic          [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
-
-  logic          [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
-  logic          [NS_PER_BYTE_W-1:0]                 ns_rate;
-  logic          [ NS_PRODUCT_W-1:0]                 ns_scaled;
-  logic                                              ns_from_projected;
-  fraction_sum_t                                     ns_excess_projected;
-  fraction_sum_t                                     ns_excess_start;
-  fraction_sum_t                                     ns_excess;
+  logic          [NS_PER_BYTE_W-1:0] ns_rate;
+  logic          [ NS_PRODUCT_W-1:0] ns_scaled;
+  logic                              ns_from_projected;
+  fraction_sum_t                     ns_excess_projected;
+  fraction_sum_t                     ns_excess_start;
+  fraction_sum_t                     ns_excess;
 
   assign rate = csr.port[sized.port].ticks_per_byte;
-  assign base_stale = stale(free_time[duration.port], now);
+  assign base_stale = time_stale(free_time[duration.port], now);
   assign ns_rate = timing[gate_bank[sized.port]][sized.port].ns_per_byte;
 
   assign ns_scaled = NS_PRODUCT_W'(partial.ns_low) + (NS_PRODUCT_W'(partial.ns_high) << NS_HALF_W);
@@ -623,42 +504,80 @@ module cht_tx_select
     end
   end
 
-  // A stored time base_stale local time, or 2^30 ticks or more ahead of it, is
-  // replaced by local time. The second case only arises after reset or a
-  // time load, because the byte limit keeps a real projection far closer.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      projected_ns    <= '0;
-      projected_slack <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        if (based_valid && based.port == port_index_t'(port)) begin
-          projected_ns[port]    <= based.base_ns + based.nanoseconds + time_t'(based.ns_round);
-          projected_slack[port] <= based.ns_slack;
-        end else if (stale(projected_ns[port], sync_now)) begin
-          projected_ns[port]    <= sync_now;
-          projected_slack[port] <= '0;
-        end
-      end
-    end
-  end
+  time_t update_projected;
+  time_t update_free;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_time     <= '0;
-      free_fraction <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        if (based_valid && based.port == port_index_t'(port)) begin
-          free_time[port]     <= based.base + time_t'(based.whole)
-                                 + time_t'(based.fraction[FRACTION_W]);
-          free_fraction[port] <= based.fraction[FRACTION_W-1:0];
-        end else if (stale(free_time[port], now)) begin
-          free_time[port]     <= now;
-          free_fraction[port] <= '0;
-        end
-      end
-    end
+  // A stored time behind local time, or 2^30 ticks or more ahead of it, is
+  // replaced by local time in the port. The second case only arises after
+  // reset or a time load, because the byte limit keeps a real projection far
+  // closer.
+  assign update_projected = based.base_ns + based.nanoseconds + time_t'(based.ns_round);
+  assign update_free = based.base + time_t'(based.whole) + time_t'(based.fraction[FRACTION_W]);
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    gate_schedule_t [1:0] port_schedule;
+    gate_timing_t   [1:0] port_timing;
+    logic                 port_dequeue;
+    logic                 port_sized;
+
+    assign port_schedule = {schedule[1][port], schedule[0][port]};
+    assign port_timing   = {timing[1][port], timing[0][port]};
+    assign port_dequeue  = dequeue.port == port_t'(port);
+    assign port_sized    = sized.port == port_index_t'(port);
+
+    cht_tx_select_port u_port (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .now                   (now),
+        .advance               (advance),
+        .active_bank           (active_bank),
+        .sync_time             (sync_q),
+        .sync_valid            (sync_valid_q),
+        .shaper                (shaper[port*NUM_TC+:NUM_TC]),
+        .schedule              (port_schedule),
+        .timing                (port_timing),
+        .edit_mode             (csr.port[port].edit_mode),
+        .byte_limit            (csr.port[port].byte_limit),
+        .tq_nonempty           (tq_nonempty[port*NUM_TC+:NUM_TC]),
+        .tq_head               (tq_head[port*NUM_TC+:NUM_TC]),
+        .backlogged            (backlogged[port*NUM_TC+:NUM_TC]),
+        .accepted              (accept && port_dequeue),
+        .visit_valid           (visit_valid && port_dequeue),
+        .visit_class           (dequeue.traffic_class),
+        .charge_valid          (charge_valid && port_sized),
+        .charge_class          (sized.tq[TC_W-1:0]),
+        .charge_bytes          (sized.wire_bytes),
+        .edited_bytes          (sized.edited_bytes),
+        .mac_bytes             (mac_bytes[port]),
+        .update_valid          (based_valid && based.port == port_index_t'(port)),
+        .update_free           (update_free),
+        .update_free_fraction  (based.fraction[FRACTION_W-1:0]),
+        .update_projected      (update_projected),
+        .update_projected_slack(based.ns_slack),
+        .fetch_pending         (fetch_pending[port]),
+        .fetch_bank            (fetch_bank[port]),
+        .fetch_index           (fetch_index[port]),
+        .fetch_grant           (fetch_valid && fetch_port == port_index_t'(port)),
+        .fetched_valid         (fetched_valid && fetched_port == port_index_t'(port)),
+        .fetched               (fetched),
+        .has_class             (port_has_class[port]),
+        .best_class            (best_class[port]),
+        .best_visit            (best_visit[port]),
+        .port_open             (port_open[port]),
+        .held                  (port_held[port]),
+        .view_running          (view_running[port]),
+        .start_view            (start_view[port]),
+        .gate_bank             (gate_bank[port]),
+        .outstanding           (outstanding[port]),
+        .free_time             (free_time[port]),
+        .free_fraction         (free_fraction[port]),
+        .projected_ns          (projected_ns[port]),
+        .projected_slack       (projected_slack[port])
+    );
   end
 
 `ifndef SYNTHESIS
@@ -667,7 +586,6 @@ module cht_tx_select
   // ===========================================================================
 
   logic [NUM_TQ-1:0] awaiting_low;
-  logic [ PORTS-1:0] underflow;
   logic [ PORTS-1:0] mac_beat_too_wide;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -683,7 +601,6 @@ module cht_tx_select
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      underflow[port]         = outstanding_added[port] < outstanding_t'(mac_bytes[port]);
       mac_beat_too_wide[port] = mac_bytes[port] > 4'(AXIS_KEEP_W);
     end
   end
@@ -709,9 +626,6 @@ module cht_tx_select
 
   a_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid |-> 32'(dequeue.port) < PORTS);
-
-  a_outstanding_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) underflow == '0);
 
   a_mac_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mac_beat_too_wide == '0);

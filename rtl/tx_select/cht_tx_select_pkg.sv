@@ -54,6 +54,13 @@ package cht_tx_select_pkg;
     logic [INTERVAL_W-1:0] interval;
   } gate_entry_t;
 
+  // A time behind the reference, or 2^30 or more ahead of it
+  function automatic logic time_stale(time_t projected, time_t current);
+    time_t ahead;
+    ahead = projected - current;
+    return ahead[TIME_W-1] || ahead[TIME_W-2];
+  endfunction
+
   // Line-rate defaults of the nanosecond projection
   function automatic logic [NS_PER_BYTE_W-1:0] default_ns_per_byte(int unsigned line_rate_mbps);
     return (line_rate_mbps >= 10000) ? 24'h00_CCCC : 24'h03_3333;

@@ -1,33 +1,28 @@
 // =============================================================================
-// cht_tx_select_shaper.sv : CBS credits and DRR deficits per class
+// cht_tx_select_shaper.sv : CBS credits and DRR deficits of one port
 // =============================================================================
 
 module cht_tx_select_shaper
   import cht_pkg::*;
   import cht_tx_select_pkg::*;
-#(
-    parameter  cht_cfg_t CFG           = CHT_LARGE,
-    localparam int       PORTS         = CFG.ports,
-    localparam int       NUM_TQ        = tx_queues(CFG),
-    localparam int       QUEUE_INDEX_W = $clog2(NUM_TQ)
-) (
+(
     input logic clk,
     input logic rst_n,
 
-    input shaper_entry_t [NUM_TQ-1:0] shaper,
-    input logic          [NUM_TQ-1:0] backlogged,
+    input shaper_entry_t [NUM_TC-1:0] shaper,
+    input logic          [NUM_TC-1:0] backlogged,
     input logic                       advance,
 
     // Visit at acceptance, charge two cycles later
-    input logic                     visit_valid,
-    input logic [QUEUE_INDEX_W-1:0] visit_queue,
-    input logic                     charge_valid,
-    input logic [QUEUE_INDEX_W-1:0] charge_queue,
-    input logic [          LEN_W:0] charge_bytes,
+    input logic           visit_valid,
+    input tc_t            visit_class,
+    input logic           charge_valid,
+    input tc_t            charge_class,
+    input logic [LEN_W:0] charge_bytes,
 
-    output logic [NUM_TQ-1:0] credit_ok,
-    output logic [NUM_TQ-1:0] deficit_ok,
-    output tc_t  [ PORTS-1:0] pointer
+    output logic [NUM_TC-1:0] credit_ok,
+    output logic [NUM_TC-1:0] deficit_ok,
+    output tc_t               pointer
 );
 
   localparam int FRACTION_W = 16;
@@ -43,8 +38,8 @@ module cht_tx_select_shaper
   localparam deficit_t DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
   localparam deficit_t DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
 
-  credit_t  [NUM_TQ-1:0] credit;
-  deficit_t [NUM_TQ-1:0] deficit;
+  credit_t  [NUM_TC-1:0] credit;
+  deficit_t [NUM_TC-1:0] deficit;
 
   function automatic deficit_t saturate(deficit_sum_t sum);
     if (sum > deficit_sum_t'(DEFICIT_MAX)) return DEFICIT_MAX;
@@ -53,9 +48,9 @@ module cht_tx_select_shaper
   endfunction
 
   // ===========================================================================
-  // Queue decode
+  // Class decode
   // ===========================================================================
-  // The visited and the charged queue are each picked out of the class state
+  // The visited and the charged class are each picked out of the class state
   // by an AND-OR tree over a decoded select, so one adder serves every class.
 
   typedef struct packed {
@@ -69,15 +64,15 @@ module cht_tx_select_shaper
     logic [QUANTUM_W-1:0] quantum;
   } visit_pick_t;
 
-  logic         [NUM_TQ-1:0] visit_hit;
-  logic         [NUM_TQ-1:0] charge_hit;
+  logic         [NUM_TC-1:0] visit_hit;
+  logic         [NUM_TC-1:0] charge_hit;
   charge_pick_t              charge_pick;
   visit_pick_t               visit_pick;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
-      visit_hit[queue]  = visit_valid && visit_queue == QUEUE_INDEX_W'(queue);
-      charge_hit[queue] = charge_valid && charge_queue == QUEUE_INDEX_W'(queue);
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      visit_hit[class_index]  = visit_valid && visit_class == tc_t'(class_index);
+      charge_hit[class_index] = charge_valid && charge_class == tc_t'(class_index);
     end
   end
 
@@ -86,16 +81,16 @@ module cht_tx_select_shaper
   // ===========================================================================
   // H and L are whole bytes, so their compares only need the integer part.
 
-  credit_t [NUM_TQ-1:0] raised;
-  logic    [NUM_TQ-1:0] below_high;
+  credit_t [NUM_TC-1:0] raised;
+  logic    [NUM_TC-1:0] below_high;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
       whole_t over_high;
-      raised[queue] = credit[queue]
-          + (advance ? credit_t'(shaper[queue].idle_slope) : credit_t'(0));
-      over_high = raised[queue][CREDIT_W-1:FRACTION_W] - whole_t'(shaper[queue].hi_credit);
-      below_high[queue] = over_high[WHOLE_W-1];
+      raised[class_index] = credit[class_index]
+          + (advance ? credit_t'(shaper[class_index].idle_slope) : credit_t'(0));
+      over_high = raised[class_index][CREDIT_W-1:FRACTION_W] - whole_t'(shaper[class_index].hi_credit);
+      below_high[class_index] = over_high[WHOLE_W-1];
     end
   end
 
@@ -103,24 +98,24 @@ module cht_tx_select_shaper
   // Charged and visited class
   // ===========================================================================
 
-  charge_pick_t [NUM_TQ-1:0] charge_level;
-  visit_pick_t  [NUM_TQ-1:0] visit_level;
+  charge_pick_t [NUM_TC-1:0] charge_level;
+  visit_pick_t  [NUM_TC-1:0] visit_level;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
-      charge_level[queue] = '0;
-      visit_level[queue]  = '0;
-      if (charge_hit[queue]) begin
-        charge_level[queue].raised    = raised[queue];
-        charge_level[queue].lo_credit = shaper[queue].lo_credit;
-        charge_level[queue].deficit   = deficit[queue];
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      charge_level[class_index] = '0;
+      visit_level[class_index]  = '0;
+      if (charge_hit[class_index]) begin
+        charge_level[class_index].raised    = raised[class_index];
+        charge_level[class_index].lo_credit = shaper[class_index].lo_credit;
+        charge_level[class_index].deficit   = deficit[class_index];
       end
-      if (visit_hit[queue]) begin
-        visit_level[queue].deficit = deficit[queue];
-        visit_level[queue].quantum = shaper[queue].quantum;
+      if (visit_hit[class_index]) begin
+        visit_level[class_index].deficit = deficit[class_index];
+        visit_level[class_index].quantum = shaper[class_index].quantum;
       end
     end
-    for (int span = NUM_TQ / 2; span > 0; span = span / 2) begin
+    for (int span = NUM_TC / 2; span > 0; span = span / 2) begin
       for (int node = 0; node < span; node++) begin
         charge_level[node] = charge_pick_t'(charge_level[2*node] | charge_level[2*node+1]);
         visit_level[node]  = visit_pick_t'(visit_level[2*node] | visit_level[2*node+1]);
@@ -148,22 +143,22 @@ module cht_tx_select_shaper
   // Credit rules
   // ===========================================================================
 
-  credit_t [NUM_TQ-1:0] credit_next;
+  credit_t [NUM_TC-1:0] credit_next;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
-      if (shaper[queue].algorithm != ALG_CBS) begin
-        credit_next[queue] = '0;
-      end else if (charge_hit[queue]) begin
-        credit_next[queue] = charged;
-      end else if (backlogged[queue]) begin
-        credit_next[queue] = below_high[queue] ? raised[queue]
-                                               : credit_t'({shaper[queue].hi_credit,
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      if (shaper[class_index].algorithm != ALG_CBS) begin
+        credit_next[class_index] = '0;
+      end else if (charge_hit[class_index]) begin
+        credit_next[class_index] = charged;
+      end else if (backlogged[class_index]) begin
+        credit_next[class_index] = below_high[class_index] ? raised[class_index]
+                                               : credit_t'({shaper[class_index].hi_credit,
                                                             {FRACTION_W{1'b0}}});
-      end else if (credit[queue][CREDIT_W-1]) begin
-        credit_next[queue] = raised[queue][CREDIT_W-1] ? raised[queue] : '0;
+      end else if (credit[class_index][CREDIT_W-1]) begin
+        credit_next[class_index] = raised[class_index][CREDIT_W-1] ? raised[class_index] : '0;
       end else begin
-        credit_next[queue] = '0;
+        credit_next[class_index] = '0;
       end
     end
   end
@@ -182,20 +177,20 @@ module cht_tx_select_shaper
       deficit_sum_t'(charge_pick.deficit) - deficit_sum_t'({1'b0, charge_bytes})
   );
 
-  deficit_t [NUM_TQ-1:0] deficit_next;
+  deficit_t [NUM_TC-1:0] deficit_next;
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
-      if (shaper[queue].algorithm != ALG_DRR) begin
-        deficit_next[queue] = '0;
-      end else if (visit_hit[queue]) begin
-        deficit_next[queue] = visited;
-      end else if (charge_hit[queue]) begin
-        deficit_next[queue] = paid;
-      end else if (!backlogged[queue]) begin
-        deficit_next[queue] = '0;
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      if (shaper[class_index].algorithm != ALG_DRR) begin
+        deficit_next[class_index] = '0;
+      end else if (visit_hit[class_index]) begin
+        deficit_next[class_index] = visited;
+      end else if (charge_hit[class_index]) begin
+        deficit_next[class_index] = paid;
+      end else if (!backlogged[class_index]) begin
+        deficit_next[class_index] = '0;
       end else begin
-        deficit_next[queue] = deficit[queue];
+        deficit_next[class_index] = deficit[class_index];
       end
     end
   end
@@ -213,15 +208,15 @@ module cht_tx_select_shaper
       credit  <= credit_next;
       deficit <= deficit_next;
       if (visit_valid) begin
-        pointer[visit_queue[QUEUE_INDEX_W-1:TC_W]] <= visit_queue[TC_W-1:0];
+        pointer <= visit_class;
       end
     end
   end
 
   always_comb begin
-    for (int queue = 0; queue < NUM_TQ; queue++) begin
-      credit_ok[queue]  = !credit[queue][CREDIT_W-1];
-      deficit_ok[queue] = !deficit[queue][DEFICIT_W-1];
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      credit_ok[class_index]  = !credit[class_index][CREDIT_W-1];
+      deficit_ok[class_index] = !deficit[class_index][DEFICIT_W-1];
     end
   end
 
@@ -232,7 +227,7 @@ module cht_tx_select_shaper
 
   logic visit_meets_charge;
 
-  assign visit_meets_charge = visit_valid && charge_valid && visit_queue == charge_queue;
+  assign visit_meets_charge = visit_valid && charge_valid && visit_class == charge_class;
 
   a_visit_apart_from_charge :
   assert property (@(posedge clk) disable iff (!rst_n) !visit_meets_charge);

@@ -112,7 +112,8 @@ module cht_tx_select_tables
     end
   end
 
-  assign table_address = {port_index, tbl_req.bank, slot[GATE_INDEX_W-1:0]};
+  // A single port has no port bits in the list address
+  assign table_address = LIST_ADDR_W'({port_index, tbl_req.bank, slot[GATE_INDEX_W-1:0]});
 
   assign swap = next_active_bank != active_bank;
   assign active_write = taken && tbl_req.write && target == TARGET_SHAPER
