@@ -54,8 +54,9 @@ package cht_reduced_pkg;
       scan_lanes: 8
   };
 
+  // The port count is the only size of transmission selection
   localparam cht_cfg_t TX_SELECT = '{
-      ports: 2,
+      ports: 1,
       line_rate_mbps: 2500,
       streams: 1024,
       meters: 256,
