@@ -472,3 +472,19 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - ``make -C syn synth-large`` did not finish. Transmission selection
+       kept the state and class pick of all its ports in modules shared by
+       the ports, so one mapper call took the gates of every port (206,545
+       cells at the small build's sizes, 62,271 at 2 ports). Found from the
+       synthesis runs.
+     - low
+     - The state and pick of one port moved into cht_tx_select_port,
+       instantiated once per port, so each port is mapped on its own. The
+       small build's cell count after the change has not been measured to
+       the end. The reduced layout size is 1 port (35,873 cells). The
+       shadow shaper copy stays in flip-flops, because a RAM could not hand
+       it to selection within the cycle that a swap allows (section 3.4 of
+       the synthesis notes).
+     - tx_select_* (both builds); a sequential miter at 2 ports found no
+       difference in 7 cycles, and its induction is undecided

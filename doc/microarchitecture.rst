@@ -199,3 +199,44 @@ the copy that holds its bank from the next cycle on. A read takes the copy
 that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 10.9 of the interface specification is unchanged: a write and a swap both
 take effect in the cycle after they are seen.
+
+The shadow copy stays in flip-flops rather than in a RAM behind
+``cht_ram_1rw``. A swap must give selection, credits and deficits the whole
+new bank in the cycle after ``csr.active_bank`` changes, while a single-port
+RAM could hand the shadow copy over one entry per cycle, 64 cycles in the
+small build and 128 in the large one. During that copy classes would be
+picked, credited and charged with parameters of the old bank, and a
+TBL_SHAPER read that met the copy would answer later than the 3 cycles that
+section 10.8 of the interface specification gives.
+
+2.11 Transmission selection per port
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Everything that transmission selection keeps for a port sits in one module,
+``cht_tx_select_port``, which is instantiated once per port with the same
+parameters. It holds the credits, deficits and DRR pointer of the port's
+eight classes (``cht_tx_select_shaper``), the gate engine and guard band
+budget (``cht_tx_select_gate``), the class pick, the hold after a dequeue, the
+outstanding count and the two projected wire-free times. Hierarchical
+synthesis keeps each instance as a module of its own, so no netlist that the
+mapper takes holds more than one port. The top ``cht_tx_select`` keeps what
+the ports share, as listed in the following table.
+
+=============================  ================================================
+Shared logic                   Function
+=============================  ================================================
+``cht_tx_select_tables``       Shaper copies, gate schedules and timings, list
+                               RAM
+List fetch arbiter             One fetch per free RAM cycle, round robin over
+                               the ports, and the registered fetched entry
+Port arbiter                   Round robin over the offering ports, request
+                               register
+Dequeue pipeline               Frame lengths, backlog, charge and visit strobes
+Projection pipeline            Wire durations in ticks and nanoseconds, one
+                               multiplier set for all ports
+=============================  ================================================
+
+A port's state is updated from strobes that the top decodes from the
+dequeue pipeline (accepted, visit, charge, projection update), so the port
+module carries no port number. The cycle timing at the unit's ports is that
+of the single module it replaced.

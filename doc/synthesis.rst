@@ -307,7 +307,65 @@ flip-flops now have an exchange input).
 The large build was not synthesized again. Its row in the unit table above
 predates both changes.
 
-3.4 Worst paths
+3.4 Transmission selection per port
+-----------------------------------
+
+The state and logic that cht_tx_select keeps for each port were moved into
+one module, cht_tx_select_port, which is instantiated once per port with
+the same parameters. It contains the credits and deficits
+(cht_tx_select_shaper), the gate engine and guard band
+(cht_tx_select_gate), the class pick, the hold after a dequeue, the
+outstanding count and the two projected wire-free times of one port. The
+top keeps the tables, the list fetch arbiter, the port arbiter, the dequeue
+pipeline and one set of projection multipliers (section 2.11 of the
+microarchitecture notes). The behaviour at the unit's ports is meant to be
+unchanged, and the unit tests of both builds (``make test
+TESTS='tx_select_*'``, 42 tests) passed on the new RTL.
+
+The slang frontend names the module of every instance after its path
+(``cht_tx_select_port$cht_tx_select.g_port[0].u_port`` and so on), so
+hierarchical synthesis maps each port on its own rather than once for all
+ports. Each mapper call then holds the logic of one port, against all ports
+in one call for the shaper and gate modules before. The figures before the
+change are those of section 3.3 (206,545 cells, of which
+cht_tx_select_tables 76,034, cht_tx_select_shaper 58,400,
+cht_tx_select_gate 58,991 and the top 13,119). The same run on the new RTL
+had not ended when these notes were written. On a machine shared with
+several other synthesis runs it had mapped the top and 2 of the 8 gate
+modules in 70 minutes, so no cell count after the change is given.
+
+The reduced size of section 5.1 was measured on the new RTL. At 1 port the
+unit has 35,873 cells and no macro, counted by the flow's synthesis step of
+``make -C syn synth-unit UNIT=cht_tx_select BUILD=large CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which passes the same
+arguments as ``make -C syn pnr-reduced``.
+
+The old and new RTL were compared at 2 ports by a sequential miter (Yosys
+``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
+and ``rst_n`` left free), written as AIGER for ABC. Bounded model checking
+by ``dprove`` found no difference in the first 7 cycles. The induction that
+would complete the proof had not ended after 60 minutes, so the proof is
+undecided and the equivalence is not claimed. ``dsec`` without a second
+network compares the miter with itself, and its result was discarded.
+
+The shadow copy of the shaper table stays in flip-flops. Moved into a
+single-port RAM, it could be copied into the active copy only one entry per
+cycle, while section 10.9 of the interface specification has selection,
+credits and deficits use the new bank from the cycle after
+``csr.active_bank`` changes. The copy would take 64 cycles in the small
+build and 128 in the large build, and during it classes would be picked,
+credited and charged with the old bank's algorithm, slope, limits and
+quantum. A TBL_SHAPER read that met the copy would also be answered later
+than the 3 cycles of section 10.8. The move therefore changes visible
+timing and was not made. The shadow copy holds 4,736 flip-flops in the
+small build and 9,472 in the large build (74 bits per class). Each has an
+exchange and a write multiplexer in front of it, and the read path selects
+between the two copies. A RAM would remove these but add a load multiplexer
+in front of every active bit. By that count the saving would be about
+14,000 cells in the small build and 28,000 in the large build, an estimate
+from the bit counts that was not synthesized.
+
+3.5 Worst paths
 ---------------
 
 The three worst setup paths at WC of each unit run are listed in the
@@ -512,13 +570,16 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
                scan_lanes 8
 cht_qm         ports 2, streams 64, descriptors 512             43,687   10
 cht_regulator  ports 2, streams 64                              46,027   2
-cht_tx_select  ports 2                                          62,271   0
+cht_tx_select  ports 1                                          35,873   0
 cht_meter      None                                             104,000  36
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
-groups of 32. The reduction brings none of these units under 40,000 cells.
-The queue manager, for example, still has 43,687 cells at 2 ports and 512
+groups of 32. Transmission selection has no size but its port count. It had
+62,271 cells at 2 ports before the per-port module of section 3.4, so it is
+laid out at 1 port, which was measured after that change. The reduction
+brings none of the other units under 40,000 cells. The queue
+manager, for example, still has 43,687 cells at 2 ports and 512
 descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
 64 meters, more than the 105,499 of the large build, so it keeps the small
 build's sizes. Its row is the sum of its modules in the whole small build of
@@ -580,6 +641,9 @@ cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
                    deficit arithmetic and the shaper copies are known only at the
                    small build's sizes (section 3.3)
+cht_tx_select      Cell count of the small build after the per-port module is       ``make -C syn synth-unit UNIT=cht_tx_select``
+                   not known, and the equivalence of the per-port RTL with the      ``BUILD=small HIER=1``, not finished
+                   RTL before it is undecided after 7 cycles (section 3.4)
 cht_stream_filter  Port-to-port setup miss of 28 ps from enable to desc_ready at    ``make -C syn synth-unit UNIT=cht_stream_filter``
                    the unit's port budget
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
@@ -594,8 +658,7 @@ cht_calendar       Setup miss of 84 ps from the staging set to release_entry at 
                    (section 4). The large build's figure is not known.
 cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
 cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
-cht_tx_select,     not been set up
-cht_meter
+cht_meter          not been set up
 Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
                    times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
                    The tree's insertion delay is charged to every
