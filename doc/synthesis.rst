@@ -331,8 +331,13 @@ change are those of section 3.3 (206,545 cells, of which
 cht_tx_select_tables 76,034, cht_tx_select_shaper 58,400,
 cht_tx_select_gate 58,991 and the top 13,119). The same run on the new RTL
 had not ended when these notes were written. On a machine shared with
-several other synthesis runs it had mapped the top and 2 of the 8 gate
-modules in 70 minutes, so no cell count after the change is given.
+several other synthesis runs it had mapped the top and 3 of the 8 gate
+modules in 70 minutes, so no cell count of the whole unit after the change
+is given. One port module synthesized alone (``make -C syn synth-unit
+UNIT=cht_tx_select_port UNIT_DIR=tx_select BUILD=small``) has 15,782
+cells. Eight of them come to 126,256 cells, against 117,391 in the shaper
+and gate modules before, because each port also carries the class pick,
+hold, outstanding count and projections that the top held before.
 
 The reduced size of section 5.1 was measured on the new RTL. At 1 port the
 unit has 35,873 cells and no macro, counted by the flow's synthesis step of
@@ -344,7 +349,7 @@ The old and new RTL were compared at 2 ports by a sequential miter (Yosys
 ``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
 and ``rst_n`` left free), written as AIGER for ABC. Bounded model checking
 by ``dprove`` found no difference in the first 7 cycles. The induction that
-would complete the proof had not ended after 60 minutes, so the proof is
+would complete the proof had not ended after 50 minutes, so the proof is
 undecided and the equivalence is not claimed. ``dsec`` without a second
 network compares the miter with itself, and its result was discarded.
 
