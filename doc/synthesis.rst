@@ -330,10 +330,10 @@ in one call for the shaper and gate modules before. The figures before the
 change are those of section 3.3 (206,545 cells, of which
 cht_tx_select_tables 76,034, cht_tx_select_shaper 58,400,
 cht_tx_select_gate 58,991 and the top 13,119). The same run on the new RTL
-had not ended when these notes were written. On a machine shared with
-several other synthesis runs it had mapped the top and 3 of the 8 gate
-modules in 70 minutes, so no cell count of the whole unit after the change
-is given. One port module synthesized alone (``make -C syn synth-unit
+did not end. On a machine shared with several other synthesis runs it was
+stopped after 89 minutes, when it had mapped the top, the 8 gate and 8 port
+modules and 2 of the 8 shaper modules, so no cell count of the whole unit
+after the change is given. One port module synthesized alone (``make -C syn synth-unit
 UNIT=cht_tx_select_port UNIT_DIR=tx_select BUILD=small``) has 15,782
 cells. Eight of them come to 126,256 cells, against 117,391 in the shaper
 and gate modules before, because each port also carries the class pick,
