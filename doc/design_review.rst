@@ -518,7 +518,7 @@ The findings and their coverage are listed in the following table.
        cycles after it is taken (section 6.8). The unit has 44,356 cells at
        the same sizes, and 35,656 against 38,509 at 256 streams, the
        reduced size now set for layout (``make -C syn synth-unit
-       UNIT=cht_regulator CHT_SIZE=reduced``, section 3.6 of the synthesis
+       UNIT=cht_regulator CHT_SIZE=reduced``, section 3.7 of the synthesis
        and pre-layout timing notes).
      - regulator_* and top_damper_tags (both builds),
        top_regulator_*_small, top_isolation*_small, top_swap_rates_small,
@@ -536,10 +536,26 @@ The findings and their coverage are listed in the following table.
        9,836 (``make -C syn synth-unit UNIT=cht_calendar BUILD=small
        HIER=1``), and each abc call maps one group. The front end still
        gives every group a module of its own, so the large build maps 32
-       groups one after another (synthesis notes, section 3.7).
+       groups one after another (synthesis notes, section 3.8).
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
        8 and 32. The equivalence with the previous revision was not decided,
        and the member task of the calendar proofs timed out on a loaded
        machine
-       (synthesis notes, section 3.7).
+       (synthesis notes, section 3.8).
+   * - D-25
+     - ``make -C syn synth-large`` did not finish. Transmission selection
+       kept the state and class pick of all its ports in modules shared by
+       the ports, so one mapper call took the gates of every port (206,545
+       cells at the small build's sizes, 62,271 at 2 ports). Found from the
+       synthesis runs.
+     - low
+     - The state and pick of one port moved into cht_tx_select_port,
+       instantiated once per port, so each port is mapped on its own. The
+       small build's cell count after the change has not been measured to
+       the end. The reduced layout size is 1 port (35,873 cells). The
+       shadow shaper copy stays in flip-flops, because a RAM could not hand
+       it to selection within the cycle that a swap allows (section 3.4 of
+       the synthesis notes).
+     - tx_select_* (both builds); a sequential miter at 2 ports found no
+       difference in 7 cycles, and its induction is undecided

@@ -131,7 +131,7 @@ cht_stats          28,981   32      106,136.5    564       762                  
 The cht_regulator, cht_regs and cht_tx_select rows were measured on the
 revisions of those units in this release, before the last change to the
 regulator's eligibility of damped frames. The cht_stats row was measured
-after its counters moved to one-port RAMs (section 3.5). Before that change
+after its counters moved to one-port RAMs (section 3.6). Before that change
 the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
 and +774 ps register to register. The cht_tx_select miss of 526 ps runs
 from the enable port into the deficit counters under the unit's port
@@ -259,7 +259,7 @@ mac_bytes now shows the count of the previous cycle, so the outstanding
 count of transmission selection falls one cycle later (sections 10.4 and
 11.7 of the interface specification). The stream filter takes its enable
 input through a flip-flop, so desc_ready follows the block's init_done one
-cycle later (section 4.6). The unit runs of sections 3.4 and 5.2 predate both
+cycle later (section 4.6). The unit runs of sections 3.5 and 5.2 predate both
 changes and have not been repeated.
 
 The urgency rank of cht_calendar is formed from the lead (``lookahead``
@@ -334,7 +334,70 @@ flip-flops now have an exchange input).
 The large build was not synthesized again. Its row in the unit table above
 predates both changes.
 
-3.4 Worst paths
+3.4 Transmission selection per port
+-----------------------------------
+
+The state and logic that cht_tx_select keeps for each port were moved into
+one module, cht_tx_select_port, which is instantiated once per port with
+the same parameters. It contains the credits and deficits
+(cht_tx_select_shaper), the gate engine and guard band
+(cht_tx_select_gate), the class pick, the hold after a dequeue, the
+outstanding count and the two projected wire-free times of one port. The
+top keeps the tables, the list fetch arbiter, the port arbiter, the dequeue
+pipeline and one set of projection multipliers (section 2.13 of the
+microarchitecture notes). The behaviour at the unit's ports is meant to be
+unchanged, and the unit tests of both builds (``make test
+TESTS='tx_select_*'``, 42 tests) passed on the new RTL.
+
+The slang frontend names the module of every instance after its path
+(``cht_tx_select_port$cht_tx_select.g_port[0].u_port`` and so on), so
+hierarchical synthesis maps each port on its own rather than once for all
+ports. Each mapper call then holds the logic of one port, against all ports
+in one call for the shaper and gate modules before. The figures before the
+change are those of section 3.3 (206,545 cells, of which
+cht_tx_select_tables 76,034, cht_tx_select_shaper 58,400,
+cht_tx_select_gate 58,991 and the top 13,119). The same run on the new RTL
+did not end. On a machine shared with several other synthesis runs it was
+stopped after 89 minutes, when it had mapped the top, the 8 gate and 8 port
+modules and 2 of the 8 shaper modules, so no cell count of the whole unit
+after the change is given. One port module synthesized alone (``make -C syn synth-unit
+UNIT=cht_tx_select_port UNIT_DIR=tx_select BUILD=small``) has 15,782
+cells. Eight of them come to 126,256 cells, against 117,391 in the shaper
+and gate modules before, because each port also carries the class pick,
+hold, outstanding count and projections that the top held before.
+
+The reduced size of section 5.1 was measured on the new RTL. At 1 port the
+unit has 35,873 cells and no macro, counted by the flow's synthesis step of
+``make -C syn synth-unit UNIT=cht_tx_select BUILD=large CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which passes the same
+arguments as ``make -C syn pnr-reduced``.
+
+The old and new RTL were compared at 2 ports by a sequential miter (Yosys
+``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
+and ``rst_n`` left free), written as AIGER for ABC. Bounded model checking
+by ``dprove`` found no difference in the first 7 cycles. The induction that
+would complete the proof had not ended after 50 minutes, so the proof is
+undecided and the equivalence is not claimed. ``dsec`` without a second
+network compares the miter with itself, and its result was discarded.
+
+The shadow copy of the shaper table stays in flip-flops. Moved into a
+single-port RAM, it could be copied into the active copy only one entry per
+cycle, while section 10.9 of the interface specification has selection,
+credits and deficits use the new bank from the cycle after
+``csr.active_bank`` changes. The copy would take 64 cycles in the small
+build and 128 in the large build, and during it classes would be picked,
+credited and charged with the old bank's algorithm, slope, limits and
+quantum. A TBL_SHAPER read that met the copy would also be answered later
+than the 3 cycles of section 10.8. The move therefore changes visible
+timing and was not made. The shadow copy holds 4,736 flip-flops in the
+small build and 9,472 in the large build (74 bits per class). Each has an
+exchange and a write multiplexer in front of it, and the read path selects
+between the two copies. A RAM would remove these but add a load multiplexer
+in front of every active bit. By that count the saving would be about
+14,000 cells in the small build and 28,000 in the large build, an estimate
+from the bit counts that was not synthesized.
+
+3.5 Worst paths
 ---------------
 
 The three worst setup paths at WC of each unit run are listed in the
@@ -383,7 +446,7 @@ cht_calendar       320    33     phase_q[1]              due_q[839]
 cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
 
-3.5 RAM macros
+3.6 RAM macros
 --------------
 
 The RAM macros of each unit are counted by ``make -C syn macros``, which
@@ -419,7 +482,7 @@ per bit than the register files, and a lane of 1,024 entries fills half of a
 fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2 to
 106,136.5 um^2 (section 3).
 =======
-3.6 Regulator EFD per entry
+3.7 Regulator EFD per entry
 ---------------------------
 
 cht_regulator forms EFD when a regulator entry is written and stores it with
@@ -451,7 +514,7 @@ so the reduced configuration now takes 256 streams (section 5.1). The small
 and large builds' sizes were not run again, and the cht_regulator row of the
 unit table predates the change.
 =======
-3.7 Calendar slot groups
+3.8 Calendar slot groups
 ------------------------
 
 The flags, keys and ranks of the calendar's slots and the scanner lanes that
@@ -691,7 +754,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 2                                          62,271   0
+cht_tx_select  ports 1                                          35,873   0
 cht_meter      None                                             104,000  36
 =============  ===============================================  =======  ======
 
@@ -701,9 +764,11 @@ cells. The queue manager had 43,687 cells at 64 streams, against 159,578 at
 the large build's sizes. Its stream occupancy memory, one count per stream,
 is built of flip-flops at these sizes, and 8 streams bring the unit under
 the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 64 streams (44,356 after
-the change of section 3.6) and takes 256 streams, the least at which its
-bucket empty times are held in a RAM macro. The calendar, transmission
-selection and meter stay above 40,000 cells. The meter had 118,678 cells at
+the change of section 3.7) and takes 256 streams, the least at which its
+bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
+cells at 2 ports before the per-port module of section 3.4, so it is laid
+out at 1 port, which was measured after that change. The calendar and the
+meter stay above 40,000 cells. The meter had 118,678 cells at
 64 meters, more than the 105,499 of the large build, so it keeps the small
 build's sizes. Its row is the sum of its modules in the whole small build
 of section 4, which keeps the unit hierarchy, and is rounded for that
@@ -754,7 +819,7 @@ Design             Issue                                                        
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets. The occupancy RAM output feeds the
                    share compare without a register.
-cht_editor         The unit run and layout figures of sections 3.4 and 5.2,         Not measured since
+cht_editor         The unit run and layout figures of sections 3.5 and 5.2,         Not measured since
                    including the miss on m_axis_tready to mac_bytes, predate the
                    register on mac_bytes (section 3.2)
 cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
@@ -763,12 +828,15 @@ cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
                    deficit arithmetic and the shaper copies are known only at the
                    small build's sizes (section 3.3)
-cht_stream_filter  The unit run figures of section 3.4, including the miss on      Not measured since
+cht_tx_select      Cell count of the small build after the per-port module is       ``make -C syn synth-unit UNIT=cht_tx_select``
+                   not known, and the equivalence of the per-port RTL with the      ``BUILD=small HIER=1``, not finished
+                   RTL before it is undecided after 7 cycles (section 3.4)
+cht_stream_filter  The unit run figures of section 3.5, including the miss on      Not measured since
                    enable to desc_ready, predate the register on enable
                    (section 3.2)
 cht_calendar       Path from the now port to pop_valid and pop through the          Yosys search of section 3.2
                    deadline compares of the offered pops, which no unit run can
-                   meet. It is not in the unit run of section 3.4, which
+                   meet. It is not in the unit run of section 3.5, which
                    predates the compares.
 All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
                    to an output port
@@ -788,11 +856,10 @@ cht_calendar       The front end gives each of the 32 slot groups of the large  
                    build a module of its own, so each is mapped by an abc call of   ``HIER=1``
                    its own, of about 3 minutes. The hierarchical large run did
                    not finish, and the large build's cells and port slacks
-                   after the change are not known (section 3.7).
+                   after the change are not known (section 3.8).
 cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
 cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
-cht_tx_select,     not been set up
-cht_meter
+cht_meter          not been set up
 Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
                    times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
                    The tree's insertion delay is charged to every
@@ -814,7 +881,7 @@ its input paths. Those misses come from the port delays set against the
 ideal clock (section 6). cht_stats stopped after 25 minutes in power grid
 generation (PDN-0179, unable to repair all channels), where its 188 RAM
 macros at a 2 um halo leave channels too narrow for the grid straps. The
-unit now has 32 macros (section 3.5) and has not been laid out again.
+unit now has 32 macros (section 3.6) and has not been laid out again.
 cht_regs was stopped by hand in synthesis to free the machine. The reduced
 cht_calendar reached global routing, with a worst setup slack of -106 ps
 after clock tree synthesis on its register-to-output paths to pop (section
