@@ -22,7 +22,7 @@ EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+((?:\w+\+)?\d+(?:-\d+)?|synthesis-off)
                        r"(line|branch|both)(?::(\w+))?\s+(\S.*)$")
 PLAN_ROW = re.compile(r"^(c_\w+)\s+\S")
 WAIVER = re.compile(r"^(\S+)\s+(\S.*)$")
-COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\s+property\b")
+COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\b")
 FUNCTIONAL = ("user", "covergroup")
 
 
@@ -171,7 +171,7 @@ def read_waivers(paths):
 
 
 def source_labels():
-    # Cover property labels of the bound cover files, which every coverage
+    # Cover point labels of the bound cover files, which every coverage
     # build compiles
     labels = {}
     pattern = os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")

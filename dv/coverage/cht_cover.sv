@@ -34,16 +34,15 @@ module cht_cover_calendar #(
   // A wrap is a step forward that clears the top bit, not a time load
   assign time_wrapped = now_q[TIME_W-1] && !now[TIME_W-1] && (TIME_W'(now - now_q) < TIME_W'(1024));
 
-  c_time_wrap_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) time_wrapped && (|valid));
-
-  c_held_head_rechecked :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    read_valid && check_route && !expired && held_q[read_slot]);
-
-  c_held_head_expired :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    read_valid && check_route && expired && held_q[read_slot]);
+  always_ff @(posedge clk) begin
+    if (rst_n && time_wrapped) begin
+      c_time_wrap_waiting : cover (|valid);
+    end
+    if (rst_n && read_valid && check_route && held_q[read_slot]) begin
+      c_held_head_rechecked : cover (!expired);
+      c_held_head_expired : cover (expired);
+    end
+  end
 
 endmodule
 
@@ -74,8 +73,11 @@ module cht_cover_meter (
     input logic lag_past_ring
 );
 
-  c_meter_lag_past_ring :
-  cover property (@(posedge clk) disable iff (!rst_n) check && lag_past_ring);
+  always_ff @(posedge clk) begin
+    if (rst_n && check) begin
+      c_meter_lag_past_ring : cover (lag_past_ring);
+    end
+  end
 
 endmodule
 
@@ -98,11 +100,12 @@ module cht_cover_shaper (
     input logic meet_link
 );
 
-  c_meet_one_element :
-  cover property (@(posedge clk) disable iff (!rst_n) meet_tail);
-
-  c_meet_link_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) meet_link);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_meet_one_element : cover (meet_tail);
+      c_meet_link_forward : cover (meet_link);
+    end
+  end
 
 endmodule
 
@@ -127,12 +130,12 @@ module cht_cover_admit (
     input logic shared_empty
 );
 
-  c_exhaustion_minimum_admit :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && minimum && shared_empty);
-
-  c_exhaustion_drop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    decision && !admit && !share_fail && shared_empty);
+  always_ff @(posedge clk) begin
+    if (rst_n && decision && shared_empty) begin
+      c_exhaustion_minimum_admit : cover (admit && minimum);
+      c_exhaustion_drop : cover (!admit && !share_fail);
+    end
+  end
 
 endmodule
 
@@ -156,8 +159,11 @@ module cht_cover_regulator (
     input logic late_valid
 );
 
-  c_late_tag :
-  cover property (@(posedge clk) disable iff (!rst_n) late_valid);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_late_tag : cover (late_valid);
+    end
+  end
 
 endmodule
 
@@ -192,17 +198,20 @@ module cht_cover_top (
     waiting_q <= rst_n && waiting;
   end
 
-  c_swap_frames_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) swap && shaped_waiting);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_swap_frames_waiting : cover (swap && shaped_waiting);
+      c_late_tag_counted : cover (late_valid);
+    end
+  end
 
+  // Reset edges on sampled values, because the resets are driven apart from
+  // the clock edges
   c_core_reset_traffic :
   cover property (@(posedge clk) rst_q && !rst_n && waiting_q);
 
   c_apb_reset_traffic :
   cover property (@(posedge clk) presetn_q && !presetn && waiting_q);
-
-  c_late_tag_counted :
-  cover property (@(posedge clk) disable iff (!rst_n) late_valid);
 
 endmodule
 

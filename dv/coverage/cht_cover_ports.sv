@@ -30,52 +30,42 @@ module cht_cover_tx_select #(
   localparam logic [3:0] TBL_GATE = 4'd4;
   localparam logic [3:0] TBL_SHAPER = 4'd7;
 
-  logic [PORTS*8-1:0][1:0] algorithm;
-  logic [  PORTS-1:0]      port_traffic;
-  logic [        1:0]      dequeue_algorithm;
-  logic                    accept;
-  logic                    bank_q = 1'b0;
-
-  always_comb begin
-    for (int queue = 0; queue < PORTS * 8; queue++) begin
-      algorithm[queue] = shaper[queue*ENTRY_W+ENTRY_W-2+:2];
-    end
-    for (int port = 0; port < PORTS; port++) begin
-      port_traffic[port] = tq_nonempty[port*8+:8] != '0;
-    end
-  end
-
-  assign accept = dequeue_valid && dequeue_ready;
-  assign dequeue_algorithm = algorithm[32'(dequeue_port)*8+32'(dequeue_class)];
+  logic bank_q = 1'b0;
 
   always_ff @(posedge clk) bank_q <= active_bank;
 
-  // Algorithm of the dequeued class, as the active bank gives it
-  c_tx_select_strict_dequeue :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    accept && (dequeue_algorithm == 2'd0 || dequeue_algorithm == 2'd3));
+  // The shaper entry of the dequeued class is read only on a dequeue, and the
+  // ports only when one is held back, to keep the per-clock cost low
+  always_ff @(posedge clk) begin
+    if (rst_n && dequeue_valid && dequeue_ready) begin : dequeue_taken
+      logic [1:0] algorithm;
+      algorithm = shaper[(32'(dequeue_port)*8+32'(dequeue_class))*ENTRY_W+ENTRY_W-2+:2];
+      c_tx_select_strict_dequeue : cover (algorithm == 2'd0 || algorithm == 2'd3);
+      c_tx_select_cbs_dequeue : cover (algorithm == 2'd1);
+      c_tx_select_drr_dequeue : cover (algorithm == 2'd2);
+    end
 
-  c_tx_select_cbs_dequeue :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && dequeue_algorithm == 2'd1);
+    // Port held back
+    if (rst_n && enable) begin
+      c_tx_select_byte_limit : cover ((port_has_class & ~port_open) != '0);
+    end
+    if (rst_n && enable && !(&port_allow)) begin : port_blocked
+      logic [PORTS-1:0] port_traffic;
+      for (int port = 0; port < PORTS; port++) begin
+        port_traffic[port] = tq_nonempty[port*8+:8] != '0;
+      end
+      c_tx_select_port_stalled : cover ((port_traffic & ~port_allow) != '0);
+    end
+    if (rst_n && dequeue_valid) begin
+      c_tx_select_request_waits : cover (!dequeue_ready);
+    end
 
-  c_tx_select_drr_dequeue :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && dequeue_algorithm == 2'd2);
-
-  // Port held back
-  c_tx_select_byte_limit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    enable && (port_has_class & ~port_open) != '0);
-
-  c_tx_select_port_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) enable && (port_traffic & ~port_allow) != '0);
-
-  c_tx_select_request_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) dequeue_valid && !dequeue_ready);
-
-  // Table request in flight across a swap
-  c_tx_select_table_meets_swap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    table_valid && (table_id == TBL_GATE || table_id == TBL_SHAPER) && active_bank != bank_q);
+    // Table request in flight across a swap
+    if (rst_n && table_valid) begin
+      c_tx_select_table_meets_swap : cover (
+          (table_id == TBL_GATE || table_id == TBL_SHAPER) && active_bank != bank_q);
+    end
+  end
 
 endmodule
 
@@ -120,31 +110,34 @@ module cht_cover_tx_shaper #(
     input logic [        PORTS*3-1:0] pointer
 );
 
-  logic [PORTS*8-1:0] cbs;
-  logic [        2:0] pointer_before;
+  logic [PORTS*8-1:0] at_high;
 
-  always_comb begin
-    for (int queue = 0; queue < PORTS * 8; queue++) begin
-      cbs[queue] = shaper[queue*ENTRY_W+ENTRY_W-2+:2] == 2'd1;
+  assign at_high = backlogged & ~below_high & ~charge_hit;
+
+  // The algorithm field is read only for the queues that the compare picks
+  always_ff @(posedge clk) begin
+    if (rst_n && at_high != '0) begin : credit_held
+      logic cbs_at_high;
+      cbs_at_high = 1'b0;
+      for (int queue = 0; queue < PORTS * 8; queue++) begin
+        if (at_high[queue] && shaper[queue*ENTRY_W+ENTRY_W-2+:2] == 2'd1) cbs_at_high = 1'b1;
+      end
+
+      // Credit held at hi_credit while backlogged
+      c_tx_select_cbs_hi_credit : cover (cbs_at_high);
+    end
+
+    // Charge cut at -lo_credit
+    if (rst_n && charge_valid && under_floor) begin
+      c_tx_select_cbs_lo_credit : cover (
+          shaper[32'(charge_queue)*ENTRY_W+ENTRY_W-2+:2] == 2'd1);
+    end
+
+    // A visit whose class is at or below the pointer has gone round past class 7
+    if (rst_n && visit_valid) begin
+      c_tx_select_drr_pointer_wrap : cover (visit_queue[2:0] <= pointer[32'(visit_queue>>3)*3+:3]);
     end
   end
-
-  assign pointer_before = pointer[32'(visit_queue>>3)*3+:3];
-
-  // Credit held at hi_credit while backlogged
-  c_tx_select_cbs_hi_credit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    (cbs & backlogged & ~below_high & ~charge_hit) != '0);
-
-  // Charge cut at -lo_credit
-  c_tx_select_cbs_lo_credit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    charge_valid && cbs[charge_queue] && under_floor);
-
-  // A visit whose class is at or below the pointer has gone round past class 7
-  c_tx_select_drr_pointer_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    visit_valid && visit_queue[2:0] <= pointer_before);
 
 endmodule
 
@@ -180,45 +173,44 @@ module cht_cover_tx_gate #(
 );
 
   logic [PORTS*8-1:0] nonempty_q = '0;
-  logic [PORTS*8-1:0] run_open;
-  logic [PORTS*8-1:0] run_closed;
-  logic [PORTS*8-1:0] run_guard;
-  logic [PORTS*8-1:0] hold_closed;
 
   always_ff @(posedge clk) nonempty_q <= tq_nonempty;
 
-  // View fields from the top: running, mask, hold mask, next mask
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      logic       running;
-      logic [7:0] mask;
-      logic [7:0] hold;
-      running = view[port*VIEW_W+VIEW_W-1];
-      mask    = view[port*VIEW_W+VIEW_W-9+:8];
-      hold    = view[port*VIEW_W+VIEW_W-17+:8];
-      for (int class_index = 0; class_index < 8; class_index++) begin
-        int queue;
-        queue = port * 8 + class_index;
-        run_open[queue] = running && mask[class_index] && fits[queue];
-        run_closed[queue] = running && !mask[class_index] && tq_nonempty[queue];
-        run_guard[queue] = running && mask[class_index] && tq_nonempty[queue]
-            && nonempty_q[queue] && !fits[queue];
-        hold_closed[queue] = !running && !hold[class_index] && tq_nonempty[queue];
+  // View fields from the top: running, mask, hold mask, next mask. The ports
+  // are visited only while a queue holds a frame or fits its window.
+  always_ff @(posedge clk) begin
+    if (rst_n && (tq_nonempty | fits) != '0) begin : gate_view
+      logic run_open;
+      logic run_closed;
+      logic run_guard;
+      logic hold_closed;
+      run_open    = 1'b0;
+      run_closed  = 1'b0;
+      run_guard   = 1'b0;
+      hold_closed = 1'b0;
+      for (int port = 0; port < PORTS; port++) begin
+        logic       running;
+        logic [7:0] mask;
+        logic [7:0] hold;
+        logic [7:0] queued;
+        running = view[port*VIEW_W+VIEW_W-1];
+        mask    = view[port*VIEW_W+VIEW_W-9+:8];
+        hold    = view[port*VIEW_W+VIEW_W-17+:8];
+        queued  = tq_nonempty[port*8+:8];
+        if (running) begin
+          run_open   |= (mask & fits[port*8+:8]) != '0;
+          run_closed |= (~mask & queued) != '0;
+          run_guard  |= (mask & queued & nonempty_q[port*8+:8] & ~fits[port*8+:8]) != '0;
+        end else begin
+          hold_closed |= (~hold & queued) != '0;
+        end
       end
+      c_tx_select_gate_open : cover (run_open);
+      c_tx_select_gate_closed : cover (run_closed);
+      c_tx_select_guard_band : cover (run_guard);
+      c_tx_select_hold_closed : cover (hold_closed);
     end
   end
-
-  c_tx_select_gate_open :
-  cover property (@(posedge clk) disable iff (!rst_n) run_open != '0);
-
-  c_tx_select_gate_closed :
-  cover property (@(posedge clk) disable iff (!rst_n) run_closed != '0);
-
-  c_tx_select_guard_band :
-  cover property (@(posedge clk) disable iff (!rst_n) run_guard != '0);
-
-  c_tx_select_hold_closed :
-  cover property (@(posedge clk) disable iff (!rst_n) hold_closed != '0);
 
 endmodule
 
@@ -273,44 +265,33 @@ module cht_cover_editor (
     output_last_q <= rst_n && output_beat && m_axis_tlast;
   end
 
-  // Jobs by mode and tag
-  c_editor_transparent :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd0);
+  // Cover points, evaluated only on a job, a beat or an error
+  always_ff @(posedge clk) begin
+    if (rst_n && job_taken) begin
+      c_editor_transparent : cover (job_mode == 2'd0);
+      c_editor_mode_three : cover (job_mode == 2'd3);
+      c_editor_insert_untagged : cover (job_mode == 2'd1 && !job_tagged);
+      c_editor_update_tagged : cover (job_mode == 2'd1 && job_tagged);
+      c_editor_strip_tagged : cover (job_mode == 2'd2 && job_tagged);
+      c_editor_strip_untagged : cover (job_mode == 2'd2 && !job_tagged);
+    end
 
-  c_editor_mode_three :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd3);
+    // Frame errors
+    if (rst_n && (fcs_error || read_error || length_error)) begin
+      c_editor_fcs_error : cover (fcs_error);
+      c_editor_read_error : cover (read_error);
+      c_editor_length_error : cover (length_error);
+    end
 
-  c_editor_insert_untagged :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd1 && !job_tagged);
-
-  c_editor_update_tagged :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd1 && job_tagged);
-
-  c_editor_strip_tagged :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd2 && job_tagged);
-
-  c_editor_strip_untagged :
-  cover property (@(posedge clk) disable iff (!rst_n) job_taken && job_mode == 2'd2 && !job_tagged);
-
-  // Frame errors
-  c_editor_fcs_error :
-  cover property (@(posedge clk) disable iff (!rst_n) fcs_error);
-
-  c_editor_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n) read_error);
-
-  c_editor_length_error :
-  cover property (@(posedge clk) disable iff (!rst_n) length_error);
-
-  c_editor_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) output_beat && m_axis_tlast && m_axis_tuser);
-
-  // Next frame in the cycle after a last beat
-  c_editor_back_to_back_input :
-  cover property (@(posedge clk) disable iff (!rst_n) input_last_q && input_beat);
-
-  c_editor_back_to_back_output :
-  cover property (@(posedge clk) disable iff (!rst_n) output_last_q && output_beat);
+    // Next frame in the cycle after a last beat
+    if (rst_n && output_beat) begin
+      c_editor_abort : cover (m_axis_tlast && m_axis_tuser);
+      c_editor_back_to_back_output : cover (output_last_q);
+    end
+    if (rst_n && input_beat) begin
+      c_editor_back_to_back_input : cover (input_last_q);
+    end
+  end
 
 endmodule
 
@@ -400,27 +381,11 @@ module cht_cover_regs_apb #(
   logic access;
   logic access_start;
   logic error;
-  logic core_error;
-  logic aligned;
-  logic in_map;
-  logic clean;
-  logic full_write;
-  logic fixed;
-  logic value_refused;
-  logic shadow_register;
 
-  assign core_down       = !rst_n || !init_done;
-  assign access          = psel && penable;
-  assign access_start    = access && !access_q;
-  assign error           = access && pready && pslverr;
-  assign core_error      = error && !down_seen && !core_down;
-  assign aligned         = paddr[1:0] == 2'b00;
-  assign in_map          = mapped(paddr);
-  assign clean           = core_error && aligned && in_map;
-  assign full_write      = pwrite && pstrb == 4'hF;
-  assign fixed           = read_only(paddr);
-  assign value_refused   = bad_value(paddr, pwdata);
-  assign shadow_register = threshold(paddr);
+  assign core_down    = !rst_n || !init_done;
+  assign access       = psel && penable;
+  assign access_start = access && !access_q;
+  assign error        = access && pready && pslverr;
 
   always_ff @(posedge pclk) begin
     rst_q1     <= rst_n;
@@ -431,40 +396,31 @@ module cht_cover_regs_apb #(
     down_seen  <= (psel && !penable) ? core_down : (down_seen || core_down);
   end
 
-  // Causes of PSLVERR
-  c_regs_error_core_down :
-  cover property (@(posedge pclk) disable iff (!presetn) error && (down_seen || core_down));
+  // Causes of PSLVERR, decoded only on an error response
+  always_ff @(posedge pclk) begin
+    if (presetn && error) begin : error_response
+      logic core_error;
+      logic clean;
+      logic full_write;
+      core_error = !down_seen && !core_down;
+      clean      = core_error && paddr[1:0] == 2'b00 && mapped(paddr);
+      full_write = pwrite && pstrb == 4'hF;
+      c_regs_error_core_down : cover (down_seen || core_down);
+      c_regs_error_misaligned : cover (core_error && paddr[1:0] != 2'b00);
+      c_regs_error_unmapped : cover (core_error && paddr[1:0] == 2'b00 && !mapped(paddr));
+      c_regs_error_partial_write : cover (clean && pwrite && pstrb != 4'hF);
+      c_regs_error_read_only : cover (clean && full_write && read_only(paddr));
+      c_regs_error_bad_value : cover (clean && full_write && bad_value(paddr, pwdata));
+      c_regs_error_not_idle : cover (clean && full_write && paddr == 16'h0030 && pwdata[0]);
+      c_regs_error_swap_command : cover (
+          clean && full_write && paddr == 16'h0030 && pwdata[2] && !pwdata[0]);
+      c_regs_error_swap_threshold : cover (clean && (!pwrite || pstrb == 4'hF) && threshold(paddr));
+      c_regs_error_swap_table : cover (clean && full_write && paddr == 16'h0098);
+    end
+  end
 
-  c_regs_error_misaligned :
-  cover property (@(posedge pclk) disable iff (!presetn) core_error && !aligned);
-
-  c_regs_error_unmapped :
-  cover property (@(posedge pclk) disable iff (!presetn) core_error && aligned && !in_map);
-
-  c_regs_error_partial_write :
-  cover property (@(posedge pclk) disable iff (!presetn) clean && pwrite && pstrb != 4'hF);
-
-  c_regs_error_read_only :
-  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && fixed);
-
-  c_regs_error_bad_value :
-  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && value_refused);
-
-  c_regs_error_not_idle :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    clean && full_write && paddr == 16'h0030 && pwdata[0]);
-
-  c_regs_error_swap_command :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    clean && full_write && paddr == 16'h0030 && pwdata[2] && !pwdata[0]);
-
-  c_regs_error_swap_threshold :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    clean && (!pwrite || pstrb == 4'hF) && shadow_register);
-
-  c_regs_error_swap_table :
-  cover property (@(posedge pclk) disable iff (!presetn) clean && full_write && paddr == 16'h0098);
-
+  // Reset edges keep their sampled values, because the resets are driven
+  // apart from the clock edges
   // Access phase starting just after a reset, within two pclk edges of it
   c_regs_access_after_core_reset :
   cover property (@(posedge pclk) disable iff (!presetn)
@@ -524,20 +480,18 @@ module cht_cover_regs_core #(
   always_ff @(posedge clk) pending_q <= rst_n && swap_pending;
 
   // Swap phases
-  c_regs_swap_flip :
-  cover property (@(posedge clk) disable iff (!rst_n) swap);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_regs_swap_flip : cover (swap);
+      c_regs_swap_done : cover (pending_q && !swap_pending);
+    end
 
-  c_regs_swap_done :
-  cover property (@(posedge clk) disable iff (!rst_n) pending_q && !swap_pending);
-
-  // A swap write held by a table operation, sampled across the clocks
-  c_regs_swap_waits_table :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    table_valid && psel && pwrite && paddr == 16'h0030 && pwdata[2]);
-
-  c_regs_table_in_swap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    table_valid && swap_pending && !BANKED[table_id]);
+    // A swap write held by a table operation, sampled across the clocks
+    if (rst_n && table_valid) begin
+      c_regs_swap_waits_table : cover (psel && pwrite && paddr == 16'h0030 && pwdata[2]);
+      c_regs_table_in_swap : cover (swap_pending && !BANKED[table_id]);
+    end
+  end
 
 endmodule
 
@@ -594,61 +548,41 @@ module cht_cover_stats #(
   logic admit_count;
   logic enqueue_count;
   logic drop_count;
-  logic read_admit;
-  logic read_sq;
-  logic read_tq;
-  logic sq_hit;
 
   assign admit_count = admit_valid && admitted && admit_stream_valid && 32'(admit_stream) < STREAMS;
   assign enqueue_count = admit_valid && admitted && admit_shaped;
   assign drop_count = drop_valid && drop_stream_valid && 32'(drop_stream) < STREAMS;
 
-  assign read_admit = table_valid && !table_write && table_id == 4'd8;
-  assign read_sq = table_valid && !table_write && table_id == 4'd9;
-  assign read_tq = table_valid && !table_write && table_id == 4'd10;
+  always_ff @(posedge clk) begin
+    // Counter updates
+    if (rst_n) begin
+      c_stats_admitted : cover (admit_count);
+      c_stats_marked : cover (admit_count && admit_marked);
+      c_stats_dropped : cover (drop_count);
+      c_stats_enqueued : cover (enqueue_count);
+      c_stats_released : cover (release_valid);
+      c_stats_late : cover (late_valid);
+      c_stats_recheck : cover (recheck_valid);
+      c_stats_dequeued : cover (job_valid);
+    end
 
-  assign sq_hit = (enqueue_count && 32'(admit_sq) == 32'(table_index))
-      || (release_valid && 32'(release_sq) == 32'(table_index))
-      || (late_valid && 32'(late_sq) == 32'(table_index))
-      || (recheck_valid && 32'(recheck_sq) == 32'(table_index));
-
-  // Counter updates
-  c_stats_admitted :
-  cover property (@(posedge clk) disable iff (!rst_n) admit_count);
-
-  c_stats_marked :
-  cover property (@(posedge clk) disable iff (!rst_n) admit_count && admit_marked);
-
-  c_stats_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_count);
-
-  c_stats_enqueued :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_count);
-
-  c_stats_released :
-  cover property (@(posedge clk) disable iff (!rst_n) release_valid);
-
-  c_stats_late :
-  cover property (@(posedge clk) disable iff (!rst_n) late_valid);
-
-  c_stats_recheck :
-  cover property (@(posedge clk) disable iff (!rst_n) recheck_valid);
-
-  c_stats_dequeued :
-  cover property (@(posedge clk) disable iff (!rst_n) job_valid);
-
-  // Read window open on the entry that counts
-  c_stats_read_meets_admit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    read_admit && ((admit_count && 32'(admit_stream) == 32'(table_index))
-                   || (drop_count && 32'(drop_stream) == 32'(table_index))));
-
-  c_stats_read_meets_sq :
-  cover property (@(posedge clk) disable iff (!rst_n) read_sq && sq_hit);
-
-  c_stats_read_meets_tq :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    read_tq && job_valid && 32'(job_port) * 8 + 32'(job_class) == 32'(table_index));
+    // Read window open on the entry that counts
+    if (rst_n && table_valid && !table_write) begin
+      c_stats_read_meets_admit : cover (
+          table_id == 4'd8
+          && ((admit_count && 32'(admit_stream) == 32'(table_index))
+              || (drop_count && 32'(drop_stream) == 32'(table_index))));
+      c_stats_read_meets_sq : cover (
+          table_id == 4'd9
+          && ((enqueue_count && 32'(admit_sq) == 32'(table_index))
+              || (release_valid && 32'(release_sq) == 32'(table_index))
+              || (late_valid && 32'(late_sq) == 32'(table_index))
+              || (recheck_valid && 32'(recheck_sq) == 32'(table_index))));
+      c_stats_read_meets_tq : cover (
+          table_id == 4'd10 && job_valid
+          && 32'(job_port) * 8 + 32'(job_class) == 32'(table_index));
+    end
+  end
 
 endmodule
 
@@ -710,16 +644,16 @@ module cht_cover_ports_top (
   end
 
   // Swap phases with frames queued for transmission
-  c_top_swap_flip_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) swap && frames_queued);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      c_top_swap_flip_queued : cover (swap && frames_queued);
+      c_top_swap_pending_intake : cover (swap_pending && descriptor_taken);
+      c_top_swap_done_queued : cover (pending_q && !swap_pending && frames_queued);
+    end
+  end
 
-  c_top_swap_pending_intake :
-  cover property (@(posedge clk) disable iff (!rst_n) swap_pending && descriptor_taken);
-
-  c_top_swap_done_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) pending_q && !swap_pending && frames_queued);
-
-  // One reset while the other stays high
+  // One reset while the other stays high, on sampled values because the
+  // resets are driven apart from the clock edges
   c_top_core_reset_alone :
   cover property (@(posedge clk) rst_q && !rst_n && presetn && queued_q);
 

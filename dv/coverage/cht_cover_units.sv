@@ -13,20 +13,15 @@ module cht_cover_filter_units (
     input logic [3:0] reason
 );
 
-  c_filter_drop_malformed :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
-
-  c_filter_drop_stream :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
-
-  c_filter_drop_priority :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
-
-  c_filter_drop_oversize :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
-
-  c_filter_drop_class_map :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
+  always_ff @(posedge clk) begin
+    if (rst_n && discard_fire) begin
+      c_filter_drop_malformed : cover (reason == 4'd1);
+      c_filter_drop_stream : cover (reason == 4'd2);
+      c_filter_drop_priority : cover (reason == 4'd3);
+      c_filter_drop_oversize : cover (reason == 4'd4);
+      c_filter_drop_class_map : cover (reason == 4'd5);
+    end
+  end
 
 endmodule
 
@@ -52,18 +47,20 @@ module cht_cover_meter_units (
     input logic       sweep_steals
 );
 
-  c_meter_drop_meter :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
+  always_ff @(posedge clk) begin
+    if (rst_n && discard_fire) begin
+      c_meter_drop_meter : cover (reason == 4'd6);
+    end
+    if (rst_n && check_answer) begin
+      c_meter_head_answer_hold : cover (!check_pass);
+      c_meter_head_answer_mark : cover (check_pass && check_mark);
+    end
 
-  c_meter_head_answer_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) check_answer && !check_pass);
-
-  c_meter_head_answer_mark :
-  cover property (@(posedge clk) disable iff (!rst_n) check_answer && check_pass && check_mark);
-
-  // Sweeper wins the issue cycle
-  c_meter_sweep_steals_slot :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep_steals);
+    // Sweeper wins the issue cycle
+    if (rst_n) begin
+      c_meter_sweep_steals_slot : cover (sweep_steals);
+    end
+  end
 
 endmodule
 
@@ -104,129 +101,76 @@ module cht_cover_meter_checks (
     input logic                                   sum_wraps
 );
 
-  logic       time_load;
-  logic [3:0] enable;
-  logic [3:0] jumping;
-  logic [3:0] near_zero;
-  logic       pass;
-  logic       mark;
-  logic       drop;
-  logic       enqueue_check;
-  logic       head_check;
-  logic       single_window;
-  logic       several_windows;
-  logic       several_over;
+  logic time_load;
+  logic pass;
+  logic mark;
+  logic drop;
 
   assign time_load = !first_use && epoch_changed;
+  assign pass      = verdict == 2'd0;
+  assign mark      = verdict == 2'd1;
+  assign drop      = verdict[1];
 
-  always_comb begin
-    for (int w = 0; w < 4; w++) begin
-      enable[w]    = windows[w].enable;
-      jumping[w]   = windows[w].jumping;
-      near_zero[w] = windows[w].near_offset == '0;
+  always_ff @(posedge clk) begin
+    // Lag of a check
+    if (rst_n && evaluate && check) begin
+      c_meter_lag_zero : cover (!restart && lag_zero);
+      c_meter_lag_within_ring : cover (!restart && !lag_negative && !lag_zero && lag_small);
+      c_meter_lag_negative : cover (!restart && lag_negative);
+      c_meter_lag_granule_wrap : cover (!restart && !lag_negative && !lag_zero && lag_wraps);
+
+      // Restarts
+      c_meter_restart_first_use : cover (first_use);
+      c_meter_restart_granule_change : cover (restart && !first_use && !time_load);
+      c_meter_restart_time_load : cover (!first_use && time_load);
+    end
+
+    // Sweeper visits that rewrite G
+    if (rst_n && evaluate && sweep) begin
+      c_meter_sweep_moves_lag : cover (sweep_moves && !restart);
+      c_meter_sweep_moves_restart : cover (restart && !first_use);
+    end
+
+    // Verdicts by kind and unit of the sums
+    if (rst_n && result && result_check && !head) begin
+      c_meter_enqueue_pass_bytes : cover (!frames && pass);
+      c_meter_enqueue_mark_bytes : cover (!frames && mark);
+      c_meter_enqueue_drop_bytes : cover (!frames && drop);
+      c_meter_enqueue_pass_frames : cover (frames && pass);
+      c_meter_enqueue_mark_frames : cover (frames && mark);
+      c_meter_enqueue_drop_frames : cover (frames && drop);
+    end
+    if (rst_n && result && result_check && head) begin
+      c_meter_head_pass_bytes : cover (!frames && pass);
+      c_meter_head_mark_bytes : cover (!frames && mark);
+      c_meter_head_hold_bytes : cover (!frames && drop);
+      c_meter_head_pass_frames : cover (frames && pass);
+      c_meter_head_mark_frames : cover (frames && mark);
+      c_meter_head_hold_frames : cover (frames && drop);
+    end
+
+    // Admit table programs over threshold
+    if (rst_n && result && result_check) begin : program_over
+      logic [3:0] enable;
+      logic [3:0] jumping;
+      logic [3:0] near_zero;
+      for (int w = 0; w < 4; w++) begin
+        enable[w]    = windows[w].enable;
+        jumping[w]   = windows[w].jumping;
+        near_zero[w] = windows[w].near_offset == '0;
+      end
+      c_meter_leaky_bucket_over : cover (
+          $countones(enable) == 1 && ((enable & ~jumping & near_zero & index) != '0));
+      c_meter_jumping_window_over : cover (
+          $countones(enable) == 1 && ((enable & jumping & index) != '0));
+      c_meter_multi_window_over : cover ($countones(enable) > 1 && ((enable & index) != '0));
+      c_meter_multi_window_both_over : cover (
+          $countones(enable) > 1 && $countones(enable & index) > 1);
+
+      // Running sum passing 2^44
+      c_meter_sum_wrap : cover (!drop && sum_wraps);
     end
   end
-
-  assign pass            = verdict == 2'd0;
-  assign mark            = verdict == 2'd1;
-  assign drop            = verdict[1];
-  assign enqueue_check   = result && result_check && !head;
-  assign head_check      = result && result_check && head;
-  assign single_window   = $countones(enable) == 1;
-  assign several_windows = $countones(enable) > 1;
-  assign several_over    = $countones(enable & index) > 1;
-
-  // Lag of a check
-  c_meter_lag_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && !restart && lag_zero);
-
-  c_meter_lag_within_ring :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && check && !restart && !lag_negative && !lag_zero && lag_small);
-
-  c_meter_lag_negative :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && check && !restart && lag_negative);
-
-  c_meter_lag_granule_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && check && !restart && !lag_negative && !lag_zero && lag_wraps);
-
-  // Restarts
-  c_meter_restart_first_use :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && first_use);
-
-  c_meter_restart_granule_change :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    evaluate && check && restart && !first_use && !time_load);
-
-  c_meter_restart_time_load :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && check && !first_use && time_load);
-
-  // Sweeper visits that rewrite G
-  c_meter_sweep_moves_lag :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && sweep && sweep_moves && !restart);
-
-  c_meter_sweep_moves_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) evaluate && sweep && restart && !first_use);
-
-  // Verdicts by kind and unit of the sums
-  c_meter_enqueue_pass_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && pass);
-
-  c_meter_enqueue_mark_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && mark);
-
-  c_meter_enqueue_drop_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && !frames && drop);
-
-  c_meter_enqueue_pass_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && pass);
-
-  c_meter_enqueue_mark_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && mark);
-
-  c_meter_enqueue_drop_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) enqueue_check && frames && drop);
-
-  c_meter_head_pass_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && pass);
-
-  c_meter_head_mark_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && mark);
-
-  c_meter_head_hold_bytes :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && !frames && drop);
-
-  c_meter_head_pass_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && pass);
-
-  c_meter_head_mark_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && mark);
-
-  c_meter_head_hold_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) head_check && frames && drop);
-
-  // Admit table programs over threshold
-  c_meter_leaky_bucket_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && single_window && ((enable & ~jumping & near_zero & index) != '0));
-
-  c_meter_jumping_window_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && single_window && ((enable & jumping & index) != '0));
-
-  c_meter_multi_window_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && several_windows && ((enable & index) != '0));
-
-  c_meter_multi_window_both_over :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    result && result_check && several_windows && several_over);
-
-  // Running sum passing 2^44
-  c_meter_sum_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) result && result_check && !drop && sum_wraps);
 
 endmodule
 
@@ -271,17 +215,16 @@ module cht_cover_regulator_units (
     input logic       at_arrival
 );
 
-  c_regulator_drop_nonconforming :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
-
-  c_regulator_drop_residence :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
-
-  c_regulator_eligible_at_arrival :
-  cover property (@(posedge clk) disable iff (!rst_n) out_fire && shaped && at_arrival);
-
-  c_regulator_eligible_later :
-  cover property (@(posedge clk) disable iff (!rst_n) out_fire && shaped && !at_arrival);
+  always_ff @(posedge clk) begin
+    if (rst_n && discard_fire) begin
+      c_regulator_drop_nonconforming : cover (reason == 4'd7);
+      c_regulator_drop_residence : cover (reason == 4'd8);
+    end
+    if (rst_n && out_fire && shaped) begin
+      c_regulator_eligible_at_arrival : cover (at_arrival);
+      c_regulator_eligible_later : cover (!at_arrival);
+    end
+  end
 
 endmodule
 
@@ -312,28 +255,19 @@ module cht_cover_regulator_state (
     input logic bet_refill
 );
 
-  c_regulator_eligible_by_bucket :
-  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && by_bucket);
-
-  c_regulator_eligible_by_group :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    frame && passes && by_group && !group_ties_damper);
-
-  c_regulator_eligible_by_damper :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    frame && passes && damped && damper_wait && !by_bucket && !by_group);
-
-  c_regulator_damped_regulated_passes :
-  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && damped && regulated);
-
-  c_regulator_bucket_full :
-  cover property (@(posedge clk) disable iff (!rst_n) frame && passes && regulated && bet_refill);
-
-  c_regulator_sweep_rewrites_bucket :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep && bet_expired);
-
-  c_regulator_sweep_rewrites_group :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep && ge_expired);
+  always_ff @(posedge clk) begin
+    if (rst_n && frame && passes) begin
+      c_regulator_eligible_by_bucket : cover (by_bucket);
+      c_regulator_eligible_by_group : cover (by_group && !group_ties_damper);
+      c_regulator_eligible_by_damper : cover (damped && damper_wait && !by_bucket && !by_group);
+      c_regulator_damped_regulated_passes : cover (damped && regulated);
+      c_regulator_bucket_full : cover (regulated && bet_refill);
+    end
+    if (rst_n && sweep) begin
+      c_regulator_sweep_rewrites_bucket : cover (bet_expired);
+      c_regulator_sweep_rewrites_group : cover (ge_expired);
+    end
+  end
 
 endmodule
 
@@ -376,17 +310,18 @@ module cht_cover_damper (
     end
   end
 
-  c_damper_late :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[5] && late);
-
-  c_damper_in_time :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[5] && !late);
-
-  c_damper_tag_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[3] && tag_saturates);
-
-  c_damper_age_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_q[4] && age_saturates);
+  always_ff @(posedge clk) begin
+    if (rst_n && lookup_q[5]) begin
+      c_damper_late : cover (late);
+      c_damper_in_time : cover (!late);
+    end
+    if (rst_n && lookup_q[3]) begin
+      c_damper_tag_saturated : cover (tag_saturates);
+    end
+    if (rst_n && lookup_q[4]) begin
+      c_damper_age_saturated : cover (age_saturates);
+    end
+  end
 
 endmodule
 
@@ -445,38 +380,26 @@ module cht_cover_calendar_units #(
     end
   end
 
-  c_calendar_update_due_at_once :
-  cover property (@(posedge clk) disable iff (!rst_n) update_set && $signed(
-      lookahead - update_key
-  ) >= 0 && $signed(
-      now - update_key
-  ) < 0);
-
-  c_calendar_update_key_reached :
-  cover property (@(posedge clk) disable iff (!rst_n) update_set && $signed(now - update_key) >= 0);
-
-  c_calendar_many_due :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(candidates) >= 16);
-
-  c_calendar_coincident_release :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    release_fire && released && release_key == last_key && release_sq != last_sq);
-
-  c_calendar_release_key_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    release_fire && released && last_key[31] && !release_key[31]);
-
-  c_calendar_staging_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(stage_count) == STAGING && pop_waiting);
-
-  c_calendar_pop_expired :
-  cover property (@(posedge clk) disable iff (!rst_n) pop_fire && pop_drop);
-
-  c_calendar_check_dated_now :
-  cover property (@(posedge clk) disable iff (!rst_n) check_dated_now);
-
-  c_calendar_expired_key_before :
-  cover property (@(posedge clk) disable iff (!rst_n) expired_key_before);
+  always_ff @(posedge clk) begin
+    if (rst_n && update_set) begin
+      c_calendar_update_due_at_once : cover (
+          $signed(lookahead - update_key) >= 0 && $signed(now - update_key) < 0);
+      c_calendar_update_key_reached : cover ($signed(now - update_key) >= 0);
+    end
+    if (rst_n) begin
+      c_calendar_many_due : cover ($countones(candidates) >= 16);
+      c_calendar_staging_full : cover (32'(stage_count) == STAGING && pop_waiting);
+      c_calendar_check_dated_now : cover (check_dated_now);
+      c_calendar_expired_key_before : cover (expired_key_before);
+    end
+    if (rst_n && release_fire && released) begin
+      c_calendar_coincident_release : cover (release_key == last_key && release_sq != last_sq);
+      c_calendar_release_key_wrap : cover (last_key[31] && !release_key[31]);
+    end
+    if (rst_n && pop_fire) begin
+      c_calendar_pop_expired : cover (pop_drop);
+    end
+  end
 
 endmodule
 
@@ -515,14 +438,13 @@ module cht_cover_qm_units (
     input logic [3:0] reason
 );
 
-  c_qm_drop_share :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
-
-  c_qm_drop_buffer :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
-
-  c_qm_drop_head_expiry :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+  always_ff @(posedge clk) begin
+    if (rst_n && discard_fire) begin
+      c_qm_drop_share : cover (reason == 4'd9);
+      c_qm_drop_buffer : cover (reason == 4'd10);
+      c_qm_drop_head_expiry : cover (reason == 4'd11);
+    end
+  end
 
 endmodule
 
@@ -545,32 +467,18 @@ module cht_cover_admission (
     input logic       free_available
 );
 
-  c_admit_class_reserve :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd0);
-
-  c_admit_port_reserve :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd1);
-
-  c_admit_shared :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && pool == 2'd2 && !marked);
-
-  c_admit_marked_shared :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && admit && marked);
-
-  c_refuse_marked :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    decision && !admit && marked && reason == 4'd10);
-
-  c_refuse_share :
-  cover property (@(posedge clk) disable iff (!rst_n) decision && !admit && reason == 4'd9);
-
-  c_refuse_buffer :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    decision && !admit && !marked && reason == 4'd10);
-
-  c_refuse_free_list_empty :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    decision && rule_admits && !free_available && reason == 4'd10);
+  always_ff @(posedge clk) begin
+    if (rst_n && decision) begin
+      c_admit_class_reserve : cover (admit && pool == 2'd0);
+      c_admit_port_reserve : cover (admit && pool == 2'd1);
+      c_admit_shared : cover (admit && pool == 2'd2 && !marked);
+      c_admit_marked_shared : cover (admit && marked);
+      c_refuse_marked : cover (!admit && marked && reason == 4'd10);
+      c_refuse_share : cover (!admit && reason == 4'd9);
+      c_refuse_buffer : cover (!admit && !marked && reason == 4'd10);
+      c_refuse_free_list_empty : cover (rule_admits && !free_available && reason == 4'd10);
+    end
+  end
 
 endmodule
 
@@ -601,73 +509,35 @@ module cht_cover_top_discards (
 
   // Named by build, because the data of both builds are merged by name and
   // each reason must be seen in each build.
+  always_ff @(posedge clk) begin
+    if (rst_n && discard_fire) begin
 `ifdef CHT_BUILD_SMALL
-  c_top_drop_malformed_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
-
-  c_top_drop_stream_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
-
-  c_top_drop_priority_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
-
-  c_top_drop_oversize_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
-
-  c_top_drop_class_map_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
-
-  c_top_drop_meter_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
-
-  c_top_drop_nonconforming_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
-
-  c_top_drop_residence_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
-
-  c_top_drop_share_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
-
-  c_top_drop_buffer_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
-
-  c_top_drop_head_expiry_small :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+      c_top_drop_malformed_small : cover (reason == 4'd1);
+      c_top_drop_stream_small : cover (reason == 4'd2);
+      c_top_drop_priority_small : cover (reason == 4'd3);
+      c_top_drop_oversize_small : cover (reason == 4'd4);
+      c_top_drop_class_map_small : cover (reason == 4'd5);
+      c_top_drop_meter_small : cover (reason == 4'd6);
+      c_top_drop_nonconforming_small : cover (reason == 4'd7);
+      c_top_drop_residence_small : cover (reason == 4'd8);
+      c_top_drop_share_small : cover (reason == 4'd9);
+      c_top_drop_buffer_small : cover (reason == 4'd10);
+      c_top_drop_head_expiry_small : cover (reason == 4'd11);
 `else
-  c_top_drop_malformed_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd1);
-
-  c_top_drop_stream_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd2);
-
-  c_top_drop_priority_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd3);
-
-  c_top_drop_oversize_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd4);
-
-  c_top_drop_class_map_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd5);
-
-  c_top_drop_meter_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd6);
-
-  c_top_drop_nonconforming_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd7);
-
-  c_top_drop_residence_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd8);
-
-  c_top_drop_share_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd9);
-
-  c_top_drop_buffer_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd10);
-
-  c_top_drop_head_expiry_large :
-  cover property (@(posedge clk) disable iff (!rst_n) discard_fire && reason == 4'd11);
+      c_top_drop_malformed_large : cover (reason == 4'd1);
+      c_top_drop_stream_large : cover (reason == 4'd2);
+      c_top_drop_priority_large : cover (reason == 4'd3);
+      c_top_drop_oversize_large : cover (reason == 4'd4);
+      c_top_drop_class_map_large : cover (reason == 4'd5);
+      c_top_drop_meter_large : cover (reason == 4'd6);
+      c_top_drop_nonconforming_large : cover (reason == 4'd7);
+      c_top_drop_residence_large : cover (reason == 4'd8);
+      c_top_drop_share_large : cover (reason == 4'd9);
+      c_top_drop_buffer_large : cover (reason == 4'd10);
+      c_top_drop_head_expiry_large : cover (reason == 4'd11);
 `endif
+    end
+  end
 
 endmodule
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// coverage.vlt : keep coverage counters out of the testbenches and model
+// coverage.vlt : line and branch counters for the RTL only
 // =============================================================================
 
 `verilator_config
@@ -7,3 +7,4 @@
 coverage_off -file "dv/tb/*"
 coverage_off -file "dv/unit/*"
 coverage_off -file "dv/model/*"
+coverage_off -file "dv/coverage/*"
