@@ -694,6 +694,33 @@ class cht_tb_env;
 
   // Called at every rising clk edge. Port values are those of the ending
   // cycle, and drive values take effect through nonblocking assignments.
+  // Port signals are gathered and driven with one assignment each, because
+  // every nonblocking assignment made in a class method costs the simulator
+  // a process of its own, and a per-port loop made six per port and clock
+  function void drive_ports();
+    logic [MAX_PORTS-1:0]                  tvalid = vif.s_axis_tvalid;
+    logic [MAX_PORTS-1:0][AXIS_DATA_W-1:0] tdata = vif.s_axis_tdata;
+    logic [MAX_PORTS-1:0][AXIS_KEEP_W-1:0] tkeep = vif.s_axis_tkeep;
+    logic [MAX_PORTS-1:0]                  tlast = vif.s_axis_tlast;
+    logic [MAX_PORTS-1:0]                  tuser = vif.s_axis_tuser;
+    logic [MAX_PORTS-1:0]                  tready = vif.m_axis_tready;
+
+    for (int p = 0; p < P; p++) begin
+      tvalid[p] = pbuf.tvalid[p];
+      tdata[p]  = pbuf.tdata[p];
+      tkeep[p]  = pbuf.tkeep[p];
+      tlast[p]  = pbuf.tlast[p];
+      tuser[p]  = pbuf.tuser[p];
+      tready[p] = mac.tready[p];
+    end
+    vif.s_axis_tvalid <= tvalid;
+    vif.s_axis_tdata  <= tdata;
+    vif.s_axis_tkeep  <= tkeep;
+    vif.s_axis_tlast  <= tlast;
+    vif.s_axis_tuser  <= tuser;
+    vif.m_axis_tready <= tready;
+  endfunction
+
   function void on_clock();
     cycle++;
     if (watchdog_cycles != 0 && cycle > watchdog_cycles)
@@ -762,14 +789,7 @@ class cht_tb_env;
       mac.step();
       vif.rdreq_ready   <= pbuf.rdreq_ready;
       vif.discard_ready <= pbuf.discard_ready;
-      for (int p = 0; p < P; p++) begin
-        vif.s_axis_tvalid[p] <= pbuf.tvalid[p];
-        vif.s_axis_tdata[p]  <= pbuf.tdata[p];
-        vif.s_axis_tkeep[p]  <= pbuf.tkeep[p];
-        vif.s_axis_tlast[p]  <= pbuf.tlast[p];
-        vif.s_axis_tuser[p]  <= pbuf.tuser[p];
-        vif.m_axis_tready[p] <= mac.tready[p];
-      end
+      drive_ports();
     end else begin
       // The first edge in reset may still see values from before it
       reset_cycles++;
