@@ -89,26 +89,20 @@ class Cores:
         fitting = [request for request in self.waiting if request[1] <= self.free]
         return max(fitting, key=lambda request: request[2])[0] if fitting else None
 
-    def enqueue(self, count, cost):
-        request = (object(), count, cost)
-        with self.condition:
-            self.waiting.append(request)
-        return request
-
     @contextlib.contextmanager
-    def held(self, count, cost, request=None):
-        if request is None:
-            request = self.enqueue(count, cost)
+    def held(self, count, cost):
+        ticket = object()
         with self.condition:
-            self.condition.wait_for(lambda: self.next_request() is request[0])
-            self.waiting.remove(request)
-            self.free -= request[1]
+            self.waiting.append((ticket, count, cost))
+            self.condition.wait_for(lambda: self.next_request() is ticket)
+            self.waiting.remove((ticket, count, cost))
+            self.free -= count
             self.condition.notify_all()
         try:
             yield
         finally:
             with self.condition:
-                self.free += request[1]
+                self.free += count
                 self.condition.notify_all()
 
 
@@ -315,26 +309,20 @@ def main():
         def total_cost(directory):
             return build_cost(directory) + sum(map(test_cost, builds[directory]))
 
-        # The runs of a build join the queue before the build gives its cores
-        # back, so that they compete for those cores with the waiting builds.
         def build_then_run(directory):
             test = builds[directory][0]
             count = min(build_limit, 4 if test["filelist"].startswith("dv/tb/") else 2)
-            queued = []
             with cores.held(count, total_cost(directory)):
                 ok, log, seconds = build(test, count, coverage)
-                if ok:
-                    queued = [(test, cores.enqueue(1, test_cost(test)))
-                              for test in sorted(builds[directory], key=test_cost,
-                                                 reverse=True)]
             times[os.path.basename(directory)] = seconds
             if not ok:
                 print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
                 return []
-            return [runs.submit(run_on_core, test, request) for test, request in queued]
+            return [runs.submit(run_on_core, test)
+                    for test in sorted(builds[directory], key=test_cost, reverse=True)]
 
-        def run_on_core(test, request):
-            with cores.held(1, test_cost(test), request):
+        def run_on_core(test):
+            with cores.held(1, test_cost(test)):
                 finish(test, run(test, options.timeout, coverage))
 
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \

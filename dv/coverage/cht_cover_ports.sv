@@ -419,9 +419,9 @@ module cht_cover_regs_apb #(
     end
   end
 
-  // Access phase starting just after a reset, within two pclk edges of it.
-  // The reset points stay concurrent so that they see sampled values,
-  // because the resets are driven apart from the clock edges.
+  // Reset edges keep their sampled values, because the resets are driven
+  // apart from the clock edges
+  // Access phase starting just after a reset, within two pclk edges of it
   c_regs_access_after_core_reset :
   cover property (@(posedge pclk) disable iff (!presetn)
     access_start && rst_n && !(rst_q1 && rst_q2));
