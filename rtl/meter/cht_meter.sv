@@ -480,19 +480,21 @@ module cht_meter
   // Lanes and datapath
   // ===========================================================================
 
-  cht_meter_cfg_t    [      1:0] cfg_rdata;
-  cht_meter_state_t  [      1:0] state_rdata;
-  ring_t             [      1:0] ring_rdata;
-  logic              [      1:0] ring_read;
-  logic              [ROW_W-1:0] ring_read_row;
-  logic              [      1:0] state_write;
-  logic              [      1:0] ring_write;
-  logic              [ROW_W-1:0] write_row;
-  cht_meter_state_t              state_wdata;
-  ring_t                         ring_wdata;
+  cht_meter_cfg_t    [             1:0] cfg_rdata;
+  cht_meter_state_t  [             1:0] state_rdata;
+  ring_t             [             1:0] ring_rdata;
+  logic              [             1:0] ring_read;
+  logic              [       ROW_W-1:0] ring_read_row;
+  logic              [             1:0] state_write;
+  logic              [       ROW_W-1:0] state_write_row;
+  cht_meter_state_t                     state_wdata;
+  logic              [             1:0] ring_write;
+  logic              [       ROW_W-1:0] ring_write_row;
+  logic              [RING_ENTRIES-1:0] ring_write_entries;
+  sum_t                                 ring_wdata;
 
-  logic                          result_valid;
-  cht_meter_result_t             result;
+  logic                                 result_valid;
+  cht_meter_result_t                    result;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     cht_meter_lane #(
@@ -517,13 +519,14 @@ module cht_meter
         .state_read(issue_valid && phase == 1'(lane)),
         .state_read_row(issue_op.meter[ROW_W:1]),
         .state_write(state_write[lane]),
-        .state_write_row(write_row),
+        .state_write_row(state_write_row),
         .state_wdata(state_wdata),
         .state_rdata(state_rdata[lane]),
         .ring_read(ring_read[lane]),
         .ring_read_row(ring_read_row),
         .ring_write(ring_write[lane]),
-        .ring_write_row(write_row),
+        .ring_write_row(ring_write_row),
+        .ring_write_entries(ring_write_entries),
         .ring_wdata(ring_wdata),
         .ring_rdata(ring_rdata[lane])
     );
@@ -532,22 +535,24 @@ module cht_meter
   cht_meter_datapath #(
       .CFG(CFG)
   ) u_datapath (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .issue_valid  (issue_valid),
-      .issue_op     (issue_op),
-      .cfg_rdata    (cfg_rdata),
-      .state_rdata  (state_rdata),
-      .ring_rdata   (ring_rdata),
-      .ring_read    (ring_read),
-      .ring_read_row(ring_read_row),
-      .state_write  (state_write),
-      .ring_write   (ring_write),
-      .write_row    (write_row),
-      .state_wdata  (state_wdata),
-      .ring_wdata   (ring_wdata),
-      .result_valid (result_valid),
-      .result       (result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_valid       (issue_valid),
+      .issue_op          (issue_op),
+      .cfg_rdata         (cfg_rdata),
+      .state_rdata       (state_rdata),
+      .ring_rdata        (ring_rdata),
+      .ring_read         (ring_read),
+      .ring_read_row     (ring_read_row),
+      .state_write       (state_write),
+      .state_write_row   (state_write_row),
+      .state_wdata       (state_wdata),
+      .ring_write        (ring_write),
+      .ring_write_row    (ring_write_row),
+      .ring_write_entries(ring_write_entries),
+      .ring_wdata        (ring_wdata),
+      .result_valid      (result_valid),
+      .result            (result)
   );
 
   assign read_result = result_valid && (result.op.kind == KIND_READ);

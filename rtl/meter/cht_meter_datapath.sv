@@ -24,10 +24,13 @@ module cht_meter_datapath
     output logic [ROW_W-1:0] ring_read_row,
 
     output logic             [      1:0] state_write,
-    output logic             [      1:0] ring_write,
-    output logic             [ROW_W-1:0] write_row,
+    output logic             [ROW_W-1:0] state_write_row,
     output cht_meter_state_t             state_wdata,
-    output ring_t                        ring_wdata,
+
+    output logic [             1:0] ring_write,
+    output logic [       ROW_W-1:0] ring_write_row,
+    output logic [RING_ENTRIES-1:0] ring_write_entries,
+    output sum_t                    ring_wdata,
 
     output logic              result_valid,
     output cht_meter_result_t result
@@ -71,12 +74,13 @@ module cht_meter_datapath
     logic [WINDOWS-1:0]             near_is_sum;
     logic [WINDOWS-1:0]             far_is_sum;
     logic [RING_ENTRIES-1:0]        reads_sum;
-    logic [1:0]                     ring_source;
+    logic                           ring_hit;
     window_sums_t                   near_entry;
     window_sums_t                   far_entry;
     sum_t                           sum_in;
     sum_t                           sum_plus;
     window_sums_t                   count;
+    logic [1:0][SUM_W-1:0]          ring_pair;
     logic [WINDOWS-1:0]             index;
     verdict_e                       verdict;
     sum_t                           sum_out;
@@ -101,10 +105,15 @@ module cht_meter_datapath
   logic     [FORWARD_LAST:5] forward_valid;
   forward_t [FORWARD_LAST:5] forward;
 
-  ring_t                     ram_ring;
-  ring_t                     ring_in;
-  ring_t                     merged_ring;
-  ring_t    [          10:8] written_ring;
+  // One entry of a ring row, by an AND-OR of the decoded slot
+  function automatic sum_t ring_entry(ring_t ring, logic [SLOT_W-1:0] slot);
+    sum_t entry;
+    entry = '0;
+    for (int j = 0; j < RING_ENTRIES; j++) begin
+      entry |= ring[j] & {SUM_W{slot == SLOT_W'(j)}};
+    end
+    return entry;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,13 +257,6 @@ module cht_meter_datapath
     end
   end
 
-  always_comb begin
-    ring_read = '0;
-    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check
-                                            || (stage[4].op.kind == KIND_READ && !stage[4].op.load));
-    ring_read_row = stage[4].op.meter[ROW_W:1];
-  end
-
   // ===========================================================================
   // Window slots and merge mask
   // ===========================================================================
@@ -300,45 +302,52 @@ module cht_meter_datapath
       next[6].reads_sum[j] = (OFFSET_W'(age) < stage[5].passed);
     end
 
-    next[6].ring_source = '0;
-    if (valid[7] && stage[7].ring_write && stage[7].op.meter == stage[5].op.meter) begin
-      next[6].ring_source = 2'd1;
-    end else if (valid[9] && stage[9].ring_write && stage[9].op.meter == stage[5].op.meter) begin
-      next[6].ring_source = 2'd2;
+    // A ring read takes slots 2p and 2p + 1 through window 0
+    if (stage[5].op.kind == KIND_READ) begin
+      next[6].near_slot[0]   = {stage[5].op.part[3:0], 1'b0};
+      next[6].far_slot[0]    = {stage[5].op.part[3:0], 1'b1};
+      next[6].near_is_sum[0] = next[6].reads_sum[{stage[5].op.part[3:0], 1'b0}];
+      next[6].far_is_sum[0]  = next[6].reads_sum[{stage[5].op.part[3:0], 1'b1}];
     end
+
+    next[6].ring_hit = valid[7] && stage[7].ring_write && (stage[7].op.meter == stage[5].op.meter);
   end
-
-  always_ff @(posedge clk) begin
-    ram_ring <= ring_rdata[stage[5].op.lane];
-  end
-
-  // ===========================================================================
-  // Ring forwarding and window entries
-  // ===========================================================================
-  // The ring RAM is written 5 cycles after its read, so the two operations
-  // of the lane issued before this one are taken from their merged rings.
-
-  ring_t ring_current;
 
   always_comb begin
-    next[7] = stage[6];
-    case (stage[6].ring_source)
-      2'd1:    ring_current = written_ring[8];
-      2'd2:    ring_current = written_ring[10];
-      default: ring_current = ram_ring;
-    endcase
-    for (int w = 0; w < WINDOWS; w++) begin
-      next[7].near_entry[w] = ring_current[stage[6].near_slot[w]];
-      next[7].far_entry[w]  = ring_current[stage[6].far_slot[w]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ring_in <= ring_current;
+    ring_read = '0;
+    ring_read[stage[5].op.lane] = valid[5] && (stage[5].is_check
+                                            || (stage[5].op.kind == KIND_READ && !stage[5].op.load));
+    ring_read_row = stage[5].op.meter[ROW_W:1];
   end
 
   // ===========================================================================
-  // Counts and merge
+  // Window entries
+  // ===========================================================================
+  // The ring is written 8 cycles after issue and read 5 cycles after it, so
+  // the operation of the lane issued before this one has not written yet.
+  // The entries it writes are taken from its sum instead.
+
+  ring_t ring_row;
+
+  always_comb begin
+    next[7]  = stage[6];
+    ring_row = ring_rdata[stage[6].op.lane];
+    for (int w = 0; w < WINDOWS; w++) begin
+      if (stage[6].ring_hit && stage[8].reads_sum[stage[6].near_slot[w]]) begin
+        next[7].near_entry[w] = stage[8].sum_in;
+      end else begin
+        next[7].near_entry[w] = ring_entry(ring_row, stage[6].near_slot[w]);
+      end
+      if (stage[6].ring_hit && stage[8].reads_sum[stage[6].far_slot[w]]) begin
+        next[7].far_entry[w] = stage[8].sum_in;
+      end else begin
+        next[7].far_entry[w] = ring_entry(ring_row, stage[6].far_slot[w]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Counts
   // ===========================================================================
 
   sum_t sum_in;
@@ -359,9 +368,9 @@ module cht_meter_datapath
       near_value       = stage[7].near_is_sum[w] ? sum_in : stage[7].near_entry[w];
       far_value        = stage[7].far_is_sum[w] ? sum_in : stage[7].far_entry[w];
       next[8].count[w] = near_value - far_value;
-    end
-    for (int j = 0; j < RING_ENTRIES; j++) begin
-      merged_ring[j] = stage[7].reads_sum[j] ? sum_in : ring_in[j];
+      if (w == 0) begin
+        next[8].ring_pair = {far_value, near_value};
+      end
     end
   end
 
@@ -390,10 +399,7 @@ module cht_meter_datapath
   end
 
   always_ff @(posedge clk) begin
-    stage            <= next;
-    written_ring[8]  <= merged_ring;
-    written_ring[9]  <= written_ring[8];
-    written_ring[10] <= written_ring[9];
+    stage <= next;
   end
 
   // ===========================================================================
@@ -417,17 +423,24 @@ module cht_meter_datapath
   // Write-back and results
   // ===========================================================================
 
+  // Only the entries brought current are written, all with the sum before
+  // this operation's contribution
+  always_comb begin
+    ring_write                   = '0;
+    ring_write[stage[8].op.lane] = valid[8] && stage[8].ring_write;
+    ring_write_row               = stage[8].op.meter[ROW_W:1];
+    ring_write_entries           = stage[8].reads_sum;
+    ring_wdata                   = stage[8].sum_in;
+  end
+
   always_comb begin
     state_write                   = '0;
-    ring_write                    = '0;
     state_write[stage[9].op.lane] = valid[9] && stage[9].state_write;
-    ring_write[stage[9].op.lane]  = valid[9] && stage[9].ring_write;
-    write_row                     = stage[9].op.meter[ROW_W:1];
+    state_write_row               = stage[9].op.meter[ROW_W:1];
     state_wdata.k                 = stage[9].new_k;
     state_wdata.epoch             = stage[9].new_epoch;
     state_wdata.granule           = stage[9].new_granule;
     state_wdata.sum               = stage[9].sum_out;
-    ring_wdata                    = written_ring[9];
   end
 
   logic [TBL_DATA_W-1:0] read_data;
@@ -441,8 +454,8 @@ module cht_meter_datapath
       read_data[112:108]   = stage[9].last_k;
       read_data[114:113]   = stage[9].last_epoch;
     end else if (!stage[9].op.load && stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
-      read_data[SUM_W-1:0] = written_ring[9][{stage[9].op.part[3:0], 1'b0}];
-      read_data[87:44]     = written_ring[9][{stage[9].op.part[3:0], 1'b1}];
+      read_data[SUM_W-1:0] = stage[9].ring_pair[0];
+      read_data[87:44]     = stage[9].ring_pair[1];
       read_data[119:88]    = stage[9].eval_granule;
     end
   end
@@ -476,8 +489,8 @@ module cht_meter_datapath
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[1] && valid[2] |-> stage[1].op.lane != stage[2].op.lane);
 
-  a_no_write_on_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (ring_read & (state_write | ring_write)) == '0);
+  a_ring_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_read & ring_write) == '0);
 
   a_load_is_table_operation :
   assert property (@(posedge clk) disable iff (!rst_n)

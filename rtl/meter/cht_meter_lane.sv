@@ -41,12 +41,14 @@ module cht_meter_lane
     input  cht_meter_state_t             state_wdata,
     output cht_meter_state_t             state_rdata,
 
-    input  logic              ring_read,
-    input  logic  [ROW_W-1:0] ring_read_row,
-    input  logic              ring_write,
-    input  logic  [ROW_W-1:0] ring_write_row,
-    input  ring_t             ring_wdata,
-    output ring_t             ring_rdata
+    // Ring write of one sum to the entries set in ring_write_entries
+    input  logic                     ring_read,
+    input  logic  [       ROW_W-1:0] ring_read_row,
+    input  logic                     ring_write,
+    input  logic  [       ROW_W-1:0] ring_write_row,
+    input  logic  [RING_ENTRIES-1:0] ring_write_entries,
+    input  sum_t                     ring_wdata,
+    output ring_t                    ring_rdata
 );
 
   // ===========================================================================
@@ -171,34 +173,42 @@ module cht_meter_lane
   // Ring RAM
   // ===========================================================================
 
-  logic              ring_enable;
-  logic              ring_ram_write;
-  logic  [ROW_W-1:0] ring_address;
-  ring_t             ring_ram_wdata;
+  logic                     ring_ram_write;
+  logic  [       ROW_W-1:0] ring_write_address;
+  logic  [RING_ENTRIES-1:0] ring_entries;
+  sum_t                     ring_sum;
+  ring_t                    ring_mask;
+  ring_t                    ring_ram_wdata;
 
   always_comb begin
-    ring_enable    = ring_read || ring_write;
-    ring_ram_write = ring_write;
-    ring_address   = ring_write ? ring_write_row : ring_read_row;
-    ring_ram_wdata = ring_wdata;
+    ring_ram_write     = ring_write;
+    ring_write_address = ring_write_row;
+    ring_entries       = ring_write_entries;
+    ring_sum           = ring_wdata;
     if (init_active) begin
-      ring_enable    = (init_row < CFG_ADDR_W'(ROWS));
-      ring_ram_write = 1'b1;
-      ring_address   = init_row[ROW_W-1:0];
-      ring_ram_wdata = '0;
+      ring_ram_write     = (init_row < CFG_ADDR_W'(ROWS));
+      ring_write_address = init_row[ROW_W-1:0];
+      ring_entries       = '1;
+      ring_sum           = '0;
+    end
+    for (int j = 0; j < RING_ENTRIES; j++) begin
+      ring_mask[j]      = {SUM_W{ring_entries[j]}};
+      ring_ram_wdata[j] = ring_sum;
     end
   end
 
-  cht_ram_1rw #(
+  cht_ram_1r1w_mask #(
       .DEPTH(ROWS),
       .WIDTH(RING_ENTRIES * SUM_W)
   ) u_ring (
-      .clk    (clk),
-      .enable (ring_enable),
-      .write  (ring_ram_write),
-      .address(ring_address),
-      .wdata  (ring_ram_wdata),
-      .rdata  (ring_rdata)
+      .clk          (clk),
+      .read_enable  (ring_read),
+      .read_address (ring_read_row),
+      .rdata        (ring_rdata),
+      .write_enable (ring_ram_write),
+      .write_address(ring_write_address),
+      .write_mask   (ring_mask),
+      .wdata        (ring_ram_wdata)
   );
 
   // ===========================================================================
@@ -213,9 +223,8 @@ module cht_meter_lane
   assert property (@(posedge clk) disable iff (!rst_n)
     !(state_read && state_write) && !(init_active && (state_read || state_write)));
 
-  a_ring_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(ring_read && ring_write) && !(init_active && (ring_read || ring_write)));
+  a_ring_idle_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !(init_active && (ring_read || ring_write)));
 
   a_table_part_stored :
   assert property (@(posedge clk) disable iff (!rst_n) table_enable |-> table_part != 2'd3);
