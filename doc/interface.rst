@@ -1024,9 +1024,9 @@ also answers the head checks of the calendar for meters in hold mode.
 
 Each meter keeps a history ring of 32 cumulative sums and a state word. The
 rings and state words are split into two lanes by the low bit of the meter
-number, and each lane keeps its meters in its own single-port RAMs, one row
-per meter. A lane performs one operation per 2-cycle slot, which reads the
-meter's row, brings the whole ring current and writes it back. The two lanes
+number, and each lane keeps its meters in its own RAMs, one row per meter.
+A lane performs one operation per 2-cycle slot, which reads the meter's row,
+brings the whole ring current and writes it back. The two lanes
 share one pipeline and take turns in issuing. An operation is an enqueue
 check, a head check, a sweeper visit, a table read of a ring or a load of a
 running sum.

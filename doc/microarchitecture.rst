@@ -45,7 +45,7 @@ Group eligibility time     1,024    1RW   Frame or sweep read, write-back
 Regulator, two banks       4,096    1RW   Pipeline read, table access
 Meter configuration x 6    1,024    1RW   Operation read, table access
 Meter state x 2            512      1RW   Operation read, write-back
-Meter ring x 2             512      1RW   Operation read, write-back
+Meter ring x 2             512      1R1W  Operation read, masked write-back
 =========================  =======  ====  ===========================================
 
 2. Departures from the plan
@@ -110,9 +110,15 @@ most 2^30 core cycles and collects fewer than 2^43 bytes.
 Each meter keeps its whole ring of 32 sums in one RAM row, so one read and
 one write per check bring it current however many granules have passed. The
 rows are split into two lanes by the meter number's low bit, and each lane
-performs one operation per slot. A drop verdict still writes the ring back
-and moves G, so the ring forwarded to the next check of the same meter does
-not wait for the verdict.
+performs one operation per slot. The ring is a two-port register file with a
+bit write mask, because every entry that a check brings current takes the
+same value, the sum before the check. A check therefore writes that one sum
+to the entries it brings current and leaves the others, and the pipeline
+never carries a whole ring. The eight window entries are picked from the row
+at the macro outputs. The lane's previous operation writes its ring one cycle
+after this read, so the entries it writes are taken from its sum instead. A
+drop verdict still writes the ring back and moves G, so the ring seen by the
+next check of the same meter does not wait for the verdict.
 
 2.4 Held heads stay in their queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -5,6 +5,7 @@
 module cht_ram_1rw #(
     parameter  int DEPTH  = 1024,
     parameter  int WIDTH  = 32,
+    parameter  bit HOLD   = 1'b1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,7 +16,9 @@ module cht_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Read data appears one cycle after the read and holds until the next read
+  // Read data appears one cycle after the read and holds until the next read.
+  // With HOLD at 0 it is valid only in the cycle after the read, which saves
+  // the hold register of a macro-based RAM whose reader takes it at once.
 
 `ifdef SYNTHESIS
   localparam int MACRO_LIMIT_BITS = 4096;
@@ -23,7 +26,8 @@ module cht_ram_1rw #(
   if (DEPTH * WIDTH > MACRO_LIMIT_BITS) begin : g_macro
     cht_ram_1rw_tiles #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .HOLD (HOLD)
     ) u_tiles (
         .clk    (clk),
         .enable (enable),
@@ -72,12 +76,16 @@ module cht_ram_1rw #(
   logic [WIDTH-1:0] memory[DEPTH] = start_contents();
   /* verilator lint_on PROCASSINIT */
 
+  // Without HOLD the output is inverted after a cycle without a read, so a
+  // reader that relies on a held word reads a wrong one in simulation
   always_ff @(posedge clk) begin
     if (enable && write) begin
       memory[address] <= wdata;
     end
     if (enable && !write) begin
       rdata <= memory[address];
+    end else if (!HOLD) begin
+      rdata <= ~rdata;
     end
   end
 

@@ -5,6 +5,7 @@
 module cht_ram_1rw_tiles #(
     parameter  int DEPTH  = 16384,
     parameter  int WIDTH  = 64,
+    parameter  bit HOLD   = 1'b1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -107,6 +108,11 @@ module cht_ram_1rw_tiles #(
   end
 
   assign fresh_rdata = row_rdata[read_row][WIDTH-1:0];
-  assign rdata       = read_done ? fresh_rdata : held_rdata;
+
+  if (HOLD) begin : g_hold
+    assign rdata = read_done ? fresh_rdata : held_rdata;
+  end else begin : g_fresh
+    assign rdata = fresh_rdata;
+  end
 
 endmodule

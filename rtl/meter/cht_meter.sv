@@ -464,9 +464,7 @@ module cht_meter
         issue_op.kind       = KIND_READ;
         issue_op.meter      = meter_t'({table_row, table_lane});
         issue_op.check_time = now;
-        issue_op.part       = table_part;
         issue_op.load       = table_write;
-        issue_op.load_sum   = table_wdata[SUM_W-1:0];
       end
       default: begin
         issue_op.kind       = KIND_SWEEP;
@@ -539,6 +537,8 @@ module cht_meter
       .rst_n             (rst_n),
       .issue_valid       (issue_valid),
       .issue_op          (issue_op),
+      .table_part        (table_part),
+      .load_sum          (table_wdata[SUM_W-1:0]),
       .cfg_rdata         (cfg_rdata),
       .state_rdata       (state_rdata),
       .ring_rdata        (ring_rdata),
@@ -568,6 +568,7 @@ module cht_meter
   logic [QUEUE_DEPTH-1:0] queue_decided;
   logic [QUEUE_DEPTH-1:0] queue_drop;
   logic [    QUEUE_W-1:0] queue_head;
+  logic [QUEUE_DEPTH-1:0] queue_head_select;
   logic                   queue_pop;
   logic                   enqueue_result;
   logic                   result_drop;
@@ -578,10 +579,11 @@ module cht_meter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_count   <= '0;
-      queue_alloc   <= '0;
-      queue_head    <= '0;
-      queue_decided <= '0;
+      queue_count       <= '0;
+      queue_alloc       <= '0;
+      queue_head        <= '0;
+      queue_head_select <= QUEUE_DEPTH'(1);
+      queue_decided     <= '0;
     end else begin
       queue_count <= queue_count + (QUEUE_W + 1)'(intake_issue) - (QUEUE_W + 1)'(queue_pop);
       if (intake_issue) begin
@@ -592,7 +594,8 @@ module cht_meter
         queue_decided[result.op.slot] <= 1'b1;
       end
       if (queue_pop) begin
-        queue_head                <= queue_head + 1'b1;
+        queue_head <= queue_head + 1'b1;
+        queue_head_select <= {queue_head_select[QUEUE_DEPTH-2:0], queue_head_select[QUEUE_DEPTH-1]};
         queue_decided[queue_head] <= 1'b0;
       end
     end
@@ -614,14 +617,32 @@ module cht_meter
     end
   end
 
+  // Head record by an AND-OR of the one-hot head
+  logic [$bits(enq_t)-1:0] head_bits;
+  enq_t                    head_record;
+  logic                    head_decided;
+  logic                    head_drop;
+
   always_comb begin
-    out_valid            = queue_decided[queue_head] && !queue_drop[queue_head];
-    out                  = queue_record[queue_head];
-    discard_valid        = queue_decided[queue_head] && queue_drop[queue_head];
+    head_bits    = '0;
+    head_decided = 1'b0;
+    head_drop    = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      head_bits |= queue_record[i] & {$bits(enq_t) {queue_head_select[i]}};
+      head_decided |= queue_decided[i] && queue_head_select[i];
+      head_drop |= queue_drop[i] && queue_head_select[i];
+    end
+    head_record = enq_t'(head_bits);
+  end
+
+  always_comb begin
+    out_valid            = head_decided && !head_drop;
+    out                  = head_record;
+    discard_valid        = head_decided && head_drop;
     discard              = '0;
-    discard.handle       = queue_record[queue_head].desc.handle;
-    discard.stream_valid = queue_record[queue_head].desc.stream_valid;
-    discard.stream       = queue_record[queue_head].desc.stream;
+    discard.handle       = head_record.desc.handle;
+    discard.stream_valid = head_record.desc.stream_valid;
+    discard.stream       = head_record.desc.stream;
     discard.reason       = DROP_METER;
   end
 
@@ -707,6 +728,10 @@ module cht_meter
 
   a_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QUEUE_W + 1)'(QUEUE_DEPTH));
+
+  a_head_select_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_head_select == QUEUE_DEPTH'(1) << queue_head);
 
   a_one_output :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && discard_valid));

@@ -16,6 +16,11 @@ module cht_meter_datapath
     input logic          issue_valid,
     input cht_meter_op_t issue_op,
 
+    // Part and load value of the table window's ring operation, held by the
+    // window until that operation's result
+    input logic [SLOT_W-1:0] table_part,
+    input sum_t              load_sum,
+
     input cht_meter_cfg_t   [1:0] cfg_rdata,
     input cht_meter_state_t [1:0] state_rdata,
     input ring_t            [1:0] ring_rdata,
@@ -96,14 +101,18 @@ module cht_meter_datapath
   } forward_t;
 
   // Stage registers, one operation per cycle, lanes alternating
-  logic     [        LAST:1] valid;
+  logic     [             LAST:1] valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t   [        LAST:1] stage;
+  stage_t   [             LAST:1] stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  stage_t   [        LAST:1] next;
+  stage_t   [             LAST:1] next;
 
-  logic     [FORWARD_LAST:5] forward_valid;
-  forward_t [FORWARD_LAST:5] forward;
+  // Results of earlier operations, from the stage registers up to the last
+  // stage and from a short chain beyond it
+  logic     [     FORWARD_LAST:5] forward_valid;
+  forward_t [     FORWARD_LAST:5] forward;
+  logic     [FORWARD_LAST:LAST+1] chain_valid;
+  forward_t [FORWARD_LAST:LAST+1] chain;
 
   // One entry of a ring row, by an AND-OR of the decoded slot
   function automatic sum_t ring_entry(ring_t ring, logic [SLOT_W-1:0] slot);
@@ -117,12 +126,26 @@ module cht_meter_datapath
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid         <= '0;
-      forward_valid <= '0;
+      valid       <= '0;
+      chain_valid <= '0;
     end else begin
-      valid         <= {valid[LAST-1:1], issue_valid};
-      forward_valid <= {forward_valid[FORWARD_LAST-1:5], valid[4]};
+      valid       <= {valid[LAST-1:1], issue_valid};
+      chain_valid <= {chain_valid[FORWARD_LAST-1:LAST+1], valid[LAST]};
     end
+  end
+
+  always_comb begin
+    for (int n = 5; n <= LAST; n++) begin
+      forward_valid[n]       = valid[n];
+      forward[n].meter       = stage[n].op.meter;
+      forward[n].state_write = stage[n].state_write;
+      forward[n].new_granule = stage[n].new_granule;
+      forward[n].new_k       = stage[n].new_k;
+      forward[n].new_epoch   = stage[n].new_epoch;
+      forward[n].sum_out     = stage[n].sum_out;
+    end
+    forward_valid[FORWARD_LAST:LAST+1] = chain_valid;
+    forward[FORWARD_LAST:LAST+1]       = chain;
   end
 
   // ===========================================================================
@@ -304,10 +327,10 @@ module cht_meter_datapath
 
     // A ring read takes slots 2p and 2p + 1 through window 0
     if (stage[5].op.kind == KIND_READ) begin
-      next[6].near_slot[0]   = {stage[5].op.part[3:0], 1'b0};
-      next[6].far_slot[0]    = {stage[5].op.part[3:0], 1'b1};
-      next[6].near_is_sum[0] = next[6].reads_sum[{stage[5].op.part[3:0], 1'b0}];
-      next[6].far_is_sum[0]  = next[6].reads_sum[{stage[5].op.part[3:0], 1'b1}];
+      next[6].near_slot[0]   = {table_part[3:0], 1'b0};
+      next[6].far_slot[0]    = {table_part[3:0], 1'b1};
+      next[6].near_is_sum[0] = next[6].reads_sum[{table_part[3:0], 1'b0}];
+      next[6].far_is_sum[0]  = next[6].reads_sum[{table_part[3:0], 1'b1}];
     end
 
     next[6].ring_hit = valid[7] && stage[7].ring_write && (stage[7].op.meter == stage[5].op.meter);
@@ -330,8 +353,9 @@ module cht_meter_datapath
   ring_t ring_row;
 
   always_comb begin
-    next[7]  = stage[6];
-    ring_row = ring_rdata[stage[6].op.lane];
+    next[7] = stage[6];
+    ring_row = (ring_rdata[0] & {$bits(ring_t) {!stage[6].op.lane}}) |
+        (ring_rdata[1] & {$bits(ring_t) {stage[6].op.lane}});
     for (int w = 0; w < WINDOWS; w++) begin
       if (stage[6].ring_hit && stage[8].reads_sum[stage[6].near_slot[w]]) begin
         next[7].near_entry[w] = stage[8].sum_in;
@@ -395,7 +419,7 @@ module cht_meter_datapath
     endcase
     // The load select sits on the early side, off the verdict path
     next[9].sum_out = (stage[8].is_check && next[9].verdict != VERDICT_DROP) ? stage[8].sum_plus
-                    : stage[8].op.load ? stage[8].op.load_sum : stage[8].sum_in;
+                    : stage[8].op.load ? load_sum : stage[8].sum_in;
   end
 
   always_ff @(posedge clk) begin
@@ -407,16 +431,10 @@ module cht_meter_datapath
   // ===========================================================================
 
   always_ff @(posedge clk) begin
-    forward[5].meter       <= stage[4].op.meter;
-    forward[5].state_write <= next[5].state_write;
-    forward[5].new_granule <= next[5].new_granule;
-    forward[5].new_k       <= next[5].new_k;
-    forward[5].new_epoch   <= next[5].new_epoch;
-    forward[5].sum_out     <= '0;
-    for (int n = 6; n <= FORWARD_LAST; n++) begin
-      forward[n] <= forward[n-1];
+    chain[LAST+1] <= forward[LAST];
+    for (int n = LAST + 2; n <= FORWARD_LAST; n++) begin
+      chain[n] <= chain[n-1];
     end
-    forward[9].sum_out <= next[9].sum_out;
   end
 
   // ===========================================================================
@@ -443,17 +461,18 @@ module cht_meter_datapath
     state_wdata.sum               = stage[9].sum_out;
   end
 
+  // A ring read writes no state, so its new G, kS and TS are those it read
   logic [TBL_DATA_W-1:0] read_data;
 
   always_comb begin
     read_data = '0;
-    if (!stage[9].op.load && stage[9].op.part == SLOT_W'(RING_STATE_PART)) begin
+    if (!stage[9].op.load && table_part == SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = stage[9].sum_in;
-      read_data[75:44]     = stage[9].last_granule;
+      read_data[75:44]     = stage[9].new_granule;
       read_data[107:76]    = stage[9].eval_granule;
-      read_data[112:108]   = stage[9].last_k;
-      read_data[114:113]   = stage[9].last_epoch;
-    end else if (!stage[9].op.load && stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
+      read_data[112:108]   = stage[9].new_k;
+      read_data[114:113]   = stage[9].new_epoch;
+    end else if (!stage[9].op.load && table_part < SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = stage[9].ring_pair[0];
       read_data[87:44]     = stage[9].ring_pair[1];
       read_data[119:88]    = stage[9].eval_granule;
@@ -461,18 +480,24 @@ module cht_meter_datapath
   end
 
   always_comb begin
-    result_valid        = valid[9];
-    result.op           = stage[9].op;
-    result.hold         = stage[9].hold_enqueue;
-    result.deadline     = stage[9].deadline;
-    result.next_key     = stage[9].next_key;
-    result.eval_granule = stage[9].eval_granule;
-    result.new_granule  = stage[9].new_granule;
-    result.sum          = stage[9].sum_in;
-    result.count        = stage[9].count;
-    result.index        = stage[9].index;
-    result.verdict      = stage[9].verdict;
-    result.read_data    = read_data;
+    // Only the operation fields that the unit reports are passed on
+    result_valid         = valid[9];
+    result.op            = '0;
+    result.op.kind       = stage[9].op.kind;
+    result.op.meter      = stage[9].op.meter;
+    result.op.check_time = stage[9].op.check_time;
+    result.op.sq         = stage[9].op.sq;
+    result.op.slot       = stage[9].op.slot;
+    result.hold          = stage[9].hold_enqueue;
+    result.deadline      = stage[9].deadline;
+    result.next_key      = stage[9].next_key;
+    result.eval_granule  = stage[9].eval_granule;
+    result.new_granule   = stage[9].new_granule;
+    result.sum           = stage[9].sum_in;
+    result.count         = stage[9].count;
+    result.index         = stage[9].index;
+    result.verdict       = stage[9].verdict;
+    result.read_data     = read_data;
   end
 
   // ===========================================================================
@@ -495,11 +520,15 @@ module cht_meter_datapath
   a_load_is_table_operation :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[1] && stage[1].op.load |-> stage[1].op.kind == KIND_READ
-                                     && stage[1].op.part == SLOT_W'(RING_STATE_PART));
+                                     && table_part == SLOT_W'(RING_STATE_PART));
 
   a_load_keeps_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[9] && stage[9].op.load |-> stage[9].state_write && !stage[9].ring_write);
+
+  a_read_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[9] && stage[9].op.kind == KIND_READ && !stage[9].op.load |-> !stage[9].state_write);
 
   a_meter_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

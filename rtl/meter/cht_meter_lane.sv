@@ -54,6 +54,8 @@ module cht_meter_lane
   // ===========================================================================
   // Configuration RAMs, one per table part
   // ===========================================================================
+  // Every RAM of the lane is read in the cycle before its word is taken, so
+  // none of them holds its read data.
 
   logic               [           2:0] cfg_enable;
   logic               [           2:0] cfg_write;
@@ -89,7 +91,8 @@ module cht_meter_lane
 
   cht_ram_1rw #(
       .DEPTH(CFG.meters),
-      .WIDTH(GENERAL_W)
+      .WIDTH(GENERAL_W),
+      .HOLD (1'b0)
   ) u_general (
       .clk    (clk),
       .enable (cfg_enable[0]),
@@ -101,7 +104,8 @@ module cht_meter_lane
 
   cht_ram_1rw #(
       .DEPTH(CFG.meters),
-      .WIDTH(PAIR_W)
+      .WIDTH(PAIR_W),
+      .HOLD (1'b0)
   ) u_pair01 (
       .clk    (clk),
       .enable (cfg_enable[1]),
@@ -113,7 +117,8 @@ module cht_meter_lane
 
   cht_ram_1rw #(
       .DEPTH(CFG.meters),
-      .WIDTH(PAIR_W)
+      .WIDTH(PAIR_W),
+      .HOLD (1'b0)
   ) u_pair23 (
       .clk    (clk),
       .enable (cfg_enable[2]),
@@ -159,7 +164,8 @@ module cht_meter_lane
 
   cht_ram_1rw #(
       .DEPTH(ROWS),
-      .WIDTH(STATE_W)
+      .WIDTH(STATE_W),
+      .HOLD (1'b0)
   ) u_state (
       .clk    (clk),
       .enable (state_enable),

@@ -116,9 +116,7 @@ package cht_meter_pkg;
     len_t               length;
     sq_t                sq;
     logic [QUEUE_W-1:0] slot;
-    logic [SLOT_W-1:0]  part;
     logic               load;
-    sum_t               load_sum;
   } cht_meter_op_t;
 
   typedef struct packed {
