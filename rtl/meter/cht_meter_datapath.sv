@@ -281,7 +281,7 @@ module cht_meter_datapath
   end
 
   // ===========================================================================
-  // Window slots and merge mask
+  // Window slots and write mask
   // ===========================================================================
 
   logic [SLOT_W-1:0] granule_slot;
