@@ -472,3 +472,20 @@ The findings and their coverage are listed in the following table.
        traffic, every check time, release and expiry judged by the model),
        top_meter_hold_deadline and top_meter_hold_deadline_late (both
        builds)
+   * - D-21
+     - The meter engine synthesized to 104,310 cells at the small build's
+       sizes and 109,708 at the large build's, past the 40,000 cells of a
+       unit layout, at any number of meters. Every check carried its
+       meter's whole ring of 1,408 bits through four stages, forwarded it
+       whole, and each ring RAM wrapper held it once more.
+     - medium
+     - The ring is a register file with a bit write mask, and a check
+       writes its sum to the entries it brings current. Only the eight
+       window entries are carried, with forwarding of the entries that the
+       lane's previous check writes. The lane RAMs keep no hold register and
+       the result queue takes its head by a one-hot select. 42,249 cells
+       at the small build's sizes and 69,835 at the large build's
+       (section 3.5 of Chamois-TM synthesis and pre-layout timing). The small build is still above 40,000 cells.
+     - meter_* and top_meter_* (small build), top_meter_throughput_large,
+       top_hold_release_rate_large, ``make -C syn synth-unit UNIT=cht_meter
+       HIER=1`` at both builds' sizes

@@ -136,7 +136,8 @@ the unit's port budget. The cht_qm row was measured after buffer admission
 was re-pipelined so that the occupancy write port is driven from
 flip-flops. The cht_calendar and cht_meter rows were measured on the
 revisions of section 3.1, and the other rows on the first landing of the
-units.
+units. The cht_meter row predates the change of section 3.5, which gives the
+unit's figures after it.
 
 3.1 Calendar and meter
 ----------------------
@@ -356,6 +357,71 @@ cht_calendar       320    33     phase_q[1]              due_q[839]
 cht_meter          976    18     u_datapath.next[5245]   u_datapath.next[6503]
 =================  =====  =====  ======================  ==================================
 
+3.5 Meter engine size
+---------------------
+
+The meter engine was reduced in size with no change at its ports. Before
+the change, every check read its meter's whole ring of 32 sums (1,408 bits),
+carried it through four pipeline stages and forwarded it to the next check
+of the same meter, and each ring RAM wrapper held the row it read in a
+register of its own. These copies of the ring, and not the tables, made up
+most of the unit's cells, which is why 64 meters gave more cells than 1,024.
+
+The ring of each lane now sits in a two-port register file with a bit write
+mask, tiled from fakeregfile_128x64 macros. Every entry that a check brings
+current takes one value, the sum before the check, so the check writes that
+sum to those entries only and the pipeline never carries a whole ring. The
+eight window entries are picked from the row at the macro outputs. The
+operation of the lane issued one slot earlier writes its ring after this
+read, so the entries it writes are taken from its sum. The configuration and
+state RAMs of the lanes are read in the cycle before their words are taken
+and keep no hold register (the HOLD option of the RAM wrapper), and the
+result queue presents its head by an AND-OR of a one-hot head pointer.
+
+The figures before and after the change are given in the following table.
+Every run kept the unit's submodules through mapping, and was made by
+``make -C syn synth-unit UNIT=cht_meter BUILD=<build> HIER=1``. Slacks are
+worst setup at WC and worst hold at BC, in picoseconds.
+
+==========================  ============  ============  ============  ============
+Figure                      Small before  Small after   Large before  Large after
+==========================  ============  ============  ============  ============
+Cells                       104,310       42,249   109,708       69,835
+RAM macros                  34            54  52            None yet
+Area (um^2)                 60,820.7      28,201.5    119,744.9     LARGE_AREA
+cht_meter_datapath cells    62,514        27,217      62,500        26,918
+Register-to-register setup  +978          +274     +1,009        LARGE_R2R
+Worst setup, any path       +451          +274     +542          LARGE_WNS
+Worst hold                  +5            +5    +5            LARGE_HOLD
+==========================  ============  ============  ============  ============
+
+The masked ring write alone, measured the same way on the small build
+before the other three changes, gave 48,425 cells and +831 ps register to
+register, and its flattened run (``make -C syn synth-unit UNIT=cht_meter
+BUILD=small``) gave 47,359 cells.
+
+The worst register-to-register path of the small build after the change
+runs from init_done to the write address pins of the ring macros (5 cells),
+because the initialization select drives every macro of the lane without
+buffering before placement. The small build is still 2,249 cells above
+40,000. Its largest remaining
+parts are the result queue of eight 264-bit records, whose flip-flops each
+take a load multiplexer (about 2,100 flip-flops in cht_meter's own 14,978
+cells), the thresholds of the four windows less the contribution, carried
+from the configuration read to the verdict (about 1,060 flip-flops), and
+the eight 32-way entry selects with the lane multiplexer in front of them.
+The large build is larger than the small one again, because each lane's ring
+there is four register-file rows deep, and the row multiplexer of each
+lane's ring wrapper takes 10,902 cells.
+
+The behaviour at the ports is meant to be unchanged cycle for cycle. It was
+checked by the meter's unit tests and the top-level meter tests, as the
+design review records. No equivalence proof of the two revisions was run.
+They keep the ring in different forms (a whole ring forwarded through the
+pipeline against masked writes and forwarded entries), so an inductive proof
+needs an invariant that relates the register contents of both, and it was
+not written in the time available.
+
 4. Whole-block results
 ======================
 
@@ -513,16 +579,17 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
 cht_qm         ports 2, streams 64, descriptors 512             43,687   10
 cht_regulator  ports 2, streams 64                              46,027   2
 cht_tx_select  ports 2                                          62,271   0
-cht_meter      None                                             104,000  36
+cht_meter      None                                             42,249   54
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
 groups of 32. The reduction brings none of these units under 40,000 cells.
 The queue manager, for example, still has 43,687 cells at 2 ports and 512
-descriptors, against 159,578 at the large build's sizes. The meter had 118,678 cells at
-64 meters, more than the 105,499 of the large build, so it keeps the small
-build's sizes. Its row is the sum of its modules in the whole small build of
-section 4, which keeps the unit hierarchy, and is rounded for that reason. A layout of these
+descriptors, against 159,578 at the large build's sizes. The meter keeps the
+small build's sizes. Its row was measured after the change of section 3.5 by
+``make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the
+unit's submodules, and not by the flattened synthesis step of
+``make -C syn pnr-reduced``. A layout of these
 units below 40,000 cells needs their submodules laid out one at a time,
 which has not been set up.
 
@@ -574,7 +641,8 @@ cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to      
                    must be reported in the cycle of acceptance (section 3.2).
                    The path has no budget in a unit run, and the layout flow
                    reported -142 ps on it after global routing.
-cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
+cht_meter          107 max-slew and max-capacitance violations before buffering,    ``make -C syn synth-unit UNIT=cht_meter``
+                   measured before the change of section 3.5
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
