@@ -387,12 +387,12 @@ worst setup at WC and worst hold at BC, in picoseconds.
 Figure                      Small before  Small after   Large before  Large after
 ==========================  ============  ============  ============  ============
 Cells                       104,310       42,249   109,708       69,835
-RAM macros                  34            54  52            None yet
-Area (um^2)                 60,820.7      28,201.5    119,744.9     LARGE_AREA
+RAM macros                  34            54  52            204
+Area (um^2)                 60,820.7      28,201.5    119,744.9     95,902.1
 cht_meter_datapath cells    62,514        27,217      62,500        26,918
-Register-to-register setup  +978          +274     +1,009        LARGE_R2R
-Worst setup, any path       +451          +274     +542          LARGE_WNS
-Worst hold                  +5            +5    +5            LARGE_HOLD
+Register-to-register setup  +978          +274     +1,009        -1,079
+Worst setup, any path       +451          +274     +542          -1,079
+Worst hold                  +5            +5    +5            +5
 ==========================  ============  ============  ============  ============
 
 The masked ring write alone, measured the same way on the small build
@@ -404,7 +404,14 @@ The worst register-to-register path of the small build after the change
 runs from init_done to the write address pins of the ring macros (5 cells),
 because the initialization select drives every macro of the lane without
 buffering before placement. The small build is still 2,249 cells above
-40,000. Its largest remaining
+40,000.
+
+The large build misses setup by 1,079 ps on the same kind of path, from
+init_done to the write mask pins of the ring macros (4 cells). There each
+entry's mask bit drives 176 macro pins (44 bits in each of four register
+file rows) from one gate, with no buffering before placement. The miss must
+be removed in the RTL, for example by a registered mask per register file
+row, and it has not been fixed. Its largest remaining
 parts are the result queue of eight 264-bit records, whose flip-flops each
 take a load multiplexer (about 2,100 flip-flops in cht_meter's own 14,978
 cells), the thresholds of the four windows less the contribution, carried
@@ -643,6 +650,11 @@ cht_editor         Port-to-port setup miss of 172 ps from m_axis_tready to      
                    reported -142 ps on it after global routing.
 cht_meter          107 max-slew and max-capacitance violations before buffering,    ``make -C syn synth-unit UNIT=cht_meter``
                    measured before the change of section 3.5
+cht_meter          Register-to-register setup miss of 1,079 ps at the large         ``make -C syn synth-unit UNIT=cht_meter``
+                   build's sizes, from init_done to the write mask pins of the      ``BUILD=large HIER=1``
+                   ring macros, each driven unbuffered to 176 pins (section 3.5)
+cht_meter          42,249 cells at the small build's sizes, still past 40,000       ``make -C syn synth-unit UNIT=cht_meter``
+                   (section 3.5)                                                    ``BUILD=small HIER=1``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
