@@ -386,13 +386,13 @@ worst setup at WC and worst hold at BC, in picoseconds.
 ==========================  ============  ============  ============  ============
 Figure                      Small before  Small after   Large before  Large after
 ==========================  ============  ============  ============  ============
-Cells                       104,310       42,249   109,708       69,835
-RAM macros                  34            54  52            204
-Area (um^2)                 60,820.7      28,201.5    119,744.9     95,902.1
-cht_meter_datapath cells    62,514        27,217      62,500        26,918
-Register-to-register setup  +978          +274     +1,009        -1,079
-Worst setup, any path       +451          +274     +542          -1,079
-Worst hold                  +5            +5    +5            +5
+Cells                       104,310       42,249        109,708       69,835
+RAM macros                  34            54            52            204
+Area (um^2)                 60,820.7      28,201.5      119,744.9     95,902.1
+cht_meter_datapath cells    62,514        27,217        62,500        26,918
+Register-to-register setup  +978          +274          +1,009        -1,079
+Worst setup, any path       +451          +274          +542          -1,079
+Worst hold                  +5            +5            +5            +5
 ==========================  ============  ============  ============  ============
 
 The masked ring write alone, measured the same way on the small build
