@@ -421,9 +421,13 @@ The large build is larger than the small one again, because each lane's ring
 there is four register-file rows deep, and the row multiplexer of each
 lane's ring wrapper takes 10,902 cells.
 
-The behaviour at the ports is meant to be unchanged cycle for cycle. It was
-checked by the meter's unit tests and the top-level meter tests, as the
-design review records. No equivalence proof of the two revisions was run.
+The behaviour at the ports is meant to be unchanged cycle for cycle. The 17
+meter unit tests of the small build (meter_*_small) and the model's
+self-tests passed on this revision, and a coverage build of
+meter_unit_random_small compiled and passed. The top-level meter tests of
+the small build (top_meter_*_small) passed on the masked ring write alone,
+and had not finished on this revision when these figures were written, nor
+had top_meter_throughput_large and top_hold_release_rate_large. No equivalence proof of the two revisions was run.
 They keep the ring in different forms (a whole ring forwarded through the
 pipeline against masked writes and forwarded entries), so an inductive proof
 needs an invariant that relates the register contents of both, and it was
