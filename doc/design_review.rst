@@ -488,6 +488,6 @@ The findings and their coverage are listed in the following table.
        (section 3.5 of Chamois-TM synthesis and pre-layout timing). The small build is still above 40,000 cells, and the large build misses setup by 1,079 ps on the unbuffered write mask of its ring macros, which is not fixed.
      - meter_* (small build), top_meter_*_small on the masked ring write
        alone, ``make -C syn synth-unit UNIT=cht_meter HIER=1`` at both
-       builds' sizes. The top-level meter tests of the final revision,
-       top_meter_throughput_large and top_hold_release_rate_large are
-       planned.
+       builds' sizes. The top-level meter tests,
+       top_meter_throughput_large and top_hold_release_rate_large have not
+       been run on the final revision.
