@@ -486,8 +486,7 @@ The findings and their coverage are listed in the following table.
        the result queue takes its head by a one-hot select. 42,249 cells
        at the small build's sizes and 69,835 at the large build's
        (section 3.5 of Chamois-TM synthesis and pre-layout timing). The small build is still above 40,000 cells, and the large build misses setup by 1,079 ps on the unbuffered write mask of its ring macros, which is not fixed.
-     - meter_* (small build), top_meter_*_small on the masked ring write
-       alone, ``make -C syn synth-unit UNIT=cht_meter HIER=1`` at both
-       builds' sizes. The top-level meter tests,
+     - meter_* and top_meter_* (small build), ``make -C syn synth-unit
+       UNIT=cht_meter HIER=1`` at both builds' sizes.
        top_meter_throughput_large and top_hold_release_rate_large have not
-       been run on the final revision.
+       been run to the end on the final revision.

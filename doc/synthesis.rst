@@ -424,10 +424,11 @@ lane's ring wrapper takes 10,902 cells.
 The behaviour at the ports is meant to be unchanged cycle for cycle. The 17
 meter unit tests of the small build (meter_*_small) and the model's
 self-tests passed on this revision, and a coverage build of
-meter_unit_random_small compiled and passed. The top-level meter tests of
-the small build (top_meter_*_small) passed on the masked ring write alone,
-and had not finished on this revision when these figures were written, nor
-had top_meter_throughput_large and top_hold_release_rate_large. No equivalence proof of the two revisions was run.
+meter_unit_random_small compiled and passed. The 11 top-level meter tests
+of the small build (top_meter_*_small) passed on this revision and on the
+masked ring write alone. top_meter_throughput_large and
+top_hold_release_rate_large had not finished on this revision when these
+figures were written. No equivalence proof of the two revisions was run.
 They keep the ring in different forms (a whole ring forwarded through the
 pipeline against masked writes and forwarded entries), so an inductive proof
 needs an invariant that relates the register contents of both, and it was

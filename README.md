@@ -152,7 +152,7 @@ not finish.
 | `bash .ci/run` took 2,137 s on 8 cores from a fresh clone with an empty HOME (tests with coverage 1,952 s, 390 passed, 0 failed), and on two cores it is estimated at 100 to 110 minutes against 60; `taskset -c 0,1 bash .ci/run` was not measured to its end | The top-level tests dominate, at about 5,000 core-seconds before the functional cover points were added; with them bound into every unit, top_random_small took 126.9 s against 95.3 s without them (same load, make test COVERAGE=1), and 124.4 s with the selection, editor, register and statistics points alone (dv/coverage/cht_cover_ports.sv), so those carry most of the cost. Building the top-level testbenches at -O2 instead of -Og saves about a sixth of their run time. The two-core figure is an estimate from core-seconds, and shorter top-level tests or cheaper cover modules are needed to meet it |
 | `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended when the run was stopped; the large calendar and meter have four times the slots and rows of the small build |
 | Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter stopped in clock tree synthesis when hold repair reached the flow's buffer limit (-386 ps left on input paths, see the SDC row), cht_stats stopped in power grid generation (PDN-0179, channels between its 188 RAM macros too narrow at a 2 um halo), cht_regs and the reduced calendar were stopped before routing, and cht_qm, cht_regulator, cht_tx_select and cht_meter stay past 40,000 cells even at reduced sizes (43,687 to 62,271 cells, the meter 42,249 after its ring rework) | About 30,000 cells route in an hour here and runs go one at a time; those four units need their submodules laid out one at a time, which is not set up. The regulator (54,256 cells) is queued at full size although it is past 40,000 cells |
-| cht_meter after its ring rework: 42,249 cells at the small build's sizes (still past 40,000) and a register-to-register setup miss of 1,079 ps at the large build's sizes on the unbuffered ring write mask | The mask must be registered per register-file row; the top-level meter tests had not been run on the reworked ring apart from its first step (Chamois-TM synthesis and pre-layout timing, section 3.5) |
+| cht_meter after its ring rework: 42,249 cells at the small build's sizes (still past 40,000) and a register-to-register setup miss of 1,079 ps at the large build's sizes on the unbuffered ring write mask | The mask must be registered per register-file row; top_meter_throughput_large and top_hold_release_rate_large had not finished on the reworked ring (Chamois-TM synthesis and pre-layout timing, section 3.5) |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
 | The routed editor misses setup by 135 ps at WC on m_axis_tready to mac_bytes | A port-to-port path whose input and output delays alone take 2,084 ps of the 2,083 ps period in a unit run; the byte count is reported in the cycle of acceptance (section 11.7), so a fix changes that rule |
 | The SDC sets port delays against the ideal clock, so a unit's clock insertion delay counts against its register-to-output paths (the reduced calendar after clock tree synthesis: -106 ps from pop_reached_q to pop, 368 ps of insertion delay) and turns input paths into hold repairs (2,964 buffers) | A virtual clock with the tree's latency was not set up; the reduced calendar run did not finish |
