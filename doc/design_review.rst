@@ -559,3 +559,24 @@ The findings and their coverage are listed in the following table.
        the synthesis notes).
      - tx_select_* (both builds); a sequential miter at 2 ports found no
        difference in 7 cycles, and its induction is undecided
+   * - D-26
+     - The meter engine synthesized to 104,310 cells at the small build's
+       sizes and 109,708 at the large build's, past the 40,000 cells of a
+       unit layout, at any number of meters. Every check carried its
+       meter's whole ring of 1,408 bits through four stages, forwarded it
+       whole, and each ring RAM wrapper held it once more.
+     - medium
+     - The ring is a register file with a bit write mask, and a check
+       writes its sum to the entries it brings current. Only the eight
+       window entries are carried, with forwarding of the entries that the
+       lane's previous check writes. The lane RAMs keep no hold register and
+       the result queue takes its head by a one-hot select. 42,249 cells
+       at the small build's sizes and 69,835 at the large build's
+       (section 3.9 of the synthesis and pre-layout timing notes). The
+       small build is still above 40,000 cells, and the large build misses
+       setup by 1,079 ps on the unbuffered write mask of its ring macros,
+       which is not fixed.
+     - meter_* and top_meter_* (small build), meter_unit_random_large,
+       top_meter_throughput_large, top_meter_hold_expiry_large and
+       top_hold_release_rate_large, ``make -C syn synth-unit
+       UNIT=cht_meter HIER=1`` at both builds' sizes

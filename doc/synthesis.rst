@@ -138,7 +138,8 @@ from the enable port into the deficit counters under the unit's port
 budget. The cht_qm row was measured after buffer admission was re-pipelined
 so that the occupancy write port is driven from flip-flops. The cht_calendar
 and cht_meter rows were measured on the revisions of section 3.1, and the
-other rows on the first landing of the units.
+other rows on the first landing of the units. The cht_meter row predates
+the change of section 3.9, which gives the unit's figures after it.
 
 3.1 Calendar and meter
 ----------------------
@@ -461,14 +462,14 @@ Unit               Small build  Large build
 cht_time_base      0            0
 cht_regs           0            0
 cht_stream_filter  8            8
-cht_meter          34           52
+cht_meter          54           204
 cht_regulator      10           11
 cht_qm             28           120
 cht_calendar       4            16
 cht_stats          25           32
 cht_tx_select      1            2
 cht_editor         0            0
-cht_tm             110          241
+cht_tm             130          393
 =================  ===========  ===========
 
 cht_stats had 188 macros in the large build and 50 in the small build, all
@@ -595,6 +596,83 @@ change. The group modules of one run are identical apart from
 their names, which a dump of the two groups of a 64-slot calendar after
 elaboration showed, so a step that merges identical modules before mapping
 would map the group once. The flow has no such step.
+
+3.9 Meter engine size
+---------------------
+
+The meter engine was reduced in size with no change at its ports. Before
+the change, every check read its meter's whole ring of 32 sums (1,408 bits),
+carried it through four pipeline stages and forwarded it to the next check
+of the same meter, and each ring RAM wrapper held the row it read in a
+register of its own. These copies of the ring, and not the tables, made up
+most of the unit's cells, which is why 64 meters gave more cells than 1,024.
+
+The ring of each lane now sits in a two-port register file with a bit write
+mask, tiled from fakeregfile_128x64 macros. Every entry that a check brings
+current takes one value, the sum before the check, so the check writes that
+sum to those entries only and the pipeline never carries a whole ring. The
+eight window entries are picked from the row at the macro outputs. The
+operation of the lane issued one slot earlier writes its ring after this
+read, so the entries it writes are taken from its sum. The configuration and
+state RAMs of the lanes are read in the cycle before their words are taken
+and keep no hold register (the HOLD option of the RAM wrapper), and the
+result queue presents its head by an AND-OR of a one-hot head pointer.
+
+The figures before and after the change are given in the following table.
+Every run kept the unit's submodules through mapping, and was made by
+``make -C syn synth-unit UNIT=cht_meter BUILD=<build> HIER=1``. Slacks are
+worst setup at WC and worst hold at BC, in picoseconds.
+
+==========================  ============  ============  ============  ============
+Figure                      Small before  Small after   Large before  Large after
+==========================  ============  ============  ============  ============
+Cells                       104,310       42,249        109,708       69,835
+RAM macros                  34            54            52            204
+Area (um^2)                 60,820.7      28,201.5      119,744.9     95,902.1
+cht_meter_datapath cells    62,514        27,217        62,500        26,918
+Register-to-register setup  +978          +274          +1,009        -1,079
+Worst setup, any path       +451          +274          +542          -1,079
+Worst hold                  +5            +5            +5            +5
+==========================  ============  ============  ============  ============
+
+The masked ring write alone, measured the same way on the small build
+before the other three changes, gave 48,425 cells and +831 ps register to
+register, and its flattened run (``make -C syn synth-unit UNIT=cht_meter
+BUILD=small``) gave 47,359 cells.
+
+The worst register-to-register path of the small build after the change
+runs from init_done to the write address pins of the ring macros (5 cells),
+because the initialization select drives every macro of the lane without
+buffering before placement. The small build is still 2,249 cells above
+40,000.
+
+The large build misses setup by 1,079 ps on the same kind of path, from
+init_done to the write mask pins of the ring macros (4 cells). There each
+entry's mask bit drives 176 macro pins (44 bits in each of four register
+file rows) from one gate, with no buffering before placement. The miss must
+be removed in the RTL, for example by a registered mask per register file
+row, and it has not been fixed. Its largest remaining
+parts are the result queue of eight 264-bit records, whose flip-flops each
+take a load multiplexer (about 2,100 flip-flops in cht_meter's own 14,978
+cells), the thresholds of the four windows less the contribution, carried
+from the configuration read to the verdict (about 1,060 flip-flops), and
+the eight 32-way entry selects with the lane multiplexer in front of them.
+The large build is larger than the small one again, because each lane's ring
+there is four register-file rows deep, and the row multiplexer of each
+lane's ring wrapper takes 10,902 cells.
+
+The behaviour at the ports is meant to be unchanged cycle for cycle. The 17
+meter unit tests of the small build (meter_*_small) and the model's
+self-tests passed on this revision, and a coverage build of
+meter_unit_random_small compiled and passed. The 11 top-level meter tests
+of the small build (top_meter_*_small) passed on this revision and on the
+masked ring write alone. top_meter_throughput_large and
+top_hold_release_rate_large had not finished on this revision when these
+figures were written. No equivalence proof of the two revisions was run.
+They keep the ring in different forms (a whole ring forwarded through the
+pipeline against masked writes and forwarded entries), so an inductive proof
+needs an invariant that relates the register contents of both, and it was
+not written in the time available.
 
 4. Whole-block results
 ======================
@@ -755,7 +833,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
 cht_tx_select  ports 1                                          35,873   0
-cht_meter      None                                             104,000  36
+cht_meter      None                                             42,249   54
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
@@ -768,11 +846,11 @@ the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
 out at 1 port, which was measured after that change. The calendar and the
-meter stay above 40,000 cells. The meter had 118,678 cells at
-64 meters, more than the 105,499 of the large build, so it keeps the small
-build's sizes. Its row is the sum of its modules in the whole small build
-of section 4, which keeps the unit hierarchy, and is rounded for that
-reason. A layout of those three units below 40,000 cells needs their
+meter stay above 40,000 cells. The meter keeps the small build's
+sizes. Its row was measured after the change of section 3.9 by ``make -C syn
+synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's
+submodules, and not by the flattened synthesis step of ``make -C syn
+pnr-reduced``. A layout of those three units below 40,000 cells needs their
 submodules laid out one at a time, which has not been set up.
 
 5.2 Results
@@ -822,7 +900,13 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
 cht_editor         The unit run and layout figures of sections 3.5 and 5.2,         Not measured since
                    including the miss on m_axis_tready to mac_bytes, predate the
                    register on mac_bytes (section 3.2)
-cht_meter          107 max-slew and max-capacitance violations before buffering     ``make -C syn synth-unit UNIT=cht_meter``
+cht_meter          107 max-slew and max-capacitance violations before buffering,    ``make -C syn synth-unit UNIT=cht_meter``
+                   measured before the change of section 3.9
+cht_meter          Register-to-register setup miss of 1,079 ps at the large         ``make -C syn synth-unit UNIT=cht_meter``
+                   build's sizes, from init_done to the write mask pins of the      ``BUILD=large HIER=1``
+                   ring macros, each driven unbuffered to 176 pins (section 3.9)
+cht_meter          42,249 cells at the small build's sizes, still past 40,000       ``make -C syn synth-unit UNIT=cht_meter``
+                   (section 3.9)                                                    ``BUILD=small HIER=1``
 cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
                    at the unit's port budget
 cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured

@@ -6,6 +6,7 @@ module cht_ram_1rw #(
     parameter  int DEPTH          = 1024,
     parameter  int WIDTH          = 32,
     parameter  int PERIPHERY_BITS = 8192,
+    parameter  bit HOLD           = 1'b1,
     localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,7 +17,9 @@ module cht_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Read data appears one cycle after the read and holds until the next read
+  // Read data appears one cycle after the read and holds until the next read.
+  // With HOLD at 0 it is valid only in the cycle after the read, which saves
+  // the hold register of a macro-based RAM whose reader takes it at once.
 
 `ifdef SYNTHESIS
   localparam int MACRO_LIMIT_BITS = 4096;
@@ -25,7 +28,8 @@ module cht_ram_1rw #(
     cht_ram_1rw_tiles #(
         .DEPTH         (DEPTH),
         .WIDTH         (WIDTH),
-        .PERIPHERY_BITS(PERIPHERY_BITS)
+        .PERIPHERY_BITS(PERIPHERY_BITS),
+        .HOLD          (HOLD)
     ) u_tiles (
         .clk    (clk),
         .enable (enable),
@@ -74,12 +78,16 @@ module cht_ram_1rw #(
   logic [WIDTH-1:0] memory[DEPTH] = start_contents();
   /* verilator lint_on PROCASSINIT */
 
+  // Without HOLD the output is inverted after a cycle without a read, so a
+  // reader that relies on a held word reads a wrong one in simulation
   always_ff @(posedge clk) begin
     if (enable && write) begin
       memory[address] <= wdata;
     end
     if (enable && !write) begin
       rdata <= memory[address];
+    end else if (!HOLD) begin
+      rdata <= ~rdata;
     end
   end
 

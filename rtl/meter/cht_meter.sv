@@ -464,9 +464,7 @@ module cht_meter
         issue_op.kind       = KIND_READ;
         issue_op.meter      = meter_t'({table_row, table_lane});
         issue_op.check_time = now;
-        issue_op.part       = table_part;
         issue_op.load       = table_write;
-        issue_op.load_sum   = table_wdata[SUM_W-1:0];
       end
       default: begin
         issue_op.kind       = KIND_SWEEP;
@@ -480,19 +478,21 @@ module cht_meter
   // Lanes and datapath
   // ===========================================================================
 
-  cht_meter_cfg_t    [      1:0] cfg_rdata;
-  cht_meter_state_t  [      1:0] state_rdata;
-  ring_t             [      1:0] ring_rdata;
-  logic              [      1:0] ring_read;
-  logic              [ROW_W-1:0] ring_read_row;
-  logic              [      1:0] state_write;
-  logic              [      1:0] ring_write;
-  logic              [ROW_W-1:0] write_row;
-  cht_meter_state_t              state_wdata;
-  ring_t                         ring_wdata;
+  cht_meter_cfg_t    [             1:0] cfg_rdata;
+  cht_meter_state_t  [             1:0] state_rdata;
+  ring_t             [             1:0] ring_rdata;
+  logic              [             1:0] ring_read;
+  logic              [       ROW_W-1:0] ring_read_row;
+  logic              [             1:0] state_write;
+  logic              [       ROW_W-1:0] state_write_row;
+  cht_meter_state_t                     state_wdata;
+  logic              [             1:0] ring_write;
+  logic              [       ROW_W-1:0] ring_write_row;
+  logic              [RING_ENTRIES-1:0] ring_write_entries;
+  sum_t                                 ring_wdata;
 
-  logic                          result_valid;
-  cht_meter_result_t             result;
+  logic                                 result_valid;
+  cht_meter_result_t                    result;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     cht_meter_lane #(
@@ -517,13 +517,14 @@ module cht_meter
         .state_read(issue_valid && phase == 1'(lane)),
         .state_read_row(issue_op.meter[ROW_W:1]),
         .state_write(state_write[lane]),
-        .state_write_row(write_row),
+        .state_write_row(state_write_row),
         .state_wdata(state_wdata),
         .state_rdata(state_rdata[lane]),
         .ring_read(ring_read[lane]),
         .ring_read_row(ring_read_row),
         .ring_write(ring_write[lane]),
-        .ring_write_row(write_row),
+        .ring_write_row(ring_write_row),
+        .ring_write_entries(ring_write_entries),
         .ring_wdata(ring_wdata),
         .ring_rdata(ring_rdata[lane])
     );
@@ -532,22 +533,26 @@ module cht_meter
   cht_meter_datapath #(
       .CFG(CFG)
   ) u_datapath (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .issue_valid  (issue_valid),
-      .issue_op     (issue_op),
-      .cfg_rdata    (cfg_rdata),
-      .state_rdata  (state_rdata),
-      .ring_rdata   (ring_rdata),
-      .ring_read    (ring_read),
-      .ring_read_row(ring_read_row),
-      .state_write  (state_write),
-      .ring_write   (ring_write),
-      .write_row    (write_row),
-      .state_wdata  (state_wdata),
-      .ring_wdata   (ring_wdata),
-      .result_valid (result_valid),
-      .result       (result)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_valid       (issue_valid),
+      .issue_op          (issue_op),
+      .table_part        (table_part),
+      .load_sum          (table_wdata[SUM_W-1:0]),
+      .cfg_rdata         (cfg_rdata),
+      .state_rdata       (state_rdata),
+      .ring_rdata        (ring_rdata),
+      .ring_read         (ring_read),
+      .ring_read_row     (ring_read_row),
+      .state_write       (state_write),
+      .state_write_row   (state_write_row),
+      .state_wdata       (state_wdata),
+      .ring_write        (ring_write),
+      .ring_write_row    (ring_write_row),
+      .ring_write_entries(ring_write_entries),
+      .ring_wdata        (ring_wdata),
+      .result_valid      (result_valid),
+      .result            (result)
   );
 
   assign read_result = result_valid && (result.op.kind == KIND_READ);
@@ -563,6 +568,7 @@ module cht_meter
   logic [QUEUE_DEPTH-1:0] queue_decided;
   logic [QUEUE_DEPTH-1:0] queue_drop;
   logic [    QUEUE_W-1:0] queue_head;
+  logic [QUEUE_DEPTH-1:0] queue_head_select;
   logic                   queue_pop;
   logic                   enqueue_result;
   logic                   result_drop;
@@ -573,10 +579,11 @@ module cht_meter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_count   <= '0;
-      queue_alloc   <= '0;
-      queue_head    <= '0;
-      queue_decided <= '0;
+      queue_count       <= '0;
+      queue_alloc       <= '0;
+      queue_head        <= '0;
+      queue_head_select <= QUEUE_DEPTH'(1);
+      queue_decided     <= '0;
     end else begin
       queue_count <= queue_count + (QUEUE_W + 1)'(intake_issue) - (QUEUE_W + 1)'(queue_pop);
       if (intake_issue) begin
@@ -587,7 +594,8 @@ module cht_meter
         queue_decided[result.op.slot] <= 1'b1;
       end
       if (queue_pop) begin
-        queue_head                <= queue_head + 1'b1;
+        queue_head <= queue_head + 1'b1;
+        queue_head_select <= {queue_head_select[QUEUE_DEPTH-2:0], queue_head_select[QUEUE_DEPTH-1]};
         queue_decided[queue_head] <= 1'b0;
       end
     end
@@ -609,14 +617,32 @@ module cht_meter
     end
   end
 
+  // Head record by an AND-OR of the one-hot head
+  logic [$bits(enq_t)-1:0] head_bits;
+  enq_t                    head_record;
+  logic                    head_decided;
+  logic                    head_drop;
+
   always_comb begin
-    out_valid            = queue_decided[queue_head] && !queue_drop[queue_head];
-    out                  = queue_record[queue_head];
-    discard_valid        = queue_decided[queue_head] && queue_drop[queue_head];
+    head_bits    = '0;
+    head_decided = 1'b0;
+    head_drop    = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      head_bits |= queue_record[i] & {$bits(enq_t) {queue_head_select[i]}};
+      head_decided |= queue_decided[i] && queue_head_select[i];
+      head_drop |= queue_drop[i] && queue_head_select[i];
+    end
+    head_record = enq_t'(head_bits);
+  end
+
+  always_comb begin
+    out_valid            = head_decided && !head_drop;
+    out                  = head_record;
+    discard_valid        = head_decided && head_drop;
     discard              = '0;
-    discard.handle       = queue_record[queue_head].desc.handle;
-    discard.stream_valid = queue_record[queue_head].desc.stream_valid;
-    discard.stream       = queue_record[queue_head].desc.stream;
+    discard.handle       = head_record.desc.handle;
+    discard.stream_valid = head_record.desc.stream_valid;
+    discard.stream       = head_record.desc.stream;
     discard.reason       = DROP_METER;
   end
 
@@ -702,6 +728,10 @@ module cht_meter
 
   a_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QUEUE_W + 1)'(QUEUE_DEPTH));
+
+  a_head_select_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_head_select == QUEUE_DEPTH'(1) << queue_head);
 
   a_one_output :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && discard_valid));

@@ -16,6 +16,11 @@ module cht_meter_datapath
     input logic          issue_valid,
     input cht_meter_op_t issue_op,
 
+    // Part and load value of the table window's ring operation, held by the
+    // window until that operation's result
+    input logic [SLOT_W-1:0] table_part,
+    input sum_t              load_sum,
+
     input cht_meter_cfg_t   [1:0] cfg_rdata,
     input cht_meter_state_t [1:0] state_rdata,
     input ring_t            [1:0] ring_rdata,
@@ -24,10 +29,13 @@ module cht_meter_datapath
     output logic [ROW_W-1:0] ring_read_row,
 
     output logic             [      1:0] state_write,
-    output logic             [      1:0] ring_write,
-    output logic             [ROW_W-1:0] write_row,
+    output logic             [ROW_W-1:0] state_write_row,
     output cht_meter_state_t             state_wdata,
-    output ring_t                        ring_wdata,
+
+    output logic [             1:0] ring_write,
+    output logic [       ROW_W-1:0] ring_write_row,
+    output logic [RING_ENTRIES-1:0] ring_write_entries,
+    output sum_t                    ring_wdata,
 
     output logic              result_valid,
     output cht_meter_result_t result
@@ -71,12 +79,13 @@ module cht_meter_datapath
     logic [WINDOWS-1:0]             near_is_sum;
     logic [WINDOWS-1:0]             far_is_sum;
     logic [RING_ENTRIES-1:0]        reads_sum;
-    logic [1:0]                     ring_source;
+    logic                           ring_hit;
     window_sums_t                   near_entry;
     window_sums_t                   far_entry;
     sum_t                           sum_in;
     sum_t                           sum_plus;
     window_sums_t                   count;
+    logic [1:0][SUM_W-1:0]          ring_pair;
     logic [WINDOWS-1:0]             index;
     verdict_e                       verdict;
     sum_t                           sum_out;
@@ -92,28 +101,51 @@ module cht_meter_datapath
   } forward_t;
 
   // Stage registers, one operation per cycle, lanes alternating
-  logic     [        LAST:1] valid;
+  logic     [             LAST:1] valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t   [        LAST:1] stage;
+  stage_t   [             LAST:1] stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  stage_t   [        LAST:1] next;
+  stage_t   [             LAST:1] next;
 
-  logic     [FORWARD_LAST:5] forward_valid;
-  forward_t [FORWARD_LAST:5] forward;
+  // Results of earlier operations, from the stage registers up to the last
+  // stage and from a short chain beyond it
+  logic     [     FORWARD_LAST:5] forward_valid;
+  forward_t [     FORWARD_LAST:5] forward;
+  logic     [FORWARD_LAST:LAST+1] chain_valid;
+  forward_t [FORWARD_LAST:LAST+1] chain;
 
-  ring_t                     ram_ring;
-  ring_t                     ring_in;
-  ring_t                     merged_ring;
-  ring_t    [          10:8] written_ring;
+  // One entry of a ring row, by an AND-OR of the decoded slot
+  function automatic sum_t ring_entry(ring_t ring, logic [SLOT_W-1:0] slot);
+    sum_t entry;
+    entry = '0;
+    for (int j = 0; j < RING_ENTRIES; j++) begin
+      entry |= ring[j] & {SUM_W{slot == SLOT_W'(j)}};
+    end
+    return entry;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid         <= '0;
-      forward_valid <= '0;
+      valid       <= '0;
+      chain_valid <= '0;
     end else begin
-      valid         <= {valid[LAST-1:1], issue_valid};
-      forward_valid <= {forward_valid[FORWARD_LAST-1:5], valid[4]};
+      valid       <= {valid[LAST-1:1], issue_valid};
+      chain_valid <= {chain_valid[FORWARD_LAST-1:LAST+1], valid[LAST]};
     end
+  end
+
+  always_comb begin
+    for (int n = 5; n <= LAST; n++) begin
+      forward_valid[n]       = valid[n];
+      forward[n].meter       = stage[n].op.meter;
+      forward[n].state_write = stage[n].state_write;
+      forward[n].new_granule = stage[n].new_granule;
+      forward[n].new_k       = stage[n].new_k;
+      forward[n].new_epoch   = stage[n].new_epoch;
+      forward[n].sum_out     = stage[n].sum_out;
+    end
+    forward_valid[FORWARD_LAST:LAST+1] = chain_valid;
+    forward[FORWARD_LAST:LAST+1]       = chain;
   end
 
   // ===========================================================================
@@ -248,15 +280,8 @@ module cht_meter_datapath
     end
   end
 
-  always_comb begin
-    ring_read = '0;
-    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check
-                                            || (stage[4].op.kind == KIND_READ && !stage[4].op.load));
-    ring_read_row = stage[4].op.meter[ROW_W:1];
-  end
-
   // ===========================================================================
-  // Window slots and merge mask
+  // Window slots and write mask
   // ===========================================================================
 
   logic [SLOT_W-1:0] granule_slot;
@@ -300,45 +325,53 @@ module cht_meter_datapath
       next[6].reads_sum[j] = (OFFSET_W'(age) < stage[5].passed);
     end
 
-    next[6].ring_source = '0;
-    if (valid[7] && stage[7].ring_write && stage[7].op.meter == stage[5].op.meter) begin
-      next[6].ring_source = 2'd1;
-    end else if (valid[9] && stage[9].ring_write && stage[9].op.meter == stage[5].op.meter) begin
-      next[6].ring_source = 2'd2;
+    // A ring read takes slots 2p and 2p + 1 through window 0
+    if (stage[5].op.kind == KIND_READ) begin
+      next[6].near_slot[0]   = {table_part[3:0], 1'b0};
+      next[6].far_slot[0]    = {table_part[3:0], 1'b1};
+      next[6].near_is_sum[0] = next[6].reads_sum[{table_part[3:0], 1'b0}];
+      next[6].far_is_sum[0]  = next[6].reads_sum[{table_part[3:0], 1'b1}];
     end
+
+    next[6].ring_hit = valid[7] && stage[7].ring_write && (stage[7].op.meter == stage[5].op.meter);
   end
 
-  always_ff @(posedge clk) begin
-    ram_ring <= ring_rdata[stage[5].op.lane];
+  always_comb begin
+    ring_read = '0;
+    ring_read[stage[5].op.lane] = valid[5] && (stage[5].is_check
+                                            || (stage[5].op.kind == KIND_READ && !stage[5].op.load));
+    ring_read_row = stage[5].op.meter[ROW_W:1];
   end
 
   // ===========================================================================
-  // Ring forwarding and window entries
+  // Window entries
   // ===========================================================================
-  // The ring RAM is written 5 cycles after its read, so the two operations
-  // of the lane issued before this one are taken from their merged rings.
+  // The ring is written 8 cycles after issue and read 5 cycles after it, so
+  // the operation of the lane issued before this one has not written yet.
+  // The entries it writes are taken from its sum instead.
 
-  ring_t ring_current;
+  ring_t ring_row;
 
   always_comb begin
     next[7] = stage[6];
-    case (stage[6].ring_source)
-      2'd1:    ring_current = written_ring[8];
-      2'd2:    ring_current = written_ring[10];
-      default: ring_current = ram_ring;
-    endcase
+    ring_row = (ring_rdata[0] & {$bits(ring_t) {!stage[6].op.lane}}) |
+        (ring_rdata[1] & {$bits(ring_t) {stage[6].op.lane}});
     for (int w = 0; w < WINDOWS; w++) begin
-      next[7].near_entry[w] = ring_current[stage[6].near_slot[w]];
-      next[7].far_entry[w]  = ring_current[stage[6].far_slot[w]];
+      if (stage[6].ring_hit && stage[8].reads_sum[stage[6].near_slot[w]]) begin
+        next[7].near_entry[w] = stage[8].sum_in;
+      end else begin
+        next[7].near_entry[w] = ring_entry(ring_row, stage[6].near_slot[w]);
+      end
+      if (stage[6].ring_hit && stage[8].reads_sum[stage[6].far_slot[w]]) begin
+        next[7].far_entry[w] = stage[8].sum_in;
+      end else begin
+        next[7].far_entry[w] = ring_entry(ring_row, stage[6].far_slot[w]);
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    ring_in <= ring_current;
-  end
-
   // ===========================================================================
-  // Counts and merge
+  // Counts
   // ===========================================================================
 
   sum_t sum_in;
@@ -359,9 +392,9 @@ module cht_meter_datapath
       near_value       = stage[7].near_is_sum[w] ? sum_in : stage[7].near_entry[w];
       far_value        = stage[7].far_is_sum[w] ? sum_in : stage[7].far_entry[w];
       next[8].count[w] = near_value - far_value;
-    end
-    for (int j = 0; j < RING_ENTRIES; j++) begin
-      merged_ring[j] = stage[7].reads_sum[j] ? sum_in : ring_in[j];
+      if (w == 0) begin
+        next[8].ring_pair = {far_value, near_value};
+      end
     end
   end
 
@@ -386,14 +419,11 @@ module cht_meter_datapath
     endcase
     // The load select sits on the early side, off the verdict path
     next[9].sum_out = (stage[8].is_check && next[9].verdict != VERDICT_DROP) ? stage[8].sum_plus
-                    : stage[8].op.load ? stage[8].op.load_sum : stage[8].sum_in;
+                    : stage[8].op.load ? load_sum : stage[8].sum_in;
   end
 
   always_ff @(posedge clk) begin
-    stage            <= next;
-    written_ring[8]  <= merged_ring;
-    written_ring[9]  <= written_ring[8];
-    written_ring[10] <= written_ring[9];
+    stage <= next;
   end
 
   // ===========================================================================
@@ -401,65 +431,73 @@ module cht_meter_datapath
   // ===========================================================================
 
   always_ff @(posedge clk) begin
-    forward[5].meter       <= stage[4].op.meter;
-    forward[5].state_write <= next[5].state_write;
-    forward[5].new_granule <= next[5].new_granule;
-    forward[5].new_k       <= next[5].new_k;
-    forward[5].new_epoch   <= next[5].new_epoch;
-    forward[5].sum_out     <= '0;
-    for (int n = 6; n <= FORWARD_LAST; n++) begin
-      forward[n] <= forward[n-1];
+    chain[LAST+1] <= forward[LAST];
+    for (int n = LAST + 2; n <= FORWARD_LAST; n++) begin
+      chain[n] <= chain[n-1];
     end
-    forward[9].sum_out <= next[9].sum_out;
   end
 
   // ===========================================================================
   // Write-back and results
   // ===========================================================================
 
+  // Only the entries brought current are written, all with the sum before
+  // this operation's contribution
+  always_comb begin
+    ring_write                   = '0;
+    ring_write[stage[8].op.lane] = valid[8] && stage[8].ring_write;
+    ring_write_row               = stage[8].op.meter[ROW_W:1];
+    ring_write_entries           = stage[8].reads_sum;
+    ring_wdata                   = stage[8].sum_in;
+  end
+
   always_comb begin
     state_write                   = '0;
-    ring_write                    = '0;
     state_write[stage[9].op.lane] = valid[9] && stage[9].state_write;
-    ring_write[stage[9].op.lane]  = valid[9] && stage[9].ring_write;
-    write_row                     = stage[9].op.meter[ROW_W:1];
+    state_write_row               = stage[9].op.meter[ROW_W:1];
     state_wdata.k                 = stage[9].new_k;
     state_wdata.epoch             = stage[9].new_epoch;
     state_wdata.granule           = stage[9].new_granule;
     state_wdata.sum               = stage[9].sum_out;
-    ring_wdata                    = written_ring[9];
   end
 
+  // A ring read writes no state, so its new G, kS and TS are those it read
   logic [TBL_DATA_W-1:0] read_data;
 
   always_comb begin
     read_data = '0;
-    if (!stage[9].op.load && stage[9].op.part == SLOT_W'(RING_STATE_PART)) begin
+    if (!stage[9].op.load && table_part == SLOT_W'(RING_STATE_PART)) begin
       read_data[SUM_W-1:0] = stage[9].sum_in;
-      read_data[75:44]     = stage[9].last_granule;
+      read_data[75:44]     = stage[9].new_granule;
       read_data[107:76]    = stage[9].eval_granule;
-      read_data[112:108]   = stage[9].last_k;
-      read_data[114:113]   = stage[9].last_epoch;
-    end else if (!stage[9].op.load && stage[9].op.part < SLOT_W'(RING_STATE_PART)) begin
-      read_data[SUM_W-1:0] = written_ring[9][{stage[9].op.part[3:0], 1'b0}];
-      read_data[87:44]     = written_ring[9][{stage[9].op.part[3:0], 1'b1}];
+      read_data[112:108]   = stage[9].new_k;
+      read_data[114:113]   = stage[9].new_epoch;
+    end else if (!stage[9].op.load && table_part < SLOT_W'(RING_STATE_PART)) begin
+      read_data[SUM_W-1:0] = stage[9].ring_pair[0];
+      read_data[87:44]     = stage[9].ring_pair[1];
       read_data[119:88]    = stage[9].eval_granule;
     end
   end
 
   always_comb begin
-    result_valid        = valid[9];
-    result.op           = stage[9].op;
-    result.hold         = stage[9].hold_enqueue;
-    result.deadline     = stage[9].deadline;
-    result.next_key     = stage[9].next_key;
-    result.eval_granule = stage[9].eval_granule;
-    result.new_granule  = stage[9].new_granule;
-    result.sum          = stage[9].sum_in;
-    result.count        = stage[9].count;
-    result.index        = stage[9].index;
-    result.verdict      = stage[9].verdict;
-    result.read_data    = read_data;
+    // Only the operation fields that the unit reports are passed on
+    result_valid         = valid[9];
+    result.op            = '0;
+    result.op.kind       = stage[9].op.kind;
+    result.op.meter      = stage[9].op.meter;
+    result.op.check_time = stage[9].op.check_time;
+    result.op.sq         = stage[9].op.sq;
+    result.op.slot       = stage[9].op.slot;
+    result.hold          = stage[9].hold_enqueue;
+    result.deadline      = stage[9].deadline;
+    result.next_key      = stage[9].next_key;
+    result.eval_granule  = stage[9].eval_granule;
+    result.new_granule   = stage[9].new_granule;
+    result.sum           = stage[9].sum_in;
+    result.count         = stage[9].count;
+    result.index         = stage[9].index;
+    result.verdict       = stage[9].verdict;
+    result.read_data     = read_data;
   end
 
   // ===========================================================================
@@ -476,17 +514,21 @@ module cht_meter_datapath
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[1] && valid[2] |-> stage[1].op.lane != stage[2].op.lane);
 
-  a_no_write_on_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (ring_read & (state_write | ring_write)) == '0);
+  a_ring_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_read & ring_write) == '0);
 
   a_load_is_table_operation :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[1] && stage[1].op.load |-> stage[1].op.kind == KIND_READ
-                                     && stage[1].op.part == SLOT_W'(RING_STATE_PART));
+                                     && table_part == SLOT_W'(RING_STATE_PART));
 
   a_load_keeps_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid[9] && stage[9].op.load |-> stage[9].state_write && !stage[9].ring_write);
+
+  a_read_keeps_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid[9] && stage[9].op.kind == KIND_READ && !stage[9].op.load |-> !stage[9].state_write);
 
   a_meter_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
