@@ -141,25 +141,33 @@ clean:
 # Gate-level simulation
 # -----------------------------------------------------------------------------
 # The small build's netlist replays a stimulus recorded from the RTL test
-# gate_smoke in Icarus, and the testbench then checks its outputs in place of
-# the RTL. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the Icarus
-# run short to measure its speed, GATE_FLOPS=behavioral takes generated
-# flip-flop models instead of the PDK's, and gate-rtl runs the same flow with the
-# RTL standing in for the netlist, then checks that a corrupted trace fails.
+# gate_smoke, and the testbench then checks its outputs in place of the RTL.
+# gate runs the netlist in Icarus from unknown state, gate-verilator in
+# Verilator from random state, and gate-netlist is the Icarus step alone, which
+# checks that no output is unknown after reset. GATE_NETLIST points at another
+# netlist, GATE_CYCLES cuts the netlist run short to measure its speed,
+# GATE_FLOPS=behavioral takes generated flip-flop models instead of the PDK's
+# in Icarus, GATE_CELLS=liberty has Yosys flatten the netlist with the cell
+# functions of the Liberty files for Verilator, and GATE_MEMORY_GB caps the
+# Verilator build and run. gate-rtl runs the same flow with the RTL standing in
+# for the netlist, then checks that a corrupted trace fails.
 
-GATE_RESULTS := $(BUILD_DIR)/results/asap7/cht_tm_small/base
-GATE_NETLIST ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
-                  $(GATE_RESULTS)/1_2_yosys.v)
-GATE_DIR     ?= build/gate
-GATE_SEED    ?= 7
-GATE_CYCLES  ?= 0
-GATE_FLOPS   ?= pdk
-GATE_RUN      = cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
-                GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
-                GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
-                FLOW_HOME=$(FLOW_HOME) JOBS=$(NUM_CORES) bash dv/gate/run_gate.sh
+GATE_RESULTS    := $(BUILD_DIR)/results/asap7/cht_tm_small/base
+GATE_NETLIST    ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
+                   $(GATE_RESULTS)/1_2_yosys.v)
+GATE_DIR        ?= build/gate
+GATE_SEED       ?= 7
+GATE_CYCLES     ?= 0
+GATE_FLOPS      ?= pdk
+GATE_CELLS      ?= stdcell
+GATE_MEMORY_GB  ?= 8
+GATE_RUN        =  cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
+                   GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
+                   GATE_CELLS=$(GATE_CELLS) GATE_MEMORY_GB=$(GATE_MEMORY_GB) \
+                   GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+                   FLOW_HOME=$(FLOW_HOME) JOBS=$(NUM_CORES) bash dv/gate/run_gate.sh
 
-.PHONY: gate gate-rtl gate-netlist gate-check-netlist
+.PHONY: gate gate-rtl gate-netlist gate-verilator gate-check-netlist
 
 gate-check-netlist:
 	@test -s "$(GATE_NETLIST)" || { echo "no netlist at $(GATE_NETLIST): run make -C syn synth-small or set GATE_NETLIST"; exit 1; }
@@ -172,6 +180,11 @@ gate: gate-check-netlist
 # The Icarus stage alone, from the last recorded stimulus
 gate-netlist: gate-check-netlist
 	$(GATE_RUN) bench-netlist
+
+gate-verilator: gate-check-netlist
+	$(GATE_RUN) record
+	$(GATE_RUN) bench-verilator
+	$(GATE_RUN) replay-verilator
 
 gate-rtl:
 	$(GATE_RUN) record

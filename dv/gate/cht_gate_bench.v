@@ -363,8 +363,12 @@ module cht_gate_bench;
         reset_cycle = clk_cycles;
       end
       if (clk_rise && clk_cycles % 1024 == 0) begin
+`ifdef VERILATOR
+        $display("gate bench: %0d clk cycles at %0d ps", clk_cycles, $rtoi($realtime));
+`else
         $display("gate bench: %0d clk cycles at %0d ps, %0d event points checked, %0d unknown",
                  clk_cycles, $rtoi($realtime), checked_events, errors);
+`endif
         $fflush;
       end
     end
@@ -372,8 +376,10 @@ module cht_gate_bench;
     if (cycle_limit != 0 && clk_cycles >= cycle_limit) begin
       $display("gate bench: stopped after %0d clk cycles at %0d ps, %0d event points checked",
                clk_cycles, $rtoi($realtime), checked_events);
+`ifndef VERILATOR
       $display("gate bench: %0d event points with an unknown control output, %0d unknown values",
                unknown_events, errors);
+`endif
       $display("GATE BENCH PARTIAL: a cut run neither passes nor writes a complete trace");
       $finish;
     end
@@ -384,19 +390,27 @@ module cht_gate_bench;
 
     $display("gate bench: %0d stimulus events, %0d clk cycles, %0d ps simulated", events,
              clk_cycles, $rtoi($realtime));
+    if (!after_reset || checked_events == 0) bench_fail("the stimulus never released both resets");
+    if (end_at == 0) bench_fail("the stimulus has no end line");
+
+    // Verilator has two states, so there the unknown-value checks cannot fail
+    // and only the replay into the testbench checks the run
+`ifdef VERILATOR
+    $display("gate bench: reset released at clk cycle %0d", reset_cycle);
+    $display("GATE BENCH PASSED: trace complete, unknown values are not checked in two-state Verilator");
+`else
     $display("gate bench: %0d event points and %0d qualified samples checked for unknown values",
              checked_events, qualified_checks);
     $display("gate bench: %0d event points with an unknown control output", unknown_events);
     $display("gate bench: control outputs known from clk cycle %0d on, reset released at cycle %0d",
              last_unknown_cycle + 1, reset_cycle);
-    if (!after_reset || checked_events == 0) bench_fail("the stimulus never released both resets");
-    if (end_at == 0) bench_fail("the stimulus has no end line");
     if (errors != 0) begin
       $display("%0d unknown values after reset", errors);
       bench_fail("unknown values after reset");
     end
     $display("GATE BENCH PASSED: every control output known at %0d event points after reset",
              checked_events);
+`endif
     $finish;
   end
 

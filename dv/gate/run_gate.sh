@@ -2,9 +2,11 @@
 # =============================================================================
 # run_gate.sh : record, gate-level replay and testbench replay stages
 # =============================================================================
-# Usage: run_gate.sh record|bench-rtl|bench-netlist|replay-rtl|replay-netlist|replay-corrupt
+# Usage: run_gate.sh record|bench-rtl|bench-netlist|bench-verilator|replay-rtl|
+#        replay-netlist|replay-verilator|replay-corrupt
 # from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST,
-# GATE_CYCLES, GATE_FLOPS, FLOW_HOME and JOBS in the environment.
+# GATE_CYCLES, GATE_FLOPS, GATE_CELLS, GATE_MEMORY_GB, FLOW_HOME and JOBS in
+# the environment.
 
 set -o errexit -o nounset -o pipefail
 
@@ -12,15 +14,24 @@ GATE_DIR=${GATE_DIR:-build/gate}
 GATE_SEED=${GATE_SEED:-7}
 GATE_CYCLES=${GATE_CYCLES:-0}
 GATE_FLOPS=${GATE_FLOPS:-pdk}
+GATE_CELLS=${GATE_CELLS:-stdcell}
+GATE_MEMORY_GB=${GATE_MEMORY_GB:-8}
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 JOBS=${JOBS:-2}
 STDCELL_DIR=$FLOW_HOME/platforms/asap7/verilog/stdcell
+LIBERTY_DIR=$FLOW_HOME/platforms/asap7/lib/NLDM
 TEST_ARGS=(+test=gate_smoke "+seed=$GATE_SEED")
 
 VERILATOR_FLAGS=(--binary --timing --assert --x-assign unique --x-initial unique
                  -Wno-fatal -Wno-lint -Wno-style --output-groups 0 -j "$JOBS"
                  -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
                  +define+CHT_BUILD_SMALL)
+
+# The netlist needs no assertions, and the cell models' specify blocks are
+# ignored because the netlist runs at zero delay
+NETLIST_FLAGS=(--binary --timing --x-assign unique --x-initial unique
+               -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j "$JOBS"
+               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
 
 fail() {
   echo "GATE FAILED: $*" >&2
@@ -132,6 +143,76 @@ bench_netlist() {
   check_bench_log "$out/bench.log" $status
 }
 
+# The netlist in Verilator, from random state. Verilator runs no UDP, so the
+# flip-flops take the behavioral models of cht_gate_models.py (stdcell) or
+# the functions that Yosys reads from the Liberty files (liberty), and the
+# RAM macros keep the project's models either way.
+flatten_liberty() {
+  local netlist=$1 models=$2 flat=$3 script=${3%.v}.ys
+  local libraries=("$LIBERTY_DIR"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
+                   "$LIBERTY_DIR"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+  {
+    for library in "${libraries[@]}"; do
+      [[ -s $library ]] || fail "no Liberty file $library"
+      echo "read_liberty -ignore_miss_func $library"
+    done
+    echo "read_verilog -lib $models"
+    echo "read_verilog $netlist"
+    echo "hierarchy -check -top cht_tm"
+    echo "setattr -mod -unset keep_hierarchy"
+    echo "flatten -noscopeinfo"
+    echo "opt_clean"
+    echo "stat"
+    echo "write_verilog -noattr $flat"
+  } > "$script"
+  echo "yosys flattens $netlist"
+  /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) yosys -q -l "${flat%.v}.log" "$script" \
+    > "${flat%.v}_time.log" 2>&1 || fail "flattening, see ${flat%.v}.log"
+  grep -E "Elapsed|Maximum resident" "${flat%.v}_time.log"
+}
+
+bench_verilator() {
+  local netlist=${GATE_NETLIST:-}
+  [[ -n $netlist && -s $netlist ]] || fail "netlist '${netlist}' is missing, run make -C syn synth-small or set GATE_NETLIST"
+  [[ -s $GATE_DIR/cht_gate_widths.vh ]] || fail "record the stimulus first"
+  local out=$GATE_DIR/verilator
+  mkdir -p "$out"
+  local sources
+  case $GATE_CELLS in
+    stdcell)
+      [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
+      python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
+      sources=("$netlist" "$out/models.v" "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v) ;;
+    liberty)
+      python3 dv/gate/cht_gate_models.py --rams-only "$netlist" "$out/models.v"
+      flatten_liberty "$netlist" "$out/models.v" "$out/flat.v"
+      sources=("$out/flat.v" "$out/models.v") ;;
+    *)
+      fail "GATE_CELLS must be stdcell or liberty" ;;
+  esac
+  python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
+  printf '%s\n' +define+CHT_GATE_NETLIST +incdir+dv/gate "+incdir+$GATE_DIR" "+incdir+$out" \
+    dv/gate/cht_gate_bench.v "${sources[@]}" > "$out/bench.f"
+
+  echo "verilator $netlist with $GATE_CELLS cells"
+  /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) \
+    verilator "${NETLIST_FLAGS[@]}" -f "$out/bench.f" --top-module cht_gate_bench -Mdir "$out/obj" \
+    -o sim > "$out/build.log" 2>&1 || { grep -E "Elapsed|Maximum resident" "$out/build.log" || true
+                                        fail "build, see $out/build.log"; }
+  grep -E "Elapsed|Maximum resident" "$out/build.log"
+
+  local args=(+verilator+rand+reset+2 "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
+  [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
+  local status=0
+  /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) "$out/obj/sim" "${args[@]}" 2>&1 \
+    | stamp > "$out/bench.log" || status=$?
+  if [[ $GATE_CYCLES -ne 0 ]]; then
+    grep -E "gate bench|GATE BENCH|Elapsed|Maximum resident" "$out/bench.log" | tail -n 12
+    fail "GATE_CYCLES=$GATE_CYCLES cuts the run short, so it is a speed measurement only"
+  fi
+  check_bench_log "$out/bench.log" $status
+}
+
 replay() {
   local outputs=$1
   [[ -s $outputs ]] || fail "no output trace $outputs"
@@ -180,11 +261,13 @@ PYTHON
 }
 
 case ${1:-} in
-  record)         record ;;
-  bench-rtl)      bench_rtl ;;
-  bench-netlist)  bench_netlist ;;
-  replay-rtl)     replay "$GATE_DIR/rtl/outputs.txt" ;;
-  replay-netlist) replay "$GATE_DIR/netlist/outputs.txt" ;;
-  replay-corrupt) replay_corrupt ;;
-  *)              fail "unknown stage '${1:-}'" ;;
+  record)           record ;;
+  bench-rtl)        bench_rtl ;;
+  bench-netlist)    bench_netlist ;;
+  bench-verilator)  bench_verilator ;;
+  replay-rtl)       replay "$GATE_DIR/rtl/outputs.txt" ;;
+  replay-netlist)   replay "$GATE_DIR/netlist/outputs.txt" ;;
+  replay-verilator) replay "$GATE_DIR/verilator/outputs.txt" ;;
+  replay-corrupt)   replay_corrupt ;;
+  *)                fail "unknown stage '${1:-}'" ;;
 esac
