@@ -393,8 +393,8 @@ module cht_gate_bench;
     if (!after_reset || checked_events == 0) bench_fail("the stimulus never released both resets");
     if (end_at == 0) bench_fail("the stimulus has no end line");
 
-    // Verilator has two states, so there the unknown-value checks cannot fail
-    // and only the replay into the testbench checks the run
+    // A two-state simulator holds no unknown value, so in Verilator these
+    // checks cannot fail and only the replay into the testbench checks the run
 `ifdef VERILATOR
     $display("gate bench: reset released at clk cycle %0d", reset_cycle);
     $display("GATE BENCH PASSED: trace complete, unknown values are not checked in two-state Verilator");
