@@ -660,15 +660,16 @@ the selector proof.
 
 The synthesized netlist of the small build is simulated in Icarus Verilog
 with the PDK's cell models, at zero delay and from unknown state, with no
-initial value anywhere. Icarus has neither DPI nor classes, so the
-testbench cannot run in it. The top-level test ``gate_smoke`` is instead
+initial value anywhere. It can also be simulated in Verilator, which has
+two states and starts every flip-flop and RAM word at a random value.
+Icarus has neither DPI nor classes, so the testbench cannot run in it. The top-level test ``gate_smoke`` is instead
 recorded on the RTL and replayed on the netlist in three steps:
 
 1. The test runs on the RTL in Verilator, and a recorder bound into
    ``cht_tm`` writes every input, both clocks and both resets included,
    with its time, once per time step in which any input changes.
 2. The replay bench ``dv/gate/cht_gate_bench.v`` applies that stimulus to
-   the netlist in Icarus and writes every output of ``cht_tm`` and every
+   the netlist in Icarus or Verilator and writes every output of ``cht_tm`` and every
    net that the testbench probes, at each change. Clock edges are applied
    at their recorded time and every other input 100 ps later, or halfway to
    the next recorded event where that is nearer, so that no input changes
@@ -709,6 +710,12 @@ prdata, pslverr                                 In an access phase with pready
                                                 high, at a pclk edge
 ==============================================  ================================
 
+These checks cannot fail in Verilator, which holds no unknown value, and
+there the bench says so in its closing line. A Verilator run is checked by
+the replay alone. Its random start (``+verilator+rand+reset+2``) stands in
+for the unknown state, so a netlist that relies on a value that no reset
+sets is likely to diverge from the recording.
+
 The cells are the PDK's ``asap7sc7p5t_*`` models. The platform's RAM
 models do not fit the design: their writes OR the new word into the old
 one, two of the macros have only empty black boxes, and the register file
@@ -727,6 +734,17 @@ them in a time that grows with the square of the flip-flops on one clock.
 Yosys splits the probed vector nets into one wire per bit, and
 ``dv/gate/cht_gate_probes.py`` joins them again for the bench.
 
+Verilator runs no UDP, so there the flip-flops always take the behavioral
+models, and the combinational cells the PDK's models. With
+``GATE_CELLS=liberty`` Yosys instead reads the cell functions from the
+Liberty files (``read_liberty -ignore_miss_func``), flattens the netlist
+and writes it, and only the RAM models are generated. The time that
+Verilator takes to inline cell instances grows faster than linearly with
+the cells of one model. ``dv/gate/cht_gate_blocks.py`` therefore marks
+every module below ``cht_tm`` with at least 2,000 cells of its own as a
+hierarchical block, which Verilator builds as a model of its own
+(``--hierarchical``).
+
 The targets are run from ``syn/Makefile`` and are not part of CI. They are
 listed in the following table.
 
@@ -737,6 +755,8 @@ Target                            Action
                                   replay into the testbench
 ``make -C syn gate-netlist``      The Icarus step alone, from the last
                                   recording
+``make -C syn gate-verilator``    Record, replay on the netlist in Verilator,
+                                  replay into the testbench
 ``make -C syn gate-rtl``          The same flow with the RTL in place of the
                                   netlist (built by Verilator), then a replay
                                   of a trace with flipped data bits, which
@@ -744,11 +764,16 @@ Target                            Action
 ``GATE_NETLIST=file``             Netlist to simulate, by default
                                   ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
                                   (``1_synth.v`` where the flow writes one)
-``GATE_CYCLES=n``                 Stops Icarus after n clk cycles to measure
-                                  its speed, which never passes
+``GATE_CYCLES=n``                 Stops the netlist run after n clk cycles
+                                  to measure its speed, which never passes
 ``GATE_SEED=n``                   Seed of the test, 7 by default
 ``GATE_FLOPS=behavioral``         Generated flip-flop models in place of the
-                                  PDK's
+                                  PDK's, in Icarus
+``GATE_CELLS=liberty``            Cell functions of the Liberty files and a
+                                  flattened netlist in Verilator, in place of
+                                  the PDK's models and hierarchical blocks
+``GATE_MEMORY_GB=n``              Address-space cap of the Yosys and
+                                  Verilator steps, 8 GB by default
 ================================  ==============================================
 
 The netlist must match the RTL cycle for cycle. A netlist that behaves

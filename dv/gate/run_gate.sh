@@ -146,7 +146,9 @@ bench_netlist() {
 # The netlist in Verilator, from random state. Verilator runs no UDP, so the
 # flip-flops take the behavioral models of cht_gate_models.py (stdcell) or
 # the functions that Yosys reads from the Liberty files (liberty), and the
-# RAM macros keep the project's models either way.
+# RAM macros keep the project's models either way. The stdcell netlist is
+# built as hierarchical blocks, because Verilator's inlining time grows
+# faster than linearly with the cells of one model.
 flatten_liberty() {
   local netlist=$1 models=$2 flat=$3 script=${3%.v}.ys
   local libraries=("$LIBERTY_DIR"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
@@ -177,12 +179,14 @@ bench_verilator() {
   [[ -s $GATE_DIR/cht_gate_widths.vh ]] || fail "record the stimulus first"
   local out=$GATE_DIR/verilator
   mkdir -p "$out"
-  local sources
+  local sources flags=("${NETLIST_FLAGS[@]}")
   case $GATE_CELLS in
     stdcell)
       [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
       python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
-      sources=("$netlist" "$out/models.v" "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v) ;;
+      python3 dv/gate/cht_gate_blocks.py "$netlist" "$out/netlist.v"
+      flags+=(--hierarchical)
+      sources=("$out/netlist.v" "$out/models.v" "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v) ;;
     liberty)
       python3 dv/gate/cht_gate_models.py --rams-only "$netlist" "$out/models.v"
       flatten_liberty "$netlist" "$out/models.v" "$out/flat.v"
@@ -196,7 +200,7 @@ bench_verilator() {
 
   echo "verilator $netlist with $GATE_CELLS cells"
   /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) \
-    verilator "${NETLIST_FLAGS[@]}" -f "$out/bench.f" --top-module cht_gate_bench -Mdir "$out/obj" \
+    verilator "${flags[@]}" -f "$out/bench.f" --top-module cht_gate_bench -Mdir "$out/obj" \
     -o sim > "$out/build.log" 2>&1 || { grep -E "Elapsed|Maximum resident" "$out/build.log" || true
                                         fail "build, see $out/build.log"; }
   grep -E "Elapsed|Maximum resident" "$out/build.log"
