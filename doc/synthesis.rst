@@ -625,5 +625,6 @@ other reduced units were not laid out (section 5.1), and
 ``make -C syn pnr-small`` was not attempted, because the units had not
 finished. ``make -C syn synth-large`` was ended in its first abc call, on
 the calendar, after about 45 minutes. The gate-level test of the
-synthesized netlist is described in the test plan (section 8), and it was
-run on the netlist only up to cycle 1,083.
+synthesized netlist is described in the test plan (section 8). It was run
+on the netlist in Icarus only up to cycle 1,083, and its Verilator route
+(``make -C syn gate-verilator``) has not been run on the netlist.

@@ -815,6 +815,18 @@ netlist)                                        pclk edges matched the
                                                 up to cycle 1,024, and the
                                                 replay into the testbench was
                                                 not run on the netlist.
+``make -C syn gate-verilator``                  Not run on the netlist. Its
+                                                synthesis had not finished
+                                                after 2 h 10 min on a shared
+                                                machine, in abc on
+                                                cht_tx_select_shaper. The cell
+                                                models of both routes and the
+                                                hierarchical blocks were tried
+                                                only outside these targets, on
+                                                the small build's
+                                                cht_time_base and
+                                                cht_stream_filter netlists
+                                                against their RTL.
 ``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
                                                 any of the 674 event points
                                                 from the release of both resets
