@@ -626,5 +626,6 @@ other reduced units were not laid out (section 5.1), and
 finished. ``make -C syn synth-large`` was ended in its first abc call, on
 the calendar, after about 45 minutes. The gate-level test of the
 synthesized netlist is described in the test plan (section 8). It was run
-on the netlist in Icarus only up to cycle 1,083, and its Verilator route
-(``make -C syn gate-verilator``) has not been run on the netlist.
+on the netlist in Icarus only up to cycle 1,083, and the Verilator build
+of the netlist (``make -C syn gate-verilator``) did not fit in the memory
+of the machine.

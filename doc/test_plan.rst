@@ -786,6 +786,8 @@ which the netlist keeps because its hierarchy is kept.
 The runs made so far are listed in the following table. The netlist is
 that of ``make -C syn synth-small`` on this release, with 765,286 cell
 instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
+The Verilator run had a later synthesis of the same RTL, with 765,887 cell
+instances and the same flip-flops.
 
 ==============================================  ================================
 Run                                             Result
@@ -815,18 +817,18 @@ netlist)                                        pclk edges matched the
                                                 up to cycle 1,024, and the
                                                 replay into the testbench was
                                                 not run on the netlist.
-``make -C syn gate-verilator``                  Not run on the netlist. Its
-                                                synthesis had not finished
-                                                after 2 h 10 min on a shared
-                                                machine, in abc on
-                                                cht_tx_select_shaper. The cell
-                                                models of both routes and the
-                                                hierarchical blocks were tried
-                                                only outside these targets, on
-                                                the small build's
-                                                cht_time_base and
-                                                cht_stream_filter netlists
-                                                against their RTL.
+``make -C syn gate-verilator``, its step       Did not build. Verilator first
+``bench-verilator`` alone                       reads the netlist whole, 45
+                                                blocks of 2,000 to 101,574
+                                                cells, and that process
+                                                reached 7.3 GB in 9 min. With
+                                                three editor blocks built
+                                                alongside it at 4.9 GB each,
+                                                the shared machine ran out of
+                                                memory and the kernel stopped
+                                                it. The Liberty route was not
+                                                run on this netlist, and no
+                                                netlist trace was replayed.
 ``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
                                                 any of the 674 event points
                                                 from the release of both resets
