@@ -786,7 +786,7 @@ which the netlist keeps because its hierarchy is kept.
 The runs made so far are listed in the following table. The netlist is
 that of ``make -C syn synth-small`` on this release, with 765,286 cell
 instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
-The Verilator run had a later synthesis of the same RTL, with 765,887 cell
+The Verilator run used a new synthesis of the same release, with 765,887 cell
 instances and the same flip-flops.
 
 ==============================================  ================================
@@ -855,4 +855,8 @@ The scapy tag check masks the marked flag         Only the model predicts the me
 The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
 against a range, not one value (up to 5,909       which lies between the descriptor's
 ticks wide in top_edit_mode_change_small)         acceptance and its read request
+The synthesized netlist has not been replayed     Icarus runs it at about 1.6 clk cycles
+into the testbench                                per second, and its Verilator build did
+                                                  not fit in the memory of the machine
+                                                  (section 8)
 ================================================  ==========================================
