@@ -835,7 +835,10 @@ netlist)                                        pclk edges matched the
                                                 (cycle 20) to cycle 300,
                                                 control outputs, probes,
                                                 local_time and qualified data
-                                                included. 4 min 34 s.
+                                                included. 4 min 34 s. The same
+                                                on the new synthesis, compiled
+                                                in 3 min 0 s with a peak of
+                                                8.6 GB, run in 4 min 35 s.
 ==============================================  ================================
 
 9. Known issues
