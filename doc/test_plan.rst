@@ -817,7 +817,7 @@ netlist)                                        pclk edges matched the
                                                 up to cycle 1,024, and the
                                                 replay into the testbench was
                                                 not run on the netlist.
-``make -C syn gate-verilator``, its step       Did not build. Verilator first
+``make -C syn gate-verilator``, its step        Did not build. Verilator first
 ``bench-verilator`` alone                       reads the netlist whole, 45
                                                 blocks of 2,000 to 101,574
                                                 cells, and that process
