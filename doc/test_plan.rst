@@ -666,15 +666,16 @@ run-time reads of the statistics testbench rather than by SVA.
 
 The synthesized netlist of the small build is simulated in Icarus Verilog
 with the PDK's cell models, at zero delay and from unknown state, with no
-initial value anywhere. Icarus has neither DPI nor classes, so the
-testbench cannot run in it. The top-level test ``gate_smoke`` is instead
+initial value anywhere. It can also be simulated in Verilator, which has
+two states and starts every flip-flop and RAM word at a random value.
+Icarus has neither DPI nor classes, so the testbench cannot run in it. The top-level test ``gate_smoke`` is instead
 recorded on the RTL and replayed on the netlist in three steps:
 
 1. The test runs on the RTL in Verilator, and a recorder bound into
    ``cht_tm`` writes every input, both clocks and both resets included,
    with its time, once per time step in which any input changes.
 2. The replay bench ``dv/gate/cht_gate_bench.v`` applies that stimulus to
-   the netlist in Icarus and writes every output of ``cht_tm`` and every
+   the netlist in Icarus or Verilator and writes every output of ``cht_tm`` and every
    net that the testbench probes, at each change. Clock edges are applied
    at their recorded time and every other input 100 ps later, or halfway to
    the next recorded event where that is nearer, so that no input changes
@@ -715,6 +716,12 @@ prdata, pslverr                                 In an access phase with pready
                                                 high, at a pclk edge
 ==============================================  ================================
 
+These checks cannot fail in Verilator, which holds no unknown value, and
+there the bench says so in its closing line. A Verilator run is checked by
+the replay alone. Its random start (``+verilator+rand+reset+2``) stands in
+for the unknown state, so a netlist that relies on a value that no reset
+sets is likely to diverge from the recording.
+
 The cells are the PDK's ``asap7sc7p5t_*`` models. The platform's RAM
 models do not fit the design: their writes OR the new word into the old
 one, two of the macros have only empty black boxes, and the register file
@@ -733,6 +740,17 @@ them in a time that grows with the square of the flip-flops on one clock.
 Yosys splits the probed vector nets into one wire per bit, and
 ``dv/gate/cht_gate_probes.py`` joins them again for the bench.
 
+Verilator runs no UDP, so there the flip-flops always take the behavioral
+models, and the combinational cells the PDK's models. With
+``GATE_CELLS=liberty`` Yosys instead reads the cell functions from the
+Liberty files (``read_liberty -ignore_miss_func``), flattens the netlist
+and writes it, and only the RAM models are generated. The time that
+Verilator takes to inline cell instances grows faster than linearly with
+the cells of one model. ``dv/gate/cht_gate_blocks.py`` therefore marks
+every module below ``cht_tm`` with at least 2,000 cells of its own as a
+hierarchical block, which Verilator builds as a model of its own
+(``--hierarchical``).
+
 The targets are run from ``syn/Makefile`` and are not part of CI. They are
 listed in the following table.
 
@@ -743,6 +761,8 @@ Target                            Action
                                   replay into the testbench
 ``make -C syn gate-netlist``      The Icarus step alone, from the last
                                   recording
+``make -C syn gate-verilator``    Record, replay on the netlist in Verilator,
+                                  replay into the testbench
 ``make -C syn gate-rtl``          The same flow with the RTL in place of the
                                   netlist (built by Verilator), then a replay
                                   of a trace with flipped data bits, which
@@ -750,11 +770,16 @@ Target                            Action
 ``GATE_NETLIST=file``             Netlist to simulate, by default
                                   ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
                                   (``1_synth.v`` where the flow writes one)
-``GATE_CYCLES=n``                 Stops Icarus after n clk cycles to measure
-                                  its speed, which never passes
+``GATE_CYCLES=n``                 Stops the netlist run after n clk cycles
+                                  to measure its speed, which never passes
 ``GATE_SEED=n``                   Seed of the test, 7 by default
 ``GATE_FLOPS=behavioral``         Generated flip-flop models in place of the
-                                  PDK's
+                                  PDK's, in Icarus
+``GATE_CELLS=liberty``            Cell functions of the Liberty files and a
+                                  flattened netlist in Verilator, in place of
+                                  the PDK's models and hierarchical blocks
+``GATE_MEMORY_GB=n``              Address-space cap of the Yosys and
+                                  Verilator steps, 8 GB by default
 ================================  ==============================================
 
 The netlist must match the RTL cycle for cycle. A netlist that behaves
@@ -767,6 +792,8 @@ which the netlist keeps because its hierarchy is kept.
 The runs made so far are listed in the following table. The netlist is
 that of ``make -C syn synth-small`` on this release, with 765,286 cell
 instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
+The Verilator run used a new synthesis of the same release, with 765,887 cell
+instances and the same flip-flops.
 
 ==============================================  ================================
 Run                                             Result
@@ -796,13 +823,28 @@ netlist)                                        pclk edges matched the
                                                 up to cycle 1,024, and the
                                                 replay into the testbench was
                                                 not run on the netlist.
+``make -C syn gate-verilator``, its step        Did not build. Verilator first
+``bench-verilator`` alone                       reads the netlist whole, 45
+                                                blocks of 2,000 to 101,574
+                                                cells, and that process
+                                                reached 7.3 GB in 9 min. With
+                                                three editor blocks built
+                                                alongside it at 4.9 GB each,
+                                                the shared machine ran out of
+                                                memory and the kernel stopped
+                                                it. The Liberty route was not
+                                                run on this netlist, and no
+                                                netlist trace was replayed.
 ``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
                                                 any of the 674 event points
                                                 from the release of both resets
                                                 (cycle 20) to cycle 300,
                                                 control outputs, probes,
                                                 local_time and qualified data
-                                                included. 4 min 34 s.
+                                                included. 4 min 34 s. The same
+                                                on the new synthesis, compiled
+                                                in 3 min 0 s with a peak of
+                                                8.6 GB, run in 4 min 35 s.
 ==============================================  ================================
 
 9. Known issues
@@ -822,4 +864,8 @@ The scapy tag check masks the marked flag         Only the model predicts the me
 The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
 against a range, not one value (up to 5,909       which lies between the descriptor's
 ticks wide in top_edit_mode_change_small)         acceptance and its read request
+The synthesized netlist has not been replayed     Icarus runs it at about 1.6 clk cycles
+into the testbench                                per second, and its Verilator build did
+                                                  not fit in the memory of the machine
+                                                  (section 8)
 ================================================  ==========================================
