@@ -88,7 +88,24 @@ Core input delay, max / min   1,042 ps / 50 ps
 Core output delay, max / min  1,042 ps / -50 ps
 APB input delay, max / min    5,000 ps / 50 ps
 APB output delay, max / min   5,000 ps / -50 ps
+Clock arrival at neighbours   Per design, 150 ps to 500 ps
 ============================  ==================================
+
+The port delays refer to two virtual clocks, clk_ports and pclk_ports, with
+the periods of clk and pclk. Each carries a source latency that stands for
+the clock tree of the neighbouring logic, taken as the insertion delay of
+the design's own tree after clock tree synthesis. Before the tree is built,
+the same figure is set as ideal network latency on clk and pclk, so both
+ends of a port path see it in every stage. Without it, the block's own
+insertion delay was charged to every output path and turned every input path
+into a hold repair once the tree was built (3,983 hold buffers in the
+stream filter, with -386 ps left). The figures are set per design in
+``syn/Makefile`` (CLOCK_ARRIVAL and PCLK_ARRIVAL) and reach the SDC as
+CHT_CLOCK_ARRIVAL and CHT_PCLK_ARRIVAL. They were read from the clock skew
+report of each design's CTS step: the stream filter's tree reaches its
+flip-flops at 448 ps to 588 ps, and the register file's clk tree at 310 ps
+to 348 ps and its pclk tree at 177 ps to 189 ps. Designs without a reading
+take 300 ps and 150 ps.
 
 Timing before layout has ideal clocks, no wire load and no buffering, so a
 net of high fanout is timed with its full pin load on one driver. Recovery
@@ -456,20 +473,20 @@ elaborates every unit and the whole block in both builds with Yosys
 boxes and counts their instances without synthesis. The counts are given in
 the following table.
 
-=================  ===========  ====
+=================  ===========  ===========
 Unit               Small build  Large build
-=================  ===========  ====
+=================  ===========  ===========
 cht_time_base      0            0
 cht_regs           0            0
 cht_stream_filter  8            8
 cht_meter          54           204
-cht_regulator      10           11
+cht_regulator      10           15
 cht_qm             28           120
 cht_calendar       4            16
 cht_stats          25           32
 cht_tx_select      1            2
 cht_editor         0            0
-cht_tm             130          393
+cht_tm             130          397
 =================  ===========  ===========
 
 cht_stats had 188 macros in the large build and 50 in the small build, all
@@ -482,6 +499,11 @@ had 135 and 397 macros before the change. The deep macros take more area
 per bit than the register files, and a lane of 1,024 entries fills half of a
 fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2 to
 106,136.5 um^2 (section 3).
+
+The meter's ring rework (section 3.9) moved its rings into register files
+with a bit write mask, which raised its macros from 34 to 54 in the small
+build and from 52 to 204 in the large build, all of them fakeregfile_128x64
+in the rings. The whole large build is therefore back at 397 macros.
 =======
 3.7 Regulator EFD per entry
 ---------------------------
@@ -790,6 +812,17 @@ times the slots and its meter four times the rows of the small build, and
 the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
 and 390,906 cells.
 
+A second run was started on the revision with the calendar's slot groups
+and the per-port module of transmission selection, capped at 12 GiB and
+sharing the machine with simulations. It was stopped after 27 minutes in
+the generic synthesis pass, before technology mapping, to free the machine
+for the continuous-integration run. The hierarchical unit run of the
+calendar at the large build's sizes (section 3.8) mapped 6 of its 32 slot
+groups in 70 minutes, at about 3 minutes a group, so the groups alone take
+about 100 minutes on one core. ``make -C syn synth-large`` has therefore no
+figures after two attempts. A step that merges the identical group and port
+modules before mapping would let the flow map each once.
+
 5. Layout
 =========
 
@@ -886,95 +919,89 @@ Every other path of the unit meets, the worst at WC with +243 ps from
 m_axis_tready to the input skid buffer. The worst hold slack at WC is
 +21.5 ps.
 
+5.3 Runs with the neighbours' clock arrival
+-------------------------------------------
+
+The runs below were made after the port delays were referred to the
+neighbours' clock arrival (section 2), one at a time on three cores of a
+machine shared with synthesis runs and simulations, by ``make -C syn
+pnr-units`` with the unit named in PNR_UNITS. None of them reached the end
+of the flow, so none is in the table of section 5.2.
+
+cht_stream_filter (large build, 28,300 cells before placement, clock
+arrival 300 ps) passed clock tree synthesis with 1,815 hold buffers and no
+hold miss left, where the run against the ideal clock had stopped at the
+flow's buffer limit. Its tree reached the flip-flops at 448 ps to 588 ps,
+and setup missed by 79 ps after the tree, on register-to-output paths to
+enq and on the path from enable to desc_ready. The run was stopped in
+global routing, because that port path has since been registered (section
+3.2) and the unit's arrival is now set to its own tree's 500 ps. Its rerun
+is queued and was not started.
+
+cht_regs (large build, 36,785 cells before placement) was first run with an
+arrival of 400 ps on both clocks. Its pclk tree reaches its flip-flops at
+177 ps to 189 ps, so hold missed by 228 ps on prdata after the tree, and the
+run was stopped. The SDC then took a separate pclk arrival, and the second
+run (330 ps and 180 ps) passed clock tree synthesis with 1,938 hold buffers
+and +42.5 ps of setup slack. In global routing the repair of the hold
+misses of the csr output bus, whose flip-flops drive the ports directly
+against the -50 ps minimum output delay, was still adding buffers after an
+hour (2,433 endpoints, -34 ps), and the run had not reached detailed
+routing when these notes were written.
+
+cht_time_base and cht_editor were not laid out again with the new
+constraints, and neither were cht_stats with its 32 macros, nor the reduced
+cht_qm, cht_regulator and cht_tx_select, which now come under 40,000 cells.
+The whole small build (``make -C syn pnr-small``) was not attempted.
+
 6. Known issues
 ===============
 
-The open timing and synthesis issues are listed in the following table.
+The open timing, synthesis and layout issues are listed in the following
+table.
 
 =================  ===============================================================  =========================================
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
-cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
-                   occupancy RAM write nets. The occupancy RAM output feeds the
-                   share compare without a register.
-cht_editor         The unit run and layout figures of sections 3.5 and 5.2,         Not measured since
-                   including the miss on m_axis_tready to mac_bytes, predate the
-                   register on mac_bytes (section 3.2)
-cht_meter          107 max-slew and max-capacitance violations before buffering,    ``make -C syn synth-unit UNIT=cht_meter``
-                   measured before the change of section 3.9
+Every unit but     Not laid out to sign-off with the present RTL and constraints    ``make -C syn pnr``
+cht_time_base      (section 5.3)
+cht_meter          42,249 cells at the small build's sizes, still past 40,000       ``make -C syn synth-unit UNIT=cht_meter``
+                   (section 3.9)                                                    ``BUILD=small HIER=1``
 cht_meter          Register-to-register setup miss of 1,079 ps at the large         ``make -C syn synth-unit UNIT=cht_meter``
                    build's sizes, from init_done to the write mask pins of the      ``BUILD=large HIER=1``
                    ring macros, each driven unbuffered to 176 pins (section 3.9)
-cht_meter          42,249 cells at the small build's sizes, still past 40,000       ``make -C syn synth-unit UNIT=cht_meter``
-                   (section 3.9)                                                    ``BUILD=small HIER=1``
-cht_tx_select      Port-to-port setup miss of 28 ps from enable to dequeue_valid    ``make -C syn synth-unit UNIT=cht_tx_select``
-                   at the unit's port budget
-cht_tx_select      Cell count, area and slack after the rework of the credit and    Not measured
-                   deficit arithmetic and the shaper copies are known only at the
-                   small build's sizes (section 3.3)
-cht_tx_select      Cell count of the small build after the per-port module is       ``make -C syn synth-unit UNIT=cht_tx_select``
-                   not known, and the equivalence of the per-port RTL with the      ``BUILD=small HIER=1``, not finished
-                   RTL before it is undecided after 7 cycles (section 3.4)
-cht_stream_filter  The unit run figures of section 3.5, including the miss on      Not measured since
-                   enable to desc_ready, predate the register on enable
-                   (section 3.2)
+cht_meter          204 RAM macros in the large build, all register files of the     ``make -C syn macros``
+                   rings (section 3.6)
+cht_calendar       40,454 cells at its smallest legal size (64 slots), so it        The flow's synthesis step of
+                   needs its submodules laid out one at a time, which has not       ``make -C syn pnr-reduced``
+                   been set up
 cht_calendar       Path from the now port to pop_valid and pop through the          Yosys search of section 3.2
-                   deadline compares of the offered pops, which no unit run can
-                   meet. It is not in the unit run of section 3.5, which
-                   predates the compares.
-All but calendar   Hold misses of 0.06 ps to 12 ps at BC from a flip-flop straight  Each unit's ``synth-unit`` run
-                   to an output port
-cht_calendar       Setup miss of 419 ps from the lookahead port to rank_q at the    ``make -C syn synth-unit UNIT=cht_calendar``
-                   unit's port budget. In the whole small build the path is
-                   register to register and has +748 ps (section 4). The large
-                   build's figure is not known.
-cht_calendar       Setup miss of 84 ps from the staging set to release_entry at     ``make -C syn synth-unit UNIT=cht_calendar``
-                   the unit's port budget, measured before the one-hot release
-                   multiplexer. In the whole small build the path has +529 ps
-                   (section 4). The large build's figure is not known.
-cht_tx_select,     Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
-cht_meter          they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
-                   not been set up
-
-cht_calendar       The front end gives each of the 32 slot groups of the large      ``make -C syn synth-unit UNIT=cht_calendar``
-                   build a module of its own, so each is mapped by an abc call of   ``HIER=1``
-                   its own, of about 3 minutes. The hierarchical large run did
-                   not finish, and the large build's cells and port slacks
-                   after the change are not known (section 3.8).
-cht_qm,            Past 40,000 cells even at the reduced sizes (section 5.1), so    The flow's synthesis step of
-cht_regulator,     they need their submodules laid out one at a time, which has     ``make -C syn pnr-reduced``
-cht_meter          not been set up
-Every unit         Port delays are set against the ideal clock, while the layout    ``make -C syn pnr-reduced``
-                   times the unit's flip-flops with the propagated clock tree.      ``PNR_REDUCED=cht_calendar``, CTS step
-                   The tree's insertion delay is charged to every
-                   register-to-output path and turns every input path into a
-                   hold miss of about the same size. The reduced calendar after
-                   CTS missed setup by 106 ps from pop_reached_q to pop, with
-                   368 ps of insertion delay and 779 ps of logic, and took
-                   2,964 hold buffers on its inputs.
-Every run          The flow reads the clock period for abc from a plain number      ``clock_period.txt`` of each run
-                   after -period or from ``set clk_period``, and the SDC gives
-                   it as ``$core_period``, so abc maps with no delay target
+                   deadline compares of the offered pops. It needs pop.drop
+                   taken from a register, which moves a drop one cycle after
+                   the deadline and needs a change to the deadline rule of the
+                   interface specification.
+cht_calendar       Each of the 32 slot groups of the large build is mapped by an    ``make -C syn synth-unit UNIT=cht_calendar``
+                   abc call of its own, of about 3 minutes, because the front end   ``BUILD=large HIER=1``
+                   gives every instance a module (section 3.8)
+cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
+                   decided (section 3.8)
+cht_tx_select      Path from the enable port to dequeue_valid. The fix is a         Yosys search of section 3.2
+                   register on enable, which delays the first selection after
+                   initialization by one cycle.
+cht_tx_select      Cell count of the small build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
+                   known, and its equivalence with the RTL before it undecided      ``BUILD=small HIER=1``, not finished
+                   after 7 cycles (section 3.4)
+cht_tx_select      The shadow shaper bank stays in flip-flops (about 14,000 cells   Estimate from bit counts
+                   small, 28,000 large), because a swap hands the whole bank to
+                   selection in one cycle (section 3.4)
+cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to        ``make -C syn synth-unit UNIT=cht_stats``
+                   106,137 um^2 in the large build)
+cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
+                   occupancy RAM write nets
+All units          Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run
+                   flip-flop straight to an output port, repaired by the flow
+cht_tm large       ``make -C syn synth-large`` not finished (section 4)             ``make -C syn synth-large``
 =================  ===============================================================  =========================================
 
-The layout plan was carried out in part. cht_time_base and cht_editor were
-routed and timed (section 5.2). cht_stream_filter stopped in clock tree
-synthesis after 20 minutes, when hold repair reached the flow's buffer limit
-(RSZ-0060) with 3,983 buffers inserted and -386 ps of hold slack left on
-its input paths. Those misses come from the port delays set against the
-ideal clock (section 6). cht_stats stopped after 25 minutes in power grid
-generation (PDN-0179, unable to repair all channels), where its 188 RAM
-macros at a 2 um halo leave channels too narrow for the grid straps. The
-unit now has 32 macros (section 3.6) and has not been laid out again.
-cht_regs was stopped by hand in synthesis to free the machine. The reduced
-cht_calendar reached global routing, with a worst setup slack of -106 ps
-after clock tree synthesis on its register-to-output paths to pop (section
-6) and no hold miss left after 2,964 hold buffers, and was ended there. The
-other reduced units were not laid out (section 5.1), and
-``make -C syn pnr-small`` was not attempted, because the units had not
-finished. ``make -C syn synth-large`` was ended in its first abc call, on
-the calendar, after about 45 minutes. The gate-level test of the
-synthesized netlist is described in the test plan (section 8). It was run
-on the netlist in Icarus only up to cycle 1,083, and the Verilator build
-of the netlist (``make -C syn gate-verilator``) did not fit in the memory
-of the machine.
+The unit figures of section 3.5 and the editor's layout of section 5.2
+predate the registers on mac_bytes and on the stream filter's enable.

@@ -260,7 +260,11 @@ damper, calendar and buffer admission is kept in
 ``dv/coverage/cht_cover_units.sv``. Its cover modules are bound into the
 units and sample their ports and the discard port of the top level. A point
 samples a signal inside its unit only where no port shows the case, and the
-cover file says so at each such bind. The lag past the ring, the held heads
+cover file says so at each such bind. Each point is an immediate cover inside a
+clocked block that is entered only on the event the point describes (a job,
+a dequeue, a discard, an error response), so a cycle without such an event
+costs no evaluation. The points on the resets stay concurrent covers,
+because the resets change between clock edges. The lag past the ring, the held heads
 at their deadline, the wrap of local time with keys waiting and exhaustion
 with minimums held are points of the previous table.
 

@@ -82,7 +82,9 @@ with scapy, and zlib.
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
 | `make -C syn synth-small`, `synth-large` | Whole-block synthesis and pre-layout timing |
 | `make -C syn pnr` | Layout of every unit, smallest first, with the results table (doc/synthesis.rst, section 5) |
-| `make -C syn gate-netlist` | Gate-level test of the synthesized small build in Icarus, from X (`gate-rtl` runs the same replay on the RTL) |
+| `make -C syn macros` | RAM macros of every unit and the whole block in both builds, from a Yosys elaboration |
+| `make -C syn gate-netlist` | Reset check of the synthesized small build in Icarus, from X (`gate-rtl` runs the replay on the RTL) |
+| `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -130,6 +132,9 @@ doc/synthesis.rst gives them in full.
 | Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes, which a register on mac_bytes has removed since (not laid out again); 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
+| Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
+| RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
+| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port); calendar 40,454 (64 slots) and meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (846 of 846), 99.6 % of branches (987 of 991); 95.1 % and 92.1 % as verilator_coverage counts every instance without exclusions | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived; the two calendar points that replaced one made unreachable by the held-head deadline rule were seen hit in the calendar tests and merged with the data of the CI run, the other 163 in the CI run | make coverage |
@@ -137,29 +142,31 @@ doc/synthesis.rst gives them in full.
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make -C syn pnr`) lays out each unit from one config and SDC,
-smallest first, every run capped in memory. The units under 40,000 cells are
-laid out at the large build's sizes and the larger units at the reduced
-sizes of syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). Only the
-time base and the editor were routed, and the whole small build (765,887
-cells) is beyond what this machine's memory can lay out. The full-size
-`make -C syn synth-large` and the gate-level test of the whole netlist did
-not finish.
+smallest first, every run capped in memory. The small build whole is past
+40,000 cells, so it is laid out unit by unit: units under 40,000 cells at
+the large build's sizes and the larger ones at the reduced sizes of
+syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). Only the time base
+meets sign-off. The other units have not been laid out to the end with the
+present RTL and constraints (see the known issues).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| `bash .ci/run` took 2,137 s on 8 cores from a fresh clone with an empty HOME (tests with coverage 1,952 s, 390 passed, 0 failed), and on two cores it is estimated at 100 to 110 minutes against 60; `taskset -c 0,1 bash .ci/run` was not measured to its end | The top-level tests dominate, at about 5,000 core-seconds before the functional cover points were added; with them bound into every unit, top_random_small took 126.9 s against 95.3 s without them (same load, make test COVERAGE=1), and 124.4 s with the selection, editor, register and statistics points alone (dv/coverage/cht_cover_ports.sv), so those carry most of the cost. Building the top-level testbenches at -O2 instead of -Og saves about a sixth of their run time. The two-core figure is an estimate from core-seconds, and shorter top-level tests or cheaper cover modules are needed to meet it |
-| `make -C syn synth-large` did not finish, so `make synth` has no complete result | Started capped at 14 GiB on one core of a shared machine, it reached technology mapping after 44 minutes and its first abc call, on the calendar, had not ended when the run was stopped; the large calendar and meter have four times the slots and rows of the small build |
-| Layout: only cht_time_base (meets sign-off) and cht_editor were routed; cht_stream_filter stopped in clock tree synthesis when hold repair reached the flow's buffer limit (-386 ps left on input paths, see the SDC row), cht_stats stopped in power grid generation (PDN-0179, channels between its 188 RAM macros too narrow at a 2 um halo; it now has 32 macros and has not been laid out again), cht_regs and the reduced calendar were stopped before routing, and cht_meter stays past 40,000 cells even at reduced sizes; cht_qm (39,153), cht_regulator (35,656) and cht_tx_select (1 port, 35,873) come under 40,000 at their reduced sizes but were not laid out | About 30,000 cells route in an hour here and runs go one at a time |
-| cht_meter after its ring rework: 42,249 cells at the small build's sizes (still past 40,000) and a register-to-register setup miss of 1,079 ps at the large build's sizes on the unbuffered ring write mask | The mask must be registered per register-file row; top_meter_throughput_large and top_hold_release_rate_large had not finished on the reworked ring (Chamois-TM synthesis and pre-layout timing, section 3.5) |
+| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes; the one two-core run of this release was stopped unfinished after 6,720 s with 141 of 357 tests done (lint 215 s, elab 319 s, formal 908 s, 31 of 31) | Two attempts. The cover points now run as immediate covers entered only on their events, and the testbench drives its ports with one assignment per signal, which together take top_random_small from 137.4 s to 95.0 s on the same two cores (`make test COVERAGE=1 TESTS=top_random_small`). The two-core run shared its cores with a layout and with synthesis runs, which got about a third of them, and it ran before those changes were in. The builds take about 3,000 core-seconds and the top-level simulations most of the rest; a cut in both is needed |
+| `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
+| Layout: only cht_time_base meets sign-off. cht_regs passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and was still repairing hold on its csr output bus in global routing; cht_stream_filter passed clock tree synthesis and was stopped in global routing for a rerun with its registered enable, which is queued; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
+| The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
+| The calendar's reduced layout size is 40,454 cells at 64 slots, its least legal size | Its submodules must be laid out one at a time, which is not set up |
+| Port-to-port paths left in two units: cht_tx_select from enable to dequeue_valid, cht_calendar from now to pop_valid and pop | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The fix of the first is a register on enable; the second needs pop.drop from a register and a change to the deadline rule. Both end on registers in the whole block |
+| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; a miter of transmission selection found no difference in 7 cycles. Both pass every unit and top-level test of their unit |
+| The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
+| The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
+| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours); the Verilator build of the 765,887-cell netlist outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. The flow works on unit netlists (make -C syn gate-verilator) |
+| Whole-block synthesis figures predate this release's unit changes | make -C syn synth-small was last timed on the revision before the held-head deadline change; the netlist synthesized again for the gate-level check was not timed |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
 | The editor's layout, with its setup miss of 135 ps at WC on m_axis_tready to mac_bytes, predates the register on mac_bytes that removed the path | The layout has not been run again |
-| The SDC sets port delays against the ideal clock, so a unit's clock insertion delay counts against its register-to-output paths (the reduced calendar after clock tree synthesis: -106 ps from pop_reached_q to pop, 368 ps of insertion delay) and turns input paths into hold repairs (2,964 buffers) | A virtual clock with the tree's latency was not set up; the reduced calendar run did not finish |
-| Every synthesis and layout figure above was mapped without an abc delay target | The SDC named the period core_period, which the flow does not read; it is now clk_period, and no run has been made since |
-| Unit port-path setup misses at the unit budget: transmission selection -526 ps (enable to deficit) and -28 ps (enable to dequeue_valid); the calendar also has a path from now to pop_valid and pop, found by a Yosys search (doc/synthesis.rst, section 3.2) and not timed | Unit runs split one period between input and output delays; in the whole small build every path meets (above). The stream filter and editor paths were removed by registers and not timed again |
 | Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
-| The gate-level test of the whole netlist was not completed: the 256-frame gate_smoke test was run on the RTL through the replay flow only, and on the netlist only up to cycle 1,083 | Icarus simulates the small build's netlist of about 765,000 cells at about 1.6 cycles per second, so the 38,434-cycle test takes about 7 hours; compiling it takes 8.6 GB |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector |
 | The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, looser than section 5.5 | The update that makes a frame the head is not probed |
@@ -168,7 +175,6 @@ not finish.
 | top_smoke_random_init_large/small draw a new reset seed on every run, so their outcome can differ between runs | Deliberate; the seed is printed in the log to reproduce a failure |
 | A few functional cover points are hit by only one test (c_damper_tag_saturated and c_damper_age_saturated by regulator_tags, c_calendar_release_key_wrap by calendar_wrap, c_regulator_eligible_by_group by regulator_b2b) | A change of those tests' stimulus can drop them, and make coverage then fails |
 | The whole queue manager is not proved, the transmission queue only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md, dv/formal/calendar/README.md); the selector figure of both builds follows by reasoning |
-| Transmission selection was 390,906 cells at large-build sizes before its rework, which saves 10 % of cells at small sizes (206,545 against 228,541) | The large build was not synthesized again; the shadow bank in flip-flops and a credit adder per class remain, and doc/synthesis.rst (section 3.3) estimates a RAM-held shadow bank |
 | Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
 | A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
