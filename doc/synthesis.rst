@@ -935,19 +935,27 @@ flow's buffer limit. Its tree reached the flip-flops at 448 ps to 588 ps,
 and setup missed by 79 ps after the tree, on register-to-output paths to
 enq and on the path from enable to desc_ready. The run was stopped in
 global routing, because that port path has since been registered (section
-3.2) and the unit's arrival is now set to its own tree's 500 ps. Its rerun
-is queued and was not started.
+3.2) and the unit's arrival is now set to its own tree's 500 ps.
 
 cht_regs (large build, 36,785 cells before placement) was first run with an
 arrival of 400 ps on both clocks. Its pclk tree reaches its flip-flops at
 177 ps to 189 ps, so hold missed by 228 ps on prdata after the tree, and the
 run was stopped. The SDC then took a separate pclk arrival, and the second
 run (330 ps and 180 ps) passed clock tree synthesis with 1,938 hold buffers
-and +42.5 ps of setup slack. In global routing the repair of the hold
+and +42.5 ps of setup slack. In global routing the flow repaired the hold
 misses of the csr output bus, whose flip-flops drive the ports directly
-against the -50 ps minimum output delay, was still adding buffers after an
-hour (2,433 endpoints, -34 ps), and the run had not reached detailed
-routing when these notes were written.
+against the -50 ps minimum output delay (2,433 endpoints, -34 ps at the
+start), for about 80 minutes, and detailed placement then failed to place
+the added hold buffers (DPL-0036). The run took 1 h 40 min in global
+routing alone and 1.7 GB. This is the register file's second attempt. A
+register file whose csr outputs are timed against a neighbour's hold
+margin needs that margin placed in the neighbour or a lower placement
+density near its output pins, and neither was tried.
+
+The stream filter was run again with its registered enable and an arrival
+of 500 ps. It passed clock tree synthesis with 1,627 hold buffers and
++4.6 ps of setup slack, and was in global routing when these notes were
+written.
 
 cht_time_base and cht_editor were not laid out again with the new
 constraints, and neither were cht_stats with its 32 macros, nor the reduced

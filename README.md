@@ -155,7 +155,7 @@ present RTL and constraints (see the known issues).
 |---|---|
 | CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes; the one two-core run of this release was stopped unfinished after 6,720 s with 141 of 357 tests done (lint 215 s, elab 319 s, formal 908 s, 31 of 31) | Two attempts. The cover points now run as immediate covers entered only on their events, and the testbench drives its ports with one assignment per signal, which together take top_random_small from 137.4 s to 95.0 s on the same two cores (`make test COVERAGE=1 TESTS=top_random_small`). The two-core run shared its cores with a layout and with synthesis runs, which got about a third of them, and it ran before those changes were in. The builds take about 3,000 core-seconds and the top-level simulations most of the rest; a cut in both is needed |
 | `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
-| Layout: only cht_time_base meets sign-off. cht_regs passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and was still repairing hold on its csr output bus in global routing; cht_stream_filter passed clock tree synthesis and was stopped in global routing for a rerun with its registered enable, which is queued; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
+| Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
 | The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
 | The calendar's reduced layout size is 40,454 cells at 64 slots, its least legal size | Its submodules must be laid out one at a time, which is not set up |
 | Port-to-port paths left in two units: cht_tx_select from enable to dequeue_valid, cht_calendar from now to pop_valid and pop | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The fix of the first is a register on enable; the second needs pop.drop from a register and a change to the deadline rule. Both end on registers in the whole block |
