@@ -477,19 +477,19 @@ The findings and their coverage are listed in the following table.
        the path from m_axis_tready to mac_bytes. The unit's port budget
        gives the input and the output delay 1,042 ps each, so a path from
        an input port straight to an output port cannot meet the 2,083 ps
-       period in any unit run.
+       period in any unit run. A Yosys search of every unit found the same
+       kind of path from enable to desc_ready in the stream filter, from
+       enable to dequeue_valid in transmission selection and from now to
+       pop in the calendar.
      - medium
-     - mac_bytes is driven from a flip-flop and shows the count of the
-       previous cycle. The outstanding count of transmission selection falls
-       one cycle later, which holds a port back by at most one cycle more
-       (sections 10.4 and 11.7). The filter's enable input was registered
-       for the same reason.
-     - editor tests (both builds, mac_bytes checked in every cycle against
-       the count of the cycle before), assertions a_report_one_cycle_late
-       and a_no_report_after_reset, tx_select_byte_limit,
-       top_line_rate_latency, top_port_stall, top_shares and
-       top_largest_frame (small build), and a Yosys search of each unit for
-       paths from an input port to an output port
+     - The stream filter takes enable through a flip-flop (section 4.6). A
+       register on mac_bytes passed the editor's unit tests but made
+       top_edit_mode_change fail in both builds, and was withdrawn. The
+       editor, transmission selection and calendar paths stay open and are
+       listed.
+     - filter tests (both builds), top_core_reset_small,
+       top_smoke_random_init_small, top_directed_small, and the Yosys
+       search of each unit for paths from an input port to an output port
    * - D-22
      - cht_stats had 188 RAM macros in the large build (50 in the small
        build), because every counter array was a two-port register file

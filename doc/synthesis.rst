@@ -261,7 +261,7 @@ following table.
 =================  ==============  ==========================  ====================================
 Unit               Input           Output                      Outcome
 =================  ==============  ==========================  ====================================
-cht_editor         m_axis_tready   mac_bytes                   Removed, mac_bytes is registered
+cht_editor         m_axis_tready   mac_bytes                   Open (section 6)
 cht_stream_filter  enable          desc_ready                  Removed, enable is registered
 cht_tx_select      enable          dequeue_valid               Open (section 6)
 cht_calendar       now             pop_valid, pop              Open (section 6)
@@ -269,16 +269,19 @@ cht_calendar       now             pop_valid, pop              Open (section 6)
 
 cht_time_base, cht_regs, cht_meter, cht_regulator, cht_qm and cht_stats
 have none. The search is structural, so a path that no input sequence can
-sensitize would also be listed. In the whole block both open paths run from
-register to register, from the init_done flip-flops of the units and from
-the time base's now register to the queue manager's registers.
+sensitize would also be listed. In the whole block the open paths of
+transmission selection and the calendar run from register to register, from
+the init_done flip-flops of the units and from the time base's now register
+to the queue manager's registers.
 
-mac_bytes now shows the count of the previous cycle, so the outstanding
-count of transmission selection falls one cycle later (sections 10.4 and
-11.7 of the interface specification). The stream filter takes its enable
-input through a flip-flop, so desc_ready follows the block's init_done one
-cycle later (section 4.6). The unit runs of sections 3.5 and 5.2 predate both
-changes and have not been repeated.
+The stream filter takes its enable input through a flip-flop, so desc_ready
+follows the block's init_done one cycle later (section 4.6). A register on
+mac_bytes, which moves the fall of the outstanding count of transmission
+selection one cycle later, was built and passed the editor's unit tests, but
+top_edit_mode_change then failed in both builds (an unshaped frame whose tag
+gave a t1 of 377 ticks after its read request), and the change was
+withdrawn before the cause was traced. The unit runs of sections 3.5 and 5.2
+predate the register on enable and have not been repeated.
 
 The urgency rank of cht_calendar is formed from the lead (``lookahead``
 minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
@@ -913,8 +916,7 @@ cht_editor is routed with no DRC violation and no open net, and misses
 setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
 135 ps at WC and 64 ps at BC. The path runs straight from an input port to
 an output port, so its input and output delays alone take 2,084 ps of the
-2,083 ps period, and no logic can meet it in a unit run. mac_bytes has
-since been registered (section 3.2), and the layout has not been repeated.
+2,083 ps period, and no logic can meet it in a unit run (section 3.2).
 Every other path of the unit meets, the worst at WC with +243 ps from
 m_axis_tready to the input skid buffer. The worst hold slack at WC is
 +21.5 ps.
@@ -993,6 +995,9 @@ cht_calendar       Each of the 32 slot groups of the large build is mapped by an
                    gives every instance a module (section 3.8)
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
                    decided (section 3.8)
+cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
+                   A register on mac_bytes made top_edit_mode_change fail and
+                   was withdrawn (section 3.2)
 cht_tx_select      Path from the enable port to dequeue_valid. The fix is a         Yosys search of section 3.2
                    register on enable, which delays the first selection after
                    initialization by one cycle.
@@ -1012,4 +1017,4 @@ cht_tm large       ``make -C syn synth-large`` not finished (section 4)         
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5 and the editor's layout of section 5.2
-predate the registers on mac_bytes and on the stream filter's enable.
+predate the register on the stream filter's enable.
