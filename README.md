@@ -136,9 +136,9 @@ doc/synthesis.rst gives them in full.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port); calendar 40,454 (64 slots) and meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (846 of 846), 99.6 % of branches (987 of 991); 95.1 % and 92.1 % as verilator_coverage counts every instance without exclusions | make coverage |
-| Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived; the two calendar points that replaced one made unreachable by the held-head deadline rule were seen hit in the calendar tests and merged with the data of the CI run, the other 163 in the CI run | make coverage |
-| SymbiYosys proofs at small sizes | every proof passes | 31 of 31 tasks (depths in doc/test_plan.rst, section 7), measured before the 4 tasks of the statistics path were added, which pass when run alone (dv/formal/stats/prove.sh) | make formal |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (853 of 853), 99.6 % of branches (995 of 999), on the data of the last CI run (its coverage step had failed on an exclusion row that the calendar's slot groups made stale; the row was removed and make coverage run again on the same data) | make coverage |
+| Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived, on the same data | make coverage |
+| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 630 s (depths in doc/test_plan.rst, section 7), the 4 of the statistics path bounded at 22 cycles | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 
 Layout (`make -C syn pnr`) lays out each unit from one config and SDC,
@@ -153,7 +153,7 @@ present RTL and constraints (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes; the one two-core run of this release was stopped unfinished after 6,720 s with 141 of 357 tests done (lint 215 s, elab 319 s, formal 908 s, 31 of 31) | Two attempts. The cover points now run as immediate covers entered only on their events, and the testbench drives its ports with one assignment per signal, which together take top_random_small from 137.4 s to 95.0 s on the same two cores (`make test COVERAGE=1 TESTS=top_random_small`). The two-core run shared its cores with a layout and with synthesis runs, which got about a third of them, and it ran before those changes were in. The builds take about 3,000 core-seconds and the top-level simulations most of the rest; a cut in both is needed |
+| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes; the one two-core run of this release was stopped unfinished after 6,720 s with 141 of 357 tests done (lint 215 s, elab 319 s, formal 908 s, 31 of 31). The last full `bash .ci/run` (fresh clone, empty HOME, no stdin, six to eight cores shared with two layout runs) took 3,056 s, of which tests with coverage 2,917 s | Two attempts. The cover points now run as immediate covers entered only on their events, and the testbench drives its ports with one assignment per signal, which together take top_random_small from 137.4 s to 95.0 s on the same two cores (`make test COVERAGE=1 TESTS=top_random_small`). The two-core run shared its cores with a layout and with synthesis runs, which got about a third of them, and it ran before those changes were in. The builds take about 3,000 core-seconds and the top-level simulations most of the rest, and the three-hop testbench is built last by the runner's order, so a cut in both and a better order are needed |
 | `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
 | Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
 | The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
