@@ -88,24 +88,26 @@ Core input delay, max / min   1,042 ps / 50 ps
 Core output delay, max / min  1,042 ps / -50 ps
 APB input delay, max / min    5,000 ps / 50 ps
 APB output delay, max / min   5,000 ps / -50 ps
-Clock arrival at neighbours   Per design, 150 ps to 500 ps
+Clock arrival at neighbours   Insertion delay of the design's tree
 ============================  ==================================
 
-The port delays refer to two virtual clocks, clk_ports and pclk_ports, with
-the periods of clk and pclk. Each carries a source latency that stands for
-the clock tree of the neighbouring logic, taken as the insertion delay of
-the design's own tree after clock tree synthesis. Before the tree is built,
-the same figure is set as ideal network latency on clk and pclk, so both
-ends of a port path see it in every stage. Without it, the block's own
-insertion delay was charged to every output path and turned every input path
-into a hold repair once the tree was built (3,983 hold buffers in the
-stream filter, with -386 ps left). The figures are set per design in
-``syn/Makefile`` (CLOCK_ARRIVAL and PCLK_ARRIVAL) and reach the SDC as
-CHT_CLOCK_ARRIVAL and CHT_PCLK_ARRIVAL. They were read from the clock skew
-report of each design's CTS step: the stream filter's tree reaches its
-flip-flops at 448 ps to 588 ps, and the register file's clk tree at 310 ps
-to 348 ps and its pclk tree at 177 ps to 189 ps. Designs without a reading
-take 300 ps and 150 ps.
+The port delays are given against the clock pin of one of the design's own
+flip-flops (``-reference_pin``, the first register of clk or pclk that the
+SDC finds), which stands for a neighbour on the same balanced clock tree.
+After clock tree synthesis the reference pin carries the tree's insertion
+delay at each corner, so both ends of a port path see the same clock
+arrival at WC and at BC. Before the tree is built, every clock pin is at 0.
+Against the ideal clock, the insertion delay had been charged to every
+output path and had turned every input path into a hold repair (3,983 hold
+buffers in the stream filter, with -386 ps left). A fixed source latency on
+a virtual clock, set to the WC insertion delay, was tried next. It does not
+scale to the fast corner, where the tree is about a third faster, and it
+asked for about 100 ps of hold delay on every output at BC. The register
+file then took 1,938 hold buffers in clock tree synthesis and 1,600 more
+after global routing, and cht_time_base stopped at the flow's hold buffer
+limit. The same register file netlist after placement, timed with the
+reference pin, has +2.0 ps of hold slack at BC and +58.7 ps at WC before any
+hold repair.
 
 Timing before layout has ideal clocks, no wire load and no buffering, so a
 net of high fanout is timed with its full pin load on one driver. Recovery

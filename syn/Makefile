@@ -98,29 +98,17 @@ reduced_cfg    = CFG cht_reduced_pkg::$(shell echo $(patsubst cht_%,%,$(1)) | tr
 
 PNR_LOG        = $(BUILD_DIR)/logs/asap7/$(1)/base
 
-# Clock arrival at the neighbours of each design (constraint.sdc), in ps,
-# taken as the insertion delay of the design's own clock tree after CTS
-CLOCK_ARRIVAL                  ?= 300
-PCLK_ARRIVAL                   ?= 150
-CLOCK_ARRIVAL_cht_stream_filter = 500
-CLOCK_ARRIVAL_cht_regs          = 330
-PCLK_ARRIVAL_cht_regs           = 180
-CLOCK_ARRIVAL_cht_time_base     = 150
-clock_arrival  = CHT_CLOCK_ARRIVAL=$(or $(CLOCK_ARRIVAL_$(1)),$(CLOCK_ARRIVAL)) \
-                 CHT_PCLK_ARRIVAL=$(or $(PCLK_ARRIVAL_$(1)),$(PCLK_ARRIVAL))
-
 # $(1) design top, $(2) build, $(3) run name, $(4) top parameters
 define pnr_run
 	@mkdir -p $(call PNR_LOG,$(1)_$(3))
 	@echo "pnr $(1)_$(3) start $$(date -u +%H:%M:%S)"
 	-@/usr/bin/time -v -o $(call PNR_LOG,$(1)_$(3))/pnr_time.txt \
 	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
-	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" \
-	  $(call clock_arrival,$(1)) route \
+	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" route \
 	  > $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1 && \
 	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
 	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" \
-	  $(call clock_arrival,$(1)) RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run \
+	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run \
 	  >> $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1; \
 	  echo $$? > $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt
 	@echo "pnr $(1)_$(3) end $$(date -u +%H:%M:%S) rc $$(cat $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt)"
@@ -150,7 +138,7 @@ pnr-small:
 pnr-timing:
 	@test -n "$(UNIT)" || { echo "pnr-timing needs UNIT=<top module>"; exit 1; }
 	$(FLOW) DESIGN_NAME=$(UNIT) CHT_BUILD=$(BUILD) CHT_SIZE=$(SIZE) \
-	  $(call clock_arrival,$(UNIT)) TOP_PARAMS="$(if $(filter reduced,$(SIZE)),$(call reduced_cfg,$(UNIT)))" \
+	  TOP_PARAMS="$(if $(filter reduced,$(SIZE)),$(call reduced_cfg,$(UNIT)))" \
 	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run
 
 pnr-report:
