@@ -92,7 +92,9 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION   = 30
 export PLACE_DENSITY      = 0.55
-export MACRO_PLACE_HALO   = 2 2
+# A halo of 2 um left channels between the statistics RAMs too narrow for the
+# power grid's M2 rails (PDN-0179), so every macro keeps 5 um clear
+export MACRO_PLACE_HALO   = 5 5
 export GDS_ALLOW_EMPTY    = fake.*
 
 export TMPDIR             = /tmp
