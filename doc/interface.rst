@@ -3075,7 +3075,7 @@ tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
 dequeue            out   Port, traffic class and edit mode of the request
-mac_bytes          in    Per port, bytes the MAC accepted in this cycle (0 to 8)
+mac_bytes          in    Per port, bytes reported by the editor (0 to 8, 11.7)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
 gate_bank          out   Per port, the bank of the gate list the port runs
@@ -3164,15 +3164,17 @@ with ``csr.port[p].edit_mode`` of the cycle in which it checks.
 10.4 Outstanding bytes and projected wire-free times
 ----------------------------------------------------
 
-Each port keeps an outstanding count O(p) of 17 bits, which is 0 after
-reset. For a dequeue of port p accepted in cycle H, E is added in cycle
-H + 2, and the bytes reported on ``mac_bytes[p]`` are subtracted in the cycle
-in which they are reported. Written as an update,
-O(p) in cycle k + 1 equals O(p) in cycle k minus ``mac_bytes[p]`` in cycle k,
-plus E when a dequeue of p was accepted in cycle k - 2. The MAC must never
-report bytes of a frame that was not dequeued, so O(p) never goes below 0.
-The limit must cover the loop from selection through the read request and
-the packet buffer to the MAC. Because a port is offered while O(p) is below
+Each port keeps an outstanding count O(p) of 17 bits, which is 0 after reset.
+For a dequeue of port p accepted in cycle H, E is added in cycle H + 2, and
+the bytes reported on ``mac_bytes[p]`` are subtracted in the cycle in which
+they are reported. The editor reports the bytes of a beat in the cycle after
+the MAC accepts it (section 11.7), so the bytes of a beat accepted in cycle a
+leave O(p) in cycle a + 2. Written as an update, O(p) in cycle k + 1 equals
+O(p) in cycle k minus ``mac_bytes[p]`` in cycle k, plus E when a dequeue of p
+was accepted in cycle k - 2. The MAC must never report bytes of a frame that
+was not dequeued, so O(p) never goes below 0. The limit must cover the loop
+from selection through the read request and the packet buffer to the MAC, and
+the cycle of the byte report. Because a port is offered while O(p) is below
 the limit, a port with frames of at least the limit keeps the line busy when
 the loop takes no longer than the limit's transmission time (74 cycles for
 192 bytes at 10 Gb/s). With 64-byte frames three frames are in flight, which
@@ -3710,28 +3712,31 @@ Transmission selection adds the edited length E of every dequeued frame
 (section 10.3) to the outstanding count of its port and subtracts what the
 editor reports on ``mac_bytes``. The editor therefore reports, for every
 frame, a total of exactly its charge C, which is E formed from
-``job.length``, ``job.tag_present`` and ``job.edit_mode``. The bytes are
-reported by the following rules.
+``job.length``, ``job.tag_present`` and ``job.edit_mode``. ``mac_bytes`` is
+driven from a flip-flop, and the count that belongs to cycle k appears on it
+in cycle k + 1. The counts are given in the following table.
 
 ===============================================  ===================================
-Cycle                                            ``mac_bytes``
+Cycle k                                          ``mac_bytes`` in cycle k + 1
 ===============================================  ===================================
 MAC accepts a beat of the frame                  The smaller of the beat's ``tkeep``
                                                  count and the part of C not yet
-                                                 reported
+                                                 counted
 Shortfall cycle after the last beat (see below)  8, or the remainder of S in the
                                                  final shortfall cycle
 Any other cycle                                  0
 ===============================================  ===================================
 
-When the last beat is accepted with S bytes of C still unreported, the
-shortfall S is reported in the S / 8 cycles (rounded up) that directly
-follow. ``m_axis_tvalid`` is low in these cycles, and the next frame's first
-beat is presented after them. A frame shorter than C leaves only in
-transparent mode, when R is less than ``job.length``. A frame longer than C
-leaves in transparent mode when R is greater than ``job.length``, and in
-insert mode and untagged strip mode when the job length is below 64 bytes,
-because the frame is padded. The bytes beyond C are sent but not reported.
+When the last beat is accepted with S bytes of C still uncounted, the
+shortfall S is counted in the S / 8 cycles (rounded up) that directly follow.
+``m_axis_tvalid`` is low in these cycles, and the next frame's first beat is
+presented after them. The last count of a frame can therefore appear on
+``mac_bytes`` in the cycle in which the next frame's first beat is accepted.
+A frame shorter than C leaves only in transparent mode, when R is less than
+``job.length``. A frame longer than C leaves in transparent mode when R is
+greater than ``job.length``, and in insert mode and untagged strip mode when
+the job length is below 64 bytes, because the frame is padded. The bytes
+beyond C are sent but not reported.
 
 Transmission selection charges the frame in the mode that the job carries,
 so the reported total equals the charge added to the outstanding count for
@@ -3785,11 +3790,12 @@ at lengths 64 to 80 and 1,514 to 1,522 bytes.
 ``rst_n`` is the ARESETn of both frame streams. While it is low,
 ``s_axis_tready``, ``job_ready`` and ``m_axis_tvalid`` are low, the event
 outputs are low and ``mac_bytes`` is 0. Reset discards every job, every
-partial frame held in the editor and any charge not yet reported. The first
-input beat after reset starts a new frame, which is paired with the first
-job accepted after reset, and the first output beat after reset starts a new
-frame. ``s_axis_tready`` and ``job_ready`` also stay low in the first cycle
-after ``rst_n`` rises.
+partial frame held in the editor and any charge not yet reported, including a
+count of the cycle before the reset. ``mac_bytes`` is also 0 in the first
+cycle after ``rst_n`` rises. The first input beat after reset starts a new
+frame, which is paired with the first job accepted after reset, and the first
+output beat after reset starts a new frame. ``s_axis_tready`` and
+``job_ready`` also stay low in the first cycle after ``rst_n`` rises.
 
 
 12. Statistics

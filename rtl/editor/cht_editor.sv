@@ -286,6 +286,10 @@ module cht_editor
 
   a_mac_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mac_bytes <= 4'd8);
+
+  // A report held when reset starts is dropped, never sent after it
+  a_no_report_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> mac_bytes == '0);
 `endif
 
 endmodule

@@ -239,8 +239,8 @@ module cht_editor_tx
   // ===========================================================================
   // Shortfall after the last beat
   // ===========================================================================
-  // The next frame is held back while the shortfall is reported, so every
-  // byte on mac_bytes belongs to the frame last accepted.
+  // The next frame is held back while the shortfall is counted out, so every
+  // report belongs to the frame last accepted before it.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,13 +258,29 @@ module cht_editor_tx
     end
   end
 
+  // ===========================================================================
+  // Byte report register
+  // ===========================================================================
+  // The count leaves one cycle after the acceptance or shortfall cycle it
+  // belongs to, so no path runs from m_axis_tready to a port.
+
+  logic [3:0] report_bytes;
+
   always_comb begin
     if (shortfall_pending) begin
-      mac_bytes = shortfall_full ? 4'(BEAT_BYTES) : shortfall[3:0];
+      report_bytes = shortfall_full ? 4'(BEAT_BYTES) : shortfall[3:0];
     end else if (accept) begin
-      mac_bytes = out_report;
+      report_bytes = out_report;
     end else begin
-      mac_bytes = 4'd0;
+      report_bytes = 4'd0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_bytes <= '0;
+    end else begin
+      mac_bytes <= report_bytes;
     end
   end
 
@@ -324,6 +340,14 @@ module cht_editor_tx
   a_shortfall_only_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     shortfall_pending |-> !m_axis_tvalid && shortfall != '0);
+
+  a_report_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) report_bytes <= 4'(BEAT_BYTES));
+
+  a_report_one_cycle_late :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_bytes != '0 |-> $past(
+      accept || shortfall_pending
+  ));
 
   a_spill_after_full_beat :
   assert property (@(posedge clk) disable iff (!rst_n) spill_valid |-> out_valid && !out_last);

@@ -498,6 +498,8 @@ module cht_editor_tb;
   int                                         charge_left;
   int                                         charge_reported;
   int                                         shortfall_left;
+  int                                         report_due;
+  bit                                         close_due;
   int                                         transparent_short;
   int                                         transparent_long;
   int                                         clipped_frames;
@@ -632,6 +634,8 @@ module cht_editor_tb;
       events_due     = 1'b0;
       held_valid     = 1'b0;
       shortfall_left = 0;
+      report_due     = 0;
+      close_due      = 1'b0;
       m_axis_tready <= 1'b0;
     end else begin
       // Event pulses one cycle after the last beat
@@ -645,18 +649,26 @@ module cht_editor_tb;
             ));
       events_due = 1'b0;
 
-      // Bytes reported against the charge of the frame
+      // Bytes of the previous cycle, reported one cycle late
+      check(mac_bytes == 4'(report_due), $sformatf(
+            "mac_bytes %0d, expected %0d for the previous cycle", mac_bytes, report_due));
+      charge_reported += int'(mac_bytes);
+      report_due = 0;
+      if (close_due) begin
+        close_charge();
+        close_due = 1'b0;
+      end
+
+      // Bytes due against the charge of the frame
       if (shortfall_left > 0) begin
         int part;
         part = (shortfall_left > 8) ? 8 : shortfall_left;
-        check(!m_axis_tvalid, "beat presented while a shortfall is reported");
-        check(mac_bytes == 4'(part), $sformatf(
-              "mac_bytes %0d in the shortfall, expected %0d", mac_bytes, part));
+        check(!m_axis_tvalid, "beat presented while a shortfall is counted");
+        report_due = part;
         shortfall_left -= part;
-        charge_reported += int'(mac_bytes);
         last_progress = cycle;
         if (shortfall_left == 0) begin
-          close_charge();
+          close_due = 1'b1;
         end
       end else if (m_axis_tvalid && m_axis_tready) begin
         int part;
@@ -669,15 +681,11 @@ module cht_editor_tb;
           charge_reported = 0;
         end
         part = (ones(m_axis_tkeep) < charge_left) ? ones(m_axis_tkeep) : charge_left;
-        check(mac_bytes == 4'(part), $sformatf(
-              "mac_bytes %0d on an accepted beat, expected %0d", mac_bytes, part));
+        report_due = part;
         charge_left -= part;
-        charge_reported += int'(mac_bytes);
         if (m_axis_tlast) begin
           shortfall_left = charge_left;
         end
-      end else begin
-        check(mac_bytes == 4'd0, "mac_bytes without an accepted beat");
       end
 
       if (held_valid) begin
@@ -710,7 +718,7 @@ module cht_editor_tb;
           received_bytes = {};
           frame_open     = 1'b0;
           if (shortfall_left == 0) begin
-            close_charge();
+            close_due = 1'b1;
           end
         end
       end
@@ -745,7 +753,8 @@ module cht_editor_tb;
     expect_queue = {};
     rst_n <= 1'b1;
     @(posedge clk);
-    check(!s_axis_tready && !job_ready, "ready in the first cycle after reset");
+    check(!s_axis_tready && !job_ready && mac_bytes == 0,
+          "ready or bytes in the first cycle after reset");
   endtask
 
   // ===========================================================================
@@ -974,6 +983,8 @@ module cht_editor_tb;
     previous_phase       = -1;
     previous_start_cycle = 0;
     shortfall_left       = 0;
+    report_due           = 0;
+    close_due            = 1'b0;
     transparent_short    = 0;
     transparent_long     = 0;
     clipped_frames       = 0;
@@ -986,7 +997,8 @@ module cht_editor_tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    check(!s_axis_tready && !job_ready, "ready in the first cycle after reset");
+    check(!s_axis_tready && !job_ready && mac_bytes == 0,
+          "ready or bytes in the first cycle after reset");
 
     if (test_name == "strip_rate") begin
       run_strip_rate();
@@ -998,7 +1010,8 @@ module cht_editor_tb;
 
     check(job_queue.size() == 0 && send_queue.size() == 0, "frames left unsent");
     check(completed > 0, "no frame completed");
-    check(shortfall_left == 0, "shortfall not reported by the end of the test");
+    check(shortfall_left == 0 && report_due == 0 && !close_due,
+          "shortfall not reported by the end of the test");
     if (test_name == "long") begin
       check(transparent_long == generated, "a long frame was not passed longer than its charge");
     end
