@@ -3166,21 +3166,20 @@ with ``csr.port[p].edit_mode`` of the cycle in which it checks.
 
 Each port keeps an outstanding count O(p) of 17 bits, which is 0 after reset.
 For a dequeue of port p accepted in cycle H, E is added in cycle H + 2, and
-the bytes reported on ``mac_bytes[p]`` are subtracted in the cycle in which
-they are reported. The editor reports the bytes of a beat in the cycle after
-the MAC accepts it (section 11.7), so the bytes of a beat accepted in cycle a
-leave O(p) in cycle a + 2. Written as an update, O(p) in cycle k + 1 equals
-O(p) in cycle k minus ``mac_bytes[p]`` in cycle k, plus E when a dequeue of p
-was accepted in cycle k - 2. The MAC must never report bytes of a frame that
-was not dequeued, so O(p) never goes below 0. The limit must cover the loop
-from selection through the read request and the packet buffer to the MAC, and
-the cycle of the byte report. Because a port is offered while O(p) is below
-the limit, a port with frames of at least the limit keeps the line busy when
-the loop takes no longer than the limit's transmission time (74 cycles for
-192 bytes at 10 Gb/s). With 64-byte frames three frames are in flight, which
-covers 97 cycles. The reset value of 192 bytes kept a 10 Gb/s port at full
-rate with 64-byte frames and a packet-buffer latency of 64 cycles
-(``top_line_rate_latency``, ``make test``).
+the bytes shown on ``mac_bytes[p]`` are subtracted in the cycle in which they
+are shown. The bytes of a beat that the MAC accepts in cycle a are shown in
+cycle a + 1 (section 11.7), so O(p) of cycle a + 2 is the first value without
+them. Written as an update, O(p) in cycle k + 1 equals O(p) in cycle k minus
+``mac_bytes[p]`` in cycle k, plus E when a dequeue of p was accepted in cycle
+k - 2. The MAC must never report bytes of a frame that was not dequeued, so
+O(p) never goes below 0. The limit must cover the loop from selection through
+the read request and the packet buffer to the MAC, and the cycle of the byte
+report. Because a port is offered while O(p) is below the limit, a port with
+frames of at least the limit keeps the line busy when the loop takes no longer
+than the limit's transmission time (74 cycles for 192 bytes at 10 Gb/s). With
+64-byte frames three frames are in flight, which covers 97 cycles. The reset
+value of 192 bytes kept a 10 Gb/s port at full rate with 64-byte frames and a
+packet-buffer latency of 64 cycles (``top_line_rate_latency``, ``make test``).
 
 Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
 bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
@@ -3559,7 +3558,7 @@ m_axis_tdata      out   64
 m_axis_tkeep      out   8
 m_axis_tlast      out   1
 m_axis_tuser      out   1      Abort
-mac_bytes         out   4      Bytes of the frame's charge reported in this cycle
+mac_bytes         out   4      Bytes of the frame's charge, one cycle late (11.7)
 fcs_error         out   1      Event pulse, received FCS wrong
 read_error        out   1      Event pulse, packet buffer read error
 length_error      out   1      Event pulse, received byte count differs from the job
@@ -3713,11 +3712,11 @@ Transmission selection adds the edited length E of every dequeued frame
 editor reports on ``mac_bytes``. The editor therefore reports, for every
 frame, a total of exactly its charge C, which is E formed from
 ``job.length``, ``job.tag_present`` and ``job.edit_mode``. ``mac_bytes`` is
-driven from a flip-flop, and the count that belongs to cycle k appears on it
-in cycle k + 1. The counts are given in the following table.
+driven from a flip-flop, and the count of each cycle k, given in the
+following table, appears on it in cycle k + 1.
 
 ===============================================  ===================================
-Cycle k                                          ``mac_bytes`` in cycle k + 1
+Cycle k                                          Count
 ===============================================  ===================================
 MAC accepts a beat of the frame                  The smaller of the beat's ``tkeep``
                                                  count and the part of C not yet
@@ -3730,13 +3729,13 @@ Any other cycle                                  0
 When the last beat is accepted with S bytes of C still uncounted, the
 shortfall S is counted in the S / 8 cycles (rounded up) that directly follow.
 ``m_axis_tvalid`` is low in these cycles, and the next frame's first beat is
-presented after them. The last count of a frame can therefore appear on
-``mac_bytes`` in the cycle in which the next frame's first beat is accepted.
-A frame shorter than C leaves only in transparent mode, when R is less than
-``job.length``. A frame longer than C leaves in transparent mode when R is
-greater than ``job.length``, and in insert mode and untagged strip mode when
-the job length is below 64 bytes, because the frame is padded. The bytes
-beyond C are sent but not reported.
+presented after them. The last count of a frame can therefore be shown in the
+cycle in which the next frame's first beat is accepted. A frame shorter than C
+leaves only in transparent mode, when R is less than ``job.length``. A frame
+longer than C leaves in transparent mode when R is greater than
+``job.length``, and in insert mode and untagged strip mode when the job length
+is below 64 bytes, because the frame is padded. The bytes beyond C are sent
+but not reported.
 
 Transmission selection charges the frame in the mode that the job carries,
 so the reported total equals the charge added to the outstanding count for
