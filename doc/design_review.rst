@@ -482,14 +482,20 @@ The findings and their coverage are listed in the following table.
        enable to dequeue_valid in transmission selection and from now to
        pop in the calendar.
      - medium
-     - The stream filter takes enable through a flip-flop (section 4.6). A
-       register on mac_bytes passed the editor's unit tests but made
-       top_edit_mode_change fail in both builds, and was withdrawn. The
-       editor, transmission selection and calendar paths stay open and are
-       listed.
+     - The stream filter takes enable through a flip-flop (section 4.6).
+       mac_bytes is driven from a flip-flop and shows the count of the
+       previous cycle, so the outstanding count of transmission selection
+       falls one cycle later (sections 10.4 and 11.7). The transmission
+       selection and calendar paths stay open and are listed.
      - filter tests (both builds), top_core_reset_small,
-       top_smoke_random_init_small, top_directed_small, and the Yosys
-       search of each unit for paths from an input port to an output port
+       top_smoke_random_init_small, top_directed_small, editor tests (both
+       builds, mac_bytes checked in every cycle against the count of the
+       cycle before), assertions a_report_one_cycle_late and
+       a_no_report_after_reset, tx_select_byte_limit, and the Yosys search
+       of each unit for paths from an input port to an output port.
+       top_edit_mode_change_large and top_edit_mode_change_short_small fail
+       on a frame that the reference model reads in the wrong one of two
+       modes (synthesis notes, section 3.2)
    * - D-22
      - cht_stats had 188 RAM macros in the large build (50 in the small
        build), because every counter array was a two-port register file

@@ -125,16 +125,16 @@ and no hold miss is left in the routed units (section 5.2).
 The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
-``make -C syn synth-unit UNIT=<unit>``. Apart from cht_calendar, cht_meter
-and cht_stats, the rows were measured on earlier revisions of the units, as
-noted under the table. No other row was re-measured after the
+``make -C syn synth-unit UNIT=<unit>``. Apart from cht_editor, cht_calendar,
+cht_meter and cht_stats, the rows were measured on earlier revisions of the
+units, as noted under the table. No other row was re-measured after the
 frames-in-flight count was added to cht_qm.
 
 =================  =======  ======  ===========  ========  ===================  =======
 Unit               Cells    Macros  Area (um^2)  Setup WC  Reg-to-reg setup WC  Hold BC
 =================  =======  ======  ===========  ========  ===================  =======
 cht_time_base      1,120    0       156.8        501       1,296                -12
-cht_editor         9,326    0       1,328.5      -172      1,070                -12
+cht_editor         10,171   0       1,446.4      301       1,060                -12
 cht_tx_select      390,906  2       51,503       -526      127                  -6
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
 cht_regs           36,593   0       4,682.2      451       1,335                -12
@@ -145,9 +145,11 @@ cht_regulator      54,256   11      45,027.8     200       721                  
 cht_stats          28,981   32      106,136.5    564       762                  -12
 =================  =======  ======  ===========  ========  ===================  =======
 
-The cht_regulator, cht_regs and cht_tx_select rows were measured on the
-revisions of those units in this release, before the last change to the
-regulator's eligibility of damped frames. The cht_stats row was measured
+The cht_editor row was measured at the large build's sizes with mac_bytes
+driven from a flip-flop (section 3.2). The cht_regulator, cht_regs and
+cht_tx_select rows were measured on the revisions of those units in this
+release, before the last change to the regulator's eligibility of damped
+frames. The cht_stats row was measured
 after its counters moved to one-port RAMs (section 3.6). Before that change
 the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
 and +774 ps register to register. The cht_tx_select miss of 526 ps runs
@@ -261,7 +263,7 @@ following table.
 =================  ==============  ==========================  ====================================
 Unit               Input           Output                      Outcome
 =================  ==============  ==========================  ====================================
-cht_editor         m_axis_tready   mac_bytes                   Open (section 6)
+cht_editor         m_axis_tready   mac_bytes                   Removed, mac_bytes is registered
 cht_stream_filter  enable          desc_ready                  Removed, enable is registered
 cht_tx_select      enable          dequeue_valid               Open (section 6)
 cht_calendar       now             pop_valid, pop              Open (section 6)
@@ -275,13 +277,31 @@ the init_done flip-flops of the units and from the time base's now register
 to the queue manager's registers.
 
 The stream filter takes its enable input through a flip-flop, so desc_ready
-follows the block's init_done one cycle later (section 4.6). A register on
-mac_bytes, which moves the fall of the outstanding count of transmission
-selection one cycle later, was built and passed the editor's unit tests, but
-top_edit_mode_change then failed in both builds (an unshaped frame whose tag
-gave a t1 of 377 ticks after its read request), and the change was
-withdrawn before the cause was traced. The unit runs of sections 3.5 and 5.2
-predate the register on enable and have not been repeated.
+follows the block's init_done one cycle later (section 4.6). The editor
+drives mac_bytes from a flip-flop, so the count of a beat is shown one cycle
+after the MAC accepts it and the outstanding count of transmission selection
+falls one cycle later (sections 10.4 and 11.7 of the interface
+specification). The same search of the editor with the register, at the
+sizes of both builds, finds no path from an input port to an output port,
+and its unit run times none (sections 3 and 3.5). The other unit runs of
+section 3.5 and the layouts of section 5.2 predate both registers and have
+not been repeated.
+
+With the register, top_edit_mode_change_large and
+top_edit_mode_change_short_small fail, and top_edit_mode_change_small and
+top_edit_mode_change_short_large pass. Both failures are on the same
+66-byte tagged frame of the frame library, which leaves byte for byte
+unchanged in transparent mode after a write of transparent mode reached its
+port while it waited. Its stored tag has flags 0, reserved 0 and delay 0, so
+the same bytes are also what insert mode would send for a t1 equal to t2.
+The reference model takes the insert reading, which is the first mode of
+the frame's window, and then finds the delay too small (a t1 of 377 ticks,
+and 85 ticks in the large build, after the read request). In insert mode
+the editor would have written a delay of at least that many ticks, so the
+frame was sent in transparent mode as the specification requires, and the
+fault lies in how the model resolves a frame that two modes of its window
+explain. The later fall of the outstanding count only moved the frame's
+selection past the mode write.
 
 The urgency rank of cht_calendar is formed from the lead (``lookahead``
 minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
@@ -430,9 +450,9 @@ Unit               Slack  Depth  Start                    End
 cht_time_base      501    9      ctl[10] (port)           lookahead[31]
 cht_time_base      516    9      ctl[10] (port)           lookahead[30]
 cht_time_base      525    9      ctl[10] (port)           lookahead[29]
-cht_editor         -172   4      m_axis_tready (port)     mac_bytes[2] (port)
-cht_editor         -172   4      m_axis_tready (port)     mac_bytes[1] (port)
-cht_editor         -172   4      m_axis_tready (port)     mac_bytes[0] (port)
+cht_editor         301    16     now[10] (port)           u_tx.delay_diff[31]
+cht_editor         343    15     now[10] (port)           u_tx.delay_diff[30]
+cht_editor         348    15     now[10] (port)           u_tx.delay_diff[28]
 cht_tx_select      -28    1      enable (port)            dequeue_valid (port)
 cht_tx_select      238    16     enable (port)            dequeue[1]
 cht_tx_select      239    17     enable (port)            dequeue[0]
@@ -458,7 +478,7 @@ following table.
 Unit               Slack  Depth  Start                   End
 =================  =====  =====  ======================  ==================================
 cht_time_base      1,296  10     now[0]                  now[31]
-cht_editor         1,070  20     u_tag.out_beat[68]      u_tx.m_axis_tdata[17]
+cht_editor         1,060  20     u_tag.out_beat[63]      u_tx.m_axis_tdata[16]
 cht_tx_select      1,139  17     sized[33]               outstanding[219]
 cht_stream_filter  1,352  10     lookup_valid            table bank 0 macro addr_in[0]
 cht_regs           1,312  13     u_core.kind[4]          u_counters.fcs_count[49]
@@ -916,10 +936,11 @@ cht_editor is routed with no DRC violation and no open net, and misses
 setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
 135 ps at WC and 64 ps at BC. The path runs straight from an input port to
 an output port, so its input and output delays alone take 2,084 ps of the
-2,083 ps period, and no logic can meet it in a unit run (section 3.2).
-Every other path of the unit meets, the worst at WC with +243 ps from
-m_axis_tready to the input skid buffer. The worst hold slack at WC is
-+21.5 ps.
+2,083 ps period, and no logic can meet it in a unit run. Every other path
+of the unit meets, the worst at WC with +243 ps from m_axis_tready to the
+input skid buffer. The worst hold slack at WC is +21.5 ps. mac_bytes has
+since been driven from a flip-flop (section 3.2), and the layout has not
+been repeated.
 
 5.3 Runs with the neighbours' clock arrival
 -------------------------------------------
@@ -995,9 +1016,13 @@ cht_calendar       Each of the 32 slot groups of the large build is mapped by an
                    gives every instance a module (section 3.8)
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
                    decided (section 3.8)
-cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
-                   A register on mac_bytes made top_edit_mode_change fail and
-                   was withdrawn (section 3.2)
+cht_editor         Layout not repeated since mac_bytes was registered. The routed   ``make -C syn pnr`` (pnr-units)
+                   run of section 5.2 missed setup by 135 ps on the path from
+                   m_axis_tready to mac_bytes, which the register removed.
+cht_editor         top_edit_mode_change_large and top_edit_mode_change_short_small  ``make test``
+                   fail with the register, because the reference model checks the
+                   tag of a frame that left unchanged in transparent mode as if it
+                   had been inserted (section 3.2)
 cht_tx_select      Path from the enable port to dequeue_valid. The fix is a         Yosys search of section 3.2
                    register on enable, which delays the first selection after
                    initialization by one cycle.
@@ -1016,5 +1041,6 @@ All units          Hold misses of up to 12 ps at BC before layout from a        
 cht_tm large       ``make -C syn synth-large`` not finished (section 4)             ``make -C syn synth-large``
 =================  ===============================================================  =========================================
 
-The unit figures of section 3.5 and the editor's layout of section 5.2
-predate the register on the stream filter's enable.
+The unit figures of section 3.5, except the editor's, and the editor's
+layout of section 5.2 predate the registers on mac_bytes and on the stream
+filter's enable.

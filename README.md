@@ -129,7 +129,7 @@ doc/synthesis.rst gives them in full.
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +114 ps register to register (meter init_done to a deficit counter of transmission selection, 39 cells), +161 ps input to register, +520 ps register to output, no input-to-output path; 765,887 cells, 254,542 um^2 with 135 RAM macros, mapped with the unit hierarchy kept; 82 minutes, 3.97 GB | make -C syn synth-small |
 | Calendar port paths in the whole small build | no negative setup slack | release_entry +529 ps, lookahead +748 ps, on the netlist of the revision before the held-head deadline change | make -C syn synth-small, then OpenSTA through those pins |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +424 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 9 minutes, 1.4 GiB | make -C syn pnr (pnr-units, pnr-timing) |
-| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes; 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
+| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes, which the register on mac_bytes has removed since (not laid out again); 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
@@ -158,14 +158,14 @@ present RTL and constraints (see the known issues).
 | Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
 | The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
 | The calendar's reduced layout size is 40,454 cells at 64 slots, its least legal size | Its submodules must be laid out one at a time, which is not set up |
-| Port-to-port paths left in three units: cht_editor from m_axis_tready to mac_bytes, cht_tx_select from enable to dequeue_valid, cht_calendar from now to pop_valid and pop | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The editor's is described in the row below. The fix of the selection path is a register on enable; the calendar's needs pop.drop from a register and a change to the deadline rule. In the whole block all three end on registers |
+| Port-to-port paths left in two units: cht_tx_select from enable to dequeue_valid, cht_calendar from now to pop_valid and pop | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The fix of the selection path is a register on enable; the calendar's needs pop.drop from a register and a change to the deadline rule. In the whole block both end on registers |
 | Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; a miter of transmission selection found no difference in 7 cycles. Both pass every unit and top-level test of their unit |
 | The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
 | The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours); the Verilator build of the 765,887-cell netlist outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. The flow works on unit netlists (make -C syn gate-verilator) |
 | Whole-block synthesis figures predate this release's unit changes | make -C syn synth-small was last timed on the revision before the held-head deadline change; the netlist synthesized again for the gate-level check was not timed |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
-| The routed editor misses setup by 135 ps at WC on the port-to-port path m_axis_tready to mac_bytes | A register on mac_bytes passed the editor's unit tests but made top_edit_mode_change fail in both builds (an unshaped frame's tag gave a t1 377 ticks after its read request), and it was withdrawn before the cause was traced |
+| top_edit_mode_change_large and top_edit_mode_change_short_small fail with mac_bytes registered | A tagged frame with flags, reserved and delay 0 left unchanged in transparent mode after a mode write reached its port. The same bytes are what insert mode would send for a t1 equal to t2, and the reference model takes that reading, the first of the frame's window, and then rejects its delay. The editor is right (doc/synthesis.rst, section 3.2) |
 | Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector |
