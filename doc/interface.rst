@@ -1193,28 +1193,28 @@ later granule than the check before it.
 
 Let D be the deadline of the head. A head whose key or local time has
 reached D can only be released at or after D, so the calendar discards it
-instead, as follows.
+instead, as follows. At the pop port local time is seen one cycle late.
 
 * A routing in which local time or the key has reached D pops the head with
   drop = 1 and sends no check. A key is due at most 64 cycles ahead of local
   time, so no head is discarded before A(D) (section 5.5.1).
 * A head that passed is popped with drop = 0 only if local time has not
-  reached D in the cycle in which the queue manager accepts the pop.
-  Otherwise it is popped with drop = 1. The pass has already added c to S,
-  and c stays in S because the engine is not told of the discard. S thus
-  follows from the checks and their verdicts alone and never from the cycle
-  of an expiry.
+  reached D in the cycle before the one in which the queue manager accepts
+  the pop (section 9.4). Otherwise it is popped with drop = 1. The pass
+  has already added c to S, and c stays in S because the engine is not
+  told of the discard. S thus follows from the checks and their verdicts
+  alone and never from the cycle of an expiry.
 * A hold answer with a next_key beyond the look-ahead leaves the head
   waiting until the calendar flags that key due. A head whose last check
   before D is answered with a hold is therefore discarded up to one granule
   after D, within the bound of section 5.5.1.
 
 Every check of a held head is dated before D, and every released held head
-has a key before D and a pop accepted before local time reached D. Seen
-from the pop port, a pop of a head with check = 1 has drop = 1 exactly when
-its key, or local time in the cycle in which the pop is accepted, has
-reached D. A time load makes local time jump, and this rule then holds only
-for heads that become the head of their queue after the load.
+has a key before D and a pop accepted no later than the first cycle in
+which local time reached D. Seen from the pop port, drop follows the
+deadline rule of section 9.4. A time load makes local time jump, and this
+rule then holds only for heads that become the head of their queue after
+the load.
 
 A reference model predicts the checks of a held head as follows. Let K1 be
 its key when it becomes the head and K(i+1) the next_key of the i-th hold
@@ -2750,10 +2750,16 @@ are picked close together to the staging set in key order. Heads whose
 keys have already passed keep pick order, so a long burst of one key keeps
 its mix of slots. A pop with drop = 0 is presented only while
 the staging set has a free entry. A pop with drop = 1 never enters the
-staging set and is presented regardless. A waiting pop of a head with
-check = 1 and drop = 0 is presented with drop = 1 from the first cycle in
-which ``now`` has reached ``head.deadline``, even when it was already
-presented. This is the only change that a presented pop can undergo, and
+staging set and is presented regardless.
+
+A pop of a head with check = 1 that is presented in cycle c has drop = 1
+exactly when the slot key has reached ``head.deadline``, or ``now`` of
+cycle c - 1 has reached it. A waiting pop of such a head therefore turns
+from drop = 0 to drop = 1 in the cycle after the first cycle in which
+``now`` reaches the deadline, even when it was already presented, and a pop
+accepted in that first cycle still has drop = 0. The drop is taken from a
+register, so that ``now`` has no path to ``pop_valid`` or ``pop``. The
+turn to drop = 1 is the only change that a presented pop can undergo, and
 ``pop_valid`` stays asserted through it. Selection pauses while the buffer
 could not take every head already in the pipeline. The slot stays busy after
 its pop until the answering update takes effect.
@@ -2846,7 +2852,7 @@ Slot becomes a candidate in cycle d            Pop or check request presented in
 Pop accepted in cycle p, ``now`` first         Release presented in cycle
 reaches the key in cycle k                     max(p, k) + 1
 ``now`` first reaches the deadline of a        Pop presented with drop = 1
-waiting pop with check = 1 in cycle c          from cycle c
+waiting pop with check = 1 in cycle c          from cycle c + 1 (9.4)
 =============================================  ================================
 
 No release is presented before its key. In every cycle in which
@@ -2924,8 +2930,8 @@ The following rules must hold. Assertions in the unit check each of them.
 The unit also asserts its own guarantees: a slot is picked only when it is a
 candidate, a pop names a valid slot that waits for its pop, no release is
 presented before its key, the staging set never holds more than 32
-entries, no pop with check = 1 and drop = 0 is accepted once ``now`` has
-reached its deadline, and every check request is dated before its
+entries, no pop with check = 1 and drop = 0 is presented against the
+deadline rule of 9.4, and every check request is dated before its
 deadline and not before ``now`` in its routing cycle.
 
 9.10 Verification
@@ -2939,7 +2945,7 @@ cycle from the rule of section 9.5 and checks every pop and check request
 against its own copy of the slot. Every check time must lie in the window
 of section 5.5, fall before the deadline and after the previous check of the
 head, and every presented pop of a head with check = 1 must carry drop = 1
-exactly when its key or ``now`` has reached its deadline. In the tests with
+exactly as the deadline rule of 9.4 gives. In the tests with
 a granule the testbench's meter answers a hold with the start of the granule
 after the later of the check's granule and the last granule of its meter,
 and the testbench checks that a head is checked at most once per granule

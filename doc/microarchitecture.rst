@@ -343,3 +343,11 @@ which sets the busy flag there. To read the picked slot, every group selects
 its member by the low five bits of the slot number, and the calendar takes
 the group given by the upper bits into the same register as before. The
 cycle timing at the ports is therefore unchanged.
+
+Each entry of the pop buffer holds its drop flag in a flip-flop. The flag
+is set at routing, or at the end of a cycle in which ``now`` has reached the
+deadline of a held head, and the pop port reads the flag alone. The
+deadline compares therefore end on flip-flops, and ``now`` has no
+combinational path to ``pop_valid`` or ``pop``. A deadline is seen at the
+pop port one cycle after ``now`` reaches it (section 9.4 of the interface
+specification).

@@ -443,13 +443,14 @@ module cht_calendar
     end
   end
 
-  // A passed head turns into a drop once now reaches its deadline, even
-  // while it is offered. The compares sit before the entry mux, so the pop
-  // port sees one compare and not a compare behind the mux.
+  // A passed head turns into a drop in the cycle after now reaches its
+  // deadline, even while it is offered. The drop is taken from the entry
+  // register and not from the compare, because now is an input port and the
+  // compare would put a port-to-port path onto pop_valid and pop.
   always_comb begin
     for (int entry = 0; entry < POP_DEPTH; entry++) begin
-      pop_expired[entry] = pop_entry_q[entry].drop || (pop_entry_q[entry].head.check
-                         && time_reached(now, pop_entry_q[entry].head.deadline));
+      pop_expired[entry] = pop_entry_q[entry].head.check &&
+          time_reached(now, pop_entry_q[entry].head.deadline);
     end
   end
 
@@ -464,7 +465,6 @@ module cht_calendar
         pop_head = pop_entry_q[entry];
       end
     end
-    pop_head.drop = (pop_choice & pop_expired) != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -667,10 +667,11 @@ module cht_calendar
       pop.drop
   )));
 
+  // The drop follows now one cycle late
   a_pop_before_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
     pop_valid && pop.head.check && !pop.drop |-> !time_reached(
-      now, pop.head.deadline
+      $past(now), pop.head.deadline
   ));
 
   a_pop_drop_cause :

@@ -170,6 +170,7 @@ module cht_calendar_tb;
 
   longint      cycle;
   longint      now_wide;
+  longint      last_now_wide;
   int unsigned checks;
   int          serial_count;
   int          generated;
@@ -476,17 +477,18 @@ module cht_calendar_tb;
       pop_offer[sq] = cycle;
     end
 
-    // A checked head is dropped exactly when its key or local time has
-    // reached its deadline, in every cycle of the offer
+    // A checked head is dropped exactly when its key, or local time of the
+    // cycle before, has reached its deadline, in every cycle of the offer
     if (frame.checked) begin
       bit expired;
-      expired = now_wide >= frame.deadline || frame.key >= frame.deadline;
+      expired = last_now_wide >= frame.deadline || frame.key >= frame.deadline;
       check(pop.drop == expired, $sformatf(
-            "pop of sq %0d with drop %0b, key %0d, local time %0d, deadline %0d",
+            "pop of sq %0d with drop %0b, key %0d, local time %0d and %0d before, deadline %0d",
             sq,
             pop.drop,
             frame.key,
             now_wide,
+            last_now_wide,
             frame.deadline
             ));
       if (!pop.drop) begin
@@ -1110,6 +1112,7 @@ module cht_calendar_tb;
   // ===========================================================================
 
   function automatic void drive_time();
+    last_now_wide = now_wide;
     now_wide = time_at(cycle);
     now       <= time_t'(now_wide);
     lookahead <= time_t'(time_at(cycle + LOOKAHEAD));
@@ -1283,6 +1286,7 @@ module cht_calendar_tb;
     check_req_ready = 1'b0;
     cycle           = 0;
     now_wide        = knobs.start_time;
+    last_now_wide   = knobs.start_time;
     now             = time_t'(knobs.start_time);
     lookahead       = time_t'(time_at(LOOKAHEAD));
     repeat (4) @(posedge clk);
