@@ -2753,8 +2753,9 @@ the staging set has a free entry. A pop with drop = 1 never enters the
 staging set and is presented regardless.
 
 A pop of a head with check = 1 that is presented in cycle c has drop = 1
-exactly when the slot key has reached ``head.deadline``, or ``now`` of
-cycle c - 1 has reached it. A waiting pop of such a head therefore turns
+exactly when the slot key has reached ``head.deadline``, or ``now`` has
+reached it in a cycle from the routing cycle of the pop to cycle c - 1.
+Without a time load this is ``now`` of cycle c - 1. A waiting pop of such a head therefore turns
 from drop = 0 to drop = 1 in the cycle after the first cycle in which
 ``now`` reaches the deadline, even when it was already presented, and a pop
 accepted in that first cycle still has drop = 0. The drop is taken from a

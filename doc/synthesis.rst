@@ -264,15 +264,32 @@ Unit               Input           Output                      Outcome
 cht_editor         m_axis_tready   mac_bytes                   Open (section 6)
 cht_stream_filter  enable          desc_ready                  Removed, enable is registered
 cht_tx_select      enable          dequeue_valid               Open (section 6)
-cht_calendar       now             pop_valid, pop              Open (section 6)
+cht_calendar       now             pop_valid, pop              Removed, pop.drop is registered
 =================  ==============  ==========================  ====================================
 
 cht_time_base, cht_regs, cht_meter, cht_regulator, cht_qm and cht_stats
 have none. The search is structural, so a path that no input sequence can
-sensitize would also be listed. In the whole block the open paths of
-transmission selection and the calendar run from register to register, from
-the init_done flip-flops of the units and from the time base's now register
-to the queue manager's registers.
+sensitize would also be listed. In the whole block the open path of
+transmission selection runs from register to register, from the init_done
+flip-flops of the units to the queue manager's registers.
+
+The calendar takes ``pop.drop`` from the drop flag of its pop buffer entry.
+The deadline compare of each waiting pop now only sets that flag at the end
+of the cycle, so a deadline is seen at the pop port one cycle after ``now``
+reaches it, and section 9.4 of the interface specification states the rule
+in that form. A pop of a held head accepted in the first cycle in which
+``now`` reaches its deadline therefore still has drop = 0, where it had
+drop = 1 before. Registering ``now`` itself would have moved every deadline,
+key and check-time compare of the unit by one cycle, and comparing against
+``now`` plus one tick would discard heads before their deadline. The search
+was repeated at the small build's sizes on both revisions of the unit, with
+a behavioural model in place of the record RAM. It finds ``now`` to
+``pop_valid`` and ``pop`` on the revision before the change and no path on
+the revision after it. The unit runs made after the change (sections 3.8
+and 5.1) report no path from an input port to an output port either. The
+reduced run has -0 ps on ``lookahead`` to the rank flip-flops under the
+unit's port budget, +855 ps register to register and +113 ps from the pop
+buffer's reached flags to ``pop``.
 
 The stream filter takes its enable input through a flip-flop, so desc_ready
 follows the block's init_done one cycle later (section 4.6). A register on
@@ -507,7 +524,7 @@ The meter's ring rework (section 3.9) moved its rings into register files
 with a bit write mask, which raised its macros from 34 to 54 in the small
 build and from 52 to 204 in the large build, all of them fakeregfile_128x64
 in the rings. The whole large build is therefore back at 397 macros.
-=======
+
 3.7 Regulator EFD per entry
 ---------------------------
 
@@ -539,7 +556,7 @@ the 46,263 cells of the run at those sizes that keeps the hierarchy
 so the reduced configuration now takes 256 streams (section 5.1). The small
 and large builds' sizes were not run again, and the cht_regulator row of the
 unit table predates the change.
-=======
+
 3.8 Calendar slot groups
 ------------------------
 
@@ -620,7 +637,49 @@ port paths release_entry and lookahead were not measured after the
 change. The group modules of one run are identical apart from
 their names, which a dump of the two groups of a 64-slot calendar after
 elaboration showed, so a step that merges identical modules before mapping
-would map the group once. The flow has no such step.
+would map the group once.
+
+The slang front end shares one module among identical instances when
+read_slang is given ``--disable-instance-caching=false``, which the flow
+passes on from SYNTH_SLANG_ARGS. The small build was run with it, after the
+change of section 3.2, by ``make -C syn synth-unit UNIT=cht_calendar
+BUILD=small HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false``. The
+run maps the group once, and all 8 group instances are that one module. Its
+figures are given in the following table. Slacks are in picoseconds, worst
+setup at WC and worst hold at BC.
+
+=========================================  ========
+Figure                                     Small
+=========================================  ========
+Cells                                      151,617
+Area (um^2, with 4 fakeregfile_128x64)     20,464.5
+cht_calendar own cells                     9,602
+cht_calendar_group cells, mapped once      12,326
+cht_calendar_selector cells                7,614
+cht_calendar_staging cells                 35,288
+cht_ram_1r1w_tiles cells                   505
+Register to register                       +524
+lookahead to rank_q                        +77
+Register to release_entry                  +301
+Input to output                            None
+Hold                                       +1
+Yosys CPU time (s)                         266
+Wall time of the run (min)                 23
+=========================================  ========
+
+The small build has 1,080 cells fewer than in the run after the change to
+slot groups. The group that had mapped to 12,713 cells there is now the
+shared module (387 cells), and the rest is in the calendar's own logic (234)
+and the staging set (459), which the drop flag of section 3.2 reaches. Its worst setup path now runs from
+``lookahead`` into the rank flip-flops of a group, and no path runs from an
+input port to an output port. The run shared the machine with other
+syntheses and simulations, so its wall time is long against its processor
+time.
+
+The large build was run in the same way (``BUILD=large``). It mapped one
+group module for all 32 group instances, which the abc calls of its log
+show, and had not finished when these notes were written, so its figures
+are not given.
 
 3.9 Meter engine size
 ---------------------
@@ -864,7 +923,7 @@ TOP_PARAMS, which runs the same step with the same arguments.
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
 =============  ===============================================  =======  ======
-cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
+cht_calendar   ports 4 (64 slots), staging_entries 6,           39,270   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
@@ -873,7 +932,25 @@ cht_meter      None                                             42,249   54
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
-groups of 32. The queue manager and the regulator stage come under 40,000
+groups of 32. With 8 staging entries it had 40,454 cells. The run that keeps
+its hierarchy at those sizes (``make -C syn synth-unit UNIT=cht_calendar
+CHT_SIZE=reduced HIER=1`` with the TOP_PARAMS above and
+``SYNTH_SLANG_ARGS=--disable-instance-caching=false``) gave 42,876 cells,
+of which the two slot groups took 12,326 each, the calendar's own logic
+8,422, the staging set 7,230, the selector 2,322 and the RAM tiles 250. Both
+runs were made on the revision before the change of section 3.2.
+
+A group holds the slot state of section 9.2 of the interface specification,
+the mark of a passed head check, four scanner lanes and the read of one
+member, and none of it can be left out without a change at the ports. The
+due compare of each lane already shares its subtraction with the lane's
+rank in the mapped netlist. The slot count is the least legal one, and the
+8 scan lanes follow from the 8-cycle scan, so the staging set was cut to 6
+entries. The calendar row was measured after that, and after the change of
+section 3.2, by ``make -C syn synth-unit UNIT=cht_calendar CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::CALENDAR"``.
+
+The queue manager and the regulator stage come under 40,000
 cells. The queue manager had 43,687 cells at 64 streams, against 159,578 at
 the large build's sizes. Its stream occupancy memory, one count per stream,
 is built of flip-flops at these sizes, and 8 streams bring the unit under
@@ -881,13 +958,11 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port, which was measured after that change. The calendar and the
-meter stay above 40,000 cells. The meter keeps the small build's
-sizes. Its row was measured after the change of section 3.9 by ``make -C syn
+out at 1 port, which was measured after that change. The meter stays above
+40,000 cells and keeps the small build's sizes. Its row was measured after the change of section 3.9 by ``make -C syn
 synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's
 submodules, and not by the flattened synthesis step of ``make -C syn
-pnr-reduced``. A layout of those three units below 40,000 cells needs their
-submodules laid out one at a time, which has not been set up.
+pnr-reduced``.
 
 5.2 Results
 -----------
@@ -982,19 +1057,14 @@ cht_meter          Register-to-register setup miss of 1,079 ps at the large     
                    ring macros, each driven unbuffered to 176 pins (section 3.9)
 cht_meter          204 RAM macros in the large build, all register files of the     ``make -C syn macros``
                    rings (section 3.6)
-cht_calendar       40,454 cells at its smallest legal size (64 slots), so it        The flow's synthesis step of
-                   needs its submodules laid out one at a time, which has not       ``make -C syn pnr-reduced``
-                   been set up
-cht_calendar       Path from the now port to pop_valid and pop through the          Yosys search of section 3.2
-                   deadline compares of the offered pops. It needs pop.drop
-                   taken from a register, which moves a drop one cycle after
-                   the deadline and needs a change to the deadline rule of the
-                   interface specification.
-cht_calendar       Each of the 32 slot groups of the large build is mapped by an    ``make -C syn synth-unit UNIT=cht_calendar``
-                   abc call of its own, of about 3 minutes, because the front end   ``BUILD=large HIER=1``
-                   gives every instance a module (section 3.8)
-cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
-                   decided (section 3.8)
+cht_calendar       Cells and slacks at the large build's sizes not measured since   ``make -C syn synth-unit UNIT=cht_calendar``
+                   the slot groups. With the front end's instance caching the       ``BUILD=large HIER=1``
+                   group is mapped once, but the run had not finished (section      ``SYNTH_SLANG_ARGS=``
+                   3.8)                                                             ``--disable-instance-caching=false``
+cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
+                   decided. A bounded check found no difference in the first 8      bounded check of a miter
+                   cycles after reset, which reach the first pop only
+                   (section 3.8)
 cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
                    A register on mac_bytes made top_edit_mode_change fail and
                    was withdrawn (section 3.2)

@@ -44,7 +44,9 @@ package cht_reduced_pkg;
       scan_lanes: 32
   };
 
-  // The selector is built from groups of 32 slots, so 64 slots at least
+  // The selector is built from groups of 32 slots, so 64 slots at least.
+  // Fewer ports would leave fewer slots, so the staging set is cut to six
+  // entries instead, which brings the unit under 40,000 cells.
   localparam cht_cfg_t CALENDAR = '{
       ports: 4,
       line_rate_mbps: 2500,
@@ -54,7 +56,7 @@ package cht_reduced_pkg;
       latency_classes: 4,
       traffic_classes: 8,
       ring_entries: 32,
-      staging_entries: 8,
+      staging_entries: 6,
       lookahead_cycles: 64,
       scan_lanes: 8
   };

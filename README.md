@@ -134,7 +134,7 @@ doc/synthesis.rst gives them in full.
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port); calendar 40,454 (64 slots) and meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
+| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port), calendar 39,270 (64 slots, 6 staging entries); meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (853 of 853), 99.6 % of branches (995 of 999), on the data of the last CI run (its coverage step had failed on an exclusion row that the calendar's slot groups made stale; the row was removed and make coverage run again on the same data) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived, on the same data | make coverage |
@@ -157,9 +157,8 @@ present RTL and constraints (see the known issues).
 | `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
 | Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
 | The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
-| The calendar's reduced layout size is 40,454 cells at 64 slots, its least legal size | Its submodules must be laid out one at a time, which is not set up |
-| Port-to-port paths left in three units: cht_editor from m_axis_tready to mac_bytes, cht_tx_select from enable to dequeue_valid, cht_calendar from now to pop_valid and pop | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The editor's is described in the row below. The fix of the selection path is a register on enable; the calendar's needs pop.drop from a register and a change to the deadline rule. In the whole block all three end on registers |
-| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; a miter of transmission selection found no difference in 7 cycles. Both pass every unit and top-level test of their unit |
+| Port-to-port paths left in two units: cht_editor from m_axis_tready to mac_bytes, cht_tx_select from enable to dequeue_valid | Found by a Yosys search of every unit (doc/synthesis.rst, section 3.2). The editor's is described in the row below. The fix of the selection path is a register on enable. In the whole block both end on registers. The calendar's path from now to pop_valid and pop was removed by taking pop.drop from a register, which moves a deadline drop at the pop port one cycle later (doc/interface.rst, section 9.4) |
+| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in the first 8 cycles after reset for the calendar, which reach its first pop only. Both pass every unit and top-level test of their unit |
 | The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
 | The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours); the Verilator build of the 765,887-cell netlist outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. The flow works on unit netlists (make -C syn gate-verilator) |
