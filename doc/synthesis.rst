@@ -571,7 +571,15 @@ minutes at its default induction depth of 4 nor within 48 minutes at a
 depth of 1. eqy left the partition of the busy flags undecided at a depth
 of 5 and was stopped before it had run the others. A Yosys miter that optimization reduced to a
 constant was not counted, because a copy with a deliberate fault in the
-busy flag passed it as well. The change was checked by the calendar unit
+busy flag passed it as well. A bounded check was then run by hand with sby
+(smtbmc and yices) on a miter of the two revisions at 64 slots and 2
+staging entries, with a behavioural record RAM in both and the outputs
+compared while their valid is asserted. It found no difference in the 8
+cycles after reset, and the ninth was still undecided when the check was
+stopped at its 20-minute limit. A copy of the group with a deliberate
+fault (the due bypass of an update removed) also passed at that depth,
+so 8 cycles are too few for a fault in the groups to reach the ports, and
+the check is not counted. The change was checked by the calendar unit
 tests of both builds, the top-level tests top_release_latency_small,
 top_release_flood_large and top_meter_hold_expiry_small, and calendar
 mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
@@ -1062,9 +1070,8 @@ cht_calendar       Cells and slacks at the large build's sizes not measured sinc
                    group is mapped once, but the run had not finished (section      ``SYNTH_SLANG_ARGS=``
                    3.8)                                                             ``--disable-instance-caching=false``
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
-                   decided. A bounded check found no difference in the first 8      bounded check of a miter
-                   cycles after reset, which reach the first pop only
-                   (section 3.8)
+                   decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
+                   few for a fault in the groups to reach the ports (section 3.8)
 cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
                    A register on mac_bytes made top_edit_mode_change fail and
                    was withdrawn (section 3.2)
