@@ -462,8 +462,8 @@ The findings and their coverage are listed in the following table.
      - A head check is dated at the later of the slot key and local time in
        its routing cycle, a checked head is popped with drop = 1 once its key
        or local time has reached the deadline, and a pop of a passed head
-       turns into a drop while it waits once local time reaches the
-       deadline. A pass keeps c in the meter's sum. The rule that granules
+       turns into a drop while it waits, from the cycle after local time
+       reaches the deadline. A pass keeps c in the meter's sum. The rule that granules
        be well above 64 cycles is withdrawn (sections 5.5 and 9.4).
      - calendar_granule_min, calendar_granule_trip, calendar_late_pass,
        calendar_lag, calendar_hold_wrap (both builds), assertions
