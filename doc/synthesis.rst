@@ -684,10 +684,34 @@ input port to an output port. The run shared the machine with other
 syntheses and simulations, so its wall time is long against its processor
 time.
 
-The large build was run in the same way (``BUILD=large``). It mapped one
-group module for all 32 group instances, which the abc calls of its log
-show, and had not finished when these notes were written, so its figures
-are not given.
+The large build was run in the same way (``BUILD=large``). Yosys mapped
+the calendar in 6 abc calls, one of them for the group module that all 32
+group instances share, in 66 minutes of wall time and 511 s of processor
+time on the shared machine. The run before the change to slot groups had
+mapped 6 of its 32 group modules in 70 minutes. The large build has 474,017
+cells, which the following table divides by module. The flattened run of
+section 3.1 gave 438,678 cells, because logic is not optimized across the
+kept boundaries.
+
+=====================================  =========  ===========
+Module                                 Instances  Cells
+=====================================  =========  ===========
+cht_calendar own logic                 1          13,484
+cht_calendar_group                     32         12,326 each
+cht_calendar_selector                  1          28,309
+Group round robin of the selector      1          416
+cht_calendar_staging                   1          35,905
+cht_ram_1r1w_tiles                     1          1,471
+=====================================  =========  ===========
+
+The whole run took 83 minutes of wall time. Its worst setup path at WC,
+-489 ps, runs from ``lookahead`` into the rank flip-flops of a group under
+the unit's port budget, and in the whole block it starts at a flip-flop of
+cht_time_base (section 3.1). Register to register it has +3 ps, from the
+selector's group_valid flip-flop through the pick select to the busy flags
+of a group, and +329 ps from the staging set to ``release_entry``. No path
+runs from an input port to an output port, and the worst hold slack at BC
+is +7 ps. The run has 16 fakeregfile_128x64 and 63,768.9 um^2.
 
 3.9 Meter engine size
 ---------------------
@@ -1065,10 +1089,10 @@ cht_meter          Register-to-register setup miss of 1,079 ps at the large     
                    ring macros, each driven unbuffered to 176 pins (section 3.9)
 cht_meter          204 RAM macros in the large build, all register files of the     ``make -C syn macros``
                    rings (section 3.6)
-cht_calendar       Cells and slacks at the large build's sizes not measured since   ``make -C syn synth-unit UNIT=cht_calendar``
-                   the slot groups. With the front end's instance caching the       ``BUILD=large HIER=1``
-                   group is mapped once, but the run had not finished (section      ``SYNTH_SLANG_ARGS=``
-                   3.8)                                                             ``--disable-instance-caching=false``
+cht_calendar       Register-to-register setup slack of +3 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
+                   sizes, from the selector's group_valid through the pick select   ``BUILD=large HIER=1``
+                   to the busy flags of the groups (section 3.8)                    ``SYNTH_SLANG_ARGS=``
+                                                                                    ``--disable-instance-caching=false``
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
                    decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
                    few for a fault in the groups to reach the ports (section 3.8)
