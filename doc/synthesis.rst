@@ -678,9 +678,10 @@ Wall time of the run (min)                 23
 The small build has 1,080 cells fewer than in the run after the change to
 slot groups. The group that had mapped to 12,713 cells there is now the
 shared module (387 cells), and the rest is in the calendar's own logic (234)
-and the staging set (459), which the drop flag of section 3.2 reaches. Its worst setup path now runs from
-``lookahead`` into the rank flip-flops of a group, and no path runs from an
-input port to an output port. The run shared the machine with other
+and the staging set (459), which the drop flag of section 3.2 reaches. The
+small build's worst setup path now runs from ``lookahead`` into the rank
+flip-flops of a group, and no path runs from an input port to an output
+port. The run shared the machine with other
 syntheses and simulations, so its wall time is long against its processor
 time.
 
