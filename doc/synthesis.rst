@@ -268,15 +268,32 @@ Unit               Input           Output                      Outcome
 cht_editor         m_axis_tready   mac_bytes                   Removed, mac_bytes is registered
 cht_stream_filter  enable          desc_ready                  Removed, enable is registered
 cht_tx_select      enable          dequeue_valid               Open (section 6)
-cht_calendar       now             pop_valid, pop              Open (section 6)
+cht_calendar       now             pop_valid, pop              Removed, pop.drop is registered
 =================  ==============  ==========================  ====================================
 
 cht_time_base, cht_regs, cht_meter, cht_regulator, cht_qm and cht_stats
 have none. The search is structural, so a path that no input sequence can
-sensitize would also be listed. In the whole block the open paths of
-transmission selection and the calendar run from register to register, from
-the init_done flip-flops of the units and from the time base's now register
-to the queue manager's registers.
+sensitize would also be listed. In the whole block the open path of
+transmission selection runs from register to register, from the init_done
+flip-flops of the units to the queue manager's registers.
+
+The calendar takes ``pop.drop`` from the drop flag of its pop buffer entry.
+The deadline compare of each waiting pop now only sets that flag at the end
+of the cycle, so a deadline is seen at the pop port one cycle after ``now``
+reaches it, and section 9.4 of the interface specification states the rule
+in that form. A pop of a held head accepted in the first cycle in which
+``now`` reaches its deadline therefore still has drop = 0, where it had
+drop = 1 before. Registering ``now`` itself would have moved every deadline,
+key and check-time compare of the unit by one cycle, and comparing against
+``now`` plus one tick would discard heads before their deadline. The search
+was repeated at the small build's sizes on both revisions of the unit, with
+a behavioural model in place of the record RAM. It finds ``now`` to
+``pop_valid`` and ``pop`` on the revision before the change and no path on
+the revision after it. The unit runs made after the change (sections 3.8
+and 5.1) report no path from an input port to an output port either. The
+reduced run has -0 ps on ``lookahead`` to the rank flip-flops under the
+unit's port budget, +855 ps register to register and +113 ps from the pop
+buffer's reached flags to ``pop``.
 
 The stream filter takes its enable input through a flip-flop, so desc_ready
 follows the block's init_done one cycle later (section 4.6). The editor
@@ -290,20 +307,19 @@ section 3.5 and the layouts of section 5.2 predate both registers and have
 not been repeated.
 
 With the register, top_edit_mode_change_large and
-top_edit_mode_change_short_small fail, and top_edit_mode_change_small and
-top_edit_mode_change_short_large pass. Both failures are on the same
-66-byte tagged frame of the frame library, which leaves byte for byte
+top_edit_mode_change_short_small first failed. Both failures were on the
+same 66-byte tagged frame of the frame library, which left byte for byte
 unchanged in transparent mode after a write of transparent mode reached its
 port while it waited. Its stored tag has flags 0, reserved 0 and delay 0, so
 the same bytes are also what insert mode would send for a t1 equal to t2.
-The reference model takes the insert reading, which is the first mode of
-the frame's window, and then finds the delay too small (a t1 of 377 ticks,
-and 85 ticks in the large build, after the read request). In insert mode
-the editor would have written a delay of at least that many ticks, so the
-frame was sent in transparent mode as the specification requires, and the
-fault lies in how the model resolves a frame that two modes of its window
-explain. The later fall of the outstanding count only moved the frame's
-selection past the mode write.
+The reference model took the insert reading, the first mode of the frame's
+window, and then found the delay too small (a t1 of 377 ticks, and 85 ticks
+in the large build, after the read request). In insert mode the editor
+would have written a delay of at least that many ticks, so the frame was
+sent in transparent mode as the specification requires. The model now
+passes over an insert reading whose tag cannot be right and takes the next
+mode of the window. The later fall of the outstanding count had only moved
+the frame's selection past the mode write.
 
 The urgency rank of cht_calendar is formed from the lead (``lookahead``
 minus the key) alone. Because the look-ahead of 64 cycles is a power of two,
@@ -529,7 +545,7 @@ The meter's ring rework (section 3.9) moved its rings into register files
 with a bit write mask, which raised its macros from 34 to 54 in the small
 build and from 52 to 204 in the large build, all of them fakeregfile_128x64
 in the rings. The whole large build is therefore back at 397 macros.
-=======
+
 3.7 Regulator EFD per entry
 ---------------------------
 
@@ -561,7 +577,7 @@ the 46,263 cells of the run at those sizes that keeps the hierarchy
 so the reduced configuration now takes 256 streams (section 5.1). The small
 and large builds' sizes were not run again, and the cht_regulator row of the
 unit table predates the change.
-=======
+
 3.8 Calendar slot groups
 ------------------------
 
@@ -576,7 +592,15 @@ minutes at its default induction depth of 4 nor within 48 minutes at a
 depth of 1. eqy left the partition of the busy flags undecided at a depth
 of 5 and was stopped before it had run the others. A Yosys miter that optimization reduced to a
 constant was not counted, because a copy with a deliberate fault in the
-busy flag passed it as well. The change was checked by the calendar unit
+busy flag passed it as well. A bounded check was then run by hand with sby
+(smtbmc and yices) on a miter of the two revisions at 64 slots and 2
+staging entries, with a behavioural record RAM in both and the outputs
+compared while their valid is asserted. It found no difference in the 8
+cycles after reset, and the ninth was still undecided when the check was
+stopped at its 20-minute limit. A copy of the group with a deliberate
+fault (the due bypass of an update removed) also passed at that depth,
+so 8 cycles are too few for a fault in the groups to reach the ports, and
+the check is not counted. The change was checked by the calendar unit
 tests of both builds, the top-level tests top_release_latency_small,
 top_release_flood_large and top_meter_hold_expiry_small, and calendar
 mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
@@ -642,7 +666,74 @@ port paths release_entry and lookahead were not measured after the
 change. The group modules of one run are identical apart from
 their names, which a dump of the two groups of a 64-slot calendar after
 elaboration showed, so a step that merges identical modules before mapping
-would map the group once. The flow has no such step.
+would map the group once.
+
+The slang front end shares one module among identical instances when
+read_slang is given ``--disable-instance-caching=false``, which the flow
+passes on from SYNTH_SLANG_ARGS. The small build was run with it, after the
+change of section 3.2, by ``make -C syn synth-unit UNIT=cht_calendar
+BUILD=small HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false``. The
+run maps the group once, and all 8 group instances are that one module. Its
+figures are given in the following table. Slacks are in picoseconds, worst
+setup at WC and worst hold at BC.
+
+=========================================  ========
+Figure                                     Small
+=========================================  ========
+Cells                                      151,617
+Area (um^2, with 4 fakeregfile_128x64)     20,464.5
+cht_calendar own cells                     9,602
+cht_calendar_group cells, mapped once      12,326
+cht_calendar_selector cells                7,614
+cht_calendar_staging cells                 35,288
+cht_ram_1r1w_tiles cells                   505
+Register to register                       +524
+lookahead to rank_q                        +77
+Register to release_entry                  +301
+Input to output                            None
+Hold                                       +1
+Yosys CPU time (s)                         266
+Wall time of the run (min)                 23
+=========================================  ========
+
+The small build has 1,080 cells fewer than in the run after the change to
+slot groups. The group that had mapped to 12,713 cells there is now the
+shared module (387 cells), and the rest is in the calendar's own logic (234)
+and the staging set (459), which the drop flag of section 3.2 reaches. The
+small build's worst setup path now runs from ``lookahead`` into the rank
+flip-flops of a group, and no path runs from an input port to an output
+port. The run shared the machine with other
+syntheses and simulations, so its wall time is long against its processor
+time.
+
+The large build was run in the same way (``BUILD=large``). Yosys mapped
+the calendar in 6 abc calls, one of them for the group module that all 32
+group instances share, in 66 minutes of wall time and 511 s of processor
+time on the shared machine. The run before the change to slot groups had
+mapped 6 of its 32 group modules in 70 minutes. The large build has 474,017
+cells, which the following table divides by module. The flattened run of
+section 3.1 gave 438,678 cells, because logic is not optimized across the
+kept boundaries.
+
+=====================================  =========  ===========
+Module                                 Instances  Cells
+=====================================  =========  ===========
+cht_calendar own logic                 1          13,484
+cht_calendar_group                     32         12,326 each
+cht_calendar_selector                  1          28,309
+Group round robin of the selector      1          416
+cht_calendar_staging                   1          35,905
+cht_ram_1r1w_tiles                     1          1,471
+=====================================  =========  ===========
+
+The whole run took 83 minutes of wall time. Its worst setup path at WC,
+-489 ps, runs from ``lookahead`` into the rank flip-flops of a group under
+the unit's port budget, and in the whole block it starts at a flip-flop of
+cht_time_base (section 3.1). Register to register it has +3 ps, from the
+selector's group_valid flip-flop through the pick select to the busy flags
+of a group, and +329 ps from the staging set to ``release_entry``. No path
+runs from an input port to an output port, and the worst hold slack at BC
+is +7 ps. The run has 16 fakeregfile_128x64 and 63,768.9 um^2.
 
 3.9 Meter engine size
 ---------------------
@@ -886,7 +977,7 @@ TOP_PARAMS, which runs the same step with the same arguments.
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
 =============  ===============================================  =======  ======
-cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
+cht_calendar   ports 4 (64 slots), staging_entries 6,           39,270   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
@@ -895,7 +986,25 @@ cht_meter      None                                             42,249   54
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
-groups of 32. The queue manager and the regulator stage come under 40,000
+groups of 32. With 8 staging entries it had 40,454 cells. The run that keeps
+its hierarchy at those sizes (``make -C syn synth-unit UNIT=cht_calendar
+CHT_SIZE=reduced HIER=1`` with the TOP_PARAMS above and
+``SYNTH_SLANG_ARGS=--disable-instance-caching=false``) gave 42,876 cells,
+of which the two slot groups took 12,326 each, the calendar's own logic
+8,422, the staging set 7,230, the selector 2,322 and the RAM tiles 250. Both
+runs were made on the revision before the change of section 3.2.
+
+A group holds the slot state of section 9.2 of the interface specification,
+the mark of a passed head check, four scanner lanes and the read of one
+member, and none of it can be left out without a change at the ports. The
+due compare of each lane already shares its subtraction with the lane's
+rank in the mapped netlist. The slot count is the least legal one, and the
+8 scan lanes follow from the 8-cycle scan, so the staging set was cut to 6
+entries. The calendar row was measured after that, and after the change of
+section 3.2, by ``make -C syn synth-unit UNIT=cht_calendar CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::CALENDAR"``.
+
+The queue manager and the regulator stage come under 40,000
 cells. The queue manager had 43,687 cells at 64 streams, against 159,578 at
 the large build's sizes. Its stream occupancy memory, one count per stream,
 is built of flip-flops at these sizes, and 8 streams bring the unit under
@@ -903,13 +1012,11 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port, which was measured after that change. The calendar and the
-meter stay above 40,000 cells. The meter keeps the small build's
-sizes. Its row was measured after the change of section 3.9 by ``make -C syn
+out at 1 port, which was measured after that change. The meter stays above
+40,000 cells and keeps the small build's sizes. Its row was measured after the change of section 3.9 by ``make -C syn
 synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's
 submodules, and not by the flattened synthesis step of ``make -C syn
-pnr-reduced``. A layout of those three units below 40,000 cells needs their
-submodules laid out one at a time, which has not been set up.
+pnr-reduced``.
 
 5.2 Results
 -----------
@@ -1005,26 +1112,16 @@ cht_meter          Register-to-register setup miss of 1,079 ps at the large     
                    ring macros, each driven unbuffered to 176 pins (section 3.9)
 cht_meter          204 RAM macros in the large build, all register files of the     ``make -C syn macros``
                    rings (section 3.6)
-cht_calendar       40,454 cells at its smallest legal size (64 slots), so it        The flow's synthesis step of
-                   needs its submodules laid out one at a time, which has not       ``make -C syn pnr-reduced``
-                   been set up
-cht_calendar       Path from the now port to pop_valid and pop through the          Yosys search of section 3.2
-                   deadline compares of the offered pops. It needs pop.drop
-                   taken from a register, which moves a drop one cycle after
-                   the deadline and needs a change to the deadline rule of the
-                   interface specification.
-cht_calendar       Each of the 32 slot groups of the large build is mapped by an    ``make -C syn synth-unit UNIT=cht_calendar``
-                   abc call of its own, of about 3 minutes, because the front end   ``BUILD=large HIER=1``
-                   gives every instance a module (section 3.8)
-cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
-                   decided (section 3.8)
+cht_calendar       Register-to-register setup slack of +3 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
+                   sizes, from the selector's group_valid through the pick select   ``BUILD=large HIER=1``
+                   to the busy flags of the groups (section 3.8)                    ``SYNTH_SLANG_ARGS=``
+                                                                                    ``--disable-instance-caching=false``
+cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
+                   decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
+                   few for a fault in the groups to reach the ports (section 3.8)
 cht_editor         Layout not repeated since mac_bytes was registered. The routed   ``make -C syn pnr`` (pnr-units)
                    run of section 5.2 missed setup by 135 ps on the path from
                    m_axis_tready to mac_bytes, which the register removed.
-cht_editor         top_edit_mode_change_large and top_edit_mode_change_short_small  ``make test``
-                   fail with the register, because the reference model checks the
-                   tag of a frame that left unchanged in transparent mode as if it
-                   had been inserted (section 3.2)
 cht_tx_select      Path from the enable port to dequeue_valid. The fix is a         Yosys search of section 3.2
                    register on enable, which delays the first selection after
                    initialization by one cycle.
