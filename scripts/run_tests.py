@@ -45,11 +45,18 @@ VERILATOR_FLAGS = [
 # calendar testbench at large sizes, and on the initial block that holds the
 # whole test sequence of the tx_select feature testbench. The feature tests
 # take under a minute each without optimisation, so their testbench is not
-# optimised at all.
+# optimised at all. The statistics and tx_select testbenches are not
+# optimised either, because their tests run for seconds and gcc takes longer
+# over them at -O1 than the tests lose without it (small build on one core:
+# statistics 175 s to build and 4 s to test at -O1, 80 s and 32 s at -O0;
+# tx_select 104 s and 2 s at -O1, 84 s and 12 s at -O0). The queue manager
+# and register testbenches gain nothing this way.
 OPTIMISATION = {
     "dv/tb/tb.f": "-O2",
     "dv/tb/three_hop.f": "-O2",
     "dv/unit/calendar/calendar_tb.f": "-Og",
+    "dv/unit/stats/stats_tb.f": "-O0",
+    "dv/unit/tx_select/tx_select_tb.f": "-O0",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
 DEFAULT_OPTIMISATION = "-O1"
