@@ -94,15 +94,21 @@ class Cores:
 
     def next_request(self):
         fitting = [request for request in self.waiting if request[1] <= self.free]
-        return max(fitting, key=lambda request: request[2])[0] if fitting else None
+        return max(fitting, key=lambda request: request[2]) if fitting else None
+
+    def request(self, count, cost):
+        request = (object(), count, cost)
+        with self.condition:
+            self.waiting.append(request)
+        return request
 
     @contextlib.contextmanager
-    def held(self, count, cost):
-        ticket = object()
+    def held(self, count, cost, request=None):
+        if request is None:
+            request = self.request(count, cost)
         with self.condition:
-            self.waiting.append((ticket, count, cost))
-            self.condition.wait_for(lambda: self.next_request() is ticket)
-            self.waiting.remove((ticket, count, cost))
+            self.condition.wait_for(lambda: self.next_request() is request)
+            self.waiting.remove(request)
             self.free -= count
             self.condition.notify_all()
         try:
@@ -319,17 +325,22 @@ def main():
         def build_then_run(directory):
             test = builds[directory][0]
             count = min(build_limit, 4 if test["filelist"].startswith("dv/tb/") else 2)
+            # The runs are queued before the build gives back its cores, or
+            # another build takes them ahead of the longest tests
+            requests = []
             with cores.held(count, total_cost(directory)):
                 ok, log, seconds = build(test, count, coverage)
+                if ok:
+                    requests = [(queued, cores.request(1, test_cost(queued)))
+                                for queued in builds[directory]]
             times[os.path.basename(directory)] = seconds
             if not ok:
                 print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
                 return []
-            return [runs.submit(run_on_core, test)
-                    for test in sorted(builds[directory], key=test_cost, reverse=True)]
+            return [runs.submit(run_on_core, test, request) for test, request in requests]
 
-        def run_on_core(test):
-            with cores.held(1, test_cost(test)):
+        def run_on_core(test, request):
+            with cores.held(1, test_cost(test), request):
                 finish(test, run(test, options.timeout, coverage))
 
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
