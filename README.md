@@ -154,7 +154,7 @@ present RTL and constraints (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. The run of this revision on a fresh clone (empty HOME, no stdin, cores 0 and 1 free of other work) had finished lint (126 s), elab (133 s), formal (652 s, 35 of 35), 24 of the 33 test builds and 41 of the 354 tests after 4,745 s, the longest tests first. The figures beside this add up to about 12,000 core-seconds for the whole run, or about 100 minutes on two cores | The top-level simulations take about 5,500 core-seconds. One free core runs top_swap_rates_large in 300 s, top_hold_release_rate_large in 291 s, top_regulator_random_large in 218 s and top_random_large in 170 s, against 493 s, 380 s, 286 s and 204 s in the last eight-core CI log. The 33 test builds take about 4,500 core-seconds on two cores, among them the top-level large build (675 s on one free core) and the three-hop build (891 s in the two-core run) for its two tests, and the mutants about 600. A perf profile of those four tests puts 20 to 22 % of their time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays that its concurrent assertions read, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the field masks of the statistics lanes. Verilator evaluates each of these in full every cycle, and their RTL forms must change before the target can be met. Building the statistics and tx_select testbenches without optimisation and queueing a build's tests before its cores are handed on save a few minutes only, and the runtime library at -O2 gave no gain (330 s for top_swap_rates_large) |
+| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. A run on a fresh clone of this revision, before the change that queues a build's tests ahead of handing on its cores (empty HOME, no stdin, cores 0 and 1 free of other work), had finished lint (126 s), elab (133 s), formal (652 s, 35 of 35), 24 of the 33 test builds and 41 of the 354 tests after 4,745 s, the longest tests first. The figures beside this add up to about 12,000 core-seconds for the whole run, or about 100 minutes on two cores | The top-level simulations take about 5,500 core-seconds. One free core runs top_swap_rates_large in 300 s, top_hold_release_rate_large in 291 s, top_regulator_random_large in 218 s and top_random_large in 170 s, against 493 s, 380 s, 286 s and 204 s in the last eight-core CI log. The 33 test builds take about 4,500 core-seconds on two cores, among them the top-level large build (675 s on one free core) and the three-hop build (891 s in the two-core run) for its two tests, and the mutants about 600. A perf profile of those four tests puts 20 to 22 % of their time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays that its concurrent assertions read, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the field masks of the statistics lanes. Verilator evaluates each of these in full every cycle, and their RTL forms must change before the target can be met. Building the statistics and tx_select testbenches without optimisation and queueing a build's tests before its cores are handed on save a few minutes only, and the runtime library at -O2 gave no gain (330 s for top_swap_rates_large) |
 | `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
 | Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
 | The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
