@@ -45,11 +45,18 @@ VERILATOR_FLAGS = [
 # calendar testbench at large sizes, and on the initial block that holds the
 # whole test sequence of the tx_select feature testbench. The feature tests
 # take under a minute each without optimisation, so their testbench is not
-# optimised at all.
+# optimised at all. The statistics and tx_select testbenches are not
+# optimised either, because their tests run for seconds and gcc takes longer
+# over them at -O1 than the tests lose without it (small build on one core:
+# statistics 175 s to build and 4 s to test at -O1, 80 s and 32 s at -O0;
+# tx_select 104 s and 2 s at -O1, 84 s and 12 s at -O0). The queue manager
+# and register testbenches gain nothing this way.
 OPTIMISATION = {
     "dv/tb/tb.f": "-O2",
     "dv/tb/three_hop.f": "-O2",
     "dv/unit/calendar/calendar_tb.f": "-Og",
+    "dv/unit/stats/stats_tb.f": "-O0",
+    "dv/unit/tx_select/tx_select_tb.f": "-O0",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
 }
 DEFAULT_OPTIMISATION = "-O1"
@@ -87,15 +94,21 @@ class Cores:
 
     def next_request(self):
         fitting = [request for request in self.waiting if request[1] <= self.free]
-        return max(fitting, key=lambda request: request[2])[0] if fitting else None
+        return max(fitting, key=lambda request: request[2]) if fitting else None
+
+    def request(self, count, cost):
+        request = (object(), count, cost)
+        with self.condition:
+            self.waiting.append(request)
+        return request
 
     @contextlib.contextmanager
-    def held(self, count, cost):
-        ticket = object()
+    def held(self, count, cost, request=None):
+        if request is None:
+            request = self.request(count, cost)
         with self.condition:
-            self.waiting.append((ticket, count, cost))
-            self.condition.wait_for(lambda: self.next_request() is ticket)
-            self.waiting.remove((ticket, count, cost))
+            self.condition.wait_for(lambda: self.next_request() is request)
+            self.waiting.remove(request)
             self.free -= count
             self.condition.notify_all()
         try:
@@ -312,17 +325,22 @@ def main():
         def build_then_run(directory):
             test = builds[directory][0]
             count = min(build_limit, 4 if test["filelist"].startswith("dv/tb/") else 2)
+            # The runs are queued before the build gives back its cores, or
+            # another build takes them ahead of the longest tests
+            requests = []
             with cores.held(count, total_cost(directory)):
                 ok, log, seconds = build(test, count, coverage)
+                if ok:
+                    requests = [(queued, cores.request(1, test_cost(queued)))
+                                for queued in builds[directory]]
             times[os.path.basename(directory)] = seconds
             if not ok:
                 print(f"BUILD FAILED {os.path.relpath(log, ROOT)}", flush=True)
                 return []
-            return [runs.submit(run_on_core, test)
-                    for test in sorted(builds[directory], key=test_cost, reverse=True)]
+            return [runs.submit(run_on_core, test, request) for test, request in requests]
 
-        def run_on_core(test):
-            with cores.held(1, test_cost(test)):
+        def run_on_core(test, request):
+            with cores.held(1, test_cost(test), request):
                 finish(test, run(test, options.timeout, coverage))
 
         with concurrent.futures.ThreadPoolExecutor(len(builds)) as builders, \
