@@ -2218,6 +2218,24 @@ static uint32_t insert_t1(const record_t *record, const uint8_t *bytes, unsigned
     return delay == 0xFFFFFFFFu ? record->now : t2 - delay;
 }
 
+/* Tag t1 possible for the frame */
+static int insert_tag_fits(const record_t *record, const uint8_t *bytes, unsigned length,
+                           uint32_t t2)
+{
+    uint32_t delay;
+    uint32_t seen;
+
+    if (length < CHT_TAG_OFFSET + CHT_TAG_BYTES)
+        return 1;
+    delay = load_delay(bytes, length);
+    seen  = t2 - delay;
+    if (delay == 0xFFFFFFFFu)
+        return 1;
+    if (record->route.shaped)
+        return seen == record->key;
+    return !cht_time_before(seen, record->now) && !cht_time_before(record->out_now, seen);
+}
+
 static void check_insert_tag(cht_model_t *model, const record_t *record, const uint8_t *bytes,
                              unsigned length, uint32_t t2)
 {
@@ -2258,7 +2276,9 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
     unsigned            high;
     unsigned            k;
     unsigned            chosen = 0;
+    unsigned            refused_write = 0;
     int                 matched = 0;
+    int                 refused = 0;
     unsigned            errors = 0;
 
     advance(model, cycle);
@@ -2329,11 +2349,25 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
                                                         : record->key;
             out_length    = cht_edit_frame(&job, record->data, record->data_length,
                                            record->read_error, expected, &out_abort, &errors);
-            if (out_length == length && out_abort == abort && memcmp(expected, bytes, length) == 0) {
+            if (out_length != length || out_abort != abort || memcmp(expected, bytes, length) != 0)
+                continue;
+            if (job.mode != CHT_MODE_INSERT || insert_tag_fits(record, bytes, length, t2)) {
                 matched = 1;
                 chosen  = k;
+            } else if (!refused) {
+                refused       = 1;
+                refused_write = k;
             }
         }
+    }
+
+    /* A stored tag that already holds the flags and delay of an insert
+     * leaves with the same bytes in transparent mode, so an insert with an
+     * impossible t1 gives way to a later write and is reported only when no
+     * write explains the frame. */
+    if (!matched && refused) {
+        matched = 1;
+        chosen  = refused_write;
     }
 
     /* Error events follow the last MAC beat by one cycle, whatever the mode */

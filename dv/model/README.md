@@ -84,9 +84,15 @@ request. A write counts as certainly in force 2 cycles after its reported
 completion and as possibly in force from the APB window before it. Among the
 allowed writes the lowest one at or above that of the port's previous frame
 that reproduces the frame is taken, so the modes of a port never go back in
-write order. The test prints, per write, the frames whose window held more
-than one mode. The EtherType is still taken from the versions between the
-read request and the APB window after the last beat.
+write order. A tagged frame whose stored tag already holds the flags and the
+delay that an insert would write leaves with the same bytes in transparent
+mode. An insert whose tag gives a t1 the frame cannot have (its release key
+when shaped, a time between its descriptor and its read request otherwise)
+therefore gives way to a later allowed write that reproduces the frame, and
+the tag is reported only when no such write exists. The test prints, per
+write, the frames whose window held more than one mode. The EtherType is
+still taken from the versions between the read request and the APB window
+after the last beat.
 
 The following table lists deliberate test bugs that were applied to a copy
 of the model, never to this one, to see whether the edit mode tests catch a
