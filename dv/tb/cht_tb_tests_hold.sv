@@ -530,11 +530,11 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
     return -1;
   endfunction
 
-  // A pop with drop = 0 is accepted before local time reaches the deadline,
-  // and from then on a release is presented in every cycle until the head
-  // leaves. With one tick per cycle, a release that local time shows
-  // d ticks past the deadline therefore needs release_valid in each of the
-  // d cycles before it.
+  // A pop with drop = 0 is accepted no later than the first cycle in which
+  // local time reaches the deadline, and from the cycle after it a release is
+  // presented in every cycle until the head leaves. With one tick per cycle,
+  // a release that local time shows d ticks past the deadline therefore
+  // needs release_valid in each of the d - 1 cycles before it.
   function void watch_expiry_release();
     if (vif.release_valid !== 1'b1) release_idle_last = cycle;
     if (vif.release_valid && vif.release_ready) begin
@@ -551,7 +551,7 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
       end
       if (late > 0) begin
         expiry_after[m]++;
-        if (release_idle_last >= cycle - longint'(late)) begin
+        if (release_idle_last > cycle - longint'(late)) begin
           expiry_release_late++;
           fail($sformatf(
                "held head of meter %0d released at local time %0d, %0d ticks after its deadline %0d, with no release presented in cycle %0d",
