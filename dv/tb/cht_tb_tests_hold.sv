@@ -531,10 +531,10 @@ class cht_tb_tests_hold extends cht_tb_tests_meter;
   endfunction
 
   // A pop with drop = 0 is accepted no later than the first cycle in which
-  // local time reaches the deadline, and from the cycle after it a release
-  // is presented in every cycle until the head leaves. With one tick per
-  // cycle, a release that local time shows d ticks past the deadline
-  // therefore needs release_valid in each of the d - 1 cycles before it.
+  // local time reaches the deadline, and from the cycle after it a release is
+  // presented in every cycle until the head leaves. With one tick per cycle,
+  // a release that local time shows d ticks past the deadline therefore
+  // needs release_valid in each of the d - 1 cycles before it.
   function void watch_expiry_release();
     if (vif.release_valid !== 1'b1) release_idle_last = cycle;
     if (vif.release_valid && vif.release_ready) begin
