@@ -166,13 +166,22 @@ clean:
 # gate_smoke, and the testbench then checks its outputs in place of the RTL.
 # gate runs the netlist in Icarus from unknown state, gate-verilator in
 # Verilator from random state, and gate-netlist is the Icarus step alone, which
-# checks that no output is unknown after reset. GATE_NETLIST points at another
-# netlist, GATE_CYCLES cuts the netlist run short to measure its speed,
-# GATE_FLOPS=behavioral takes generated flip-flop models instead of the PDK's
-# in Icarus, GATE_CELLS=liberty has Yosys flatten the netlist with the cell
-# functions of the Liberty files for Verilator, and GATE_MEMORY_GB caps the
-# Verilator build and run. gate-rtl runs the same flow with the RTL standing in
-# for the netlist, then checks that a corrupted trace fails.
+# checks that no output is unknown after reset. gate-rtl runs the same flow
+# with the RTL standing in for the netlist, then checks that a corrupted trace
+# fails. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the netlist
+# run short to measure its speed, GATE_FLOPS=behavioral takes generated
+# flip-flop models instead of the PDK's in Icarus, and GATE_MEMORY_GB caps
+# each Yosys, Verilator and compiler process.
+#
+# In Verilator the logic cells become assignments of their Liberty functions
+# and the flip-flops processes, because Verilator inlines the PDK's cell models
+# (GATE_CELLS=stdcell) instance by instance, in over twice the memory on a
+# unit netlist, and the whole netlist did not build that way. GATE_CELLS=liberty
+# has Yosys flatten the netlist with the same functions instead. GATE_CXX and
+# GATE_OPT are the compiler of the Verilator model and its optimization. On a
+# unit netlist clang at -O0 compiled in a third of the CPU time of gcc at -O0
+# and in half its memory. -O0 keeps the compile short, and -O1 was not timed
+# to its end.
 
 GATE_RESULTS    := $(BUILD_DIR)/results/asap7/cht_tm_small/base
 GATE_NETLIST    ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
@@ -181,11 +190,14 @@ GATE_DIR        ?= build/gate
 GATE_SEED       ?= 7
 GATE_CYCLES     ?= 0
 GATE_FLOPS      ?= pdk
-GATE_CELLS      ?= stdcell
+GATE_CELLS      ?= functions
+GATE_OPT        ?= -O0
+GATE_CXX        ?= $(or $(shell command -v clang++-14 || command -v clang++),g++)
 GATE_MEMORY_GB  ?= 8
 GATE_RUN        =  cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
                    GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
-                   GATE_CELLS=$(GATE_CELLS) GATE_MEMORY_GB=$(GATE_MEMORY_GB) \
+                   GATE_CELLS=$(GATE_CELLS) GATE_OPT=$(GATE_OPT) GATE_CXX=$(GATE_CXX) \
+                   GATE_MEMORY_GB=$(GATE_MEMORY_GB) \
                    GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
                    FLOW_HOME=$(FLOW_HOME) JOBS=$(NUM_CORES) bash dv/gate/run_gate.sh
 

@@ -5,7 +5,7 @@
 # Usage: run_gate.sh record|bench-rtl|bench-netlist|bench-verilator|replay-rtl|
 #        replay-netlist|replay-verilator|replay-corrupt
 # from the repository root, with GATE_DIR, GATE_SEED, GATE_NETLIST,
-# GATE_CYCLES, GATE_FLOPS, GATE_CELLS, GATE_MEMORY_GB, FLOW_HOME and JOBS in
+# GATE_CYCLES, GATE_FLOPS, GATE_CELLS, GATE_OPT, GATE_CXX, GATE_MEMORY_GB, FLOW_HOME and JOBS in
 # the environment.
 
 set -o errexit -o nounset -o pipefail
@@ -14,7 +14,9 @@ GATE_DIR=${GATE_DIR:-build/gate}
 GATE_SEED=${GATE_SEED:-7}
 GATE_CYCLES=${GATE_CYCLES:-0}
 GATE_FLOPS=${GATE_FLOPS:-pdk}
-GATE_CELLS=${GATE_CELLS:-stdcell}
+GATE_CELLS=${GATE_CELLS:-functions}
+GATE_OPT=${GATE_OPT:--O0}
+GATE_CXX=${GATE_CXX:-g++}
 GATE_MEMORY_GB=${GATE_MEMORY_GB:-8}
 FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 JOBS=${JOBS:-2}
@@ -29,9 +31,8 @@ VERILATOR_FLAGS=(--binary --timing --assert --x-assign unique --x-initial unique
 
 # The netlist needs no assertions, and the cell models' specify blocks are
 # ignored because the netlist runs at zero delay
-NETLIST_FLAGS=(--binary --timing --x-assign unique --x-initial unique
-               -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j "$JOBS"
-               -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
+NETLIST_FLAGS=(--cc --exe --main --timing --x-assign unique --x-initial unique
+               -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j "$JOBS")
 
 fail() {
   echo "GATE FAILED: $*" >&2
@@ -144,11 +145,12 @@ bench_netlist() {
 }
 
 # The netlist in Verilator, from random state. Verilator runs no UDP, so the
-# flip-flops take the behavioral models of cht_gate_models.py (stdcell) or
-# the functions that Yosys reads from the Liberty files (liberty), and the
-# RAM macros keep the project's models either way. The stdcell netlist is
-# built as hierarchical blocks, because Verilator's inlining time grows
-# faster than linearly with the cells of one model.
+# flip-flops take the behavioral models of cht_gate_models.py, and the RAM
+# macros keep the project's models. The logic cells become assignments of
+# their Liberty functions (functions), stay instances of the PDK's models
+# (stdcell), or are flattened by Yosys with the Liberty functions (liberty).
+# The first two keep the hierarchy, one file per module, and build the large
+# modules as Verilator blocks.
 flatten_liberty() {
   local netlist=$1 models=$2 flat=$3 script=${3%.v}.ys
   local libraries=("$LIBERTY_DIR"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
@@ -173,37 +175,58 @@ flatten_liberty() {
   grep -E "Elapsed|Maximum resident" "${flat%.v}_time.log"
 }
 
+# Peak memory and time of one build step, in its own log
+measured() {
+  local log=$1
+  shift
+  local status=0
+  /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) "$@" > "$log" 2>&1 || status=$?
+  grep -E "Elapsed|Maximum resident" "$log" || true
+  return $status
+}
+
 bench_verilator() {
   local netlist=${GATE_NETLIST:-}
   [[ -n $netlist && -s $netlist ]] || fail "netlist '${netlist}' is missing, run make -C syn synth-small or set GATE_NETLIST"
   [[ -s $GATE_DIR/cht_gate_widths.vh ]] || fail "record the stimulus first"
   local out=$GATE_DIR/verilator
+  rm -rf "$out/obj" "$out/modules"
   mkdir -p "$out"
   local sources flags=("${NETLIST_FLAGS[@]}")
   case $GATE_CELLS in
+    functions)
+      python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
+      python3 dv/gate/cht_gate_cells.py "$netlist" "$out/cells.v" \
+        "$LIBERTY_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_RVT_SS_nldm_*.lib.gz
+      python3 dv/gate/cht_gate_blocks.py "$out/cells.v" "$out/modules"
+      rm "$out/cells.v"
+      flags+=(--hierarchical -y "$out/modules" +libext+.v)
+      sources=("$out/models.v") ;;
     stdcell)
       [[ -d $STDCELL_DIR ]] || fail "no cell models in $STDCELL_DIR"
       python3 dv/gate/cht_gate_models.py "$netlist" "$out/models.v"
-      python3 dv/gate/cht_gate_blocks.py "$netlist" "$out/netlist.v"
-      flags+=(--hierarchical)
-      sources=("$out/netlist.v" "$out/models.v" "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v) ;;
+      python3 dv/gate/cht_gate_blocks.py "$netlist" "$out/modules"
+      flags+=(--hierarchical -y "$out/modules" +libext+.v)
+      sources=("$out/models.v" "$STDCELL_DIR"/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE}_*.v) ;;
     liberty)
       python3 dv/gate/cht_gate_models.py --rams-only "$netlist" "$out/models.v"
       flatten_liberty "$netlist" "$out/models.v" "$out/flat.v"
       sources=("$out/flat.v" "$out/models.v") ;;
     *)
-      fail "GATE_CELLS must be stdcell or liberty" ;;
+      fail "GATE_CELLS must be functions, stdcell or liberty" ;;
   esac
   python3 dv/gate/cht_gate_probes.py "$netlist" "$out/cht_gate_netlist_probes.vh"
   printf '%s\n' +define+CHT_GATE_NETLIST +incdir+dv/gate "+incdir+$GATE_DIR" "+incdir+$out" \
     dv/gate/cht_gate_bench.v "${sources[@]}" > "$out/bench.f"
 
+  # Verilation and compilation run as separate steps, so that Verilator's
+  # whole-netlist process has exited before the compiler starts
   echo "verilator $netlist with $GATE_CELLS cells"
-  /usr/bin/time -v prlimit --as=$((GATE_MEMORY_GB << 30)) \
-    verilator "${flags[@]}" -f "$out/bench.f" --top-module cht_gate_bench -Mdir "$out/obj" \
-    -o sim > "$out/build.log" 2>&1 || { grep -E "Elapsed|Maximum resident" "$out/build.log" || true
-                                        fail "build, see $out/build.log"; }
-  grep -E "Elapsed|Maximum resident" "$out/build.log"
+  measured "$out/build.log" verilator "${flags[@]}" -f "$out/bench.f" \
+    --top-module cht_gate_bench -Mdir "$out/obj" -o sim || fail "verilation, see $out/build.log"
+  measured "$out/compile.log" make -C "$out/obj" -f Vcht_gate_bench.mk -j "$JOBS" \
+    CXX="$GATE_CXX" LINK="$GATE_CXX" OPT_FAST="$GATE_OPT" OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+    || fail "compile, see $out/compile.log"
 
   local args=(+verilator+rand+reset+2 "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$out/outputs.txt")
   [[ $GATE_CYCLES -eq 0 ]] || args+=("+gate_cycles=$GATE_CYCLES")
