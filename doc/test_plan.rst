@@ -744,16 +744,50 @@ them in a time that grows with the square of the flip-flops on one clock.
 Yosys splits the probed vector nets into one wire per bit, and
 ``dv/gate/cht_gate_probes.py`` joins them again for the bench.
 
-Verilator runs no UDP, so there the flip-flops always take the behavioral
-models, and the combinational cells the PDK's models. With
-``GATE_CELLS=liberty`` Yosys instead reads the cell functions from the
-Liberty files (``read_liberty -ignore_miss_func``), flattens the netlist
-and writes it, and only the RAM models are generated. The time that
-Verilator takes to inline cell instances grows faster than linearly with
-the cells of one model. ``dv/gate/cht_gate_blocks.py`` therefore marks
-every module below ``cht_tm`` with at least 2,000 cells of its own as a
-hierarchical block, which Verilator builds as a model of its own
-(``--hierarchical``).
+Verilator runs no UDP and inlines every cell instance into its parent with
+a variable and an assignment for each port, which does not fit the memory
+of the machine for the whole netlist. By default
+``dv/gate/cht_gate_cells.py`` therefore writes each combinational cell as
+one assignment per output, built from the output's function in the PDK's
+Liberty files, and each flip-flop as a variable and a process with the
+function of the behavioral models above. Module and net names are kept.
+``dv/gate/cht_gate_blocks.py`` then writes every module to a file of its
+own and marks every module below ``cht_tm`` with at least 2,000 cells of
+its own as a hierarchical block, which Verilator builds as a model of its
+own (``--hierarchical``), once for all instances of a shared module.
+Verilator finds the modules by library search (``-y``), so the process
+that builds a block reads only the modules below it. With
+``GATE_CELLS=stdcell`` the cells stay instances of the PDK's models, and
+with ``GATE_CELLS=liberty`` Yosys reads the cell functions from the Liberty
+files (``read_liberty -ignore_miss_func``), flattens the netlist and writes
+it. Verilation and compilation run as separate steps, so that the
+whole-netlist Verilator process has exited before the compiler starts.
+
+The cell forms were compared on the register unit's netlist of 36,785
+cells (``make -C syn synth-unit UNIT=cht_regs``), verilated and compiled
+by hand with the flags of ``run_gate.sh``, as listed in the following
+table. Peaks are resident memory, summed over the processes of a step
+where they run at once. CPU times are user time, and the wall times are
+not comparable because the machine was shared.
+
+==========================================  =========  ======  ===================
+Cells                                       Verilator  C++     Compile
+==========================================  =========  ======  ===================
+PDK models, flat                            743 MB     95 MB   gcc -O1 stopped
+                                                               unfinished
+Liberty assignments, flip-flop instances    348 MB     16 MB   gcc -O0 541 MB,
+                                                               89 s
+Liberty assignments, flip-flop processes    300 MB     14 MB   clang -O0 297 MB,
+                                                               33 s
+Same, two instances of one hierarchical     627 MB     14 MB   clang -O0, 2 jobs,
+block                                                          330 MB, 56 s
+==========================================  =========  ======  ===================
+
+In the last row the whole-netlist process (280 MB) stays alive while the
+block is verilated (297 MB), and the block is built once for both
+instances. A Yosys equivalence check of the assignment form against the
+netlist read with ``read_liberty`` proved 7,837 of its 36,785 points and
+disproved none before it was stopped at 20 minutes.
 
 The targets are run from ``syn/Makefile`` and are not part of CI. They are
 listed in the following table.
@@ -779,11 +813,15 @@ Target                            Action
 ``GATE_SEED=n``                   Seed of the test, 7 by default
 ``GATE_FLOPS=behavioral``         Generated flip-flop models in place of the
                                   PDK's, in Icarus
+``GATE_CELLS=stdcell``            The PDK's cell models in Verilator, in
+                                  place of assignments of the Liberty functions
 ``GATE_CELLS=liberty``            Cell functions of the Liberty files and a
-                                  flattened netlist in Verilator, in place of
-                                  the PDK's models and hierarchical blocks
-``GATE_MEMORY_GB=n``              Address-space cap of the Yosys and
-                                  Verilator steps, 8 GB by default
+                                  netlist flattened by Yosys in Verilator, in
+                                  place of the kept hierarchy and its blocks
+``GATE_OPT=flag``                 Compiler optimization of the Verilator
+                                  model, ``-O1`` by default
+``GATE_MEMORY_GB=n``              Address-space cap of each Yosys, Verilator
+                                  and compiler process, 8 GB by default
 ================================  ==============================================
 
 The netlist must match the RTL cycle for cycle. A netlist that behaves
@@ -828,7 +866,9 @@ netlist)                                        pclk edges matched the
                                                 replay into the testbench was
                                                 not run on the netlist.
 ``make -C syn gate-verilator``, its step        Did not build. Verilator first
-``bench-verilator`` alone                       reads the netlist whole, 45
+``bench-verilator`` alone, with the PDK's       reads the netlist whole, 45
+cell models (now ``GATE_CELLS=stdcell``) and
+the whole netlist in every block's process
                                                 blocks of 2,000 to 101,574
                                                 cells, and that process
                                                 reached 7.3 GB in 9 min. With
@@ -849,6 +889,17 @@ netlist)                                        pclk edges matched the
                                                 on the new synthesis, compiled
                                                 in 3 min 0 s with a peak of
                                                 8.6 GB, run in 4 min 35 s.
+``make -C syn gate-verilator``, its step        Passed on the RTL of this
+``record`` alone                                release, 13,234 checks and
+                                                92,906 stimulus lines, as in
+                                                the gate-rtl run.
+``make -C syn gate-verilator``, its steps       Not run. The netlist
+``bench-verilator`` and ``replay-verilator``    synthesized with shared
+with Liberty assignments                        modules was not available in
+                                                time, so the route was built
+                                                and measured on the register
+                                                unit's netlist only (table
+                                                above).
 ==============================================  ================================
 
 9. Known issues
@@ -869,7 +920,9 @@ The tag delay of an unshaped frame is checked     Its start t1 is the admission 
 against a range, not one value (up to 5,909       which lies between the descriptor's
 ticks wide in top_edit_mode_change_small)         acceptance and its read request
 The synthesized netlist has not been replayed     Icarus runs it at about 1.6 clk cycles
-into the testbench                                per second, and its Verilator build did
-                                                  not fit in the memory of the machine
-                                                  (section 8)
+into the testbench                                per second, its Verilator build with the
+                                                  PDK's cell models did not fit in the
+                                                  memory of the machine, and the route
+                                                  with Liberty assignments has not been run
+                                                  on the whole netlist (section 8)
 ================================================  ==========================================

@@ -162,7 +162,7 @@ present RTL and constraints (see the known issues).
 | Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; a miter of transmission selection found no difference in 7 cycles. Both pass every unit and top-level test of their unit |
 | The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
-| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours); the Verilator build of the 765,887-cell netlist outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. The flow works on unit netlists (make -C syn gate-verilator) |
+| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours). The Verilator build of the 765,887-cell netlist with the PDK's cell models outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. `make -C syn gate-verilator` now writes the cells as assignments of their Liberty functions and builds each hierarchical block from its own modules, which took the register unit's netlist from 743 MB to 300 MB in Verilator (Test plan, section 8); the netlist synthesized with shared modules was not available in time to run it |
 | Whole-block synthesis figures predate this release's unit changes | make -C syn synth-small was last timed on the revision before the held-head deadline change; the netlist synthesized again for the gate-level check was not timed |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
 | The routed editor misses setup by 135 ps at WC on the port-to-port path m_axis_tready to mac_bytes | A register on mac_bytes passed the editor's unit tests but made top_edit_mode_change fail in both builds (an unshaped frame's tag gave a t1 377 ticks after its read request), and it was withdrawn before the cause was traced |
