@@ -163,7 +163,7 @@ present RTL and constraints (see the known issues).
 | Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit |
 | The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
-| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours); the Verilator build of the 765,887-cell netlist outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. The flow works on unit netlists (make -C syn gate-verilator) |
+| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours). The Verilator build of the 765,887-cell netlist with the PDK's cell models outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. `make -C syn gate-verilator` now writes the cells as assignments of their Liberty functions and builds each hierarchical block from its own modules, which took the register unit's netlist from 743 MB to 300 MB in Verilator (Test plan, section 8); the netlist synthesized with shared modules was not available in time to run it |
 | Whole-block synthesis figures predate this release's unit changes | make -C syn synth-small was last timed on the revision before the held-head deadline change; the netlist synthesized again for the gate-level check was not timed |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
 | top_edit_mode_change_large and top_edit_mode_change_short_small fail with mac_bytes registered | A tagged frame with flags, reserved and delay 0 left unchanged in transparent mode after a mode write reached its port. The same bytes are what insert mode would send for a t1 equal to t2, and the reference model takes that reading, the first of the frame's window, and then rejects its delay. The editor is right (doc/synthesis.rst, section 3.2) |
