@@ -54,6 +54,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# slang gives every instance a module of its own unless told otherwise, so
+# the 32 calendar groups, the ports of transmission selection and the editors
+# would each be mapped by an abc call of their own. With instance caching
+# identical instances share one module and are mapped once. The option is
+# marked experimental in slang.
+export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
+
 # The whole block keeps its hierarchy through mapping. Flattened, it is one
 # netlist of several hundred thousand cells that a single abc call did not
 # finish in over an hour, while kept modules are mapped one at a time and a
