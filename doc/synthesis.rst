@@ -507,7 +507,7 @@ The meter's ring rework (section 3.9) moved its rings into register files
 with a bit write mask, which raised its macros from 34 to 54 in the small
 build and from 52 to 204 in the large build, all of them fakeregfile_128x64
 in the rings. The whole large build is therefore back at 397 macros.
-=======
+
 3.7 Regulator EFD per entry
 ---------------------------
 
@@ -539,7 +539,7 @@ the 46,263 cells of the run at those sizes that keeps the hierarchy
 so the reduced configuration now takes 256 streams (section 5.1). The small
 and large builds' sizes were not run again, and the cht_regulator row of the
 unit table predates the change.
-=======
+
 3.8 Calendar slot groups
 ------------------------
 
