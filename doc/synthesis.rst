@@ -61,7 +61,11 @@ kind, the area, the worst setup and hold slack at each corner, the three
 worst setup paths at the slow corner (port paths included), and the three
 worst setup paths of each kind: register to register, input to register,
 register to output and input to output. An input or output path ending on
-a RAM macro pin counts as one to or from a register.
+a RAM macro pin counts as one to or from a register. The summary of the
+whole block also gives the worst setup and hold paths through the
+calendar's release_entry and lookahead pins and through the input and
+output pins of transmission selection, and the worst register-to-register
+path within transmission selection.
 
 2. Corners and constraints
 ==========================

@@ -117,6 +117,61 @@ proc worst_slack_text {delay corner} {
   return [format "%.0f ps" [expr {[dict get $check slack] * 1e12}]]
 }
 
+# Pins of a kept module instance, and its own clock and data register pins
+proc boundary_pins {instance patterns} {
+  set pins [list]
+  foreach pattern $patterns {
+    set found [get_pins -quiet $instance/$pattern]
+    if {[llength $found] == 0} {
+      error "no pin $instance/$pattern in the netlist"
+    }
+    lappend pins {*}$found
+  }
+  return $pins
+}
+
+proc instance_registers {instance} {
+  set clock_pins [list]
+  set data_pins  [list]
+  foreach pin [all_registers -clock_pins] {
+    if {[string match $instance/* [get_full_name $pin]]} {
+      lappend clock_pins $pin
+    }
+  }
+  foreach pin [all_registers -data_pins] {
+    if {[string match $instance/* [get_full_name $pin]]} {
+      lappend data_pins $pin
+    }
+  }
+  if {[llength $clock_pins] == 0 || [llength $data_pins] == 0} {
+    error "no register found in $instance"
+  }
+  return [list $clock_pins $data_pins]
+}
+
+# Worst data path through the given pins, or within other limits
+proc through_check {delay corner pins {limits {}}} {
+  if {[llength $pins] > 0} {
+    lappend limits -through $pins
+  }
+  set file_name $::reports/synth_boundary.json
+  report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack {*}$limits -format json > $file_name
+  set handle [open $file_name]
+  set checks [dict get [json::json2dict [read $handle]] checks]
+  close $handle
+  set data_checks [list]
+  foreach check $checks {
+    if {[dict get $check path_group] ne "asynchronous"} {
+      lappend data_checks $check
+    }
+  }
+  if {[llength $data_checks] == 0} {
+    error "no constrained $delay path at $corner within $limits"
+  }
+  return [lindex [lsort -command compare_slack $data_checks] 0]
+}
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
@@ -178,6 +233,26 @@ foreach {scope title} {
 puts $summary "worst hold paths at BC (slack ps, depth, start -> end)"
 foreach check [worst_checks min BC 3] {
   puts $summary [check_line $check]
+}
+
+# Unit boundaries of the whole block that the unit runs cannot judge
+flush $summary
+if {$top eq "cht_tm"} {
+  foreach {title instance pattern} {
+    "calendar release_entry"          u_calendar  release_entry*
+    "calendar lookahead"              u_calendar  lookahead*
+    "transmission selection inputs"   u_tx_select {enable csr* now* sync_time* tq_* dequeue_ready mac_bytes*}
+    "transmission selection outputs"  u_tx_select {dequeue_valid dequeue\[* port_allow* gate_bank*}
+  } {
+    set pins [boundary_pins $instance $pattern]
+    puts $summary "worst paths through $title (slack ps, depth, start -> end)"
+    puts $summary "  setup WC [check_line [through_check max WC $pins]]"
+    puts $summary "  hold BC  [check_line [through_check min BC $pins]]"
+  }
+  set tx_registers [instance_registers u_tx_select]
+  puts $summary "worst register-to-register setup path within transmission selection at WC"
+  puts $summary [check_line [through_check max WC {} \
+    [list -from [lindex $tx_registers 0] -to [lindex $tx_registers 1]]]]
 }
 close $summary
 
