@@ -624,7 +624,8 @@ port paths release_entry and lookahead were not measured after the
 change. The group modules of one run are identical apart from
 their names, which a dump of the two groups of a 64-slot calendar after
 elaboration showed, so a step that merges identical modules before mapping
-would map the group once. The flow has no such step.
+would map the group once. The front end's instance caching now gives
+the groups one module (section 4).
 
 3.9 Meter engine size
 ---------------------
@@ -706,39 +707,160 @@ not written in the time available.
 4. Whole-block results
 ======================
 
-One run of ``make -C syn synth-small`` completed, on a revision that already
-had the reworked calendar and the frames-in-flight bound of the queue
-manager but not yet the meter engine, the regulator stage, the shapers and
-gates of transmission selection or the statistics unit. It took 34 minutes.
-Its figures are given in the following table.
+The whole block keeps its hierarchy through technology mapping (section 1).
+The slang front end elaborates every instance into a module of its own
+unless its instance caching is enabled, so each of the calendar's slot
+groups, each port of transmission selection and each editor was mapped by
+an abc call of its own (section 3.8). ``syn/config.mk`` therefore passes
+``--disable-instance-caching=false`` to read_slang (SYNTH_SLANG_ARGS), and
+identical instances share one module. The option is marked experimental in
+slang. The module counts with the option are given in the following table.
+They were read from the canonicalize and generic synthesis steps of each
+run.
+
+================================  ===========  ===========  ==============================
+Figure                            Small build  Large build  Make target
+================================  ===========  ===========  ==============================
+Modules after elaboration         117          117          ``make -C syn synth-small``,
+                                                            ``make -C syn synth-large``
+Modules mapped one at a time      49           52           ``make -C syn synth-small``,
+                                                            ``make -C syn synth-large``
+================================  ===========  ===========  ==============================
+
+Without the option the small build mapped 176 modules one at a time, among
+them 8 calendar groups, 8 transmission selection ports and 8 editors. The
+large build has 32 groups and 16 ports, which are now mapped once each.
+
+4.1 Instance caching check
+--------------------------
+
+The option was checked on cht_editor, whose receive and transmit sides
+each hold a CRC instance. The unit was synthesized at the small build's
+sizes with its submodules kept, by the flow's synthesis step with the
+arguments of ``make -C syn synth-unit UNIT=cht_editor BUILD=small HIER=1``,
+once as configured and once with SYNTH_SLANG_ARGS empty. The results are
+given in the following table.
+
+=========================  ==================  =================
+Figure                     Without the option  With the option
+=========================  ==================  =================
+Modules in the netlist     6                   5
+CRC modules mapped         2                   1
+Cells                      10,103              10,160
+Area (um^2)                1,440.8             1,450.1
+=========================  ==================  =================
+
+The two netlists are not identical, because the top and the transmit side
+were mapped differently, so they were compared by
+``syn/netlist_equiv.tcl``.
+It reads both netlists with the cell functions of the Liberty files,
+flattens them and builds a miter. The asynchronous resets are modelled as
+synchronous ones, every flip-flop of both sides starts at zero with rst_n
+and every other input left free, and undefined values of the cell models
+are taken as zero on both sides. ABC's dprove then checks that the miter
+output never rises.
+
+The proof was undecided. dprove found no difference in the first 6 cycles
+and then reached its time limit in the induction after 18 minutes, so the
+equivalence of the two netlists is not claimed. A copy of the netlist with
+one AND gate of the top changed to OR, a deliberate test change, was
+reported as not equivalent, with the difference in cycle 8. A difference
+that first shows after 6 cycles is therefore not excluded.
+
+4.2 Small build
+---------------
+
+``make -C syn synth-small`` with instance caching was started on this
+release, capped at 8 GiB of address space and pinned to three cores that
+were shared with several other synthesis runs and simulations (a load of
+25 to 40 on the machine's 8 cores). After two hours it was in technology
+mapping with 34 of its 49 modules mapped, among them the calendar with its
+group, the editor, the meter and the queue manager. The modules of
+transmission selection, the statistics unit and the stream filter were
+still to be mapped. Its Yosys process had a peak address space of 1.9 GB,
+and each abc call had a fifth of a core or less. The run was left going,
+so the cell count, area and paths of the small build with instance caching
+are not given here.
+
+The last complete run of ``make -C syn synth-small`` was made without
+instance caching, on the design of this release with the held-head deadline
+change of the calendar. It took 82 minutes, capped at 14 GiB of address
+space and pinned to one core of a machine shared with a layout run and
+several simulations, with a peak resident memory of 3.97 GB. Its figures
+are given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       321,231
-Area                                        118,615 um^2
-RAM macros                                  20 fakeram7_2048x39, 8 fakeram_256x64,
-                                            12 fakeregfile_128x64
-Worst setup slack, WC                       +170 ps, m_axis_tready port to the outstanding
-                                            byte count of transmission selection
-Worst register-to-register setup slack, WC  +658 ps, calendar staging set to the
-                                            transmission-queue append queue
+Cells                                       765,887
+Area                                        254,541.6 um^2 including RAM macros
+RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
+                                            14 fakeram_256x128, 10 fakeram_256x64,
+                                            4 fakeram7_128x64, 62 fakeregfile_128x64)
+Worst register-to-register setup slack, WC  +114 ps, init_done of the meter to the deficit
+                                            counters of transmission selection, 39 cells
+Worst input-to-register setup slack, WC     +161 ps, m_axis_tready to the edit-mode FIFO
+                                            count of its editor, 20 cells
+Worst register-to-output setup slack, WC    +520 ps, init_done of the damper to
+                                            desc_ready, 8 cells
+Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+                                            (pslverr, irq, prdata)
 ==========================================  =================================================
 
-A flattened run of ``make -C syn synth-small`` on the complete design of
-this release was still in technology mapping after more than an hour. A
-flattened block is mapped by one abc call, which runs on one core, and the
-flow's speed script repeats its restructuring and mapping five times over the
-whole netlist. The size itself does not come from a missed RAM macro. No
-inferred memory above 4,096 bits is left in the design, and the largest
-that stays in flip-flops is the 3,584-bit tail table of the queue manager's
-shaper. The largest netlists are the calendar's own logic and the shaper
-and gate logic of transmission selection, as the following table shows.
+The calendar's two port paths that the unit runs could not judge (section
+3.1) were timed on the netlist of the revision before, with OpenSTA
+``report_checks -through`` the calendar's ``release_entry`` and
+``lookahead`` pins. Both meet with margin, as the following table shows.
+The release path leaves the calendar at 714 ps, within its half of the
+period.
 
-The hierarchical run of ``make -C syn synth-small`` was started on the same
-design. The time of its largest abc calls, from the start of one call to
-the start of the next, is given in the following table.
+=============  ===========================  ==================================  ========  =====  =======
+Port           Start                        End                                 Setup WC  Cells  Hold BC
+=============  ===========================  ==================================  ========  =====  =======
+release_entry  staging valid_q[0]           entry_live[7] of the first          +529      31     +96
+                                            transmission-queue link of cht_qm
+lookahead      lookahead[4] of              rank_q[245] of the calendar         +748      25     +120
+               cht_time_base
+=============  ===========================  ==================================  ========  =====  =======
+
+These are small-build figures. The large build's calendar has 1,024 slots
+and 128 scanner lanes against 256 and 32, so they do not carry over to it.
+The summary of each whole-block run now gives these paths and those of
+transmission selection itself (section 1).
+
+4.3 Large build
+---------------
+
+``make -C syn synth-large`` with instance caching was started beside the
+small build under the same cap and cores. It was given the lowest
+scheduling priority once the two runs could not both finish, and it was
+stopped after two hours in the fine stage of generic synthesis, before
+technology mapping. It had used about 7 minutes of processor time in a
+peak address space of 2.6 GB. The large build therefore has no figures, and
+neither have the calendar's release_entry and lookahead paths and the paths
+of transmission selection at its sizes.
+
+Two runs without instance caching did not finish either. The first, capped
+at 14 GiB and pinned to one core, was stopped after about 45 minutes in its
+first abc call, on the calendar's own logic, with none of its 176 mapped
+modules done. The second, on the revision with the calendar's slot groups
+and the per-port module of transmission selection, was stopped after 27
+minutes in the generic synthesis pass to free the machine.
+
+4.4 Mapping times
+-----------------
+
+A flattened run of ``make -C syn synth-small`` was still in technology
+mapping after more than an hour, because a flattened block is mapped by one
+abc call on one core, and the flow's speed script repeats its restructuring
+and mapping five times over the whole netlist. The size does not come from
+a missed RAM macro. No inferred memory above 4,096 bits is left in the
+design, and the largest that stays in flip-flops is the 3,584-bit tail
+table of the queue manager's shaper. The largest abc calls of a
+hierarchical run of ``make -C syn synth-small`` without instance caching
+are given in the following table, timed from the start of one call to the
+start of the next.
 
 =====================================  ==============  =========
 Module                                 Netlist (MB)    Minutes
@@ -752,83 +874,8 @@ cht_calendar_staging                   3.6             1.8
 cht_qm_txq                             2.7             1.9
 =====================================  ==============  =========
 
-The hierarchical run of ``make -C syn synth-small`` on the revision after
-the transmission selection rework and before the held-head deadline change
-of the calendar finished including timing in 76 minutes, capped at 14 GiB of address space and pinned to one core of
-a machine shared with a layout run and several simulations. Its peak
-resident memory was 3.97 GB. Its figures are given in the following table.
-
-==========================================  =================================================
-Figure                                      Value
-==========================================  =================================================
-Cells                                       765,421 (100,280 of them in the calendar's own
-                                            logic)
-Area                                        254,546.2 um^2 including RAM macros
-RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
-                                            14 fakeram_256x128, 10 fakeram_256x64,
-                                            4 fakeram7_128x64, 62 fakeregfile_128x64)
-Worst setup slack, WC                       +103 ps, register to register
-Worst register-to-register setup slack, WC  +103 ps, init_done of the damper to the deficit
-                                            counters of transmission selection, 41 cells
-Worst input-to-register setup slack, WC     +161 ps, m_axis_tready to the edit-mode FIFO
-                                            count of its editor, 20 cells
-Worst register-to-output setup slack, WC    +534 ps, init_done of the damper to desc_ready,
-                                            8 cells
-Input-to-output paths                       None
-Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
-                                            (pslverr, irq, prdata)
-==========================================  =================================================
-
-The run was repeated on the design of this release, with the held-head
-deadline change, in 82 minutes with a peak of 3.97 GB. It gave 765,887
-cells and 254,541.6 um^2 with the same 135 RAM macros. Its worst setup
-slack at WC is +114 ps register to register (init_done of the meter to the
-deficit counters of transmission selection, 39 cells), +161 ps input to
-register (m_axis_tready to the edit-mode FIFO count, 20 cells) and +520 ps
-register to output (init_done of the damper to desc_ready, 8 cells), with no
-input-to-output path. Its worst hold slack at BC before layout is -12 ps on
-the flip-flops that drive pslverr, irq and prdata.
-
-The two calendar port paths that the unit runs could not judge (section
-3.1) were timed on this netlist with OpenSTA ``report_checks -through``
-the calendar's ``release_entry`` and ``lookahead`` pins on the earlier
-netlist. Both meet with
-margin, as the following table shows. The release path leaves the calendar
-at 714 ps, within its half of the period.
-
-=============  ===========================  ==================================  ========  =====  =======
-Port           Start                        End                                 Setup WC  Cells  Hold BC
-=============  ===========================  ==================================  ========  =====  =======
-release_entry  staging valid_q[0]           entry_live[7] of the first          +529      31     +96
-                                            transmission-queue link of cht_qm
-lookahead      lookahead[4] of              rank_q[245] of the calendar         +748      25     +120
-               cht_time_base
-=============  ===========================  ==================================  ========  =====  =======
-
-These are small-build figures. The large build's calendar has 1,024 slots
-and 128 scanner lanes against 256 and 32, so they do not carry over to it.
-
-``make -C syn synth-large`` was started after the small build, capped at
-14 GiB and pinned to one core. After 44 minutes it reached technology
-mapping, and its first abc call, on the calendar's own logic, had not
-ended when the run was stopped by hand at about 45
-minutes. Of the 176 modules that the small build maps one at a time, none
-had been mapped, and the resident memory was 3.2 GB. The run has no
-figures. Its calendar has four
-times the slots and its meter four times the rows of the small build, and
-the unit runs of cht_calendar and cht_tx_select at its sizes are 438,678
-and 390,906 cells.
-
-A second run was started on the revision with the calendar's slot groups
-and the per-port module of transmission selection, capped at 12 GiB and
-sharing the machine with simulations. It was stopped after 27 minutes in
-the generic synthesis pass, before technology mapping, to free the machine
-for the continuous-integration run. The hierarchical unit run of the
-calendar at the large build's sizes (section 3.8) mapped 6 of its 32 slot
-groups in 70 minutes, at about 3 minutes a group, so the groups alone take
-about 100 minutes on one core. ``make -C syn synth-large`` has therefore no
-figures after two attempts. A step that merges the identical group and port
-modules before mapping would let the flow map each once.
+The shaper and gate rows predate the per-port module of transmission
+selection (section 3.4), which now holds both.
 
 5. Layout
 =========
@@ -994,9 +1041,10 @@ cht_calendar       Path from the now port to pop_valid and pop through the      
                    taken from a register, which moves a drop one cycle after
                    the deadline and needs a change to the deadline rule of the
                    interface specification.
-cht_calendar       Each of the 32 slot groups of the large build is mapped by an    ``make -C syn synth-unit UNIT=cht_calendar``
-                   abc call of its own, of about 3 minutes, because the front end   ``BUILD=large HIER=1``
-                   gives every instance a module (section 3.8)
+cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
+                   instance caching, which is marked experimental upstream. Its
+                   check, an equivalence proof on cht_editor alone, was
+                   undecided (section 4.1)
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy and Yosys equiv_induct
                    decided (section 3.8)
 cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
@@ -1017,7 +1065,12 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    occupancy RAM write nets
 All units          Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run
                    flip-flop straight to an output port, repaired by the flow
-cht_tm large       ``make -C syn synth-large`` not finished (section 4)             ``make -C syn synth-large``
+cht_tm large       No figures. The run with instance caching was stopped in         ``make -C syn synth-large``
+                   generic synthesis after two hours on a shared machine
+                   (section 4.3)
+cht_tm small       No figures with instance caching yet. The run was in             ``make -C syn synth-small``
+                   technology mapping after two hours, with 34 of 49 modules
+                   mapped (section 4.2)
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5 and the editor's layout of section 5.2

@@ -55,7 +55,7 @@ yosys write_aiger -zinit $work/miter.aig
 # ABC proves the miter output constant, by CEC when no register is left
 set result [exec yosys-abc -c "read_aiger $work/miter.aig; print_stats; dprove" 2>@1]
 puts $result
-if {[regexp {not equivalent|asserted|UNDECIDED|[Ee]rror} $result] ||
+if {[regexp -nocase {not equivalent|asserted|undecided|error} $result] ||
     ![regexp {UNSATISFIABLE|Networks are equivalent|Property proved} $result]} {
   error "equivalence of $gold and $gate not proven"
 }
