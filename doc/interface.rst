@@ -3051,10 +3051,11 @@ gates' guard band, the credits and the deficits.
 After reset every class is a strict-priority class and every gate list is
 disabled with all gates open, so the unit selects by strict priority alone.
 
-The unit registers three inputs before use. In this section the active bank
-of cycle k is ``csr.active_bank`` of cycle k - 1, and s and the valid bit of
-cycle k are the low word of ``sync_time`` and ``sync_time_valid`` of cycle
-k - 1.
+The unit registers ``enable``, ``csr.active_bank``, ``sync_time`` and
+``sync_time_valid`` before use. In this section the active bank of cycle k is
+``csr.active_bank`` of cycle k - 1, and s and the valid bit of cycle k are
+the low word of ``sync_time`` and ``sync_time_valid`` of cycle k - 1. The
+timing of ``enable`` is given in 10.2.
 
 10.1 Ports
 ----------
@@ -3085,14 +3086,17 @@ port_allow         in    Per port, the queue manager can take a frame (7.9)
 10.2 Selection
 --------------
 
-A selection is made in cycle c when ``enable`` is asserted, no request is
-pending in c, and at least one port is offered in c. The request is shown on
-``dequeue_valid`` and ``dequeue`` from cycle c + 1 and is held until it is
-accepted. The first cycle in which a new selection can be made is the cycle
+A selection is made in cycle c when ``enable`` was asserted in cycle c - 1,
+no request is pending in c, and at least one port is offered in c. When
+``enable`` is first asserted in cycle e after initialization, the first
+selection can therefore be made in cycle e + 1 and shown from e + 2. The
+request is shown on ``dequeue_valid`` and ``dequeue`` from cycle c + 1 and is
+held until it is accepted. The first cycle in which a new selection can be made is the cycle
 after the acceptance, so at most one dequeue is accepted per two cycles, and
 the queue manager has already cleared the dequeued queue's ``tq_nonempty``
-bit when the next selection looks at it. When ``enable`` is deasserted, no
-selection is made and a pending request is withdrawn.
+bit when the next selection looks at it. When ``enable`` was deasserted in
+cycle c - 1, no selection is made in c and a pending request is withdrawn
+from ``dequeue_valid`` in c.
 
 The request carries ``dequeue.edit_mode``, which is ``csr.port[p].edit_mode``
 of the winning port p as held in the selection cycle c. The value is held

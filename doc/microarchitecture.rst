@@ -305,7 +305,11 @@ Projection pipeline            Wire durations in ticks and nanoseconds, one
 A port's state is updated from strobes that the top decodes from the
 dequeue pipeline (accepted, visit, charge, projection update), so the port
 module carries no port number. The cycle timing at the unit's ports is that
-of the single module it replaced.
+of the single module it replaced, except that ``enable`` now passes through
+a flip-flop before the port arbiter and the request register. No input port
+then reaches ``dequeue_valid`` or any other output without a register, and
+the first selection after initialization comes one cycle later (section
+10.2 of the interface specification).
 
 3. Calendar modules
 -------------------

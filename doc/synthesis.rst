@@ -263,19 +263,20 @@ Unit               Input           Output                      Outcome
 =================  ==============  ==========================  ====================================
 cht_editor         m_axis_tready   mac_bytes                   Open (section 6)
 cht_stream_filter  enable          desc_ready                  Removed, enable is registered
-cht_tx_select      enable          dequeue_valid               Open (section 6)
+cht_tx_select      enable          dequeue_valid               Removed, enable is registered
 cht_calendar       now             pop_valid, pop              Open (section 6)
 =================  ==============  ==========================  ====================================
 
 cht_time_base, cht_regs, cht_meter, cht_regulator, cht_qm and cht_stats
 have none. The search is structural, so a path that no input sequence can
-sensitize would also be listed. In the whole block the open paths of
-transmission selection and the calendar run from register to register, from
-the init_done flip-flops of the units and from the time base's now register
+sensitize would also be listed. In the whole block the open path of the
+calendar runs from register to register, from the time base's now register
 to the queue manager's registers.
 
 The stream filter takes its enable input through a flip-flop, so desc_ready
-follows the block's init_done one cycle later (section 4.6). A register on
+follows the block's init_done one cycle later (section 4.6). Transmission
+selection does the same, so its first selection after initialization comes
+one cycle later (section 10.2 of the interface specification). A register on
 mac_bytes, which moves the fall of the outstanding count of transmission
 selection one cycle later, was built and passed the editor's unit tests, but
 top_edit_mode_change then failed in both builds (an unshaped frame whose tag

@@ -142,9 +142,13 @@ module cht_tx_select
   time_t          [        PORTS-1:0]                 projected_ns;
   logic           [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
 
-  // Local time advances are seen one cycle late, like the bank
+  logic                                               enabled;
+
+  // Local time advances are seen one cycle late, like the bank. Enable is
+  // registered so that no input port reaches dequeue_valid combinationally.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      enabled           <= 1'b0;
       active_bank       <= 1'b0;
       now_previous      <= '0;
       advance           <= 1'b0;
@@ -152,6 +156,7 @@ module cht_tx_select
       sync_q            <= '0;
       sync_valid_q      <= 1'b0;
     end else begin
+      enabled           <= enable;
       active_bank       <= csr.active_bank;
       now_previous      <= now;
       advance           <= now != now_previous;
@@ -257,7 +262,7 @@ module cht_tx_select
   logic                    accept;
   logic        [PORTS-1:0] port_held;
 
-  assign can_select = enable && !pending;
+  assign can_select = enabled && !pending;
   assign port_request = can_select
       ? (port_has_class & port_open & ~port_settling & ~port_held & port_allow) : '0;
   assign select = can_select && grant_valid;
@@ -278,7 +283,7 @@ module cht_tx_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= 1'b0;
-    end else if (!enable) begin
+    end else if (!enabled) begin
       pending <= 1'b0;
     end else if (select) begin
       pending <= 1'b1;
@@ -300,7 +305,7 @@ module cht_tx_select
     end
   end
 
-  assign dequeue_valid = pending && enable;
+  assign dequeue_valid = pending && enabled;
   assign accept        = dequeue_valid && dequeue_ready;
 
   // ===========================================================================
@@ -606,11 +611,11 @@ module cht_tx_select
   end
 
   a_valid_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid |-> enable);
+  assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid |-> enabled);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dequeue_valid && !dequeue_ready |=> !enable || dequeue_valid && $stable(
+    dequeue_valid && !dequeue_ready |=> !enabled || dequeue_valid && $stable(
       dequeue
   ));
 

@@ -84,6 +84,7 @@ module tb_tx_select;
 
   longint          outstanding_model[ PORTS];
   int              last_accept_cycle[ PORTS];
+  logic            enabled_model;
   logic            pending_model;
   cht_dequeue_t    request_model;
   int              last_winner;
@@ -179,8 +180,9 @@ module tb_tx_select;
     now_value = longint'(now);
 
     // Request of this cycle against the model
-    if (dequeue_valid !== (pending_model && enable)) begin
-      fail($sformatf("dequeue_valid=%b, model expects %b", dequeue_valid, pending_model && enable));
+    if (dequeue_valid !== (pending_model && enabled_model)) begin
+      fail($sformatf(
+           "dequeue_valid=%b, model expects %b", dequeue_valid, pending_model && enabled_model));
     end
     if (dequeue_valid && dequeue !== request_model) begin
       fail($sformatf(
@@ -215,7 +217,7 @@ module tb_tx_select;
     end
 
     // Selection
-    if (enable && !pending_model && any_offered) begin
+    if (enabled_model && !pending_model && any_offered) begin
       winner = -1;
       for (int step_index = 1; step_index <= PORTS; step_index++) begin
         int port = (last_winner + step_index) % PORTS;
@@ -238,7 +240,7 @@ module tb_tx_select;
       last_winner                 = winner;
       selections++;
       pending_model = 1'b1;
-    end else if (!enable) begin
+    end else if (!enabled_model) begin
       if (pending_model) withdrawals++;
       pending_model = 1'b0;
     end else if (accept) begin
@@ -307,7 +309,10 @@ module tb_tx_select;
     while (flights.size() != 0 && cycle - flights[0].accept_cycle >= 5) void'(flights.pop_front());
 
     // Observed state against the model, after this edge
-    if (pending_model && !enable) fail("model kept a request while disabled");
+    if (pending_model && !enabled_model) fail("model kept a request while disabled");
+
+    // Enable is taken through a register
+    enabled_model = enable;
 
     // Drive the next cycle
     drive_next();
@@ -446,6 +451,7 @@ module tb_tx_select;
     allow_releases      = 0;
     allow_percent       = 100;
     pending_model       = 1'b0;
+    enabled_model       = 1'b0;
     request_model       = '0;
     last_winner         = PORTS - 1;
     run_length          = 6000;
