@@ -207,13 +207,27 @@ that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 take effect in the cycle after they are seen.
 
 The shadow copy stays in flip-flops rather than in a RAM behind
-``cht_ram_1rw``. A swap must give selection, credits and deficits the whole
-new bank in the cycle after ``csr.active_bank`` changes, while a single-port
-RAM could hand the shadow copy over one entry per cycle, 64 cycles in the
-small build and 128 in the large one. During that copy classes would be
-picked, credited and charged with parameters of the old bank, and a
-TBL_SHAPER read that met the copy would answer later than the 3 cycles that
-section 10.8 of the interface specification gives.
+``cht_ram_1rw``. Three fields of every class are read in every cycle: the
+algorithm by the class pick and the credit and deficit rules, idle_slope by
+the accrual of every backlogged CBS class, and hi_credit by the ceiling
+compare. Section 10.9 of the interface specification has these reads take
+the new bank from the cycle after ``csr.active_bank`` changes, so both banks
+of these 42 bits per class must be held where every entry can be read at
+once, which a RAM cannot do. A single-port RAM could hand a shadow copy over
+only one entry per cycle (64 cycles in the small build and 128 in the large
+one), and a TBL_SHAPER read that met the copy would answer later than the 3
+cycles of section 10.8.
+
+lo_credit and quantum are read for one class at a time, at a charge and at
+a visit, and the class is known from the selection or the dequeue pipeline
+at least a cycle ahead. These two fields could be kept in two banks of their
+own, read a cycle ahead from the bank that ``csr.active_bank`` gives for the
+next cycle, with a bypass for a write to the entry being read. Each bank
+would hold 32 bits per class, 2,048 bits in the small build and 4,096 bits in
+the large one. The RAM wrapper maps only arrays above 4,096 bits to macros,
+so both banks would still be flip-flops, and the exchange multiplexers would
+be traded for write decoders and read multiplexers without removing a
+flip-flop. That structure was therefore not built.
 
 2.11 Statistics counters in one-port RAMs
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
