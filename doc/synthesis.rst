@@ -371,28 +371,33 @@ microarchitecture notes). The behaviour at the unit's ports is meant to be
 unchanged, and the unit tests of both builds (``make test
 TESTS='tx_select_*'``, 42 tests) passed on the new RTL.
 
-The slang frontend names the module of every instance after its path
-(``cht_tx_select_port$cht_tx_select.g_port[0].u_port`` and so on), so
-hierarchical synthesis maps each port on its own rather than once for all
-ports. Each mapper call then holds the logic of one port, against all ports
-in one call for the shaper and gate modules before. The figures before the
-change are those of section 3.3 (206,545 cells, of which
-cht_tx_select_tables 76,034, cht_tx_select_shaper 58,400,
-cht_tx_select_gate 58,991 and the top 13,119). The same run on the new RTL
-did not end. On a machine shared with several other synthesis runs it was
-stopped after 89 minutes, when it had mapped the top, the 8 gate and 8 port
-modules and 2 of the 8 shaper modules, so no cell count of the whole unit
-after the change is given. One port module synthesized alone (``make -C syn synth-unit
-UNIT=cht_tx_select_port UNIT_DIR=tx_select BUILD=small``) has 15,782
-cells. Eight of them come to 126,256 cells, against 117,391 in the shaper
-and gate modules before, because each port also carries the class pick,
-hold, outstanding count and projections that the top held before.
+By default the slang front end names the module of every instance after its
+path (``cht_tx_select_port$cht_tx_select.g_port[0].u_port`` and so on), so
+hierarchical synthesis maps each port on its own. Given
+``--disable-instance-caching=false``, read_slang lets identical instances
+share one module, and the small build of cht_tx_select then has 9 modules
+instead of 31. The option is passed through SYNTH_SLANG_ARGS. The run of
+the small build with it (``make -C syn synth-unit UNIT=cht_tx_select
+BUILD=small HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false``, on
+the RTL with the registered enable of section 3.2) gave abc one call for the
+top, one for the list RAM wrapper, one for the tables and one each for the
+gate, port and shaper modules, which serve all eight ports. It was started
+on three cores shared with other synthesis runs and simulations (load
+average 20 to 46) and was still mapping cht_tx_select_tables after 90
+minutes, so no cell count, area or slack of the run is given here. The
+large build was started with the same arguments at the same time and
+stopped after 59 minutes, when it had mapped the list RAM wrapper and was
+still mapping the top, so it has no figures either. The figures before the
+change are those of section 3.3 (206,545 cells in the small build).
 
-The reduced size of section 5.1 was measured on the new RTL. At 1 port the
-unit has 35,873 cells and no macro, counted by the flow's synthesis step of
+The reduced size of section 5.1 was measured on the same RTL. At 1 port the
+unit has 36,641 cells and no macro, counted by the flow's synthesis step of
 ``make -C syn synth-unit UNIT=cht_tx_select BUILD=large CHT_SIZE=reduced
 TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which passes the same
-arguments as ``make -C syn pnr-reduced``.
+arguments as ``make -C syn pnr-reduced``. The run also had the instance
+caching option, which is not expected to change a run that is flattened
+before mapping. Before the register
+on enable it had 35,873 cells.
 
 The old and new RTL were compared at 2 ports by a sequential miter (Yosys
 ``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
@@ -400,24 +405,32 @@ and ``rst_n`` left free), written as AIGER for ABC. Bounded model checking
 by ``dprove`` found no difference in the first 7 cycles. The induction that
 would complete the proof had not ended after 50 minutes, so the proof is
 undecided and the equivalence is not claimed. ``dsec`` without a second
-network compares the miter with itself, and its result was discarded.
+network compares the miter with itself, and its result was discarded. A
+proof at 1 port cannot be made, because the RTL before the change does not
+elaborate at 1 port (slang reports an unsynthesizable construct there,
+after a warning of a reversed part select that indexes the DRR pointers by
+port). A second attempt at 2 ports was stopped before
+the miter was written, for lack of machine time.
 
-The shadow copy of the shaper table stays in flip-flops. Moved into a
-single-port RAM, it could be copied into the active copy only one entry per
-cycle, while section 10.9 of the interface specification has selection,
-credits and deficits use the new bank from the cycle after
-``csr.active_bank`` changes. The copy would take 64 cycles in the small
-build and 128 in the large build, and during it classes would be picked,
-credited and charged with the old bank's algorithm, slope, limits and
-quantum. A TBL_SHAPER read that met the copy would also be answered later
-than the 3 cycles of section 10.8. The move therefore changes visible
-timing and was not made. The shadow copy holds 4,736 flip-flops in the
-small build and 9,472 in the large build (74 bits per class). Each has an
-exchange and a write multiplexer in front of it, and the read path selects
-between the two copies. A RAM would remove these but add a load multiplexer
-in front of every active bit. By that count the saving would be about
-14,000 cells in the small build and 28,000 in the large build, an estimate
-from the bit counts that was not synthesized.
+The shadow copy of the shaper table stays in flip-flops, for the reasons
+given in section 2.10 of the microarchitecture notes. Three of its five
+fields are read for every class in every cycle and must switch banks at a
+swap, and the other two, at 32 bits per class, would fill banks of 2,048
+bits in the small build and 4,096 bits in the large build, which the RAM
+wrapper builds from flip-flops. The cost of the copy was measured by
+synthesizing cht_tx_select_tables alone at the small build's sizes from a
+copy of the RTL, kept outside the project, in which the shadow copy was
+removed and every TBL_SHAPER write lands in the active copy. That variant
+has 42,736 cells and 6,456.9 um^2 (``make -C syn synth-unit
+UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small`` on the copy).
+The module with its shadow copy had 76,034 cells as a kept module in the
+run of section 3.3, and it has changed since only by a width cast that does
+nothing at 8 ports, so the shadow copy, its exchange and
+the read selection between the copies take about 33,000 cells in the small
+build, more than the 14,000 cells that an earlier estimate from the bit
+counts gave. The run of the module as it stands was stopped so that the
+other runs could finish, so the two figures come from different runs. The
+variant does not keep two banks and is not a design.
 
 3.5 Worst paths
 ---------------
@@ -869,7 +882,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          35,873   0
+cht_tx_select  ports 1                                          36,641   0
 cht_meter      None                                             42,249   54
 =============  ===============================================  =======  ======
 
@@ -882,7 +895,8 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port, which was measured after that change. The calendar and the
+out at 1 port. Its row was measured after that change and after the
+register on enable (section 3.2). The calendar and the
 meter stay above 40,000 cells. The meter keeps the small build's
 sizes. Its row was measured after the change of section 3.9 by ``make -C syn
 synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's
@@ -999,15 +1013,17 @@ cht_calendar       Equivalence of the slot-group RTL with the RTL before it not 
 cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
                    A register on mac_bytes made top_edit_mode_change fail and
                    was withdrawn (section 3.2)
-cht_tx_select      Path from the enable port to dequeue_valid. The fix is a         Yosys search of section 3.2
-                   register on enable, which delays the first selection after
-                   initialization by one cycle.
-cht_tx_select      Cell count of the small build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
-                   known, and its equivalence with the RTL before it undecided      ``BUILD=small HIER=1``, not finished
-                   after 7 cycles (section 3.4)
-cht_tx_select      The shadow shaper bank stays in flip-flops (about 14,000 cells   Estimate from bit counts
-                   small, 28,000 large), because a swap hands the whole bank to
-                   selection in one cycle (section 3.4)
+cht_tx_select      Cell counts of both builds after the per-port module not         ``make -C syn synth-unit UNIT=cht_tx_select``
+                   known. The small run had not ended after 90 minutes and the      ``BUILD=small HIER=1 SYNTH_SLANG_ARGS=``
+                   large run was stopped after 59 minutes (section 3.4)             ``--disable-instance-caching=false``,
+                                                                                    then ``BUILD=large``
+cht_tx_select      Equivalence of the per-port module with the RTL before it        ABC ``dprove`` on a Yosys miter
+                   undecided after 7 cycles at 2 ports, and no proof at 1 port
+                   is possible (section 3.4)
+cht_tx_select      The shadow shaper bank stays in flip-flops, about 33,000         ``make -C syn synth-unit``
+                   cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
+                   for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with
+                                                                                    and without the shadow copy
 cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to        ``make -C syn synth-unit UNIT=cht_stats``
                    106,137 um^2 in the large build)
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
@@ -1018,4 +1034,5 @@ cht_tm large       ``make -C syn synth-large`` not finished (section 4)         
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5 and the editor's layout of section 5.2
-predate the register on the stream filter's enable.
+predate the registers on the enable inputs of the stream filter and of
+transmission selection.
