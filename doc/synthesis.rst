@@ -397,7 +397,12 @@ TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which passes the same
 arguments as ``make -C syn pnr-reduced``. The run also had the instance
 caching option, which is not expected to change a run that is flattened
 before mapping. Before the register
-on enable it had 35,873 cells.
+on enable it had 35,873 cells. The run reports no path from an input port
+to an output port, -22 ps of setup slack at WC on the input path from
+dequeue_ready into the deficit counters under the unit's port budget
+(section 2), +573 ps register to register and -6 ps of hold at BC from the
+dequeue flip-flops to their ports. It took 58 minutes of wall time, 44 of
+them in Yosys, on the shared cores.
 
 The old and new RTL were compared at 2 ports by a sequential miter (Yosys
 ``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
