@@ -276,7 +276,9 @@ to the queue manager's registers.
 The stream filter takes its enable input through a flip-flop, so desc_ready
 follows the block's init_done one cycle later (section 4.6). Transmission
 selection does the same, so its first selection after initialization comes
-one cycle later (section 10.2 of the interface specification). A register on
+one cycle later (section 10.2 of the interface specification). Its reduced
+run of section 3.4 reports no path from an input port to an output port.
+The search above was not repeated at the sizes of the two builds. A register on
 mac_bytes, which moves the fall of the outstanding count of transmission
 selection one cycle later, was built and passed the editor's unit tests, but
 top_edit_mode_change then failed in both builds (an unshaped frame whose tag
