@@ -378,19 +378,37 @@ path (``cht_tx_select_port$cht_tx_select.g_port[0].u_port`` and so on), so
 hierarchical synthesis maps each port on its own. Given
 ``--disable-instance-caching=false``, read_slang lets identical instances
 share one module, and the small build of cht_tx_select then has 9 modules
-instead of 31. The option is passed through SYNTH_SLANG_ARGS. The run of
-the small build with it (``make -C syn synth-unit UNIT=cht_tx_select
-BUILD=small HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false``, on
-the RTL with the registered enable of section 3.2) gave abc one call for the
-top, one for the list RAM wrapper, one for the tables and one each for the
-gate, port and shaper modules, which serve all eight ports. It was started
-on three cores shared with other synthesis runs and simulations (load
-average 20 to 46) and was still mapping cht_tx_select_tables after 90
-minutes, so no cell count, area or slack of the run is given here. The
-large build was started with the same arguments at the same time and
-stopped after 59 minutes, when it had mapped the list RAM wrapper and was
-still mapping the top, so it has no figures either. The figures before the
-change are those of section 3.3 (206,545 cells in the small build).
+instead of 31. The option is passed through SYNTH_SLANG_ARGS. With it,
+hierarchical synthesis maps the gate, port and shaper modules once for all
+eight ports. The small build was run by ``make -C syn synth-unit
+UNIT=cht_tx_select BUILD=small HIER=1
+SYNTH_SLANG_ARGS=--disable-instance-caching=false`` on the RTL with the
+registered enable of section 3.2, and its cell counts are given in the
+following table against those of section 3.3, before the per-port module.
+Counts of the whole unit include every instance.
+
+=========================================  ============  ============
+Module                                     Section 3.3   Per port
+=========================================  ============  ============
+cht_tx_select (own cells)                  13,119        12,885
+cht_tx_select_tables                       76,034        76,012
+cht_tx_select_shaper (8 ports)             58,400        63,672
+cht_tx_select_gate (8 ports)               58,991        63,776
+cht_tx_select_port (8 ports, own cells)    None          10,944
+Whole unit, cells                          206,545       227,290
+Whole unit, area with 1 fakeram (um^2)     27,628.9      30,258.7
+=========================================  ============  ============
+
+One instance of each per-port module has 7,959 cells (shaper), 7,972 cells
+(gate) and 1,368 cells of its own (port). The unit grew by 10 %, because
+each port now carries the class pick, hold, outstanding count and
+projections that the top held for all ports before. The Yosys step took 95 minutes of wall time
+against 8 minutes of processor time, on three cores shared with other
+synthesis runs and simulations (load average 20 to 46). Its timing step had not ended when these
+figures were recorded, so no slack is given. The large
+build was started with the same arguments at the same time and stopped
+after 59 minutes, when it had mapped the list RAM wrapper and was still
+mapping the top, so it has no figures.
 
 The reduced size of section 5.1 was measured on the same RTL. At 1 port the
 unit has 36,641 cells and no macro, counted by the flow's synthesis step of
@@ -430,14 +448,12 @@ copy of the RTL, kept outside the project, in which the shadow copy was
 removed and every TBL_SHAPER write lands in the active copy. That variant
 has 42,736 cells and 6,456.9 um^2 (``make -C syn synth-unit
 UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small`` on the copy).
-The module with its shadow copy had 76,034 cells as a kept module in the
-run of section 3.3, and it has changed since only by a width cast that does
-nothing at 8 ports, so the shadow copy, its exchange and
-the read selection between the copies take about 33,000 cells in the small
-build, more than the 14,000 cells that an earlier estimate from the bit
-counts gave. The run of the module as it stands was stopped so that the
-other runs could finish, so the two figures come from different runs. The
-variant does not keep two banks and is not a design.
+The module with its shadow copy has 76,012 cells and 11,063.7 um^2 in the
+small run above, where it is mapped as a module of its own. The shadow copy,
+its exchange and the read selection between the copies therefore take
+33,276 cells and 4,606.8 um^2 in the small build, more than the 14,000 cells
+that an earlier estimate from the bit counts gave. The variant does not keep
+two banks and is not a design.
 
 3.5 Worst paths
 ---------------
@@ -1020,14 +1036,13 @@ cht_calendar       Equivalence of the slot-group RTL with the RTL before it not 
 cht_editor         Path from m_axis_tready to mac_bytes, -135 ps after routing.      ``make -C syn pnr`` (pnr-units)
                    A register on mac_bytes made top_edit_mode_change fail and
                    was withdrawn (section 3.2)
-cht_tx_select      Cell counts of both builds after the per-port module not         ``make -C syn synth-unit UNIT=cht_tx_select``
-                   known. The small run had not ended after 90 minutes and the      ``BUILD=small HIER=1 SYNTH_SLANG_ARGS=``
-                   large run was stopped after 59 minutes (section 3.4)             ``--disable-instance-caching=false``,
-                                                                                    then ``BUILD=large``
+cht_tx_select      Cell count of the large build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
+                   known, the run was stopped after 59 minutes. The small build     ``BUILD=large HIER=1 SYNTH_SLANG_ARGS=``
+                   grew from 206,545 to 227,290 cells (section 3.4)                 ``--disable-instance-caching=false``
 cht_tx_select      Equivalence of the per-port module with the RTL before it        ABC ``dprove`` on a Yosys miter
                    undecided after 7 cycles at 2 ports, and no proof at 1 port
                    is possible (section 3.4)
-cht_tx_select      The shadow shaper bank stays in flip-flops, about 33,000         ``make -C syn synth-unit``
+cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276 cells         ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with
                                                                                     and without the shadow copy
