@@ -402,13 +402,13 @@ Whole unit, area with 1 fakeram (um^2)     27,628.9      30,258.7
 One instance of each per-port module has 7,959 cells (shaper), 7,972 cells
 (gate) and 1,368 cells of its own (port). The unit grew by 10 %, because
 each port now carries the class pick, hold, outstanding count and
-projections that the top held for all ports before. The Yosys step took 95 minutes of wall time
-against 8 minutes of processor time, on three cores shared with other
-synthesis runs and simulations (load average 20 to 46). Its timing step had not ended when these
-figures were recorded, so no slack is given. The large
-build was started with the same arguments at the same time and stopped
-after 59 minutes, when it had mapped the list RAM wrapper and was still
-mapping the top, so it has no figures.
+projections that the top held for all ports before. The Yosys step took
+95 minutes of wall time against 8 minutes of processor time, on three cores
+shared with other synthesis runs and simulations (load average 20 to 46).
+Its timing step had not ended when these figures were recorded, so no slack
+is given. The large build was started with the same arguments at the same
+time and stopped after 59 minutes, when it had mapped the list RAM wrapper
+and was still mapping the top, so it has no figures.
 
 The reduced size of section 5.1 was measured on the same RTL. At 1 port the
 unit has 36,641 cells and no macro, counted by the flow's synthesis step of
