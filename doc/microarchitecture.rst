@@ -120,6 +120,31 @@ after this read, so the entries it writes are taken from its sum instead. A
 drop verdict still writes the ring back and moves G, so the ring seen by the
 next check of the same meter does not wait for the verdict.
 
+The ring of a lane is split into blocks of 128 rows, one register-file macro
+deep, and every block takes its read and write ports from flip-flops of its
+own, loaded one cycle before the access. A mask or data bit therefore drives
+the pins of one macro row only. The rings are not cleared after reset. The
+state word of every meter is cleared to kS = 31, which no programmed k
+equals, so the first check of a meter finds every entry brought current and
+writes all 32 before any is read.
+
+The general part of a meter's configuration (k, mode, hold, hold limit and
+admit table) is read at issue. The two window parts are read four cycles
+later, just before the window offsets are needed. That cycle has the lane's
+parity, so it takes no cycle from the table window, and the window RAMs are
+read there by no other operation. The thresholds therefore travel three
+stages instead of seven. Both reads use the bank carried by the operation.
+In the block a table write lands in the shadow bank, which no operation in
+flight reads (section 3.5 of the interface specification), so an operation
+sees one configuration. A unit testbench that writes the bank of an
+operation in flight may see the new window parts where the earlier design
+gave the old ones.
+
+The result queue writes the intake record into the free slot at its
+allocation pointer in every cycle, and moves the pointer when the record is
+issued. The select of that slot and its complement are flip-flops, so every
+record bit takes one AND-OR gate in front of its flip-flop.
+
 2.4 Held heads stay in their queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

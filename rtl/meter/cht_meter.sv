@@ -478,21 +478,24 @@ module cht_meter
   // Lanes and datapath
   // ===========================================================================
 
-  cht_meter_cfg_t    [             1:0] cfg_rdata;
-  cht_meter_state_t  [             1:0] state_rdata;
-  ring_t             [             1:0] ring_rdata;
-  logic              [             1:0] ring_read;
-  logic              [       ROW_W-1:0] ring_read_row;
-  logic              [             1:0] state_write;
-  logic              [       ROW_W-1:0] state_write_row;
-  cht_meter_state_t                     state_wdata;
-  logic              [             1:0] ring_write;
-  logic              [       ROW_W-1:0] ring_write_row;
-  logic              [RING_ENTRIES-1:0] ring_write_entries;
-  sum_t                                 ring_wdata;
+  cht_meter_general_t [             1:0]              general_rdata;
+  cht_meter_window_t  [             1:0][WINDOWS-1:0] window_rdata;
+  logic               [             1:0]              window_read;
+  logic               [         ROW_W:0]              window_address;
+  cht_meter_state_t   [             1:0]              state_rdata;
+  ring_t              [             1:0]              ring_rdata;
+  logic               [             1:0]              ring_read;
+  logic               [       ROW_W-1:0]              ring_read_row;
+  logic               [             1:0]              state_write;
+  logic               [       ROW_W-1:0]              state_write_row;
+  cht_meter_state_t                                   state_wdata;
+  logic               [             1:0]              ring_write;
+  logic               [       ROW_W-1:0]              ring_write_row;
+  logic               [RING_ENTRIES-1:0]              ring_write_entries;
+  sum_t                                               ring_wdata;
 
-  logic                                 result_valid;
-  cht_meter_result_t                    result;
+  logic                                               result_valid;
+  cht_meter_result_t                                  result;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     cht_meter_lane #(
@@ -502,9 +505,12 @@ module cht_meter
         .rst_n(rst_n),
         .init_active(!init_done),
         .init_row(init_row[CFG_ADDR_W-1:0]),
-        .cfg_read(issue_valid && phase == 1'(lane)),
-        .cfg_address({issue_op.bank, issue_op.meter[ROW_W:1]}),
-        .cfg_rdata(cfg_rdata[lane]),
+        .general_read(issue_valid && phase == 1'(lane)),
+        .general_address({issue_op.bank, issue_op.meter[ROW_W:1]}),
+        .general_rdata(general_rdata[lane]),
+        .window_read(window_read[lane]),
+        .window_address(window_address),
+        .window_rdata(window_rdata[lane]),
         .table_enable(table_access && table_is_cfg && table_lane == 1'(lane) && table_valid_index),
         .table_write(table_write),
         .table_part(table_part[1:0]),
@@ -539,7 +545,10 @@ module cht_meter
       .issue_op          (issue_op),
       .table_part        (table_part),
       .load_sum          (table_wdata[SUM_W-1:0]),
-      .cfg_rdata         (cfg_rdata),
+      .general_rdata     (general_rdata),
+      .window_rdata      (window_rdata),
+      .window_read       (window_read),
+      .window_address    (window_address),
       .state_rdata       (state_rdata),
       .ring_rdata        (ring_rdata),
       .ring_read         (ring_read),
@@ -565,6 +574,11 @@ module cht_meter
   // at issue, every other one when its check result arrives.
 
   enq_t [QUEUE_DEPTH-1:0] queue_record;
+  enq_t [QUEUE_DEPTH-1:0] queue_record_next;
+  logic [QUEUE_DEPTH-1:0] queue_fill;
+  logic [QUEUE_DEPTH-1:0] queue_keep;
+  logic [      QUEUE_W:0] queue_count_next;
+  logic [    QUEUE_W-1:0] queue_alloc_next;
   logic [QUEUE_DEPTH-1:0] queue_decided;
   logic [QUEUE_DEPTH-1:0] queue_drop;
   logic [    QUEUE_W-1:0] queue_head;
@@ -573,9 +587,29 @@ module cht_meter
   logic                   enqueue_result;
   logic                   result_drop;
 
-  assign enqueue_result = result_valid && (result.op.kind == KIND_ENQUEUE);
-  assign result_drop    = !result.hold && (result.verdict == VERDICT_DROP);
-  assign queue_pop      = (out_valid && out_ready) || (discard_valid && discard_ready);
+  assign enqueue_result   = result_valid && (result.op.kind == KIND_ENQUEUE);
+  assign result_drop      = !result.hold && (result.verdict == VERDICT_DROP);
+  assign queue_pop        = (out_valid && out_ready) || (discard_valid && discard_ready);
+
+  assign queue_count_next = queue_count + (QUEUE_W + 1)'(intake_issue) - (QUEUE_W + 1)'(queue_pop);
+  assign queue_alloc_next = queue_alloc + QUEUE_W'(intake_issue);
+
+  // The free slot at the allocation pointer takes the intake record in every
+  // cycle, so a record bit needs no decode of the issue. Fill and keep are
+  // flip-flops of their own, which leaves one AND-OR in front of each bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_fill <= QUEUE_DEPTH'(1);
+      queue_keep <= ~QUEUE_DEPTH'(1);
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        queue_fill[i] <= (queue_alloc_next == QUEUE_W'(i))
+                      && (queue_count_next < (QUEUE_W + 1)'(QUEUE_DEPTH));
+        queue_keep[i] <= !((queue_alloc_next == QUEUE_W'(i))
+                      && (queue_count_next < (QUEUE_W + 1)'(QUEUE_DEPTH)));
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -585,9 +619,9 @@ module cht_meter
       queue_head_select <= QUEUE_DEPTH'(1);
       queue_decided     <= '0;
     end else begin
-      queue_count <= queue_count + (QUEUE_W + 1)'(intake_issue) - (QUEUE_W + 1)'(queue_pop);
+      queue_count <= queue_count_next;
+      queue_alloc <= queue_alloc_next;
       if (intake_issue) begin
-        queue_alloc                <= queue_alloc + 1'b1;
         queue_decided[queue_alloc] <= bypass_issue;
       end
       if (enqueue_result) begin
@@ -601,19 +635,30 @@ module cht_meter
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      enq_t kept;
+      kept = queue_record[i];
+      if (enqueue_result && result.op.slot == QUEUE_W'(i)) begin
+        if (result.hold) begin
+          kept.hold     = 1'b1;
+          kept.deadline = result.deadline;
+        end else if (result.verdict == VERDICT_MARK) begin
+          kept.marked = 1'b1;
+        end
+      end
+      queue_record_next[i] = (intake & {$bits(enq_t) {queue_fill[i]}}) |
+          (kept & {$bits(enq_t) {queue_keep[i]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
+    queue_record <= queue_record_next;
     if (intake_issue) begin
-      queue_record[queue_alloc] <= intake;
-      queue_drop[queue_alloc]   <= 1'b0;
+      queue_drop[queue_alloc] <= 1'b0;
     end
     if (enqueue_result) begin
       queue_drop[result.op.slot] <= result_drop;
-      if (result.hold) begin
-        queue_record[result.op.slot].hold     <= 1'b1;
-        queue_record[result.op.slot].deadline <= result.deadline;
-      end else if (result.verdict == VERDICT_MARK) begin
-        queue_record[result.op.slot].marked <= 1'b1;
-      end
     end
   end
 
@@ -735,6 +780,14 @@ module cht_meter
 
   a_one_output :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && discard_valid));
+
+  a_fill_keep_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_keep == ~queue_fill);
+
+  // The filled slot is free, so no result lands on it
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enqueue_result |-> !queue_fill[result.op.slot]);
 
   a_decided_once :
   assert property (@(posedge clk) disable iff (!rst_n)

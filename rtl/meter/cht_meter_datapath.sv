@@ -21,10 +21,16 @@ module cht_meter_datapath
     input logic [SLOT_W-1:0] table_part,
     input sum_t              load_sum,
 
-    input cht_meter_cfg_t   [1:0] cfg_rdata,
-    input cht_meter_state_t [1:0] state_rdata,
-    input ring_t            [1:0] ring_rdata,
+    input cht_meter_general_t [1:0]              general_rdata,
+    input cht_meter_window_t  [1:0][WINDOWS-1:0] window_rdata,
+    input cht_meter_state_t   [1:0]              state_rdata,
+    input ring_t              [1:0]              ring_rdata,
 
+    // Window parts of the configuration, read four cycles after issue
+    output logic [1:0] window_read,
+    output logic [ROW_W:0] window_address,
+
+    // Ring requests, one cycle before the lane performs them
     output logic [      1:0] ring_read,
     output logic [ROW_W-1:0] ring_read_row,
 
@@ -42,26 +48,26 @@ module cht_meter_datapath
 );
 
   localparam int LAST = 9;
-  localparam int FORWARD_LAST = 15;
+  localparam int FORWARD_LAST = 11;
   localparam int SOURCES = 4;
 
   typedef logic [WINDOWS-1:0][SUM_W-1:0] window_sums_t;
 
   typedef struct packed {
     cht_meter_op_t                  op;
-    cht_meter_cfg_t                 cfg;
+    cht_meter_general_t             general;
     cht_meter_state_t               ram_state;
     logic [K_W-1:0]                 k;
     logic                           is_check;
     logic                           hold_enqueue;
     sum_t                           contribution;
     time_t                          granule;
-    time_t                          field_mask;
-    time_t                          sign_bit;
     time_t                          deadline;
+    logic [WINDOWS-1:0]             window_enable;
     logic [WINDOWS-1:0]             threshold_below;
     window_sums_t                   threshold_less;
     logic [2:0]                     source;
+    sum_t                           settled_sum;
     time_t                          lag;
     time_t                          last_granule;
     logic [K_W-1:0]                 last_k;
@@ -159,47 +165,39 @@ module cht_meter_datapath
 
   always_comb begin
     next[2]           = stage[1];
-    next[2].cfg       = cfg_rdata[stage[1].op.lane];
+    next[2].general   = general_rdata[stage[1].op.lane];
     next[2].ram_state = state_rdata[stage[1].op.lane];
   end
 
   // ===========================================================================
-  // Granule, contribution and thresholds
+  // Granule and contribution
   // ===========================================================================
 
   always_comb begin
     time_t base;
 
     next[3] = stage[2];
-    next[3].k = (stage[2].cfg.general.k > K_W'(K_MAX)) ? K_W'(K_MAX) : stage[2].cfg.general.k;
+    next[3].k = (stage[2].general.k > K_W'(K_MAX)) ? K_W'(K_MAX) : stage[2].general.k;
 
     base = stage[2].op.check_time;
     if (stage[2].op.kind == KIND_SWEEP) begin
       base = base - SWEEP_AGE;
     end
-    next[3].granule    = base >> next[3].k;
-    next[3].field_mask = {TIME_W{1'b1}} >> next[3].k;
-    next[3].sign_bit   = time_t'(32'h8000_0000) >> next[3].k;
+    next[3].granule = base >> next[3].k;
 
-    next[3].contribution = stage[2].cfg.general.frames ? sum_t'(1) : sum_t'(stage[2].op.length);
-    for (int w = 0; w < WINDOWS; w++) begin
-      logic [SUM_W:0] difference;
-      difference = {1'b0, stage[2].cfg.window[w].threshold} - {1'b0, next[3].contribution};
-      next[3].threshold_below[w] = difference[SUM_W];
-      next[3].threshold_less[w] = difference[SUM_W-1:0];
-    end
-
-    next[3].deadline = stage[2].op.check_time + time_t'(stage[2].cfg.general.hold_limit);
-    next[3].hold_enqueue = (stage[2].op.kind == KIND_ENQUEUE) && stage[2].cfg.general.hold;
+    next[3].contribution = stage[2].general.frames ? sum_t'(1) : sum_t'(stage[2].op.length);
+    next[3].deadline = stage[2].op.check_time + time_t'(stage[2].general.hold_limit);
+    next[3].hold_enqueue = (stage[2].op.kind == KIND_ENQUEUE) && stage[2].general.hold;
     next[3].is_check = (stage[2].op.kind == KIND_HEAD)
-                    || ((stage[2].op.kind == KIND_ENQUEUE) && !stage[2].cfg.general.hold);
+                    || ((stage[2].op.kind == KIND_ENQUEUE) && !stage[2].general.hold);
   end
 
   // ===========================================================================
   // Last granule, forwarded from operations not yet written
   // ===========================================================================
   // The state RAM is written 9 cycles after issue, so the four operations of
-  // the lane issued before this one may still be in flight.
+  // the lane issued before this one may still be in flight. The sum of such
+  // an operation is taken once it has reached the last stage.
 
   logic [SOURCES:1] state_hit;
 
@@ -223,12 +221,21 @@ module cht_meter_datapath
       end
     end
     next[4].lag = stage[3].granule - next[4].last_granule;
+
+    next[4].settled_sum = stage[3].ram_state.sum;
+    if (next[4].source == 3'd3) begin
+      next[4].settled_sum = forward[9].sum_out;
+    end else if (next[4].source == 3'd4) begin
+      next[4].settled_sum = forward[11].sum_out;
+    end
   end
 
   // ===========================================================================
   // Evaluation granule
   // ===========================================================================
 
+  time_t field_mask;
+  time_t sign_bit;
   time_t lag_field;
   logic  lag_negative;
   logic  lag_zero;
@@ -239,8 +246,10 @@ module cht_meter_datapath
   always_comb begin
     next[5]      = stage[4];
 
-    lag_field    = stage[4].lag & stage[4].field_mask;
-    lag_negative = |(stage[4].lag & stage[4].sign_bit);
+    field_mask   = {TIME_W{1'b1}} >> stage[4].k;
+    sign_bit     = time_t'(32'h8000_0000) >> stage[4].k;
+    lag_field    = stage[4].lag & field_mask;
+    lag_negative = |(stage[4].lag & sign_bit);
     lag_zero     = (lag_field == '0);
     lag_small    = (lag_field[TIME_W-1:SLOT_W] == '0);
     k_changed    = (stage[4].last_k != stage[4].k) || (stage[4].last_epoch != stage[4].op.epoch);
@@ -274,22 +283,48 @@ module cht_meter_datapath
     end else if (stage[4].is_check) begin
       next[5].new_granule = next[5].eval_granule;
     end else if (next[5].state_write) begin
-      next[5].new_granule = (stage[4].granule - time_t'(RING_ENTRIES)) & stage[4].field_mask;
+      next[5].new_granule = (stage[4].granule - time_t'(RING_ENTRIES)) & field_mask;
     end else begin
       next[5].new_granule = stage[4].last_granule;
     end
   end
 
   // ===========================================================================
-  // Window slots and write mask
+  // Window slots, thresholds and write mask
   // ===========================================================================
 
-  logic [SLOT_W-1:0] granule_slot;
+  logic              [        SLOT_W-1:0] granule_slot;
+  cht_meter_window_t [       WINDOWS-1:0] window;
+  logic              [  RING_ENTRIES-1:0] age_below;
+  // Only the high half of the doubled thermometer is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [2*RING_ENTRIES-1:0] age_rotated;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    window = window_rdata[stage[5].op.lane];
+  end
 
   always_comb begin
     next[6] = stage[5];
     granule_slot = stage[5].eval_granule[SLOT_W-1:0];
-    next[6].next_key = (stage[5].eval_granule + 1'b1) << stage[5].k;
+    if (stage[5].source == 3'd2) begin
+      next[6].settled_sum = forward[9].sum_out;
+    end
+
+    for (int w = 0; w < WINDOWS; w++) begin
+      logic [SUM_W:0] difference;
+      difference = {1'b0, window[w].threshold} - {1'b0, stage[5].contribution};
+      next[6].window_enable[w] = window[w].enable;
+      next[6].threshold_below[w] = difference[SUM_W];
+      next[6].threshold_less[w] = difference[SUM_W-1:0];
+    end
+    // A held enqueue takes no key, so its deadline travels in the key field
+    if (stage[5].hold_enqueue) begin
+      next[6].next_key = stage[5].deadline;
+    end else begin
+      next[6].next_key = (stage[5].eval_granule + 1'b1) << stage[5].k;
+    end
 
     for (int w = 0; w < WINDOWS; w++) begin
       logic [OFFSET_W-1:0] near;
@@ -299,14 +334,14 @@ module cht_meter_datapath
       logic [OFFSET_W-1:0] near_offset;
       logic [OFFSET_W-1:0] far_offset;
 
-      near_offset = stage[5].cfg.window[w].near_offset;
-      far_offset  = stage[5].cfg.window[w].far_offset;
-      period      = stage[5].cfg.window[w].period;
+      near_offset = window[w].near_offset;
+      far_offset  = window[w].far_offset;
+      period      = window[w].period;
       if (period > PERIOD_W'(PERIOD_MAX)) begin
         period = PERIOD_W'(PERIOD_MAX);
       end
       period_mask = SLOT_W'((1 << period) - 1);
-      if (stage[5].cfg.window[w].jumping) begin
+      if (window[w].jumping) begin
         near = '0;
         far  = OFFSET_W'(granule_slot & period_mask) + 1'b1;
       end else begin
@@ -319,11 +354,13 @@ module cht_meter_datapath
       next[6].far_is_sum[w]  = (far == '0) || (far <= stage[5].passed);
     end
 
-    for (int j = 0; j < RING_ENTRIES; j++) begin
-      logic [SLOT_W-1:0] age;
-      age = granule_slot - SLOT_W'(1) - SLOT_W'(j);
-      next[6].reads_sum[j] = (OFFSET_W'(age) < stage[5].passed);
+    // Entry j has age slot - 1 - j, so the entries younger than passed are a
+    // thermometer of ages, reversed and rotated left by the slot
+    for (int age = 0; age < RING_ENTRIES; age++) begin
+      age_below[RING_ENTRIES-1-age] = (OFFSET_W'(age) < stage[5].passed);
     end
+    age_rotated = {age_below, age_below} << granule_slot;
+    next[6].reads_sum = age_rotated[2*RING_ENTRIES-1:RING_ENTRIES];
 
     // A ring read takes slots 2p and 2p + 1 through window 0
     if (stage[5].op.kind == KIND_READ) begin
@@ -336,11 +373,16 @@ module cht_meter_datapath
     next[6].ring_hit = valid[7] && stage[7].ring_write && (stage[7].op.meter == stage[5].op.meter);
   end
 
+  // Requests for the next cycle, as the lane registers them
   always_comb begin
+    window_read = '0;
+    window_read[stage[4].op.lane] = valid[4];
+    window_address = {stage[4].op.bank, stage[4].op.meter[ROW_W:1]};
+
     ring_read = '0;
-    ring_read[stage[5].op.lane] = valid[5] && (stage[5].is_check
-                                            || (stage[5].op.kind == KIND_READ && !stage[5].op.load));
-    ring_read_row = stage[5].op.meter[ROW_W:1];
+    ring_read[stage[4].op.lane] = valid[4] && (stage[4].is_check
+                                            || (stage[4].op.kind == KIND_READ && !stage[4].op.load));
+    ring_read_row = stage[4].op.meter[ROW_W:1];
   end
 
   // ===========================================================================
@@ -378,13 +420,8 @@ module cht_meter_datapath
 
   always_comb begin
     next[8] = stage[7];
-    sum_in  = stage[7].ram_state.sum;
-    for (int m = 1; m <= SOURCES; m++) begin
-      if (stage[7].source == 3'(m)) begin
-        sum_in = forward[7+2*m].sum_out;
-      end
-    end
-    next[8].sum_in   = sum_in;
+    sum_in = (stage[7].source == 3'd1) ? forward[9].sum_out : stage[7].settled_sum;
+    next[8].sum_in = sum_in;
     next[8].sum_plus = sum_in + stage[7].contribution;
     for (int w = 0; w < WINDOWS; w++) begin
       sum_t near_value;
@@ -407,11 +444,11 @@ module cht_meter_datapath
   always_comb begin
     next[9] = stage[8];
     for (int w = 0; w < WINDOWS; w++) begin
-      next[9].index[w] = stage[8].cfg.window[w].enable
+      next[9].index[w] = stage[8].window_enable[w]
                       && (stage[8].threshold_below[w]
                           || stage[8].count[w] > stage[8].threshold_less[w]);
     end
-    admit_entry = stage[8].cfg.general.admit[2*next[9].index+:2];
+    admit_entry = stage[8].general.admit[2*next[9].index+:2];
     case (admit_entry)
       2'd0:    next[9].verdict = VERDICT_PASS;
       2'd1:    next[9].verdict = VERDICT_MARK;
@@ -442,13 +479,14 @@ module cht_meter_datapath
   // ===========================================================================
 
   // Only the entries brought current are written, all with the sum before
-  // this operation's contribution
+  // this operation's contribution. The request leaves a cycle early and is
+  // performed with the operation in the eighth stage.
   always_comb begin
     ring_write                   = '0;
-    ring_write[stage[8].op.lane] = valid[8] && stage[8].ring_write;
-    ring_write_row               = stage[8].op.meter[ROW_W:1];
-    ring_write_entries           = stage[8].reads_sum;
-    ring_wdata                   = stage[8].sum_in;
+    ring_write[stage[7].op.lane] = valid[7] && stage[7].ring_write;
+    ring_write_row               = stage[7].op.meter[ROW_W:1];
+    ring_write_entries           = stage[7].reads_sum;
+    ring_wdata                   = sum_in;
   end
 
   always_comb begin
@@ -489,7 +527,7 @@ module cht_meter_datapath
     result.op.sq         = stage[9].op.sq;
     result.op.slot       = stage[9].op.slot;
     result.hold          = stage[9].hold_enqueue;
-    result.deadline      = stage[9].deadline;
+    result.deadline      = stage[9].next_key;
     result.next_key      = stage[9].next_key;
     result.eval_granule  = stage[9].eval_granule;
     result.new_granule   = stage[9].new_granule;

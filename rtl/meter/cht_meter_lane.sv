@@ -14,14 +14,19 @@ module cht_meter_lane
     input logic clk,
     input logic rst_n,
 
-    // Clearing after reset, row r of every RAM in cycle r
+    // Clearing after reset, row r of the configuration and state RAMs in
+    // cycle r
     input logic                  init_active,
     input logic [CFG_ADDR_W-1:0] init_row,
 
-    // Configuration read of an issued operation, address {bank, row}
-    input  logic                            cfg_read,
-    input  logic           [CFG_ADDR_W-1:0] cfg_address,
-    output cht_meter_cfg_t                  cfg_rdata,
+    // General part read at issue, window parts read four cycles later,
+    // address {bank, row}
+    input  logic                                general_read,
+    input  logic               [CFG_ADDR_W-1:0] general_address,
+    output cht_meter_general_t                  general_rdata,
+    input  logic                                window_read,
+    input  logic               [CFG_ADDR_W-1:0] window_address,
+    output cht_meter_window_t  [   WINDOWS-1:0] window_rdata,
 
     // Configuration access of the table window
     input  logic                                table_enable,
@@ -41,7 +46,8 @@ module cht_meter_lane
     input  cht_meter_state_t             state_wdata,
     output cht_meter_state_t             state_rdata,
 
-    // Ring write of one sum to the entries set in ring_write_entries
+    // Ring requests one cycle before the access, a write of one sum to the
+    // entries set in ring_write_entries
     input  logic                     ring_read,
     input  logic  [       ROW_W-1:0] ring_read_row,
     input  logic                     ring_write,
@@ -59,33 +65,37 @@ module cht_meter_lane
 
   logic               [           2:0] cfg_enable;
   logic               [           2:0] cfg_write;
-  logic               [CFG_ADDR_W-1:0] cfg_ram_address;
+  logic               [CFG_ADDR_W-1:0] general_ram_address;
+  logic               [CFG_ADDR_W-1:0] pair_ram_address;
   cht_meter_general_t                  general_wdata;
   cht_meter_pair_t                     pair_wdata;
-  cht_meter_general_t                  general_rdata;
+  cht_meter_general_t                  general_ram_rdata;
   cht_meter_pair_t                     pair01_rdata;
   cht_meter_pair_t                     pair23_rdata;
 
   always_comb begin
-    cfg_enable      = '0;
-    cfg_write       = '0;
-    cfg_ram_address = cfg_address;
-    general_wdata   = table_general;
-    pair_wdata      = table_pair;
+    cfg_enable          = '0;
+    cfg_write           = '0;
+    general_ram_address = general_address;
+    pair_ram_address    = window_address;
+    general_wdata       = table_general;
+    pair_wdata          = table_pair;
     if (init_active) begin
-      cfg_enable      = 3'b111;
-      cfg_write       = 3'b111;
-      cfg_ram_address = init_row;
-      general_wdata   = '0;
-      pair_wdata      = '0;
+      cfg_enable          = 3'b111;
+      cfg_write           = 3'b111;
+      general_ram_address = init_row;
+      pair_ram_address    = init_row;
+      general_wdata       = '0;
+      pair_wdata          = '0;
     end else if (table_enable) begin
-      cfg_ram_address = table_address;
+      general_ram_address = table_address;
+      pair_ram_address    = table_address;
       for (int part = 0; part < 3; part++) begin
         cfg_enable[part] = (table_part == 2'(part));
         cfg_write[part]  = table_write && (table_part == 2'(part));
       end
-    end else if (cfg_read) begin
-      cfg_enable = 3'b111;
+    end else begin
+      cfg_enable = {window_read, window_read, general_read};
     end
   end
 
@@ -97,9 +107,9 @@ module cht_meter_lane
       .clk    (clk),
       .enable (cfg_enable[0]),
       .write  (cfg_write[0]),
-      .address(cfg_ram_address),
+      .address(general_ram_address),
       .wdata  (general_wdata),
-      .rdata  (general_rdata)
+      .rdata  (general_ram_rdata)
   );
 
   cht_ram_1rw #(
@@ -110,7 +120,7 @@ module cht_meter_lane
       .clk    (clk),
       .enable (cfg_enable[1]),
       .write  (cfg_write[1]),
-      .address(cfg_ram_address),
+      .address(pair_ram_address),
       .wdata  (pair_wdata),
       .rdata  (pair01_rdata)
   );
@@ -123,20 +133,20 @@ module cht_meter_lane
       .clk    (clk),
       .enable (cfg_enable[2]),
       .write  (cfg_write[2]),
-      .address(cfg_ram_address),
+      .address(pair_ram_address),
       .wdata  (pair_wdata),
       .rdata  (pair23_rdata)
   );
 
-  assign cfg_rdata.general   = general_rdata;
-  assign cfg_rdata.window[0] = pair01_rdata.window[0];
-  assign cfg_rdata.window[1] = pair01_rdata.window[1];
-  assign cfg_rdata.window[2] = pair23_rdata.window[0];
-  assign cfg_rdata.window[3] = pair23_rdata.window[1];
+  assign general_rdata = general_ram_rdata;
+  assign window_rdata[0] = pair01_rdata.window[0];
+  assign window_rdata[1] = pair01_rdata.window[1];
+  assign window_rdata[2] = pair23_rdata.window[0];
+  assign window_rdata[3] = pair23_rdata.window[1];
 
-  assign table_general_rdata = general_rdata;
-  assign table_pair01_rdata  = pair01_rdata;
-  assign table_pair23_rdata  = pair23_rdata;
+  assign table_general_rdata = general_ram_rdata;
+  assign table_pair01_rdata = pair01_rdata;
+  assign table_pair23_rdata = pair23_rdata;
 
   // ===========================================================================
   // State RAM
@@ -178,44 +188,102 @@ module cht_meter_lane
   // ===========================================================================
   // Ring RAM
   // ===========================================================================
+  // The ring is split into blocks one register-file macro deep, and each
+  // block takes its ports from flip-flops of its own. A mask or data bit then
+  // drives the pins of one macro row only, so the loads before placement stay
+  // small. Each copy is gated by its own request, because synthesis merges
+  // flip-flops with equal inputs. The ring is never cleared, because the
+  // state word after reset holds kS = 31 and the first check of a meter
+  // rewrites every entry.
 
-  logic                     ring_ram_write;
-  logic  [       ROW_W-1:0] ring_write_address;
-  logic  [RING_ENTRIES-1:0] ring_entries;
-  sum_t                     ring_sum;
-  ring_t                    ring_mask;
-  ring_t                    ring_ram_wdata;
+  localparam int MACRO_ROWS = 128;
+  localparam int BLOCK_ROWS = (ROWS < MACRO_ROWS) ? ROWS : MACRO_ROWS;
+  localparam int BLOCKS = ROWS / BLOCK_ROWS;
+  localparam int BLOCK_ADDR_W = (BLOCK_ROWS > 1) ? $clog2(BLOCK_ROWS) : 1;
+  localparam int BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
+
+  logic  [ BLOCKS-1:0]                   block_read;
+  logic  [ BLOCKS-1:0][BLOCK_ADDR_W-1:0] block_read_address;
+  logic  [ BLOCKS-1:0]                   block_write;
+  logic  [ BLOCKS-1:0][BLOCK_ADDR_W-1:0] block_write_address;
+  logic  [ BLOCKS-1:0][RING_ENTRIES-1:0] block_entries;
+  sum_t  [ BLOCKS-1:0]                   block_sum;
+  ring_t [ BLOCKS-1:0]                   block_rdata;
+  logic  [BLOCK_W-1:0]                   request_read_block_q;
+  logic  [BLOCK_W-1:0]                   read_block;
+  logic  [BLOCK_W-1:0]                   request_read_block;
+  logic  [BLOCK_W-1:0]                   request_write_block;
+
+  if (BLOCKS > 1) begin : g_block_select
+    assign request_read_block  = ring_read_row[ROW_W-1:ROW_W-BLOCK_W];
+    assign request_write_block = ring_write_row[ROW_W-1:ROW_W-BLOCK_W];
+  end else begin : g_one_block
+    assign request_read_block  = '0;
+    assign request_write_block = '0;
+  end
+
+  // Block ports
+  logic [BLOCKS-1:0] request_read;
+  logic [BLOCKS-1:0] request_write;
 
   always_comb begin
-    ring_ram_write     = ring_write;
-    ring_write_address = ring_write_row;
-    ring_entries       = ring_write_entries;
-    ring_sum           = ring_wdata;
-    if (init_active) begin
-      ring_ram_write     = (init_row < CFG_ADDR_W'(ROWS));
-      ring_write_address = init_row[ROW_W-1:0];
-      ring_entries       = '1;
-      ring_sum           = '0;
-    end
-    for (int j = 0; j < RING_ENTRIES; j++) begin
-      ring_mask[j]      = {SUM_W{ring_entries[j]}};
-      ring_ram_wdata[j] = ring_sum;
+    for (int block = 0; block < BLOCKS; block++) begin
+      request_read[block]  = ring_read && (request_read_block == BLOCK_W'(block));
+      request_write[block] = ring_write && (request_write_block == BLOCK_W'(block));
     end
   end
 
-  cht_ram_1r1w_mask #(
-      .DEPTH(ROWS),
-      .WIDTH(RING_ENTRIES * SUM_W)
-  ) u_ring (
-      .clk          (clk),
-      .read_enable  (ring_read),
-      .read_address (ring_read_row),
-      .rdata        (ring_rdata),
-      .write_enable (ring_ram_write),
-      .write_address(ring_write_address),
-      .write_mask   (ring_mask),
-      .wdata        (ring_ram_wdata)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_read  <= '0;
+      block_write <= '0;
+    end else begin
+      block_read  <= request_read;
+      block_write <= request_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int block = 0; block < BLOCKS; block++) begin
+      block_read_address[block]  <= BLOCK_ADDR_W'(ring_read_row) & {BLOCK_ADDR_W{request_read[block]}};
+      block_write_address[block] <= BLOCK_ADDR_W'(ring_write_row)
+                                  & {BLOCK_ADDR_W{request_write[block]}};
+      block_entries[block] <= ring_write_entries & {RING_ENTRIES{request_write[block]}};
+      block_sum[block] <= ring_wdata & {SUM_W{request_write[block]}};
+    end
+  end
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    ring_t mask;
+    ring_t wdata;
+
+    for (genvar entry = 0; entry < RING_ENTRIES; entry++) begin : g_entry
+      assign mask[entry]  = {SUM_W{block_entries[block][entry]}};
+      assign wdata[entry] = block_sum[block];
+    end
+
+    cht_ram_1r1w_mask #(
+        .DEPTH(BLOCK_ROWS),
+        .WIDTH(RING_ENTRIES * SUM_W)
+    ) u_ring (
+        .clk          (clk),
+        .read_enable  (block_read[block]),
+        .read_address (block_read_address[block]),
+        .rdata        (block_rdata[block]),
+        .write_enable (block_write[block]),
+        .write_address(block_write_address[block]),
+        .write_mask   (mask),
+        .wdata        (wdata)
+    );
+  end
+
+  // Read block, two cycles after its request
+  always_ff @(posedge clk) begin
+    request_read_block_q <= request_read_block;
+    read_block           <= request_read_block_q;
+  end
+
+  assign ring_rdata = block_rdata[read_block];
 
   // ===========================================================================
   // Assertions
@@ -223,7 +291,8 @@ module cht_meter_lane
 
 `ifndef SYNTHESIS
   a_cfg_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_read && (table_enable || init_active)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !((general_read || window_read) && (table_enable || init_active)));
 
   a_state_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n)
