@@ -506,7 +506,12 @@ fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2 to
 The meter's ring rework (section 3.9) moved its rings into register files
 with a bit write mask, which raised its macros from 34 to 54 in the small
 build and from 52 to 204 in the large build, all of them fakeregfile_128x64
-in the rings. The whole large build is therefore back at 397 macros.
+in the rings. The whole large build is therefore back at 397 macros. The
+second change of section 3.9 splits each lane's ring into blocks of 128 rows
+and keeps the counts of the meter at 54 and 204. These were counted by
+``syn/macros.tcl``, the script of ``make -C syn macros``, run for cht_meter
+alone in both builds. The rings fill their macros exactly, so no other
+arrangement of fakeregfile_128x64 takes fewer (section 3.9).
 =======
 3.7 Regulator EFD per entry
 ---------------------------
@@ -665,39 +670,123 @@ before the other three changes, gave 48,425 cells and +831 ps register to
 register, and its flattened run (``make -C syn synth-unit UNIT=cht_meter
 BUILD=small``) gave 47,359 cells.
 
-The worst register-to-register path of the small build after the change
-runs from init_done to the write address pins of the ring macros (5 cells),
-because the initialization select drives every macro of the lane without
-buffering before placement. The small build is still 2,249 cells above
-40,000.
+The worst register-to-register path of the small build after that change
+ran from init_done to the write address pins of the ring macros (5 cells),
+and the large build missed setup by 1,079 ps from init_done to the write
+mask pins of the ring macros (4 cells), where each entry's mask bit drove
+176 macro pins (44 bits in each of four register-file rows) from one gate.
+The 17 meter unit tests and the 11 top-level meter tests of the small build
+passed on that revision.
 
-The large build misses setup by 1,079 ps on the same kind of path, from
-init_done to the write mask pins of the ring macros (4 cells). There each
-entry's mask bit drives 176 macro pins (44 bits in each of four register
-file rows) from one gate, with no buffering before placement. The miss must
-be removed in the RTL, for example by a registered mask per register file
-row, and it has not been fixed. Its largest remaining
-parts are the result queue of eight 264-bit records, whose flip-flops each
-take a load multiplexer (about 2,100 flip-flops in cht_meter's own 14,978
-cells), the thresholds of the four windows less the contribution, carried
-from the configuration read to the verdict (about 1,060 flip-flops), and
-the eight 32-way entry selects with the lane multiplexer in front of them.
-The large build is larger than the small one again, because each lane's ring
-there is four register-file rows deep, and the row multiplexer of each
-lane's ring wrapper takes 10,902 cells.
+Where the cells of that revision sat was read from a hierarchical run with
+identical instances merged (``make -C syn synth-unit UNIT=cht_meter
+BUILD=small HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false``),
+which gave 41,933 cells. The lanes are flattened into the unit's own logic
+by that run. Its largest parts are given in the following table.
 
-The behaviour at the ports is meant to be unchanged cycle for cycle. The 17
-meter unit tests of the small build (meter_*_small) and the model's
-self-tests passed on this revision, and a coverage build of
-meter_unit_random_small compiled and passed. The 11 top-level meter tests
-of the small build (top_meter_*_small) passed on this revision and on the
-masked ring write alone. top_meter_throughput_large and
-top_hold_release_rate_large had not finished on this revision when these
-figures were written. No equivalence proof of the two revisions was run.
-They keep the ring in different forms (a whole ring forwarded through the
-pipeline against masked writes and forwarded entries), so an inductive proof
-needs an invariant that relates the register contents of both, and it was
-not written in the time available.
+===============================  ======  ============  ==================================
+Module                           Cells   Flip-flops    Largest flip-flop group
+===============================  ======  ============  ==================================
+cht_meter with its lanes         14,967  2,995         Result queue records, 2,112
+cht_meter_datapath               26,912  5,387         Thresholds less the contribution,
+                                                       1,056 in six stages
+===============================  ======  ============  ==================================
+
+Each record flip-flop of the result queue took two gates (an AND3 of the
+issue, the slot decode and the intake bit, and an AO21 with the held bit),
+and the datapath carried the window parts of the configuration from the
+read at issue to the stage that uses them.
+
+The unit was then reduced a second time, keeping one operation per cycle
+and every behaviour that the specification gives, and the timing miss of
+the large build was removed. The changes
+are given below, and section 2.3 of the microarchitecture describes the
+resulting structure.
+
+* The result queue writes the intake record into the free slot at its
+  allocation pointer in every cycle. The select of that slot and its
+  complement are flip-flops, so each of the 2,112 record flip-flops takes
+  one AND-OR gate, where it took two gates behind a decode of the issue.
+* The two window parts of a meter's configuration are read four cycles
+  after issue, in a cycle of the lane's own parity, just before the offsets
+  are needed. The thresholds less the contribution are formed there and
+  carried three stages instead of six, and the offsets are no longer
+  carried at all.
+* The sum before an operation is settled as soon as the operation that
+  last wrote it reaches the last stage, in the third, fifth or seventh
+  stage, so the forwarding chain ends two stages after the pipeline instead
+  of six. The field mask and sign bit of the granule are formed in the
+  stage that uses them, and the deadline of a held enqueue travels in the
+  key field, which such an enqueue does not use. The write mask of the
+  ring is formed as a thermometer of ages rotated by the slot.
+* Each lane's ring is split into blocks of 128 rows, one register-file
+  macro deep. Every block takes its read and write ports from flip-flops of
+  its own, loaded one cycle before the access from the requests of the
+  datapath and gated by the block's own request, so that synthesis does not
+  merge the copies. A mask or data bit then drives the 44 or 32 pins of one
+  macro row. The rings are no longer cleared after reset, so init_done no
+  longer reaches the ring macros. The state word of every meter is cleared
+  to kS = 31, which no programmed k equals, and the first check of a meter
+  therefore rewrites all 32 entries before any is read.
+
+The figures before and after this second change are given in the following
+table. Both were made by ``make -C syn synth-unit UNIT=cht_meter
+BUILD=<build> HIER=1``, and the macros were counted by ``make -C syn
+macros``. Slacks are worst setup at WC in picoseconds.
+
+==========================  ============  ============  ============  ============
+Figure                      Small before  Small after   Large before  Large after
+==========================  ============  ============  ============  ============
+Cells                       42,249        39,402        69,835        69,170
+RAM macros                  54            54            204           204
+Area (um^2)                 28,201.5      27,681.0      95,902.1      95,485.8
+cht_meter_datapath cells    27,217        26,103        26,918        26,353
+Register-to-register setup  +274          +878          -1,079        +951
+Worst setup, any path       +274          +631          -1,079        +592
+==========================  ============  ============  ============  ============
+
+The small build is now 598 cells under 40,000. Its worst register-to-register
+path runs from the read data of a window RAM through the threshold less the
+contribution (21 cells), and its worst path of all from the lane phase to
+in_ready (5 cells). Its worst hold slack at BC is +5 ps, on flip-flops that
+drive output ports. In the large build the miss of 1,079 ps is gone. Its
+worst register-to-register path runs from the row select of a window RAM
+wrapper to the threshold less the contribution (+951 ps), and its worst path
+of all from the lane phase to in_ready (+592 ps). These large-build slacks
+were read from the timing step's path reports, because the run's summary had
+not been written when these figures were taken.
+
+The large build keeps its 204 macros, 176 fakeregfile_128x64 in the rings
+and 28 fakeram_256x128 in the configuration and state RAMs. A ring row of a
+lane is 1,408 bits and a lane holds 512 rows, which fill 88 macros of 128 by
+64 bits exactly, and fakeregfile_128x64 is the deepest and widest
+register file with a bit write mask in the PDK. No other arrangement of that
+macro holds the rings in fewer. A one-port macro without a mask would need
+the whole row written back, which is the whole ring carried through the
+pipeline that the first change removed. The three configuration RAMs of a
+lane cannot share a wider macro either, because the general part and the
+window parts are read in different cycles at different addresses and a
+table write replaces one part only, which a macro without a write mask cannot
+do alone.
+
+The large build has two kept lane modules of 14,965 cells each, mostly the
+multiplexer that picks a 1,408-bit row from the four blocks of a ring.
+
+The change was checked by the meter unit tests of the small build, run one
+at a time from the test binary that ``make test JOBS=2 TESTS='meter_*'``
+built on this revision, with the plusargs of the test list. The 11 of them
+that had finished when these figures were written passed (meter_unit_ with
+leaky, jumping, srts, random, backpressure, lag, sweeper_wrap,
+back_to_back, dated_before, lookahead_visit and reset, each ending
+``_small``). The other meter unit tests, the large build's meter unit tests and the
+top-level meter tests (top_meter_*) were not run to the end on this
+revision, because their builds had not finished on the shared machine, and
+their results are not known. No equivalence proof was run. The function at the
+ports is not unchanged in every cycle. The window parts are read four cycles
+after issue, so a table write to the bank of an operation in flight can
+reach that operation, which the shadow banks rule out in the block, and out
+and discard show the intake record while their valid is low and the queue
+is empty. A proof would need both excluded from the comparison.
 
 4. Whole-block results
 ======================
@@ -869,7 +958,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 8,           40,454   2
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
 cht_tx_select  ports 1                                          35,873   0
-cht_meter      None                                             42,249   54
+cht_meter      None                                             39,402   54
 =============  ===============================================  =======  ======
 
 The calendar cannot go below 64 slots, because its selector is built from
@@ -881,13 +970,14 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port, which was measured after that change. The calendar and the
-meter stay above 40,000 cells. The meter keeps the small build's
-sizes. Its row was measured after the change of section 3.9 by ``make -C syn
-synth-unit UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's
-submodules, and not by the flattened synthesis step of ``make -C syn
-pnr-reduced``. A layout of those three units below 40,000 cells needs their
-submodules laid out one at a time, which has not been set up.
+out at 1 port, which was measured after that change. The calendar stays
+above 40,000 cells. The meter keeps the small build's sizes and comes under
+40,000 cells after the second change of section 3.9 (42,249 before it). Its
+row was measured by ``make -C syn synth-unit UNIT=cht_meter BUILD=small
+HIER=1``, which keeps the unit's submodules, and not by the flattened
+synthesis step of ``make -C syn pnr-reduced``, which has not been run on
+this revision. A layout of the calendar needs its submodules laid out one
+at a time, which has not been set up.
 
 5.2 Results
 -----------
@@ -975,13 +1065,8 @@ Design             Issue                                                        
 =================  ===============================================================  =========================================
 Every unit but     Not laid out to sign-off with the present RTL and constraints    ``make -C syn pnr``
 cht_time_base      (section 5.3)
-cht_meter          42,249 cells at the small build's sizes, still past 40,000       ``make -C syn synth-unit UNIT=cht_meter``
-                   (section 3.9)                                                    ``BUILD=small HIER=1``
-cht_meter          Register-to-register setup miss of 1,079 ps at the large         ``make -C syn synth-unit UNIT=cht_meter``
-                   build's sizes, from init_done to the write mask pins of the      ``BUILD=large HIER=1``
-                   ring macros, each driven unbuffered to 176 pins (section 3.9)
-cht_meter          204 RAM macros in the large build, all register files of the     ``make -C syn macros``
-                   rings (section 3.6)
+cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
+                   of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       40,454 cells at its smallest legal size (64 slots), so it        The flow's synthesis step of
                    needs its submodules laid out one at a time, which has not       ``make -C syn pnr-reduced``
                    been set up
