@@ -774,14 +774,12 @@ multiplexer that picks a 1,408-bit row from the four blocks of a ring.
 
 The change was checked by the meter unit tests of the small build, run one
 at a time from the test binary that ``make test JOBS=2 TESTS='meter_*'``
-built on this revision, with the plusargs of the test list. The 11 of them
-that had finished when these figures were written passed (meter_unit_ with
-leaky, jumping, srts, random, backpressure, lag, sweeper_wrap,
-back_to_back, dated_before, lookahead_visit and reset, each ending
-``_small``). The other meter unit tests, the large build's meter unit tests and the
-top-level meter tests (top_meter_*) were not run to the end on this
-revision, because their builds had not finished on the shared machine, and
-their results are not known. No equivalence proof was run. The function at the
+built on this revision, with the plusargs of the test list. All 16
+meter_unit_*_small tests passed. meter_directed_small, the large build's
+meter unit tests and the top-level meter tests (top_meter_*) were not run to
+the end on this revision, because their builds had not finished on the
+shared machine, and their results are not known. ``make lint`` passed.
+No equivalence proof was run. The function at the
 ports is not unchanged in every cycle. The window parts are read four cycles
 after issue, so a table write to the bank of an operation in flight can
 reach that operation, which the shadow banks rule out in the block, and out
