@@ -731,8 +731,9 @@ resulting structure.
 
 The figures before and after this second change are given in the following
 table. Both were made by ``make -C syn synth-unit UNIT=cht_meter
-BUILD=<build> HIER=1``, and the macros were counted by ``make -C syn
-macros``. Slacks are worst setup at WC in picoseconds.
+BUILD=<build> HIER=1``, and the macros were counted by ``syn/macros.tcl``,
+the script of ``make -C syn macros``, for cht_meter alone. Slacks are worst
+setup at WC in picoseconds.
 
 ==========================  ============  ============  ============  ============
 Figure                      Small before  Small after   Large before  Large after
@@ -778,7 +779,8 @@ built on this revision, with the plusargs of the test list. All 16
 meter_unit_*_small tests passed. meter_directed_small, the large build's
 meter unit tests and the top-level meter tests (top_meter_*) were not run to
 the end on this revision, because their builds had not finished on the
-shared machine, and their results are not known. ``make lint`` passed.
+shared machine, and their results are not known. ``make lint`` and
+``make elab`` passed on this revision.
 No equivalence proof was run. The function at the
 ports is not unchanged in every cycle. The window parts are read four cycles
 after issue, so a table write to the bank of an operation in flight can
