@@ -753,9 +753,8 @@ in_ready (5 cells). Its worst hold slack at BC is +5 ps, on flip-flops that
 drive output ports. In the large build the miss of 1,079 ps is gone. Its
 worst register-to-register path runs from the row select of a window RAM
 wrapper to the threshold less the contribution (+951 ps), and its worst path
-of all from the lane phase to in_ready (+592 ps). These large-build slacks
-were read from the timing step's path reports, because the run's summary had
-not been written when these figures were taken.
+of all from the lane phase to in_ready (+592 ps). Its worst hold slack at
+BC is +5 ps.
 
 The large build keeps its 204 macros, 176 fakeregfile_128x64 in the rings
 and 28 fakeram_256x128 in the configuration and state RAMs. A ring row of a
