@@ -482,20 +482,24 @@ The findings and their coverage are listed in the following table.
        enable to dequeue_valid in transmission selection and from now to
        pop in the calendar.
      - medium
-     - The stream filter takes enable through a flip-flop (section 4.6).
-       mac_bytes is driven from a flip-flop and shows the count of the
-       previous cycle, so the outstanding count of transmission selection
-       falls one cycle later (sections 10.4 and 11.7). The transmission
-       selection and calendar paths stay open and are listed.
+     - The stream filter and transmission selection take enable through a
+       flip-flop (sections 4.6 and 10.2). mac_bytes is driven from a
+       flip-flop and shows the count of the previous cycle, so the
+       outstanding count of transmission selection falls one cycle later
+       (sections 10.4 and 11.7). The calendar takes pop.drop from the drop
+       flag of its pop buffer entry, so a deadline is seen at the pop port
+       one cycle after now reaches it (section 9.4). No unit has a path from
+       an input port to an output port left.
      - filter tests (both builds), top_core_reset_small,
        top_smoke_random_init_small, top_directed_small, editor tests (both
        builds, mac_bytes checked in every cycle against the count of the
        cycle before), assertions a_report_one_cycle_late and
        a_no_report_after_reset, tx_select_byte_limit, and the Yosys search
        of each unit for paths from an input port to an output port.
-       top_edit_mode_change_large and top_edit_mode_change_short_small fail
-       on a frame that the reference model reads in the wrong one of two
-       modes (synthesis notes, section 3.2)
+       top_edit_mode_change (both builds, after the reference model was
+       corrected for a frame that two edit modes explain), tx_select_*
+       (both builds), calendar_* (both builds), top_meter_hold_expiry and
+       the other held-head tests of the small build
    * - D-22
      - cht_stats had 188 RAM macros in the large build (50 in the small
        build), because every counter array was a two-port register file
@@ -540,9 +544,11 @@ The findings and their coverage are listed in the following table.
        lanes, are held in cht_calendar_group, one instance per group. The
        calendar's own logic in the small build fell from 100,792 cells to
        9,836 (``make -C syn synth-unit UNIT=cht_calendar BUILD=small
-       HIER=1``), and each abc call maps one group. The front end still
-       gives every group a module of its own, so the large build maps 32
-       groups one after another (synthesis notes, section 3.8).
+       HIER=1``). With the front end's instance caching all groups share
+       one module, mapped once (12,326 cells), and the large build's unit
+       run maps the calendar in 6 abc calls. The reduced layout size came
+       to 39,270 cells with 6 staging entries, against 40,454 with 8
+       (synthesis notes, sections 3.8 and 5.1).
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
        8 and 32. The equivalence with the previous revision was not decided,
@@ -557,12 +563,15 @@ The findings and their coverage are listed in the following table.
        synthesis runs.
      - low
      - The state and pick of one port moved into cht_tx_select_port,
-       instantiated once per port, so each port is mapped on its own. The
-       small build's cell count after the change has not been measured to
-       the end. The reduced layout size is 1 port (35,873 cells). The
-       shadow shaper copy stays in flip-flops, because a RAM could not hand
-       it to selection within the cycle that a swap allows (section 3.4 of
-       the synthesis notes).
+       instantiated once per port. With the front end's instance caching
+       the port, shaper and gate modules are each mapped once for all
+       ports, and the small build has 227,290 cells (206,545 before, each
+       port carrying its own class pick and projections). The reduced
+       layout size is 1 port (36,641 cells). The shadow shaper copy stays
+       in flip-flops, because three of its fields are read for every class
+       in every cycle. It costs 33,276 cells in the small build, measured
+       by synthesizing the table module with and without it (section 3.4
+       of the synthesis notes).
      - tx_select_* (both builds); a sequential miter at 2 ports found no
        difference in 7 cycles, and its induction is undecided
    * - D-26
@@ -576,13 +585,35 @@ The findings and their coverage are listed in the following table.
        writes its sum to the entries it brings current. Only the eight
        window entries are carried, with forwarding of the entries that the
        lane's previous check writes. The lane RAMs keep no hold register and
-       the result queue takes its head by a one-hot select. 42,249 cells
-       at the small build's sizes and 69,835 at the large build's
-       (section 3.9 of the synthesis and pre-layout timing notes). The
-       small build is still above 40,000 cells, and the large build misses
-       setup by 1,079 ps on the unbuffered write mask of its ring macros,
-       which is not fixed.
+       the result queue takes its head by a one-hot select. That gave 42,249
+       cells at the small build's sizes and 69,835 at the large build's,
+       with a setup miss of 1,079 ps on the unbuffered write mask of the
+       large build's ring macros. Then the window thresholds were read four
+       cycles after issue instead of carried, the result queue loads a free
+       slot from flip-flop selects, and each block of 128 ring rows takes
+       its ports from its own flip-flops. 39,402 cells small, 69,170 large,
+       +878 ps and +951 ps register to register (section 3.9 of the
+       synthesis and pre-layout timing notes).
      - meter_* and top_meter_* (small build), meter_unit_random_large,
        top_meter_throughput_large, top_meter_hold_expiry_large and
        top_hold_release_rate_large, ``make -C syn synth-unit
        UNIT=cht_meter HIER=1`` at both builds' sizes
+   * - D-27
+     - With the port delays referred to a virtual clock whose source
+       latency was the slow corner's insertion delay, every output of a
+       unit asked for about 100 ps of hold delay at BC, where the real tree
+       is faster. cht_regs took 1,938 hold buffers in clock tree synthesis
+       and 1,600 more after global routing and then failed detailed
+       placement (DPL-0036), and cht_time_base stopped at the flow's hold
+       buffer limit.
+     - high
+     - The port delays refer to the clock pin of one of the design's own
+       flip-flops (``-reference_pin``), so the neighbours' clock arrival
+       follows the tree at each corner (section 2 of the synthesis and
+       pre-layout timing notes). cht_time_base then met sign-off with no
+       hold buffer left unrepaired (+302 ps setup at WC, +5 ps hold at BC),
+       the stream filter took 208 hold buffers in clock tree synthesis
+       against 1,627, and the register file's placed netlist has +2 ps of
+       hold slack at BC before any repair.
+     - ``make -C syn pnr`` (section 5 of the synthesis and pre-layout
+       timing notes)
