@@ -1063,8 +1063,8 @@ selection (section 3.4), which now holds both.
 
 Each unit is placed and routed by the stock OpenROAD flow from the same
 ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, at 30 % core
-utilization and a placement density of 0.55, with RAM macros kept 2 um
-apart. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
+utilization and a placement density of 0.55, with a halo of 5 um around
+every RAM macro. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
 wires with the PDK's OpenRCX rules and times the block with propagated
 clocks at both corners. Recovery and removal checks on the resets are
 included there, because the reset nets are buffered by then. A run is
