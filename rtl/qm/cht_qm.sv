@@ -833,13 +833,22 @@ module cht_qm
     end
   end
 
+  // Each check reads one bit formed here. Verilator otherwise folds the map
+  // read into the assertion and copies the whole map each time step to
+  // sample it, and the public attribute keeps it from doing so.
+  logic allocated_held /* verilator public_flat_rd */;
+  logic freed_held     /* verilator public_flat_rd */;
+
+  always_comb begin
+    allocated_held = shadow_held[desc_address_t'(alloc_id)];
+    freed_held     = shadow_held[desc_address_t'(free_id)];
+  end
+
   a_alloc_free_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !decision_admit || !shadow_held[desc_address_t'(alloc_id)]);
+  assert property (@(posedge clk) disable iff (!rst_n) !decision_admit || !allocated_held);
 
   a_free_held_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !free_valid || shadow_held[desc_address_t'(free_id)]);
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid || freed_held);
 
   a_pool_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -300,23 +300,24 @@ module cht_qm_shaper
     end
   end
 
-  count_t    popped_queue_count;
-  desc_id_t  expected_head;
-  count_t    answered_queue_count;
-  cht_head_t expected_successor;
-  count_t    enqueued_queue_count;
+  // Each check reads one bit formed here. Verilator otherwise folds the
+  // array reads into the assertions and copies every shadow array each time
+  // step to sample it, and the public attribute keeps it from doing so.
+  logic pop_head_matches      /* verilator public_flat_rd */;
+  logic answered_queue_longer /* verilator public_flat_rd */;
+  logic successor_matches     /* verilator public_flat_rd */;
+  logic enqueued_queue_empty  /* verilator public_flat_rd */;
 
   always_comb begin
-    popped_queue_count   = shadow_count[sq_index_t'(pop.sq)];
-    expected_head        = shadow_head[sq_index_t'(pop.sq)];
-    answered_queue_count = shadow_count[shadow_pop_sq];
-    expected_successor   = shadow_record[link_address_t'(shadow_next[shadow_pop_id])];
-    enqueued_queue_count = shadow_count[enqueue1_sq];
+    pop_head_matches = shadow_count[sq_index_t'(pop.sq)] != '0 &&
+        pop.head.id == shadow_head[sq_index_t'(pop.sq)];
+    answered_queue_longer = shadow_count[shadow_pop_sq] > COUNT_W'(1);
+    successor_matches = update.head == shadow_record[link_address_t'(shadow_next[shadow_pop_id])];
+    enqueued_queue_empty = shadow_count[enqueue1_sq] == '0;
   end
 
   a_pop_head_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !pop_valid || (popped_queue_count != '0 && pop.head.id == expected_head));
+  assert property (@(posedge clk) disable iff (!rst_n) !pop_valid || pop_head_matches);
 
   a_pop_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,17 +325,15 @@ module cht_qm_shaper
 
   a_pop_tail_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !shadow_pop || (update.set == (answered_queue_count > COUNT_W'(1))));
+    !shadow_pop || (update.set == answered_queue_longer));
 
   a_pop_successor :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(shadow_pop && update.set) ||
-    update.head == expected_successor);
+    !(shadow_pop && update.set) || successor_matches);
 
   a_enqueue_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(enqueue1_valid && !pop1_valid) ||
-    (update_valid == (enqueued_queue_count == '0)));
+    !(enqueue1_valid && !pop1_valid) || (update_valid == enqueued_queue_empty));
 
   a_flag_matches_queue :
   assert property (@(posedge clk) disable iff (!rst_n) nonempty == shadow_nonempty);

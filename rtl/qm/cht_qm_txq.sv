@@ -303,10 +303,22 @@ module cht_qm_txq
     end
   end
 
+  // Each membership check reads one bit formed here. Verilator otherwise
+  // folds the map read into the assertion and copies the whole map each time
+  // step to sample it, and the public attribute keeps it from doing so.
+  logic dequeue_single_expected /* verilator public_flat_rd */;
+  logic popped_member           /* verilator public_flat_rd */;
+  logic shaped_member           /* verilator public_flat_rd */;
+  logic unshaped_member         /* verilator public_flat_rd */;
+
   always_comb begin
     for (int queue = 0; queue < NUM_TQ; queue++) begin
       ghost_occupied[queue] = (ghost_count[queue] != 0);
     end
+    dequeue_single_expected = ghost_count[dequeue_index] == 1;
+    popped_member           = ghost_member[head_rec[dequeue_index].id[ID_W-1:0]];
+    shaped_member           = ghost_member[shaped_rec.id[ID_W-1:0]];
+    unshaped_member         = ghost_member[unshaped_rec.id[ID_W-1:0]];
   end
 
   // Frame accounting
@@ -315,19 +327,16 @@ module cht_qm_txq
 
   a_single_matches_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dequeue_fire |-> dequeue_single == (ghost_count[dequeue_index] == 1));
+    dequeue_fire |-> dequeue_single == dequeue_single_expected);
 
   a_popped_is_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dequeue_fire |-> ghost_member[head_rec[dequeue_index].id[ID_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) dequeue_fire |-> popped_member);
 
   a_shaped_not_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    append_fire[SHAPED] |-> !ghost_member[shaped_rec.id[ID_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) append_fire[SHAPED] |-> !shaped_member);
 
   a_unshaped_not_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    append_fire[UNSHAPED] |-> !ghost_member[unshaped_rec.id[ID_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) append_fire[UNSHAPED] |-> !unshaped_member);
 
   a_distinct_appends :
   assert property (@(posedge clk) disable iff (!rst_n)
