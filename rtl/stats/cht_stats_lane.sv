@@ -30,27 +30,31 @@ module cht_stats_lane #(
   localparam logic [1:0] CMD_READ = 2'd2;
   localparam logic [1:0] CMD_LOAD = 2'd3;
 
-  function automatic logic [WIDTH-1:0] lane_field_mask(int field);
-    logic [WIDTH-1:0] mask;
-    int               lsb;
-    lsb = 0;
-    for (int k = 0; k < field; k++) lsb += int'(FIELD_W[k*8+:8]);
-    mask = '0;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      if (bit_index >= lsb && bit_index < lsb + int'(FIELD_W[field*8+:8])) begin
-        mask[bit_index] = 1'b1;
+  // Field masks, one word per field from the least significant bit up
+  function automatic logic [FIELDS-1:0][WIDTH-1:0] lane_field_masks();
+    logic [FIELDS-1:0][WIDTH-1:0] masks;
+    int                           lsb;
+    masks = '0;
+    lsb   = 0;
+    for (int field = 0; field < FIELDS; field++) begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (bit_index >= lsb && bit_index < lsb + int'(FIELD_W[field*8+:8])) begin
+          masks[field][bit_index] = 1'b1;
+        end
       end
+      lsb += int'(FIELD_W[field*8+:8]);
     end
-    return mask;
+    return masks;
   endfunction
+
+  localparam logic [FIELDS-1:0][WIDTH-1:0] FIELD_MASK = lane_field_masks();
 
   // Counters sit side by side in one word, so each is added on its own
   function automatic logic [WIDTH-1:0] lane_field_add(logic [WIDTH-1:0] a, logic [WIDTH-1:0] b);
     logic [WIDTH-1:0] sum;
     sum = '0;
     for (int field = 0; field < FIELDS; field++) begin
-      sum = sum |
-          (((a & lane_field_mask(field)) + (b & lane_field_mask(field))) & lane_field_mask(field));
+      sum = sum | (((a & FIELD_MASK[field]) + (b & FIELD_MASK[field])) & FIELD_MASK[field]);
     end
     return sum;
   endfunction
