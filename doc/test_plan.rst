@@ -211,7 +211,7 @@ Test                             Build  Checks  Dated at local  Held      Expiri
                                                 time            releases
 ===============================  =====  ======  ==============  ========  ========
 top_meter_hold_expiry_large      large  1,207   966             452       101
-top_meter_hold_expiry_small      small  2,187   1,860           662       434
+top_meter_hold_expiry_small      small  2,187   1,860           677       419
 ===============================  =====  ======  ==============  ========  ========
 
 No held release had a key at or after its deadline or was accepted on the
