@@ -100,15 +100,24 @@ module cht_calendar_group
     end
   end
 
-  // Keys need no reset, a key is read only while its slot is valid
-  for (genvar member = 0; member < MEMBERS; member++) begin : g_key
-    always_ff @(posedge clk) begin
-      if (update_select[member] && update_set) begin
-        key_q[member] <= update_key;
-      end else if (hold_select[member]) begin
-        key_q[member] <= hold_key;
-      end
+  // Keys need no reset, a key is read only while its slot is valid. The keys
+  // and ranks of a group are written in one statement, because a block per
+  // slot costs the simulation more. The mux per slot is kept, because an
+  // AND-OR merge under masks synthesized to about 220 more cells per group.
+  logic  [MEMBERS-1:0] update_write;
+  time_t [MEMBERS-1:0] key_next;
+
+  assign update_write = update_set ? update_select : '0;
+
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      key_next[member] = update_write[member] ? update_key
+                       : hold_select[member] ? hold_key : key_q[member];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    key_q <= key_next;
   end
 
   assign rank  = rank_q;
@@ -163,16 +172,18 @@ module cht_calendar_group
   end
 
   // Ranks need no reset either, a rank is read only for a candidate
-  for (genvar member = 0; member < MEMBERS; member++) begin : g_rank
-    always_ff @(posedge clk) begin
-      if (update_select[member] && update_set) begin
-        rank_q[member] <= update_rank;
-      end else if (hold_select[member]) begin
-        rank_q[member] <= hold_rank;
-      end else if (scan_visit[member]) begin
-        rank_q[member] <= lane_rank[member/PHASES];
-      end
+  rank_t [MEMBERS-1:0] rank_next;
+
+  always_comb begin
+    for (int member = 0; member < MEMBERS; member++) begin
+      rank_next[member] = update_write[member] ? update_rank
+                        : hold_select[member] ? hold_rank
+                        : scan_visit[member] ? lane_rank[member/PHASES] : rank_q[member];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    rank_q <= rank_next;
   end
 
   // ===========================================================================
