@@ -62,21 +62,38 @@ module cht_calendar_selector #(
   // The slot picked in this cycle is left out, so that stage 2 does not come
   // back to a group for a head that is already taken.
 
-  logic [RANKS-1:0][GROUPS-1:0] group_rank_q;
-  logic [RANKS-1:0][GROUPS-1:0] group_rank_next;
-  logic [SLOTS-1:0]             open_candidate;
+  // Ranks are compared on the packed vector a level at a time. A slot's
+  // field is all ones in rank_equal when it holds the level, so the AND of
+  // its shifted copies leaves the answer in the field's lowest bit, where
+  // open_spread keeps the slot's candidate bit. This is the same logic as a
+  // compare per slot, but it simulates as a few wide operations.
+  logic [ RANKS-1:0][ GROUPS-1:0]             group_rank_q;
+  logic [ RANKS-1:0][ GROUPS-1:0]             group_rank_next;
+  logic [ SLOTS-1:0]                          open_candidate;
+  logic [ SLOTS-1:0][ RANK_W-1:0]             open_spread;
+  logic [ SLOTS-1:0][ RANK_W-1:0]             rank_equal;
+  logic [ SLOTS-1:0][ RANK_W-1:0]             rank_match;
+  logic [GROUPS-1:0][MEMBERS-1:0][RANK_W-1:0] group_match;
 
   assign open_candidate = candidate & ~pick_select;
 
-  for (genvar level = 0; level < RANKS; level++) begin : g_level
-    logic [SLOTS-1:0] at_level;
-
-    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-      assign at_level[slot] = open_candidate[slot] && (rank[slot] == RANK_W'(level));
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      open_spread[slot] = RANK_W'(open_candidate[slot]);
     end
+  end
 
-    for (genvar group = 0; group < GROUPS; group++) begin : g_group
-      assign group_rank_next[level][group] = |at_level[group*MEMBERS+:MEMBERS];
+  always_comb begin
+    for (int level = 0; level < RANKS; level++) begin
+      rank_equal = ~(rank ^{SLOTS{RANK_W'(level)}});
+      rank_match = open_spread;
+      for (int shift = 0; shift < RANK_W; shift++) begin
+        rank_match = rank_match & (rank_equal >> shift);
+      end
+      group_match = rank_match;
+      for (int group = 0; group < GROUPS; group++) begin
+        group_rank_next[level][group] = (group_match[group] != '0);
+      end
     end
   end
 
