@@ -970,14 +970,14 @@ table, and it fails when a finished run lacks any of its figures.
 The reduced configurations are listed in the following table. Each keeps
 the small build's value in every field that is not named. The cells and
 macros were counted by the flow's synthesis step with the arguments of
-``make -C syn pnr-reduced``. The cht_qm and cht_regulator rows were counted
-by ``make -C syn synth-unit CHT_SIZE=reduced`` with the unit's CFG in
-TOP_PARAMS, which runs the same step with the same arguments.
+``make -C syn pnr-reduced``. The cht_calendar, cht_qm and cht_regulator
+rows were counted by ``make -C syn synth-unit CHT_SIZE=reduced`` with the
+unit's CFG in TOP_PARAMS, which runs the same step with the same arguments.
 
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
 =============  ===============================================  =======  ======
-cht_calendar   ports 4 (64 slots), staging_entries 6,           39,270   2
+cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3

@@ -134,7 +134,7 @@ doc/synthesis.rst gives them in full.
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port), calendar 39,270 (64 slots, 6 staging entries); meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
+| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port), calendar 39,382 (64 slots, 6 staging entries); meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (853 of 853), 99.6 % of branches (995 of 999), on the data of the last CI run (its coverage step had failed on an exclusion row that the calendar's slot groups made stale; the row was removed and make coverage run again on the same data) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived, on the same data | make coverage |
