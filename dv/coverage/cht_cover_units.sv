@@ -96,15 +96,25 @@ module cht_cover_meter_checks (
     input logic                                   head,
     input logic                                   frames,
     input logic                             [1:0] verdict,
-    input cht_meter_pkg::cht_meter_window_t [3:0] windows,
+    input cht_meter_pkg::cht_meter_window_t [3:0] windows_read,
     input logic                             [3:0] index,
     input logic                                   sum_wraps
 );
 
-  logic time_load;
-  logic pass;
-  logic mark;
-  logic drop;
+  logic                                   time_load;
+  logic                                   pass;
+  logic                                   mark;
+  logic                                   drop;
+  cht_meter_pkg::cht_meter_window_t [3:0] windows;
+  cht_meter_pkg::cht_meter_window_t [3:0] windows_delay[4];
+
+  // The window part is read in stage 5 and not carried, and the pipeline
+  // never stalls, so it is delayed here to the verdict of stage 9
+  always_ff @(posedge clk) begin
+    windows_delay[0] <= windows_read;
+    for (int d = 1; d < 4; d++) windows_delay[d] <= windows_delay[d-1];
+  end
+  assign windows = windows_delay[3];
 
   assign time_load = !first_use && epoch_changed;
   assign pass      = verdict == 2'd0;
@@ -189,14 +199,14 @@ bind cht_meter_datapath cht_cover_meter_checks u_cover_units (
     .lag_negative (lag_negative),
     .lag_zero     (lag_zero),
     .lag_small    (lag_small),
-    .lag_wraps    ((stage[4].granule & stage[4].field_mask) < stage[4].last_granule),
+    .lag_wraps    ((stage[4].granule & field_mask) < stage[4].last_granule),
     .sweep_moves  (sweep_moves),
     .result       (valid[9]),
     .result_check (stage[9].is_check),
     .head         (stage[9].op.kind == cht_meter_pkg::KIND_HEAD),
-    .frames       (stage[9].cfg.general.frames),
+    .frames       (stage[9].general.frames),
     .verdict      (stage[9].verdict),
-    .windows      (stage[9].cfg.window),
+    .windows_read (window),
     .index        (stage[9].index),
     .sum_wraps    (stage[9].sum_plus < stage[9].sum_in)
 );
