@@ -724,7 +724,64 @@ run maps the group once, and all 8 group instances are that one module. Its
 figures are given in the following table. Slacks are in picoseconds, worst
 setup at WC and worst hold at BC.
 
-=========================================  =
+=========================================  ========
+Figure                                     Small
+=========================================  ========
+Cells                                      151,617
+Area (um^2, with 4 fakeregfile_128x64)     20,464.5
+cht_calendar own cells                     9,602
+cht_calendar_group cells, mapped once      12,326
+cht_calendar_selector cells                7,614
+cht_calendar_staging cells                 35,288
+cht_ram_1r1w_tiles cells                   505
+Register to register                       +524
+lookahead to rank_q                        +77
+Register to release_entry                  +301
+Input to output                            None
+Hold                                       +1
+Yosys CPU time (s)                         266
+Wall time of the run (min)                 23
+=========================================  ========
+
+The small build has 1,080 cells fewer than in the run after the change to
+slot groups. The group that had mapped to 12,713 cells there is now the
+shared module (387 cells), and the rest is in the calendar's own logic (234)
+and the staging set (459), which the drop flag of section 3.2 reaches. The
+small build's worst setup path now runs from ``lookahead`` into the rank
+flip-flops of a group, and no path runs from an input port to an output
+port. The run shared the machine with other
+syntheses and simulations, so its wall time is long against its processor
+time.
+
+The large build was run in the same way (``BUILD=large``). Yosys mapped
+the calendar in 6 abc calls, one of them for the group module that all 32
+group instances share, in 66 minutes of wall time and 511 s of processor
+time on the shared machine. The run before the change to slot groups had
+mapped 6 of its 32 group modules in 70 minutes. The large build has 474,017
+cells, which the following table divides by module. The flattened run of
+section 3.1 gave 438,678 cells, because logic is not optimized across the
+kept boundaries.
+
+=====================================  =========  ===========
+Module                                 Instances  Cells
+=====================================  =========  ===========
+cht_calendar own logic                 1          13,484
+cht_calendar_group                     32         12,326 each
+cht_calendar_selector                  1          28,309
+Group round robin of the selector      1          416
+cht_calendar_staging                   1          35,905
+cht_ram_1r1w_tiles                     1          1,471
+=====================================  =========  ===========
+
+The whole run took 83 minutes of wall time. Its worst setup path at WC,
+-489 ps, runs from ``lookahead`` into the rank flip-flops of a group under
+the unit's port budget, and in the whole block it starts at a flip-flop of
+cht_time_base (section 3.1). Register to register it has +3 ps, from the
+selector's group_valid flip-flop through the pick select to the busy flags
+of a group, and +329 ps from the staging set to ``release_entry``. No path
+runs from an input port to an output port, and the worst hold slack at BC
+is +7 ps. The run has 16 fakeregfile_128x64 and 63,768.9 um^2.
+
 3.9 Meter engine size
 ---------------------
 
@@ -951,83 +1008,94 @@ that first shows after 6 cycles is therefore not excluded.
 4.2 Small build
 ---------------
 
-``make -C syn synth-small`` with instance caching was started on this
-release, capped at 8 GiB of address space and pinned to three cores that
-were shared with several other synthesis runs and simulations (a load of
-25 to 40 on the machine's 8 cores). After two hours it was in technology
-mapping with 34 of its 49 modules mapped, among them the calendar with its
-group, the editor, the meter and the queue manager. The modules of
-transmission selection, the statistics unit and the stream filter were
-still to be mapped. Its Yosys process had a peak address space of 1.9 GB,
-and each abc call had a fifth of a core or less. The run was left going,
-so the cell count, area and paths of the small build with instance caching
-are not given here.
-
-The last complete run of ``make -C syn synth-small`` was made without
-instance caching, on the design of this release with the held-head deadline
-change of the calendar. It took 82 minutes, capped at 14 GiB of address
-space and pinned to one core of a machine shared with a layout run and
-several simulations, with a peak resident memory of 3.97 GB. Its figures
-are given in the following table.
+``make -C syn synth-small`` with instance caching was run on the RTL of
+this release before the calendar's equivalent rewrite of its group and
+selector statements (section 3.8), capped at 10 GiB of address space and
+pinned to two cores that it shared with the large build's run. Yosys took
+31 minutes and a peak resident memory of 1.1 GB, and its 49 mapped modules
+came to the figures of the following table. Slacks are in picoseconds,
+before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       765,887
-Area                                        254,541.6 um^2 including RAM macros
-RAM macros                                  135 (21 fakeram7_2048x39, 24 fakeram7_64x256,
-                                            14 fakeram_256x128, 10 fakeram_256x64,
-                                            4 fakeram7_128x64, 62 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +114 ps, init_done of the meter to the deficit
-                                            counters of transmission selection, 39 cells
-Worst input-to-register setup slack, WC     +161 ps, m_axis_tready to the edit-mode FIFO
-                                            count of its editor, 20 cells
-Worst register-to-output setup slack, WC    +520 ps, init_done of the damper to
-                                            desc_ready, 8 cells
+Cells                                       741,617
+Area                                        245,941.0 um^2 including RAM macros
+RAM macros                                  130 (24 fakeram7_2048x39, 3 fakeram7_64x256,
+                                            22 fakeram_256x128, 21 fakeram_256x64,
+                                            4 fakeram7_128x64, 56 fakeregfile_128x64)
+Worst register-to-register setup slack, WC  +250 ps, gate_bank of a port's gate engine to
+                                            the partial sums of transmission selection,
+                                            37 cells
+Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
+                                            count of its editor, 21 cells
+Worst register-to-output setup slack, WC    +538 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
-                                            (pslverr, irq, prdata)
+                                            (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
-The calendar's two port paths that the unit runs could not judge (section
-3.1) were timed on the netlist of the revision before, with OpenSTA
-``report_checks -through`` the calendar's ``release_entry`` and
-``lookahead`` pins. Both meet with margin, as the following table shows.
-The release path leaves the calendar at 714 ps, within its half of the
-period.
-
-=============  ===========================  ==================================  ========  =====  =======
-Port           Start                        End                                 Setup WC  Cells  Hold BC
-=============  ===========================  ==================================  ========  =====  =======
-release_entry  staging valid_q[0]           entry_live[7] of the first          +529      31     +96
-                                            transmission-queue link of cht_qm
-lookahead      lookahead[4] of              rank_q[245] of the calendar         +748      25     +120
-               cht_time_base
-=============  ===========================  ==================================  ========  =====  =======
-
-These are small-build figures. The large build's calendar has 1,024 slots
-and 128 scanner lanes against 256 and 32, so they do not carry over to it.
-The summary of each whole-block run now gives these paths and those of
-transmission selection itself (section 1).
+The run without instance caching on the revision before this release's unit
+changes had 765,887 cells, 135 macros and +114 ps register to register, on
+the meter's init_done to the deficit counters of transmission selection.
+That path is gone, because the meter's rings are no longer written from
+init_done (section 3.9).
 
 4.3 Large build
 ---------------
 
-``make -C syn synth-large`` with instance caching was started beside the
-small build under the same cap and cores. It was given the lowest
-scheduling priority once the two runs could not both finish, and it was
-stopped after two hours in the fine stage of generic synthesis, before
-technology mapping. It had used about 7 minutes of processor time in a
-peak address space of 2.6 GB. The large build therefore has no figures, and
-neither have the calendar's release_entry and lookahead paths and the paths
-of transmission selection at its sizes.
+``make -C syn synth-large`` with instance caching finished on the third
+attempt, on the revision before the meter's second change (section 3.9),
+the calendar's equivalent rewrite and the queue manager's assertion
+signals. It ran capped at 10 GiB on two shared cores. Yosys mapped its 52
+modules in 52 minutes with a peak resident memory of 1.6 GB, and OpenSTA
+then took about 25 minutes and 7.7 GB. Its figures are given in the
+following table.
 
-Two runs without instance caching did not finish either. The first, capped
-at 14 GiB and pinned to one core, was stopped after about 45 minutes in its
-first abc call, on the calendar's own logic, with none of its 176 mapped
-modules done. The second, on the revision with the calendar's slot groups
-and the per-port module of transmission selection, was stopped after 27
-minutes in the generic synthesis pass to free the machine.
+==========================================  =================================================
+Figure                                      Value
+==========================================  =================================================
+Cells                                       1,463,225
+Area                                        741,540.9 um^2 including RAM macros
+RAM macros                                  397 (132 fakeram7_2048x39, 31 fakeram_256x128,
+                                            2 fakeram_256x64, 232 fakeregfile_128x64)
+Worst register-to-register setup slack, WC  -1,057 ps, init_done of the meter to the write
+                                            mask of its ring macros, 4 cells
+Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
+                                            count of its editor, 21 cells
+Worst register-to-output setup slack, WC    +234 ps, now of the time base to local_time
+Input-to-output paths                       None
+Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+==========================================  =================================================
+
+The meter's path is the one that its second change removed, which gives
++951 ps register to register in the unit run at the large build's sizes
+(section 3.9). The netlist was not synthesized again after that change.
+
+The calendar's port paths and the ports of transmission selection were
+timed in the same run with ``report_checks -through`` their pins. The
+results are given in the following table.
+
+=====================  ========================================  ========  =====  =======
+Path                   Start and end                             Setup WC  Cells  Hold BC
+=====================  ========================================  ========  =====  =======
+release_entry          staging locked_q to a transmission-queue  +473      34     +98
+                       link entry of cht_qm
+lookahead              lookahead[9] of cht_time_base to the      -588      15     +175
+                       rank flip-flops of a slot group
+tx_select inputs       now[29] of cht_time_base to based[96]     +126      23     +40
+tx_select outputs      init_done of cht_qm admission to the      +687      34     +59
+                       dequeue register
+Within tx_select       advance to a credit of a port's shaper    +22       33     None
+=====================  ========================================  ========  =====  =======
+
+The lookahead path misses by 588 ps. In the large build one lookahead
+register drives the lead subtraction of all 1,024 slots, and before layout
+that net is timed with its full pin load on one driver, while the small
+build with 256 slots meets it by +748 ps. Whether buffering in layout closes
+it was not checked, because the calendar is laid out at 64 slots. The fix
+in the RTL is a copy of the lookahead register in each slot group, loaded
+from the time base's next lookahead value, which has not been made.
 
 4.4 Mapping times
 -----------------
@@ -1248,7 +1316,7 @@ cht_tx_select      Cell count of the large build after the per-port module not  
 cht_tx_select      Equivalence of the per-port module with the RTL before it        ABC ``dprove`` on a Yosys miter
                    undecided after 7 cycles at 2 ports, and no proof at 1 port
                    is possible (section 3.4)
-cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276 cells         ``make -C syn synth-unit``
+cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276               ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with
                                                                                     and without the shadow copy
@@ -1258,12 +1326,11 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
                    occupancy RAM write nets
 All units          Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run
                    flip-flop straight to an output port, repaired by the flow
-cht_tm large       No figures. The run with instance caching was stopped in         ``make -C syn synth-large``
-                   generic synthesis after two hours on a shared machine
-                   (section 4.3)
-cht_tm small       No figures with instance caching yet. The run was in             ``make -C syn synth-small``
-                   technology mapping after two hours, with 34 of 49 modules
-                   mapped (section 4.2)
+cht_tm large       Register-to-register setup miss of 588 ps before layout,          ``make -C syn synth-large``
+                   from the lookahead register of the time base to the rank
+                   flip-flops of all 1,024 slots, a net timed with its full pin
+                   load on one driver (section 4.3). The netlist predates the
+                   meter's second change.
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5, except the editor's, and the editor's
