@@ -1210,78 +1210,65 @@ which has not been run on this revision.
 5.2 Results
 -----------
 
-The results of the runs that reached routing are given in the following
-table, as ``make -C syn pnr-report`` prints them. Slacks and TNS are in
-picoseconds at the corner named, after the flow's repair and on extracted
-wires. The time_base and editor runs were made by the route target of the
-flow with the arguments of ``make -C syn pnr-units``, one after the other
-on two cores of a shared machine, and timed by ``make -C syn pnr-timing``.
-Wall time and peak memory are those of the route target alone.
+The results of the runs that reached the end of the flow are given in the
+following table, as ``make -C syn pnr-report`` prints them. Slacks and TNS
+are in picoseconds at the corner named, after the flow's repair and on
+extracted wires.
 
 =================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 Design             Cells    Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
 =================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
-cht_time_base      1,236    0       594          40 %         +424      0         +17      0        0         0    9           1.4
-cht_editor         10,290   0       4,826        32 %         -135      -511      +24      0        0         0    93          4.2
+cht_time_base      1,236    0       594          37 %         +302      0         +5       0        0         0    11          1.6
 =================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-cht_time_base meets the sign-off rule. Its worst setup path runs from the
-prescale port to the cycle counter and its worst hold path from the
-sync_time port to the capture register. At WC its worst hold slack is
-+3 ps, and at BC its worst setup slack is +773 ps.
+cht_time_base meets the sign-off rule with the port delays of section 2. It
+was run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS, on
+three cores of a machine shared with synthesis runs and simulations. At WC
+its worst hold slack is +52 ps, and at BC its worst setup slack is +710 ps.
+The same unit had stopped at the flow's hold buffer limit in clock tree
+synthesis (389 buffers, -38 ps left) with the fixed source latency of
+section 2.
 
-cht_editor is routed with no DRC violation and no open net, and misses
-setup only on the four bits of mac_bytes, from m_axis_tready, by 125 ps to
-135 ps at WC and 64 ps at BC. The path runs straight from an input port to
-an output port, so its input and output delays alone take 2,084 ps of the
-2,083 ps period, and no logic can meet it in a unit run. Every other path
-of the unit meets, the worst at WC with +243 ps from m_axis_tready to the
-input skid buffer. The worst hold slack at WC is +21.5 ps. mac_bytes has
-since been driven from a flip-flop (section 3.2), and the layout has not
-been repeated.
+5.3 Runs that did not end
+-------------------------
 
-5.3 Runs with the neighbours' clock arrival
--------------------------------------------
+The other runs of this release were made one at a time in the same way,
+with the unit named in PNR_UNITS or PNR_REDUCED, capped at 11 GiB or
+14 GiB of address space. They are listed in the following table with the
+stage they reached. The cells are those of the floorplan, before buffering,
+and the slacks are the flow's estimates after global routing.
 
-The runs below were made after the port delays were referred to the
-neighbours' clock arrival (section 2), one at a time on three cores of a
-machine shared with synthesis runs and simulations, by ``make -C syn
-pnr-units`` with the unit named in PNR_UNITS. None of them reached the end
-of the flow, so none is in the table of section 5.2.
+=====================  ======  ======  ===========  ============  ========  =======  =====================================
+Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold BC  End
+=====================  ======  ======  ===========  ============  ========  =======  =====================================
+cht_regulator reduced  36,232  3       29,683       0             +152      +13      Detailed routing, out of memory at
+                                                                                     the 11 GiB cap after 53 min
+cht_stream_filter      11,602  8       95,274       322           +144      -5       Detailed routing, out of memory at
+                                                                                     the 11 GiB cap after 39 min
+cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
+                                                                                     machine's memory after 84 min
+=====================  ======  ======  ===========  ============  ========  =======  =====================================
 
-cht_stream_filter (large build, 28,300 cells before placement, clock
-arrival 300 ps) passed clock tree synthesis with 1,815 hold buffers and no
-hold miss left, where the run against the ideal clock had stopped at the
-flow's buffer limit. Its tree reached the flip-flops at 448 ps to 588 ps,
-and setup missed by 79 ps after the tree, on register-to-output paths to
-enq and on the path from enable to desc_ready. The run was stopped in
-global routing, because that port path has since been registered (section
-3.2) and the unit's arrival is now set to its own tree's 500 ps.
+Each run passed floorplan, power grid, placement, clock tree synthesis and
+global routing, and stopped in the first iteration of detailed routing.
+The router's memory grew from 1.5 GB before that iteration to 5.9 GB at
+10 % of it in the stream filter, and from 3.0 GB at 10 % to 9.4 GB at 20 %
+in the regulator. Its shape count grows with the die area,
+which the 30 % core utilization sets from the macros' area as well as the
+cells' (6.4 million V1 shapes in the stream filter's 95,274 um^2 core). The
+statistics run was at 8.8 GB when the kernel stopped it, while a synthesis
+timing run of the large build held another 7.7 GB. The stream filter's 114
+hold buffers after global routing left -5 ps at BC for detailed routing to
+settle. The statistics unit's worst hold misses after the clock tree, up
+to 232 ps, were on the data inputs of its RAM macros.
 
-cht_regs (large build, 36,785 cells before placement) was first run with an
-arrival of 400 ps on both clocks. Its pclk tree reaches its flip-flops at
-177 ps to 189 ps, so hold missed by 228 ps on prdata after the tree, and the
-run was stopped. The SDC then took a separate pclk arrival, and the second
-run (330 ps and 180 ps) passed clock tree synthesis with 1,938 hold buffers
-and +42.5 ps of setup slack. In global routing the flow repaired the hold
-misses of the csr output bus, whose flip-flops drive the ports directly
-against the -50 ps minimum output delay (2,433 endpoints, -34 ps at the
-start), for about 80 minutes, and detailed placement then failed to place
-the added hold buffers (DPL-0036). The run took 1 h 40 min in global
-routing alone and 1.7 GB. This is the register file's second attempt. A
-register file whose csr outputs are timed against a neighbour's hold
-margin needs that margin placed in the neighbour or a lower placement
-density near its output pins, and neither was tried.
-
-The stream filter was run again with its registered enable and an arrival
-of 500 ps. It passed clock tree synthesis with 1,627 hold buffers and
-+4.6 ps of setup slack, and was in global routing when these notes were
-written.
-
-cht_time_base and cht_editor were not laid out again with the new
-constraints, and neither were cht_stats with its 32 macros, nor the reduced
-cht_qm, cht_regulator and cht_tx_select, which now come under 40,000 cells.
-The whole small build (``make -C syn pnr-small``) was not attempted.
+The register file took its third attempt after the change of section 2 and
+was not reached in this release. Its placed netlist of the second attempt
+has +2.0 ps of hold slack at BC with the reference pin, before any repair.
+cht_editor with its registered mac_bytes was started last, on two cores,
+and had not ended. The reduced cht_qm, cht_calendar, cht_tx_select and
+cht_meter were queued behind them and not started, and neither was the
+whole small build (``make -C syn pnr-small``).
 
 6. Known issues
 ===============
