@@ -126,15 +126,15 @@ doc/synthesis.rst gives them in full.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +114 ps register to register (meter init_done to a deficit counter of transmission selection, 39 cells), +161 ps input to register, +520 ps register to output, no input-to-output path; 765,887 cells, 254,542 um^2 with 135 RAM macros, mapped with the unit hierarchy kept; 82 minutes, 3.97 GB | make -C syn synth-small |
-| Calendar port paths in the whole small build | no negative setup slack | release_entry +529 ps, lookahead +748 ps, on the netlist of the revision before the held-head deadline change | make -C syn synth-small, then OpenSTA through those pins |
-| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +424 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 9 minutes, 1.4 GiB | make -C syn pnr (pnr-units, pnr-timing) |
-| Layout of the egress editor at large-build sizes | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the port-to-port path m_axis_tready to mac_bytes, which the register on mac_bytes has removed since (not laid out again); 93 minutes, 4.2 GiB | make -C syn pnr (pnr-units, pnr-timing) |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +250 ps register to register (a port's gate bank to the partial sums of transmission selection, 37 cells), +168 ps input to register, +538 ps register to output, no input-to-output path; 741,617 cells, 245,941 um^2 with 130 RAM macros, identical instances mapped once; Yosys 31 minutes, 1.1 GB | make -C syn synth-small |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | -1,057 ps register to register (meter init_done to its ring write masks, a path removed by the meter's second change, which this netlist predates), -588 ps from the lookahead register to the calendar's rank flip-flops (see the known issues), +168 ps input to register, +234 ps register to output, no input-to-output path; release_entry +473 ps, transmission selection ports +126 ps and +687 ps; 1,463,225 cells, 741,541 um^2 with 397 RAM macros; Yosys 52 minutes, 1.6 GB, timing 7.7 GB | make -C syn synth-large |
+| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr (pnr-units) |
+| Layout of the egress editor at large-build sizes, before mac_bytes was registered | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the path m_axis_tready to mac_bytes, which the register has removed since | make -C syn pnr (pnr-units, pnr-timing) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 35,873 (1 port), calendar 39,382 (64 slots, 6 staging entries); meter 42,249 (small build) still above | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
+| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (853 of 853), 99.6 % of branches (995 of 999), on the data of the last CI run (its coverage step had failed on an exclusion row that the calendar's slot groups made stale; the row was removed and make coverage run again on the same data) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived, on the same data | make coverage |
@@ -155,16 +155,15 @@ present RTL and constraints (see the known issues).
 | Issue | Reason |
 |---|---|
 | CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. A run on a fresh clone of this revision, before the change that queues a build's tests ahead of handing on its cores (empty HOME, no stdin, cores 0 and 1 free of other work), had finished lint (126 s), elab (133 s), formal (652 s, 35 of 35), 24 of the 33 test builds and 41 of the 354 tests after 4,745 s, the longest tests first. The figures beside this add up to about 12,000 core-seconds for the whole run, or about 100 minutes on two cores | The top-level simulations take about 5,500 core-seconds. One free core runs top_swap_rates_large in 300 s, top_hold_release_rate_large in 291 s, top_regulator_random_large in 218 s and top_random_large in 170 s, against 493 s, 380 s, 286 s and 204 s in the last eight-core CI log. The 33 test builds take about 4,500 core-seconds on two cores, among them the top-level large build (675 s on one free core) and the three-hop build (891 s in the two-core run) for its two tests, and the mutants about 600. A perf profile of those four tests puts 20 to 22 % of their time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays that its concurrent assertions read, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the field masks of the statistics lanes. Verilator evaluates each of these in full every cycle, and their RTL forms must change before the target can be met. Building the statistics and tx_select testbenches without optimisation and queueing a build's tests before its cores are handed on save a few minutes only, and the runtime library at -O2 gave no gain (330 s for top_swap_rates_large) |
-| `make -C syn synth-large` has no result after two attempts | The first run stopped in its first abc call on the calendar. The second, on the revision with the calendar's slot groups and the per-port module of transmission selection, was stopped after 27 minutes before mapping; the front end gives each of the 32 slot groups and 16 ports a module of its own, each mapped by its own abc call of about 3 minutes |
-| Layout: only cht_time_base meets sign-off. cht_regs (second attempt) passed clock tree synthesis (1,938 hold buffers, +42.5 ps setup) and failed in global routing when detailed placement could not place the hold buffers of its csr output bus (DPL-0036); cht_stream_filter with its registered enable passed clock tree synthesis (1,627 hold buffers, +4.6 ps setup) and was still in global routing at the end; cht_editor, cht_stats (now 32 macros) and the reduced cht_qm, cht_regulator and cht_tx_select were not laid out with the present RTL and constraints | About 30,000 cells route in an hour on a free machine, and runs go one at a time; the machine was shared with the unit changes of this release (doc/synthesis.rst, sections 5.3 and 6) |
-| The meter is 42,249 cells at the small build's sizes after its ring rework (104,310 before), still past 40,000, and at the large build's sizes it misses setup by 1,079 ps before layout from init_done to the ring macros' write mask, and has 204 RAM macros | One attempt at the size. The mask bit of each entry drives 176 macro pins unbuffered and must be registered per register-file row; the result queue, the carried window thresholds and the entry selects carry the remaining cells (doc/synthesis.rst, section 3.9) |
-| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit |
-| The shadow shaper bank of transmission selection stays in flip-flops (about 14,000 cells small, 28,000 large, estimated) | A swap must give selection the whole new bank in one cycle (section 10.9), and a RAM hands it over one entry per cycle |
+| In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver; the small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group loaded from the next lookahead value, not made. The calendar is laid out at 64 slots, so buffering was not tried (doc/synthesis.rst, section 4.3) |
+| Layout: only cht_time_base meets sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints), cht_editor with mac_bytes registered, and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
+| The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, the largest register file with a bit write mask in the PDK (doc/synthesis.rst, section 3.9) |
+| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct |
+| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9); the other two would fall below the RAM wrapper's macro size (doc/synthesis.rst, section 3.4) |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
 | The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours). The Verilator build of the 765,887-cell netlist with the PDK's cell models outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. `make -C syn gate-verilator` now writes the cells as assignments of their Liberty functions and builds each hierarchical block from its own modules, which took the register unit's netlist from 743 MB to 300 MB in Verilator (Test plan, section 8); the netlist synthesized with shared modules was not available in time to run it |
-| Whole-block synthesis figures predate this release's unit changes | make -C syn synth-small was last timed on the revision before the held-head deadline change; the netlist synthesized again for the gate-level check was not timed |
-| The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 765,887 cells, against about 60,000 cells in 18 GB on this machine |
-| top_edit_mode_change_large and top_edit_mode_change_short_small fail with mac_bytes registered | A tagged frame with flags, reserved and delay 0 left unchanged in transparent mode after a mode write reached its port. The same bytes are what insert mode would send for a t1 equal to t2, and the reference model takes that reading, the first of the frame's window, and then rejects its delay. The editor is right (doc/synthesis.rst, section 3.2) |
+| Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large before the meter's second change as well; instance caching, which shares a module among identical instances, is marked experimental upstream and its netlist check on cht_editor was undecided after 6 cycles |
+| The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 741,617 cells, against about 60,000 cells in 18 GB on this machine |
 | Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector |
