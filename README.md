@@ -142,13 +142,15 @@ doc/synthesis.rst gives them in full.
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
 | CI run time on two cores, fresh clone, empty HOME, no stdin | 60 minutes | not finished, 41 of 354 tests after 4,745 s (an estimated 100 minutes, see the known issues) | taskset -c 0,1 bash .ci/run |
 
-Layout (`make -C syn pnr`) lays out each unit from one config and SDC,
-smallest first, every run capped in memory. The small build whole is past
-40,000 cells, so it is laid out unit by unit: units under 40,000 cells at
-the large build's sizes and the larger ones at the reduced sizes of
-syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). Only the time base
-meets sign-off. The other units have not been laid out to the end with the
-present RTL and constraints (see the known issues).
+Layout (`make -C syn pnr`) lays out each unit of the large build from one
+config and SDC, smallest first, every run capped in memory: units under
+40,000 cells at the large build's sizes and the larger ones at the reduced
+sizes of syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). The small
+build whole is past 40,000 cells, so it is laid out unit by unit too, at the
+small build's sizes where a unit is under 40,000 cells there. Of those runs
+only the meter's is in the flow, whose reduced size is the small build's.
+Only the time base meets sign-off. The other units have not been laid out
+to the end with the present RTL and constraints (see the known issues).
 
 ## Known issues
 
