@@ -168,8 +168,9 @@ clean:
 # has Yosys flatten the netlist with the same functions instead. GATE_CXX and
 # GATE_OPT are the compiler of the Verilator model and its optimization. On a
 # unit netlist clang at -O0 compiled in a third of the CPU time of gcc at -O0
-# and in half its memory. -O0 keeps the compile short, and -O1 was not timed
-# to its end.
+# and in half its memory, but clang 14 rejects the -fcoroutines flag that the
+# testbench's timing support passes, so gcc is the default. -O0 keeps the
+# compile short, and -O1 was not timed to its end.
 
 GATE_RESULTS    := $(BUILD_DIR)/results/asap7/cht_tm_small/base
 GATE_NETLIST    ?= $(firstword $(wildcard $(GATE_RESULTS)/1_synth.v $(GATE_RESULTS)/1_2_yosys.v) \
@@ -180,7 +181,7 @@ GATE_CYCLES     ?= 0
 GATE_FLOPS      ?= pdk
 GATE_CELLS      ?= functions
 GATE_OPT        ?= -O0
-GATE_CXX        ?= $(or $(shell command -v clang++-14 || command -v clang++),g++)
+GATE_CXX        ?= g++
 GATE_MEMORY_GB  ?= 8
 GATE_RUN        =  cd $(REPO_DIR) && GATE_DIR=$(GATE_DIR) GATE_SEED=$(GATE_SEED) \
                    GATE_CYCLES=$(GATE_CYCLES) GATE_FLOPS=$(GATE_FLOPS) \
