@@ -24,6 +24,12 @@ import sys
 
 MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(.*?^endmodule\n?", re.MULTILINE | re.DOTALL)
 CELL = re.compile(r"^\s+(?:\w+_ASAP7_75t_R\s|assign\s)", re.MULTILINE)
+HEADER = re.compile(r"^module \S+\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
+
+# A block's ports become members of its generated model class, so a port
+# named like one of the class's methods (the meter's trace output) does not
+# compile, and such a module stays inside its parent's model
+MODEL_METHODS = {"trace", "eval", "eval_step", "final", "name", "contextp"}
 
 
 def main():
@@ -45,7 +51,8 @@ def main():
     cells = {name: len(CELL.findall(body)) for name, body in modules.items()}
     if top not in cells:
         sys.exit(f"{netlist}: no module {top}")
-    blocks = {name for name, count in cells.items() if name != top and count >= threshold}
+    blocks = {name for name, count in cells.items() if name != top and count >= threshold
+              and not MODEL_METHODS & set(re.findall(r"\w+", HEADER.match(modules[name]).group(1)))}
 
     # Plain names for every escaped module
     renamed = {}
