@@ -136,11 +136,11 @@ doc/synthesis.rst gives them in full.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 100.0 % of lines (853 of 853), 99.6 % of branches (995 of 999), on the data of the last CI run (its coverage step had failed on an exclusion row that the calendar's slot groups made stale; the row was removed and make coverage run again on the same data) | make coverage |
-| Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived, on the same data | make coverage |
-| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 630 s (depths in doc/test_plan.rst, section 7), the 4 of the statistics path bounded at 22 cycles | make formal |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (867 of 870), 99.4 % of branches (1,009 of 1,015) | make coverage |
+| Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
+| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests (depths in doc/test_plan.rst, section 7), the 4 of the statistics path bounded at 22 cycles | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
-| CI run time on two cores, fresh clone, empty HOME, no stdin | 60 minutes | not finished, 41 of 354 tests after 4,745 s (an estimated 100 minutes, see the known issues) | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, no stdin | 60 minutes | not met: the full run took 3,634 s on four cores (taskset -c 0-3, 390 passed, 0 failed); a two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
 Layout (`make -C syn pnr`) lays out each unit of the large build from one
 config and SDC, smallest first, every run capped in memory: units under
@@ -156,7 +156,7 @@ to the end with the present RTL and constraints (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. A run on a fresh clone of this revision, before the change that queues a build's tests ahead of handing on its cores (empty HOME, no stdin, cores 0 and 1 free of other work), had finished lint (126 s), elab (133 s), formal (652 s, 35 of 35), 24 of the 33 test builds and 41 of the 354 tests after 4,745 s, the longest tests first. The figures beside this add up to about 12,000 core-seconds for the whole run, or about 100 minutes on two cores | The top-level simulations take about 5,500 core-seconds. One free core runs top_swap_rates_large in 300 s, top_hold_release_rate_large in 291 s, top_regulator_random_large in 218 s and top_random_large in 170 s, against 493 s, 380 s, 286 s and 204 s in the last eight-core CI log. The 33 test builds take about 4,500 core-seconds on two cores, among them the top-level large build (675 s on one free core) and the three-hop build (891 s in the two-core run) for its two tests, and the mutants about 600. A perf profile of those four tests puts 20 to 22 % of their time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays that its concurrent assertions read, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the field masks of the statistics lanes. Verilator evaluates each of these in full every cycle, and their RTL forms must change before the target can be met. Building the statistics and tx_select testbenches without optimisation and queueing a build's tests before its cores are handed on save a few minutes only, and the runtime library at -O2 gave no gain (330 s for top_swap_rates_large) |
+| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. The last full run took 3,634 s on four cores with the tests at 3,458 s; a two-core run of an earlier revision had finished 41 of its 354 tests after 4,745 s, and the figures of that run add up to about 12,000 core-seconds, or about 100 minutes on two cores | Top-level simulations take about 5,500 core-seconds and the 33 test builds about 4,500. A perf profile put 20 to 22 % of the top-level time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays read by its assertions, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the statistics lanes' field masks. All four were rewritten (the calendar's two proved equivalent, the statistics masks proved equivalent at the lanes' widths, the assertions now read one-bit results): on one core top_random_large went from 170.4 s to 147.8 s and top_swap_rates_large from 299.8 s to 248.8 s after the calendar change, and the assertion change alone was not timed against the same build. The three-hop build (about 890 core-seconds for two tests) and the unit builds are the next cuts |
 | In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver; the small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group loaded from the next lookahead value, not made. The calendar is laid out at 64 slots, so buffering was not tried (doc/synthesis.rst, section 4.3) |
 | Layout: only cht_time_base meets sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints), cht_editor with mac_bytes registered, and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, the largest register file with a bit write mask in the PDK (doc/synthesis.rst, section 3.9) |
