@@ -210,7 +210,7 @@ of the following table passes (``make test``).
 Test                             Build  Checks  Dated at local  Held      Expiries
                                                 time            releases
 ===============================  =====  ======  ==============  ========  ========
-top_meter_hold_expiry_large      large  1,207   966             452       101
+top_meter_hold_expiry_large      large  1,207   966             464       89
 top_meter_hold_expiry_small      small  2,187   1,860           677       419
 ===============================  =====  ======  ==============  ========  ========
 
