@@ -119,9 +119,9 @@ doc/synthesis.rst gives them in full.
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
 | Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order, and every later fate (route, meter verdict, eligibility, admission, tag) from that bank | 238 descriptors inside the write, 232 of them showing their bank by their own verdict, none matching neither bank, no reversal; 26 and 30 shaped reads under the old and new bank, whose rates, bursts, classes, deltas, link delays and meter thresholds differ, 0 mismatches | top_swap_intake_large |
 | Held heads of hold-mode meters with granules of 1 and 32 ticks beside line-rate traffic | no held frame released at or after its deadline, every expiry discarded with reason head expiry | 1,207 head checks (966 dated at local time), 464 releases and 89 expiries, none released late; 2,187 checks, 677 releases and 419 expiries in the small build | top_meter_hold_expiry_large, top_meter_hold_expiry_small |
-| Edit mode rewritten with frames in flight | every frame edited in a mode in force at its selection, in write order per port | 640 frames, 81 inside a write's window, 0 mismatches | top_edit_mode_change_large |
+| Edit mode rewritten with frames in flight | every frame edited in a mode in force at its selection, in write order per port | 640 frames, 99 with more than one mode in their window, 0 mismatches | top_edit_mode_change_large |
 | Occupancy read while its stream is admitted and freed | every update up to two cycles before done included | 606 reads, 79 with an update in that window, 0 outside | top_occupancy_meet_large |
-| Tags written by the editor, parsed by scapy and every FCS checked with zlib | every tag as the model expects | 175 tags in 640 frames (edit-mode change), 40 of 40 (damper tags), 720 of 720 (three hops), 0 mismatches | top_edit_mode_change_large, top_damper_tags_large, top_three_hop_small |
+| Tags written by the editor, parsed by scapy and every FCS checked with zlib | every tag as the model expects | 271 tags in 640 frames (edit-mode change), 40 of 40 (damper tags), 720 of 720 (three hops), 0 mismatches | top_edit_mode_change_large, top_damper_tags_large, top_three_hop_small |
 | Strip mode, 64-byte tagged frames back to back | one beat per cycle | 8 cycles per frame | editor_strip_rate_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
