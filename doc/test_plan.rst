@@ -819,7 +819,7 @@ Target                            Action
                                   netlist flattened by Yosys in Verilator, in
                                   place of the kept hierarchy and its blocks
 ``GATE_OPT=flag``                 Compiler optimization of the Verilator
-                                  model, ``-O1`` by default
+                                  model, ``-O0`` by default
 ``GATE_MEMORY_GB=n``              Address-space cap of each Yosys, Verilator
                                   and compiler process, 8 GB by default
 ================================  ==============================================
@@ -893,13 +893,30 @@ the whole netlist in every block's process
 ``record`` alone                                release, 13,234 checks and
                                                 92,906 stimulus lines, as in
                                                 the gate-rtl run.
-``make -C syn gate-verilator``, its steps       Not run. The netlist
-``bench-verilator`` and ``replay-verilator``    synthesized with shared
-with Liberty assignments                        modules was not available in
-                                                time, so the route was built
-                                                and measured on the register
-                                                unit's netlist only (table
-                                                above).
+``make -C syn gate-verilator``, its steps       Passed on the netlist of
+``bench-verilator`` and ``replay-verilator``    ``make -C syn synth-small``
+with Liberty assignments and gcc at -O0         with instance caching (741,617
+                                                cells, 49 modules, 32 of them
+                                                Verilator blocks). The netlist
+                                                ran the 92,906 stimulus events
+                                                of the recording to their end,
+                                                38,434 clk and 8,027 pclk
+                                                edges, and the replay into the
+                                                testbench passed with 13,234
+                                                checks, 256 frames accepted,
+                                                248 delivered and 8 meter
+                                                drops, and no unknown digit.
+                                                Verilation 8 min 7 s in 3.1 GB,
+                                                compile 2 min 59 s in 1.5 GB,
+                                                run 6 min 8 s in 34 MB, 18 min
+                                                36 s in all on six cores. The
+                                                meter, whose trace port clashes
+                                                with a method of Verilator's
+                                                model class, is built inside
+                                                its parent's model. clang 14
+                                                rejects the -fcoroutines flag
+                                                of Verilator's timing support,
+                                                so gcc compiles the model.
 ==============================================  ================================
 
 9. Known issues
@@ -919,10 +936,7 @@ The scapy tag check masks the marked flag         Only the model predicts the me
 The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
 against a range, not one value (up to 5,909       which lies between the descriptor's
 ticks wide in top_edit_mode_change_small)         acceptance and its read request
-The synthesized netlist has not been replayed     Icarus runs it at about 1.6 clk cycles
-into the testbench                                per second, its Verilator build with the
-                                                  PDK's cell models did not fit in the
-                                                  memory of the machine, and the route
-                                                  with Liberty assignments has not been run
-                                                  on the whole netlist (section 8)
+The netlist replay runs in zero-delay Verilator   Icarus runs the netlist at about 1.6 clk
+only, and the Icarus from-X check covers the      cycles per second, so its full run would
+first 300 cycles                                  take about 7 hours (section 8)
 ================================================  ==========================================

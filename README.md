@@ -131,6 +131,7 @@ doc/synthesis.rst gives them in full.
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr (pnr-units) |
 | Layout of the egress editor at large-build sizes, before mac_bytes was registered | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the path m_axis_tready to mac_bytes, which the register has removed since | make -C syn pnr (pnr-units, pnr-timing) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
+| gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end: 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks, no unknown digit; 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
 | Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
@@ -163,7 +164,6 @@ to the end with the present RTL and constraints (see the known issues).
 | Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9); the other two would fall below the RAM wrapper's macro size (doc/synthesis.rst, section 3.4) |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
-| The gate_smoke replay on the netlist did not run to its end in either simulator | Icarus runs at about 1.6 cycles per second (7 hours). The Verilator build of the 765,887-cell netlist with the PDK's cell models outgrew the machine's free memory (7.3 GB in its first stage beside other builds) and was killed. `make -C syn gate-verilator` now writes the cells as assignments of their Liberty functions and builds each hierarchical block from its own modules, which took the register unit's netlist from 743 MB to 300 MB in Verilator (Test plan, section 8); the netlist synthesized with shared modules was not available in time to run it |
 | Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large before the meter's second change as well; instance caching, which shares a module among identical instances, is marked experimental upstream and its netlist check on cht_editor was undecided after 6 cycles |
 | The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 741,617 cells, against about 60,000 cells in 18 GB on this machine |
 | Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
