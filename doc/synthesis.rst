@@ -1005,6 +1005,11 @@ one AND gate of the top changed to OR, a deliberate test change, was
 reported as not equivalent, with the difference in cycle 8. A difference
 that first shows after 6 cycles is therefore not excluded.
 
+The small build's netlist synthesized with the option (section 4.2) ran the
+gate_smoke test to its end in Verilator and passed (section 8 of the test
+plan), which checks the shared modules in use but proves nothing about
+states the test does not reach.
+
 4.2 Small build
 ---------------
 
