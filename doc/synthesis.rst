@@ -1270,8 +1270,11 @@ to 232 ps, were on the data inputs of its RAM macros.
 The register file took its third attempt after the change of section 2 and
 was not reached in this release. Its placed netlist of the second attempt
 has +2.0 ps of hold slack at BC with the reference pin, before any repair.
-cht_editor with its registered mac_bytes was started last, on two cores,
-and had not ended. The reduced cht_qm, cht_calendar, cht_tx_select and
+cht_editor with its registered mac_bytes was started last, on two cores.
+It passed clock tree synthesis and global routing with no hold buffer,
++119 ps of setup slack and +10 ps of hold slack (10,320 cells, 4,796 um^2
+of core), where the run before the register had missed by 135 ps, and it
+was in detailed routing when this release was cut. The reduced cht_qm, cht_calendar, cht_tx_select and
 cht_meter were queued behind them and not started, and neither was the
 whole small build (``make -C syn pnr-small``).
 
