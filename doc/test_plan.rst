@@ -888,7 +888,11 @@ the whole netlist in every block's process
                                                 included. 4 min 34 s. The same
                                                 on the new synthesis, compiled
                                                 in 3 min 0 s with a peak of
-                                                8.6 GB, run in 4 min 35 s.
+                                                8.6 GB, run in 4 min 35 s, and
+                                                on the netlist with shared
+                                                modules (741,617 cells),
+                                                compiled in 2 min 25 s in
+                                                7.9 GB, run in 4 min 20 s.
 ``make -C syn gate-verilator``, its step        Passed on the RTL of this
 ``record`` alone                                release, 13,234 checks and
                                                 92,906 stimulus lines, as in

@@ -133,7 +133,7 @@ doc/synthesis.rst gives them in full.
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end: 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks, no unknown digit; 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
-| Same, netlist synthesized again from the revision before this release's unit changes (765,887 cells, 135 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300 | make -C syn gate-netlist GATE_CYCLES=300 |
+| Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300; compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
