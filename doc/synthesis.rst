@@ -1224,15 +1224,19 @@ extracted wires.
 Design             Cells    Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
 =================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 cht_time_base      1,236    0       594          37 %         +302      0         +5       0        0         0    11          1.6
+cht_editor         10,171   0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
 =================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-cht_time_base meets the sign-off rule with the port delays of section 2. It
-was run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS, on
-three cores of a machine shared with synthesis runs and simulations. At WC
-its worst hold slack is +52 ps, and at BC its worst setup slack is +710 ps.
-The same unit had stopped at the flow's hold buffer limit in clock tree
-synthesis (389 buffers, -38 ps left) with the fixed source latency of
-section 2.
+cht_time_base and cht_editor meet the sign-off rule with the port delays of
+section 2. Each was run by ``make -C syn pnr-units`` with the unit named in
+PNR_UNITS, cht_time_base on three cores and cht_editor on two, of a machine
+shared with synthesis runs and simulations. cht_time_base has +52 ps of
+hold slack at WC and +710 ps of setup slack at BC. It had stopped at the
+flow's hold buffer limit in clock tree synthesis (389 buffers, -38 ps left)
+with the fixed source latency of section 2. cht_editor, with mac_bytes
+registered, took no hold buffer and has +34 ps of hold slack at WC and
++635 ps of setup slack at BC. Its run before the register had missed setup
+by 135 ps on the path from m_axis_tready to mac_bytes.
 
 5.3 Runs that did not end
 -------------------------
@@ -1267,16 +1271,12 @@ hold buffers after global routing left -5 ps at BC for detailed routing to
 settle. The statistics unit's worst hold misses after the clock tree, up
 to 232 ps, were on the data inputs of its RAM macros.
 
-The register file took its third attempt after the change of section 2 and
-was not reached in this release. Its placed netlist of the second attempt
+The register file's third attempt, after the change of section 2, was
+started last and had not ended. Its placed netlist of the second attempt
 has +2.0 ps of hold slack at BC with the reference pin, before any repair.
-cht_editor with its registered mac_bytes was started last, on two cores.
-It passed clock tree synthesis and global routing with no hold buffer,
-+119 ps of setup slack and +10 ps of hold slack (10,320 cells, 4,796 um^2
-of core), where the run before the register had missed by 135 ps, and it
-was in detailed routing when this release was cut. The reduced cht_qm, cht_calendar, cht_tx_select and
-cht_meter were queued behind them and not started, and neither was the
-whole small build (``make -C syn pnr-small``).
+The reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were queued
+behind it and not started, and neither was the whole small build (``make
+-C syn pnr-small``).
 
 6. Known issues
 ===============
@@ -1288,7 +1288,8 @@ table.
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
 Every unit but     Not laid out to sign-off with the present RTL and constraints    ``make -C syn pnr``
-cht_time_base      (section 5.3)
+cht_time_base and  (section 5.3)
+cht_editor
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Register-to-register setup slack of +3 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
@@ -1298,9 +1299,6 @@ cht_calendar       Register-to-register setup slack of +3 ps at the large build'
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
                    decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
                    few for a fault in the groups to reach the ports (section 3.8)
-cht_editor         Layout not repeated since mac_bytes was registered. The routed   ``make -C syn pnr`` (pnr-units)
-                   run of section 5.2 missed setup by 135 ps on the path from
-                   m_axis_tready to mac_bytes, which the register removed.
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was

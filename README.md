@@ -129,7 +129,7 @@ doc/synthesis.rst gives them in full.
 | Whole small build, 480 MHz, slow corner | no negative setup slack | +250 ps register to register (a port's gate bank to the partial sums of transmission selection, 37 cells), +168 ps input to register, +538 ps register to output, no input-to-output path; 741,617 cells, 245,941 um^2 with 130 RAM macros, identical instances mapped once; Yosys 31 minutes, 1.1 GB | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | -1,057 ps register to register (meter init_done to its ring write masks, a path removed by the meter's second change, which this netlist predates), -588 ps from the lookahead register to the calendar's rank flip-flops (see the known issues), +168 ps input to register, +234 ps register to output, no input-to-output path; release_entry +473 ps, transmission selection ports +126 ps and +687 ps; 1,463,225 cells, 741,541 um^2 with 397 RAM macros; Yosys 52 minutes, 1.6 GB, timing 7.7 GB | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr (pnr-units) |
-| Layout of the egress editor at large-build sizes, before mac_bytes was registered | as above | 10,290 cells, 0 DRC, 0 unrouted nets, hold +24 ps at BC; setup -135 ps at WC (TNS -511 ps) on the path m_axis_tready to mac_bytes, which the register has removed since | make -C syn pnr (pnr-units, pnr-timing) |
+| Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB (the run before the register missed setup by 135 ps on m_axis_tready to mac_bytes) | make -C syn pnr (pnr-units) |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end: 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks, no unknown digit; 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
@@ -150,8 +150,8 @@ sizes of syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). The small
 build whole is past 40,000 cells, so it is laid out unit by unit too, at the
 small build's sizes where a unit is under 40,000 cells there. Of those runs
 only the meter's is in the flow, whose reduced size is the small build's.
-Only the time base meets sign-off. The other units have not been laid out
-to the end with the present RTL and constraints (see the known issues).
+Only the time base and the egress editor meet sign-off. The other units
+have not been laid out to the end with the present RTL and constraints (see the known issues).
 
 ## Known issues
 
@@ -159,7 +159,7 @@ to the end with the present RTL and constraints (see the known issues).
 |---|---|
 | CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. The last full run took 3,634 s on four cores with the tests at 3,458 s; a two-core run of an earlier revision had finished 41 of its 354 tests after 4,745 s, and the figures of that run add up to about 12,000 core-seconds, or about 100 minutes on two cores | Top-level simulations take about 5,500 core-seconds and the 33 test builds about 4,500. A perf profile put 20 to 22 % of the top-level time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays read by its assertions, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the statistics lanes' field masks. All four were rewritten (the calendar's two proved equivalent, the statistics masks proved equivalent at the lanes' widths, the assertions now read one-bit results): on one core top_random_large went from 170.4 s to 147.8 s and top_swap_rates_large from 299.8 s to 248.8 s after the calendar change, and the assertion change alone was not timed against the same build. The three-hop build (about 890 core-seconds for two tests) and the unit builds are the next cuts |
 | In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver; the small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group loaded from the next lookahead value, not made. The calendar is laid out at 64 slots, so buffering was not tried (doc/synthesis.rst, section 4.3) |
-| Layout: only cht_time_base meets sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints), cht_editor with mac_bytes registered, and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
+| Layout: only cht_time_base and cht_editor meet sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, the largest register file with a bit write mask in the PDK (doc/synthesis.rst, section 3.9) |
 | Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9); the other two would fall below the RAM wrapper's macro size (doc/synthesis.rst, section 3.4) |
