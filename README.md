@@ -6,21 +6,21 @@ decides when each frame may leave. The large build serves 16 ports at
 10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7.
 
 ```
-                  +------------------------------------ cht_tm ---------------------------------------+
+                  +------------------------------------ cht_tm -------------------------------------------+
  descriptors ---->| stream filter --> meter engine --> regulators and --> queue manager ==> shaper queues |
-                  |      |            (rings, admit)   dampers           |   ^     |          |         |
-                  |      |                 ^  head checks                |   |  release (t1 = key)      |
-                  |      |                 +---------------------- calendar (slots, staging) <+         |
-                  |      |                                               v                              |
-                  |      |                        transmission queues --> transmission selection        |
-                  |      v                                               (SP, CBS, DRR, gates)          |
- discards <-------|  discard mux <-- every stage    read requests <-------+--> jobs                     |
- AXI-S in  ======>|                                              egress editor x P ====================>|==> AXI-S to MAC
- APB4      ------>| registers, shadow banks, swap, statistics     time base --> local time              |
-                  +-----------------------------------------------------------------------------------------+
+                  |      |            (rings, admit)   dampers           |   ^     |          |           |
+                  |      |                 ^  head checks                |   |  release (t1 = key)        |
+                  |      |                 +---------------------- calendar (slots, staging) <+           |
+                  |      |                                               v                                |
+                  |      |                        transmission queues --> transmission selection          |
+                  |      v                                               (SP, CBS, DRR, gates)            |
+ discards <-------|  discard mux <-- every stage    read requests <-------+--> jobs                       |
+ AXI-S in  ======>|                                              egress editor x P ======================>|==> AXI-S to MAC
+ APB4      ------>| registers, shadow banks, swap, statistics     time base --> local time                |
+                  +---------------------------------------------------------------------------------------+
 ```
 
-## Features
+## 1. Features
 
 - Stream filter with port, length, stream, priority, maximum-SDU and
   class-map checks, a double-banked stream table and drop reasons.
@@ -55,7 +55,9 @@ decides when each frame may leave. The large build serves 16 ports at
   register file with a four-phase clock crossing and a two-phase swap of
   every shadow bank.
 
-## Documents
+## 2. Documents
+
+The documents are listed in the following table.
 
 | Document | Contents |
 |---|---|
@@ -66,10 +68,10 @@ decides when each frame may leave. The large build serves 16 ports at
 | doc/synthesis.rst | Synthesis flow, constraints and timing results |
 | sw/cht_regs.h | C register header |
 
-## Use
+## 3. Use
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3
-with scapy, and zlib.
+with scapy, and zlib. The make targets are listed in the following table.
 
 | Command | Action |
 |---|---|
@@ -80,8 +82,8 @@ with scapy, and zlib.
 | `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
-| `make -C syn synth-small`, `synth-large` | Whole-block synthesis and pre-layout timing |
-| `make -C syn pnr` | Layout of every unit, smallest first, with the results table (doc/synthesis.rst, section 5) |
+| `make synth` | Whole-block synthesis and pre-layout timing of both builds (`make -C syn synth-small` and `synth-large` run one build) |
+| `make pnr` | Layout of every unit, smallest first, with the results table of the synthesis and pre-layout timing notes, section 5 |
 | `make -C syn macros` | RAM macros of every unit and the whole block in both builds, from a Yosys elaboration |
 | `make -C syn gate-netlist` | Reset check of the synthesized small build in Icarus, from X (`gate-rtl` runs the replay on the RTL) |
 | `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
@@ -91,93 +93,108 @@ The test command is `make test COVERAGE=1`, which CI runs so that the same
 run gives the coverage data. Plain `make test` runs the same tests without
 coverage. A subset runs with `make test TESTS='qm_* calendar_*'`.
 
-## Measured results
+## 4. Measured results
 
-The figures below were measured by `make test` (the test named in each row)
-and by `make -C syn synth-unit` or `make -C syn synth-small`. Synthesis
-figures are before layout, with ideal clocks and no wire load, and
-doc/synthesis.rst gives them in full.
+Each row names the test or the make target that measured it. A test name
+stands for `make test` with that test, which CI runs as
+`make test COVERAGE=1`. Synthesis figures are before layout, with ideal clocks and no
+wire load, and the synthesis and pre-layout timing notes (doc/synthesis.rst,
+cited below as the synthesis notes) give them in full. A section number
+without a document name refers to the interface specification. The results
+are given in the following table.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
-| Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops; burst of 2,000 at 1.999 cycles per enqueue and 1.973 per release | top_throughput_large |
+| Sustained 64-byte line rate, 16 ports | one enqueue and one release per 2 cycles, no drops | 0.496 descriptors per cycle offered and accepted, lag 0, no drops. A burst of 2,000 took 1.999 cycles per enqueue and 1.973 per release | top_throughput_large |
 | Same, meter on every shaped stream | no drops of conforming frames | 15,999 descriptors in 32,254 cycles, lag 0, 0 discards | top_meter_throughput_large |
-| Same, regulators and dampers on the shaped streams | no drops of conforming frames | 0.496 per cycle, lag 0, 0 discards; burst 2.000 cycles per enqueue, 1.974 per release | top_throughput_regulated_large |
+| Same, regulators and dampers on the shaped streams | no drops of conforming frames | 0.496 per cycle, lag 0, 0 discards. A burst took 2.000 cycles per enqueue and 1.974 per release | top_throughput_regulated_large |
 | Same, shapers and gates programmed open | one enqueue and one release per 2 cycles | 0.496 per cycle, lag 0, 0 discards (the log names the figure top_throughput) | top_throughput_shaped_large |
-| Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early; worst 4 cycles in 600 samples | top_release_latency_large |
+| Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early, worst 4 cycles in 600 samples | top_release_latency_large |
 | Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 1 cycle in 2,139 entries, 0 early of 4,762 releases | top_release_flood_large |
 | Same, random 64-byte line-rate traffic | at most 6 cycles | worst 1 cycle in 7,876 entries | top_throughput_entry_large |
-| Isolation: one stream at ten times its contract beside a best-effort flood, no meter on it | conforming streams: no drops, delay within delta | no drops; worst delay 5,152 ticks against a delta of 5,152, and 8,645 against 8,645 | top_isolation_small |
-| Same, misbehaving stream policed by its meter in drop mode | as above | 362 of its 400 frames dropped by the meter; conforming streams no drops, worst delay 5,152 against 5,152 and 8,645 against 8,645 | top_isolation_metered_small |
+| Isolation: one stream at ten times its contract beside a best-effort flood, no meter on it | conforming streams see no drops and a delay within delta | no drops, worst delay 5,152 ticks against a delta of 5,152 in class 0 and 8,645 against 8,645 in class 1 | top_isolation_small |
+| Same, misbehaving stream policed by its meter in drop mode | as above | 362 of its 400 frames dropped by the meter. Conforming streams had no drops and a worst delay of 5,152 against 5,152 and 8,645 against 8,645 | top_isolation_metered_small |
 | Conforming queue-mate behind a stream within the 2-tick rounding allowance | delay within delta | 1,000 ticks against a delta of 1,000 | top_isolation_allowance_small |
 | Three chained instances, last hop isolated, 250-byte frames | end-to-end spread within 2 ticks | 621 to 623 ticks, spread 2 ticks, delta 207 ticks per hop | top_three_hop_small |
 | Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
-| Time-aware gates, frames outside their window | none | 0 of 2,794 frames; 14 frames ending just after a list start are not judged, because the hold mask before a list has no guard band | top_gates_large |
-| Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered; burst 2.000 cycles per enqueue and 1.973 per release; worst entry 1 cycle in 11,425; 0 drops | top_hold_release_rate_large |
-| Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound; worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
+| Time-aware gates, frames outside their window | none | 0 of 2,794 frames. The 14 frames that end just after a list start are not judged (see the known issues) | top_gates_large |
+| Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered. A burst took 2.000 cycles per enqueue and 1.973 per release. Worst entry 1 cycle in 11,425, 0 drops | top_hold_release_rate_large |
+| Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound, worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
-| Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order, and every later fate (route, meter verdict, eligibility, admission, tag) from that bank | 238 descriptors inside the write, 232 of them showing their bank by their own verdict, none matching neither bank, no reversal; 26 and 30 shaped reads under the old and new bank, whose rates, bursts, classes, deltas, link delays and meter thresholds differ, 0 mismatches | top_swap_intake_large |
-| Held heads of hold-mode meters with granules of 1 and 32 ticks beside line-rate traffic | no held frame released at or after its deadline, every expiry discarded with reason head expiry | 1,207 head checks (966 dated at local time), 464 releases and 89 expiries, none released late; 2,187 checks, 677 releases and 419 expiries in the small build | top_meter_hold_expiry_large, top_meter_hold_expiry_small |
+| Descriptors taken during the COMMAND write of a swap, intake running | each judged by the old or the new bank, switching once in intake order, and every later fate (route, meter verdict, eligibility, admission, tag) from that bank | 238 descriptors inside the write, 232 of them showing their bank by their own verdict, none matching neither bank, no reversal. 26 and 30 shaped reads under the old and new bank, whose rates, bursts, classes, deltas, link delays and meter thresholds differ, with 0 mismatches | top_swap_intake_large |
+| Held heads of hold-mode meters with granules of 1 and 32 ticks beside line-rate traffic | no held frame released at or after its deadline, every expiry discarded with reason head expiry | 1,207 head checks (966 dated at local time), 464 releases and 89 expiries in the large build, none released late. 2,187 checks, 677 releases and 419 expiries in the small build | top_meter_hold_expiry_large, top_meter_hold_expiry_small |
 | Edit mode rewritten with frames in flight | every frame edited in a mode in force at its selection, in write order per port | 640 frames, 99 with more than one mode in their window, 0 mismatches | top_edit_mode_change_large |
 | Occupancy read while its stream is admitted and freed | every update up to two cycles before done included | 606 reads, 79 with an update in that window, 0 outside | top_occupancy_meet_large |
 | Tags written by the editor, parsed by scapy and every FCS checked with zlib | every tag as the model expects | 271 tags in 640 frames (edit-mode change), 40 of 40 (damper tags), 720 of 720 (three hops), 0 mismatches | top_edit_mode_change_large, top_damper_tags_large, top_three_hop_small |
 | Strip mode, 64-byte tagged frames back to back | one beat per cycle | 8 cycles per frame | editor_strip_rate_large |
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
-| Head check, acceptance to answer | 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +250 ps register to register (a port's gate bank to the partial sums of transmission selection, 37 cells), +168 ps input to register, +538 ps register to output, no input-to-output path; 741,617 cells, 245,941 um^2 with 130 RAM macros, identical instances mapped once; Yosys 31 minutes, 1.1 GB | make -C syn synth-small |
-| Whole large build, 480 MHz, slow corner | no negative setup slack | -1,057 ps register to register (meter init_done to its ring write masks, a path removed by the meter's second change, which this netlist predates), -588 ps from the lookahead register to the calendar's rank flip-flops (see the known issues), +168 ps input to register, +234 ps register to output, no input-to-output path; release_entry +473 ps, transmission selection ports +126 ps and +687 ps; 1,463,225 cells, 741,541 um^2 with 397 RAM macros; Yosys 52 minutes, 1.6 GB, timing 7.7 GB | make -C syn synth-large |
-| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr (pnr-units) |
-| Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB (the run before the register missed setup by 135 ps on m_axis_tready to mac_bytes) | make -C syn pnr (pnr-units) |
+| Head check, acceptance to answer | at most 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +250 ps register to register (a port's gate bank to the partial sums of transmission selection, 37 cells), +168 ps input to register, +538 ps register to output, no input-to-output path. 741,617 cells and 245,941 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 31 minutes and 1.1 GB. The RTL of this run predates the calendar's equivalent statement rewrite | make -C syn synth-small |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | not met. -1,057 ps register to register from the meter's init_done to its ring write masks, a path that the meter's second change removed (its unit run now has +951 ps). -588 ps from the time base's lookahead register to the calendar's rank flip-flops (see the known issues). +168 ps input to register, +234 ps register to output, no input-to-output path. release_entry +473 ps, transmission selection ports +126 ps and +687 ps. 1,463,225 cells and 741,541 um^2 with 397 RAM macros. Yosys took 52 minutes and 1.6 GB, timing 7.7 GB. The RTL of this run predates the meter's second change, the calendar's equivalent statement rewrite and the queue manager's assertion signals | make -C syn synth-large, and make -C syn synth-unit UNIT=cht_meter HIER=1 for the meter's path |
+| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
+| Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
-| gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end: 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks, no unknown digit; 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
-| Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown or floating value at 2,424 checked points up to cycle 1,024 | make -C syn gate-netlist (stopped after 1,083 cycles) |
-| Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown value at 674 event points from reset release (cycle 20) to cycle 300; compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
+| gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks and no unknown digit. 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
+| Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
+| Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes under 40,000 cells | every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced, and HIER=1 for the meter |
-| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +127 ps (transmission selection) to +1,335 ps | make -C syn synth-unit |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
+| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +3 ps (calendar, from the selector's group_valid to the busy flags of a group) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (867 of 870), 99.4 % of branches (1,009 of 1,015) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
-| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests (depths in doc/test_plan.rst, section 7), the 4 of the statistics path bounded at 22 cycles | make formal |
-| Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
-| CI run time on two cores, fresh clone, empty HOME, no stdin | 60 minutes | not met: the full run took 3,634 s on four cores (taskset -c 0-3, 390 passed, 0 failed); a two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
+| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
+| Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
+| CI run time, fresh clone, empty HOME, no standard input | half an hour | not met. The full run took 3,634 s on four cores (390 passed, 0 failed). A two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
-Layout (`make -C syn pnr`) lays out each unit of the large build from one
-config and SDC, smallest first, every run capped in memory: units under
-40,000 cells at the large build's sizes and the larger ones at the reduced
-sizes of syn/cht_reduced_pkg.sv (doc/synthesis.rst, section 5). The small
-build whole is past 40,000 cells, so it is laid out unit by unit too, at the
-small build's sizes where a unit is under 40,000 cells there. Of those runs
-only the meter's is in the flow, whose reduced size is the small build's.
-Only the time base and the egress editor meet sign-off. The other units
-have not been laid out to the end with the present RTL and constraints (see the known issues).
+`make pnr` lays out the large build unit by unit from one config and SDC,
+smallest first, with every run capped in memory. Units under 40,000 cells at
+the large build's sizes are laid out at those sizes, and the larger ones at
+the reduced sizes of syn/cht_reduced_pkg.sv (synthesis notes, section 5.1).
+The small build whole is also past 40,000 cells, so it is laid out unit by
+unit too, at the small build's sizes where a unit is under 40,000 cells
+there. Of those runs only the meter's is in the flow, because its reduced
+size is the small build's own. Only the time base and the egress editor meet
+sign-off so far. The other units have not been laid out to the end with the
+present RTL and constraints (see the known issues).
 
-## Known issues
+## 5. Known issues
 
-| Issue | Reason |
-|---|---|
-| CI on two cores: `taskset -c 0,1 bash .ci/run` must finish within 60 minutes and does not. The last full run took 3,634 s on four cores with the tests at 3,458 s; a two-core run of an earlier revision had finished 41 of its 354 tests after 4,745 s, and the figures of that run add up to about 12,000 core-seconds, or about 100 minutes on two cores | Top-level simulations take about 5,500 core-seconds and the 33 test builds about 4,500. A perf profile put 20 to 22 % of the top-level time in the calendar's slot groups, 16 to 18 % in copies of the queue manager's shadow arrays read by its assertions, 6 to 7 % in the first stage of the calendar selector and 4 to 6 % in the statistics lanes' field masks. All four were rewritten (the calendar's two proved equivalent, the statistics masks proved equivalent at the lanes' widths, the assertions now read one-bit results): on one core top_random_large went from 170.4 s to 147.8 s and top_swap_rates_large from 299.8 s to 248.8 s after the calendar change, and the assertion change alone was not timed against the same build. The three-hop build (about 890 core-seconds for two tests) and the unit builds are the next cuts |
-| In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver; the small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group loaded from the next lookahead value, not made. The calendar is laid out at 64 slots, so buffering was not tried (doc/synthesis.rst, section 4.3) |
-| Layout: only cht_time_base and cht_editor meet sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
-| The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, the largest register file with a bit write mask in the PDK (doc/synthesis.rst, section 3.9) |
-| Equivalence of the calendar's slot groups and of transmission selection's per-port module with the RTL before them is not decided | eqy and Yosys induction did not finish; miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct |
-| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9); the other two would fall below the RAM wrapper's macro size (doc/synthesis.rst, section 3.4) |
-| The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
-| Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large before the meter's second change as well; instance caching, which shares a module among identical instances, is marked experimental upstream and its netlist check on cht_editor was undecided after 6 cycles |
-| The whole small build is not laid out (`make -C syn pnr-small` not attempted) | 741,617 cells, against about 60,000 cells in 18 GB on this machine |
-| Hold misses of 6 to 12 ps before layout on flip-flops that drive output ports | Repaired by the layout flow in the routed units (hold +17 ps and +24 ps at BC) |
-| The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure; the Icarus bench checks data only while its valid is high |
-| The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector |
-| The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, looser than section 5.5 | The update that makes a frame the head is not probed |
-| Strict priority between unshaped classes is not checked by the scoreboard | Only released frames serve as witnesses, because the release probe gives their append cycle |
-| The scapy tag check masks the marked flag, and the tag delay of an unshaped frame is checked against a range (up to 5,909 ticks wide in top_edit_mode_change_small) | Only the model predicts the meter's verdict and checks the bit in its match of the whole frame; an unshaped frame's t1 lies between acceptance and its read request |
-| top_smoke_random_init_large/small draw a new reset seed on every run, so their outcome can differ between runs | Deliberate; the seed is printed in the log to reproduce a failure |
-| A few functional cover points are hit by only one test (c_damper_tag_saturated and c_damper_age_saturated by regulator_tags, c_calendar_release_key_wrap by calendar_wrap, c_regulator_eligible_by_group by regulator_b2b) | A change of those tests' stimulus can drop them, and make coverage then fails |
-| The whole queue manager is not proved, the transmission queue only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes (dv/formal/qm/README.md, dv/formal/calendar/README.md); the selector figure of both builds follows by reasoning |
-| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | A rule for the user (section 5.5), not checked by the block; the bound of section 5.5.1 is tested by top_meter_hold_shared |
-| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | A rule for the user (section 6.10): such a stream must be policed by a meter in drop mode or have its own shaper queue; top_regulator_shared_metered shows the remedy |
-| A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | Conservative gate look-ahead in transmission selection |
-| A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering; section 11.5 makes it a rule for the user |
-| tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported; an assertion reports it |
-| rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it; top_core_reset_minimum and top_apb_reset_minimum test exactly these lengths |
+Every unmet target, skipped or limited check and rule for the user is listed
+in the following table, with its reason and the test or make target where it
+is measured.
+
+| Issue | Reason | Measured by |
+|---|---|---|
+| CI does not finish within half an hour. The last full run took 3,634 s on four cores, with the tests at 3,458 s. A two-core run of an earlier revision had finished 41 of its 354 tests after 4,745 s, and the figures of that run add up to about 12,000 core-seconds, or about 100 minutes on two cores | Top-level simulations take about 5,500 core-seconds and the 33 test builds about 4,500. A profile of the longest top-level tests found most of their time in the calendar's slot groups, the copies of the queue manager's shadow arrays read by its assertions, the first stage of the calendar selector and the statistics lanes' field masks. All four were rewritten after the two-core run. The calendar's two rewrites were proved equivalent, the statistics masks were proved equivalent at the lanes' widths, and the assertions now read one-bit results. The three-hop build (about 890 core-seconds for two tests) and the unit builds are the next cuts | taskset -c 0-3 bash .ci/run and taskset -c 0,1 bash .ci/run on a fresh clone |
+| In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver. The small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group, loaded from the next lookahead value, and it has not been made. The calendar is laid out at 64 slots, so buffering was not tried (synthesis notes, section 4.3) | make -C syn synth-large |
+| The calendar at the large build's sizes has only +3 ps of register-to-register setup slack before layout, from the selector's group_valid through the pick select to the busy flags of a group | The path was timed with ideal clocks and no wire load. The calendar is laid out only at 64 slots, so the path has not been timed after layout (synthesis notes, section 3.8) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
+| Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
+| The whole small build is not laid out | It has 741,617 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
+| The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
+| The equivalence of the calendar's slot groups, and of transmission selection's per-port module, with the RTL before them is not decided | eqy and Yosys induction did not finish. Miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, which is too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct | eqy, Yosys equiv_induct and an sby bounded check of a miter (calendar), ABC dprove on a Yosys miter (transmission selection) |
+| The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
+| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
+| The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
+| The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager has not been laid out | make -C syn synth-unit UNIT=cht_qm |
+| Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large also before the meter's second change and the queue manager's assertion signals. Instance caching, which shares a module among identical instances, is marked experimental upstream, and its netlist check on cht_editor was undecided after 6 cycles | make -C syn synth-small, make -C syn synth-large |
+| Flip-flops that drive output ports miss hold by up to 12 ps at BC before layout | The layout flow repairs them in the routed units (hold +5 ps and +4 ps at BC) | Each unit's make -C syn synth-unit, make -C syn synth-small and make -C syn synth-large, then make -C syn pnr-units |
+| The netlist replay runs only in zero-delay Verilator. The from-X check in Icarus covers the first 300 cycles of the netlist with shared modules (1,024 cycles of an earlier netlist) | Icarus runs the netlist at about 1.6 clk cycles per second, so its full run would take about 7 hours (test plan, section 8) | make -C syn gate-netlist, make -C syn gate-verilator |
+| The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure. The Icarus bench checks data only while its valid is high (test plan, section 8) | make -C syn gate-verilator, make -C syn gate-netlist |
+| The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector (test plan, section 7) | top_meter_hold_expiry, top_meter_hold_deadline, calendar unit tests |
+| The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, which is looser than section 5.5 | The update that makes a frame the head is not probed | top_meter_hold tests |
+| Strict priority between unshaped classes is not checked by the scoreboard | Only released frames serve as witnesses, because the release probe gives their append cycle | scoreboard of every top-level test |
+| The scapy tag check masks the marked flag, and the tag delay of an unshaped frame is checked against a range (up to 5,909 ticks wide in top_edit_mode_change_small) | Only the model predicts the meter's verdict, and it checks the bit in its match of the whole frame. An unshaped frame's t1 lies between acceptance and its read request | top_edit_mode_change, top_damper_tags, top_three_hop |
+| top_gates does not judge the 14 frames that end just after a list start | In the idle and wait states the gates take the hold mask without a guard band (section 10.7), so such a frame may end inside the list's first entry | top_gates_large |
+| The fix that stops the projected wire-free time from gaining rounding with every frame sent through the hold mask has no test of its own in the idle and wait states | The gain is checked on a busy line only (design review, section 2) | tx_select_gate_swap_stop |
+| top_smoke_random_init_large and top_smoke_random_init_small draw a new reset seed on every run, so their outcome can differ between runs | This is deliberate. The seed is printed in the log to reproduce a failure | top_smoke_random_init_large, top_smoke_random_init_small |
+| A few functional cover points are hit by only one test (c_damper_tag_saturated and c_damper_age_saturated by regulator_tags, c_calendar_release_key_wrap by calendar_wrap, c_regulator_eligible_by_group by regulator_b2b) | A change of those tests' stimulus can drop them, and make coverage then fails | make coverage |
+| The whole queue manager is not proved. The transmission queue is proved only to 12 cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4), and the calendar selector bound only at 64 slots without held heads | abc pdr did not finish within 10 minutes at larger sizes. The selector figure of both builds follows by reasoning (test plan, section 7) | make formal |
+| The statistics path is proved only to 22 cycles, and its read window is not written as concurrent SVA | abc pdr did not finish. The run-time reads of the statistics testbench check the read window in simulation (test plan, section 7) | make formal, stats tests |
+| Hold mode in a shared shaper queue delays queue-mates up to the hold limit | This is a rule for the user (section 5.5), not checked by the block. The bound of section 5.5.1 is tested | top_meter_hold_shared |
+| A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | This is a rule for the user (section 6.10). Such a stream must be policed by a meter in drop mode or have its own shaper queue, and top_regulator_shared_metered shows the remedy | top_regulator_shared, top_regulator_shared_metered |
+| A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | The gate look-ahead of transmission selection is conservative (sections 10.2 and 10.7.1) | tx_select_gate_long_window |
+| A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering. Section 11.5 makes it a rule for the user | not tested |
+| tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
+| rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
