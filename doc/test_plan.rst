@@ -926,21 +926,76 @@ with Liberty assignments and gcc at -O0         with instance caching (741,617
 9. Known issues
 ---------------
 
-The following table lists the limits of the checks that remain open.
+The limits of the checks that remain open are listed in the following
+table, with the test or make target in which each is seen.
 
-================================================  ==========================================
-Issue                                             Reason
-================================================  ==========================================
-Strict priority between unshaped classes is not   Only released frames serve as witnesses,
-checked by the scoreboard                         because the release probe gives their
-                                                  append cycle
-The scapy tag check masks the marked flag         Only the model predicts the meter's
-                                                  verdict, and it checks the bit in its
-                                                  match of the whole frame
-The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
-against a range, not one value (up to 5,909       which lies between the descriptor's
-ticks wide in top_edit_mode_change_small)         acceptance and its read request
-The netlist replay runs in zero-delay Verilator   Icarus runs the netlist at about 1.6 clk
-only, and the Icarus from-X check covers the      cycles per second, so its full run would
-first 300 cycles                                  take about 7 hours (section 8)
-================================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Issue
+     - Reason
+     - Seen in
+   * - Strict priority between unshaped classes is not checked by the
+       scoreboard.
+     - Only released frames serve as witnesses, because the release probe gives
+       their append cycle.
+     - Scoreboard of every top-level test
+   * - The scapy tag check masks the marked flag.
+     - Only the model predicts the meter's verdict, and it checks the bit in
+       its match of the whole frame.
+     - top_edit_mode_change_*, top_damper_tags_*, top_three_hop_*
+   * - The tag delay of an unshaped frame is checked against a range, not one
+       value (up to 5,909 ticks wide in top_edit_mode_change_small).
+     - Its start t1 is the admission decision, which lies between the
+       descriptor's acceptance and its read request.
+     - top_edit_mode_change_small
+   * - The model accepts, for the first head check of a head, any check time
+       from local time at the descriptor's acceptance, which is looser than
+       section 5.5 of the interface specification.
+     - The update that makes a frame the head is not probed.
+     - top_meter_hold_*
+   * - top_gates does not judge the 14 frames that end just after a list start.
+     - In the idle and wait states the gates take the hold mask without a guard
+       band (section 10.7 of the interface specification).
+     - top_gates_large
+   * - The projection's fix against gaining rounding with every frame has no
+       test of its own in the idle and wait states.
+     - The gain is checked on a busy line only.
+     - tx_select_gate_swap_stop_*
+   * - top_smoke_random_init_large and top_smoke_random_init_small draw a new
+       reset seed on every run, so their outcome can differ between runs.
+     - This is deliberate. The seed is printed in the log and the summary line
+       to reproduce a failure (section 1).
+     - top_smoke_random_init_*
+   * - c_damper_tag_saturated and c_damper_age_saturated are hit by
+       regulator_tags only, c_calendar_release_key_wrap by calendar_wrap only
+       and c_regulator_eligible_by_group by regulator_b2b only.
+     - A change of those tests' stimulus can drop them, and make coverage then
+       fails.
+     - ``make coverage``
+   * - The held-head deadline rule (section 5.5 of the interface specification)
+       is checked by assertions and tests only, not proved.
+     - The calendar proofs cover the selector.
+     - top_meter_hold_expiry_*, top_meter_hold_deadline_*, calendar unit tests
+   * - The whole queue manager is not proved, the transmission queue only to 12
+       cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4)
+       and the calendar selector bound only at 64 slots without held heads.
+     - abc pdr did not finish within 10 minutes at larger sizes (section 7).
+       The selector figure of both builds follows by reasoning.
+     - ``make formal``
+   * - The statistics path is proved only to 22 cycles, and its read window is
+       not written as concurrent SVA.
+     - abc pdr did not finish. The run-time reads of the statistics testbench
+       check the read window in simulation.
+     - ``make formal``, stats_*
+   * - The netlist replay runs in zero-delay Verilator only, and the Icarus
+       from-X check covers the first 300 cycles.
+     - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
+       run would take about 7 hours (section 8).
+     - ``make -C syn gate-netlist``, ``make -C syn gate-verilator``
+   * - The replay needs the netlist to match the RTL cycle for cycle, and the
+       Icarus bench checks data only while its valid is high.
+     - A legal one-cycle difference would show as a divergence of the inputs
+       (section 8).
+     - ``make -C syn gate-verilator``, ``make -C syn gate-netlist``
