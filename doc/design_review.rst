@@ -9,11 +9,10 @@ requirements and the plan. They worked concrete cases through it and
 reported only faults they could show with a failing case. A second review of
 the plan added the cases numbered R-14 to R-19. A review of the
 specification's meter, regulator and calendar sections added M-1 to M-5, a
-code review of the first landing added C-1 and C-2, and the rows from D-1 on
-were found while the later units were built and verified. Every finding changed the
-plan. The table of section 2 gives the case, its severity, the fix and the
-test or run that covers it. A test marked planned does not exist yet and is
-listed among the known issues of the README.
+code review of the first end-to-end top level added C-1 and C-2, and the
+rows from D-1 on were found while the later units were built and verified.
+Every finding changed the plan. The table of section 2 gives the case, its
+severity, the fix and the test or run that covers it.
 
 2. Findings
 -----------
@@ -99,7 +98,8 @@ The findings and their coverage are listed in the following table.
      - high
      - A port is offered while its dequeued bytes not yet accepted by the MAC
        are below a per-port limit.
-     - tx_select_byte_limit, top_line_rate_port
+     - tx_select_byte_limit, top_line_rate_latency (one port fills its
+       line at 64 bytes behind a packet-buffer latency of 64 cycles)
    * - R-9
      - A tag delay of 0x8001_0000 makes t7 read as 2.1 x 10^9 ticks ahead,
        and the whole shaper queue stalls.
@@ -354,12 +354,12 @@ The findings and their coverage are listed in the following table.
      - A class whose gate window is one entry sent no frame in any cycle of
        its list in a unit test.
      - low
-     - None in the block, judged from the frame counts and not yet traced
-       in simulation. The test's MAC accepts frames far above the line
-       rate, so the projected wire-free time runs ahead of the list and
-       every window reads as closed, as sections 10.4 and 10.7.1 require.
-       The test must drain at the line rate.
-     - tx_select_gate_list_disable (fails, listed known)
+     - None in the block. The test's MAC accepted frames far above the
+       line rate, so the projected wire-free time ran ahead of the list and
+       every window read as closed, as sections 10.4 and 10.7.1 require.
+       The MAC of the gate cases now sends each frame at the line rate, and
+       the test runs at the reset byte limit of 192 bytes.
+     - tx_select_gate_list_disable (both builds)
    * - D-11
      - Strip mode took 9 cycles for a tagged frame of 64 bytes, because the
        tag stage spent one cycle closing the tag gap.
@@ -412,8 +412,8 @@ The findings and their coverage are listed in the following table.
      - medium
      - The projection X(p) keeps 16 fraction bits and adds the exact wire
        time, and the gates use its ceiling (section 10.4).
-     - tx_select_gate_swap_stop (allowance for the projection 1 ns); the
-       idle-state gain was not run as a test of its own
+     - tx_select_gate_swap_stop (allowance for the projection 1 ns). The
+       idle-state gain was not run as a test of its own.
    * - D-17
      - The bank multiplexer in front of the shaper table set the worst
        register path of the whole small build, from the active bank into a
@@ -431,7 +431,10 @@ The findings and their coverage are listed in the following table.
        (-84 ps at the unit's port budget).
      - medium
      - A one-hot AND-OR select in the staging set (+310 ps in the staging
-       set's own run). The calendar has not been synthesized again.
+       set's own run). With its slot groups kept, the calendar at the large
+       build's sizes has +329 ps from the staging set to release_entry, and
+       the whole large build has +473 ps on release_entry (sections 3.8 and
+       4.3 of the synthesis and pre-layout timing notes).
      - calendar_*, top_release*, top_hold*
    * - D-19
      - The fix of D-16 did not hold on a busy line. There the selection's
@@ -546,15 +549,17 @@ The findings and their coverage are listed in the following table.
        9,836 (``make -C syn synth-unit UNIT=cht_calendar BUILD=small
        HIER=1``). With the front end's instance caching all groups share
        one module, mapped once (12,326 cells), and the large build's unit
-       run maps the calendar in 6 abc calls. The reduced layout size came
-       to 39,270 cells with 6 staging entries, against 40,454 with 8
-       (synthesis notes, sections 3.8 and 5.1).
+       run maps the calendar in 6 abc calls. The reduced layout size has
+       6 staging entries and 39,382 cells, against 40,454 with 8 before the
+       registered drop flag (sections 3.8 and 5.1 of the synthesis and
+       pre-layout timing notes).
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
-       8 and 32. The equivalence with the previous revision was not decided,
-       and the member task of the calendar proofs timed out on a loaded
-       machine
-       (synthesis notes, section 3.8).
+       8 and 32. The equivalence with the previous revision was not decided
+       (section 3.8 of the synthesis and pre-layout timing notes). The
+       member task of the calendar proofs timed out on a loaded machine
+       there and passed in the last CI run of ``make formal`` (35 of 35
+       tasks).
    * - D-25
      - ``make -C syn synth-large`` did not finish. Transmission selection
        kept the state and class pick of all its ports in modules shared by
@@ -572,8 +577,8 @@ The findings and their coverage are listed in the following table.
        in every cycle. It costs 33,276 cells in the small build, measured
        by synthesizing the table module with and without it (section 3.4
        of the synthesis notes).
-     - tx_select_* (both builds); a sequential miter at 2 ports found no
-       difference in 7 cycles, and its induction is undecided
+     - tx_select_* (both builds). A sequential miter at 2 ports found no
+       difference in 7 cycles, and its induction is undecided.
    * - D-26
      - The meter engine synthesized to 104,310 cells at the small build's
        sizes and 109,708 at the large build's, past the 40,000 cells of a
@@ -610,8 +615,8 @@ The findings and their coverage are listed in the following table.
      - The port delays refer to the clock pin of one of the design's own
        flip-flops (``-reference_pin``), so the neighbours' clock arrival
        follows the tree at each corner (section 2 of the synthesis and
-       pre-layout timing notes). cht_time_base then met sign-off with no
-       hold buffer left unrepaired (+302 ps setup at WC, +5 ps hold at BC),
+       pre-layout timing notes). cht_time_base then met sign-off (+302 ps
+       setup at WC, +5 ps hold at BC),
        the stream filter took 208 hold buffers in clock tree synthesis
        against 1,627, and the register file's placed netlist has +2 ps of
        hold slack at BC before any repair.
