@@ -87,6 +87,9 @@ macros:
 
 PNR_MEMORY_GB ?= 12
 
+# Threads of detailed routing, the flow's NUM_CORES when empty
+export DRT_THREADS ?=
+
 # Units at the large build's sizes, all under 40,000 cells
 PNR_UNITS     := cht_time_base cht_editor cht_stream_filter cht_stats cht_regs
 

@@ -105,3 +105,9 @@ export MACRO_PLACE_HALO   = 5 5
 export GDS_ALLOW_EMPTY    = fake.*
 
 export TMPDIR             = /tmp
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/drt_threads.tcl
