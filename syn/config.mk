@@ -98,6 +98,19 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION   = 30
+
+# The statistics unit, the stream filter and the meter are mostly RAM
+# macros. At 30 % of cells and macros together their dies were mostly empty
+# rows (57,405 fixed instances against 28,490 movable ones in the global
+# placement of the statistics unit), and the detailed router's memory grows
+# with the instances, so they are given denser cores.
+ifeq ($(DESIGN_NAME),cht_stats)
+  CORE_UTILIZATION        = 60
+else ifeq ($(DESIGN_NAME),cht_stream_filter)
+  CORE_UTILIZATION        = 55
+else ifeq ($(DESIGN_NAME),cht_meter)
+  CORE_UTILIZATION        = 50
+endif
 export PLACE_DENSITY      = 0.55
 # A halo of 2 um left channels between the statistics RAMs too narrow for the
 # power grid's M2 rails (PDN-0179), so every macro keeps 5 um clear
