@@ -180,6 +180,15 @@ Each reset at its minimum length                top_core_reset_minimum_*,
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
 Selection with port_allow low on some ports     tx_select_port_allow_*
 Free list empty with class minimums unused      qm_free_empty_*
+Strict priority over unshaped classes, and the  top_egress_priority_*
+DRR visit order with a quantum below the frame
+CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
+gate list, window after window
+Statistics entries written near their wrap      top_egress_counter_wrap_*
+during traffic, reserved bits, indexes beyond
+each table, counters carried across the wrap
+A group of 24 heads with one key released in    top_egress_release_group_*
+cycles K + 1 to K + 24
 Random initial state of every flip-flop and     top_smoke_random_init_*
 RAM word, with a reset seed drawn per run
 ==============================================  ================================
@@ -219,6 +228,45 @@ release port later than the release rule of section 9.5 allows, and both
 rings read back as the model predicts. In top_meter_hold_deadline and its
 late variant every head whose key reached its deadline expired without a
 check at that key, 9 and 28 heads in each build.
+
+The egress tests of the following table work out their expected results in
+the test from the rules of the specification, and the scoreboard checks
+every frame and every counter as in any other test. In top_egress_priority
+one port holds frames of every class while its MAC stalls, so the order of
+all its dequeues is fixed by strict priority and by the deficit rules,
+which the test replays for the known wire lengths. In top_egress_cbs_gate a
+CBS class stays backlogged behind a gate that is shut for most of each
+cycle, so every window opens with the credit at hi_credit H and takes from
+floor(H / W) + 1 to floor((H + I x T) / W) + 1 frames, with T the open time
+in ticks. In top_egress_counter_wrap one entry of each statistics table is
+written a few events short of its wrap while other ports carry traffic, then
+read back before and after the events that carry it across. In
+top_egress_release_group groups of m heads with one key K, alone in the
+calendar, must leave the release port in cycles K + 1 to K + m. The results
+of ``make test COVERAGE=1`` are given in the following table, with the
+simulation time on one core of a shared machine.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_priority             large  45 dequeues in the order worked   40 s
+                                       out, DRR classes in 20 dequeues
+top_egress_priority             small  The same                          18 s
+top_egress_cbs_gate             large  8 frames in each of 3 windows,    49 s
+                                       5 to 9 allowed
+top_egress_cbs_gate             small  7 frames in each of 3 windows,    25 s
+                                       5 to 8 allowed
+top_egress_counter_wrap         large  Every loaded counter read back    44 s
+                                       and carried across its wrap
+top_egress_counter_wrap         small  The same                          13 s
+top_egress_release_group        large  Groups of 24, 8, 24 and 1 heads   45 s
+                                       released in cycles K + 1 to
+                                       K + m
+top_egress_release_group        small  The same                          11 s
+==============================  =====  ================================  ============
+
+Every test passed, so none of them is a known issue. The times were taken
+with a load average of about 20 on the machine's 8 cores.
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once
@@ -940,6 +988,10 @@ The scapy tag check masks the marked flag         Only the model predicts the me
 The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
 against a range, not one value (up to 5,909       which lies between the descriptor's
 ticks wide in top_edit_mode_change_small)         acceptance and its read request
+A gate list whose start time lies in the past     The model starts such a list at the swap
+is not tested (section 10.7 of the                instead of stepping through the entries
+specification)                                    already past, so its gate check of each
+                                                  frame would use the wrong windows
 The netlist replay runs in zero-delay Verilator   Icarus runs the netlist at about 1.6 clk
 only, and the Icarus from-X check covers the      cycles per second, so its full run would
 first 300 cycles                                  take about 7 hours (section 8)
