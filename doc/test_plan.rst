@@ -184,6 +184,8 @@ Strict priority over unshaped classes, and the  top_egress_priority_*
 DRR visit order with a quantum below the frame
 CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
 gate list, window after window
+CBS credit kept across a swap that lowers its    top_egress_cbs_swap_*
+hi_credit and opens its hold mask
 Statistics entries written near their wrap      top_egress_counter_wrap_*
 during traffic, reserved bits, indexes beyond
 each table, counters carried across the wrap
@@ -238,7 +240,11 @@ which the test replays for the known wire lengths. In top_egress_cbs_gate a
 CBS class stays backlogged behind a gate that is shut for most of each
 cycle, so every window opens with the credit at hi_credit H and takes from
 floor(H / W) + 1 to floor((H + I x T) / W) + 1 frames, with T the open time
-in ticks. In top_egress_counter_wrap one entry of each statistics table is
+in ticks. In top_egress_cbs_swap a CBS class waits behind a shut hold mask
+until its credit has reached a hi_credit of 1,000, and one swap lowers
+hi_credit to 200 and opens the mask, so in the first D ticks after its first
+dequeue the class takes from floor(200 / W) + 1 to
+floor((200 + I x D) / W) + 1 frames. In top_egress_counter_wrap one entry of each statistics table is
 written a few events short of its wrap while other ports carry traffic, then
 read back before and after the events that carry it across. In
 top_egress_release_group groups of m heads with one key K, alone in the
@@ -256,6 +262,10 @@ top_egress_cbs_gate             large  8 frames in each of 3 windows,    49 s
                                        5 to 9 allowed
 top_egress_cbs_gate             small  7 frames in each of 3 windows,    25 s
                                        5 to 8 allowed
+top_egress_cbs_swap             large  8 frames in 500 ticks, 3 to 8     19 s
+                                       allowed
+top_egress_cbs_swap             small  8 frames in 2,000 ticks, 3 to 8   21 s
+                                       allowed
 top_egress_counter_wrap         large  Every loaded counter read back    44 s
                                        and carried across its wrap
 top_egress_counter_wrap         small  The same                          13 s

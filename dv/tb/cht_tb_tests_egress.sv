@@ -303,6 +303,85 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
   endtask
 
   // ===========================================================================
+  // CBS limits changed by a swap
+  // ===========================================================================
+  // Class 2 of port 3 is a CBS class held by a shut hold mask with
+  // hi_credit 1,000 until its credit has reached that limit. One swap then
+  // lowers hi_credit to 200 and opens the hold mask. The credit is kept
+  // across the swap and the new limit applies from the cycle after it, so
+  // the credit stands at most at 200 when the gate view opens. In the first
+  // D ticks after the first dequeue the class can then take from
+  // floor(200 / W) + 1 to floor((200 + I * D) / W) + 1 frames, where a
+  // credit still held at 1,000 would fill the line.
+
+  localparam int SWAP_CBS_PORT = 3;
+  localparam int SWAP_CBS_CLASS = 2;
+  localparam int SWAP_CBS_PCP = 4;
+  localparam int SWAP_CBS_OLD_HI = 1000;
+  localparam int SWAP_CBS_NEW_HI = 200;
+
+  int unsigned swap_cbs_slope;
+
+  task program_cbs_swap(int unsigned hi_credit, int unsigned hold_mask);
+    swap_cbs_slope = int'(0.3 * 65536.0 / real'(ticks_per_byte_reset()) * 65536.0);
+    shaper_write(SWAP_CBS_PORT, SWAP_CBS_CLASS, ALGORITHM_CBS, swap_cbs_slope, hi_credit,
+                 CBS_LO_CREDIT);
+    gate_timing_write(SWAP_CBS_PORT, hold_mask, 0);
+  endtask
+
+  task test_egress_cbs_swap();
+    int unsigned     wire_length = CBS_LENGTH + WIRE_OVERHEAD;
+    int unsigned     frames = 40;
+    real             slope;
+    int unsigned     least;
+    int unsigned     most;
+    int unsigned     burst = 0;
+    longint unsigned pending;
+    longint unsigned filled;
+    int unsigned     span = P == 16 ? 500 : 2000;
+
+    bring_up();
+    slope = real'(swap_cbs_slope) / 65536.0;
+    least = SWAP_CBS_NEW_HI / wire_length + 1;
+    most  = int'($floor((real'(SWAP_CBS_NEW_HI) + slope * real'(span + 4)) /
+                        real'(wire_length))) + 1;
+    dequeue_port = SWAP_CBS_PORT;
+    fork
+      dequeue_monitor();
+    join_none
+    for (int i = 0; i < frames; i++)
+    queue_frame(sized_frame($urandom_range(P - 1), SWAP_CBS_PORT, SWAP_CBS_PCP, CBS_LENGTH));
+    while (accepted_count < frames) @(posedge vif.clk);
+
+    // Credit up to the old limit, then the swap
+    filled = cycle + longint'(real'(SWAP_CBS_OLD_HI + wire_length) / slope) + 200;
+    program_cbs_swap(SWAP_CBS_NEW_HI, 8'hFF);
+    while (cycle < filled) @(posedge vif.clk);
+    check(dequeue_notes.size() == 0, "the CBS class left through its shut hold mask");
+    swap_banks(pending, 1);
+    wait_cycles(span + 200);
+
+    check(dequeue_notes.size() != 0, "the CBS class sent nothing after the swap");
+    foreach (dequeue_notes[i]) begin
+      check(dequeue_notes[i].traffic_class == SWAP_CBS_CLASS, "a class other than the CBS class left");
+      if (dequeue_notes[i].cycle <= dequeue_notes[0].cycle + span) burst++;
+    end
+    $display(
+        "MEASURED CBS class %0d after a swap from hi_credit %0d to %0d: %0d frames of %0d wire bytes in the first %0d ticks, allowed %0d to %0d [make test, top_egress_cbs_swap_%s]",
+        SWAP_CBS_CLASS, SWAP_CBS_OLD_HI, SWAP_CBS_NEW_HI, burst, wire_length, span, least, most,
+        build);
+    check(burst >= least && burst <= most, $sformatf(
+          "%0d frames in the first %0d ticks after the swap, hi_credit %0d allows %0d to %0d",
+          burst,
+          span,
+          SWAP_CBS_NEW_HI,
+          least,
+          most
+          ));
+    finish_test(400_000);
+  endtask
+
+  // ===========================================================================
   // Counters loaded near their wrap
   // ===========================================================================
   // Port P - 1 and two streams carry no traffic but this test's own. After a
@@ -585,6 +664,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
     case (test_name)
       "egress_priority": program_priority();
       "egress_cbs_gate": program_cbs_gate();
+      "egress_cbs_swap": program_cbs_swap(SWAP_CBS_OLD_HI, 8'hFF & ~(1 << SWAP_CBS_CLASS));
       default:           ;
     endcase
   endtask
@@ -593,6 +673,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
     case (test_name)
       "egress_priority":     test_egress_priority();
       "egress_cbs_gate":     test_egress_cbs_gate();
+      "egress_cbs_swap":     test_egress_cbs_swap();
       "egress_counter_wrap": test_egress_counter_wrap();
       "egress_release_group": test_egress_release_group();
       default:               super.run_test();
