@@ -184,7 +184,7 @@ Strict priority over unshaped classes, and the  top_egress_priority_*
 DRR visit order with a quantum below the frame
 CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
 gate list, window after window
-CBS credit kept across a swap that lowers its    top_egress_cbs_swap_*
+CBS credit kept across a swap that lowers its   top_egress_cbs_swap_*
 hi_credit and opens its hold mask
 Statistics entries written near their wrap      top_egress_counter_wrap_*
 during traffic, reserved bits, indexes beyond
@@ -235,22 +235,22 @@ The egress tests of the following table work out their expected results in
 the test from the rules of the specification, and the scoreboard checks
 every frame and every counter as in any other test. In top_egress_priority
 one port holds frames of every class while its MAC stalls, so the order of
-all its dequeues is fixed by strict priority and by the deficit rules,
-which the test replays for the known wire lengths. In top_egress_cbs_gate a
-CBS class stays backlogged behind a gate that is shut for most of each
-cycle, so every window opens with the credit at hi_credit H and takes from
+all its dequeues is fixed by strict priority and by the deficit rules, which
+the test replays for the known wire lengths. In top_egress_cbs_gate a CBS
+class stays backlogged behind a gate that is shut for most of each cycle, so
+every window opens with the credit at hi_credit H and takes from
 floor(H / W) + 1 to floor((H + I x T) / W) + 1 frames, with T the open time
 in ticks. In top_egress_cbs_swap a CBS class waits behind a shut hold mask
 until its credit has reached a hi_credit of 1,000, and one swap lowers
 hi_credit to 200 and opens the mask, so in the first D ticks after its first
 dequeue the class takes from floor(200 / W) + 1 to
-floor((200 + I x D) / W) + 1 frames. In top_egress_counter_wrap one entry of each statistics table is
-written a few events short of its wrap while other ports carry traffic, then
-read back before and after the events that carry it across. In
-top_egress_release_group groups of m heads with one key K, alone in the
-calendar, must leave the release port in cycles K + 1 to K + m. The results
-of ``make test COVERAGE=1`` are given in the following table, with the
-simulation time on one core of a shared machine.
+floor((200 + I x D) / W) + 1 frames. In top_egress_counter_wrap one entry of
+each statistics table is written a few events short of its wrap while other
+ports carry traffic, then read back before and after the events that carry
+it across. In top_egress_release_group groups of m heads with one key K,
+alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+The results of ``make test COVERAGE=1`` are given in the following table,
+with the simulation time on one core of a shared machine.
 
 ==============================  =====  ================================  ============
 Test                            Build  Result                            Time
