@@ -180,6 +180,17 @@ Each reset at its minimum length                top_core_reset_minimum_*,
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
 Selection with port_allow low on some ports     tx_select_port_allow_*
 Free list empty with class minimums unused      qm_free_empty_*
+Strict priority over unshaped classes, and the  top_egress_priority_*
+DRR visit order with a quantum below the frame
+CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
+gate list, window after window
+CBS credit kept across a swap that lowers its   top_egress_cbs_swap_*
+hi_credit and opens its hold mask
+Statistics entries written near their wrap      top_egress_counter_wrap_*
+during traffic, reserved bits, indexes beyond
+each table, counters carried across the wrap
+A group of 24 heads with one key released in    top_egress_release_group_*
+cycles K + 1 to K + 24
 Random initial state of every flip-flop and     top_smoke_random_init_*
 RAM word, with a reset seed drawn per run
 ==============================================  ================================
@@ -219,6 +230,53 @@ release port later than the release rule of section 9.5 allows, and both
 rings read back as the model predicts. In top_meter_hold_deadline and its
 late variant every head whose key reached its deadline expired without a
 check at that key, 9 and 28 heads in each build.
+
+The egress tests of the following table work out their expected results in
+the test from the rules of the specification, and the scoreboard checks
+every frame and every counter as in any other test. In top_egress_priority
+one port holds frames of every class while its MAC stalls, so the order of
+all its dequeues is fixed by strict priority and by the deficit rules, which
+the test replays for the known wire lengths. In top_egress_cbs_gate a CBS
+class stays backlogged behind a gate that is shut for most of each cycle, so
+every window opens with the credit at hi_credit H and takes from
+floor(H / W) + 1 to floor((H + I x T) / W) + 1 frames, with T the open time
+in ticks. In top_egress_cbs_swap a CBS class waits behind a shut hold mask
+until its credit has reached a hi_credit of 1,000, and one swap lowers
+hi_credit to 200 and opens the mask, so in the first D ticks after its first
+dequeue the class takes from floor(200 / W) + 1 to
+floor((200 + I x D) / W) + 1 frames. In top_egress_counter_wrap one entry of
+each statistics table is written a few events short of its wrap while other
+ports carry traffic, then read back before and after the events that carry
+it across. In top_egress_release_group groups of m heads with one key K,
+alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+The results of ``make test COVERAGE=1`` are given in the following table,
+with the simulation time on one core of a shared machine.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_priority             large  45 dequeues in the order worked   40 s
+                                       out, DRR classes in 20 dequeues
+top_egress_priority             small  The same                          18 s
+top_egress_cbs_gate             large  8 frames in each of 3 windows,    49 s
+                                       5 to 9 allowed
+top_egress_cbs_gate             small  7 frames in each of 3 windows,    25 s
+                                       5 to 8 allowed
+top_egress_cbs_swap             large  8 frames in 500 ticks, 3 to 8     19 s
+                                       allowed
+top_egress_cbs_swap             small  8 frames in 2,000 ticks, 3 to 8   21 s
+                                       allowed
+top_egress_counter_wrap         large  Every loaded counter read back    44 s
+                                       and carried across its wrap
+top_egress_counter_wrap         small  The same                          13 s
+top_egress_release_group        large  Groups of 24, 8, 24 and 1 heads   45 s
+                                       released in cycles K + 1 to
+                                       K + m
+top_egress_release_group        small  The same                          11 s
+==============================  =====  ================================  ============
+
+Every test passed, so none of them is a known issue. The times were taken
+with a load average of about 20 on the machine's 8 cores.
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once
@@ -989,6 +1047,12 @@ table, with the test or make target in which each is seen.
      - abc pdr did not finish. The run-time reads of the statistics testbench
        check the read window in simulation.
      - ``make formal``, stats_*
+   * - A gate list whose start time lies in the past is not tested (section
+       10.7 of the interface specification).
+     - The model starts such a list at the swap instead of stepping through
+       the entries already past, so its gate check of each frame would use the
+       wrong windows.
+     - Reference model
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
