@@ -422,7 +422,7 @@ bind cht_calendar cht_cover_calendar_units #(
     .clk                (clk),
     .rst_n              (rst_n),
     .now                (now),
-    .lookahead          (lookahead),
+    .lookahead          (lookahead[0]),
     .update_set         (update_valid && update.set),
     .update_key         (update.head.key),
     .pop_fire           (pop_valid && pop_ready),

@@ -7,10 +7,10 @@ module cht_calendar
 #(
     parameter cht_cfg_t CFG = CHT_LARGE
 ) (
-    input logic  clk,
-    input logic  rst_n,
-    input time_t now,
-    input time_t lookahead,
+    input logic                             clk,
+    input logic                             rst_n,
+    input time_t                            now,
+    input time_t [calendar_groups(CFG)-1:0] lookahead,
 
     // Queue manager
     input  logic            update_valid,
@@ -36,9 +36,9 @@ module cht_calendar
   localparam int PHASES = SLOTS / LANES;
   localparam int PHASE_W = (PHASES > 1) ? $clog2(PHASES) : 1;
   // Slot groups of the selector, each in its own module
-  localparam int MEMBERS = 32;
+  localparam int MEMBERS = CALENDAR_MEMBERS;
   localparam int MEMBER_W = $clog2(MEMBERS);
-  localparam int GROUPS = SLOTS / MEMBERS;
+  localparam int GROUPS = calendar_groups(CFG);
   localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -98,10 +98,6 @@ module cht_calendar
   logic  [SLOT_W-1:0] answer_slot;
   logic  [ SLOTS-1:0] update_select;
   logic  [ SLOTS-1:0] answer_select;
-  logic               update_due;
-  logic               hold_due;
-  rank_t              update_rank;
-  rank_t              hold_rank;
   logic  [ SLOTS-1:0] pick_select;
   logic  [ SLOTS-1:0] candidate;
   rank_t [ SLOTS-1:0] slot_rank;
@@ -110,33 +106,11 @@ module cht_calendar
   logic  [ SLOTS-1:0] slot_busy;
   logic               check_open;
 
-  assign update_slot = update_q.sq[SLOT_W-1:0];
-  assign answer_slot = answer_q.sq[SLOT_W-1:0];
+  assign update_slot   = update_q.sq[SLOT_W-1:0];
+  assign answer_slot   = answer_q.sq[SLOT_W-1:0];
 
   assign update_select = update_valid_q ? (SLOTS'(1) << update_slot) : '0;
   assign answer_select = answer_valid_q ? (SLOTS'(1) << answer_slot) : '0;
-
-  // Bypass: a key already inside the look-ahead is due at once
-  assign update_due = update_q.set && time_reached(lookahead, update_q.head.key);
-  assign hold_due = time_reached(lookahead, answer_q.next_key);
-
-  cht_calendar_rank #(
-      .LOOKAHEAD(LOOKAHEAD),
-      .RANKS    (RANKS)
-  ) u_update_rank (
-      .key  (update_q.head.key),
-      .ahead(lookahead),
-      .rank (update_rank)
-  );
-
-  cht_calendar_rank #(
-      .LOOKAHEAD(LOOKAHEAD),
-      .RANKS    (RANKS)
-  ) u_hold_rank (
-      .key  (answer_q.next_key),
-      .ahead(lookahead),
-      .rank (hold_rank)
-  );
 
   // Scan phase, shared by every lane
   logic [PHASE_W-1:0] phase_q;
@@ -156,7 +130,36 @@ module cht_calendar
   logic  [GROUPS-1:0] group_read_mark;
   logic  [SLOT_W-1:0] slot_q;
 
+  // The bypass is formed in every group from the group's own look-ahead
+  // copy, so that one net drives the rank and due flags of 32 slots only.
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic  update_due;
+    logic  hold_due;
+    rank_t update_rank;
+    rank_t hold_rank;
+
+    // Bypass: a key already inside the look-ahead is due at once
+    assign update_due = update_q.set && time_reached(lookahead[group], update_q.head.key);
+    assign hold_due   = time_reached(lookahead[group], answer_q.next_key);
+
+    cht_calendar_rank #(
+        .LOOKAHEAD(LOOKAHEAD),
+        .RANKS    (RANKS)
+    ) u_update_rank (
+        .key  (update_q.head.key),
+        .ahead(lookahead[group]),
+        .rank (update_rank)
+    );
+
+    cht_calendar_rank #(
+        .LOOKAHEAD(LOOKAHEAD),
+        .RANKS    (RANKS)
+    ) u_hold_rank (
+        .key  (answer_q.next_key),
+        .ahead(lookahead[group]),
+        .rank (hold_rank)
+    );
+
     cht_calendar_group #(
         .MEMBERS  (MEMBERS),
         .PHASES   (PHASES),
@@ -165,7 +168,7 @@ module cht_calendar
     ) u_group (
         .clk          (clk),
         .rst_n        (rst_n),
-        .lookahead    (lookahead),
+        .lookahead    (lookahead[group]),
         .phase        (phase_q),
         .update_select(update_select[group*MEMBERS+:MEMBERS]),
         .update_set   (update_q.set),

@@ -66,6 +66,13 @@ package cht_pkg;
     return cfg.ports * cfg.traffic_classes;
   endfunction
 
+  // Calendar slot groups, each with its own copy of the look-ahead time
+  localparam int CALENDAR_MEMBERS = 32;
+
+  function automatic int unsigned calendar_groups(cht_cfg_t cfg);
+    return shaper_queues(cfg) / CALENDAR_MEMBERS;
+  endfunction
+
   // ===========================================================================
   // Field widths
   // ===========================================================================

@@ -384,7 +384,7 @@ module cht_tm
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
-      .lookahead      (lookahead),
+      .lookahead      ({calendar_groups(CFG) {lookahead}}),
       .update_valid   (cal_update_valid),
       .update         (cal_update),
       .pop_valid      (cal_pop_valid),

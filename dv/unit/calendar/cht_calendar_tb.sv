@@ -8,6 +8,7 @@ module cht_calendar_tb;
   localparam cht_cfg_t CFG = CHT_BUILD;
   localparam int SLOTS = shaper_queues(CFG);
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
+  localparam int GROUPS = calendar_groups(CFG);
   localparam int IDS = 1 << DESC_W;
   localparam int DRAIN = 200000;
 
@@ -15,23 +16,23 @@ module cht_calendar_tb;
   // Device under test
   // ===========================================================================
 
-  logic                clk;
-  logic                rst_n;
-  time_t               now;
-  time_t               lookahead;
-  logic                update_valid;
-  cht_cal_update_t     update;
-  logic                pop_valid;
-  logic                pop_ready;
-  cht_cal_pop_t        pop;
-  logic                release_valid;
-  logic                release_ready;
-  cht_release_t        release_entry;
-  logic                check_req_valid;
-  logic                check_req_ready;
-  cht_head_check_req_t check_req;
-  logic                check_rsp_valid;
-  cht_head_check_rsp_t check_rsp;
+  logic                             clk;
+  logic                             rst_n;
+  time_t                            now;
+  time_t               [GROUPS-1:0] lookahead;
+  logic                             update_valid;
+  cht_cal_update_t                  update;
+  logic                             pop_valid;
+  logic                             pop_ready;
+  cht_cal_pop_t                     pop;
+  logic                             release_valid;
+  logic                             release_ready;
+  cht_release_t                     release_entry;
+  logic                             check_req_valid;
+  logic                             check_req_ready;
+  cht_head_check_req_t              check_req;
+  logic                             check_rsp_valid;
+  cht_head_check_rsp_t              check_rsp;
 
   cht_calendar #(
       .CFG(CFG)
@@ -1115,7 +1116,7 @@ module cht_calendar_tb;
     last_now_wide = now_wide;
     now_wide = time_at(cycle);
     now       <= time_t'(now_wide);
-    lookahead <= time_t'(time_at(cycle + LOOKAHEAD));
+    lookahead <= {GROUPS{time_t'(time_at(cycle + LOOKAHEAD))}};
   endfunction
 
   function automatic void drive_readies();
@@ -1288,7 +1289,7 @@ module cht_calendar_tb;
     now_wide        = knobs.start_time;
     last_now_wide   = knobs.start_time;
     now             = time_t'(knobs.start_time);
-    lookahead       = time_t'(time_at(LOOKAHEAD));
+    lookahead       = {GROUPS{time_t'(time_at(LOOKAHEAD))}};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
