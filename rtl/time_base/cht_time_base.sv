@@ -18,18 +18,19 @@ module cht_time_base
     input logic     [SYNC_W-1:0] sync_time,
     input logic                  sync_time_valid,
 
-    output time_t              now,
-    output time_t              lookahead,
-    output logic               tick,
-    output logic               time_loaded,
-    output time_t              capture_local,
-    output logic  [SYNC_W-1:0] capture_sync,
-    output logic               capture_sync_valid
+    output time_t                            now,
+    output time_t [calendar_groups(CFG)-1:0] lookahead,
+    output logic                             tick,
+    output logic                             time_loaded,
+    output time_t                            capture_local,
+    output logic  [              SYNC_W-1:0] capture_sync,
+    output logic                             capture_sync_valid
 );
 
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
   localparam int PENDING_W = $clog2(LOOKAHEAD + 1);
   localparam int PRESCALE_W = 16;
+  localparam int COPIES = calendar_groups(CFG);
 
   // ===========================================================================
   // Prescaler
@@ -79,22 +80,36 @@ module cht_time_base
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now         <= '0;
-      lookahead   <= '0;
       tick        <= 1'b0;
       time_loaded <= 1'b0;
     end else begin
       tick        <= scheduled[LOOKAHEAD] && !ctl.time_load;
       time_loaded <= ctl.time_load;
 
-      // pending counts the ticks in scheduled[LOOKAHEAD-1:0], which all
-      // reach now after the load
       if (ctl.time_load) begin
-        now       <= ctl.time_value;
-        lookahead <= ctl.time_value + TIME_W'(pending);
+        now <= ctl.time_value;
       end else begin
-        now       <= now + TIME_W'(scheduled[LOOKAHEAD]);
-        lookahead <= lookahead + TIME_W'(scheduled[0]);
+        now <= now + TIME_W'(scheduled[LOOKAHEAD]);
       end
+    end
+  end
+
+  // pending counts the ticks in scheduled[LOOKAHEAD-1:0], which all reach
+  // now after the load
+  time_t lookahead_next;
+
+  assign lookahead_next = ctl.time_load ? ctl.time_value + TIME_W'(pending)
+                                        : lookahead[0] + TIME_W'(scheduled[0]);
+
+  // Every calendar group takes its own copy, so that no net carries the
+  // load of all slots. The copies are kept because synthesis would merge
+  // flip-flops that share their next state.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookahead <= '0;
+    end else begin
+      lookahead <= {COPIES{lookahead_next}};
     end
   end
 
@@ -131,9 +146,12 @@ module cht_time_base
   assert property (@(posedge clk) disable iff (!rst_n) !tick && !time_loaded |-> now == $past(now));
 
   a_lookahead_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) lookahead - now == TIME_W'($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) lookahead[0] - now == TIME_W'($countones(
       scheduled[LOOKAHEAD:1]
   )));
+
+  a_lookahead_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) lookahead == {COPIES{lookahead[0]}});
 `endif
 
 endmodule

@@ -74,38 +74,38 @@ module cht_tm
   // Registers and time
   // ===========================================================================
 
-  cht_csr_t                  csr;
-  cht_ctl_t                  ctl;
-  cht_status_t               status;
-  cht_tbl_req_t              tbl_req;
-  cht_tbl_rsp_t              tbl_rsp_filter;
-  cht_tbl_rsp_t              tbl_rsp_meter;
-  cht_tbl_rsp_t              tbl_rsp_regulator;
-  cht_tbl_rsp_t              tbl_rsp_qm;
-  cht_tbl_rsp_t              tbl_rsp_stats;
-  cht_tbl_rsp_t              tbl_rsp_tx_select;
-  cht_tbl_rsp_t              tbl_rsp;
+  cht_csr_t                                csr;
+  cht_ctl_t                                ctl;
+  cht_status_t                             status;
+  cht_tbl_req_t                            tbl_req;
+  cht_tbl_rsp_t                            tbl_rsp_filter;
+  cht_tbl_rsp_t                            tbl_rsp_meter;
+  cht_tbl_rsp_t                            tbl_rsp_regulator;
+  cht_tbl_rsp_t                            tbl_rsp_qm;
+  cht_tbl_rsp_t                            tbl_rsp_stats;
+  cht_tbl_rsp_t                            tbl_rsp_tx_select;
+  cht_tbl_rsp_t                            tbl_rsp;
 
-  time_t                     now;
-  time_t                     lookahead;
+  time_t                                   now;
+  time_t        [calendar_groups(CFG)-1:0] lookahead;
 
   // The regulator sweeps every idle slot, so no unit counts ticks
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      tick;
+  logic                                    tick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      time_loaded;
-  time_t                     capture_local;
-  logic         [SYNC_W-1:0] capture_sync;
-  logic                      capture_sync_valid;
+  logic                                    time_loaded;
+  time_t                                   capture_local;
+  logic         [              SYNC_W-1:0] capture_sync;
+  logic                                    capture_sync_valid;
 
-  logic                      filter_init_done;
-  logic                      meter_init_done;
-  logic                      regulator_init_done;
-  logic                      qm_init_done;
-  logic                      stats_init_done;
-  logic                      init_done;
-  count_t                    free_count;
-  logic                      swap_pending;
+  logic                                    filter_init_done;
+  logic                                    meter_init_done;
+  logic                                    regulator_init_done;
+  logic                                    qm_init_done;
+  logic                                    stats_init_done;
+  logic                                    init_done;
+  count_t                                  free_count;
+  logic                                    swap_pending;
 
   assign init_done = filter_init_done && meter_init_done && regulator_init_done && qm_init_done
                    && stats_init_done;
@@ -384,7 +384,7 @@ module cht_tm
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
-      .lookahead      ({calendar_groups(CFG) {lookahead}}),
+      .lookahead      (lookahead),
       .update_valid   (cal_update_valid),
       .update         (cal_update),
       .pop_valid      (cal_pop_valid),

@@ -12,6 +12,7 @@ module cht_time_base_tb;
 `endif
 
   localparam int LOOKAHEAD = CFG.lookahead_cycles;
+  localparam int COPIES = calendar_groups(CFG);
   localparam int CYCLES = 6000;
   localparam int WATCHDOG = 20000;
   localparam int HISTORY = 4096;
@@ -27,7 +28,7 @@ module cht_time_base_tb;
   logic     [SYNC_W-1:0] sync_time;
   logic                  sync_time_valid;
   time_t                 now;
-  time_t                 lookahead;
+  time_t    [COPIES-1:0] lookahead;
   logic                  tick;
   logic                  time_loaded;
   time_t                 capture_local;
@@ -149,7 +150,9 @@ module cht_time_base_tb;
 
   task automatic check_outputs();
     compare("now", now, model_now);
-    compare("lookahead", lookahead, model_lookahead);
+    for (int copy = 0; copy < COPIES; copy++) begin
+      compare($sformatf("lookahead[%0d]", copy), lookahead[copy], model_lookahead);
+    end
     compare("tick", tick, model_tick);
     compare("time_loaded", time_loaded, model_loaded);
     compare("capture_local", capture_local, model_capture_local);
@@ -158,7 +161,7 @@ module cht_time_base_tb;
 
     // Look-ahead exactness, taken from the outputs alone
     seen_now[cycle%HISTORY]       = now;
-    seen_lookahead[cycle%HISTORY] = lookahead;
+    seen_lookahead[cycle%HISTORY] = lookahead[0];
     if (cycle - LOOKAHEAD >= 0) begin
       bit loaded;
       loaded = 1'b0;
@@ -261,7 +264,9 @@ module cht_time_base_tb;
     rst_n = 1'b0;
     repeat ($urandom_range(2, 5)) @(negedge clk);
     compare("now in reset", now, 0);
-    compare("lookahead in reset", lookahead, 0);
+    for (int copy = 0; copy < COPIES; copy++) begin
+      compare($sformatf("lookahead[%0d] in reset", copy), lookahead[copy], 0);
+    end
     compare("tick in reset", tick, 0);
     compare("capture_local in reset", capture_local, 0);
     rst_n = 1'b1;
