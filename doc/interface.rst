@@ -236,7 +236,7 @@ ctl.capture           in    1      Take a snapshot, one-cycle command
 sync_time             in    64     Synchronized time in nanoseconds
 sync_time_valid       in    1      Synchronized time is valid
 now                   out   32     Local time in ticks, also ``local_time``
-lookahead             out   32     Local time as it will be L cycles later
+lookahead             out   32xG   Local time as it will be L cycles later, G copies
 tick                  out   1      ``now`` advanced by one in this cycle
 time_loaded           out   1      ``now`` was loaded in this cycle
 capture_local         out   32     ``now`` at the last capture
@@ -268,6 +268,12 @@ A tick scheduled in cycle c is added to ``lookahead`` from cycle c + 2 and to
 ``now`` from cycle c + 2 + L. The ``tick`` output is asserted in the cycle in
 which ``now`` shows the new value, cycle c + 2 + L. Both counters wrap from
 0xFFFF_FFFF to 0.
+
+``lookahead`` holds G equal copies of the look-ahead time, one for each slot
+group of the calendar (G = calendar_groups(CFG), 32 in the large build and 8
+in the small build). Every copy is a register of its own, so that each group
+of 32 slots is loaded by its own copy (section 9.3), and every rule stated
+for ``lookahead`` holds for each copy.
 
 The look-ahead time of cycle c equals ``now`` of cycle c + L whenever no time
 load is issued in cycles c to c + L - 1. This holds for every prescale value
@@ -2637,7 +2643,8 @@ Port               Dir   Type                  Function
 clk                in    1                     Core clock
 rst_n              in    1                     Core reset, active low, asynchronous
 now                in    time_t                Local time
-lookahead          in    time_t                Local time as it will be 64 cycles later
+lookahead          in    time_t [G]            Local time as it will be 64 cycles later,
+                                               one copy per group of 32 slots
 update_valid       in    1                     Update presented, always accepted
 update             in    cht_cal_update_t      Slot ``sq``: new head (set = 1) or empty
 pop_valid          out   1                     Pop presented, valid/ready
@@ -2703,6 +2710,11 @@ set until an update or a hold answer of its slot. A key is therefore flagged
 due no more than 8 cycles after ``lookahead`` has reached it. The scan also
 sets the rank of every slot it visits, unless an update of the slot takes
 effect in the same cycle.
+
+Group g of slots 32g to 32g + 31 (section 9.4) compares its keys with copy
+g of ``lookahead``, for its scanner lanes and for the update and hold
+bypasses alike. The copies are equal (section 2.3), so the group that a slot
+belongs to has no effect on its due flag or rank.
 
 The rank is formed from t = key - ``lookahead`` + 64, with the difference
 taken modulo 2^32 as a signed number. Rank 0 means t <= 0, so the key has

@@ -366,26 +366,36 @@ Module                 Instances  Contents
 =====================  =========  ===============================================
 cht_calendar           1          Registered update and answer, slot decode, scan
                                   phase, due flag and rank of the update and hold
-                                  bypasses, read of the picked slot, routing, pop
-                                  buffer, check FIFO
+                                  bypasses for each group, read of the picked
+                                  slot, routing, pop buffer, check FIFO
 cht_calendar_group     32         Flags, keys and ranks of 32 slots, four scanner
                                   lanes, candidate flags, read of one member
-cht_calendar_rank      130        Urgency rank of one key, for each scanner lane
-                                  and for each bypass
+cht_calendar_rank      192        Urgency rank of one key, for each scanner lane
+                                  and for each bypass of each group
 cht_calendar_selector  1          Three-stage pick of one candidate slot
 cht_calendar_staging   1          Staging set and release port
 =====================  =========  ===============================================
 
 The calendar decodes the slot of an update and of a head check answer into
-one-hot selects over all slots and hands each group its 32 bits. The key,
-due flag and rank of the update and of the hold answer are formed once and
-go to every group, and the scan phase counter is shared. Lane l of a group
-visits members 8l to 8l + 7, so slot s is still scanned in phase s mod 8.
-The selector's pick reaches each group as its slice of the pick select,
-which sets the busy flag there. To read the picked slot, every group selects
-its member by the low five bits of the slot number, and the calendar takes
-the group given by the upper bits into the same register as before. The
-cycle timing at the ports is therefore unchanged.
+one-hot selects over all slots and hands each group its 32 bits. The key of
+the update and of the hold answer goes to every group, and the scan phase
+counter is shared. Lane l of a group visits members 8l to 8l + 7, so slot s
+is still scanned in phase s mod 8. The selector's pick reaches each group as
+its slice of the pick select, which sets the busy flag there. To read the
+picked slot, every group selects its member by the low five bits of the slot
+number, and the calendar takes the group given by the upper bits into the
+same register as before. The cycle timing at the ports is therefore
+unchanged.
+
+Each group has its own copy of the look-ahead time, which feeds its scanner
+lanes and from which the calendar forms the due flag and rank of the two
+bypasses for that group. The time base registers one copy per group from the
+same next value, so no look-ahead net is loaded by more than one group of 32
+slots. With a single copy, the look-ahead register drove the lead
+subtraction of all 1,024 slots of the large build, and that net missed setup
+by 588 ps before layout (``make -C syn synth-large``). The copies are marked
+keep, because synthesis would otherwise merge flip-flops that share one next
+state back into one.
 
 Each entry of the pop buffer holds its drop flag in a flip-flop. The flag
 is set at routing, or at the end of a cycle in which ``now`` has reached the
