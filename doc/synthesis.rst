@@ -942,6 +942,113 @@ reach that operation, which the shadow banks rule out in the block, and out
 and discard show the intake record while their valid is low and the queue
 is empty. A proof would need both excluded from the comparison.
 
+3.10 Look-ahead copies
+----------------------
+
+The time base now registers one copy of the look-ahead time for each slot
+group of the calendar (32 in the large build), and each group forms the due
+flags and ranks of the update and hold bypasses from its own copy, which
+also feeds its scanner lanes. Before the change the two bypasses were formed
+once in the calendar and drove the rank flip-flops of all 1,024 slots, the
+path that misses by 588 ps in section 4.3. No look-ahead net now drives the
+slots of more than one group. The copies are loaded from one next value, so
+Yosys would merge them (opt_merge), and they carry the keep attribute. A
+Yosys synthesis of the time base alone kept 1,146 flip-flops with the
+attribute and 154 without it, and the netlist of ``make -C syn synth-unit
+UNIT=cht_time_base`` holds all 1,024 copy flip-flops (lookahead[0] to
+lookahead[1023]).
+
+The time base was synthesized at the large build's sizes by ``make -C syn
+synth-unit UNIT=cht_time_base``, before the change (on a copy of the
+revision before it) and after it. Its figures are given in the following
+table. Slacks are worst setup at WC and worst hold at BC in picoseconds.
+
+=========================  ===========================  ===========================
+Figure                     Before                       After
+=========================  ===========================  ===========================
+Cells                      1,236                        3,206
+Area (um^2)                179.9                        597.6
+Worst setup, any path      +455, prescale to pending    +354, ctl to a look-ahead
+                                                        copy
+Register to register       +1,247, now to now           +1,154, scheduled to a
+                                                        look-ahead copy
+Hold                       -12                          -12
+=========================  ===========================  ===========================
+
+The calendar was synthesized at the large build's sizes by ``make -C syn
+synth-unit UNIT=cht_calendar BUILD=large HIER=1
+SYNTH_SLANG_ARGS=--disable-instance-caching=false``, after the change and
+on a copy of the revision before it. Both ran capped at 6 GiB of address
+space on shared cores. Their figures are given in the following table.
+
+=========================================  ===================  ===================
+Figure                                     Before               After
+=========================================  ===================  ===================
+Cells                                      476,283              503,490
+Area (um^2, with 16 fakeregfile_128x64)    63,932.6             66,418.7
+cht_calendar own cells                     13,858               32,465
+cht_calendar_group cells, mapped once      12,388               12,595
+cht_calendar_selector cells                28,799               30,168
+Group round robin of the selector          437                  442
+cht_calendar_staging cells                 35,302               35,904
+cht_ram_1r1w_tiles cells                   1,471                1,471
+Worst setup from ``lookahead``             -238, to a due flag  +64, to a rank
+Register to register                       -166, selector       -542, phase_q to
+                                           group_valid to       a due flag
+                                           last_member_q
+Register to release_entry                  +283                 +312
+Input to output                            None                 None
+Hold                                       +8                   +7
+Yosys CPU time (s)                         516                  667
+Wall time of the run (min)                 43                   71
+=========================================  ===================  ===================
+
+The calendar's own logic grows by 18,607 cells, the due compares and ranks
+of the two bypasses in each of the 32 groups. The other modules have the
+same RTL in both runs and still differ by up to 5 %. The run of section
+3.8, on an earlier revision, gave -489 ps from ``lookahead`` and +3 ps
+register to register, so single runs of this unit can differ by a few
+hundred picoseconds on the same path.
+
+The look-ahead ports of a unit run have the unit's input budget (section
+2), and the worst of them, lookahead[719] to the rank flip-flops of group
+22, now has +64 ps. In the whole block each copy is a flip-flop of
+cht_time_base, which leaves about 960 ps more on this path (section 3.1), an
+estimate until ``make -C syn synth-large`` is run again.
+
+The worst register-to-register path after the change, -542 ps, runs from
+the scan phase register phase_q of the calendar through one INVx1 that
+drives the phase pins of all 32 groups, a net of 192 pins and 183 fF with a
+slew of 2.6 ns, into the due flags. The group's RTL is unchanged, but its
+mapping loads each phase pin with 6 cells instead of 4. In the run before
+the change the same inverter drove 128 pins (117 fF), and the path had
++30 ps. The scan phase is therefore the same kind of net as the look-ahead
+was, one driver for every group, and it was not changed here. A copy of
+the phase per group would be the corresponding fix. The 400 worst
+register-to-register endpoints of the run after the change are all due and
+rank flags reached from phase_q, so its worst path elsewhere was not
+measured. The figures of both runs come from ``synth_summary.txt`` and from
+OpenSTA reports from phase_q, from ``lookahead`` and between registers on
+the same netlists.
+
+The time base and calendar were shown equal to the revision before the
+change at their ports by a Yosys equivalence check. Both revisions were
+connected as in cht_tm at 64 slots (two groups, the reduced size of section
+5.1), with a flip-flop model in place of the record RAM, and compared by
+equiv_make, equiv_simple -seq 5 and equiv_induct -seq 5. All 21,021
+equivalence points were proven, among them every output bit and both
+look-ahead copies against the single register before the change. The
+points are the signals of equal name in both revisions, so the proof holds
+from any state in which those agree, such as the state after reset. The
+layout of cht_time_base in section 5.2 predates the copies and was not
+repeated. The unit
+tests of the calendar and the time base at both sizes (46 tests),
+top_random_small, top_random_large and top_smoke_random_init_small passed
+(``make test JOBS=2``), as did calendar_bypass_small and
+time_base_lookahead_small with coverage (``COVERAGE=1``), ``make lint`` and
+``make elab``. Mutants 6 and 8 of the calendar, whose lines moved, are still
+killed (``scripts/mutants.py run``).
+
 4. Whole-block results
 ======================
 
@@ -1098,9 +1205,10 @@ The lookahead path misses by 588 ps. In the large build one lookahead
 register drives the lead subtraction of all 1,024 slots, and before layout
 that net is timed with its full pin load on one driver, while the small
 build with 256 slots meets it by +748 ps. Whether buffering in layout closes
-it was not checked, because the calendar is laid out at 64 slots. The fix
-in the RTL is a copy of the lookahead register in each slot group, loaded
-from the time base's next lookahead value, which has not been made.
+it was not checked, because the calendar is laid out at 64 slots. The time
+base now registers a copy of the look-ahead time for each slot group, loaded
+from its next value (section 3.10). The netlist of this section predates
+that change, which has not been measured in the whole block.
 
 4.4 Mapping times
 -----------------
@@ -1292,10 +1400,12 @@ cht_time_base and  (section 5.3)
 cht_editor
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
-cht_calendar       Register-to-register setup slack of +3 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
-                   sizes, from the selector's group_valid through the pick select   ``BUILD=large HIER=1``
-                   to the busy flags of the groups (section 3.8)                    ``SYNTH_SLANG_ARGS=``
-                                                                                    ``--disable-instance-caching=false``
+cht_calendar       Register-to-register setup miss of 542 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
+                   sizes, from the scan phase register through one inverter that    ``BUILD=large HIER=1``
+                   drives the phase pins of all 32 groups to their due flags        ``SYNTH_SLANG_ARGS=``
+                   (section 3.10). The run before the look-ahead copies had +30 ps  ``--disable-instance-caching=false``
+                   on that path and -166 ps from the selector's group_valid to
+                   its last_member_q flags
 cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
                    decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
                    few for a fault in the groups to reach the ports (section 3.8)
@@ -1323,7 +1433,8 @@ cht_tm large       Register-to-register setup miss of 588 ps before layout,     
                    from the lookahead register of the time base to the rank
                    flip-flops of all 1,024 slots, a net timed with its full pin
                    load on one driver (section 4.3). The netlist predates the
-                   meter's second change.
+                   meter's second change and the look-ahead copies of section
+                   3.10, which have not been measured in the whole block.
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5, except the editor's, and the editor's
