@@ -182,6 +182,18 @@ Selection with port_allow low on some ports     tx_select_port_allow_*
 Free list empty with class minimums unused      qm_free_empty_*
 Random initial state of every flip-flop and     top_smoke_random_init_*
 RAM word, with a reset seed drawn per run
+Unshaped frames of a stream entry that names    top_ingress_unshaped_regulated_*
+a regulator and a damper, and a regulator
+number beyond the build
+Time load and capture in one COMMAND write,     top_ingress_command_pair_*
+refused whole while intake is off and a
+descriptor is held
+Each filter reason alone in IRQ_DROP_SELECT,    top_ingress_irq_*
+a flag cleared, raised again, masked and
+unmasked, TABLE_DONE and a drop counter wrap
+Registers and both banks of every table after   top_ingress_tables_reset_*
+a core reset alone, absent table numbers,
+every stream field bit, reserved meter bits
 ==============================================  ================================
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
@@ -219,6 +231,45 @@ release port later than the release rule of section 9.5 allows, and both
 rings read back as the model predicts. In top_meter_hold_deadline and its
 late variant every head whose key reached its deadline expired without a
 check at that key, 9 and 28 heads in each build.
+
+The top_ingress tests check rules of the descriptor intake, the register
+file and the regulator stage that the other top-level tests leave unchecked.
+Each expected outcome is worked out in the test from the rules of the
+specification, and the reference model judges every frame as in any other
+test. The outcomes are listed in the following table.
+
+================================  ==============================================
+Test                              Expected outcome
+================================  ==============================================
+top_ingress_unshaped_regulated_*  24 unshaped frames whose stream names a
+                                  regulator and a damper are all read, the
+                                  bucket and group times read back unchanged
+                                  and no late tag is counted. A shaped stream
+                                  that names regulator CFG.streams + 9 takes no
+                                  regulator in the small build. In the large
+                                  build it names the last regulator, whose
+                                  residence time discards 5 of its 6 frames.
+top_ingress_command_pair_*        TIME_LOAD and CAPTURE written together give
+                                  PSLVERR while intake is off and one descriptor
+                                  is held, and neither local time nor the
+                                  capture changes. Once the block is idle the
+                                  same write loads local time and captures the
+                                  local time from before the load.
+top_ingress_irq_*                 With one reason selected, the DROP flag and
+                                  irq rise at the drop of that reason and not
+                                  before. A write of 0 keeps the flag, a 1
+                                  clears it, IRQ_ENABLE masks irq within 2
+                                  cycles, and DROP_COUNT wraps from all ones
+                                  to 0.
+top_ingress_tables_reset_*        After a core reset alone every register
+                                  listed reads its reset value, and the stream,
+                                  regulator, damper and meter tables and the
+                                  buffer thresholds read 0 or their reset value
+                                  in both banks, so enabled streams drop with
+                                  reason stream. TBL_SELECT refuses tables 12
+                                  to 15, and a write of TBL_REG_STATE or of the
+                                  reserved meter bits changes nothing.
+================================  ==============================================
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once

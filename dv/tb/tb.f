@@ -12,6 +12,7 @@ dv/tb/cht_tb_tests_meter.sv
 dv/tb/cht_tb_tests_hold.sv
 dv/tb/cht_tb_tests_resid.sv
 dv/tb/cht_tb_tests_meet.sv
+dv/tb/cht_tb_tests_ingress.sv
 dv/tb/tb_cht_tm.sv
 dv/tb/cht_tb_dpi.c
 -LDFLAGS -lz

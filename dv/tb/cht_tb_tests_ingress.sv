@@ -1,0 +1,638 @@
+// =============================================================================
+// cht_tb_tests_ingress.sv : ingress rules checked at the top level
+// =============================================================================
+
+class cht_tb_tests_ingress extends cht_tb_tests_meet;
+
+  function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
+               int unsigned seed, cht_tb_frame_lib lib);
+    super.new(vif, cfg, build, test_name, seed, lib);
+  endfunction
+
+  // ===========================================================================
+  // Shared steps
+  // ===========================================================================
+
+  // irq follows IRQ_STATUS and IRQ_ENABLE within 2 core cycles of a change,
+  // and the change comes before the APB write completes
+  task expect_irq(bit wanted, string when);
+    wait_cycles(3);
+    check(vif.irq === wanted, $sformatf("irq %b %s, expected %0d", vif.irq, when, wanted));
+  endtask
+
+  task expect_irq_status(int unsigned wanted, string when);
+    int unsigned data;
+    apb_read("IRQ_STATUS", 0, data);
+    check(data == wanted, $sformatf("IRQ_STATUS 0x%08h %s, expected 0x%08h", data, when, wanted));
+  endtask
+
+  function cht_tb_frame plain_frame(int unsigned stream, int unsigned ingress, int unsigned egress,
+                                    int unsigned length, int expect_reason);
+    cht_tb_frame frame = shaped_frame(stream, ingress, egress, length);
+    frame.expect_reason = expect_reason;
+    return frame;
+  endfunction
+
+  // ===========================================================================
+  // Unshaped frames and regulator numbers beyond the build
+  // ===========================================================================
+  // An unshaped stream names a regulator that a shaped stream also uses, with
+  // a damper whose delta every frame exceeds. Its frames must pass untouched,
+  // leave the bucket and group times as the shaped frames set them and report
+  // no late tag. A shaped stream then names regulator CFG.streams + 9, which
+  // the small build does not have, so its frames take no regulator although
+  // regulator 9 would discard them. The large build has every 12-bit number,
+  // so there the stream names the last regulator, with the same settings.
+
+  localparam int unsigned INGRESS_SHAPED = 0;  // latency class 0
+  localparam int unsigned INGRESS_BEYOND = 4;  // latency class 0
+  localparam int unsigned INGRESS_NEAR = 8;  // latency class 0
+  localparam int unsigned INGRESS_UNSHAPED = SHAPED_STREAMS;
+  localparam int unsigned SHARED_REGULATOR = 7;
+  localparam int unsigned TIGHT_REGULATOR = 9;
+
+  task test_ingress_unshaped_regulated();
+    int unsigned egress = 2;
+    int unsigned ingress = 1;
+    int unsigned queue = shaper_queue(egress, ingress, 0);
+    int unsigned beyond = cfg.streams < 4096 ? cfg.streams + TIGHT_REGULATOR : cfg.streams - 1;
+    bit          aliased = beyond >= cfg.streams;
+    int unsigned bet;
+    int unsigned ge;
+    int unsigned value;
+    int unsigned stat[4];
+    int unsigned residence_before;
+    bit          known;
+
+    default_streams();
+    regulate_stream(INGRESS_SHAPED, SHARED_REGULATOR, 4 * RATE_ONE, 1000, 3000, 0);
+    regulate_stream(INGRESS_UNSHAPED, SHARED_REGULATOR, 4 * RATE_ONE, 1000, 3000, 1);
+    regulate_stream(INGRESS_NEAR, TIGHT_REGULATOR, 4 * RATE_ONE, 64, 100, 0);
+    regulate_stream(INGRESS_BEYOND, beyond, 4 * RATE_ONE, 64, 100, 0);
+    if (aliased) regulator_cfg.delete(beyond);
+    set_delta(egress, 0, 10);
+    set_link_delay(ingress, 0);
+    bring_up();
+    set_edit_mode(egress, EDIT_INSERT);
+
+    // Shaped frames set a known bucket and group time
+    for (int i = 0; i < 3; i++) queue_frame(plain_frame(INGRESS_SHAPED, ingress, egress, 500, 0));
+    drain(100_000);
+    reg_state(0, SHARED_REGULATOR, bet);
+    reg_state(1, queue, ge);
+    void'(sb.regulator_state(0, SHARED_REGULATOR, known));
+    check(known, "bucket time of the shared regulator unknown to the model");
+
+    // Unshaped frames, regulated and damped in the entry, all delivered
+    for (int i = 0; i < 24; i++)
+      queue_frame(plain_frame(INGRESS_UNSHAPED, ingress, egress, 500, 0));
+    drain(200_000);
+    reg_state(0, SHARED_REGULATOR, value);
+    check(value == bet, $sformatf("unshaped frames moved the bucket time from %0d to %0d", bet,
+                                  value));
+    reg_state(1, queue, value);
+    check(value == ge, $sformatf("unshaped frames moved the group time from %0d to %0d", ge, value
+          ));
+    table_read(TBL_STAT_SQ, queue, stat);
+    check(stat[2] == 0, $sformatf("%0d late tags counted on shaper queue %0d", stat[2], queue));
+
+    // The shaped stream sees the bucket the shaped frames left
+    for (int i = 0; i < 3; i++) queue_frame(plain_frame(INGRESS_SHAPED, ingress, egress, 500, -1));
+    drain(100_000);
+
+    // One frame fills the bucket of the tight regulator
+    queue_frame(plain_frame(INGRESS_NEAR, ingress + 1, egress, 64, 0));
+    drain(100_000);
+    reg_state(0, TIGHT_REGULATOR, bet);
+    void'(sb.regulator_state(0, TIGHT_REGULATOR, known));
+    check(known, "bucket time of the tight regulator unknown to the model");
+
+    // Back to back on a fresh shaper queue. Regulator 9 or the last one would
+    // pass the first frame and hold the next one 1,744 ticks past its
+    // arrival, beyond the residence time of 100 ticks.
+    residence_before = reason_count[DROP_RESIDENCE];
+    for (int i = 0; i < 6; i++)
+      queue_frame(plain_frame(
+                  INGRESS_BEYOND, ingress + 2, egress, 500, aliased || i == 0 ? 0 : DROP_RESIDENCE));
+    drain(100_000);
+    check(reason_count[DROP_RESIDENCE] - residence_before == (aliased ? 0 : 5), $sformatf(
+          "%0d residence discards on regulator %0d", reason_count[DROP_RESIDENCE] -
+          residence_before, beyond));
+    reg_state(0, TIGHT_REGULATOR, value);
+    if (aliased)
+      check(value == bet, $sformatf(
+            "frames of regulator %0d moved regulator %0d from %0d to %0d",
+            beyond,
+            TIGHT_REGULATOR,
+            bet,
+            value
+            ));
+    else reg_state(0, beyond, value);
+    $display("regulator %0d named by stream %0d, %s build has %0d regulators", beyond,
+             INGRESS_BEYOND, build, cfg.streams);
+    finish_test(200_000);
+  endtask
+
+  // ===========================================================================
+  // Time load and capture in one COMMAND write
+  // ===========================================================================
+  // A write that sets TIME_LOAD and CAPTURE while a descriptor is held is
+  // refused whole, so neither command is issued, even with intake disabled.
+  // Once the block is idle the same write loads local time, and the capture
+  // of that cycle records the local time from before the load.
+
+  localparam int unsigned LOAD_DISTANCE = 32'h4000_0000;
+
+  task read_sync_capture(output longint unsigned captured);
+    int unsigned data;
+    apb_read("CAPTURE_SYNC_LOW", 0, data);
+    captured = data;
+    apb_read("CAPTURE_SYNC_HIGH", 0, data);
+    captured |= longint'(data) << 32;
+  endtask
+
+  task test_ingress_command_pair();
+    int unsigned     both = cht_tb_const("COMMAND_TIME_LOAD") | cht_tb_const("COMMAND_CAPTURE");
+    int unsigned     idle = cht_tb_const("STATUS_IDLE");
+    int unsigned     data;
+    int unsigned     captured_before;
+    int unsigned     now_before;
+    int unsigned     now_after;
+    int unsigned     load_value;
+    longint unsigned sync_before;
+    longint unsigned sync_after;
+    longint unsigned sync_captured;
+    longint unsigned sync_first;
+    longint unsigned start;
+
+    bring_up();
+    apb_write("COMMAND", 0, cht_tb_const("COMMAND_CAPTURE"));
+    apb_read("CAPTURE_LOCAL", 0, captured_before);
+    read_sync_capture(sync_first);
+
+    // One shaped frame held 6,000 ticks ahead keeps a descriptor
+    begin
+      frame_spec_t spec = spec_route(ROUTE_SHAPED, 1, 3);
+      spec.stream        = 0;
+      spec.length_max    = 256;
+      spec.proc_lead     = 6000;
+      spec.expect_reason = 0;
+      queue_frame(make_frame(spec));
+    end
+    start = cycle;
+    while (accepted_count == 0) begin
+      @(posedge vif.clk);
+      if (cycle - start > 20_000) fail("held frame not accepted");
+    end
+    wait_cycles(64);
+    apb_write("CONTROL", 0, 0);
+    apb_expect("FREE_COUNT", 0, cfg.descriptors - 1);
+    apb_read("STATUS", 0, data);
+    check((data & idle) == 0, $sformatf("STATUS 0x%08h idle with a descriptor held", data));
+
+    // Refused whole
+    apb_read("NOW", 0, now_before);
+    load_value = now_before + LOAD_DISTANCE;
+    apb_write("TIME_LOAD_VALUE", 0, load_value);
+    apb_write("COMMAND", 0, both, 1);
+    apb_read("NOW", 0, now_after);
+    check(now_after - now_before < 20_000, $sformatf(
+          "NOW went from 0x%08h to 0x%08h across a refused time load of 0x%08h",
+          now_before,
+          now_after,
+          load_value
+          ));
+    apb_expect("CAPTURE_LOCAL", 0, captured_before);
+    read_sync_capture(sync_captured);
+    check(sync_captured == sync_first, $sformatf(
+          "CAPTURE_SYNC moved from 0x%016h to 0x%016h on a refused write", sync_first,
+          sync_captured));
+    apb_expect("TIME_LOAD_VALUE", 0, load_value);
+
+    // Idle once the frame has left
+    drain(100_000);
+    apb_expect("FREE_COUNT", 0, cfg.descriptors);
+    apb_read("STATUS", 0, data);
+    check((data & idle) != 0, $sformatf("STATUS 0x%08h not idle after the drain", data));
+
+    // Accepted, with the capture from before the load
+    apb_read("NOW", 0, now_before);
+    load_value = now_before + LOAD_DISTANCE;
+    apb_write("TIME_LOAD_VALUE", 0, load_value);
+    sync_before = vif.sync_time;
+    start       = cycle;
+    apb_write("COMMAND", 0, both);
+    sync_after = vif.sync_time;
+    apb_read("NOW", 0, now_after);
+    check(now_after - load_value < 2000, $sformatf(
+          "NOW reads 0x%08h after loading 0x%08h", now_after, load_value));
+    apb_read("CAPTURE_LOCAL", 0, data);
+    check(data - now_before <= 32'(cycle - start) + 2000, $sformatf(
+          "CAPTURE_LOCAL 0x%08h is not local time before the load (NOW 0x%08h, loaded 0x%08h)",
+          data,
+          now_before,
+          load_value
+          ));
+    read_sync_capture(sync_captured);
+    check(sync_captured >= sync_before && sync_captured <= sync_after, $sformatf(
+          "CAPTURE_SYNC 0x%016h outside 0x%016h to 0x%016h", sync_captured, sync_before, sync_after
+          ));
+    apb_expect("CAPTURE_SYNC_VALID", 0, 1);
+
+    // Traffic after the load
+    last_key.delete();
+    apb_write("CONTROL", 0, cht_tb_const("CONTROL_INTAKE_ENABLE"));
+    queue_random(2 * P, 600, 10, 200);
+    finish_test(200_000);
+  endtask
+
+  // ===========================================================================
+  // Drop interrupt selection, masking and counter wrap
+  // ===========================================================================
+  // Each of the five filter reasons is selected alone in IRQ_DROP_SELECT,
+  // and one frame of every reason follows. The DROP flag must rise at the
+  // selected one and not before. The flag is then cleared and raised again,
+  // masked and unmasked, and a drop counter wraps from all ones.
+
+  localparam int unsigned IRQ_STREAM_PCP = 40;  // priority 5 checked
+  localparam int unsigned IRQ_STREAM_OFF = 41;  // written with enable 0
+  localparam int unsigned IRQ_STREAM_SDU = 42;  // largest SDU 200 bytes
+  localparam int unsigned IRQ_CLASS_PORT = 2;
+
+  function cht_tb_frame reason_frame(int unsigned reason);
+    frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, 1, 0);
+    cht_tb_frame frame;
+    spec.length_max    = 600;
+    spec.expect_reason = reason;
+    case (reason)
+      DROP_STREAM: begin
+        spec.stream_valid = 1;
+        spec.stream       = IRQ_STREAM_OFF;
+      end
+      DROP_PRIORITY: begin
+        spec.stream_valid = 1;
+        spec.stream       = IRQ_STREAM_PCP;
+        spec.pcp          = 2;
+      end
+      DROP_OVERSIZE: begin
+        spec.stream_valid = 1;
+        spec.stream       = IRQ_STREAM_SDU;
+        spec.length_min   = 300;
+        spec.length_max   = 1514;
+      end
+      DROP_CLASS_MAP: begin
+        spec.egress = IRQ_CLASS_PORT;
+        spec.pcp    = 7;
+      end
+      default: ;
+    endcase
+    frame = make_frame(spec);
+    if (reason == DROP_MALFORMED) frame.desc.length = len_t'(60);
+    return frame;
+  endfunction
+
+  task drop_one(int unsigned reason);
+    queue_frame(reason_frame(reason));
+    drain(20_000);
+  endtask
+
+  task test_ingress_irq();
+    int unsigned irq_drop = cht_tb_const("IRQ_DROP");
+    int unsigned irq_table = cht_tb_const("IRQ_TABLE_DONE");
+    int unsigned all = cht_tb_const("IRQ_ALL");
+    int unsigned data;
+    stream_cfg_t entry;
+
+    default_streams();
+    entry                       = stream_plain(0, 0);
+    entry.pcp_check             = 1;
+    entry.pcp                   = 5;
+    stream_cfg[IRQ_STREAM_PCP]  = entry;
+    entry                       = stream_plain(0, 0);
+    entry.enable                = 0;
+    stream_cfg[IRQ_STREAM_OFF]  = entry;
+    entry                       = stream_plain(0, 0);
+    entry.max_sdu               = 200;
+    stream_cfg[IRQ_STREAM_SDU]  = entry;
+    bring_up();
+    apb_write("PORT_PCP_TC_MAP", IRQ_CLASS_PORT, (cht_tb_const("PORT_PCP_TC_MAP_RESET"
+              ) & ~32'hE0_0000) | (6 << 21));
+
+    // One reason selected at a time, the flag alone enabled
+    apb_write("IRQ_ENABLE", 0, irq_drop);
+    for (int selected = DROP_MALFORMED; selected <= DROP_CLASS_MAP; selected++) begin
+      bit raised = 0;
+      apb_write("IRQ_DROP_SELECT", 0, 1 << selected);
+      apb_expect("IRQ_DROP_SELECT", 0, 1 << selected);
+      apb_write("IRQ_STATUS", 0, all);
+      expect_irq_status(0, $sformatf("after the clear with reason %0d selected", selected));
+      expect_irq(0, "after the clear");
+      for (int reason = DROP_MALFORMED; reason <= DROP_CLASS_MAP; reason++) begin
+        drop_one(reason);
+        raised |= reason == selected;
+        expect_irq_status(raised ? irq_drop : 0, $sformatf(
+                          "after a drop of reason %0d with reason %0d selected", reason, selected));
+        expect_irq(raised, $sformatf("after a drop of reason %0d", reason));
+      end
+    end
+
+    // Reset selection, a write of 0 keeps the flag, a 1 clears it
+    apb_write("IRQ_DROP_SELECT", 0, cht_tb_const("IRQ_DROP_SELECT_RESET"));
+    apb_write("IRQ_STATUS", 0, 0);
+    expect_irq_status(irq_drop, "after writing 0");
+    expect_irq(1, "after writing 0");
+    apb_write("IRQ_STATUS", 0, irq_drop);
+    expect_irq_status(0, "after the clear");
+    expect_irq(0, "after the clear");
+    drop_one(DROP_OVERSIZE);
+    expect_irq_status(irq_drop, "raised again");
+    expect_irq(1, "raised again");
+
+    // Masked and unmasked with the flag held
+    apb_write("IRQ_ENABLE", 0, all & ~irq_drop);
+    expect_irq(0, "with DROP masked");
+    expect_irq_status(irq_drop, "while masked");
+    apb_write("IRQ_ENABLE", 0, irq_drop);
+    expect_irq(1, "with DROP unmasked");
+
+    // TABLE_DONE at the end of a window read
+    apb_write("IRQ_STATUS", 0, all);
+    apb_write("IRQ_ENABLE", 0, irq_table);
+    expect_irq(0, "before the table read");
+    expect_entry_zero(TBL_STREAM, IRQ_STREAM_PCP, "in the shadow bank, never written");
+    expect_irq_status(irq_table, "after a table read");
+    expect_irq(1, "after a table read");
+    apb_write("IRQ_STATUS", 0, irq_table);
+    expect_irq(0, "after TABLE_DONE was cleared");
+
+    // Counter wrap, then the tally is written back for the final check
+    apb_write("DROP_COUNT", DROP_STREAM, 32'hFFFF_FFFF);
+    drop_one(DROP_STREAM);
+    apb_expect("DROP_COUNT", DROP_STREAM, 0);
+    apb_write("DROP_COUNT", DROP_STREAM, reason_count[DROP_STREAM]);
+    finish_test(100_000);
+  endtask
+
+  // ===========================================================================
+  // Tables after a core reset, and window errors
+  // ===========================================================================
+  // Both banks of the stream, regulator, damper and meter tables and of the
+  // buffer thresholds are filled, and traffic runs. The window refuses the
+  // absent table numbers, returns the reserved stream bits as 0 and changes
+  // nothing on a write of TBL_REG_STATE. After a core reset alone every
+  // register holds its reset value and both banks of every table read 0, so
+  // a stream that was enabled drops its frames with reason stream.
+
+  localparam int unsigned WINDOW_STREAM = 100;
+  localparam int unsigned RESET_METER = 3;
+
+  int unsigned reset_meter_words[3][4] = '{
+      '{32'h0000_0014, 0, 32'h5555_5555, 0},
+      '{32'h0000_0100, 32'h0000_0540, 0, 0},
+      '{32'h0000_0200, 32'h0000_0580, 0, 0}
+  };
+
+  task expect_entry_zero(int unsigned table_id, int unsigned index, string when);
+    int unsigned data[4];
+    table_read(table_id, index, data);
+    check(data[0] == 0 && data[1] == 0 && data[2] == 0 && data[3] == 0, $sformatf(
+          "table %0d entry %0d %s reads 0x%08h_%08h_%08h_%08h",
+          table_id,
+          index,
+          when,
+          data[3],
+          data[2],
+          data[1],
+          data[0]
+          ));
+  endtask
+
+  task expect_tables_clear(string when);
+    int unsigned streams[5] = '{0, 3, SHAPED_STREAMS, SHAPED_STREAMS + UNSHAPED_STREAMS - 1,
+                                WINDOW_STREAM};
+    foreach (streams[i]) expect_entry_zero(TBL_STREAM, streams[i], when);
+    foreach (regulator_cfg[index]) expect_entry_zero(TBL_REGULATOR, index, when);
+    expect_entry_zero(TBL_DAMPER, 3, when);
+    expect_entry_zero(TBL_DAMPER, 4 * (P - 1) + 3, when);
+    expect_entry_zero(TBL_DAMPER, DAMPER_LINK_BASE, when);
+    expect_entry_zero(TBL_DAMPER, DAMPER_LINK_BASE + P - 1, when);
+    for (int part = 0; part < 3; part++)
+      expect_entry_zero(TBL_METER_CFG, 4 * RESET_METER + part, when);
+    for (int c = 0; c < NUM_TC; c++)
+      apb_expect("CLASS_MIN", c, cht_tb_const("CLASS_MIN_RESET"));
+    for (int p = 0; p < P; p++) apb_expect("PORT_MIN", p, cht_tb_const("PORT_MIN_RESET"));
+    apb_expect("ALPHA", 0, cht_tb_const("ALPHA_RESET"));
+    apb_expect("MARKED_ALPHA", 0, cht_tb_const("MARKED_ALPHA_RESET"));
+  endtask
+
+  // Meter WINDOW_METER with every field at a legal all-ones value (k of 25,
+  // far offset 32, period 5) and every reserved bit written as 1
+  localparam int unsigned WINDOW_METER = 5;
+
+  task check_meter_reserved();
+    logic [63:0]  half_written;
+    logic [63:0]  half_wanted;
+    logic [127:0] general_wanted;
+    int unsigned  written[4];
+    int unsigned  data[4];
+
+    general_wanted = '0;
+    general_wanted[0] = 1'b1;
+    general_wanted[1] = 1'b1;
+    general_wanted[6:2] = 5'd25;
+    general_wanted[36:7] = '1;
+    general_wanted[95:64] = '1;
+    written = '{general_wanted[31:0], general_wanted[63:32] | 32'hFFFF_FFE0, 32'hFFFF_FFFF,
+                32'hFFFF_FFFF};
+    table_write(TBL_METER_CFG, 4 * WINDOW_METER, written);
+    table_read(TBL_METER_CFG, 4 * WINDOW_METER, data);
+    for (int word = 0; word < 4; word++)
+      check(data[word] == general_wanted[32*word+:32], $sformatf(
+            "meter %0d index 0 word %0d reads 0x%08h, expected 0x%08h",
+            WINDOW_METER,
+            word,
+            data[word],
+            general_wanted[32*word+:32]
+            ));
+
+    half_wanted        = '0;
+    half_wanted[43:0]  = '1;
+    half_wanted[49:44] = 6'd0;
+    half_wanted[55:50] = 6'd32;
+    half_wanted[56]    = 1'b1;
+    half_wanted[57]    = 1'b1;
+    half_wanted[60:58] = 3'd5;
+    half_written       = half_wanted | 64'hE000_0000_0000_0000;
+    for (int part = 1; part < 3; part++) begin
+      written = '{half_written[31:0], half_written[63:32], half_written[31:0], half_written[63:32]};
+      table_write(TBL_METER_CFG, 4 * WINDOW_METER + part, written);
+      table_read(TBL_METER_CFG, 4 * WINDOW_METER + part, data);
+      for (int word = 0; word < 4; word++)
+        check(data[word] == half_wanted[32*(word%2)+:32], $sformatf(
+              "meter %0d index %0d word %0d reads 0x%08h, expected 0x%08h",
+              WINDOW_METER,
+              part,
+              word,
+              data[word],
+              half_wanted[32*(word%2)+:32]
+              ));
+    end
+
+    table_write(TBL_METER_CFG, 4 * WINDOW_METER + 3, '{32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                                                       32'hFFFF_FFFF, 32'hFFFF_FFFF});
+    expect_entry_zero(TBL_METER_CFG, 4 * WINDOW_METER + 3, "after a write of all ones");
+  endtask
+
+  task write_reset_meter();
+    for (int part = 0; part < 3; part++)
+      table_write(TBL_METER_CFG, 4 * RESET_METER + part, reset_meter_words[part]);
+  endtask
+
+  task test_ingress_tables_reset();
+    int unsigned     data;
+    int unsigned     words[4];
+    int unsigned     ones[4] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+    int unsigned     state;
+    longint unsigned swap_cycles;
+    longint unsigned discards_before;
+
+    default_streams();
+    for (int s = 0; s < 4; s++)
+      regulate_stream(s, 20 + s, RATE_ONE, 3000, 400_000, s == 3);
+    for (int p = 0; p < P; p++) begin
+      set_delta(p, 3, 5000);
+      set_link_delay(p, 3);
+    end
+    for (int c = 0; c < NUM_TC; c++) class_min_cfg[c] = 4;
+    for (int p = 0; p < P; p++) port_min_cfg[p] = 16;
+    alpha_cfg          = 32'h1111_1111;
+    thresholds_changed = 1;
+    bring_up();
+    apb_write("MARKED_ALPHA", 0, 32'hEEEE_EEEE);
+    write_reset_meter();
+
+    // The same contents in the other bank
+    commit_config();
+    apb_write("MARKED_ALPHA", 0, 32'hEEEE_EEEE);
+    write_reset_meter();
+    apb_write("SCRATCH", 0, 32'h5A5A_0001);
+    apb_write("IRQ_DROP_SELECT", 0, 32'h0000_0F00);
+    apb_write("MAX_FRAME", 0, 1600);
+    max_frame = 1600;
+    for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
+    apb_write("PORT_BYTE_LIMIT", P - 1, 400);
+    apb_write("PORT_TC_SHAPED", 1, 32'h0000_00F1);
+    apb_write("TIME_LOAD_VALUE", 0, 32'h1234_5678);
+    queue_random(3 * P, 1514, 20, 300);
+    drain(400_000);
+
+    // Absent tables refused, TBL_SELECT kept
+    apb_write("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    for (int table_id = 12; table_id < 16; table_id++) begin
+      apb_write("TBL_SELECT", 0, table_id, 1);
+      apb_expect("TBL_SELECT", 0, cht_tb_const("TABLE_STREAM"));
+    end
+
+    // Every field bit of a stream entry, and reserved meter bits ignored
+    table_write(TBL_STREAM, WINDOW_STREAM, '{32'hFFFF_FFFF, 32'h3FFF_FFFF, 0, 0});
+    table_read(TBL_STREAM, WINDOW_STREAM, words);
+    check(words[0] == 32'hFFFF_FFFF && words[1] == 32'h3FFF_FFFF && words[2] == 0 && words[3] == 0,
+          $sformatf("stream entry with every field at all ones reads 0x%08h_%08h_%08h_%08h",
+                    words[3], words[2], words[1], words[0]));
+    apb_expect("TBL_STATUS", 0, 0);
+    check_meter_reserved();
+
+    // A write of TBL_REG_STATE is answered and changes nothing
+    reg_state(0, 20, state);
+    table_write(TBL_REG_STATE, 20, ones);
+    reg_state(0, 20, data);
+    check(data == state, $sformatf("TBL_REG_STATE write moved BET of regulator 20 from %0d to %0d",
+                                   state, data));
+
+    // Core reset alone, with frames waiting far ahead
+    apb_write("PRESCALE", 0, 3);
+    for (int i = 0; i < 16; i++) begin
+      frame_spec_t spec = spec_route(ROUTE_SHAPED, i % P, (i + 1) % P);
+      spec.proc_lead = 50_000;
+      queue_frame(make_frame(spec));
+    end
+    while (live.size() < 8) @(posedge vif.clk);
+    core_reset_assert();
+    send_queue.delete();
+    reset_bookkeeping();
+    wait_pclk(6);
+    core_reset_release();
+    wait_init();
+
+    // Registers
+    check_identity();
+    apb_read("STATUS", 0, data);
+    check((data & cht_tb_const("STATUS_ACTIVE_BANK")) == 0 &&
+          (data & cht_tb_const("STATUS_SWAP_PENDING")) == 0, $sformatf(
+          "STATUS reads 0x%08h after the core reset", data));
+    apb_expect("SCRATCH", 0, 0);
+    apb_expect("PRESCALE", 0, cht_tb_const("PRESCALE_RESET"));
+    apb_expect("TIME_LOAD_VALUE", 0, 0);
+    apb_expect("IRQ_STATUS", 0, 0);
+    apb_expect("IRQ_ENABLE", 0, 0);
+    apb_expect("IRQ_DROP_SELECT", 0, cht_tb_const("IRQ_DROP_SELECT_RESET"));
+    apb_expect("TBL_SELECT", 0, 0);
+    apb_expect("TBL_INDEX", 0, 0);
+    for (int word = 0; word < 4; word++) apb_expect("TBL_DATA", word, 0);
+    apb_expect("TBL_STATUS", 0, 0);
+    for (int r = 0; r < NUM_DROP_REASONS; r++) apb_expect("DROP_COUNT", r, 0);
+    for (int p = 0; p < P; p++) begin
+      apb_expect("PORT_EDIT_MODE", p, cht_tb_const("EDIT_TRANSPARENT"));
+      apb_expect("PORT_PCP_TC_MAP", p, cht_tb_const("PORT_PCP_TC_MAP_RESET"));
+      apb_expect("PORT_LC_TC_MAP", p, cht_tb_const("PORT_LC_TC_MAP_RESET"));
+      apb_expect("PORT_TC_SHAPED", p, cht_tb_const("PORT_TC_SHAPED_RESET"));
+      apb_expect("PORT_BYTE_LIMIT", p, cht_tb_const("PORT_BYTE_LIMIT_RESET"));
+    end
+
+    // Both banks of every table, and streams that were enabled
+    discards_before = discarded_count;
+    expect_tables_clear("in bank 1 after the core reset");
+    for (int s = 0; s < SHAPED_STREAMS + UNSHAPED_STREAMS; s += 5) begin
+      frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, s % P, (s + 3) % P);
+      spec.stream_valid  = 1;
+      spec.stream        = s;
+      spec.expect_reason = DROP_STREAM;
+      queue_frame(make_frame(spec));
+    end
+    drain(100_000);
+    swap_banks(swap_cycles);
+    expect_tables_clear("in bank 0 after the core reset");
+    for (int s = 2; s < SHAPED_STREAMS + UNSHAPED_STREAMS; s += 5) begin
+      frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, s % P, (s + 3) % P);
+      spec.stream_valid  = 1;
+      spec.stream        = s;
+      spec.expect_reason = DROP_STREAM;
+      queue_frame(make_frame(spec));
+    end
+    drain(100_000);
+    check(reason_count[DROP_STREAM] == 10 && discarded_count - discards_before == 10,
+          "enabled streams did not drop with reason stream after the core reset");
+
+    // Working again once written
+    apb_write("TAG_ETHERTYPE", 0, lib.tag_ethertype);
+    tag_ethertype = lib.tag_ethertype;
+    commit_config();
+    queue_random(2 * P, 1514, 20, 300);
+    finish_test(400_000);
+  endtask
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  task run_test();
+    case (test_name)
+      "ingress_unshaped_regulated": test_ingress_unshaped_regulated();
+      "ingress_command_pair":       test_ingress_command_pair();
+      "ingress_irq":                test_ingress_irq();
+      "ingress_tables_reset":       test_ingress_tables_reset();
+      default:                      super.run_test();
+    endcase
+  endtask
+
+endclass
