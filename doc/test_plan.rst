@@ -236,7 +236,8 @@ The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.
 Each expected outcome is worked out in the test from the rules of the
 specification, and the reference model judges every frame as in any other
-test. The outcomes are listed in the following table.
+test. The outcomes are listed in the following table, and all eight runs
+pass (``make test``).
 
 ================================  ==============================================
 Test                              Expected outcome

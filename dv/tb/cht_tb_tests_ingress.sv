@@ -495,6 +495,7 @@ class cht_tb_tests_ingress extends cht_tb_tests_meet;
     int unsigned     state;
     longint unsigned swap_cycles;
     longint unsigned discards_before;
+    bit              known;
 
     default_streams();
     for (int s = 0; s < 4; s++)
@@ -542,8 +543,14 @@ class cht_tb_tests_ingress extends cht_tb_tests_meet;
     apb_expect("TBL_STATUS", 0, 0);
     check_meter_reserved();
 
-    // A write of TBL_REG_STATE is answered and changes nothing
+    // A write of TBL_REG_STATE is answered and changes nothing. A frame of
+    // stream 0 first gives regulator 20 a time that has not expired, because
+    // the sweep may replace an expired one between the two reads.
+    queue_frame(plain_frame(0, 1, 3, 200, 0));
+    drain(100_000);
     reg_state(0, 20, state);
+    void'(sb.regulator_state(0, 20, known));
+    check(known, "bucket time of regulator 20 unknown to the model");
     table_write(TBL_REG_STATE, 20, ones);
     reg_state(0, 20, data);
     check(data == state, $sformatf("TBL_REG_STATE write moved BET of regulator 20 from %0d to %0d",
