@@ -551,9 +551,9 @@ The findings and their coverage are listed in the following table.
        (synthesis notes, sections 3.8 and 5.1).
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
-       8 and 32. The equivalence with the previous revision was not decided,
-       and the member task of the calendar proofs timed out on a loaded
-       machine
+       8 and 32, and ``make -C syn equiv-calendar``, which proves the
+       revision equivalent to the one before it at 64 slots. The member
+       task of the calendar proofs timed out on a loaded machine
        (synthesis notes, section 3.8).
    * - D-25
      - ``make -C syn synth-large`` did not finish. Transmission selection

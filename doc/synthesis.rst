@@ -631,26 +631,35 @@ unit table predates the change.
 The flags, keys and ranks of the calendar's slots and the scanner lanes that
 visit them were moved from cht_calendar into cht_calendar_group, one
 instance per group of 32 slots (section 3 of the microarchitecture notes).
-The behaviour at the ports is meant to be unchanged, cycle for cycle, but
-the equivalence of the two revisions was not proved. At 64 slots, Yosys
-``equiv_induct`` over the flip-flops of both revisions, with the moved
-registers matched under their old names, did not finish within 34
-minutes at its default induction depth of 4 nor within 48 minutes at a
-depth of 1. eqy left the partition of the busy flags undecided at a depth
-of 5 and was stopped before it had run the others. A Yosys miter that optimization reduced to a
-constant was not counted, because a copy with a deliberate fault in the
-busy flag passed it as well. A bounded check was then run by hand with sby
-(smtbmc and yices) on a miter of the two revisions at 64 slots and 2
-staging entries, with a behavioural record RAM in both and the outputs
-compared while their valid is asserted. It found no difference in the 8
-cycles after reset, and the ninth was still undecided when the check was
-stopped at its 20-minute limit. A copy of the group with a deliberate
-fault (the due bypass of an update removed) also passed at that depth,
-so 8 cycles are too few for a fault in the groups to reach the ports, and
-the check is not counted. The change was checked by the calendar unit
-tests of both builds, the top-level tests top_release_latency_small,
-top_release_flood_large and top_meter_hold_expiry_small, and calendar
-mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
+The behaviour at the ports is unchanged, cycle for cycle, and the two
+revisions are proved equivalent by ``make -C syn equiv-calendar``. The
+target takes the revision before the change and the one that made it from
+git and reads each with the reduced calendar configuration of section 5.1
+(64 slots in 2 groups, 8 scanner lanes, 8 staging entries). Each is
+flattened, and its asynchronous resets are modelled as synchronous ones.
+The slot registers of the earlier revision are named again as the slices
+that each group holds (``valid_q[63:32]`` as
+``g_group[1].u_group.valid_q``, and likewise the due, busy, passed, mark and
+check flags, the keys and the ranks), so that Yosys ``equiv_make`` pairs
+every register of the two revisions one to one. ``equiv_simple`` then shows
+that each of the 10,759 paired signals, the outputs among them, follows
+from the paired registers of the cycle before. This proves the two
+revisions equal from every state in which the paired registers agree,
+which includes the state after reset. The record RAM macros are black
+boxes, and because their inputs are paired signals, each pair of macros is
+taken as one. The run took 6 minutes of wall time, 140 s of processor time
+and 341 MB. The same target with a copy of the group that has a deliberate
+fault (the due bypass of an update removed, given by ``EQUIV_GATE_DIR``)
+failed with the 64 due flags unproven.
+
+Before the register map was written, Yosys ``equiv_induct`` with the moved
+registers matched under their old names had not finished in 48 minutes,
+eqy had left the partition of the busy flags undecided at a depth of 5,
+and a bounded check with sby had reached 8 cycles after reset, too few for
+a fault in the groups to reach the ports. The change was also checked by
+the calendar unit tests of both builds, the top-level tests
+top_release_latency_small, top_release_flood_large and
+top_meter_hold_expiry_small, and calendar mutants 5, 6, 8 and 32. Of the calendar proofs, group, link, bound and
 reach_group passed, and reach_member passed when run again on its own.
 member reached its 10-minute limit in both runs, with a quarter of a core
 or less on a loaded machine, and is not counted as passed. The sources of
@@ -1296,9 +1305,6 @@ cht_calendar       Register-to-register setup slack of +3 ps at the large build'
                    sizes, from the selector's group_valid through the pick select   ``BUILD=large HIER=1``
                    to the busy flags of the groups (section 3.8)                    ``SYNTH_SLANG_ARGS=``
                                                                                     ``--disable-instance-caching=false``
-cht_calendar       Equivalence of the slot-group RTL with the RTL before it not     eqy, Yosys equiv_induct and an sby
-                   decided. A bounded check reached 8 cycles after reset, too       bounded check of a miter
-                   few for a fault in the groups to reach the ports (section 3.8)
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was

@@ -148,6 +148,42 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # -----------------------------------------------------------------------------
+# Restructure equivalence
+# -----------------------------------------------------------------------------
+# Each target proves a restructured unit equal, cycle for cycle, to the
+# revision before the change. Both revisions are taken from git into
+# build/equiv, and Yosys pairs their registers one to one (syn/equiv).
+# EQUIV_GATE_DIR replaces the later revision by another source tree, for
+# example a copy with a deliberate fault.
+
+EQUIV_DIR          := $(REPO_DIR)/build/equiv
+EQUIV_MEMORY_GB    ?= 4
+CALENDAR_BEFORE    := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
+CALENDAR_GROUPS    := e5523f6e28e4921ad4a569815aeea93ec31363f8
+
+.PHONY: equiv-calendar
+
+# $(1) commit
+define equiv_tree
+	@mkdir -p $(EQUIV_DIR)/$(1)
+	@test -f $(EQUIV_DIR)/$(1)/rtl/cht_tm.f || \
+	  git -C $(REPO_DIR) archive $(1) rtl syn | tar -x -C $(EQUIV_DIR)/$(1)
+endef
+
+# $(1) script, $(2) earlier commit, $(3) later commit
+define equiv_run
+	$(call equiv_tree,$(2))
+	$(call equiv_tree,$(3))
+	cd $(EQUIV_DIR) && CHT_GOLD=$(EQUIV_DIR)/$(2) CHT_GATE=$(or $(EQUIV_GATE_DIR),$(EQUIV_DIR)/$(3)) \
+	  prlimit --as=$$(( $(EQUIV_MEMORY_GB) * 1024 * 1024 * 1024 )) \
+	  yosys -q -l $(EQUIV_DIR)/$(basename $(1)).log -c $(CURDIR)/equiv/$(1)
+	@grep -q "Equivalence successfully proven" $(EQUIV_DIR)/$(basename $(1)).log
+endef
+
+equiv-calendar:
+	$(call equiv_run,calendar_groups.tcl,$(CALENDAR_BEFORE),$(CALENDAR_GROUPS))
+
+# -----------------------------------------------------------------------------
 # Gate-level simulation
 # -----------------------------------------------------------------------------
 # The small build's netlist replays a stimulus recorded from the RTL test
