@@ -572,8 +572,8 @@ The findings and their coverage are listed in the following table.
        in every cycle. It costs 33,276 cells in the small build, measured
        by synthesizing the table module with and without it (section 3.4
        of the synthesis notes).
-     - tx_select_* (both builds); a sequential miter at 2 ports found no
-       difference in 7 cycles, and its induction is undecided
+     - tx_select_* (both builds); ``make -C syn equiv-tx-select`` proves
+       the revision equivalent to the one before it at 2 ports
    * - D-26
      - The meter engine synthesized to 104,310 cells at the small build's
        sizes and 109,708 at the large build's, past the 40,000 cells of a

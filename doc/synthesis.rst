@@ -467,18 +467,44 @@ dequeue_ready into the deficit counters under the unit's port budget
 dequeue flip-flops to their ports. It took 58 minutes of wall time, 44 of
 them in Yosys, on the shared cores.
 
-The old and new RTL were compared at 2 ports by a sequential miter (Yosys
-``miter -equiv``, flattened, every flip-flop and the list RAM starting at 0
-and ``rst_n`` left free), written as AIGER for ABC. Bounded model checking
-by ``dprove`` found no difference in the first 7 cycles. The induction that
-would complete the proof had not ended after 50 minutes, so the proof is
-undecided and the equivalence is not claimed. ``dsec`` without a second
-network compares the miter with itself, and its result was discarded. A
-proof at 1 port cannot be made, because the RTL before the change does not
-elaborate at 1 port (slang reports an unsynthesizable construct there,
-after a warning of a reversed part select that indexes the DRR pointers by
-port). A second attempt at 2 ports was stopped before
-the miter was written, for lack of machine time.
+The behaviour at the ports is unchanged, cycle for cycle, and the two
+revisions are proved equivalent at 2 ports by ``make -C syn
+equiv-tx-select``, in the way of the calendar's proof (section 3.8). A proof
+at 1 port cannot be made, because the revision before the change does not
+elaborate at 1 port (slang reports an unsynthesizable construct there, after
+a warning of a reversed part select that indexes the DRR pointers by port).
+The per-port registers of the earlier revision (credits, deficits and DRR
+pointers, the gate engine's state, the hold and outstanding counts and the
+projections) are named again as the slices that each port module holds. The
+list fetch registers, which moved from the gate engine to the top, take
+their earlier names. A register without reset whose data input is a
+constant is replaced by that constant, as synthesis does. This clears the
+unused port bits of the dequeue request, which the later revision compares
+with the port number and the earlier one drops from the queue index, so that
+the two differ only in states that reset never reaches. The free-time
+registers (``free_time`` and ``free_fraction``) drive no output and are
+removed by the clean-up before the pairing, so they are not paired.
+
+``equiv_simple`` shows each of the 13,596 paired signals, the outputs
+among them, to follow from the paired registers of up to four cycles
+before. A charge goes to the port of its queue index in the earlier
+revision and to its port field in the later one, and the two agree once the
+request has passed from the dequeue register through the issued and sized
+stages, which a depth of two did not cover. The budget registers of the
+gate engines are products of paired registers, and SAT did not settle two
+copies of the same multiplier in 5 minutes. They are proved last. Once
+every other pair is proved, the later revision reads the earlier one's
+signals in their place and ``opt_merge`` makes the two multipliers one.
+The run took 9 minutes of wall time on a shared machine, 224 s of
+processor time and 612 MB. The same target with a copy of the port module
+that has a deliberate fault (``port_open`` set while the outstanding count
+equals the byte limit, given by ``EQUIV_GATE_DIR``) was run, and
+``equiv_simple`` failed on the ``port_open`` flags of both ports.
+
+Before the register map was written, a sequential miter of the two
+revisions (Yosys ``miter -equiv`` written as AIGER for ABC) had found no
+difference in 7 cycles by ``dprove``, and its induction had not ended after
+50 minutes.
 
 The shadow copy of the shaper table stays in flip-flops, for the reasons
 given in section 2.10 of the microarchitecture notes. Three of its five
@@ -647,8 +673,8 @@ from the paired registers of the cycle before. This proves the two
 revisions equal from every state in which the paired registers agree,
 which includes the state after reset. The record RAM macros are black
 boxes, and because their inputs are paired signals, each pair of macros is
-taken as one. The run took 6 minutes of wall time, 140 s of processor time
-and 341 MB. The same target with a copy of the group that has a deliberate
+taken as one. The run took 8 minutes of wall time on a shared machine,
+151 s of processor time and 339 MB. The same target with a copy of the group that has a deliberate
 fault (the due bypass of an update removed, given by ``EQUIV_GATE_DIR``)
 failed with the 64 due flags unproven.
 
@@ -1312,9 +1338,6 @@ cht_tm             Identical instances share one module only through slang's    
 cht_tx_select      Cell count of the large build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
                    known, the run was stopped after 59 minutes. The small build     ``BUILD=large HIER=1 SYNTH_SLANG_ARGS=``
                    grew from 206,545 to 227,290 cells (section 3.4)                 ``--disable-instance-caching=false``
-cht_tx_select      Equivalence of the per-port module with the RTL before it        ABC ``dprove`` on a Yosys miter
-                   undecided after 7 cycles at 2 ports, and no proof at 1 port
-                   is possible (section 3.4)
 cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276               ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with

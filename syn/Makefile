@@ -160,8 +160,10 @@ EQUIV_DIR          := $(REPO_DIR)/build/equiv
 EQUIV_MEMORY_GB    ?= 4
 CALENDAR_BEFORE    := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
 CALENDAR_GROUPS    := e5523f6e28e4921ad4a569815aeea93ec31363f8
+TX_SELECT_BEFORE   := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
+TX_SELECT_PORTS    := 4c028334a341a655f3329a46511a79c69202cd25
 
-.PHONY: equiv-calendar
+.PHONY: equiv-calendar equiv-tx-select
 
 # $(1) commit
 define equiv_tree
@@ -182,6 +184,9 @@ endef
 
 equiv-calendar:
 	$(call equiv_run,calendar_groups.tcl,$(CALENDAR_BEFORE),$(CALENDAR_GROUPS))
+
+equiv-tx-select:
+	$(call equiv_run,tx_select_ports.tcl,$(TX_SELECT_BEFORE),$(TX_SELECT_PORTS))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation

@@ -86,6 +86,7 @@ with scapy, and zlib.
 | `make -C syn gate-netlist` | Reset check of the synthesized small build in Icarus, from X (`gate-rtl` runs the replay on the RTL) |
 | `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
 | `make -C syn equiv-calendar` | Equivalence of the calendar's slot groups with the revision before them |
+| `make -C syn equiv-tx-select` | Equivalence of transmission selection's per-port module with the revision before it |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -142,7 +143,8 @@ doc/synthesis.rst gives them in full.
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
 | SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests (depths in doc/test_plan.rst, section 7), the 4 of the statistics path bounded at 22 cycles | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one caught or proved equivalent | 29 killed, 2 waived as equivalent with reasons | make mutants |
-| Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 6 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
+| Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
+| Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
 | CI run time on two cores, fresh clone, empty HOME, no stdin | 60 minutes | not met: the full run took 3,634 s on four cores (taskset -c 0-3, 390 passed, 0 failed); a two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
 Layout (`make -C syn pnr`) lays out each unit of the large build from one
@@ -163,7 +165,6 @@ have not been laid out to the end with the present RTL and constraints (see the 
 | In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver; the small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group loaded from the next lookahead value, not made. The calendar is laid out at 64 slots, so buffering was not tried (doc/synthesis.rst, section 4.3) |
 | Layout: only cht_time_base and cht_editor meet sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB; all three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros; runs go one at a time on a machine shared with synthesis and CI (doc/synthesis.rst, section 5.3) |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, the largest register file with a bit write mask in the PDK (doc/synthesis.rst, section 3.9) |
-| Equivalence of transmission selection's per-port module with the RTL before it is not decided | eqy and Yosys induction did not finish, and a miter found no difference in 7 cycles. It passes every unit and top-level test of the unit. The calendar's slot groups were proved equivalent (make -C syn equiv-calendar), and the later rewrite of the group's and selector's statements by Yosys equiv_induct |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9); the other two would fall below the RAM wrapper's macro size (doc/synthesis.rst, section 3.4) |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit and a lane of 1,024 entries fills half a fakeram7_2048x39; packing four counters per word is not done. The statistics path proof is bounded at 22 cycles |
 | Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large before the meter's second change as well; instance caching, which shares a module among identical instances, is marked experimental upstream and its netlist check on cht_editor was undecided after 6 cycles |
