@@ -498,8 +498,8 @@ signals in their place and ``opt_merge`` makes the two multipliers one.
 The run took 9 minutes of wall time on a shared machine, 224 s of
 processor time and 612 MB. The same target with a copy of the port module
 that has a deliberate fault (``port_open`` set while the outstanding count
-equals the byte limit, given by ``EQUIV_GATE_DIR``) was run, and
-``equiv_simple`` failed on the ``port_open`` flags of both ports.
+equals the byte limit, given by ``EQUIV_GATE_DIR``) failed with the
+``port_open`` flags of both ports unproven.
 
 Before the register map was written, a sequential miter of the two
 revisions (Yosys ``miter -equiv`` written as AIGER for ABC) had found no
