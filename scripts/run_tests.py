@@ -45,19 +45,28 @@ VERILATOR_FLAGS = [
 # calendar testbench at large sizes, and on the initial block that holds the
 # whole test sequence of the tx_select feature testbench. The feature tests
 # take under a minute each without optimisation, so their testbench is not
-# optimised at all. The statistics and tx_select testbenches are not
-# optimised either, because their tests run for seconds and gcc takes longer
-# over them at -O1 than the tests lose without it (small build on one core:
-# statistics 175 s to build and 4 s to test at -O1, 80 s and 32 s at -O0;
-# tx_select 104 s and 2 s at -O1, 84 s and 12 s at -O0). The queue manager
-# and register testbenches gain nothing this way.
+# optimised at all. The statistics, tx_select, transmission queue and stream
+# filter testbenches are not optimised either, because their tests run for
+# seconds and gcc takes longer over them at -O1 than the tests lose without
+# it. The queue manager and register testbenches gain nothing this way.
+# Seconds on one core, the last four rows with coverage:
+#
+#   testbench                  build -O1  test -O1  build -O0  test -O0
+#   statistics, small                175         4         80        32
+#   tx_select, small                 104         2         84        12
+#   transmission queue, small        145         1         75         5
+#   transmission queue, large         39         3         33        25
+#   stream filter, small              51       0.2         32       0.7
+#   stream filter, large              49       0.4         28       1.2
 OPTIMISATION = {
     "dv/tb/tb.f": "-O2",
     "dv/tb/three_hop.f": "-O2",
     "dv/unit/calendar/calendar_tb.f": "-Og",
     "dv/unit/stats/stats_tb.f": "-O0",
+    "dv/unit/stream_filter/stream_filter_tb.f": "-O0",
     "dv/unit/tx_select/tx_select_tb.f": "-O0",
     "dv/unit/tx_select/tx_select_features_tb.f": "-O0",
+    "dv/unit/txq/txq.f": "-O0",
 }
 DEFAULT_OPTIMISATION = "-O1"
 
