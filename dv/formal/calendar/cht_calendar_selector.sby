@@ -30,7 +30,7 @@ group: abc pdr
 link: smtbmc yices
 bound: smtbmc yices
 reach_group: smtbmc yices
-reach_member: smtbmc yices
+reach_member: smtbmc --nounroll yices
 
 [script]
 member: read_slang -D SYNTHESIS -D MEMBER_LEMMA cht_rr_arb.sv cht_calendar_selector.sv cht_calendar_selector_props.sv --top cht_calendar_selector_props

@@ -65,7 +65,8 @@ lemma and a pick of the watched slot after 31 other picks of its group
 ## 3. Tasks
 
 The tasks are listed in the following table. The run times were measured
-with `make formal`.
+with `make formal`, except that of reach_member, which is the processor
+time of its sby run.
 
 | Task         | Property      | Engine                   | Depth      | Run time |
 |--------------|---------------|--------------------------|------------|----------|
@@ -74,7 +75,13 @@ with `make formal`.
 | link         | Link lemma    | smtbmc yices, k-induction | full, k = 4 | 3 s |
 | bound        | Pick bound    | smtbmc yices, k-induction | full, k = 4 | 3 s |
 | reach_group  | Group covers  | smtbmc yices             | cover, 12  | 4 s |
-| reach_member | Member cover  | smtbmc yices             | cover, 36  | 158 s |
+| reach_member | Member cover  | smtbmc yices, no unroll  | cover, 36  | 208 to 237 s |
+
+reach_member runs yosys-smtbmc without unrolling (`--nounroll`). The cover
+is reached at step 34 in both forms, and the solver's last step takes most
+of the time. On the same loaded machine the task took 208 s, 225 s and
+237 s of processor time in three runs without unrolling, and 333 s and
+342 s in two runs with it, against a limit of 600 s of wall-clock time.
 
 ## 4. Simulation assertions
 
