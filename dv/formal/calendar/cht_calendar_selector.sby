@@ -25,7 +25,7 @@ reach_member: depth 36
 reach_member: timeout 600
 
 [engines]
-member: abc pdr
+member: abc dc2; scorr; dc2; pdr
 group: abc pdr
 link: smtbmc yices
 bound: smtbmc yices

@@ -65,17 +65,23 @@ lemma and a pick of the watched slot after 31 other picks of its group
 ## 3. Tasks
 
 The tasks are listed in the following table. The run times were measured
-with `make formal`, except that of reach_member, which is the processor
-time of its sby run.
+with `make formal`, except those of member and reach_member, which are the
+processor time of their sby runs.
 
 | Task         | Property      | Engine                   | Depth      | Run time |
 |--------------|---------------|--------------------------|------------|----------|
-| member       | Member lemma  | abc pdr                  | full       | 282 s |
+| member       | Member lemma  | abc dc2, scorr, pdr      | full       | 148 to 225 s |
 | group        | Group lemma   | abc pdr                  | full       | 5 s |
 | link         | Link lemma    | smtbmc yices, k-induction | full, k = 4 | 3 s |
 | bound        | Pick bound    | smtbmc yices, k-induction | full, k = 4 | 3 s |
 | reach_group  | Group covers  | smtbmc yices             | cover, 12  | 4 s |
 | reach_member | Member cover  | smtbmc yices, no unroll  | cover, 36  | 208 to 237 s |
+
+member simplifies the model with the ABC commands dc2 and scorr (signal
+correspondence proved by induction) before pdr, so the proof stays
+unbounded. On the same loaded machine it took 148 s, 155 s and 225 s of
+processor time in three runs, and 203 s and 273 s in two runs with pdr
+alone, against a limit of 600 s of wall-clock time.
 
 reach_member runs yosys-smtbmc without unrolling (`--nounroll`). The cover
 is reached at step 34 in both forms, and the solver's last step takes most
