@@ -12,7 +12,8 @@ specification's meter, regulator and calendar sections added M-1 to M-5, a
 code review of the first end-to-end top level added C-1 and C-2, and the
 rows from D-1 on were found while the later units were built and verified.
 Every finding changed the plan. The table of section 2 gives the case, its
-severity, the fix and the test or run that covers it.
+severity, the fix and the test or run that covers it. Its section numbers
+are those of the interface specification unless another document is named.
 
 2. Findings
 -----------

@@ -618,8 +618,7 @@ Configuration                  Owner                 APB access
 =============================  ====================  =========================
 Stream table                   stream filter         table 0
 Regulator configuration        regulator             table 1
-Meter configuration and admit  meter engine          table 2
-tables
+Meter and admit tables         meter engine          table 2
 Gate control lists             transmission select   table 4
 Damper deltas and link delays  regulator (damper)    table 6
 Shaper parameters              transmission select   table 7
@@ -676,8 +675,8 @@ Pulse                                     Meaning
 Descriptor handshake                      A record enters the filter
 Enqueue output handshake of a stage       A record leaves the stage and enters
                                           the next one, with its bank
-Discard handshake of the filter, meter    A record leaves the stage, bank not
-engine or regulator                       known
+Discard of filter, meter or regulator     A record leaves the stage, bank not
+                                          known
 Admission event (``admit_valid``)         A record is decided, with its bank
 ========================================  ====================================
 
@@ -1105,8 +1104,7 @@ listed in the following table, and the first one that applies is taken.
 =====================  =====  ======  ===================================
 Case                   e      L       Meaning
 =====================  =====  ======  ===================================
-kS differs from k, or  g      32      The meter restarts, every entry is S
-TS differs from T
+kS != k or TS != T     g      32      The meter restarts, every entry is S
 d <= 0                 G      0       A check dated at or before G is
                                       evaluated at G
 0 < d < 32             g      d       Granules G to g - 1 have passed
@@ -1396,18 +1394,25 @@ a check issued in the same cycle would read it. It changes nothing. The
 returned fields are listed in the following table, where slot j is current
 entry j of 5.3 and e is the evaluation granule of the read.
 
-=============  ==========  ====================================================
-Index          Bits        Field
-=============  ==========  ====================================================
-32m + p,       [43:0]      Slot 2p
-p = 0 to 15    [87:44]     Slot 2p + 1
-               [119:88]    e
-32m + 16       [43:0]      S
-               [75:44]     G before the read
-               [107:76]    e
-               [112:108]   kS (31 until the meter's first check or visit)
-               [114:113]   TS
-=============  ==========  ====================================================
++----------------------+-----------+------------------------------------------------+
+| Index                | Bits      | Field                                          |
++======================+===========+================================================+
+| 32m + p, p = 0 to 15 | [43:0]    | Slot 2p                                        |
+|                      +-----------+------------------------------------------------+
+|                      | [87:44]   | Slot 2p + 1                                    |
+|                      +-----------+------------------------------------------------+
+|                      | [119:88]  | e                                              |
++----------------------+-----------+------------------------------------------------+
+| 32m + 16             | [43:0]    | S                                              |
+|                      +-----------+------------------------------------------------+
+|                      | [75:44]   | G before the read                              |
+|                      +-----------+------------------------------------------------+
+|                      | [107:76]  | e                                              |
+|                      +-----------+------------------------------------------------+
+|                      | [112:108] | kS (31 until the meter's first check or visit) |
+|                      +-----------+------------------------------------------------+
+|                      | [114:113] | TS                                             |
++----------------------+-----------+------------------------------------------------+
 
 A testbench recounts window w from the slots as
 (R(a) - R(b)) mod 2^44 with R(0) = S and R(i) = slot (e - i) mod 32. The
@@ -1461,8 +1466,7 @@ The waits that follow from these rules are listed in the following table.
 Quantity                                   Bound
 =========================================  =====================================
 Head check, acceptance to answer           56 cycles
-``check_req_ready`` low while a lane       24 consecutive cycles
-queue is full
+``check_req_ready`` low, lane queue full   24 consecutive cycles
 Ring read, request to ``tbl_rsp.done``     40 cycles
 Configuration access, request to done      4 cycles
 Enqueue issue cycles taken from a lane     1 in 5 by head checks and ring
@@ -2854,19 +2858,23 @@ for any pop.
 The latencies of the calendar are listed in the following table for a slot
 that meets no other slot, with cycle numbers relative to the first event.
 
-=============================================  ================================
-Event                                          Result
-=============================================  ================================
-Update or check answer presented in cycle c    Slot state changed at the end of
-                                               cycle c + 1
-``lookahead`` reaches a key in cycle c         Due set by the end of cycle c + 7
-Slot becomes a candidate in cycle d            Pop or check request presented in
-                                               cycle d + 3, d + 4 or d + 5
-Pop accepted in cycle p, ``now`` first         Release presented in cycle
-reaches the key in cycle k                     max(p, k) + 1
-``now`` first reaches the deadline of a        Pop presented with drop = 1
-waiting pop with check = 1 in cycle c          from cycle c + 1 (9.4)
-=============================================  ================================
++---------------------------------------------+-----------------------------------+
+| Event                                       | Result                            |
++=============================================+===================================+
+| Update or check answer presented in cycle c | Slot state changed at the end of  |
+|                                             | cycle c + 1                       |
++---------------------------------------------+-----------------------------------+
+| ``lookahead`` reaches a key in cycle c      | Due set by the end of cycle c + 7 |
++---------------------------------------------+-----------------------------------+
+| Slot becomes a candidate in cycle d         | Pop or check request presented in |
+|                                             | cycle d + 3, d + 4 or d + 5       |
++---------------------------------------------+-----------------------------------+
+| Pop accepted in cycle p, ``now`` first      | Release presented in cycle        |
+| reaches the key in cycle k                  | max(p, k) + 1                     |
++---------------------------------------------+-----------------------------------+
+| ``now`` first reaches the deadline of a     | Pop presented with drop = 1       |
+| waiting pop with check = 1 in cycle c       | from cycle c + 1 (9.4)            |
++---------------------------------------------+-----------------------------------+
 
 No release is presented before its key. In every cycle in which
 ``release_valid`` is asserted, ``now`` has reached ``release_entry.head.key``.

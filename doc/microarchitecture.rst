@@ -241,7 +241,7 @@ of these 42 bits per class must be held where every entry can be read at
 once, which a RAM cannot do. A single-port RAM could hand a shadow copy over
 only one entry per cycle (64 cycles in the small build and 128 in the large
 one), and a TBL_SHAPER read that met the copy would answer later than the 3
-cycles of section 10.8.
+cycles of section 10.8 of the interface specification.
 
 lo_credit and quantum are read for one class at a time, at a charge and at
 a visit, and the class is known from the selection or the dequeue pipeline

@@ -299,20 +299,19 @@ unit's port budget, +855 ps register to register and +113 ps from the pop
 buffer's reached flags to ``pop``.
 
 The stream filter takes its enable input through a flip-flop, so desc_ready
-follows the block's init_done one cycle later (section 4.6). Transmission
-selection does the same, so its first selection after initialization comes
-one cycle later (section 10.2 of the interface specification). Its reduced
-run of section 3.4 reports no path from an input port to an output port,
-and the search above was not repeated for it at the sizes of the two
-builds. The editor
-drives mac_bytes from a flip-flop, so the count of a beat is shown one cycle
-after the MAC accepts it and the outstanding count of transmission selection
-falls one cycle later (sections 10.4 and 11.7 of the interface
-specification). The same search of the editor with the register, at the
-sizes of both builds, finds no path from an input port to an output port,
-and its unit run times none (sections 3 and 3.5). The other unit runs of
-section 3.5 and the layouts of section 5.2 predate both registers and have
-not been repeated.
+follows the block's init_done one cycle later (section 4.6 of the interface
+specification). Transmission selection does the same, so its first selection
+after initialization comes one cycle later (section 10.2 of the interface
+specification). Its reduced run of section 3.4 reports no path from an input
+port to an output port, and the search above was not repeated for it at the
+sizes of the two builds. The editor drives mac_bytes from a flip-flop, so
+the count of a beat is shown one cycle after the MAC accepts it and the
+outstanding count of transmission selection falls one cycle later (sections
+10.4 and 11.7 of the interface specification). The same search of the editor
+with the register, at the sizes of both builds, finds no path from an input
+port to an output port, and its unit run times none (sections 3 and 3.5).
+The other unit runs of section 3.5 and the layouts of section 5.2 predate
+both registers and have not been repeated.
 
 With the register, top_edit_mode_change_large and
 top_edit_mode_change_short_small first failed. Both failures were on the
@@ -601,13 +600,13 @@ cht_tm             130          397
 cht_stats had 188 macros in the large build and 50 in the small build, all
 fakeregfile_128x64, while each of its counter arrays was a two-port register
 file. Its counters are now held in one-port RAMs (section 2.11 of the
-microarchitecture), which take 29 fakeram7_2048x39 and 3 fakeram_256x128 in
-the large build, and 3 fakeram7_2048x39, 8 fakeram_256x128, 11
-fakeram_256x64 and 3 fakeram7_64x256 in the small build. The whole block
-had 135 and 397 macros before the change. The deep macros take more area
-per bit than the register files, and a lane of 1,024 entries fills half of a
-fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2 to
-106,136.5 um^2 (section 3).
+microarchitecture notes), which take 29 fakeram7_2048x39 and 3
+fakeram_256x128 in the large build, and 3 fakeram7_2048x39, 8
+fakeram_256x128, 11 fakeram_256x64 and 3 fakeram7_64x256 in the small build.
+The whole block had 135 and 397 macros before the change. The deep macros
+take more area per bit than the register files, and a lane of 1,024 entries
+fills half of a fakeram7_2048x39, so the unit's area grew from 56,340.1 um^2
+to 106,136.5 um^2 (section 3).
 
 The meter's ring rework (section 3.9) moved its rings into register files
 with a bit write mask, which raised its macros from 34 to 54 in the small
@@ -887,11 +886,10 @@ issue, the slot decode and the intake bit, and an AO21 with the held bit),
 and the datapath carried the window parts of the configuration from the
 read at issue to the stage that uses them.
 
-The unit was then reduced a second time, keeping one operation per cycle
-and every behaviour that the specification gives, and the timing miss of
-the large build was removed. The changes
-are given below, and section 2.3 of the microarchitecture describes the
-resulting structure.
+The unit was then reduced a second time, keeping one operation per cycle and
+every behaviour that the specification gives, and the timing miss of the
+large build was removed. The changes are given below, and section 2.3 of the
+microarchitecture notes describes the resulting structure.
 
 * The result queue writes the intake record into the free slot at its
   allocation pointer in every cycle. The select of that slot and its
@@ -1293,9 +1291,12 @@ which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
 ``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
 first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
 so that a run too large for the machine fails on its own, and the next run
-is started after a failure. The small build whole has 778,272 cells, well
-past what the machine can hold (about 60,000 cells take 18 GB), so it is
-run apart by ``make -C syn pnr-small`` to record the stage it reaches.
+is started after a failure. The small build whole has 741,617 cells in the
+latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
+same target, on older RTL and without instance caching, gave 778,272 cells.
+Either is well past what the machine can hold (about 60,000 cells take
+18 GB), so the small build is run apart by ``make -C syn pnr-small`` to
+record the stage it reaches.
 ``syn/pnr_report.py`` reads the flow's logs and reports into the results
 table, and it fails when a finished run lacks any of its figures.
 
@@ -1430,9 +1431,8 @@ table.
 =================  ===============================================================  =========================================
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
-Every unit but     Not laid out to sign-off with the present RTL and constraints    ``make -C syn pnr``
-cht_time_base and  (section 5.3)
-cht_editor
+All units          Not laid out to sign-off with the present RTL and constraints,   ``make -C syn pnr``
+                   except cht_time_base and cht_editor (section 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Register-to-register setup miss of 542 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``

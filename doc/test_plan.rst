@@ -51,7 +51,7 @@ and ``top_three_hop_*``) are listed with ``+tag_capture``. Their MAC models
 write every frame to ``<test>.tags`` in the test's build folder, with the
 tag that the scoreboard expects: the EtherType of the register, the flags
 from the model's route and the delay from the model's eligibility time (a
-range for unshaped frames, see section 8). After the simulation
+range for unshaped frames, see section 9). After the simulation
 ``dv/tb/check_tags.py`` parses each written tag with a scapy layer of the tag
 format and checks every FCS with zlib's CRC-32. A missing file, a file without
 a written tag, a line that does not parse or a single disagreement fails the
@@ -69,143 +69,200 @@ The targets of the requirements are measured by the tests listed in the
 following table. Each test prints its figure with the make target that
 produced it.
 
-==============================================  ================================
-Target                                          Test
-==============================================  ================================
-One enqueue and one release every two cycles    top_throughput_large
-at 64-byte line rate on 16 ports, no drops
-No entry before eligibility, at most 6 cycles   top_release_latency_*,
-after it into an empty transmission queue       calendar_latency_*
-One port fills its line at 64 bytes             top_line_rate_latency_*
-Releases and unshaped appends both at line      top_release_flood_*
-rate into backlogged transmission queues
-Isolation of a stream at ten times its          top_isolation_small,
-contract beside a best-effort flood             top_isolation_metered_small
-Three chained instances, delay spread within    top_three_hop_small,
-2 ticks at the last hop                         top_three_hop_alternate_small
-==============================================  ================================
++-----------------------------------------------+-------------------------------+
+| Target                                        | Test                          |
++===============================================+===============================+
+| One enqueue and one release every two cycles  | top_throughput_large          |
+| at 64-byte line rate on 16 ports, no drops    |                               |
++-----------------------------------------------+-------------------------------+
+| No entry before eligibility, at most 6 cycles | top_release_latency_*,        |
+| after it into an empty transmission queue     | calendar_latency_*            |
++-----------------------------------------------+-------------------------------+
+| One port fills its line at 64 bytes           | top_line_rate_latency_*       |
++-----------------------------------------------+-------------------------------+
+| Releases and unshaped appends both at line    | top_release_flood_*           |
+| rate into backlogged transmission queues      |                               |
++-----------------------------------------------+-------------------------------+
+| Isolation of a stream at ten times its        | top_isolation_small,          |
+| contract beside a best-effort flood           | top_isolation_metered_small   |
++-----------------------------------------------+-------------------------------+
+| Three chained instances, delay spread within  | top_three_hop_small,          |
+| 2 ticks at the last hop                       | top_three_hop_alternate_small |
++-----------------------------------------------+-------------------------------+
 
 4. Features and corner cases
 ----------------------------
 
 The features and corner cases are covered as listed in the following table.
 
-==============================================  ================================
-Item                                            Tests
-==============================================  ================================
-Every drop reason of this release and its       filter_reasons_*, top_drops_*
-order
-Largest frame counting an inserted tag          filter_reasons_*,
-                                                top_largest_frame_*
-Buffer exhaustion with minimums held            qm_exhaust_*, top_exhaustion_*
-Dynamic thresholds and marked frames            qm_threshold_*
-Stream share, back-to-back frames of one        qm_stream_*, top_same_stream_*
-stream and one queue
-Enqueue meeting a release on a one-element      qm_meet_*, top_collision_*,
-queue at every offset                           top_same_stream_*
-Local time wrapping while frames wait           top_time_wrap_*, calendar_wrap_*
-Held heads, hold answers and deadline expiry    calendar_hold_*, qm_drop_*
-Every edit mode, with and without a tag         editor_*, top_directed_*
-Bad FCS, read error and length mismatch         editor_random_*,
-                                                top_frame_errors_*
-Backpressure from the MAC and packet buffer     top_backpressure_*, editor_*
-Core reset alone in mid-traffic, access in the  top_core_reset_*,
-first cycle after it                            regs_core_reset_*
-APB reset alone in mid-traffic, access in the   top_apb_reset_*,
-first cycle after it                            regs_apb_reset_*
-Register map, reset values and errors           regs_*, top_registers_*
-Shadow swap while affected frames wait          top_swap_traffic_*,
-                                                top_swap_rates_*,
-                                                top_meter_hold_swap_*
-Swap while descriptors are stalled              top_swap_stall_*, regs_swap_*
-A meter untouched for longer than its ring,     meter_unit_lag_*,
-and longer than its granule number              meter_unit_sweeper_wrap_*,
-                                                meter_unit_time_jump_*
-Window counts against a recount across the      meter_unit_* (every check),
-sum wrap                                        meter_unit_sum_wrap_*,
-                                                top_meter_* (ring reads)
-Leaky bucket, jumping window and multi-window   meter_unit_leaky_*, _jumping_*,
-programs                                        _srts_*, top_meter_leaky_*,
-                                                top_meter_jumping_*,
-                                                top_meter_srts_*
-Held heads re-checked, passed and expired       top_meter_hold_*, calendar_hold_*,
-                                                top_meter_hold_deadline_*
-Held heads with keys behind local time,         calendar_granule_min_*,
-granules of 1 tick and near the check round     calendar_granule_trip_*,
-trip, passes after the deadline, wrap           calendar_lag_*,
-                                                calendar_late_pass_*,
-                                                calendar_hold_wrap_*
-Head checks dated before the last granule       top_meter_dated_before_*,
-                                                meter_unit_dated_before_*
-Queue-mates behind held heads                   top_meter_hold_shared_*,
-                                                calendar_mates_*
-Releases beside many held heads at line rate    top_hold_release_rate_*,
-                                                calendar_check_block_*
-Queue-mates of an undamped regulated stream     top_regulator_shared_*,
-                                                top_regulator_shared_metered_*
-Regulator conformance, residence and            regulator_*, top_regulator_*
-nonconforming discards, idle gap past 2^31
-Damper tags 0, delta - 1, delta, 2^31 + 1,      regulator_tags_*,
-all ones                                        top_damper_tags_*
-Credit-based shapers, round robin and gates     tx_select_*, top_shares_*,
-                                                top_gates_*
-Credit and deficit limits, gate lists across a  tx_select_cbs_floor_*,
-swap and a list disabled while it runs          tx_select_cbs_ceiling_*,
-                                                tx_select_drr_limits_*,
-                                                tx_select_gate_wait_swap_*,
-                                                tx_select_gate_list_disable_*
-Received frames longer than their job           editor_long_*
-Statistics totals against the model             every top-level test, stats_*
-A stalled MAC beside line-rate ports            top_port_stall_*, qm_stall_*
-Gate list entry fetched across a swap, a swap   tx_select_gate_fetch_swap_*,
-then a disable, a cycle end during a fetch and  tx_select_gate_swap_stop_*,
-a window over three entries                     tx_select_gate_cycle_fetch_*,
-                                                tx_select_gate_long_window_*
-Edit mode rewritten with frames in flight       top_edit_mode_change_*,
-                                                editor_mode_change_*,
-                                                tx_select_mode_change_*
-Strip mode at one beat per cycle                editor_strip_rate_*
-Held keys 50 to 63 ticks past the deadline      top_meter_hold_deadline_late_*
-expire without a check
-Descriptors taken during the swap's COMMAND     top_swap_intake_*
-write, with eligibility time, shaper queue,
-meter verdict and tag from the bank that each
-descriptor's verdict shows
-Held-head expiry with granules of 1 and 32      top_meter_hold_expiry_*
-ticks beside line-rate traffic, every release
-and expiry against its deadline
-Occupancy read meeting admissions and frees     top_occupancy_meet_*
-Each reset at its minimum length                top_core_reset_minimum_*,
-                                                top_apb_reset_minimum_*
-A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
-Selection with port_allow low on some ports     tx_select_port_allow_*
-Free list empty with class minimums unused      qm_free_empty_*
-Strict priority over unshaped classes, and the  top_egress_priority_*
-DRR visit order with a quantum below the frame
-CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
-gate list, window after window
-CBS credit kept across a swap that lowers its   top_egress_cbs_swap_*
-hi_credit and opens its hold mask
-Statistics entries written near their wrap      top_egress_counter_wrap_*
-during traffic, reserved bits, indexes beyond
-each table, counters carried across the wrap
-A group of 24 heads with one key released in    top_egress_release_group_*
-cycles K + 1 to K + 24
-Random initial state of every flip-flop and     top_smoke_random_init_*
-RAM word, with a reset seed drawn per run
-Unshaped frames of a stream entry that names    top_ingress_unshaped_regulated_*
-a regulator and a damper, and a regulator
-number beyond the build
-Time load and capture in one COMMAND write,     top_ingress_command_pair_*
-refused whole while intake is off and a
-descriptor is held
-Each filter reason alone in IRQ_DROP_SELECT,    top_ingress_irq_*
-a flag cleared, raised again, masked and
-unmasked, TABLE_DONE and a drop counter wrap
-Registers and both banks of every table after   top_ingress_tables_reset_*
-a core reset alone, absent table numbers,
-every stream field bit, reserved meter bits
-==============================================  ================================
++------------------------------------------------+------------------------------------+
+| Item                                           | Tests                              |
++================================================+====================================+
+| Every drop reason of this release and its      | filter_reasons_*, top_drops_*      |
+| order                                          |                                    |
++------------------------------------------------+------------------------------------+
+| Largest frame counting an inserted tag         | filter_reasons_*,                  |
+|                                                | top_largest_frame_*                |
++------------------------------------------------+------------------------------------+
+| Buffer exhaustion with minimums held           | qm_exhaust_*, top_exhaustion_*     |
++------------------------------------------------+------------------------------------+
+| Dynamic thresholds and marked frames           | qm_threshold_*                     |
++------------------------------------------------+------------------------------------+
+| Stream share, back-to-back frames of one       | qm_stream_*, top_same_stream_*     |
+| stream and one queue                           |                                    |
++------------------------------------------------+------------------------------------+
+| Enqueue meeting a release on a one-element     | qm_meet_*, top_collision_*,        |
+| queue at every offset                          | top_same_stream_*                  |
++------------------------------------------------+------------------------------------+
+| Local time wrapping while frames wait          | top_time_wrap_*, calendar_wrap_*   |
++------------------------------------------------+------------------------------------+
+| Held heads, hold answers and deadline expiry   | calendar_hold_*, qm_drop_*         |
++------------------------------------------------+------------------------------------+
+| Every edit mode, with and without a tag        | editor_*, top_directed_*           |
++------------------------------------------------+------------------------------------+
+| Bad FCS, read error and length mismatch        | editor_random_*,                   |
+|                                                | top_frame_errors_*                 |
++------------------------------------------------+------------------------------------+
+| Backpressure from the MAC and packet buffer    | top_backpressure_*, editor_*       |
++------------------------------------------------+------------------------------------+
+| Core reset alone in mid-traffic, access in the | top_core_reset_*,                  |
+| first cycle after it                           | regs_core_reset_*                  |
++------------------------------------------------+------------------------------------+
+| APB reset alone in mid-traffic, access in the  | top_apb_reset_*,                   |
+| first cycle after it                           | regs_apb_reset_*                   |
++------------------------------------------------+------------------------------------+
+| Register map, reset values and errors          | regs_*, top_registers_*            |
++------------------------------------------------+------------------------------------+
+| Shadow swap while affected frames wait         | top_swap_traffic_*,                |
+|                                                | top_swap_rates_*,                  |
+|                                                | top_meter_hold_swap_*              |
++------------------------------------------------+------------------------------------+
+| Swap while descriptors are stalled             | top_swap_stall_*, regs_swap_*      |
++------------------------------------------------+------------------------------------+
+| A meter untouched for longer than its ring,    | meter_unit_lag_*,                  |
+| and longer than its granule number             | meter_unit_sweeper_wrap_*,         |
+|                                                | meter_unit_time_jump_*             |
++------------------------------------------------+------------------------------------+
+| Window counts against a recount across the     | meter_unit_* (every check),        |
+| sum wrap                                       | meter_unit_sum_wrap_*,             |
+|                                                | top_meter_* (ring reads)           |
++------------------------------------------------+------------------------------------+
+| Leaky bucket, jumping window and multi-window  | meter_unit_leaky_*, _jumping_*,    |
+| programs                                       | _srts_*, top_meter_leaky_*,        |
+|                                                | top_meter_jumping_*,               |
+|                                                | top_meter_srts_*                   |
++------------------------------------------------+------------------------------------+
+| Held heads re-checked, passed and expired      | top_meter_hold_*, calendar_hold_*, |
+|                                                | top_meter_hold_deadline_*          |
++------------------------------------------------+------------------------------------+
+| Held heads with keys behind local time,        | calendar_granule_min_*,            |
+| granules of 1 tick and near the check round    | calendar_granule_trip_*,           |
+| trip, passes after the deadline, wrap          | calendar_lag_*,                    |
+|                                                | calendar_late_pass_*,              |
+|                                                | calendar_hold_wrap_*               |
++------------------------------------------------+------------------------------------+
+| Head checks dated before the last granule      | top_meter_dated_before_*,          |
+|                                                | meter_unit_dated_before_*          |
++------------------------------------------------+------------------------------------+
+| Queue-mates behind held heads                  | top_meter_hold_shared_*,           |
+|                                                | calendar_mates_*                   |
++------------------------------------------------+------------------------------------+
+| Releases beside many held heads at line rate   | top_hold_release_rate_*,           |
+|                                                | calendar_check_block_*             |
++------------------------------------------------+------------------------------------+
+| Queue-mates of an undamped regulated stream    | top_regulator_shared_*,            |
+|                                                | top_regulator_shared_metered_*     |
++------------------------------------------------+------------------------------------+
+| Regulator conformance, residence and           | regulator_*, top_regulator_*       |
+| nonconforming discards, idle gap past 2^31     |                                    |
++------------------------------------------------+------------------------------------+
+| Damper tags 0, delta - 1, delta, 2^31 + 1,     | regulator_tags_*,                  |
+| all ones                                       | top_damper_tags_*                  |
++------------------------------------------------+------------------------------------+
+| Credit-based shapers, round robin and gates    | tx_select_*, top_shares_*,         |
+|                                                | top_gates_*                        |
++------------------------------------------------+------------------------------------+
+| Credit and deficit limits, gate lists across a | tx_select_cbs_floor_*,             |
+| swap and a list disabled while it runs         | tx_select_cbs_ceiling_*,           |
+|                                                | tx_select_drr_limits_*,            |
+|                                                | tx_select_gate_wait_swap_*,        |
+|                                                | tx_select_gate_list_disable_*      |
++------------------------------------------------+------------------------------------+
+| Received frames longer than their job          | editor_long_*                      |
++------------------------------------------------+------------------------------------+
+| Statistics totals against the model            | every top-level test, stats_*      |
++------------------------------------------------+------------------------------------+
+| A stalled MAC beside line-rate ports           | top_port_stall_*, qm_stall_*       |
++------------------------------------------------+------------------------------------+
+| Gate list entry fetched across a swap, a swap  | tx_select_gate_fetch_swap_*,       |
+| then a disable, a cycle end during a fetch and | tx_select_gate_swap_stop_*,        |
+| a window over three entries                    | tx_select_gate_cycle_fetch_*,      |
+|                                                | tx_select_gate_long_window_*       |
++------------------------------------------------+------------------------------------+
+| Edit mode rewritten with frames in flight      | top_edit_mode_change_*,            |
+|                                                | editor_mode_change_*,              |
+|                                                | tx_select_mode_change_*            |
++------------------------------------------------+------------------------------------+
+| Strip mode at one beat per cycle               | editor_strip_rate_*                |
++------------------------------------------------+------------------------------------+
+| Held keys 50 to 63 ticks past the deadline     | top_meter_hold_deadline_late_*     |
+| expire without a check                         |                                    |
++------------------------------------------------+------------------------------------+
+| Descriptors taken during the swap's COMMAND    | top_swap_intake_*                  |
+| write, with eligibility time, shaper queue,    |                                    |
+| meter verdict and tag from the bank that each  |                                    |
+| descriptor's verdict shows                     |                                    |
++------------------------------------------------+------------------------------------+
+| Held-head expiry with granules of 1 and 32     | top_meter_hold_expiry_*            |
+| ticks beside line-rate traffic, every release  |                                    |
+| and expiry against its deadline                |                                    |
++------------------------------------------------+------------------------------------+
+| Occupancy read meeting admissions and frees    | top_occupancy_meet_*               |
++------------------------------------------------+------------------------------------+
+| Each reset at its minimum length               | top_core_reset_minimum_*,          |
+|                                                | top_apb_reset_minimum_*            |
++------------------------------------------------+------------------------------------+
+| A flag event meeting its clear in IRQ_STATUS   | regs_irq_meet_*                    |
++------------------------------------------------+------------------------------------+
+| Selection with port_allow low on some ports    | tx_select_port_allow_*             |
++------------------------------------------------+------------------------------------+
+| Free list empty with class minimums unused     | qm_free_empty_*                    |
++------------------------------------------------+------------------------------------+
+| Strict priority over unshaped classes, and the | top_egress_priority_*              |
+| DRR visit order with a quantum below the frame |                                    |
++------------------------------------------------+------------------------------------+
+| CBS credit held at hi_credit behind a running  | top_egress_cbs_gate_*              |
+| gate list, window after window                 |                                    |
++------------------------------------------------+------------------------------------+
+| CBS credit kept across a swap that lowers its  | top_egress_cbs_swap_*              |
+| hi_credit and opens its hold mask              |                                    |
++------------------------------------------------+------------------------------------+
+| Statistics entries written near their wrap     | top_egress_counter_wrap_*          |
+| during traffic, reserved bits, indexes beyond  |                                    |
+| each table, counters carried across the wrap   |                                    |
++------------------------------------------------+------------------------------------+
+| A group of 24 heads with one key released in   | top_egress_release_group_*         |
+| cycles K + 1 to K + 24                         |                                    |
++------------------------------------------------+------------------------------------+
+| Random initial state of every flip-flop and    | top_smoke_random_init_*            |
+| RAM word, with a reset seed drawn per run      |                                    |
++------------------------------------------------+------------------------------------+
+| Unshaped frames of a stream entry that names   | top_ingress_unshaped_regulated_*   |
+| a regulator and a damper, and a regulator      |                                    |
+| number beyond the build                        |                                    |
++------------------------------------------------+------------------------------------+
+| Time load and capture in one COMMAND write,    | top_ingress_command_pair_*         |
+| refused whole while intake is off and a        |                                    |
+| descriptor is held                             |                                    |
++------------------------------------------------+------------------------------------+
+| Each filter reason alone in IRQ_DROP_SELECT,   | top_ingress_irq_*                  |
+| a flag cleared, raised again, masked and       |                                    |
+| unmasked, TABLE_DONE and a drop counter wrap   |                                    |
++------------------------------------------------+------------------------------------+
+| Registers and both banks of every table after  | top_ingress_tables_reset_*         |
+| a core reset alone, absent table numbers,      |                                    |
+| every stream field bit, reserved meter bits    |                                    |
++------------------------------------------------+------------------------------------+
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
 the banks, and it predicts every descriptor taken during the write from the
@@ -238,8 +295,8 @@ top_meter_hold_expiry_small      small  2,187   1,860           677       419
 ===============================  =====  ======  ==============  ========  ========
 
 No held release had a key at or after its deadline or was accepted on the
-release port later than the release rule of section 9.5 allows, and both
-rings read back as the model predicts. In top_meter_hold_deadline and its
+release port later than the release rule of section 9.5 of the interface
+specification allows, and both rings read back as the model predicts. In top_meter_hold_deadline and its
 late variant every head whose key reached its deadline expired without a
 check at that key, 9 and 28 heads in each build.
 
@@ -726,45 +783,56 @@ the unit testbench of its module. A proof that ends in anything but a pass,
 including a time-out, fails the target. The proofs are listed in the
 following table.
 
-==================================  =====================  ==========  ==========
-Property                            Module and size        Engine      Depth
-==================================  =====================  ==========  ==========
-Shaper queue order, nothing lost    cht_qm_shaper, 2       abc pdr     full
-or duplicated, every pop answered   queues, 2 descriptors
-with the right empty flag, and the
-enqueue that meets a release on a
-one-element queue
-The same                            4 descriptors          abc bmc3    13 cycles
-Transmission queue order, nothing   cht_qm_txq, 2 queues,  abc bmc3    12 cycles
-lost or duplicated, no phantom      2 descriptors
-head, head shown within 4 cycles
-No record of the old bank in any    cht_regs_swap, 4       abc pdr     full
-stage and no gate list on it while  stages, 2 ports
-swap_pending is low
-FIFO count, order, stable stalled   cht_fifo, depth 3      abc pdr     full
-output
-Skid buffer order and stability     cht_skid               abc pdr     full
-A held request granted within 5     cht_rr_arb, 5          abc pdr     full
-cycles, one-hot grant               requesters
-Editor tag stage                    cht_editor_tag         abc pdr,    full
-                                                           induction
-swap_pending clears within 6        cht_regs_swap, 4       abc pdr     full
-cycles of the drain event, and      stages, 2 ports
-within max(N + 5, M + 1) of the
-swap when records drain within N
-and gate lists move within M
-No banked table request while a     cht_regs_core, small   abc pdr     full
-swap is pending, old thresholds     build
-kept, every banked request names
-the shadow bank
-A waiting rank-0 candidate picked   cht_calendar_selector  abc pdr,    full
-within shaper_queues + 2 enabled    at 64 slots and 8      induction
-cycles (split into three lemmas)    ranks                  at k = 4
-A counter read returns a value      cht_stats_path, 2      abc bmc3    22 cycles
-between the counts at its start     entries of 4 bits,
-and at done, and is done within 7   two and three lanes
-cycles
-==================================  =====================  ==========  ==========
++------------------------------------+-----------------------+-----------+-----------+
+| Property                           | Module and size       | Engine    | Depth     |
++====================================+=======================+===========+===========+
+| Shaper queue order, nothing lost   | cht_qm_shaper, 2      | abc pdr   | full      |
+| or duplicated, every pop answered  | queues, 2 descriptors |           |           |
+| with the right empty flag, and the |                       |           |           |
+| enqueue that meets a release on a  |                       |           |           |
+| one-element queue                  |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| The same                           | 4 descriptors         | abc bmc3  | 13 cycles |
++------------------------------------+-----------------------+-----------+-----------+
+| Transmission queue order, nothing  | cht_qm_txq, 2 queues, | abc bmc3  | 12 cycles |
+| lost or duplicated, no phantom     | 2 descriptors         |           |           |
+| head, head shown within 4 cycles   |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| No record of the old bank in any   | cht_regs_swap, 4      | abc pdr   | full      |
+| stage and no gate list on it while | stages, 2 ports       |           |           |
+| swap_pending is low                |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| FIFO count, order, stable stalled  | cht_fifo, depth 3     | abc pdr   | full      |
+| output                             |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| Skid buffer order and stability    | cht_skid              | abc pdr   | full      |
++------------------------------------+-----------------------+-----------+-----------+
+| A held request granted within 5    | cht_rr_arb, 5         | abc pdr   | full      |
+| cycles, one-hot grant              | requesters            |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| Editor tag stage                   | cht_editor_tag        | abc pdr,  | full      |
+|                                    |                       | induction |           |
++------------------------------------+-----------------------+-----------+-----------+
+| swap_pending clears within 6       | cht_regs_swap, 4      | abc pdr   | full      |
+| cycles of the drain event, and     | stages, 2 ports       |           |           |
+| within max(N + 5, M + 1) of the    |                       |           |           |
+| swap when records drain within N   |                       |           |           |
+| and gate lists move within M       |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| No banked table request while a    | cht_regs_core, small  | abc pdr   | full      |
+| swap is pending, old thresholds    | build                 |           |           |
+| kept, every banked request names   |                       |           |           |
+| the shadow bank                    |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
+| A waiting rank-0 candidate picked  | cht_calendar_selector | abc pdr,  | full      |
+| within shaper_queues + 2 enabled   | at 64 slots and 8     | induction |           |
+| cycles (split into three lemmas)   | ranks                 | at k = 4  |           |
++------------------------------------+-----------------------+-----------+-----------+
+| A counter read returns a value     | cht_stats_path, 2     | abc bmc3  | 22 cycles |
+| between the counts at its start    | entries of 4 bits,    |           |           |
+| and at done, and is done within 7  | two and three lanes   |           |           |
+| cycles                             |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
 manager and the transmission queue beyond 12 cycles are not proved, because
@@ -814,21 +882,25 @@ The bench checks the following values for unknown or floating bits before
 every recorded event once both resets have been released, which covers
 every point at which the testbench samples.
 
-==============================================  ================================
-Value                                           Checked
-==============================================  ================================
-desc_ready, rdreq_valid, discard_valid,         Always
-s_axis_tready, m_axis_tvalid, pready, pslverr,
-irq, local_time
-Valid and ready of every probed net,            Always
-init_done, tq_nonempty
-rdreq, discard, release entry, dequeue, head    While the valid is high, at a
-check request and response                      clk edge
-m_axis_tdata, tkeep, tlast and tuser of a port  While the port's tvalid is high,
-                                                at a clk edge
-prdata, pslverr                                 In an access phase with pready
-                                                high, at a pclk edge
-==============================================  ================================
++------------------------------------------------+----------------------------------+
+| Value                                          | Checked                          |
++================================================+==================================+
+| desc_ready, rdreq_valid, discard_valid,        | Always                           |
+| s_axis_tready, m_axis_tvalid, pready, pslverr, |                                  |
+| irq, local_time                                |                                  |
++------------------------------------------------+----------------------------------+
+| Valid and ready of every probed net,           | Always                           |
+| init_done, tq_nonempty                         |                                  |
++------------------------------------------------+----------------------------------+
+| rdreq, discard, release entry, dequeue, head   | While the valid is high, at a    |
+| check request and response                     | clk edge                         |
++------------------------------------------------+----------------------------------+
+| m_axis_tdata, tkeep, tlast and tuser of a port | While the port's tvalid is high, |
+|                                                | at a clk edge                    |
++------------------------------------------------+----------------------------------+
+| prdata, pslverr                                | In an access phase with pready   |
+|                                                | high, at a pclk edge             |
++------------------------------------------------+----------------------------------+
 
 These checks cannot fail in Verilator, which holds no unknown value, and
 there the bench says so in its closing line. A Verilator run is checked by
@@ -889,8 +961,8 @@ Liberty assignments, flip-flop instances    348 MB     16 MB   gcc -O0 541 MB,
                                                                89 s
 Liberty assignments, flip-flop processes    300 MB     14 MB   clang -O0 297 MB,
                                                                33 s
-Same, two instances of one hierarchical     627 MB     14 MB   clang -O0, 2 jobs,
-block                                                          330 MB, 56 s
+Same, one hierarchical block used twice     627 MB     14 MB   clang -O0, 2 jobs,
+                                                               330 MB, 56 s
 ==========================================  =========  ======  ===================
 
 In the last row the whole-netlist process (280 MB) stays alive while the
@@ -947,91 +1019,95 @@ instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
 The Verilator run used a new synthesis of the same release, with 765,887 cell
 instances and the same flip-flops.
 
-==============================================  ================================
-Run                                             Result
-==============================================  ================================
-``make -C syn gate-rtl`` (RTL in place of the   Passed. 38,434 clk and 8,027
-netlist)                                        pclk edges matched the
-                                                recording, 256 frames accepted,
-                                                248 delivered, 8 dropped by the
-                                                meter, 13,234 checks, as in the
-                                                recording run. The corrupted
-                                                trace failed on a scoreboard
-                                                mismatch. 4 min 20 s.
-``make -C syn gate-netlist``                    Not finished. Icarus was still
-``GATE_FLOPS=behavioral``                       compiling after 25 min, in its
-                                                event-merging pass, whose time
-                                                grows with the square of the
-                                                flip-flops on one clock.
-``make -C syn gate-netlist``                    Compiled in 2 min 30 s to 2 min
-                                                47 s with a peak of 8.6 GB, and
-                                                ran in 3.1 GB at about 1.6 clk
-                                                cycles per second, so the
-                                                38,434 cycles would take about
-                                                7 h. The full run was stopped
-                                                after 1,083 cycles and 12 min
-                                                55 s, with no unknown value at
-                                                the 2,424 event points checked
-                                                up to cycle 1,024, and the
-                                                replay into the testbench was
-                                                not run on the netlist.
-``make -C syn gate-verilator``, its step        Did not build. Verilator first
-``bench-verilator`` alone, with the PDK's       reads the netlist whole, 45
-cell models (now ``GATE_CELLS=stdcell``) and
-the whole netlist in every block's process
-                                                blocks of 2,000 to 101,574
-                                                cells, and that process
-                                                reached 7.3 GB in 9 min. With
-                                                three editor blocks built
-                                                alongside it at 4.9 GB each,
-                                                the shared machine ran out of
-                                                memory and the kernel stopped
-                                                it. The Liberty route was not
-                                                run on this netlist, and no
-                                                netlist trace was replayed.
-``make -C syn gate-netlist GATE_CYCLES=300``    No unknown or floating value at
-                                                any of the 674 event points
-                                                from the release of both resets
-                                                (cycle 20) to cycle 300,
-                                                control outputs, probes,
-                                                local_time and qualified data
-                                                included. 4 min 34 s. The same
-                                                on the new synthesis, compiled
-                                                in 3 min 0 s with a peak of
-                                                8.6 GB, run in 4 min 35 s, and
-                                                on the netlist with shared
-                                                modules (741,617 cells),
-                                                compiled in 2 min 25 s in
-                                                7.9 GB, run in 4 min 20 s.
-``make -C syn gate-verilator``, its step        Passed on the RTL of this
-``record`` alone                                release, 13,234 checks and
-                                                92,906 stimulus lines, as in
-                                                the gate-rtl run.
-``make -C syn gate-verilator``, its steps       Passed on the netlist of
-``bench-verilator`` and ``replay-verilator``    ``make -C syn synth-small``
-with Liberty assignments and gcc at -O0         with instance caching (741,617
-                                                cells, 49 modules, 32 of them
-                                                Verilator blocks). The netlist
-                                                ran the 92,906 stimulus events
-                                                of the recording to their end,
-                                                38,434 clk and 8,027 pclk
-                                                edges, and the replay into the
-                                                testbench passed with 13,234
-                                                checks, 256 frames accepted,
-                                                248 delivered and 8 meter
-                                                drops, and no unknown digit.
-                                                Verilation 8 min 7 s in 3.1 GB,
-                                                compile 2 min 59 s in 1.5 GB,
-                                                run 6 min 8 s in 34 MB, 18 min
-                                                36 s in all on six cores. The
-                                                meter, whose trace port clashes
-                                                with a method of Verilator's
-                                                model class, is built inside
-                                                its parent's model. clang 14
-                                                rejects the -fcoroutines flag
-                                                of Verilator's timing support,
-                                                so gcc compiles the model.
-==============================================  ================================
++-----------------------------------------------+---------------------------------+
+| Run                                           | Result                          |
++===============================================+=================================+
+| ``make -C syn gate-rtl`` (RTL in place of the | Passed. 38,434 clk and 8,027    |
+| netlist)                                      | pclk edges matched the          |
+|                                               | recording, 256 frames accepted, |
+|                                               | 248 delivered, 8 dropped by the |
+|                                               | meter, 13,234 checks, as in the |
+|                                               | recording run. The corrupted    |
+|                                               | trace failed on a scoreboard    |
+|                                               | mismatch. 4 min 20 s.           |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-netlist``                  | Not finished. Icarus was still  |
+| ``GATE_FLOPS=behavioral``                     | compiling after 25 min, in its  |
+|                                               | event-merging pass, whose time  |
+|                                               | grows with the square of the    |
+|                                               | flip-flops on one clock.        |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-netlist``                  | Compiled in 2 min 30 s to 2 min |
+|                                               | 47 s with a peak of 8.6 GB, and |
+|                                               | ran in 3.1 GB at about 1.6 clk  |
+|                                               | cycles per second, so the       |
+|                                               | 38,434 cycles would take about  |
+|                                               | 7 h. The full run was stopped   |
+|                                               | after 1,083 cycles and 12 min   |
+|                                               | 55 s, with no unknown value at  |
+|                                               | the 2,424 event points checked  |
+|                                               | up to cycle 1,024, and the      |
+|                                               | replay into the testbench was   |
+|                                               | not run on the netlist.         |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-verilator``, its step      | Did not build. Verilator first  |
+| ``bench-verilator`` alone, with the PDK's     | reads the netlist whole, 45     |
+| cell models (now ``GATE_CELLS=stdcell``) and  | blocks of 2,000 to 101,574      |
+| the whole netlist in every block's process    | cells, and that process         |
+|                                               | reached 7.3 GB in 9 min. With   |
+|                                               | three editor blocks built       |
+|                                               | alongside it at 4.9 GB each,    |
+|                                               | the shared machine ran out of   |
+|                                               | memory and the kernel stopped   |
+|                                               | it. The Liberty route was not   |
+|                                               | run on this netlist, and no     |
+|                                               | netlist trace was replayed.     |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-netlist GATE_CYCLES=300``  | No unknown or floating value at |
+|                                               | any of the 674 event points     |
+|                                               | from the release of both resets |
+|                                               | (cycle 20) to cycle 300,        |
+|                                               | control outputs, probes,        |
+|                                               | local_time and qualified data   |
+|                                               | included. 4 min 34 s. The same  |
+|                                               | on the new synthesis, compiled  |
+|                                               | in 3 min 0 s with a peak of     |
+|                                               | 8.6 GB, run in 4 min 35 s, and  |
+|                                               | on the netlist with shared      |
+|                                               | modules (741,617 cells),        |
+|                                               | compiled in 2 min 25 s in       |
+|                                               | 7.9 GB, run in 4 min 20 s.      |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-verilator``, its step      | Passed on the RTL of this       |
+| ``record`` alone                              | release, 13,234 checks and      |
+|                                               | 92,906 stimulus lines, as in    |
+|                                               | the gate-rtl run.               |
++-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-verilator``, its steps     | Passed on the netlist of        |
+| ``bench-verilator`` and ``replay-verilator``  | ``make -C syn synth-small``     |
+| with Liberty assignments and gcc at -O0       | with instance caching (741,617  |
+|                                               | cells, 49 modules, 32 of them   |
+|                                               | Verilator blocks). The netlist  |
+|                                               | ran the 92,906 stimulus events  |
+|                                               | of the recording to their end,  |
+|                                               | 38,434 clk and 8,027 pclk       |
+|                                               | edges, and the replay into the  |
+|                                               | testbench passed with 13,234    |
+|                                               | checks, 256 frames accepted,    |
+|                                               | 248 delivered and 8 meter       |
+|                                               | drops, and no unknown digit.    |
+|                                               | Verilation 8 min 7 s in 3.1 GB, |
+|                                               | compile 2 min 59 s in 1.5 GB,   |
+|                                               | run 6 min 8 s in 34 MB, 18 min  |
+|                                               | 36 s in all on six cores. The   |
+|                                               | meter, whose trace port clashes |
+|                                               | with a method of Verilator's    |
+|                                               | model class, is built inside    |
+|                                               | its parent's model. clang 14    |
+|                                               | rejects the -fcoroutines flag   |
+|                                               | of Verilator's timing support,  |
+|                                               | so gcc compiles the model.      |
++-----------------------------------------------+---------------------------------+
 
 9. Known issues
 ---------------
