@@ -131,7 +131,7 @@ pnr-units:
 pnr-reduced:
 	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
 
-# The small build whole (778,272 cells) is past the memory of the machine,
+# The small build whole (741,617 cells) is past the memory of the machine,
 # so it is run apart from pnr to record the stage it reaches under the cap
 pnr-small:
 	$(call pnr_run,cht_tm,small,small,)
