@@ -112,16 +112,24 @@ module cht_calendar
   assign update_select = update_valid_q ? (SLOTS'(1) << update_slot) : '0;
   assign answer_select = answer_valid_q ? (SLOTS'(1) << answer_slot) : '0;
 
-  // Scan phase, shared by every lane
-  logic [PHASE_W-1:0] phase_q;
+  // Scan phase, one copy per slot group
+  logic [GROUPS-1:0][PHASE_W-1:0] phase_q;
 
+  // Each copy counts by itself, so that no net drives the phase pins of more
+  // than one group. The copies are kept because synthesis would merge
+  // flip-flops that share their next state.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
-    end else if (phase_q == PHASE_W'(PHASES - 1)) begin
-      phase_q <= '0;
     end else begin
-      phase_q <= phase_q + 1'b1;
+      for (int group = 0; group < GROUPS; group++) begin
+        if (phase_q[group] == PHASE_W'(PHASES - 1)) begin
+          phase_q[group] <= '0;
+        end else begin
+          phase_q[group] <= phase_q[group] + 1'b1;
+        end
+      end
     end
   end
 
@@ -169,7 +177,7 @@ module cht_calendar
         .clk          (clk),
         .rst_n        (rst_n),
         .lookahead    (lookahead[group]),
-        .phase        (phase_q),
+        .phase        (phase_q[group]),
         .update_select(update_select[group*MEMBERS+:MEMBERS]),
         .update_set   (update_q.set),
         .update_due   (update_due),
@@ -631,6 +639,9 @@ module cht_calendar
   a_update_not_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
     update_valid_q && answer_valid_q |-> update_slot != answer_slot);
+
+  a_phase_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_q == {GROUPS{phase_q[0]}});
 
   a_pick_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
