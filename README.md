@@ -87,6 +87,8 @@ with scapy, and zlib. The make targets are listed in the following table.
 | `make -C syn macros` | RAM macros of every unit and the whole block in both builds, from a Yosys elaboration |
 | `make -C syn gate-netlist` | Reset check of the synthesized small build in Icarus, from X (`gate-rtl` runs the replay on the RTL) |
 | `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
+| `make -C syn equiv-calendar` | Equivalence of the calendar's slot groups with the revision before them |
+| `make -C syn equiv-tx-select` | Equivalence of transmission selection's per-port module with the revision before it |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -146,6 +148,8 @@ are given in the following table.
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
 | SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
+| Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
+| Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
 | CI run time, fresh clone, empty HOME, no standard input | half an hour | not met. The full run took 3,634 s on four cores (390 passed, 0 failed). A two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
@@ -173,7 +177,6 @@ is measured.
 | Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 741,617 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
-| The equivalence of the calendar's slot groups, and of transmission selection's per-port module, with the RTL before them is not decided | eqy and Yosys induction did not finish. Miters found no difference in 7 cycles for transmission selection and in 8 cycles after reset for the calendar, which is too few for a fault in its groups to reach the ports (a deliberate fault passed as well). Both pass every unit and top-level test of their unit. The later rewrite of the group's and selector's statements was proved equivalent by Yosys equiv_induct | eqy, Yosys equiv_induct and an sby bounded check of a miter (calendar), ABC dprove on a Yosys miter (transmission selection) |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
