@@ -1058,11 +1058,10 @@ slew of 2.6 ns, into the due flags. The group's RTL is unchanged, but its
 mapping loads each phase pin with 6 cells instead of 4. In the run before
 the change the same inverter drove 128 pins (117 fF), and the path had
 +30 ps. The scan phase is therefore the same kind of net as the look-ahead
-was, one driver for every group, and it was not changed here. A copy of
-the phase per group would be the corresponding fix. The 400 worst
-register-to-register endpoints of the run after the change are all due and
-rank flags reached from phase_q, so its worst path elsewhere was not
-measured. The figures of both runs come from ``synth_summary.txt`` and from
+was, one driver for every group, and it was copied afterwards as described
+below. The 400 worst register-to-register endpoints of the run after the
+change are all due and rank flags reached from phase_q, so its worst path
+elsewhere was not measured. The figures of both runs come from ``synth_summary.txt`` and from
 OpenSTA reports from phase_q, from ``lookahead`` and between registers on
 the same netlists.
 
@@ -1083,6 +1082,71 @@ top_random_small, top_random_large and top_smoke_random_init_small passed
 time_base_lookahead_small with coverage (``COVERAGE=1``), ``make lint`` and
 ``make elab``. Mutants 6 and 8 of the calendar, whose lines moved, are still
 killed (``scripts/mutants.py run``).
+
+The calendar then received one copy of the scan phase register phase_q per
+slot group. Every copy counts from reset by itself and carries the keep
+attribute, and each group takes its phase pins from its own copy. The
+netlist of the run below holds all 96 copy flip-flops (3 bits in each of 32
+groups). The unit was synthesized again by the same command, on three cores
+of the shared machine. Its figures are given in the following table beside
+those of the run after the look-ahead copies. Slacks are in picoseconds.
+
+=========================================  ===================  ===================
+Figure                                     Look-ahead copies    Phase copies
+=========================================  ===================  ===================
+Cells                                      503,490              499,896
+Area (um^2, with 16 fakeregfile_128x64)    66,418.7             66,201.1
+cht_calendar own cells                     32,465               32,456
+cht_calendar_group cells, mapped once      12,595               12,515
+cht_calendar_selector cells                30,168               29,885
+Group round robin of the selector          442                  442
+cht_calendar_staging cells                 35,904               35,162
+cht_ram_1r1w_tiles cells                   1,471                1,471
+Worst setup from phase_q                   -542, to a due flag  +970, to a rank flag
+Worst setup from ``lookahead``             +64, to a rank       +90, to a rank
+Register to register                       -542, phase_q to     -182, selector
+                                           a due flag           group_valid to a
+                                                                busy flag
+Register to release_entry                  +312                 +322
+Input to output                            None                 None
+Hold                                       +7                   +7
+Yosys CPU time (s)                         667                  265
+Wall time of the run (min)                 71                   14
+=========================================  ===================  ===================
+
+The net of each phase copy now stays within its group (4 pins at the
+flip-flop and 5 at the inverter after it), and the worst path from phase_q
+meets setup by 970 ps. The worst
+register-to-register path, -182 ps, runs from the selector's group_valid
+flip-flop to check_open, one AND4x1 that gates the held heads of all 32
+groups (160 pins, 81 fF and a slew of 1.1 ns), and from there through the
+selector's pick to the busy flags of a group. In this run 837
+register-to-register endpoints miss setup, 416 busy flags of the groups,
+256 group_rank_q and 160 last_member_q flags of the selector and 5 bits of
+slot_q. The run before the look-ahead copies had -166 ps from the same
+group_valid flip-flop. check_open is another net with one driver for every
+group, and it was not changed. Wall times on the shared machine depend on
+its other load, so the two runs' times are not compared.
+
+The phase copies are proved equivalent to the revision before them by
+``make -C syn equiv-calendar-phase``. The target takes that revision from
+git and compares it with the working tree, both read at the reduced
+calendar configuration of section 5.1 (64 slots in 2 groups, 8 phases) and
+prepared as in section 3.8. The single phase register of the earlier
+revision is renamed, and phase_q is formed again from two copies of it, so
+that Yosys ``equiv_make`` pairs each copy with the register that it
+replaces. ``equiv_simple`` then shows that each of the 15,881 paired
+signals, the outputs and the phase pins of both groups among them, follows
+from the paired registers of the cycle before. The later revision has 280
+flip-flop cells after flattening and the earlier one 279, the difference
+being the second copy. The run took 66 s of wall time and 274 MB. The same
+target with a copy whose second group wraps its phase one step early (the
+compare with ``PHASES - 1`` changed to ``PHASES - 1 - (group == 1)``, given
+by ``EQUIV_GATE_DIR``) failed with 6 signals unproven, the three bits of
+that copy and the phase pins of group 1. The six formal tasks of the
+calendar, whose sources do not contain the phase, passed on this revision
+(member 146 s, group 3 s, link 1 s, bound 2 s, reach_group 3 s and
+reach_member 334 s).
 
 4. Whole-block results
 ======================
@@ -1435,12 +1499,11 @@ cht_time_base and  (section 5.3)
 cht_editor
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
-cht_calendar       Register-to-register setup miss of 542 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
-                   sizes, from the scan phase register through one inverter that    ``BUILD=large HIER=1``
-                   drives the phase pins of all 32 groups to their due flags        ``SYNTH_SLANG_ARGS=``
-                   (section 3.10). The run before the look-ahead copies had +30 ps  ``--disable-instance-caching=false``
-                   on that path and -166 ps from the selector's group_valid to
-                   its last_member_q flags
+cht_calendar       Register-to-register setup miss of 182 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
+                   sizes, from the selector's group_valid through check_open, one   ``BUILD=large HIER=1``
+                   gate that drives the held-head pins of all 32 groups, to their   ``SYNTH_SLANG_ARGS=``
+                   busy flags (section 3.10). The scan phase path, -542 ps before   ``--disable-instance-caching=false``
+                   its per-group copies, now has +970 ps
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was

@@ -155,7 +155,8 @@ clean:
 # -----------------------------------------------------------------------------
 # Each target proves a restructured unit equal, cycle for cycle, to the
 # revision before the change. Both revisions are taken from git into
-# build/equiv, and Yosys pairs their registers one to one (syn/equiv).
+# build/equiv, or the later one is the working tree where no commit is
+# given, and Yosys pairs their registers one to one (syn/equiv).
 # EQUIV_GATE_DIR replaces the later revision by another source tree, for
 # example a copy with a deliberate fault.
 
@@ -165,8 +166,9 @@ CALENDAR_BEFORE    := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
 CALENDAR_GROUPS    := e5523f6e28e4921ad4a569815aeea93ec31363f8
 TX_SELECT_BEFORE   := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
 TX_SELECT_PORTS    := 4c028334a341a655f3329a46511a79c69202cd25
+CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 
-.PHONY: equiv-calendar equiv-tx-select
+.PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase
 
 # $(1) commit
 define equiv_tree
@@ -175,11 +177,13 @@ define equiv_tree
 	  git -C $(REPO_DIR) archive $(1) rtl syn | tar -x -C $(EQUIV_DIR)/$(1)
 endef
 
-# $(1) script, $(2) earlier commit, $(3) later commit
+# $(1) script, $(2) earlier commit, $(3) later commit or empty for the
+# working tree
 define equiv_run
 	$(call equiv_tree,$(2))
-	$(call equiv_tree,$(3))
-	cd $(EQUIV_DIR) && CHT_GOLD=$(EQUIV_DIR)/$(2) CHT_GATE=$(or $(EQUIV_GATE_DIR),$(EQUIV_DIR)/$(3)) \
+	$(if $(3),$(call equiv_tree,$(3)))
+	cd $(EQUIV_DIR) && CHT_GOLD=$(EQUIV_DIR)/$(2) \
+	  CHT_GATE=$(or $(EQUIV_GATE_DIR),$(if $(3),$(EQUIV_DIR)/$(3),$(REPO_DIR))) \
 	  prlimit --as=$$(( $(EQUIV_MEMORY_GB) * 1024 * 1024 * 1024 )) \
 	  yosys -q -l $(EQUIV_DIR)/$(basename $(1)).log -c $(CURDIR)/equiv/$(1)
 	@grep -q "Equivalence successfully proven" $(EQUIV_DIR)/$(basename $(1)).log
@@ -190,6 +194,9 @@ equiv-calendar:
 
 equiv-tx-select:
 	$(call equiv_run,tx_select_ports.tcl,$(TX_SELECT_BEFORE),$(TX_SELECT_PORTS))
+
+equiv-calendar-phase:
+	$(call equiv_run,calendar_phase.tcl,$(CALENDAR_PHASE),)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
