@@ -211,6 +211,16 @@ typedef struct {
     int      reversed;
 } swap_t;
 
+/* A read whose port may have had a byte limit of 0, judged once every write
+ * that can have been executed by its latest selection has been reported */
+typedef struct {
+    uint32_t handle;
+    unsigned port;
+    uint64_t earliest;
+    uint64_t latest;
+    uint64_t read;
+} limit_check_t;
+
 struct cht_model {
     cht_build_t   build;
     int           large;
@@ -287,6 +297,12 @@ struct cht_model {
     unsigned message_count;
 
     cht_select_t *select;
+
+    cht_time_base_t *time_base;
+
+    limit_check_t *limit_checks;
+    size_t         limit_count;
+    size_t         limit_capacity;
 };
 
 static unsigned shaper_queues(const cht_build_t *build)
@@ -477,6 +493,7 @@ cht_model_t *cht_model_create(int large)
     model->last_read         = (uint64_t *)calloc(model->build.ports * CHT_NUM_TC,
                                                   sizeof(uint64_t));
     model->select            = cht_select_create(&model->build);
+    model->time_base         = cht_time_base_create();
     return model;
 }
 
@@ -520,7 +537,9 @@ void cht_model_destroy(cht_model_t *model)
     free(model->shaper);
     free(model->releases);
     free(model->transmission);
+    free(model->limit_checks);
     cht_select_destroy(model->select);
+    cht_time_base_destroy(model->time_base);
     free(model);
 }
 
@@ -530,10 +549,14 @@ void cht_model_set_apb_window(cht_model_t *model, unsigned cycles)
     cht_select_set_apb_window(model->select, cycles);
 }
 
+static void judge_limits(cht_model_t *model, int final);
+
 static void advance(cht_model_t *model, uint64_t cycle)
 {
     if (cycle > model->cycle)
         model->cycle = cycle;
+    if (model->limit_count)
+        judge_limits(model, 0);
 }
 
 cht_select_t *cht_model_select(cht_model_t *model)
@@ -563,11 +586,14 @@ static void select_fate(cht_model_t *model, const record_t *record)
 
 void cht_model_core_reset(cht_model_t *model)
 {
+    judge_limits(model, 1);
     epoch_clear(model);
     cht_select_reset(model->select);
     cht_config_reset(&model->config, &model->build, model->large);
     cht_regulators_reset(model->regulators);
     memset(model->mode_floor, 0, sizeof model->mode_floor);
+    cht_time_base_destroy(model->time_base);
+    model->time_base = cht_time_base_create();
 }
 
 static void settle_upto(cht_model_t *model, size_t end, int force);
@@ -1819,6 +1845,63 @@ static int route_for_read(cht_model_t *model, record_t *record)
     return record->route_valid;
 }
 
+/* A port is offered only while its byte limit, read in the cycle before the
+ * selection, is above the outstanding count, so a limit of 0 never lets it
+ * be offered (section 10.2). The selection lies between select_first and 4
+ * cycles before the read request. A write is in force from the APB window
+ * before its reported completion at the earliest, and it completes after
+ * the read request can have been seen, so the check waits for it. */
+static void judge_limit(cht_model_t *model, const limit_check_t *check)
+{
+    unsigned first   = cht_config_at(&model->config, check->earliest);
+    unsigned last    = cht_config_at(&model->config, check->latest + model->apb_window);
+    unsigned version;
+    int      open    = 0;
+
+    for (version = first; version <= last && !open; version++)
+        open = cht_config_csr(&model->config, version)->port[check->port].byte_limit != 0;
+    CHECK(model, open, "handle 0x%04x read on port %u in cycle %llu, but the port's byte limit "
+          "was 0 from cycle %llu, before its earliest selection, to its read request",
+          check->handle, check->port, (unsigned long long)check->read,
+          (unsigned long long)check->earliest);
+}
+
+static void judge_limits(cht_model_t *model, int final)
+{
+    size_t kept = 0;
+    size_t i;
+
+    for (i = 0; i < model->limit_count; i++) {
+        limit_check_t *check = &model->limit_checks[i];
+        if (final || check->latest + model->apb_window < model->cycle)
+            judge_limit(model, check);
+        else
+            model->limit_checks[kept++] = *check;
+    }
+    model->limit_count = kept;
+}
+
+static void check_byte_limit(cht_model_t *model, const record_t *record, uint32_t port)
+{
+    limit_check_t check;
+
+    if (port >= model->build.ports)
+        return;
+    check.handle   = record->desc.handle;
+    check.port     = port;
+    check.earliest = record->select_first ? record->select_first - 1 : 0;
+    check.latest   = record->out_cycle >= 4 ? record->out_cycle - 4 : 0;
+    check.read     = record->out_cycle;
+    if (check.latest < check.earliest)
+        check.latest = check.earliest;
+    if (model->limit_count == model->limit_capacity) {
+        model->limit_capacity = model->limit_capacity ? 2 * model->limit_capacity : 256;
+        model->limit_checks   = (limit_check_t *)realloc(
+            model->limit_checks, model->limit_capacity * sizeof(limit_check_t));
+    }
+    model->limit_checks[model->limit_count++] = check;
+}
+
 void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
                             uint32_t length, uint64_t cycle, uint32_t now)
 {
@@ -1875,6 +1958,7 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         model->reads.items[model->reads.count - 5]->out_cycle + 1 > record->select_first)
         record->select_first = model->reads.items[model->reads.count - 5]->out_cycle + 1;
     check_priority(model, record, cycle);
+    check_byte_limit(model, record, port);
     select_fate(model, record);
     if (record->route_valid && port < model->build.ports)
         model->last_read[port * CHT_NUM_TC + record->route.traffic_class] = cycle;
@@ -2081,6 +2165,40 @@ void cht_model_time(cht_model_t *model, uint64_t cycle, uint32_t now)
 {
     advance(model, cycle);
     time_seen(model, cycle, now);
+}
+
+/* Local time sampled in consecutive cycles against the prescaler rule
+ * (sections 2.2 and 2.3), starting from the PRESCALE value in force */
+void cht_model_time_base_start(cht_model_t *model)
+{
+    const cht_csr_t *csr = cht_config_csr(&model->config, cht_config_latest(&model->config));
+
+    cht_time_base_start(model->time_base, csr->prescale);
+}
+
+void cht_model_prescale_write(cht_model_t *model, unsigned value, uint64_t first, uint64_t last)
+{
+    CHECK(model, cht_time_base_write(model->time_base, value, first, last), "%s",
+          cht_time_base_text(model->time_base));
+}
+
+void cht_model_time_base_sample(cht_model_t *model, uint64_t cycle, uint32_t now)
+{
+    if (!cht_time_base_sample(model->time_base, cycle, now))
+        CHECK(model, 0, "%s", cht_time_base_text(model->time_base));
+}
+
+void cht_model_time_base_stop(cht_model_t *model)
+{
+    CHECK(model, cht_time_base_stop(model->time_base), "%s",
+          cht_time_base_text(model->time_base));
+    model->checks += cht_time_base_steps(model->time_base);
+}
+
+int cht_model_prescale_applied(const cht_model_t *model, unsigned k, uint64_t *first,
+                               uint64_t *last)
+{
+    return cht_time_base_applied(model->time_base, k, first, last);
 }
 
 void cht_model_release_seen(cht_model_t *model, uint32_t sq, uint32_t t1, uint32_t now,
@@ -2558,6 +2676,7 @@ void cht_model_final_check(cht_model_t *model)
 
     settle_upto(model, model->record_count, 1);
     judge_ready(model, 1);
+    judge_limits(model, 1);
     for (i = 0; i < model->record_count; i++) {
         record_t *record = model->records[i];
         if (record->outcome == OUT_PENDING) {

@@ -322,6 +322,16 @@ void     cht_model_time(cht_model_t *model, uint64_t cycle, uint32_t now);
 uint64_t cht_model_meter_slot(cht_model_t *model, unsigned meter, uint32_t granule,
                               uint32_t now, unsigned slot);
 
+/* Prescaler check on local time sampled in every cycle. A PRESCALE write
+ * takes effect in one cycle from first to last. */
+void     cht_model_time_base_start(cht_model_t *model);
+void     cht_model_prescale_write(cht_model_t *model, unsigned value, uint64_t first,
+                                  uint64_t last);
+void     cht_model_time_base_sample(cht_model_t *model, uint64_t cycle, uint32_t now);
+void     cht_model_time_base_stop(cht_model_t *model);
+int      cht_model_prescale_applied(const cht_model_t *model, unsigned k, uint64_t *first,
+                                    uint64_t *last);
+
 void     cht_model_swap_open(cht_model_t *model, uint64_t cycle);
 void     cht_model_swap_close(cht_model_t *model, uint64_t cycle, int applied);
 uint64_t cht_model_window_count(const cht_model_t *model, unsigned which);

@@ -329,6 +329,35 @@ void cht_dpi_time(void *model, uint64_t cycle, unsigned now)
     cht_model_time(MODEL(model), cycle, now);
 }
 
+/* ==========================================================================
+ * Time base
+ * ========================================================================== */
+
+void cht_dpi_time_base_start(void *model)
+{
+    cht_model_time_base_start(MODEL(model));
+}
+
+void cht_dpi_prescale_write(void *model, unsigned value, uint64_t first, uint64_t last)
+{
+    cht_model_prescale_write(MODEL(model), value, first, last);
+}
+
+void cht_dpi_time_base_sample(void *model, uint64_t cycle, unsigned now)
+{
+    cht_model_time_base_sample(MODEL(model), cycle, now);
+}
+
+void cht_dpi_time_base_stop(void *model)
+{
+    cht_model_time_base_stop(MODEL(model));
+}
+
+int cht_dpi_prescale_applied(void *model, unsigned k, uint64_t *first, uint64_t *last)
+{
+    return cht_model_prescale_applied(MODEL(model), k, first, last);
+}
+
 unsigned cht_dpi_duration(unsigned bytes, unsigned ticks_per_byte)
 {
     return cht_duration(bytes, ticks_per_byte);

@@ -217,6 +217,26 @@ uint32_t          cht_regulators_state(const cht_regulators_t *regs, int group, 
                                        int *known);
 uint64_t          cht_regulators_late(const cht_regulators_t *regs, unsigned shaper_queue);
 
+/* ==========================================================================
+ * Time base
+ * ========================================================================== */
+
+#define CHT_PRESCALE_WRITES 16u
+
+typedef struct cht_time_base cht_time_base_t;
+
+cht_time_base_t *cht_time_base_create(void);
+void             cht_time_base_destroy(cht_time_base_t *base);
+void             cht_time_base_start(cht_time_base_t *base, unsigned period);
+int              cht_time_base_write(cht_time_base_t *base, unsigned value, uint64_t first,
+                                     uint64_t last);
+int              cht_time_base_sample(cht_time_base_t *base, uint64_t cycle, uint32_t now);
+int              cht_time_base_stop(cht_time_base_t *base);
+const char      *cht_time_base_text(const cht_time_base_t *base);
+uint64_t         cht_time_base_steps(const cht_time_base_t *base);
+int              cht_time_base_applied(const cht_time_base_t *base, unsigned k,
+                                       uint64_t *first, uint64_t *last);
+
 #ifdef __cplusplus
 }
 #endif

@@ -14,6 +14,7 @@ dv/tb/cht_tb_tests_resid.sv
 dv/tb/cht_tb_tests_meet.sv
 dv/tb/cht_tb_tests_egress.sv
 dv/tb/cht_tb_tests_ingress.sv
+dv/tb/cht_tb_tests_edge.sv
 dv/tb/tb_cht_tm.sv
 dv/tb/cht_tb_dpi.c
 -LDFLAGS -lz

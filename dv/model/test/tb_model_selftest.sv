@@ -234,6 +234,27 @@ module tb_model_selftest;
     output int known
   );
 
+  // Time base
+  import "DPI-C" function void cht_dpi_time_base_start(chandle model);
+  import "DPI-C" function void cht_dpi_prescale_write(
+    chandle model,
+    int unsigned value,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function void cht_dpi_time_base_sample(
+    chandle model,
+    longint unsigned cycle,
+    int unsigned now
+  );
+  import "DPI-C" function void cht_dpi_time_base_stop(chandle model);
+  import "DPI-C" function int cht_dpi_prescale_applied(
+    chandle model,
+    int unsigned k,
+    output longint unsigned first,
+    output longint unsigned last
+  );
+
   // ===========================================================================
   // Register addresses and values
   // ===========================================================================
@@ -385,6 +406,14 @@ module tb_model_selftest;
     check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 200, 0, tc, shaped) == 0 && tc == 0,
           "unshaped PCP 0 goes to class 0");
 
+    // Several failed checks at once, the first in table order wins
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 5, 1001, 0, tc, shaped) == PRIORITY,
+          "PCP 5 and length 1001 on stream 5");
+    check(cht_dpi_filter(model, 1, 6, 1, 2, 5, 1001, 0, tc, shaped) == STREAM,
+          "stream 6 disabled, PCP and length beyond any entry");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 5, 1523, 0, tc, shaped) == MALFORMED,
+          "1523 bytes, PCP 5 and above max SDU on stream 5");
+
     // Insert mode counts the tag against MAX_FRAME
     cht_dpi_apb_write(model, port_edit_mode(2), 1, 0);
     check(cht_dpi_filter(model, 0, 0, 1, 2, 0, 1515, 0, tc, shaped) == MALFORMED,
@@ -400,6 +429,10 @@ module tb_model_selftest;
     cht_dpi_apb_write(model, port_tc_shaped(2), 32'h70, 0);
     check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 200, 0, tc, shaped) == CLASS_MAP,
           "shaped frame to a class without tc_shaped");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 6, 1001, 0, tc, shaped) == OVERSIZE,
+          "above max SDU and class map, oversize first");
+    check(cht_dpi_filter(model, 1, 5, 1, 2, 5, 1001, 0, tc, shaped) == PRIORITY,
+          "PCP, max SDU and class map, priority first");
     check(cht_dpi_filter(model, 1, 5, 1, 3, 6, 200, 0, tc, shaped) == 0,
           "other ports keep their map");
 
@@ -1308,6 +1341,109 @@ module tb_model_selftest;
   endtask
 
   // ===========================================================================
+  // Byte limit of 0 (section 10.2)
+  // ===========================================================================
+  // An unshaped frame from port 1 to port 2 is taken in cycle 100 while
+  // PORT_BYTE_LIMIT[2] is 0. Its selection lies between cycle 100 and 4
+  // cycles before its read request, and a write is in force from 64 cycles
+  // before its reported completion at the earliest.
+
+  localparam int unsigned PORT2_BYTE_LIMIT = 32'h1010 + 32 * 2;
+
+  task automatic test_byte_limit();
+    chandle model;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      cht_dpi_apb_write(model, PORT2_BYTE_LIMIT, 0, 10);
+      cht_dpi_descriptor(model, 0, 0, 1, 2, 0, 100, 0, 100, 1, 0, 0, 100, 100);
+      if (planted) begin
+        read_and_send(model, 1, 2, 500, 500);
+        cht_dpi_apb_write(model, PORT2_BYTE_LIMIT, 192, 600);
+        expect_caught(model, "read while the byte limit stayed 0");
+      end else begin
+        cht_dpi_apb_write(model, PORT2_BYTE_LIMIT, 192, 400);
+        read_and_send(model, 1, 2, 500, 500);
+        expect_clean(model, "read after the byte limit was raised");
+      end
+    end
+
+    // The raise is reported after the read. Reported in cycle 540 it may
+    // have been executed in cycle 476, before the selection in cycle 496 at
+    // the latest. Reported in cycle 561 it was executed in cycle 497 or later.
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      cht_dpi_apb_write(model, PORT2_BYTE_LIMIT, 0, 10);
+      cht_dpi_descriptor(model, 0, 0, 1, 2, 0, 100, 0, 100, 1, 0, 0, 100, 100);
+      read_and_send(model, 1, 2, 500, 500);
+      cht_dpi_apb_write(model, PORT2_BYTE_LIMIT, 192, planted ? 561 : 540);
+      if (planted) expect_caught(model, "read before a raise that came too late");
+      else expect_clean(model, "read within the window of the raise");
+    end
+  endtask
+
+  // ===========================================================================
+  // Prescaler and local time (sections 2.2 and 2.3)
+  // ===========================================================================
+  // PRESCALE is 1 from reset, then 4 takes effect in cycle 210 and 2 in
+  // cycle 404. The count g is 0 at cycle 210, so the next ticks are
+  // scheduled in cycles 213, 217 and so on up to 401. In cycle 404 g is 2,
+  // which is not below the new period, so a tick is scheduled at once and
+  // then one in every second cycle. A tick scheduled in cycle s shows on
+  // local time from cycle s + 66. No other cycle of either window gives this
+  // schedule.
+
+  function automatic bit hand_tick(int unsigned s, int unsigned early);
+    if (s < 210) return 1;
+    if (s < 404) return s >= 213 && (s == early || ((s - 213) % 4 == 0 && s != early + 1));
+    return (s - 404) % 2 == 0;
+  endfunction
+
+  task automatic run_time_base(chandle model, int unsigned second_first, int unsigned early,
+                               int unsigned last_cycle, int unsigned jump_cycle);
+    int unsigned now = 0;
+    cht_dpi_time_base_start(model);
+    cht_dpi_prescale_write(model, 4, 200, 230);
+    cht_dpi_prescale_write(model, 2, second_first, 420);
+    for (int unsigned s = 0; s <= 100 - 66; s++) now += 32'(hand_tick(s, early));
+    for (int unsigned c = 100; c <= last_cycle; c++) begin
+      if (c > 100) now += 32'(hand_tick(c - 66, early));
+      cht_dpi_time_base_sample(model, c, c == jump_cycle ? now + 1 : now);
+    end
+    cht_dpi_time_base_stop(model);
+  endtask
+
+  task automatic test_time_base();
+    chandle          model;
+    longint unsigned first;
+    longint unsigned last;
+    int              known;
+
+    model = cht_dpi_create(1);
+    run_time_base(model, 395, 0, 1000, 0);
+    known = cht_dpi_prescale_applied(model, 0, first, last);
+    check(known && first == 210 && last == 210, $sformatf(
+          "PRESCALE 4 placed in cycles %0d to %0d, expected 210", first, last));
+    known = cht_dpi_prescale_applied(model, 1, first, last);
+    check(known && first == 404 && last == 404, $sformatf(
+          "PRESCALE 2 placed in cycles %0d to %0d, expected 404", first, last));
+    expect_clean(model, "prescale 1, 4 and 2");
+
+    model = cht_dpi_create(1);
+    run_time_base(model, 405, 0, 1000, 0);
+    expect_caught(model, "PRESCALE 2 window from cycle 405");
+    model = cht_dpi_create(1);
+    run_time_base(model, 395, 216, 1000, 0);
+    expect_caught(model, "tick scheduled in cycle 216 instead of 217");
+    model = cht_dpi_create(1);
+    run_time_base(model, 395, 0, 480, 0);
+    expect_caught(model, "samples end before the second window");
+    model = cht_dpi_create(1);
+    run_time_base(model, 395, 0, 1000, 700);
+    expect_caught(model, "local time steps by 2");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1328,6 +1464,8 @@ module tb_model_selftest;
     test_select_algorithms();
     test_select_tables();
     test_select_statistics();
+    test_byte_limit();
+    test_time_base();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
       $fatal(1, "model self-test failed");

@@ -28,6 +28,7 @@ The files are listed in the following table.
 | cht_model_dpi.c | DPI-C entry points |
 | cht_model_select.c | Shaper, round-robin and gate algorithms, shaper and gate tables by bank, gate engine timeline, DPI-C entry points of this part |
 | cht_model_stats.c | Expected statistics table entries |
+| cht_model_time_base.c | Prescaler check of local time sampled in every cycle |
 | cht_model_select.h, cht_model_select_int.h | Interface and state of the two files above |
 | model.f | Verilator file list of the C sources and the zlib link flag |
 | test/ | Self-test against hand-worked examples |
@@ -43,7 +44,7 @@ printed and the test fails at `final_check`.
 |---|---|
 | Descriptor | No other descriptor with the same handle is still waiting for its fate |
 | Discard | Handle waits for a fate, stream fields match the descriptor, reason is one the model allows (filter order of section 4.2, admission rules of section 7.5) |
-| Read request | Handle waits for a fate, port and length match, the model allows admission, no later frame of the same shaper queue or unshaped transmission queue was read first, local time has reached the eligibility time of a shaped frame, a shaped frame was released first (when the release probe is used) |
+| Read request | Handle waits for a fate, port and length match, the port's byte limit was not 0 throughout the cycles in which the frame can have been selected (section 10.2), the model allows admission, no later frame of the same shaper queue or unshaped transmission queue was read first, local time has reached the eligibility time of a shaped frame, a shaped frame was released first (when the release probe is used) |
 | Admission | A stream with a non-zero share never holds more than its share |
 | Strict priority | No frame of a port is read while a released frame of a higher class of that port has shown a head since before the earliest cycle in which the read frame can have been selected (section 10.2). The selection follows the acceptance of the previous dequeue, which follows the read request four places earlier in read-request order. Only released frames serve as witnesses, because the release probe gives their append cycle. |
 | Release probe | Local time has reached the key, and the key is the eligibility time of the oldest waiting frame of that shaper queue, or for a held frame the slot key of its passing head check, which lies before its deadline |
@@ -53,6 +54,7 @@ printed and the test fails at `final_check`.
 | APB read (optional) | Identification, configuration, shadow-bank and table-window registers equal the model, and the drop and frame-error counters lie between the events certainly and possibly counted by then |
 | End of test | Every descriptor ended in exactly one read request or one discard, and every read frame reached the MAC |
 | Gate (every MAC frame) | The frame lies, from its first to its last beat in synchronized time, inside an open window of its class in the gate timeline of its port (section 4) |
+| Local time (when a test samples it) | Every step of local time is a tick that the prescaler rule of sections 2.2 and 2.3 schedules, with each PRESCALE write taking effect in one cycle of its APB transfer (see 6 Time base below) |
 | Statistics (end of test) | Every entry of TBL_STAT_ADMIT, TBL_STAT_SQ and TBL_STAT_TQ that the traffic touched, and index 0 and the last index of each, reads through the table window exactly what the model counted |
 
 ## 3 Outcomes left free by the specification
@@ -271,3 +273,32 @@ a verdict-3 window), then checks 8 random programs of 4,000 frames against
 a brute-force recount. It is registered as `model_meter_selftest_large` and
 `model_meter_selftest_small`.
 
+## 6 Time base
+
+A test that samples local time in every cycle hands each sample to the
+model, and the model checks the samples against the prescaler of section 2.2
+of the specification. A step of local time in cycle c is a tick scheduled in
+cycle c - 66 (2 + L with L = 64), and no step means that no tick was
+scheduled then. The phase of the prescaler is unknown when the check starts,
+so the model keeps every state that the samples so far allow, each a count g
+and the number of PRESCALE writes already in force. A write that the test
+reports with the first and last cycle of its APB transfer takes effect in
+one cycle of that window, and a state that has not taken it by the last
+cycle is dropped. A sample that no state allows, a step of local time other
+than 0 or 1, or samples that end before the last window is judged are
+reported. The check judges each cycle 256 cycles after its sample, so a
+write reported at the end of its transfer is known in time. At the end the
+model gives, for each write, the cycles in which the remaining states took
+it, which shows how tightly local time placed the change. A time load is
+not allowed while the check runs. The window is the whole transfer because
+the cycle in which the core executes the write cannot be seen at the ports,
+so a look-ahead L that is off by a few cycles cannot be told apart from a
+later execution. The time base unit tests check those cycles exactly.
+
+The self-test works one example by hand: PRESCALE 1 from reset, 4 taking
+effect in cycle 210 and 2 in cycle 404, where the count has reached 2 and a
+tick is scheduled at once. Both writes are placed in exactly those cycles,
+and a window that starts one cycle late, a tick one cycle early, samples
+that end too soon and a step of 2 are each reported. Four examples of the
+byte-limit check read a frame of a port whose limit was 0, with a raise
+written before, after or around the frame's selection window.
