@@ -205,6 +205,19 @@ unmasked, TABLE_DONE and a drop counter wrap
 Registers and both banks of every table after   top_ingress_tables_reset_*
 a core reset alone, absent table numbers,
 every stream field bit, reserved meter bits
+A frame of exactly the stream's maximum SDU     top_edge_max_sdu_*
+and one byte more, on shaped and unshaped
+streams, at limits of 63 and 64 bytes and on
+an insert-mode port
+One frame failing several filter checks at      top_edge_filter_order_*
+once, dropped with the first in table order,
+only that counter raised
+A byte limit of 0 from the start and written    top_edge_byte_limit_zero_*
+again while the port sends
+PRESCALE raised and lowered under light         top_edge_prescale_*
+traffic, local time checked against the
+prescaler rule in every cycle, refused writes
+of a zero field
 ==============================================  ================================
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
@@ -329,6 +342,69 @@ top_ingress_tables_reset_*        After a core reset alone every register
                                   to 15, and a write of TBL_REG_STATE or of the
                                   reserved meter bits changes nothing.
 ================================  ==============================================
+
+The top_edge tests check the stream filter at its boundaries, a byte limit
+of 0 and changes of the tick prescaler. The reference model gives every
+expected outcome. It judges each frame's filter verdict, and the test also
+checks that the verdict is the one the frame was built for, so that a frame
+which misses its case fails rather than passes unseen. The model bounds
+every drop counter by the discards seen, reports a read of a port whose byte
+limit was 0 in every cycle in which the frame can have been selected, and
+checks every step of local time against the prescaler rule of sections 2.2
+and 2.3 of the interface specification. A PRESCALE write is placed in one
+cycle of its APB transfer, because the cycle in which the core executes it
+cannot be seen at the ports. The outcomes of ``python3 scripts/run_tests.py
+'top_edge_*'`` are listed in the following table, with the simulation time
+of each run at a load average of about 14 on the machine's 8 cores.
+
+===========================  =============================================  =====  =====
+Test                         Outcome                                        Small  Large
+===========================  =============================================  =====  =====
+top_edge_max_sdu_*           Limits of 63, 64, 300, 777 and 1,518 bytes,    2 s    8 s
+                             on a transparent and an insert-mode port. 8
+                             frames of exactly the limit read, 10 of one
+                             byte more discarded as oversize, and
+                             DROP_COUNT[4] rose by 10 and no other counter
+                             moved.
+top_edge_filter_order_*      16 frames in the small build (13 in the        1 s    8 s
+                             large) failing up to four checks at once,
+                             each discarded with the first failed check of
+                             table 4.2 and counted under that reason only.
+                             Malformed wins over every other check, stream
+                             over priority, priority over oversize and
+                             oversize over class map.
+top_edge_byte_limit_zero_*   With the limit at 0, none of 12 frames of the  8 s    20 s
+                             port read in 20,000 cycles while another port
+                             drained. Raised, then written to 0 again
+                             after 3 reads, the port sent no further frame
+                             in 20,000 cycles, and all 12 left once the
+                             limit was raised.
+top_edge_prescale_*          PRESCALE written 5, 2, 7, 0xFFFF_0003 and 1    6 s    19 s
+                             under light traffic, with writes of 0 and
+                             0x0001_0000 refused. Local time placed each
+                             accepted write within 1 to 4 cycles of its
+                             APB transfer of 33 to 38 cycles, and no
+                             refused write changed the tick rate.
+===========================  =============================================  =====  =====
+
+The filter order is given by table 4.2 of the interface specification and
+by the drop reason table of its section 1.6, so the test needed no order of
+its own. Each test was also run once on a scratch copy of the tree with a
+deliberate test bug in the reference model, never in this one, to see that
+it can fail. The scratch copy also reported the model's disagreement with a
+frame's intended reason instead of failing on it, so that the design's
+verdict met the faulty prediction. The results are listed in the following
+table.
+
+==================================================  ================================
+Deliberate model bug (scratch copy only)            Outcome
+==================================================  ================================
+Oversize when the length equals max_sdu             top_edge_max_sdu_small fails
+Oversize checked before priority                    top_edge_filter_order_small fails
+Byte limit counted as open only above 1,000 bytes   top_edge_byte_limit_zero_small
+                                                    fails
+A new period taken only after the next tick         top_edge_prescale_small fails
+==================================================  ================================
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once
@@ -1105,6 +1181,17 @@ table, with the test or make target in which each is seen.
        the entries already past, so its gate check of each frame would use the
        wrong windows.
      - Reference model
+   * - top_edge_prescale places each PRESCALE write only within its APB
+       transfer, so a look-ahead a few cycles off, or a write executed a few
+       cycles late within the transfer, passes.
+     - The cycle in which the core executes a write cannot be seen at the
+       ports of the block. The time base unit tests check those cycles.
+     - top_edge_prescale_*
+   * - The model checks a byte limit of 0 only. A limit above 0 is not
+       compared with the outstanding count at the top level.
+     - The outstanding count follows the editor's byte reports, which the
+       testbench does not probe.
+     - Reference model, top_edge_byte_limit_zero_*
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full

@@ -96,8 +96,8 @@ class cht_tb_tests_edge extends cht_tb_tests_ingress;
   // reason oversize, on unshaped and shaped streams and at the smallest
   // limits. The check compares the descriptor length, so on an insert-mode
   // port a frame of max_sdu bytes still passes although it leaves 8 bytes
-  // longer. A frame that would pass the limit only without its tag's room
-  // in MAX_FRAME carries a tag there.
+  // longer. On that port a frame too long to take an inserted tag within
+  // MAX_FRAME is sent with a tag, so that it passes the malformed check.
 
   localparam int unsigned SDU_FIRST = 60;
   localparam int unsigned SDU_PORT_INSERT = 1;
