@@ -374,11 +374,11 @@ top_edge_filter_order_*      16 frames in the small build (13 in the        1 s 
                              over priority, priority over oversize and
                              oversize over class map.
 top_edge_byte_limit_zero_*   With the limit at 0, none of 12 frames of the  8 s    20 s
-                             port read in 20,000 cycles while another port
-                             drained. Raised, then written to 0 again
-                             after 3 reads, the port sent no further frame
-                             in 20,000 cycles, and all 12 left once the
-                             limit was raised.
+                             port read while another port sent its 12
+                             frames and for 20,000 cycles after. Raised,
+                             then written to 0 again after 3 reads, the
+                             port sent no further frame in 20,000 cycles,
+                             and all 12 left once the limit was raised.
 top_edge_prescale_*          PRESCALE written 5, 2, 7, 0xFFFF_0003 and 1    6 s    19 s
                              under light traffic, with writes of 0 and
                              0x0001_0000 refused. Local time placed each
