@@ -167,8 +167,9 @@ CALENDAR_GROUPS    := e5523f6e28e4921ad4a569815aeea93ec31363f8
 TX_SELECT_BEFORE   := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
 TX_SELECT_PORTS    := 4c028334a341a655f3329a46511a79c69202cd25
 CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
+CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 
-.PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase
+.PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open
 
 # $(1) commit
 define equiv_tree
@@ -197,6 +198,9 @@ equiv-tx-select:
 
 equiv-calendar-phase:
 	$(call equiv_run,calendar_phase.tcl,$(CALENDAR_PHASE),)
+
+equiv-calendar-open:
+	$(call equiv_run,calendar_open.tcl,$(CALENDAR_OPEN),)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation

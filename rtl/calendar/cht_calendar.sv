@@ -104,7 +104,7 @@ module cht_calendar
   logic  [ SLOTS-1:0] slot_valid;
   logic  [ SLOTS-1:0] slot_due;
   logic  [ SLOTS-1:0] slot_busy;
-  logic               check_open;
+  logic  [GROUPS-1:0] check_open_q;
 
   assign update_slot   = update_q.sq[SLOT_W-1:0];
   assign answer_slot   = answer_q.sq[SLOT_W-1:0];
@@ -190,7 +190,7 @@ module cht_calendar
         .hold_due     (hold_due),
         .hold_key     (answer_q.next_key),
         .hold_rank    (hold_rank),
-        .check_open   (check_open),
+        .check_open   (check_open_q[group]),
         .pick_select  (pick_select[group*MEMBERS+:MEMBERS]),
         .candidate    (candidate[group*MEMBERS+:MEMBERS]),
         .rank         (slot_rank[group*MEMBERS+:MEMBERS]),
@@ -209,9 +209,8 @@ module cht_calendar
   // ===========================================================================
 
   logic                   select_enable;
-  logic                   check_turn_q;
-  logic                   check_room;
   logic                   group_valid;
+  logic                   group_valid_next;
   logic                   pick_valid;
   logic  [    SLOT_W-1:0] pick_slot;
   logic                   slot_valid_q;
@@ -232,33 +231,20 @@ module cht_calendar
   assign select_enable = ((POP_CNT_W + 1)'(pop_count) + (POP_CNT_W + 1)'(in_flight)
                         < (POP_CNT_W + 1)'(POP_DEPTH));
 
-  // A held head is picked only when the check FIFO has room for it and for
-  // every head ahead of it. Stage 1 and stage 3 of the selector are two
-  // cycles apart, so both see held heads in the same turn.
-  assign check_room = (check_count + in_flight <= FIFO_CNT_W'(FIFO_DEPTH));
-  assign check_open = check_turn_q && check_room;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_turn_q <= 1'b1;
-    end else begin
-      check_turn_q <= !check_turn_q;
-    end
-  end
-
   cht_calendar_selector #(
       .SLOTS(SLOTS),
       .RANKS(RANKS)
   ) u_selector (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .candidate  (candidate),
-      .rank       (slot_rank),
-      .enable     (select_enable),
-      .group_valid(group_valid),
-      .pick_valid (pick_valid),
-      .pick_slot  (pick_slot),
-      .pick_select(pick_select)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .candidate       (candidate),
+      .rank            (slot_rank),
+      .enable          (select_enable),
+      .group_valid     (group_valid),
+      .group_valid_next(group_valid_next),
+      .pick_valid      (pick_valid),
+      .pick_slot       (pick_slot),
+      .pick_select     (pick_select)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,6 +515,46 @@ module cht_calendar
   );
 
   // ===========================================================================
+  // Check gate
+  // ===========================================================================
+
+  logic                  check_turn_q;
+  logic [FIFO_CNT_W-1:0] check_count_next;
+  logic [FIFO_CNT_W-1:0] in_flight_next;
+  logic                  check_open_next;
+
+  // A held head is picked only when the check FIFO has room for it and for
+  // every head ahead of it. Stage 1 and stage 3 of the selector are two
+  // cycles apart, so both see held heads in the same turn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_turn_q <= 1'b1;
+    end else begin
+      check_turn_q <= !check_turn_q;
+    end
+  end
+
+  // The gate is formed one cycle early from the next values of the turn, the
+  // check count and the pipeline flags, and every slot group takes its own
+  // copy, so that no net drives the held heads of all groups. The copies are
+  // kept because synthesis would merge flip-flops that share their next state.
+  assign check_count_next = check_count + FIFO_CNT_W'(check_push && check_fifo_ready)
+                          - FIFO_CNT_W'(check_req_valid && check_req_ready);
+  assign in_flight_next = FIFO_CNT_W'(group_valid_next) + FIFO_CNT_W'(pick_valid)
+                        + FIFO_CNT_W'(slot_valid_q);
+  assign check_open_next = !check_turn_q
+                         && (check_count_next + in_flight_next <= FIFO_CNT_W'(FIFO_DEPTH));
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_open_q <= '1;
+    end else begin
+      check_open_q <= {GROUPS{check_open_next}};
+    end
+  end
+
+  // ===========================================================================
   // Staging and release
   // ===========================================================================
 
@@ -642,6 +668,16 @@ module cht_calendar
 
   a_phase_copies :
   assert property (@(posedge clk) disable iff (!rst_n) phase_q == {GROUPS{phase_q[0]}});
+
+  // Check gate as it was formed from the current registers
+  logic check_room;
+  logic check_open;
+
+  assign check_room = (check_count + in_flight <= FIFO_CNT_W'(FIFO_DEPTH));
+  assign check_open = check_turn_q && check_room;
+
+  a_check_open_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) check_open_q == {GROUPS{check_open}});
 
   a_pick_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

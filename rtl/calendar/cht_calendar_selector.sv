@@ -16,6 +16,7 @@ module cht_calendar_selector #(
     input logic                         enable,
 
     output logic              group_valid,
+    output logic              group_valid_next,
     output logic              pick_valid,
     output logic [SLOT_W-1:0] pick_slot,
     output logic [ SLOTS-1:0] pick_select
@@ -157,6 +158,8 @@ module cht_calendar_selector #(
       .grant_valid(group_grant_valid)
   );
 
+  assign group_valid_next = enable && group_grant_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_valid_q  <= 1'b0;
@@ -164,7 +167,7 @@ module cht_calendar_selector #(
       group_index_q  <= '0;
       rank_limit_q   <= '0;
     end else begin
-      group_valid_q  <= enable && group_grant_valid;
+      group_valid_q  <= group_valid_next;
       group_select_q <= group_grant;
       group_index_q  <= group_grant_index;
       rank_limit_q   <= rank_index;

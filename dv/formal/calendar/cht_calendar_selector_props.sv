@@ -45,6 +45,7 @@ module cht_calendar_selector_props #(
   // ===========================================================================
 
   logic              group_valid;
+  logic              group_valid_next;
   logic              pick_valid;
   logic [SLOT_W-1:0] pick_slot;
   logic [ SLOTS-1:0] pick_select;
@@ -53,15 +54,16 @@ module cht_calendar_selector_props #(
       .SLOTS(SLOTS),
       .RANKS(RANKS)
   ) u_selector (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .candidate  (candidate),
-      .rank       (rank),
-      .enable     (enable),
-      .group_valid(group_valid),
-      .pick_valid (pick_valid),
-      .pick_select(pick_select),
-      .pick_slot  (pick_slot)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .candidate       (candidate),
+      .rank            (rank),
+      .enable          (enable),
+      .group_valid     (group_valid),
+      .group_valid_next(group_valid_next),
+      .pick_valid      (pick_valid),
+      .pick_select     (pick_select),
+      .pick_slot       (pick_slot)
   );
 
   // ===========================================================================
