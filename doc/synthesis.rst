@@ -1146,6 +1146,109 @@ calendar, whose sources do not contain the phase, passed on this revision
 (member 146 s, group 3 s, link 1 s, bound 2 s, reach_group 3 s and
 reach_member 334 s).
 
+3.11 Check gate copies
+----------------------
+
+The check gate (check_open) lets the held heads of the slot groups into the
+pick. It was the AND of the check turn and the room in the check FIFO for
+every head in flight, formed from the selector's group_valid, slot_valid_q,
+read_valid_q and the FIFO count, and one gate drove the held-head pins of
+all 32 groups. The gate is now a flip-flop with one copy per slot group.
+Every copy is loaded with the same expression formed from the next values
+of those registers, which are the inverted turn, the FIFO count after the
+push and pop of the cycle, the selector's next group_valid (a new selector
+output, group_valid_next), the pick valid and slot_valid_q. Each group
+takes its pins from its own copy. The selector's enable reads the same
+in-flight sum but reaches none of the failing endpoints, and it was left
+unchanged. The assertion a_check_open_copies compares every copy with the
+earlier expression in every cycle of simulation, and it failed in
+calendar_check_block_small on a copy of the design that adds the current
+group_valid in place of its next value.
+
+The copies carry the keep attribute. Given to one block that loaded all
+copies, the form of the look-ahead copies in the time base, the attribute
+did not survive the synthesis of the calendar, which split that flip-flop
+by bit and merged the bits into one. That run kept one
+copy flip-flop, whose inverter drove all 160 held-head pins (81 fF, slew
+1.1 ns), and still met setup register to register by 227 ps, because the
+in-flight sum no longer lies between group_valid and the gate. Each copy
+now has a block of its own, and the netlist below holds all 32 copy
+flip-flops, each of which drives the pins of its own group through one
+inverter.
+
+The unit was synthesized again by ``make -C syn synth-unit
+UNIT=cht_calendar BUILD=large HIER=1
+SYNTH_SLANG_ARGS=--disable-instance-caching=false``, on three cores of the
+shared machine and capped at 6 GiB of address space. Its figures are given
+in the following table beside those of the run after the phase copies
+(section 3.10). Slacks are in picoseconds, worst setup at WC and worst hold
+at BC.
+
+=========================================  ===================  ===================
+Figure                                     Phase copies         Check gate copies
+=========================================  ===================  ===================
+Cells                                      499,896              499,036
+Area (um^2, with 16 fakeregfile_128x64)    66,201.1             66,525.8
+cht_calendar own cells                     32,456               31,919
+cht_calendar_group cells, mapped once      12,515               12,492
+cht_calendar_selector cells                29,885               30,298
+Group round robin of the selector          442                  442
+cht_calendar_staging cells                 35,162               35,162
+cht_ram_1r1w_tiles cells                   1,471                1,471
+Register to register                       -182, selector       +245, selector
+                                           group_valid to a     group_valid to a
+                                           busy flag            check gate copy
+Register-to-register endpoints missing     837                  0
+Worst setup into a busy flag               -182                 +828
+Worst setup from a check gate copy         None                 +678
+Worst setup from ``lookahead``             +90, to a rank       -3, to a rank
+Register to release_entry                  +322                 +322
+Input to output                            None                 None
+Hold                                       +7                   +7
+Yosys CPU time (s)                         265                  262
+Wall time of the run (min)                 14                   16
+=========================================  ===================  ===================
+
+The worst register-to-register path, +245 ps, now runs from the selector's
+group_valid flip-flop through the second stage of the selector and the
+group round robin's grant valid into group_valid_next, and from there
+through the in-flight sum to the D pins of the 32 copies (36 cells). Its
+last gate (AO211x2) drives those 32 pins with a slew of 127 ps. The path
+from a copy through a group's candidates and the selector's pick valid back
+to the copies has +678 ps. The endpoints that missed before now have +828
+ps (busy flags), +838 ps (group_rank_q), +851 ps (last_member_q) and +897
+ps (slot_q), all from the selector's group_index_q. The path from
+``lookahead`` runs under the unit's input budget and is -3 ps in this run
+against +90 ps in the last, the spread between single runs that section
+3.10 notes. The module sizes other than the calendar's own logic come from
+the same RTL in both runs. Yosys took 10 of the 16 minutes of the run and
+at most 477 MB. The figures come from ``synth_summary.txt``,
+``synth_stat.txt`` and OpenSTA reports from the copies and into the
+earlier endpoints on the same netlist.
+
+The copies are proved equivalent to the revision before them by ``make -C
+syn equiv-calendar-open``. The target takes that revision from git and
+compares it with the working tree, both read at the reduced calendar
+configuration of section 5.1 and prepared as in section 3.8. The copies
+have no register to pair with, but each group's check_open pin is paired,
+and ``equiv_simple`` follows a copy back through its flip-flop to the
+paired signals of the cycle before. All 15,879 paired signals, the outputs
+and the check_open pins of both groups among them, were proven in 216 s of
+wall time, 65 s of processor time and 288 MB. This proves the two revisions
+equal from every state in which the paired signals agree. The state after
+reset is one of them, because every copy resets open, as the earlier gate
+is with the turn set and the check FIFO and pipeline empty. The same target
+with the faulty copy of the first paragraph (given by ``EQUIV_GATE_DIR``)
+failed with 194 signals unproven, the check_open pins of both groups and
+the 64 candidate bits under each of their three names.
+
+The calendar unit tests of both builds (36 tests), top_random_small,
+top_release_latency_small and top_meter_hold_expiry_small passed, as did
+``make lint``. The six formal tasks of the calendar, which read the
+selector and so its new output, passed (member 111 s, group 2 s, link 1 s,
+bound 1 s, reach_group 1 s and reach_member 204 s), and calendar mutant
+32, whose line moved, is still killed (``scripts/mutants.py run``).
+
 4. Whole-block results
 ======================
 
@@ -1499,11 +1602,11 @@ All units          Not laid out to sign-off with the present RTL and constraints
                    except cht_time_base and cht_editor (section 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
-cht_calendar       Register-to-register setup miss of 182 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
-                   sizes, from the selector's group_valid through check_open, one   ``BUILD=large HIER=1``
-                   gate that drives the held-head pins of all 32 groups, to their   ``SYNTH_SLANG_ARGS=``
-                   busy flags (section 3.10). The scan phase path, -542 ps before   ``--disable-instance-caching=false``
-                   its per-group copies, now has +970 ps
+cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``
+                   lookahead port to the rank flip-flops of a group under the       ``BUILD=large HIER=1``
+                   unit's input budget, +90 ps in the run before. Register to       ``SYNTH_SLANG_ARGS=``
+                   register the unit meets setup by 245 ps since the check gate     ``--disable-instance-caching=false``
+                   copies, where it missed by 182 ps (section 3.11)
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was

@@ -537,7 +537,9 @@ module cht_calendar
   // The gate is formed one cycle early from the next values of the turn, the
   // check count and the pipeline flags, and every slot group takes its own
   // copy, so that no net drives the held heads of all groups. The copies are
-  // kept because synthesis would merge flip-flops that share their next state.
+  // kept because synthesis would merge flip-flops that share their next
+  // state. Each copy is a block of its own, because the keep attribute of
+  // one block for all copies was lost when its flip-flop was split by bit.
   assign check_count_next = check_count + FIFO_CNT_W'(check_push && check_fifo_ready)
                           - FIFO_CNT_W'(check_req_valid && check_req_ready);
   assign in_flight_next = FIFO_CNT_W'(group_valid_next) + FIFO_CNT_W'(pick_valid)
@@ -545,12 +547,14 @@ module cht_calendar
   assign check_open_next = !check_turn_q
                          && (check_count_next + in_flight_next <= FIFO_CNT_W'(FIFO_DEPTH));
 
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_open_q <= '1;
-    end else begin
-      check_open_q <= {GROUPS{check_open_next}};
+  for (genvar group = 0; group < GROUPS; group++) begin : g_check_open
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_open_q[group] <= 1'b1;
+      end else begin
+        check_open_q[group] <= check_open_next;
+      end
     end
   end
 
