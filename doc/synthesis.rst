@@ -1244,7 +1244,7 @@ the 64 candidate bits under each of their three names.
 
 The calendar unit tests of both builds (36 tests), top_random_small,
 top_release_latency_small and top_meter_hold_expiry_small passed, as did
-``make lint``. The six formal tasks of the calendar, which read the
+``make lint`` and ``make elab``. The six formal tasks of the calendar, which read the
 selector and so its new output, passed (member 111 s, group 2 s, link 1 s,
 bound 1 s, reach_group 1 s and reach_member 204 s), and calendar mutant
 32, whose line moved, is still killed (``scripts/mutants.py run``).
