@@ -89,6 +89,8 @@ with scapy, and zlib. The make targets are listed in the following table.
 | `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
 | `make -C syn equiv-calendar` | Equivalence of the calendar's slot groups with the revision before them |
 | `make -C syn equiv-tx-select` | Equivalence of transmission selection's per-port module with the revision before it |
+| `make -C syn equiv-calendar-phase` | Equivalence of the calendar's per-group scan phase copies with the single phase register before them |
+| `make -C syn equiv-calendar-open` | Equivalence of the calendar's per-group check gate copies with the revision before them |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -143,13 +145,15 @@ are given in the following table.
 | Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
-| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +3 ps (calendar, from the selector's group_valid to the busy flags of a group) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
+| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (867 of 870), 99.4 % of branches (1,009 of 1,015) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
 | SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 748 s beside the tests. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
+| Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
+| Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | CI run time, fresh clone, empty HOME, no standard input | half an hour | not met. The full run took 3,634 s on four cores (390 passed, 0 failed). A two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
@@ -173,7 +177,7 @@ is measured.
 |---|---|---|
 | CI does not finish within half an hour. The last full run took 3,634 s on four cores, with the tests at 3,458 s. A two-core run of an earlier revision had finished 41 of its 354 tests after 4,745 s, and the figures of that run add up to about 12,000 core-seconds, or about 100 minutes on two cores | Top-level simulations take about 5,500 core-seconds and the 33 test builds about 4,500. A profile of the longest top-level tests found most of their time in the calendar's slot groups, the copies of the queue manager's shadow arrays read by its assertions, the first stage of the calendar selector and the statistics lanes' field masks. All four were rewritten after the two-core run. The calendar's two rewrites were proved equivalent, the statistics masks were proved equivalent at the lanes' widths, and the assertions now read one-bit results. The three-hop build (about 890 core-seconds for two tests) and the unit builds are the next cuts | taskset -c 0-3 bash .ci/run and taskset -c 0,1 bash .ci/run on a fresh clone |
 | In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver. The small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group, loaded from the next lookahead value, and it has not been made. The calendar is laid out at 64 slots, so buffering was not tried (synthesis notes, section 4.3) | make -C syn synth-large |
-| The calendar at the large build's sizes has only +3 ps of register-to-register setup slack before layout, from the selector's group_valid through the pick select to the busy flags of a group | The path was timed with ideal clocks and no wire load. The calendar is laid out only at 64 slots, so the path has not been timed after layout (synthesis notes, section 3.8) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
+| The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 741,617 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
