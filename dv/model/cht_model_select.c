@@ -458,7 +458,8 @@ void cht_select_set_apb_window(cht_select_t *select, unsigned cycles)
 /* The engine of one port is rebuilt from the swap history for each check.
  * A running list changes bank at the end of the cycle in whose last entry
  * the swap was not yet seen, and an idle or waiting engine takes the new
- * bank at once. Each swap is known only within the APB window, so the
+ * bank at once. A list whose base_time has passed when it leaves idle runs
+ * from then on, in cycles at base_time + k * cycle_time. Each swap is known only within the APB window, so the
  * timeline is built once with every swap at its earliest time and once at
  * its latest. */
 
@@ -509,6 +510,10 @@ static unsigned timeline(const cht_select_t *select, unsigned port, int late,
 
         if (!running) {
             uint64_t base = gate->base_time > time ? gate->base_time : time;
+
+            /* A start time in the past runs at once, and its cycles keep
+             * the phase of base_time. The engine steps through the entries
+             * already past, which only removes windows. */
             segment            = &segments[count++];
             segment->from      = time;
             segment->run       = 0;
@@ -525,7 +530,7 @@ static unsigned timeline(const cht_select_t *select, unsigned port, int late,
             segment->to = base;
             running     = 1;
             run_swap    = current;
-            start       = base;
+            start       = gate->base_time < base ? gate->base_time : base;
             time        = base;
         }
 

@@ -1275,6 +1275,41 @@ module tb_model_selftest;
     cht_dpi_destroy(model);
   endtask
 
+  // Port 1 list from 1,000,500 ns, swapped in at cycle 2000 (1,002,083 ns,
+  // at the earliest 137 ns before): class 0 for 400 ns, class 1 for 600 ns.
+  // The base is already past at the swap, so the cycles keep its phase and
+  // entry 0 runs from 1,007,500 ns in the cycle checked. Counted from the
+  // swap it would begin between 1,006,946 and 1,007,083 ns. The frames lie
+  // well after the swap, because the first 2.7 us after a change from the
+  // hold mask are exempt from the gate check.
+  task automatic test_select_past_start();
+    chandle model = cht_dpi_create(1);
+    int     verdict;
+
+    cht_dpi_select_clock(model, 1000, 1_000_000);
+    cht_dpi_select_clock(model, 101_000, 1_208_300);
+    table_write(model, 4, 32, 8'h01, 400, 0, 0, 1500);
+    table_write(model, 4, 33, 8'h02, 600, 0, 0, 1500);
+    table_write(model, 4, 48, 1_000_500, 0, 1000, 32'h11, 1500);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 2000);
+
+    cht_dpi_select_mac_frame(model, 1, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 1, 1_007_550, 1_007_850);
+    check(verdict == 0, $sformatf(
+          "class 0 frame in entry 0 of a list started in the past: %0d %s", verdict,
+          cht_dpi_gate_text()));
+    cht_dpi_select_mac_frame(model, 1, 1, 64);
+    verdict = cht_dpi_gate_frame(model, 1, 1_006_950, 1_007_450);
+    check(verdict == 0, $sformatf(
+          "class 1 frame in entry 1 of a list started in the past: %0d %s", verdict,
+          cht_dpi_gate_text()));
+    cht_dpi_select_mac_frame(model, 1, 0, 64);
+    verdict = cht_dpi_gate_frame(model, 1, 1_007_100, 1_007_400);
+    check(verdict == 1,
+          "planted fault: class 0 frame in a window counted from the swap not reported");
+    cht_dpi_destroy(model);
+  endtask
+
   // Three frames of stream 5 read and two refused, as in test_share. Stream
   // 5 is shaped from port 1 to port 2 in latency class 0, so shaper queue
   // (2 * 16 + 1) * 4 = 132 and transmission queue 2 * 8 + 7 = 23.
@@ -1327,6 +1362,7 @@ module tb_model_selftest;
     test_regulator();
     test_select_algorithms();
     test_select_tables();
+    test_select_past_start();
     test_select_statistics();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);

@@ -178,7 +178,12 @@ the APB window before c, every swap is known only within that window.
 The gate engine of each port is rebuilt from the swap history for each
 check. An idle or waiting engine takes the new bank at the swap. A running
 list changes bank at the end of the first cycle whose last entry began after
-the swap (section 10.7). The timeline is built once with every swap at its
+the swap (section 10.7). A list whose base_time has already passed when the
+engine leaves idle runs from that time on, in cycles that start at
+base_time + k x cycle_time. The engine steps through the entries already
+past and admits no frame against a past end time, which only removes
+windows, so the model checks such a list against the windows of that phase
+alone. The timeline is built once with every swap at its
 earliest time and once at its latest, and a frame passes when either allows
 it. Every frame at the MAC is checked from the synchronized time of its first
 beat to that of its last beat against the window of its class. A frame that
@@ -204,9 +209,12 @@ the head checks answered with hold, counted from the probe. The expected entries
 drained. A table write loads the counters, which is exact only when no event
 of that entry is in flight.
 
-The following rules are not modelled: the catch-up of a list whose start time
-lies in the past, entries shorter than the fetch time (section 10.7), and a
-second swap before the first has cleared (the register file refuses it).
+The following rules are not modelled: the time a list whose start time lies
+in the past takes to catch up, so a swap made before it has caught up is
+placed as if every past entry had been entered at its own time, entries
+shorter than the fetch time (section 10.7), and a second swap before the
+first has cleared (the register file refuses it). A start time more than
+2^30 ns in the past lies outside section 10.7 and is given the same phase.
 
 ## 5 Self-test
 
@@ -223,7 +231,8 @@ its length, discard a fourth beyond its residence time without touching the
 bucket, give damper times for tags of 0, delta - 1, delta, 2^31 + 1 and all
 ones, test the nonconforming rule at t7 + 2 and t7 + 3, and find a full
 bucket after a time load, CBS credits and shares, DRR rounds, gate windows, the bank change
-of a running list after a swap, and statistics entries. Each example that carries a planted fault must
+of a running list after a swap, the phase of a list whose start time has
+passed at the swap, and statistics entries. Each example that carries a planted fault must
 be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
