@@ -555,10 +555,10 @@ The findings and their coverage are listed in the following table.
        pre-layout timing notes).
      - calendar_* (both builds), top_release_latency_small,
        top_release_flood_large, top_meter_hold_expiry_small, mutants 5, 6,
-       8 and 32. The equivalence with the previous revision was not decided
-       (section 3.8 of the synthesis and pre-layout timing notes). The
-       member task of the calendar proofs timed out on a loaded machine
-       there and passed in the last CI run of ``make formal`` (35 of 35
+       8 and 32, and ``make -C syn equiv-calendar``, which proves the
+       revision equivalent to the one before it at 64 slots. The member
+       task of the calendar proofs timed out on a loaded machine there
+       and passed in the last CI run of ``make formal`` (35 of 35
        tasks).
    * - D-25
      - ``make -C syn synth-large`` did not finish. Transmission selection
@@ -577,8 +577,8 @@ The findings and their coverage are listed in the following table.
        in every cycle. It costs 33,276 cells in the small build, measured
        by synthesizing the table module with and without it (section 3.4
        of the synthesis notes).
-     - tx_select_* (both builds). A sequential miter at 2 ports found no
-       difference in 7 cycles, and its induction is undecided.
+     - tx_select_* (both builds). ``make -C syn equiv-tx-select`` proves
+       the revision equivalent to the one before it at 2 ports.
    * - D-26
      - The meter engine synthesized to 104,310 cells at the small build's
        sizes and 109,708 at the large build's, past the 40,000 cells of a
