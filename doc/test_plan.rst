@@ -244,6 +244,12 @@ The features and corner cases are covered as listed in the following table.
 | A group of 24 heads with one key released in   | top_egress_release_group_*         |
 | cycles K + 1 to K + 24                         |                                    |
 +------------------------------------------------+------------------------------------+
+| Gate list whose start time has passed at the   | top_egress_gate_past_*             |
+| swap, windows at base_time + k x cycle_time    |                                    |
++------------------------------------------------+------------------------------------+
+| Held heads expiring while the discard port is  | top_egress_expiry_stalled_*        |
+| stalled, each discarded once it takes them     |                                    |
++------------------------------------------------+------------------------------------+
 | Random initial state of every flip-flop and    | top_smoke_random_init_*            |
 | RAM word, with a reset seed drawn per run      |                                    |
 +------------------------------------------------+------------------------------------+
@@ -318,6 +324,19 @@ each statistics table is written a few events short of its wrap while other
 ports carry traffic, then read back before and after the events that carry
 it across. In top_egress_release_group groups of m heads with one key K,
 alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+In top_egress_gate_past the bring-up swap makes active a gate list whose
+base_time lies 3.3 list cycles before it was written, and its class stays
+backlogged. Every dequeue of the class must fall in a window at
+base_time + k x cycle_time, each of the six windows after the swap must take
+a frame, and the scoreboard judges every frame on the wire against the
+model's windows of that phase. In top_egress_expiry_stalled three hold
+streams each send three frames while the discard port is stalled. The meters
+pass the first frame of each and hold the others until all six deadlines
+have passed. The first head expiry offered during the stall must stay on the
+port unchanged and be the first discard taken, and each held head must leave
+with reason head expiry within 1,000 cycles of the port taking discards
+again. The model must have judged three held releases and six expiries
+against their deadlines, with DROP_COUNT and the statistics as counted.
 The results of ``make test COVERAGE=1`` are given in the following table,
 with the simulation time on one core of a shared machine.
 
@@ -1175,12 +1194,12 @@ table, with the test or make target in which each is seen.
      - abc pdr did not finish. The run-time reads of the statistics testbench
        check the read window in simulation.
      - ``make formal``, stats_*
-   * - A gate list whose start time lies in the past is not tested (section
-       10.7 of the interface specification).
-     - The model starts such a list at the swap instead of stepping through
-       the entries already past, so its gate check of each frame would use the
-       wrong windows.
-     - Reference model
+   * - The model does not time the catch-up of a gate list whose start time
+       lies in the past, so a swap made before such a list has caught up is
+       not judged exactly.
+     - The catch-up takes one entry per fetch, and the fetch schedule is not
+       modelled (section 10.7 of the interface specification).
+     - Reference model, top_egress_gate_past_*
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full

@@ -656,6 +656,291 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
   endfunction
 
   // ===========================================================================
+  // Gate list started in the past
+  // ===========================================================================
+  // Port 4 runs a list whose base_time lies 3.3 list cycles before its
+  // programming, so it has passed when the bring-up swap makes it active.
+  // Entry 0 opens class 3 and entry 1 shuts it, and the hold mask shuts it
+  // too. Such a list runs at once and steps through the entries already
+  // past, so class 3 keeps the windows at base_time + k x cycle_time. The
+  // class stays backlogged for several cycles. Every dequeue must fall in a
+  // window of that phase, every window must take frames, and the scoreboard
+  // checks each frame on the wire against the model's windows.
+
+  localparam int PAST_PORT = 4;
+  localparam int PAST_CLASS = 3;
+  localparam int PAST_PCP = 6;
+  localparam int PAST_LENGTH = 64;
+  localparam int PAST_WINDOWS = 6;
+  localparam int PAST_BACKLOG = 32;
+
+  longint unsigned past_base;
+  int unsigned     past_open_ns;
+  int unsigned     past_cycle_ns;
+
+  task program_gate_past();
+    past_open_ns  = P == 16 ? 1_500 : 4_000;
+    past_cycle_ns = P == 16 ? 7_500 : 16_000;
+    past_base     = vif.sync_time - 3 * past_cycle_ns - past_cycle_ns / 3;
+    gate_entry_write(PAST_PORT, 0, 8'hFF, past_open_ns);
+    gate_entry_write(PAST_PORT, 1, 8'hFF & ~(1 << PAST_CLASS), past_cycle_ns - past_open_ns);
+    gate_schedule_write(PAST_PORT, past_base, past_cycle_ns, 1, 1);
+    gate_timing_write(PAST_PORT, 8'hFF & ~(1 << PAST_CLASS), CBS_LEAD_NS);
+  endtask
+
+  task test_egress_gate_past();
+    longint unsigned started;
+    longint unsigned first_window;
+    longint unsigned checked_before;
+    longint unsigned exempt_before;
+    int unsigned     queued = 0;
+    int unsigned     window_frames[PAST_WINDOWS];
+    int unsigned     fewest;
+
+    bring_up();
+    started        = vif.sync_time;
+    checked_before = gate_checked;
+    exempt_before  = gate_exempt;
+    check(started > past_base + 3 * past_cycle_ns && started - past_base < (64'd1 << 30), $sformatf(
+          "base_time %0d ns is not between 3 list cycles and 2^30 ns before the swap at %0d ns",
+          past_base,
+          started
+          ));
+    dequeue_port = PAST_PORT;
+    fork
+      dequeue_monitor();
+    join_none
+
+    // Backlog kept topped up until the last window counted has closed. The
+    // first window counted opens at least 1 us after the swap, which leaves
+    // time for the catch-up and the first admissions.
+    first_window = (started + 1_000 - past_base) / past_cycle_ns + 1;
+    while (vif.sync_time < past_base + (first_window + PAST_WINDOWS) * past_cycle_ns) begin
+      if (queued < dequeue_notes.size() + PAST_BACKLOG) begin
+        queue_frame(sized_frame($urandom_range(P - 1), PAST_PORT, PAST_PCP, PAST_LENGTH));
+        queued++;
+      end
+      @(posedge vif.clk);
+    end
+    check(vif.tq_nonempty[PAST_PORT*8+PAST_CLASS], "the class ran empty before the last window");
+    finish_test(400_000);
+
+    foreach (window_frames[w]) window_frames[w] = 0;
+    foreach (dequeue_notes[i]) begin
+      longint unsigned window = (dequeue_notes[i].sync - past_base) / past_cycle_ns;
+      longint unsigned offset = (dequeue_notes[i].sync - past_base) % past_cycle_ns;
+      check(dequeue_notes[i].traffic_class == PAST_CLASS, "a class other than class 3 left");
+      check(offset < past_open_ns + 100, $sformatf(
+            "class %0d dequeued at %0d ns, %0d ns into a cycle from base_time whose window is %0d ns",
+            PAST_CLASS,
+            dequeue_notes[i].sync,
+            offset,
+            past_open_ns
+            ));
+      if (window >= first_window && window < first_window + PAST_WINDOWS)
+        window_frames[window-first_window]++;
+    end
+    fewest = window_frames[0];
+    foreach (window_frames[w]) begin
+      if (window_frames[w] < fewest) fewest = window_frames[w];
+      check(window_frames[w] != 0, $sformatf(
+            "window %0d of the list after the swap took no frame", first_window + w));
+    end
+    check(gate_checked - checked_before >= dequeue_notes.size() - (gate_exempt - exempt_before),
+          "a frame of the list was not judged by the gate check");
+    $display(
+        "MEASURED gate list with base_time %0d ns before the swap: %0d dequeues, windows %0d to %0d took at least %0d frames each, %0d frames judged against the windows of base_time, %0d exempt after the hold mask [make test, top_egress_gate_past_%s]",
+        started - past_base, dequeue_notes.size(), first_window, first_window + PAST_WINDOWS - 1,
+        fewest, gate_checked - checked_before, gate_exempt - exempt_before, build);
+  endtask
+
+  // ===========================================================================
+  // Held-head expiry behind a stalled discard port
+  // ===========================================================================
+  // Three hold streams share egress port 1 from ingress ports 0 to 2, each
+  // alone in its shaper queue. Their meters pass one frame per 32 granules
+  // of 256 ticks and hold each later head, and the hold limit is 3,000
+  // ticks. Each stream sends three frames back to back with the discard
+  // port stalled. The first frame of each passes and is released. Every
+  // check of the second and third lies within 32 granules of that pass, so
+  // they are held until their deadlines and must expire, six heads in all.
+  // The port stays stalled until every deadline is well past, which leaves
+  // at least two expired heads waiting for it. The first one offered must
+  // stay on the port unchanged and be the first discard taken once the port
+  // resumes, and each expired head must then leave with reason head expiry
+  // exactly once. The model judges every check verdict, every release and
+  // every expiry against its deadline.
+
+  localparam int STALL_STREAMS = 3;
+  localparam int STALL_FRAMES = 3;
+  localparam int STALL_EGRESS = 1;
+  localparam int STALL_METER_FIRST = 40;
+  localparam int STALL_SHIFT = 8;
+  localparam int STALL_WINDOW = 5;
+  localparam int STALL_LIMIT = 3000;
+  localparam int STALL_DRAIN = 1000;
+
+  // Discard offered on the stalled port, held until taken
+  bit              stall_watch;
+  bit              stall_shown;
+  cht_discard_t    stall_offer;
+  longint unsigned stall_offer_cycle;
+
+  task discard_hold_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (!stall_watch || vif.rst_n !== 1'b1) continue;
+      if (stall_shown)
+        check(vif.discard_valid === 1'b1 && vif.discard == stall_offer, $sformatf(
+              "discard of handle 0x%04h offered in cycle %0d changed before it was taken",
+              stall_offer.handle,
+              stall_offer_cycle
+              ));
+      else if (vif.discard_valid === 1'b1) begin
+        stall_shown       = 1;
+        stall_offer       = vif.discard;
+        stall_offer_cycle = cycle;
+      end
+    end
+  endtask
+
+  task test_egress_expiry_stalled();
+    cht_tb_frame     frames      [STALL_STREAMS][$];
+    int unsigned     total = STALL_STREAMS * STALL_FRAMES;
+    int unsigned     expected_expired = STALL_STREAMS * (STALL_FRAMES - 1);
+    longint unsigned expired_before;
+    longint unsigned model_expired;
+    longint unsigned model_released;
+    longint unsigned first_discard;
+    longint unsigned stall_cycles;
+    longint unsigned stall_start;
+    time_t           last_deadline;
+    bit              offered;
+
+    default_streams();
+    for (int m = 0; m < STALL_STREAMS; m++) begin
+      int unsigned stream = HOLD_FIRST + m;
+      int unsigned meter = STALL_METER_FIRST + m;
+      stream_cfg[stream]             = stream_plain(1, HOLD_CLASS);
+      stream_cfg[stream].meter_valid = 1;
+      stream_cfg[stream].meter       = meter;
+      stream_meter[stream]           = meter;
+      programs[meter]                = program_leaky(1, STALL_SHIFT, STALL_WINDOW, 1);
+      programs[meter].hold           = 1;
+      programs[meter].hold_limit     = STALL_LIMIT;
+    end
+    programs_with_streams = 1;
+    bring_up();
+    expired_before = reason_count[DROP_HEAD_EXPIRY];
+    model_expired  = sb.held_count(HELD_EXPIRED);
+    model_released = sb.held_count(HELD_RELEASED);
+    fork
+      discard_hold_monitor();
+    join_none
+
+    // Discard port stalled before the first frame
+    pbuf.discard_stall_percent = 100;
+    wait_cycles(4);
+    stall_start = cycle;
+    stall_watch = 1;
+    for (int k = 0; k < STALL_FRAMES; k++) begin
+      for (int m = 0; m < STALL_STREAMS; m++) begin
+        frame_spec_t spec = spec_default(m, STALL_EGRESS);
+        cht_tb_frame frame;
+        spec.stream_valid  = 1;
+        spec.stream        = HOLD_FIRST + m;
+        spec.length_max    = MIN_FRAME;
+        spec.tag           = 0;
+        spec.expect_reason = -1;
+        frame              = make_frame(spec);
+        frames[m].push_back(frame);
+        queue_frame(frame);
+      end
+    end
+    while (accepted_count < total) @(posedge vif.clk);
+    last_deadline = 0;
+    foreach (frames[m, k]) begin
+      time_t deadline = frames[m][k].desc.proc_time + STALL_LIMIT;
+      if (k != 0 && (last_deadline == 0 || time_before(last_deadline, deadline)))
+        last_deadline = deadline;
+    end
+
+    // Every deadline passed by two granules and the look-ahead
+    while (time_before(vif.local_time, last_deadline + 2 * (1 << STALL_SHIFT) + 64))
+      @(posedge vif.clk);
+    stall_cycles = cycle - stall_start;
+    offered      = stall_shown && stall_offer.reason == DROP_HEAD_EXPIRY;
+    check(offered, "no head expiry offered on the stalled discard port after every deadline");
+    foreach (frames[m]) begin
+      check(frames[m][0].state == FRAME_DELIVERED || frames[m][0].state == FRAME_SENT ||
+                frames[m][0].state == FRAME_READ, $sformatf(
+            "first frame of hold stream %0d is in state %s after every deadline",
+            HOLD_FIRST + m,
+            frames[m][0].state.name()
+            ));
+    end
+
+    // Discard port free again
+    stall_watch                = 0;
+    pbuf.discard_stall_percent = 0;
+    wait_cycles(STALL_DRAIN);
+    check(reason_count[DROP_HEAD_EXPIRY] - expired_before == expected_expired, $sformatf(
+          "%0d head expiries within %0d cycles of the discard port resuming, expected %0d",
+          reason_count[DROP_HEAD_EXPIRY] - expired_before,
+          STALL_DRAIN,
+          expected_expired
+          ));
+    finish_test(200_000);
+    first_discard = 0;
+    foreach (frames[m, k])
+    if (frames[m][k].state == FRAME_DISCARDED &&
+        (first_discard == 0 || frames[m][k].done_cycle < first_discard))
+      first_discard = frames[m][k].done_cycle;
+    foreach (frames[m, k]) begin
+      bit released = k == 0;
+      if (offered && frames[m][k].handle == 32'(stall_offer.handle))
+        check(!released && frames[m][k].done_cycle == first_discard, $sformatf(
+              "handle 0x%04h offered during the stall is frame %0d of hold stream %0d, taken in cycle %0d, first discard in cycle %0d",
+              stall_offer.handle,
+              k,
+              HOLD_FIRST + m,
+              frames[m][k].done_cycle,
+              first_discard
+              ));
+      check(released ? frames[m][k].state == FRAME_DELIVERED : frames[m][k].state ==
+                FRAME_DISCARDED && frames[m][k].reason == DROP_HEAD_EXPIRY, $sformatf(
+            "frame %0d of hold stream %0d ends in state %s, reason %0d, expected %s",
+            k,
+            HOLD_FIRST + m,
+            frames[m][k].state.name(),
+            frames[m][k].reason,
+            released ? "delivered" : "head expiry"
+            ));
+    end
+    check(reason_count[DROP_HEAD_EXPIRY] - expired_before == expected_expired, $sformatf(
+          "%0d head expiries in all, expected %0d",
+          reason_count[DROP_HEAD_EXPIRY] - expired_before,
+          expected_expired
+          ));
+
+    // Each judged by the model as a held head against its deadline
+    model_expired  = sb.held_count(HELD_EXPIRED) - model_expired;
+    model_released = sb.held_count(HELD_RELEASED) - model_released;
+    check(model_expired == expected_expired && model_released == STALL_STREAMS, $sformatf(
+          "the model judged %0d held expiries and %0d held releases, expected %0d and %0d",
+          model_expired,
+          model_released,
+          expected_expired,
+          STALL_STREAMS
+          ));
+    $display(
+        "MEASURED held-head expiry with the discard port stalled for %0d cycles: %0d of %0d frames expired after the port resumed, the one offered during the stall held for %0d cycles and taken first, %0d released, %0d head checks replayed [make test, top_egress_expiry_stalled_%s]",
+        stall_cycles, reason_count[DROP_HEAD_EXPIRY] - expired_before, total,
+        stall_start + stall_cycles - stall_offer_cycle, delivered_count,
+        sb.held_count(HELD_CHECKS), build);
+  endtask
+
+  // ===========================================================================
   // Bring-up and dispatch
   // ===========================================================================
 
@@ -665,6 +950,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
       "egress_priority": program_priority();
       "egress_cbs_gate": program_cbs_gate();
       "egress_cbs_swap": program_cbs_swap(SWAP_CBS_OLD_HI, 8'hFF & ~(1 << SWAP_CBS_CLASS));
+      "egress_gate_past": program_gate_past();
       default:           ;
     endcase
   endtask
@@ -676,6 +962,8 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
       "egress_cbs_swap":     test_egress_cbs_swap();
       "egress_counter_wrap": test_egress_counter_wrap();
       "egress_release_group": test_egress_release_group();
+      "egress_gate_past":     test_egress_gate_past();
+      "egress_expiry_stalled": test_egress_expiry_stalled();
       default:               super.run_test();
     endcase
   endtask
