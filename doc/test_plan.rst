@@ -326,7 +326,9 @@ it across. In top_egress_release_group groups of m heads with one key K,
 alone in the calendar, must leave the release port in cycles K + 1 to K + m.
 In top_egress_gate_past the bring-up swap makes active a gate list whose
 base_time lies 3.3 list cycles before it was written, and its class stays
-backlogged. Every dequeue of the class must fall in a window at
+backlogged. The test requires the swap to fall far enough into a cycle of
+base_time that windows counted from the swap would not overlap those of
+base_time. Every dequeue of the class must fall in a window at
 base_time + k x cycle_time, each of the six windows after the swap must take
 a frame, and the scoreboard judges every frame on the wire against the
 model's windows of that phase. In top_egress_expiry_stalled three hold
@@ -365,6 +367,44 @@ top_egress_release_group        small  The same                          11 s
 
 Every test passed, so none of them is a known issue. The times were taken
 with a load average of about 20 on the machine's 8 cores.
+
+The two tests of the following table were run with ``make test`` without
+coverage, with a load average of about 10 to 14, and all four runs pass.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_gate_past            large  128 dequeues, all in windows of   17 s
+                                       base_time, 16 or more in each of
+                                       windows 4 to 9
+top_egress_gate_past            small  110 dequeues, all in windows of   5 s
+                                       base_time, 13 or more in each of
+                                       windows 4 to 9
+top_egress_expiry_stalled       large  6 of 9 frames expired after the   10 s
+                                       port resumed, the first offer
+                                       held 520 cycles and taken first
+top_egress_expiry_stalled       small  6 of 9 frames expired after the   1 s
+                                       port resumed, the first offer
+                                       held 426 cycles and taken first
+==============================  =====  ================================  ============
+
+Each of the two tests was seen to fail on a copy of the repository that
+carried the deliberate test bugs of the following table, the two model bugs
+in one copy and the two test bugs in another. The bugs were applied to the
+copies only.
+
+==========================================  ==========================  ============================================
+Deliberate test bug                         Test (small build)          Failure seen
+==========================================  ==========================  ============================================
+Model counts the cycles of a list whose     top_egress_gate_past,       Scoreboard gate error, a frame sent while
+start time has passed from the swap         model_selftest_small        the gate was closed, and 3 self-test
+                                                                        failures on the past-start list
+Test expects the windows half a cycle       top_egress_gate_past        Class 3 dequeued 8,015 ns into a cycle
+after base_time                                                         whose window is 4,000 ns
+Model places each held deadline 20,000      top_egress_expiry_stalled   Scoreboard error, head expiry before its
+ticks later                                                             deadline
+Test expects all nine frames to expire      top_egress_expiry_stalled   6 head expiries, expected 9
+==========================================  ==========================  ============================================
 
 The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.

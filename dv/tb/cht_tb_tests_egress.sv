@@ -696,6 +696,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
     int unsigned     queued = 0;
     int unsigned     window_frames[PAST_WINDOWS];
     int unsigned     fewest;
+    longint unsigned shift;
 
     bring_up();
     started        = vif.sync_time;
@@ -705,6 +706,13 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
           "base_time %0d ns is not between 3 list cycles and 2^30 ns before the swap at %0d ns",
           past_base,
           started
+          ));
+
+    // Windows counted from the swap would lie clear of those of base_time
+    shift = (started - past_base) % past_cycle_ns;
+    check(shift > past_open_ns + 500 && shift + past_open_ns + 500 < past_cycle_ns, $sformatf(
+          "the swap lies %0d ns into a cycle of base_time, too close to its phase to tell the two apart",
+          shift
           ));
     dequeue_port = PAST_PORT;
     fork
@@ -749,8 +757,8 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
     check(gate_checked - checked_before >= dequeue_notes.size() - (gate_exempt - exempt_before),
           "a frame of the list was not judged by the gate check");
     $display(
-        "MEASURED gate list with base_time %0d ns before the swap: %0d dequeues, windows %0d to %0d took at least %0d frames each, %0d frames judged against the windows of base_time, %0d exempt after the hold mask [make test, top_egress_gate_past_%s]",
-        started - past_base, dequeue_notes.size(), first_window, first_window + PAST_WINDOWS - 1,
+        "MEASURED gate list with base_time %0d ns before the swap (%0d ns into a cycle): %0d dequeues, windows %0d to %0d took at least %0d frames each, %0d frames judged against the windows of base_time, %0d exempt after the hold mask [make test, top_egress_gate_past_%s]",
+        started - past_base, shift, dequeue_notes.size(), first_window, first_window + PAST_WINDOWS - 1,
         fewest, gate_checked - checked_before, gate_exempt - exempt_before, build);
   endtask
 
