@@ -244,6 +244,12 @@ The features and corner cases are covered as listed in the following table.
 | A group of 24 heads with one key released in   | top_egress_release_group_*         |
 | cycles K + 1 to K + 24                         |                                    |
 +------------------------------------------------+------------------------------------+
+| Gate list whose start time has passed at the   | top_egress_gate_past_*             |
+| swap, windows at base_time + k x cycle_time    |                                    |
++------------------------------------------------+------------------------------------+
+| Held heads expiring while the discard port is  | top_egress_expiry_stalled_*        |
+| stalled, each discarded once it takes them     |                                    |
++------------------------------------------------+------------------------------------+
 | Random initial state of every flip-flop and    | top_smoke_random_init_*            |
 | RAM word, with a reset seed drawn per run      |                                    |
 +------------------------------------------------+------------------------------------+
@@ -335,6 +341,21 @@ each statistics table is written a few events short of its wrap while other
 ports carry traffic, then read back before and after the events that carry
 it across. In top_egress_release_group groups of m heads with one key K,
 alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+In top_egress_gate_past the bring-up swap makes active a gate list whose
+base_time lies 3.3 list cycles before it was written, and its class stays
+backlogged. The test requires the swap to fall far enough into a cycle of
+base_time that windows counted from the swap would not overlap those of
+base_time. Every dequeue of the class must fall in a window at
+base_time + k x cycle_time, each of the six windows after the swap must take
+a frame, and the scoreboard judges every frame on the wire against the
+model's windows of that phase. In top_egress_expiry_stalled three hold
+streams each send three frames while the discard port is stalled. The meters
+pass the first frame of each and hold the others until all six deadlines
+have passed. The first head expiry offered during the stall must stay on the
+port unchanged and be the first discard taken, and each held head must leave
+with reason head expiry within 1,000 cycles of the port taking discards
+again. The model must have judged three held releases and six expiries
+against their deadlines, with DROP_COUNT and the statistics as counted.
 The results of ``make test COVERAGE=1`` are given in the following table,
 with the simulation time on one core of a shared machine.
 
@@ -363,6 +384,44 @@ top_egress_release_group        small  The same                          11 s
 
 Every test passed, so none of them is a known issue. The times were taken
 with a load average of about 20 on the machine's 8 cores.
+
+The two tests of the following table were run with ``make test`` without
+coverage, with a load average of about 10 to 14, and all four runs pass.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_gate_past            large  128 dequeues, all in windows of   17 s
+                                       base_time, 16 or more in each of
+                                       windows 4 to 9
+top_egress_gate_past            small  110 dequeues, all in windows of   5 s
+                                       base_time, 13 or more in each of
+                                       windows 4 to 9
+top_egress_expiry_stalled       large  6 of 9 frames expired after the   10 s
+                                       port resumed, the first offer
+                                       held 520 cycles and taken first
+top_egress_expiry_stalled       small  6 of 9 frames expired after the   1 s
+                                       port resumed, the first offer
+                                       held 426 cycles and taken first
+==============================  =====  ================================  ============
+
+Each of the two tests was seen to fail on a copy of the repository that
+carried the deliberate test bugs of the following table, the two model bugs
+in one copy and the two test bugs in another. The bugs were applied to the
+copies only.
+
+==========================================  ==========================  ============================================
+Deliberate test bug                         Test (small build)          Failure seen
+==========================================  ==========================  ============================================
+Model counts the cycles of a list whose     top_egress_gate_past,       Scoreboard gate error, a frame sent while
+start time has passed from the swap         model_selftest_small        the gate was closed, and 3 self-test
+                                                                        failures on the past-start list
+Test expects the windows half a cycle       top_egress_gate_past        Class 3 dequeued 8,015 ns into a cycle
+after base_time                                                         whose window is 4,000 ns
+Model places each held deadline 20,000      top_egress_expiry_stalled   Scoreboard error, head expiry before its
+ticks later                                                             deadline
+Test expects all nine frames to expire      top_egress_expiry_stalled   6 head expiries, expected 9
+==========================================  ==========================  ============================================
 
 The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.
@@ -1255,12 +1314,12 @@ table, with the test or make target in which each is seen.
      - abc pdr did not finish. The run-time reads of the statistics testbench
        check the read window in simulation.
      - ``make formal``, stats_*
-   * - A gate list whose start time lies in the past is not tested (section
-       10.7 of the interface specification).
-     - The model starts such a list at the swap instead of stepping through
-       the entries already past, so its gate check of each frame would use the
-       wrong windows.
-     - Reference model
+   * - The model does not time the catch-up of a gate list whose start time
+       lies in the past, so a swap made before such a list has caught up is
+       not judged exactly.
+     - The catch-up takes one entry per fetch, and the fetch schedule is not
+       modelled (section 10.7 of the interface specification).
+     - Reference model, top_egress_gate_past_*
    * - top_edge_prescale places each PRESCALE write only within its APB
        transfer, so a look-ahead a few cycles off, or a write executed a few
        cycles late within the transfer, passes.
