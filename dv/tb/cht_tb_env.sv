@@ -696,7 +696,9 @@ class cht_tb_env;
   // cycle, and drive values take effect through nonblocking assignments.
   // Port signals are gathered and driven with one assignment each, because
   // every nonblocking assignment made in a class method costs the simulator
-  // a process of its own, and a per-port loop made six per port and clock
+  // a process of its own, and a per-port loop made six per port and clock.
+  // A signal is assigned only when its value changes, which gives the same
+  // result because nothing else writes these signals at a rising clk edge.
   function void drive_ports();
     logic [MAX_PORTS-1:0]                  tvalid = vif.s_axis_tvalid;
     logic [MAX_PORTS-1:0][AXIS_DATA_W-1:0] tdata = vif.s_axis_tdata;
@@ -713,12 +715,12 @@ class cht_tb_env;
       tuser[p]  = pbuf.tuser[p];
       tready[p] = mac.tready[p];
     end
-    vif.s_axis_tvalid <= tvalid;
-    vif.s_axis_tdata  <= tdata;
-    vif.s_axis_tkeep  <= tkeep;
-    vif.s_axis_tlast  <= tlast;
-    vif.s_axis_tuser  <= tuser;
-    vif.m_axis_tready <= tready;
+    if (tvalid !== vif.s_axis_tvalid) vif.s_axis_tvalid <= tvalid;
+    if (tdata !== vif.s_axis_tdata) vif.s_axis_tdata <= tdata;
+    if (tkeep !== vif.s_axis_tkeep) vif.s_axis_tkeep <= tkeep;
+    if (tlast !== vif.s_axis_tlast) vif.s_axis_tlast <= tlast;
+    if (tuser !== vif.s_axis_tuser) vif.s_axis_tuser <= tuser;
+    if (tready !== vif.m_axis_tready) vif.m_axis_tready <= tready;
   endfunction
 
   function void on_clock();
@@ -781,14 +783,14 @@ class cht_tb_env;
           live[presenting.handle] = presenting;
         end
       end
-      vif.desc_valid <= presenting != null;
-      if (presenting != null) vif.desc <= presenting.desc;
+      if (vif.desc_valid !== (presenting != null)) vif.desc_valid <= presenting != null;
+      if (presenting != null && vif.desc !== presenting.desc) vif.desc <= presenting.desc;
 
       // Models
       pbuf.step(cycle);
       mac.step();
-      vif.rdreq_ready   <= pbuf.rdreq_ready;
-      vif.discard_ready <= pbuf.discard_ready;
+      if (vif.rdreq_ready !== pbuf.rdreq_ready) vif.rdreq_ready <= pbuf.rdreq_ready;
+      if (vif.discard_ready !== pbuf.discard_ready) vif.discard_ready <= pbuf.discard_ready;
       drive_ports();
     end else begin
       // The first edge in reset may still see values from before it
