@@ -180,8 +180,31 @@ Each reset at its minimum length                top_core_reset_minimum_*,
 A flag event meeting its clear in IRQ_STATUS    regs_irq_meet_*
 Selection with port_allow low on some ports     tx_select_port_allow_*
 Free list empty with class minimums unused      qm_free_empty_*
+Strict priority over unshaped classes, and the  top_egress_priority_*
+DRR visit order with a quantum below the frame
+CBS credit held at hi_credit behind a running   top_egress_cbs_gate_*
+gate list, window after window
+CBS credit kept across a swap that lowers its   top_egress_cbs_swap_*
+hi_credit and opens its hold mask
+Statistics entries written near their wrap      top_egress_counter_wrap_*
+during traffic, reserved bits, indexes beyond
+each table, counters carried across the wrap
+A group of 24 heads with one key released in    top_egress_release_group_*
+cycles K + 1 to K + 24
 Random initial state of every flip-flop and     top_smoke_random_init_*
 RAM word, with a reset seed drawn per run
+Unshaped frames of a stream entry that names    top_ingress_unshaped_regulated_*
+a regulator and a damper, and a regulator
+number beyond the build
+Time load and capture in one COMMAND write,     top_ingress_command_pair_*
+refused whole while intake is off and a
+descriptor is held
+Each filter reason alone in IRQ_DROP_SELECT,    top_ingress_irq_*
+a flag cleared, raised again, masked and
+unmasked, TABLE_DONE and a drop counter wrap
+Registers and both banks of every table after   top_ingress_tables_reset_*
+a core reset alone, absent table numbers,
+every stream field bit, reserved meter bits
 ==============================================  ================================
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
@@ -219,6 +242,93 @@ release port later than the release rule of section 9.5 allows, and both
 rings read back as the model predicts. In top_meter_hold_deadline and its
 late variant every head whose key reached its deadline expired without a
 check at that key, 9 and 28 heads in each build.
+
+The egress tests of the following table work out their expected results in
+the test from the rules of the specification, and the scoreboard checks
+every frame and every counter as in any other test. In top_egress_priority
+one port holds frames of every class while its MAC stalls, so the order of
+all its dequeues is fixed by strict priority and by the deficit rules, which
+the test replays for the known wire lengths. In top_egress_cbs_gate a CBS
+class stays backlogged behind a gate that is shut for most of each cycle, so
+every window opens with the credit at hi_credit H and takes from
+floor(H / W) + 1 to floor((H + I x T) / W) + 1 frames, with T the open time
+in ticks. In top_egress_cbs_swap a CBS class waits behind a shut hold mask
+until its credit has reached a hi_credit of 1,000, and one swap lowers
+hi_credit to 200 and opens the mask, so in the first D ticks after its first
+dequeue the class takes from floor(200 / W) + 1 to
+floor((200 + I x D) / W) + 1 frames. In top_egress_counter_wrap one entry of
+each statistics table is written a few events short of its wrap while other
+ports carry traffic, then read back before and after the events that carry
+it across. In top_egress_release_group groups of m heads with one key K,
+alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+The results of ``make test COVERAGE=1`` are given in the following table,
+with the simulation time on one core of a shared machine.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_priority             large  45 dequeues in the order worked   40 s
+                                       out, DRR classes in 20 dequeues
+top_egress_priority             small  The same                          18 s
+top_egress_cbs_gate             large  8 frames in each of 3 windows,    49 s
+                                       5 to 9 allowed
+top_egress_cbs_gate             small  7 frames in each of 3 windows,    25 s
+                                       5 to 8 allowed
+top_egress_cbs_swap             large  8 frames in 500 ticks, 3 to 8     19 s
+                                       allowed
+top_egress_cbs_swap             small  8 frames in 2,000 ticks, 3 to 8   21 s
+                                       allowed
+top_egress_counter_wrap         large  Every loaded counter read back    44 s
+                                       and carried across its wrap
+top_egress_counter_wrap         small  The same                          13 s
+top_egress_release_group        large  Groups of 24, 8, 24 and 1 heads   45 s
+                                       released in cycles K + 1 to
+                                       K + m
+top_egress_release_group        small  The same                          11 s
+==============================  =====  ================================  ============
+
+Every test passed, so none of them is a known issue. The times were taken
+with a load average of about 20 on the machine's 8 cores.
+
+The top_ingress tests check rules of the descriptor intake, the register
+file and the regulator stage that the other top-level tests leave unchecked.
+Each expected outcome is worked out in the test from the rules of the
+specification, and the reference model judges every frame as in any other
+test. The outcomes are listed in the following table, and all eight runs
+pass (``make test``).
+
+================================  ==============================================
+Test                              Expected outcome
+================================  ==============================================
+top_ingress_unshaped_regulated_*  24 unshaped frames whose stream names a
+                                  regulator and a damper are all read, the
+                                  bucket and group times read back unchanged
+                                  and no late tag is counted. A shaped stream
+                                  that names regulator CFG.streams + 9 takes no
+                                  regulator in the small build. In the large
+                                  build it names the last regulator, whose
+                                  residence time discards 5 of its 6 frames.
+top_ingress_command_pair_*        TIME_LOAD and CAPTURE written together give
+                                  PSLVERR while intake is off and one descriptor
+                                  is held, and neither local time nor the
+                                  capture changes. Once the block is idle the
+                                  same write loads local time and captures the
+                                  local time from before the load.
+top_ingress_irq_*                 With one reason selected, the DROP flag and
+                                  irq rise at the drop of that reason and not
+                                  before. A write of 0 keeps the flag, a 1
+                                  clears it, IRQ_ENABLE masks irq within 2
+                                  cycles, and DROP_COUNT wraps from all ones
+                                  to 0.
+top_ingress_tables_reset_*        After a core reset alone every register
+                                  listed reads its reset value, and the stream,
+                                  regulator, damper and meter tables and the
+                                  buffer thresholds read 0 or their reset value
+                                  in both banks, so enabled streams drop with
+                                  reason stream. TBL_SELECT refuses tables 12
+                                  to 15, and a write of TBL_REG_STATE or of the
+                                  reserved meter bits changes nothing.
+================================  ==============================================
 
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once
@@ -926,21 +1036,82 @@ with Liberty assignments and gcc at -O0         with instance caching (741,617
 9. Known issues
 ---------------
 
-The following table lists the limits of the checks that remain open.
+The limits of the checks that remain open are listed in the following
+table, with the test or make target in which each is seen.
 
-================================================  ==========================================
-Issue                                             Reason
-================================================  ==========================================
-Strict priority between unshaped classes is not   Only released frames serve as witnesses,
-checked by the scoreboard                         because the release probe gives their
-                                                  append cycle
-The scapy tag check masks the marked flag         Only the model predicts the meter's
-                                                  verdict, and it checks the bit in its
-                                                  match of the whole frame
-The tag delay of an unshaped frame is checked     Its start t1 is the admission decision,
-against a range, not one value (up to 5,909       which lies between the descriptor's
-ticks wide in top_edit_mode_change_small)         acceptance and its read request
-The netlist replay runs in zero-delay Verilator   Icarus runs the netlist at about 1.6 clk
-only, and the Icarus from-X check covers the      cycles per second, so its full run would
-first 300 cycles                                  take about 7 hours (section 8)
-================================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Issue
+     - Reason
+     - Seen in
+   * - Strict priority between unshaped classes is not checked by the
+       scoreboard.
+     - Only released frames serve as witnesses, because the release probe gives
+       their append cycle.
+     - Scoreboard of every top-level test
+   * - The scapy tag check masks the marked flag.
+     - Only the model predicts the meter's verdict, and it checks the bit in
+       its match of the whole frame.
+     - top_edit_mode_change_*, top_damper_tags_*, top_three_hop_*
+   * - The tag delay of an unshaped frame is checked against a range, not one
+       value (up to 5,909 ticks wide in top_edit_mode_change_small).
+     - Its start t1 is the admission decision, which lies between the
+       descriptor's acceptance and its read request.
+     - top_edit_mode_change_small
+   * - The model accepts, for the first head check of a head, any check time
+       from local time at the descriptor's acceptance, which is looser than
+       section 5.5 of the interface specification.
+     - The update that makes a frame the head is not probed.
+     - top_meter_hold_*
+   * - top_gates does not judge the 14 frames that end just after a list start.
+     - In the idle and wait states the gates take the hold mask without a guard
+       band (section 10.7 of the interface specification).
+     - top_gates_large
+   * - The projection's fix against gaining rounding with every frame has no
+       test of its own in the idle and wait states.
+     - The gain is checked on a busy line only.
+     - tx_select_gate_swap_stop_*
+   * - top_smoke_random_init_large and top_smoke_random_init_small draw a new
+       reset seed on every run, so their outcome can differ between runs.
+     - This is deliberate. The seed is printed in the log and the summary line
+       to reproduce a failure (section 1).
+     - top_smoke_random_init_*
+   * - c_damper_tag_saturated and c_damper_age_saturated are hit by
+       regulator_tags only, c_calendar_release_key_wrap by calendar_wrap only
+       and c_regulator_eligible_by_group by regulator_b2b only.
+     - A change of those tests' stimulus can drop them, and make coverage then
+       fails.
+     - ``make coverage``
+   * - The held-head deadline rule (section 5.5 of the interface specification)
+       is checked by assertions and tests only, not proved.
+     - The calendar proofs cover the selector.
+     - top_meter_hold_expiry_*, top_meter_hold_deadline_*, calendar unit tests
+   * - The whole queue manager is not proved, the transmission queue only to 12
+       cycles, the shaper queue in full only at 2 descriptors (13 cycles at 4)
+       and the calendar selector bound only at 64 slots without held heads.
+     - abc pdr did not finish within 10 minutes at larger sizes (section 7).
+       The selector figure of both builds follows by reasoning.
+     - ``make formal``
+   * - The statistics path is proved only to 22 cycles, and its read window is
+       not written as concurrent SVA.
+     - abc pdr did not finish. The run-time reads of the statistics testbench
+       check the read window in simulation.
+     - ``make formal``, stats_*
+   * - A gate list whose start time lies in the past is not tested (section
+       10.7 of the interface specification).
+     - The model starts such a list at the swap instead of stepping through
+       the entries already past, so its gate check of each frame would use the
+       wrong windows.
+     - Reference model
+   * - The netlist replay runs in zero-delay Verilator only, and the Icarus
+       from-X check covers the first 300 cycles.
+     - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
+       run would take about 7 hours (section 8).
+     - ``make -C syn gate-netlist``, ``make -C syn gate-verilator``
+   * - The replay needs the netlist to match the RTL cycle for cycle, and the
+       Icarus bench checks data only while its valid is high.
+     - A legal one-cycle difference would show as a divergence of the inputs
+       (section 8).
+     - ``make -C syn gate-verilator``, ``make -C syn gate-netlist``
