@@ -850,6 +850,10 @@ class cht_tb_env;
 
   localparam int APB_WAIT_LIMIT = 4000;
 
+  // Response time without table waits (interface specification, section 3.1)
+  localparam int APB_RESPONSE_PCLK = 6;
+  localparam int APB_RESPONSE_CLK = 12;
+
   int unsigned apb_transfers;
   int unsigned apb_slowest_ps;
 
@@ -896,8 +900,9 @@ class cht_tb_env;
       if (!table_wait) begin
         int unsigned took = int'($realtime - started);
         if (took > apb_slowest_ps) apb_slowest_ps = took;
-        check(took <= 6 * PCLK_PS + 8 * CLK_PS, $sformatf(
-              "APB transfer to 0x%04h took %0d ps, limit is 6 pclk + 8 clk cycles", address, took));
+        check(took <= APB_RESPONSE_PCLK * PCLK_PS + APB_RESPONSE_CLK * CLK_PS, $sformatf(
+              "APB transfer to 0x%04h took %0d ps, limit is %0d pclk + %0d clk cycles", address,
+              took, APB_RESPONSE_PCLK, APB_RESPONSE_CLK));
       end
       if (write && !error) sb.apb_write(address, data);
     end
