@@ -692,38 +692,44 @@ class cht_tb_env;
     return proc_time;
   endfunction
 
-  // Called at every rising clk edge. Port values are those of the ending
-  // cycle, and drive values take effect through nonblocking assignments.
-  // Port signals are gathered and driven with one assignment each, because
-  // every nonblocking assignment made in a class method costs the simulator
-  // a process of its own, and a per-port loop made six per port and clock.
-  // A signal is assigned only when its value changes, which gives the same
-  // result because nothing else writes these signals at a rising clk edge.
-  function void drive_ports();
-    logic [MAX_PORTS-1:0]                  tvalid = vif.s_axis_tvalid;
-    logic [MAX_PORTS-1:0][AXIS_DATA_W-1:0] tdata = vif.s_axis_tdata;
-    logic [MAX_PORTS-1:0][AXIS_KEEP_W-1:0] tkeep = vif.s_axis_tkeep;
-    logic [MAX_PORTS-1:0]                  tlast = vif.s_axis_tlast;
-    logic [MAX_PORTS-1:0]                  tuser = vif.s_axis_tuser;
-    logic [MAX_PORTS-1:0]                  tready = vif.m_axis_tready;
+  // Drive values of the next cycle, which the harness assigns right after
+  // on_clock with nonblocking assignments (CHT_TB_APPLY_DRIVES). A
+  // nonblocking assignment made in a class method costs Verilator a forked
+  // process and an extra pass of its scheduler, one made in a module neither.
+  bit                                    drive_update;
+  logic                                  drive_desc_valid;
+  bit                                    drive_desc_update;
+  cht_desc_t                             drive_desc;
+  logic                                  drive_rdreq_ready;
+  logic                                  drive_discard_ready;
+  logic [MAX_PORTS-1:0]                  drive_tvalid;
+  logic [MAX_PORTS-1:0][AXIS_DATA_W-1:0] drive_tdata;
+  logic [MAX_PORTS-1:0][AXIS_KEEP_W-1:0] drive_tkeep;
+  logic [MAX_PORTS-1:0]                  drive_tlast;
+  logic [MAX_PORTS-1:0]                  drive_tuser;
+  logic [MAX_PORTS-1:0]                  drive_tready;
 
+  // Called at every rising clk edge. Port values are those of the ending
+  // cycle. Ports above P keep their values.
+  function void drive_ports();
+    drive_tvalid = vif.s_axis_tvalid;
+    drive_tdata  = vif.s_axis_tdata;
+    drive_tkeep  = vif.s_axis_tkeep;
+    drive_tlast  = vif.s_axis_tlast;
+    drive_tuser  = vif.s_axis_tuser;
+    drive_tready = vif.m_axis_tready;
     for (int p = 0; p < P; p++) begin
-      tvalid[p] = pbuf.tvalid[p];
-      tdata[p]  = pbuf.tdata[p];
-      tkeep[p]  = pbuf.tkeep[p];
-      tlast[p]  = pbuf.tlast[p];
-      tuser[p]  = pbuf.tuser[p];
-      tready[p] = mac.tready[p];
+      drive_tvalid[p] = pbuf.tvalid[p];
+      drive_tdata[p]  = pbuf.tdata[p];
+      drive_tkeep[p]  = pbuf.tkeep[p];
+      drive_tlast[p]  = pbuf.tlast[p];
+      drive_tuser[p]  = pbuf.tuser[p];
+      drive_tready[p] = mac.tready[p];
     end
-    if (tvalid !== vif.s_axis_tvalid) vif.s_axis_tvalid <= tvalid;
-    if (tdata !== vif.s_axis_tdata) vif.s_axis_tdata <= tdata;
-    if (tkeep !== vif.s_axis_tkeep) vif.s_axis_tkeep <= tkeep;
-    if (tlast !== vif.s_axis_tlast) vif.s_axis_tlast <= tlast;
-    if (tuser !== vif.s_axis_tuser) vif.s_axis_tuser <= tuser;
-    if (tready !== vif.m_axis_tready) vif.m_axis_tready <= tready;
   endfunction
 
   function void on_clock();
+    drive_update = 0;
     cycle++;
     if (watchdog_cycles != 0 && cycle > watchdog_cycles)
       fail($sformatf("cycle watchdog: %0d cycles", watchdog_cycles));
@@ -783,15 +789,17 @@ class cht_tb_env;
           live[presenting.handle] = presenting;
         end
       end
-      if (vif.desc_valid !== (presenting != null)) vif.desc_valid <= presenting != null;
-      if (presenting != null && vif.desc !== presenting.desc) vif.desc <= presenting.desc;
+      drive_desc_valid  = presenting != null;
+      drive_desc_update = presenting != null;
+      if (presenting != null) drive_desc = presenting.desc;
 
       // Models
       pbuf.step(cycle);
       mac.step();
-      if (vif.rdreq_ready !== pbuf.rdreq_ready) vif.rdreq_ready <= pbuf.rdreq_ready;
-      if (vif.discard_ready !== pbuf.discard_ready) vif.discard_ready <= pbuf.discard_ready;
+      drive_rdreq_ready   = pbuf.rdreq_ready;
+      drive_discard_ready = pbuf.discard_ready;
       drive_ports();
+      drive_update = 1;
     end else begin
       // The first edge in reset may still see values from before it
       reset_cycles++;
@@ -944,3 +952,19 @@ class cht_tb_env;
   endtask
 
 endclass
+
+// Drives of one environment onto its interface, placed in the harness's
+// always block right after the call of on_clock
+`define CHT_TB_APPLY_DRIVES(IFC, ENV) \
+  if (ENV.drive_update) begin \
+    IFC.desc_valid    <= ENV.drive_desc_valid; \
+    if (ENV.drive_desc_update) IFC.desc <= ENV.drive_desc; \
+    IFC.rdreq_ready   <= ENV.drive_rdreq_ready; \
+    IFC.discard_ready <= ENV.drive_discard_ready; \
+    IFC.s_axis_tvalid <= ENV.drive_tvalid; \
+    IFC.s_axis_tdata  <= ENV.drive_tdata; \
+    IFC.s_axis_tkeep  <= ENV.drive_tkeep; \
+    IFC.s_axis_tlast  <= ENV.drive_tlast; \
+    IFC.s_axis_tuser  <= ENV.drive_tuser; \
+    IFC.m_axis_tready <= ENV.drive_tready; \
+  end

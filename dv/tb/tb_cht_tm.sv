@@ -193,7 +193,11 @@ module tb_cht_tm;
 
   `CHT_TB_CLASS env;
 
-  always @(posedge tbi.clk) if (env != null) env.on_clock();
+  always @(posedge tbi.clk)
+    if (env != null) begin
+      env.on_clock();
+      `CHT_TB_APPLY_DRIVES(tbi, env)
+    end
 
   initial begin
     cht_tb_frame_lib lib;

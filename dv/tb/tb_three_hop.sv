@@ -194,7 +194,13 @@ module tb_three_hop;
 
   cht_tb_three_hop chain;
 
-  always @(posedge tbi0.clk) if (chain != null) chain.on_clock();
+  always @(posedge tbi0.clk)
+    if (chain != null) begin
+      chain.on_clock();
+      `CHT_TB_APPLY_DRIVES(tbi0, chain.hop[0])
+      `CHT_TB_APPLY_DRIVES(tbi1, chain.hop[1])
+      `CHT_TB_APPLY_DRIVES(tbi2, chain.hop[2])
+    end
 
   task automatic idle_drives(virtual cht_tb_if vif);
     vif.rst_n         = 1'b1;
