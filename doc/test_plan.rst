@@ -19,8 +19,9 @@ reading the RTL.
 Every test runs on a fixed seed, starts from random initial state
 (``+verilator+rand+reset+2``), runs with assertions enabled and ends with a
 cycle watchdog. A test passes only when its checks ran and none failed. The
-list of tests is ``dv/tests.list``, and ``make test`` runs it. Each
-testbench is built once per build size, at the C++ optimisation level that
+tests that CI runs are listed in ``dv/tests.list``, which ``make test``
+runs, and the rest of the full regression in ``dv/regress.list``
+(section 1.1). Each testbench is built once per build size, at the C++ optimisation level that
 ``scripts/run_tests.py`` gives its file list, and builds and tests start
 costliest first, from the times of the last run or ``scripts/test_times.tsv``.
 
@@ -32,6 +33,95 @@ that plusarg. Verilator gives every element of an array the same initial
 value, so the RAM models fill each word from the reset seed and the
 instance path instead, and a read of a word never written returns data
 that differs from word to word and from run to run.
+
+1.1 CI set and full regression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CI (``.ci/run``) runs lint, elaboration, the proofs and the frame library
+check beside the tests of ``dv/tests.list``, which it runs with
+``make test COVERAGE=1``, and then ``make coverage`` and ``make mutants``.
+The full regression, ``make regress``, runs the tests of ``dv/tests.list``
+and ``dv/regress.list`` together with the same coverage flags, so every test
+runs in each build it is listed for, and ``make coverage`` can follow it.
+Both lists have the same format, and every test of either must pass. A new
+test is added at the end of ``dv/tests.list`` and moves its line to
+``dv/regress.list`` if the rule below leaves it out of CI.
+
+Each top-level test runs in CI in one build, chosen as listed in the
+following table.
+
+=============================================  ==============================
+Top-level tests                                Build in CI
+=============================================  ==============================
+Tests of a target of section 3 and the other   Large
+line-rate tests: top_throughput,
+top_throughput_shaped,
+top_throughput_regulated,
+top_throughput_entry, top_meter_throughput,
+top_random, top_release_latency,
+top_release_flood, top_line_rate_latency,
+top_hold_release_rate
+Tests that alone hit a cover point of the      Large
+large build in CI: top_regulator_discards,
+top_meter_leaky, top_meter_hold_deadline
+Tests that alone hit a cover point in each     Both
+build: top_drops (discard reason share in
+the small build and four reasons in the
+large one) and top_exhaustion (reason buffer)
+Tests listed in one build only                 That build
+Every other test                               Small, or large where the
+                                               large run is shorter
+=============================================  ==============================
+
+The large run is the shorter one for top_shares_transparent,
+top_largest_frame, top_edit_mode_change and top_egress_cbs_swap.
+
+Unit and model tests run in the small build, except the calendar's, which
+run in both, and regs_fast_pclk_large, the only test of either list that
+reaches the branch of ``cht_regs_core`` in which a transfer is abandoned in
+its decode cycle. The calendar differs in structure between the builds: 1,024
+slots in 32 groups with 128 keys compared per cycle in the large build,
+against 256 slots in 8 groups and 32 keys in the small one, so the selector
+and the scan passes are not the same logic. The other units repeat the same
+logic per port, stream or meter and differ only in table depths and
+identifier ranges. Most unit tests run for seconds, far less than a build
+of their testbench, so the second build of each of those units was left
+out. The killing test of every row of the mutant table
+(section 6) is in ``dv/tests.list``, and ``make mutants`` fails a row whose
+test is not.
+
+The cost of CI was measured with ``make test COVERAGE=1 JOBS=3`` under
+``taskset -c 2-4`` and then the other targets of CI on the same three
+cores. Those cores also ran other work, and the test target took 3,336 s of
+elapsed time while its processes used 3,021 s of processor time, so the
+figures below are processor times (user and system time from
+``/usr/bin/time``). The time of each simulation was sampled from its own
+process (for three of the large tests in a second run, which the sampling
+missed in the first), and the builds are given as the rest of the test
+target's time, which includes the Python scripts and the tag checks. The
+figures are listed in the following table.
+
+==================================  ==========  ===================================
+Step                                Processor   Measured by
+                                    time
+==================================  ==========  ===================================
+Builds of 19 testbenches            1,362 s     ``make test COVERAGE=1 JOBS=3``
+19 top-level tests, large build     759 s       ``make test COVERAGE=1 JOBS=3``
+53 top-level tests, small build     690 s       ``make test COVERAGE=1 JOBS=3``
+140 unit and model tests            210 s       ``make test COVERAGE=1 JOBS=3``
+Proofs, 35 tasks passed             312 s       ``make formal``
+Mutants, 29 killed and 2 waived     291 s       ``make mutants COVERAGE=1 JOBS=3``
+Lint and elaboration                20 s, 43 s  ``make lint``, ``make elab``
+Coverage merge and check            1.4 s       ``make coverage``
+==================================  ==========  ===================================
+
+The test target ran 212 tests. top_exhaustion_small (4.5 s) and
+regs_fast_pclk_large with its build were added to the CI set after that
+run, from its coverage data, and took about 70 s together. The sum is
+about 3,770 s, or 31 minutes on two cores that run nothing else, to which
+the idle time of a core at the start and the end of the run adds. That
+time was not measured. On cores shared as in the measurement the elapsed
+time is about three times longer.
 
 2. Invariants
 -------------
@@ -362,6 +452,23 @@ with its reason in ``dv/coverage/exclusions.txt``, are checked by
 ``make coverage`` after ``make test COVERAGE=1``. A point counts as hit when
 any instance of its line in either build hit it.
 
+The large top-level testbench and the three-hop testbench are built with
+cover points only (``--coverage-user``), without line and branch counters.
+The counters cost their tests run time and added no hit. For the three-hop
+tests this rests on an earlier run of every test with counters in every
+build, in which dropping the data of both testbenches left the merged
+figures unchanged, and for the large build it was checked again on the CI
+set as follows. The CI set reaches
+868 of 871 lines and 1,012 of 1,019 branches of the RTL in the other
+builds (``make coverage``). Built with the counters, 12 of the 19 large
+top-level tests of the CI set took 353 s of processor time against 323 s
+without them and left both figures unchanged. The large-build unit tests of
+the queue manager, transmission selection, statistics and register file and
+the small-build top-level tests of ``dv/regress.list`` add one branch only,
+which regs_fast_pclk_large reaches and which is why that test is in the CI
+set. The three lines and seven branches that the CI set misses are listed
+by ``make coverage`` in ``build/coverage/missed.txt``.
+
 4.1 Descriptor pipeline cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -528,17 +635,17 @@ c_top_drop_oversize_small            The block discards with reason oversize, sm
                                      build
 c_top_drop_class_map_small           The block discards with reason class map,       top_drops_small
                                      small build
-c_top_drop_meter_small               The block discards with reason meter, small     top_meter_leaky_small
+c_top_drop_meter_small               The block discards with reason meter, small     top_isolation_metered_small
                                      build
-c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_discards_small
+c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_shared_small
                                      small build
-c_top_drop_residence_small           The block discards with reason residence,       top_regulator_discards_small
+c_top_drop_residence_small           The block discards with reason residence,       top_regulator_shared_small
                                      small build
 c_top_drop_share_small               The block discards with reason share, small     top_drops_small
                                      build
 c_top_drop_buffer_small              The block discards with reason buffer, small    top_exhaustion_small
                                      build
-c_top_drop_head_expiry_small         The block discards with reason head expiry,     top_meter_hold_deadline_small
+c_top_drop_head_expiry_small         The block discards with reason head expiry,     top_meter_hold_expiry_small
                                      small build
 ===================================  ==============================================  =============================
 

@@ -2,8 +2,8 @@
 # =============================================================================
 # run_tests.py : build and run the Verilator test list
 # =============================================================================
-"""Usage: run_tests.py [--list FILE] [--jobs N] [--timeout S] [--coverage] [--first-failure]
-                    [PATTERN ...]"""
+"""Usage: run_tests.py [--list FILE] [--regress] [--jobs N] [--timeout S] [--coverage]
+                    [--first-failure] [PATTERN ...]"""
 
 import argparse
 import concurrent.futures
@@ -22,6 +22,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "tests")
 COVERAGE = os.path.join(ROOT, "build", "coverage")
 LIST = os.path.join(ROOT, "dv", "tests.list")
+REGRESS = os.path.join(ROOT, "dv", "regress.list")
 TIMES = os.path.join(BUILD, "times.tsv")
 TIMES_SEED = os.path.join(ROOT, "scripts", "test_times.tsv")
 
@@ -75,6 +76,11 @@ DEFAULT_OPTIMISATION = "-O1"
 # point from taking minutes to compile. The cover points are bound into the
 # RTL modules, and a bind to a module that a build lacks is ignored.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
+
+# The large top-level and three-hop builds count cover points only. Their line
+# and branch counters added no hit to the merged data of the other builds and
+# cost the large top-level tests about a tenth more run time.
+COVER_POINTS_ONLY = {("dv/tb/tb.f", "large"), ("dv/tb/three_hop.f", "small")}
 COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
     os.path.relpath(path, ROOT)
     for path in glob.glob(os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")))
@@ -188,7 +194,10 @@ def build(test, jobs, coverage):
                "-f", test["filelist"], "--top-module", test["top"],
                "-Mdir", directory, "-o", "sim"]
     if coverage:
-        command += COVERAGE_FLAGS + COVERAGE_FILES
+        flags = COVERAGE_FLAGS
+        if (test["filelist"], test["build"]) in COVER_POINTS_ONLY:
+            flags = [flag for flag in flags if flag != "--coverage-line"]
+        command += flags + COVERAGE_FILES
     start = time.time()
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=ROOT, stdout=out,
@@ -252,6 +261,8 @@ def run(test, timeout, coverage):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=LIST)
+    parser.add_argument("--regress", action="store_true",
+                        help="also run the regression-only tests of dv/regress.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     # The cycle watchdog of each testbench ends a hung test. The wall-clock
     # limit only guards against a stuck process, and the longest top-level test
@@ -264,6 +275,8 @@ def main():
     options = parser.parse_args()
 
     tests = read_list(options.list)
+    if options.regress:
+        tests += read_list(REGRESS)
     if options.patterns:
         tests = [test for test in tests
                  if any(fnmatch.fnmatch(test["name"], pattern)
@@ -273,9 +286,17 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Data left by tests outside a whole-list run would count towards its
+    # coverage, so it is removed
     coverage = options.coverage
     if coverage:
         os.makedirs(COVERAGE, exist_ok=True)
+        if not options.patterns:
+            names = {test["name"] for test in tests}
+            for path in glob.glob(os.path.join(COVERAGE, "*.dat")):
+                name = os.path.basename(path)[:-len(".dat")]
+                if name not in names and not name.startswith("merged"):
+                    os.remove(path)
     builds = {}
     for test in tests:
         builds.setdefault(build_dir(test, coverage), []).append(test)

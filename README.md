@@ -76,7 +76,8 @@ with scapy, and zlib. The make targets are listed in the following table.
 | Command | Action |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
-| `make test` | All unit and top-level tests, ends with `N passed, N failed` |
+| `make test` | The CI set of unit and top-level tests, ends with `N passed, N failed` |
+| `make regress` | The full regression, every test in each build it is listed for, with coverage |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test COVERAGE=1` | The same tests built with line, branch and cover-point coverage |
 | `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
@@ -92,14 +93,19 @@ with scapy, and zlib. The make targets are listed in the following table.
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
-run gives the coverage data. Plain `make test` runs the same tests without
-coverage. A subset runs with `make test TESTS='qm_* calendar_*'`.
+run gives the coverage data. It runs the CI set of dv/tests.list, in which
+each top-level test runs in one build (test plan, section 1.1). Plain
+`make test` runs the same tests without coverage. `make regress` runs the
+full regression with coverage, the tests of dv/tests.list and
+dv/regress.list together, and so every test in each build it is listed
+for. A subset runs with `make test TESTS='qm_* calendar_*'`, or with
+`make regress TESTS='top_swap_*'` from both lists.
 
 ## 4. Measured results
 
 Each row names the test or the make target that measured it. A test name
-stands for `make test` with that test, which CI runs as
-`make test COVERAGE=1`. Synthesis figures are before layout, with ideal clocks and no
+stands for `make regress` with that test, and a test of the CI set also
+runs in CI as `make test COVERAGE=1`. Synthesis figures are before layout, with ideal clocks and no
 wire load, and the synthesis and pre-layout timing notes (doc/synthesis.rst,
 cited below as the synthesis notes) give them in full. A section number
 without a document name refers to the interface specification. The results
