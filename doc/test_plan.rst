@@ -115,11 +115,13 @@ Lint and elaboration                20 s, 43 s  ``make lint``, ``make elab``
 Coverage merge and check            1.4 s       ``make coverage``
 ==================================  ==========  ===================================
 
-The test target ran 212 tests. top_exhaustion_small (4.5 s) and
-regs_fast_pclk_large with its build were added to the CI set after that
-run, from its coverage data, and took about 70 s together. The sum is
-about 3,770 s, or 31 minutes on two cores that run nothing else, to which
-the idle time of a core at the start and the end of the run adds. That
+The test target ran 212 tests. top_exhaustion_small and
+regs_fast_pclk_large were added to the CI set after that run, from its
+coverage data. They took 4.5 s and 0.2 s of processor time, and the build
+of the register file testbench for the second took 67 s of elapsed time on
+the shared cores, which bounds its processor time. The sum of the steps is
+about 3,760 s, or 31 minutes on two cores that run nothing else, to which
+the time that a core waits at the start and the end of the run adds. That
 time was not measured. On cores shared as in the measurement the elapsed
 time is about three times longer.
 
@@ -453,21 +455,21 @@ with its reason in ``dv/coverage/exclusions.txt``, are checked by
 any instance of its line in either build hit it.
 
 The large top-level testbench and the three-hop testbench are built with
-cover points only (``--coverage-user``), without line and branch counters.
-The counters cost their tests run time and added no hit. For the three-hop
-tests this rests on an earlier run of every test with counters in every
-build, in which dropping the data of both testbenches left the merged
-figures unchanged, and for the large build it was checked again on the CI
-set as follows. The CI set reaches
-868 of 871 lines and 1,012 of 1,019 branches of the RTL in the other
-builds (``make coverage``). Built with the counters, 12 of the 19 large
-top-level tests of the CI set took 353 s of processor time against 323 s
-without them and left both figures unchanged. The large-build unit tests of
-the queue manager, transmission selection, statistics and register file and
-the small-build top-level tests of ``dv/regress.list`` add one branch only,
-which regs_fast_pclk_large reaches and which is why that test is in the CI
-set. The three lines and seven branches that the CI set misses are listed
-by ``make coverage`` in ``build/coverage/missed.txt``.
+cover points only (``--coverage-user``), without line and branch counters,
+because the counters cost their tests run time and add no hit. The CI set
+reaches 868 of 871 lines and 1,012 of 1,019 branches of the RTL without
+them (``make coverage``). Built with the counters, the 19 large top-level
+tests of the CI set took 796 s of processor time against 759 s without
+them and left both figures unchanged. For the three-hop tests the same
+rests on an earlier run of every test with counters in every build, in which
+their data and that of the large top-level tests added no hit. Of the tests
+of ``dv/regress.list``, the large-build unit tests of the queue manager,
+transmission selection, statistics and register file and every small-build
+top-level test were also run with the counters, and only
+regs_fast_pclk_large added a hit, one branch, so it was moved into the CI
+set. The other units reach every point in the CI set. The three lines and
+seven branches that the CI set misses are listed by ``make coverage`` in
+``build/coverage/missed.txt``.
 
 4.1 Descriptor pipeline cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,7 +79,7 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs",
 
 # The large top-level and three-hop builds count cover points only. Their line
 # and branch counters added no hit to the merged data of the other builds and
-# cost the large top-level tests about a tenth more run time.
+# cost the large top-level tests about a twentieth more run time.
 COVER_POINTS_ONLY = {("dv/tb/tb.f", "large"), ("dv/tb/three_hop.f", "small")}
 COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
     os.path.relpath(path, ROOT)
