@@ -50,28 +50,29 @@ test is added at the end of ``dv/tests.list`` and moves its line to
 Each top-level test runs in CI in one build, chosen as listed in the
 following table.
 
-=============================================  ==============================
-Top-level tests                                Build in CI
-=============================================  ==============================
-Tests of a target of section 3 and the other   Large
-line-rate tests: top_throughput,
-top_throughput_shaped,
-top_throughput_regulated,
-top_throughput_entry, top_meter_throughput,
-top_random, top_release_latency,
-top_release_flood, top_line_rate_latency,
-top_hold_release_rate
-Tests that alone hit a cover point of the      Large
-large build in CI: top_regulator_discards,
-top_meter_leaky, top_meter_hold_deadline
-Tests that alone hit a cover point in each     Both
-build: top_drops (discard reason share in
-the small build and four reasons in the
-large one) and top_exhaustion (reason buffer)
-Tests listed in one build only                 That build
-Every other test                               Small, or large where the
-                                               large run is shorter
-=============================================  ==============================
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Top-level tests
+     - Build in CI
+   * - Tests of a target of section 3 and the other line-rate tests:
+       top_throughput, top_throughput_shaped, top_throughput_regulated,
+       top_throughput_entry, top_meter_throughput, top_random,
+       top_release_latency, top_release_flood, top_line_rate_latency,
+       top_hold_release_rate
+     - Large
+   * - Tests that alone hit a cover point of the large build in CI:
+       top_regulator_discards, top_meter_leaky, top_meter_hold_deadline
+     - Large
+   * - Tests that alone hit a cover point in each build: top_drops (discard
+       reason share in the small build and four reasons in the large one)
+       and top_exhaustion (reason buffer)
+     - Both
+   * - Tests listed in one build only
+     - That build
+   * - Every other test
+     - Small, or large where the large run is shorter
 
 The large run is the shorter one for top_shares_transparent,
 top_largest_frame, top_edit_mode_change and top_egress_cbs_swap.
@@ -502,18 +503,25 @@ carried the deliberate test bugs of the following table, the two model bugs
 in one copy and the two test bugs in another. The bugs were applied to the
 copies only.
 
-==========================================  ==========================  ============================================
-Deliberate test bug                         Test (small build)          Failure seen
-==========================================  ==========================  ============================================
-Model counts the cycles of a list whose     top_egress_gate_past,       Scoreboard gate error, a frame sent while
-start time has passed from the swap         model_selftest_small        the gate was closed, and 3 self-test
-                                                                        failures on the past-start list
-Test expects the windows half a cycle       top_egress_gate_past        Class 3 dequeued 8,015 ns into a cycle
-after base_time                                                         whose window is 4,000 ns
-Model places each held deadline 20,000      top_egress_expiry_stalled   Scoreboard error, head expiry before its
-ticks later                                                             deadline
-Test expects all nine frames to expire      top_egress_expiry_stalled   6 head expiries, expected 9
-==========================================  ==========================  ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Deliberate test bug
+     - Test (small build)
+     - Failure seen
+   * - Model counts the cycles of a list whose start time has passed from the swap
+     - top_egress_gate_past, model_selftest_small
+     - Scoreboard gate error, a frame sent while the gate was closed, and 3 self-test failures on the past-start list
+   * - Test expects the windows half a cycle after base_time
+     - top_egress_gate_past
+     - Class 3 dequeued 8,015 ns into a cycle whose window is 4,000 ns
+   * - Model places each held deadline 20,000 ticks later
+     - top_egress_expiry_stalled
+     - Scoreboard error, head expiry before its deadline
+   * - Test expects all nine frames to expire
+     - top_egress_expiry_stalled
+     - 6 head expiries, expected 9
 
 The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.
