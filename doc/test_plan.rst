@@ -126,6 +126,13 @@ the time that a core waits at the start and the end of the run adds. That
 time was not measured. On cores shared as in the measurement the elapsed
 time is about three times longer.
 
+The whole of CI was then run on a fresh clone with an empty HOME, CI=true
+and no standard input, by ``taskset -c 0,1 bash .ci/run``, while a layout
+held three other cores of the machine. It took 1,748 s and ended with
+256 passed, 0 failed: 220 tests of the CI set, 31 rows of the mutant table,
+and lint, elaboration, the proofs (35 tasks in 311 s), the frame check and
+the coverage check as one result each. The tests ended after 1,601 s.
+
 2. Invariants
 -------------
 
