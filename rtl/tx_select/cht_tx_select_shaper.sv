@@ -64,6 +64,7 @@ module cht_tx_select_shaper
     logic [QUANTUM_W-1:0] quantum;
   } visit_pick_t;
 
+  logic         [NUM_TC-1:0] visit_select;
   logic         [NUM_TC-1:0] visit_hit;
   logic         [NUM_TC-1:0] charge_hit;
   charge_pick_t              charge_pick;
@@ -71,8 +72,9 @@ module cht_tx_select_shaper
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_TC; class_index++) begin
-      visit_hit[class_index]  = visit_valid && visit_class == tc_t'(class_index);
-      charge_hit[class_index] = charge_valid && charge_class == tc_t'(class_index);
+      visit_select[class_index] = visit_class == tc_t'(class_index);
+      visit_hit[class_index]    = visit_valid && visit_select[class_index];
+      charge_hit[class_index]   = charge_valid && charge_class == tc_t'(class_index);
     end
   end
 
@@ -110,7 +112,7 @@ module cht_tx_select_shaper
         charge_level[class_index].lo_credit = shaper[class_index].lo_credit;
         charge_level[class_index].deficit   = deficit[class_index];
       end
-      if (visit_hit[class_index]) begin
+      if (visit_select[class_index]) begin
         visit_level[class_index].deficit = deficit[class_index];
         visit_level[class_index].quantum = shaper[class_index].quantum;
       end
@@ -166,6 +168,9 @@ module cht_tx_select_shaper
   // ===========================================================================
   // Deficits
   // ===========================================================================
+  // visit_valid follows dequeue_ready, which arrives late in the cycle. The
+  // visited sum is therefore formed for the addressed class whether or not the
+  // visit takes place, and visit_valid only selects it ahead of the register.
 
   deficit_t visited;
   deficit_t paid;
@@ -177,20 +182,25 @@ module cht_tx_select_shaper
       deficit_sum_t'(charge_pick.deficit) - deficit_sum_t'({1'b0, charge_bytes})
   );
 
+  deficit_t [NUM_TC-1:0] deficit_kept;
   deficit_t [NUM_TC-1:0] deficit_next;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      if (charge_hit[class_index]) begin
+        deficit_kept[class_index] = paid;
+      end else if (!backlogged[class_index]) begin
+        deficit_kept[class_index] = '0;
+      end else begin
+        deficit_kept[class_index] = deficit[class_index];
+      end
+
       if (shaper[class_index].algorithm != ALG_DRR) begin
         deficit_next[class_index] = '0;
       end else if (visit_hit[class_index]) begin
         deficit_next[class_index] = visited;
-      end else if (charge_hit[class_index]) begin
-        deficit_next[class_index] = paid;
-      end else if (!backlogged[class_index]) begin
-        deficit_next[class_index] = '0;
       end else begin
-        deficit_next[class_index] = deficit[class_index];
+        deficit_next[class_index] = deficit_kept[class_index];
       end
     end
   end
