@@ -1249,6 +1249,68 @@ selector and so its new output, passed (member 111 s, group 2 s, link 1 s,
 bound 1 s, reach_group 1 s and reach_member 204 s), and calendar mutant
 32, whose line moved, is still killed (``scripts/mutants.py run``).
 
+3.12 Deficit update after a dequeue
+-----------------------------------
+
+The layout of cht_tx_select at the reduced size of section 5.1 (``make -C
+syn pnr-reduced PNR_REDUCED=cht_tx_select``) routed with no DRC violation
+and missed setup at WC by 8 ps (TNS -240 ps). Every failing path ran from
+dequeue_ready, whose input delay is half the period (section 2), into the
+deficit counters of the port's shaper. A DRR visit is valid only in the
+cycle of the acceptance, and its valid took part in the pick of the visited
+class ahead of the deficit adder, so dequeue_ready passed through the pick,
+the adder and its saturation before the counter's multiplexer.
+
+The shaper now picks the visited class by visit_class alone, which comes
+from the dequeue register, and forms the visited sum in every cycle. The
+charged, cleared and held values are formed from registered state as
+before, and the visit valid only selects the visited sum among them in the
+last multiplexer ahead of each counter. No other input of the shaper
+follows dequeue_ready. The charge comes from the sized stage two cycles
+after the acceptance, and the pointer takes the visit valid as its enable
+only. The remaining input paths through arithmetic start at mac_bytes (the
+outstanding count) and tq_head (the guard band fit of the gate engine), and
+both meet setup with the figures below.
+
+The unit was synthesized before and after the change by ``make -C syn
+synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG
+cht_reduced_pkg::TX_SELECT"``, and the slacks from each input were read
+from the same netlist with OpenSTA. The figures are given in the following
+table, in picoseconds at WC unless stated.
+
+=======================================  ==============  ==============
+Figure                                   Before          After
+=======================================  ==============  ==============
+Cells                                    36,641          36,763
+Area (um^2)                              4,975.0         4,986.5
+Worst setup from dequeue_ready           -22 (24 cells)  +604 (10 cells)
+Worst setup from mac_bytes               +339            +392
+Worst setup from tq_nonempty             +397            +257
+Worst setup from tq_head                 +149            +167
+Worst input to register                  -22             +150, csr to
+                                                         the gate fit
+Register to register                     +573            +452
+Hold at BC                               -6              -6
+=======================================  ==============  ==============
+
+The path from dequeue_ready now ends at a deficit counter after the accept
+decode and the counter's multiplexer. The register-to-register path from
+advance into the credits and the paths from tq_nonempty come from logic
+that the change leaves alone, and their spread is that of abc between
+runs. The hold figure is the path from the dequeue register to its output
+port, which the layout repairs.
+
+The shaper is proved equivalent to the revision before the change by
+``make -C syn equiv-tx-select-deficit``. Both revisions keep the same
+registers under the same names, and every register, output and shared
+internal signal is paired by ``equiv_make``, except the visited class pick
+and its sum, which now differ in cycles without a visit. All 1,847 paired
+signals were proven by ``equiv_simple`` in 20 s of wall time and under 100 MB. The
+same target failed on two copies with a one-line fault (given by
+EQUIV_GATE_DIR), one selecting the visited sum by the class decode without
+the valid (144 signals unproven) and one inverting the class decode (152).
+The unit tests of both builds (42 tests) and ``make lint`` passed.
+
 4. Whole-block results
 ======================
 

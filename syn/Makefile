@@ -168,8 +168,10 @@ TX_SELECT_BEFORE   := 219d3f5d412e6e0bcb89df6e6a7831c1549df46e
 TX_SELECT_PORTS    := 4c028334a341a655f3329a46511a79c69202cd25
 CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
+DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
 
 .PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open
+.PHONY: equiv-tx-select-deficit
 
 # $(1) commit
 define equiv_tree
@@ -201,6 +203,9 @@ equiv-calendar-phase:
 
 equiv-calendar-open:
 	$(call equiv_run,calendar_open.tcl,$(CALENDAR_OPEN),)
+
+equiv-tx-select-deficit:
+	$(call equiv_run,tx_select_deficit.tcl,$(DEFICIT_BEFORE),)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
