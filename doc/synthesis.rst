@@ -1535,9 +1535,10 @@ table, and it fails when a finished run lacks any of its figures.
 The reduced configurations are listed in the following table. Each keeps
 the small build's value in every field that is not named. The cells and
 macros were counted by the flow's synthesis step with the arguments of
-``make -C syn pnr-reduced``. The cht_calendar, cht_qm and cht_regulator
-rows were counted by ``make -C syn synth-unit CHT_SIZE=reduced`` with the
-unit's CFG in TOP_PARAMS, which runs the same step with the same arguments.
+``make -C syn pnr-reduced``. The cht_calendar, cht_qm, cht_regulator and
+cht_tx_select rows were counted by ``make -C syn synth-unit
+CHT_SIZE=reduced`` with the unit's CFG in TOP_PARAMS, which runs the same
+step with the same arguments.
 
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
@@ -1546,7 +1547,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,153   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          36,641   0
+cht_tx_select  ports 1                                          36,763   0
 cht_meter      None                                             39,402   54
 =============  ===============================================  =======  ======
 
@@ -1577,8 +1578,8 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port. Its row was measured after that change and after the
-register on enable (section 3.2). The meter keeps the small build's sizes
+out at 1 port. Its row was measured after that change, the
+register on enable (section 3.2) and the deficit update of section 3.12. The meter keeps the small build's sizes
 and comes under 40,000 cells after the second change of section 3.9
 (42,249 before it). Its row was measured by ``make -C syn synth-unit
 UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's submodules,

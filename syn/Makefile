@@ -170,8 +170,8 @@ CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
 
-.PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open
-.PHONY: equiv-tx-select-deficit
+.PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open \
+        equiv-tx-select-deficit
 
 # $(1) commit
 define equiv_tree

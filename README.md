@@ -92,6 +92,7 @@ with scapy, and zlib. The make targets are listed in the following table.
 | `make -C syn equiv-tx-select` | Equivalence of transmission selection's per-port module with the revision before it |
 | `make -C syn equiv-calendar-phase` | Equivalence of the calendar's per-group scan phase copies with the single phase register before them |
 | `make -C syn equiv-calendar-open` | Equivalence of the calendar's per-group check gate copies with the revision before them |
+| `make -C syn equiv-tx-select-deficit` | Equivalence of transmission selection's deficit update with the revision before it |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -150,7 +151,7 @@ are given in the following table.
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
 | Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,641 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,763 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (867 of 870), 99.4 % of branches (1,009 of 1,015) | make coverage |
 | Functional cover points (test plan, section 4), both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage |
@@ -160,6 +161,7 @@ are given in the following table.
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
+| Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
 | CI run time, fresh clone, empty HOME, no standard input | half an hour | not met. The full run took 3,634 s on four cores (390 passed, 0 failed). A two-core run of an earlier revision had 41 of 354 tests done after 4,745 s | taskset -c 0-3 bash .ci/run, taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
