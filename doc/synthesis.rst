@@ -1309,7 +1309,14 @@ signals were proven by ``equiv_simple`` in 20 s of wall time and under 100 MB. T
 same target failed on two copies with a one-line fault (given by
 EQUIV_GATE_DIR), one selecting the visited sum by the class decode without
 the valid (144 signals unproven) and one inverting the class decode (152).
-The unit tests of both builds (42 tests) and ``make lint`` passed.
+The unit tests of both builds (42 tests), top_shares_transparent_large,
+top_shares_insert_small, top_gates_small and ``make lint`` passed. No row
+of the mutant table lies in the shaper, so ``scripts/mutants.py relocate``
+moved none. Three one-line faults on the changed lines were run against
+the small unit tests on copies, as a mutant row is run, and each was
+killed: the two faults above (tx_select_drr_small, and the assertion
+a_one_visit in tx_select_slot_small) and a charge that keeps the deficit
+unpaid (tx_select_drr_small).
 
 4. Whole-block results
 ======================
