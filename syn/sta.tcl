@@ -130,21 +130,21 @@ proc boundary_pins {instance patterns} {
   return $pins
 }
 
-proc instance_registers {instance} {
+proc instance_registers {instance {pattern *}} {
   set clock_pins [list]
   set data_pins  [list]
   foreach pin [all_registers -clock_pins] {
-    if {[string match $instance/* [get_full_name $pin]]} {
+    if {[string match $instance/$pattern [get_full_name $pin]]} {
       lappend clock_pins $pin
     }
   }
   foreach pin [all_registers -data_pins] {
-    if {[string match $instance/* [get_full_name $pin]]} {
+    if {[string match $instance/$pattern [get_full_name $pin]]} {
       lappend data_pins $pin
     }
   }
   if {[llength $clock_pins] == 0 || [llength $data_pins] == 0} {
-    error "no register found in $instance"
+    error "no register $pattern found in $instance"
   }
   return [list $clock_pins $data_pins]
 }
@@ -253,6 +253,13 @@ if {$top eq "cht_tm"} {
   puts $summary "worst register-to-register setup path within transmission selection at WC"
   puts $summary [check_line [through_check max WC {} \
     [list -from [lindex $tx_registers 0] -to [lindex $tx_registers 1]]]]
+
+  # Scan phase copies of the calendar, one per slot group
+  set phase_clocks [lindex [instance_registers u_calendar *phase_q*] 0]
+  puts $summary "calendar scan phase flip-flops [llength $phase_clocks]"
+  puts $summary "worst paths from the calendar's scan phase (slack ps, depth, start -> end)"
+  puts $summary "  setup WC [check_line [through_check max WC {} [list -from $phase_clocks]]]"
+  puts $summary "  hold BC  [check_line [through_check min BC {} [list -from $phase_clocks]]]"
 }
 close $summary
 
