@@ -1046,8 +1046,8 @@ hundred picoseconds on the same path.
 The look-ahead ports of a unit run have the unit's input budget (section
 2), and the worst of them, lookahead[719] to the rank flip-flops of group
 22, now has +64 ps. In the whole block each copy is a flip-flop of
-cht_time_base, which leaves about 960 ps more on this path (section 3.1), an
-estimate until ``make -C syn synth-large`` is run again.
+cht_time_base, which leaves about 960 ps more on this path (section 3.1).
+In the whole large build the path has +902 ps (section 4.3).
 
 The worst register-to-register path after the change, -542 ps, runs from
 the scan phase register phase_q of the calendar through one INVx1 that
@@ -1056,8 +1056,9 @@ slew of 2.6 ns, into the due flags. The group's RTL is unchanged, but its
 mapping loads each phase pin with 6 cells instead of 4. In the run before
 the change the same inverter drove 128 pins (117 fF), and the path had
 +30 ps. The scan phase is therefore the same kind of net as the look-ahead
-was, one driver for every group, and it was not changed here. A copy of
-the phase per group would be the corresponding fix. The 400 worst
+was, one driver for every group. Each group has since been given its own
+copy of the phase, kept like the look-ahead copies, and the whole large
+build times the path from the copies at +960 ps (section 4.3). The 400 worst
 register-to-register endpoints of the run after the change are all due and
 rank flags reached from phase_q, so its worst path elsewhere was not
 measured. The figures of both runs come from ``synth_summary.txt`` and from
@@ -1146,102 +1147,168 @@ reported as not equivalent, with the difference in cycle 8. A difference
 that first shows after 6 cycles is therefore not excluded.
 
 The small build's netlist synthesized with the option (section 4.2) ran the
-gate_smoke test to its end in Verilator and passed (section 8 of the test
-plan), which checks the shared modules in use but proves nothing about
+gate_smoke test to its end in Verilator and passed (``make -C syn
+gate-verilator``, section 8 of the test plan), as did the netlist of the run
+before it. This checks the shared modules in use but proves nothing about
 states the test does not reach.
 
 4.2 Small build
 ---------------
 
-``make -C syn synth-small`` with instance caching was run on the RTL of
-this release before the calendar's equivalent rewrite of its group and
-selector statements (section 3.8), capped at 10 GiB of address space and
-pinned to two cores that it shared with the large build's run. Yosys took
-31 minutes and a peak resident memory of 1.1 GB, and its 49 mapped modules
-came to the figures of the following table. Slacks are in picoseconds,
-before layout.
+``make -C syn synth-small`` was run on the RTL of this release, which gives
+each slot group of the calendar its own copy of the scan phase. It was
+capped at 10 GiB of address space and pinned to three cores
+(``taskset -c 2-4``) that it shared with the large build's run. Yosys mapped
+its 49 modules in 33 minutes with a peak resident memory of 1.1 GB, and the
+flow's conversion of the netlist to a database took 2.9 GB. The first
+timing run was ended after 3 minutes, at 3.4 GB, because a layout run had
+left the shared machine with less than 0.7 GB free. The timing step was then
+run alone with the target's arguments and took 5 minutes and 4.1 GB. Its
+figures are given in the following table. Slacks are in picoseconds, before
+layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       741,617
-Area                                        245,941.0 um^2 including RAM macros
+Cells                                       746,575
+Area                                        246,552.1 um^2 including RAM macros
 RAM macros                                  130 (24 fakeram7_2048x39, 3 fakeram7_64x256,
                                             22 fakeram_256x128, 21 fakeram_256x64,
                                             4 fakeram7_128x64, 56 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +250 ps, gate_bank of a port's gate engine to
-                                            the partial sums of transmission selection,
-                                            37 cells
-Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
+Worst register-to-register setup slack, WC  +195 ps, the frame lengths of the sized stage of
+                                            transmission selection to the CBS credits of a
+                                            port's shaper, 37 cells
+Worst input-to-register setup slack, WC     +167 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +538 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +507 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
-The run without instance caching on the revision before this release's unit
-changes had 765,887 cells, 135 macros and +114 ps register to register, on
-the meter's init_done to the deficit counters of transmission selection.
-That path is gone, because the meter's rings are no longer written from
-init_done (section 3.9).
+The paths between units that section 4.3 gives for the large build were
+timed in the same run. Their worst setup slacks at WC and hold slacks at BC
+are given in the following table. The netlist holds 256 look-ahead copy
+flip-flops in the time base and 24 scan phase flip-flops in the calendar,
+the 8 groups' copies.
+
+=================  ========  =====  =======  ==============================================
+Path               Setup WC  Cells  Hold BC  Worst setup start and end
+=================  ========  =====  =======  ==============================================
+release_entry      +537      32     +95      staging valid_q to a transmission-queue link
+                                             entry of cht_qm
+lookahead          +985      20     +109     a look-ahead copy to the rank flip-flops of
+                                             a slot group
+Scan phase         +1,058    20     +51      a phase_q copy to the rank flip-flops of its
+                                             slot group
+tx_select inputs   +538      31     +40      init_done of cht_qm admission to a deficit
+                                             counter of a port's shaper
+tx_select outputs  +1,045    19     +59      the dequeue register to a transmission-queue
+                                             link entry of cht_qm
+Within tx_select   +195      37     Not      the register-to-register path of the table
+                                    timed    above
+=================  ========  =====  =======  ==============================================
+
+The netlist passed the gate_smoke replay of ``make -C syn gate-verilator``
+from random initial state. It ran the 38,434 clk and 8,027 pclk edges of the
+recorded stimulus with no unknown digit read, and the testbench passed on
+its outputs with 13,234 checks, 256 frames accepted, 248 delivered and 8
+meter drops. The target took 22 minutes 51 seconds on three cores with a
+peak of 3.1 GB in Verilator's translation of the netlist.
+
+The run before, on the RTL before the calendar's equivalent statement
+rewrite (section 3.8) and its scan phase copies, had 741,617 cells and
++250 ps register to register, from a port's gate bank to the partial sums of
+transmission selection. The run without instance caching on the revision
+before this release's unit changes had 765,887 cells, 135 macros and
++114 ps register to register, on the meter's init_done to the deficit
+counters of transmission selection. That path is gone, because the meter's
+rings are no longer written from init_done (section 3.9).
 
 4.3 Large build
 ---------------
 
-``make -C syn synth-large`` with instance caching finished on the third
-attempt, on the revision before the meter's second change (section 3.9),
-the calendar's equivalent rewrite and the queue manager's assertion
-signals. It ran capped at 10 GiB on two shared cores. Yosys mapped its 52
-modules in 52 minutes with a peak resident memory of 1.6 GB, and OpenSTA
-then took about 25 minutes and 7.7 GB. Its figures are given in the
-following table.
+``make -C syn synth-large`` was run on the same RTL as section 4.2. Its two
+steps, synthesis and timing, were started as separate invocations of the
+flow with the target's arguments, so that the timing step could be held
+until 10 GB of the shared machine's memory were free. Both were capped at
+10 GiB and pinned to the same three cores. Yosys mapped its 52 modules in 44
+minutes with a peak resident memory of 1.7 GB, the conversion to a database
+took 5.6 GB, and OpenSTA then took 11 minutes and 8.0 GB. Its figures are
+given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       1,463,225
-Area                                        741,540.9 um^2 including RAM macros
+Cells                                       1,494,178
+Area                                        744,369.4 um^2 including RAM macros
 RAM macros                                  397 (132 fakeram7_2048x39, 31 fakeram_256x128,
                                             2 fakeram_256x64, 232 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  -1,057 ps, init_done of the meter to the write
-                                            mask of its ring macros, 4 cells
+Worst register-to-register setup slack, WC  -129 ps, group_valid of the calendar's selector
+                                            through check_open to the busy flags of the
+                                            slot groups, 32 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +234 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +226 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+                                            (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
-The meter's path is the one that its second change removed, which gives
-+951 ps register to register in the unit run at the large build's sizes
-(section 3.9). The netlist was not synthesized again after that change.
+The miss of 129 ps starts at the selector's group_valid register, which
+is one of the heads in flight that check_room counts. check_open, the AND
+of check_room and the check turn, is driven by one AND4x1 of the
+calendar's own logic to the held-head gating of all 32 slot groups, a net
+of 160 pins and 81 fF with a slew of 1.1 ns, which alone takes 562 ps. The
+path then passes through one group's candidate flags into the selector's
+group arbitration and returns to the busy flags of every group. check_open
+is therefore the same kind of net that the look-ahead and the scan phase
+were before their copies, one driver for every group. A driver of its own
+in each group would be the corresponding fix, and it has not been made.
+Whether buffering in layout closes the path was not checked. The small
+build, with 8 groups, meets the path. The calendar's unit run before the
+look-ahead copies gave -166 ps from the same register (section 3.10).
+``make -C syn synth-violators BUILD=large
+VIOLATORS_THROUGH="u_calendar/g_group*/check_open"`` read the same netlist
+and found 685 endpoints that miss setup at WC, every one of them reached
+from group_valid. They are 255 group rank flip-flops and 160 last_member_q
+flags of the selector, 265 busy flags of the groups and 5 bits of slot_q.
+With the paths through the 32 check_open pins set false, the worst
+register-to-register path is +51 ps within transmission selection (the
+table below), so no other path of the netlist misses setup at WC. The run
+took 3 minutes and 6.8 GB.
 
-The calendar's port paths and the ports of transmission selection were
-timed in the same run with ``report_checks -through`` their pins. The
-results are given in the following table.
+The calendar's port paths, its scan phase copies and the ports of
+transmission selection were timed in the same run, with
+``report_checks -through`` their pins and ``-from`` the phase_q flip-flops.
+The results are given in the following table.
 
-=====================  ========================================  ========  =====  =======
-Path                   Start and end                             Setup WC  Cells  Hold BC
-=====================  ========================================  ========  =====  =======
-release_entry          staging locked_q to a transmission-queue  +473      34     +98
-                       link entry of cht_qm
-lookahead              lookahead[9] of cht_time_base to the      -588      15     +175
-                       rank flip-flops of a slot group
-tx_select inputs       now[29] of cht_time_base to based[96]     +126      23     +40
-tx_select outputs      init_done of cht_qm admission to the      +687      34     +59
-                       dequeue register
-Within tx_select       advance to a credit of a port's shaper    +22       33     None
-=====================  ========================================  ========  =====  =======
+=================  ========================================  ========  =====  =======
+Path               Start and end                             Setup WC  Cells  Hold BC
+=================  ========================================  ========  =====  =======
+release_entry      staging locked_q to a transmission-queue  +473      35     +82
+                   link entry of cht_qm
+lookahead          a look-ahead copy of cht_time_base to     +902      22     +113
+                   the rank flip-flops of a slot group
+Scan phase         a phase_q copy to the rank flip-flops     +960      20     +51
+                   of its slot group
+tx_select inputs   now[8] of cht_time_base to based[96]      +103      25     +40
+tx_select outputs  init_done of cht_qm admission to the      +638      35     +59
+                   dequeue register
+Within tx_select   advance to a credit of a port's shaper    +51       30     Not
+                                                                              timed
+=================  ========================================  ========  =====  =======
 
-The lookahead path misses by 588 ps. In the large build one lookahead
-register drives the lead subtraction of all 1,024 slots, and before layout
-that net is timed with its full pin load on one driver, while the small
-build with 256 slots meets it by +748 ps. Whether buffering in layout closes
-it was not checked, because the calendar is laid out at 64 slots. The time
-base now registers a copy of the look-ahead time for each slot group, loaded
-from its next value (section 3.10). The netlist of this section predates
-that change, which has not been measured in the whole block.
+The netlist holds all 1,024 look-ahead copy flip-flops of the time base and
+all 96 scan phase flip-flops of the calendar, 3 for each of the 32 groups,
+so neither set of copies was merged. The look-ahead path missed by 588 ps in
+the run before the copies, when one register drove the rank flip-flops of
+all 1,024 slots, and it now has +902 ps. The phase path, -542 ps in the
+calendar's unit run with one phase register (section 3.10), has +960 ps.
+The worst hold slack from phase_q, +51 ps, is a copy's own increment. The
+run before also missed by 1,057 ps from the meter's init_done to the write
+mask of its ring macros, the path that the meter's second change removed
+(section 3.9), and it is gone from this netlist.
 
 4.4 Mapping times
 -----------------
@@ -1291,7 +1358,7 @@ which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
 ``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
 first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
 so that a run too large for the machine fails on its own, and the next run
-is started after a failure. The small build whole has 741,617 cells in the
+is started after a failure. The small build whole has 746,575 cells in the
 latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
 same target, on older RTL and without instance caching, gave 778,272 cells.
 Either is well past what the machine can hold (about 60,000 cells take
@@ -1435,12 +1502,6 @@ All units          Not laid out to sign-off with the present RTL and constraints
                    except cht_time_base and cht_editor (section 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
-cht_calendar       Register-to-register setup miss of 542 ps at the large build's   ``make -C syn synth-unit UNIT=cht_calendar``
-                   sizes, from the scan phase register through one inverter that    ``BUILD=large HIER=1``
-                   drives the phase pins of all 32 groups to their due flags        ``SYNTH_SLANG_ARGS=``
-                   (section 3.10). The run before the look-ahead copies had +30 ps  ``--disable-instance-caching=false``
-                   on that path and -166 ps from the selector's group_valid to
-                   its last_member_q flags
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was
@@ -1456,14 +1517,15 @@ cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to    
                    106,137 um^2 in the large build)
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets
-All units          Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run
-                   flip-flop straight to an output port, repaired by the flow
-cht_tm large       Register-to-register setup miss of 588 ps before layout,          ``make -C syn synth-large``
-                   from the lookahead register of the time base to the rank
-                   flip-flops of all 1,024 slots, a net timed with its full pin
-                   load on one driver (section 4.3). The netlist predates the
-                   meter's second change and the look-ahead copies of section
-                   3.10, which have not been measured in the whole block.
+All units and      Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run,
+cht_tm             flip-flop straight to an output port, repaired by the flow       ``make -C syn synth-small`` and
+                                                                                    ``make -C syn synth-large``
+cht_tm large       Register-to-register setup miss of 129 ps before layout, from    ``make -C syn synth-large``,
+                   the calendar selector's group_valid through check_open, one      ``make -C syn synth-violators``
+                   AND4x1 that drives the held-head gating of all 32 slot groups    ``BUILD=large VIOLATORS_THROUGH=``
+                   (160 pins, 81 fF, 1.1 ns slew), to the busy flags of the         ``"u_calendar/g_group*/check_open"``
+                   groups and the selector's rank and last-member flags, 685
+                   endpoints in all (section 4.3). The small build meets it
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5, except the editor's, and the editor's

@@ -27,7 +27,7 @@ BUILD      ?= large
 HIER       ?= 0
 SIZE       ?= $(BUILD)
 
-.PHONY: synth synth-small synth-large synth-unit synth-units macros pnr pnr-units pnr-reduced \
+.PHONY: synth synth-small synth-large synth-violators synth-unit synth-units macros pnr pnr-units pnr-reduced \
         pnr-small pnr-timing pnr-report clean
 
 # -----------------------------------------------------------------------------
@@ -54,6 +54,16 @@ synth-small:
 
 synth-large:
 	$(call synth_and_time,cht_tm,large)
+
+# Setup violators of the whole block's netlist from synth-small or synth-large,
+# and the worst path apart from the pins of VIOLATORS_THROUGH, for example
+# BUILD=large VIOLATORS_THROUGH="u_calendar/g_group*/check_open"
+synth-violators:
+	@case "$(BUILD)" in small|large) ;; *) echo "BUILD must be small or large"; exit 1;; esac
+	$(FLOW) DESIGN_NAME=cht_tm CHT_BUILD=$(BUILD) OPENROAD_EXE=$(STA_EXE) \
+	  VIOLATORS_THROUGH='$(VIOLATORS_THROUGH)' RUN_SCRIPT=$(CURDIR)/violators.tcl \
+	  RUN_LOG_NAME_STEM=1_4_violators run
+	@cat $(BUILD_DIR)/reports/asap7/cht_tm_$(BUILD)/base/synth_violators.txt
 
 # A submodule also takes UNIT_DIR and TOP_PARAMS (config.mk), for example
 # UNIT=cht_calendar_staging UNIT_DIR=calendar TOP_PARAMS="ENTRIES 32"
@@ -131,7 +141,7 @@ pnr-units:
 pnr-reduced:
 	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
 
-# The small build whole (741,617 cells) is past the memory of the machine,
+# The small build whole (746,575 cells) is past the memory of the machine,
 # so it is run apart from pnr to record the stage it reaches under the cap
 pnr-small:
 	$(call pnr_run,cht_tm,small,small,)
