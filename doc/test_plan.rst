@@ -19,8 +19,9 @@ reading the RTL.
 Every test runs on a fixed seed, starts from random initial state
 (``+verilator+rand+reset+2``), runs with assertions enabled and ends with a
 cycle watchdog. A test passes only when its checks ran and none failed. The
-list of tests is ``dv/tests.list``, and ``make test`` runs it. Each
-testbench is built once per build size, at the C++ optimisation level that
+tests that CI runs are listed in ``dv/tests.list``, which ``make test``
+runs, and the rest of the full regression in ``dv/regress.list``
+(section 1.1). Each testbench is built once per build size, at the C++ optimisation level that
 ``scripts/run_tests.py`` gives its file list, and builds and tests start
 costliest first, from the times of the last run or ``scripts/test_times.tsv``.
 
@@ -32,6 +33,98 @@ that plusarg. Verilator gives every element of an array the same initial
 value, so the RAM models fill each word from the reset seed and the
 instance path instead, and a read of a word never written returns data
 that differs from word to word and from run to run.
+
+1.1 CI set and full regression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CI (``.ci/run``) runs lint, elaboration, the proofs and the frame library
+check beside the tests of ``dv/tests.list``, which it runs with
+``make test COVERAGE=1``, and then ``make coverage`` and ``make mutants``.
+The full regression, ``make regress``, runs the tests of ``dv/tests.list``
+and ``dv/regress.list`` together with the same coverage flags, so every test
+runs in each build it is listed for, and ``make coverage`` can follow it.
+Both lists have the same format, and every test of either must pass. A new
+test is added at the end of ``dv/tests.list`` and moves its line to
+``dv/regress.list`` if the rule below leaves it out of CI.
+
+Each top-level test runs in CI in one build, chosen as listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Top-level tests
+     - Build in CI
+   * - Tests of a target of section 3 and the other line-rate tests:
+       top_throughput, top_throughput_shaped, top_throughput_regulated,
+       top_throughput_entry, top_meter_throughput, top_random,
+       top_release_latency, top_release_flood, top_line_rate_latency,
+       top_hold_release_rate
+     - Large
+   * - Tests that alone hit a cover point of the large build in CI:
+       top_regulator_discards, top_meter_leaky, top_meter_hold_deadline
+     - Large
+   * - Tests that alone hit a cover point in each build: top_drops (discard
+       reason share in the small build and four reasons in the large one)
+       and top_exhaustion (reason buffer)
+     - Both
+   * - Tests listed in one build only
+     - That build
+   * - Every other test
+     - Small, or large where the large run is shorter
+
+The large run is the shorter one for top_shares_transparent,
+top_largest_frame, top_edit_mode_change and top_egress_cbs_swap.
+
+Unit and model tests run in the small build, except the calendar's, which
+run in both, and regs_fast_pclk_large, the only test of either list that
+reaches the branch of ``cht_regs_core`` in which a transfer is abandoned in
+its decode cycle. The calendar differs in structure between the builds: 1,024
+slots in 32 groups with 128 keys compared per cycle in the large build,
+against 256 slots in 8 groups and 32 keys in the small one, so the selector
+and the scan passes are not the same logic. The other units repeat the same
+logic per port, stream or meter and differ only in table depths and
+identifier ranges. Most unit tests run for seconds, far less than a build
+of their testbench, so the second build of each of those units was left
+out. The killing test of every row of the mutant table
+(section 6) is in ``dv/tests.list``, and ``make mutants`` fails a row whose
+test is not.
+
+The cost of CI was measured with ``make test COVERAGE=1 JOBS=3`` under
+``taskset -c 2-4`` and then the other targets of CI on the same three
+cores. Those cores also ran other work, and the test target took 3,336 s of
+elapsed time while its processes used 3,021 s of processor time, so the
+figures below are processor times (user and system time from
+``/usr/bin/time``). The time of each simulation was sampled from its own
+process (for three of the large tests in a second run, which the sampling
+missed in the first), and the builds are given as the rest of the test
+target's time, which includes the Python scripts and the tag checks. The
+figures are listed in the following table.
+
+==================================  ==========  ===================================
+Step                                Processor   Measured by
+                                    time
+==================================  ==========  ===================================
+Builds of 19 testbenches            1,362 s     ``make test COVERAGE=1 JOBS=3``
+19 top-level tests, large build     759 s       ``make test COVERAGE=1 JOBS=3``
+53 top-level tests, small build     690 s       ``make test COVERAGE=1 JOBS=3``
+140 unit and model tests            210 s       ``make test COVERAGE=1 JOBS=3``
+Proofs, 35 tasks passed             312 s       ``make formal``
+Mutants, 29 killed and 2 waived     291 s       ``make mutants COVERAGE=1 JOBS=3``
+Lint and elaboration                20 s, 43 s  ``make lint``, ``make elab``
+Coverage merge and check            1.4 s       ``make coverage``
+==================================  ==========  ===================================
+
+The test target ran 212 tests. top_exhaustion_small and
+regs_fast_pclk_large were added to the CI set after that run, from its
+coverage data. They took 4.5 s and 0.2 s of processor time, and the build
+of the register file testbench for the second took 67 s of elapsed time on
+the shared cores, which bounds its processor time. The sum of the steps is
+about 3,760 s, or 31 minutes on two cores that run nothing else, to which
+the time that a core waits at the start and the end of the run adds. That
+time was not measured. On cores shared as in the measurement the elapsed
+time is about three times longer.
 
 2. Invariants
 -------------
@@ -244,6 +337,12 @@ The features and corner cases are covered as listed in the following table.
 | A group of 24 heads with one key released in   | top_egress_release_group_*         |
 | cycles K + 1 to K + 24                         |                                    |
 +------------------------------------------------+------------------------------------+
+| Gate list whose start time has passed at the   | top_egress_gate_past_*             |
+| swap, windows at base_time + k x cycle_time    |                                    |
++------------------------------------------------+------------------------------------+
+| Held heads expiring while the discard port is  | top_egress_expiry_stalled_*        |
+| stalled, each discarded once it takes them     |                                    |
++------------------------------------------------+------------------------------------+
 | Random initial state of every flip-flop and    | top_smoke_random_init_*            |
 | RAM word, with a reset seed drawn per run      |                                    |
 +------------------------------------------------+------------------------------------+
@@ -262,6 +361,23 @@ The features and corner cases are covered as listed in the following table.
 | Registers and both banks of every table after  | top_ingress_tables_reset_*         |
 | a core reset alone, absent table numbers,      |                                    |
 | every stream field bit, reserved meter bits    |                                    |
++------------------------------------------------+------------------------------------+
+| A frame of exactly the stream's maximum SDU    | top_edge_max_sdu_*                 |
+| and one byte more, on shaped and unshaped      |                                    |
+| streams, at limits of 63 and 64 bytes and on   |                                    |
+| an insert-mode port                            |                                    |
++------------------------------------------------+------------------------------------+
+| One frame failing several filter checks at     | top_edge_filter_order_*            |
+| once, dropped with the first in table order,   |                                    |
+| only that counter raised                       |                                    |
++------------------------------------------------+------------------------------------+
+| A byte limit of 0 from the start and written   | top_edge_byte_limit_zero_*         |
+| again while the port sends                     |                                    |
++------------------------------------------------+------------------------------------+
+| PRESCALE raised and lowered under light        | top_edge_prescale_*                |
+| traffic, local time checked against the        |                                    |
+| prescaler rule in every cycle, refused writes  |                                    |
+| of a zero field                                |                                    |
 +------------------------------------------------+------------------------------------+
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
@@ -318,6 +434,21 @@ each statistics table is written a few events short of its wrap while other
 ports carry traffic, then read back before and after the events that carry
 it across. In top_egress_release_group groups of m heads with one key K,
 alone in the calendar, must leave the release port in cycles K + 1 to K + m.
+In top_egress_gate_past the bring-up swap makes active a gate list whose
+base_time lies 3.3 list cycles before it was written, and its class stays
+backlogged. The test requires the swap to fall far enough into a cycle of
+base_time that windows counted from the swap would not overlap those of
+base_time. Every dequeue of the class must fall in a window at
+base_time + k x cycle_time, each of the six windows after the swap must take
+a frame, and the scoreboard judges every frame on the wire against the
+model's windows of that phase. In top_egress_expiry_stalled three hold
+streams each send three frames while the discard port is stalled. The meters
+pass the first frame of each and hold the others until all six deadlines
+have passed. The first head expiry offered during the stall must stay on the
+port unchanged and be the first discard taken, and each held head must leave
+with reason head expiry within 1,000 cycles of the port taking discards
+again. The model must have judged three held releases and six expiries
+against their deadlines, with DROP_COUNT and the statistics as counted.
 The results of ``make test COVERAGE=1`` are given in the following table,
 with the simulation time on one core of a shared machine.
 
@@ -346,6 +477,51 @@ top_egress_release_group        small  The same                          11 s
 
 Every test passed, so none of them is a known issue. The times were taken
 with a load average of about 20 on the machine's 8 cores.
+
+The two tests of the following table were run with ``make test`` without
+coverage, with a load average of about 10 to 14, and all four runs pass.
+
+==============================  =====  ================================  ============
+Test                            Build  Result                            Time
+==============================  =====  ================================  ============
+top_egress_gate_past            large  128 dequeues, all in windows of   17 s
+                                       base_time, 16 or more in each of
+                                       windows 4 to 9
+top_egress_gate_past            small  110 dequeues, all in windows of   5 s
+                                       base_time, 13 or more in each of
+                                       windows 4 to 9
+top_egress_expiry_stalled       large  6 of 9 frames expired after the   10 s
+                                       port resumed, the first offer
+                                       held 520 cycles and taken first
+top_egress_expiry_stalled       small  6 of 9 frames expired after the   1 s
+                                       port resumed, the first offer
+                                       held 426 cycles and taken first
+==============================  =====  ================================  ============
+
+Each of the two tests was seen to fail on a copy of the repository that
+carried the deliberate test bugs of the following table, the two model bugs
+in one copy and the two test bugs in another. The bugs were applied to the
+copies only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Deliberate test bug
+     - Test (small build)
+     - Failure seen
+   * - Model counts the cycles of a list whose start time has passed from the swap
+     - top_egress_gate_past, model_selftest_small
+     - Scoreboard gate error, a frame sent while the gate was closed, and 3 self-test failures on the past-start list
+   * - Test expects the windows half a cycle after base_time
+     - top_egress_gate_past
+     - Class 3 dequeued 8,015 ns into a cycle whose window is 4,000 ns
+   * - Model places each held deadline 20,000 ticks later
+     - top_egress_expiry_stalled
+     - Scoreboard error, head expiry before its deadline
+   * - Test expects all nine frames to expire
+     - top_egress_expiry_stalled
+     - 6 head expiries, expected 9
 
 The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.
@@ -387,6 +563,69 @@ top_ingress_tables_reset_*        After a core reset alone every register
                                   reserved meter bits changes nothing.
 ================================  ==============================================
 
+The top_edge tests check the stream filter at its boundaries, a byte limit
+of 0 and changes of the tick prescaler. The reference model gives every
+expected outcome. It judges each frame's filter verdict, and the test also
+checks that the verdict is the one the frame was built for, so that a frame
+which misses its case fails rather than passes unseen. The model bounds
+every drop counter by the discards seen, reports a read of a port whose byte
+limit was 0 in every cycle in which the frame can have been selected, and
+checks every step of local time against the prescaler rule of sections 2.2
+and 2.3 of the interface specification. A PRESCALE write is placed in one
+cycle of its APB transfer, because the cycle in which the core executes it
+cannot be seen at the ports. The outcomes of ``python3 scripts/run_tests.py
+'top_edge_*'`` are listed in the following table, with the simulation time
+of each run at a load average of about 14 on the machine's 8 cores.
+
+===========================  =============================================  =====  =====
+Test                         Outcome                                        Small  Large
+===========================  =============================================  =====  =====
+top_edge_max_sdu_*           Limits of 63, 64, 300, 777 and 1,518 bytes,    2 s    8 s
+                             on a transparent and an insert-mode port. 8
+                             frames of exactly the limit read, 10 of one
+                             byte more discarded as oversize, and
+                             DROP_COUNT[4] rose by 10 and no other counter
+                             moved.
+top_edge_filter_order_*      16 frames in the small build (13 in the        1 s    8 s
+                             large) failing up to four checks at once,
+                             each discarded with the first failed check of
+                             table 4.2 and counted under that reason only.
+                             Malformed wins over every other check, stream
+                             over priority, priority over oversize and
+                             oversize over class map.
+top_edge_byte_limit_zero_*   With the limit at 0, none of 12 frames of the  8 s    20 s
+                             port read while another port sent its 12
+                             frames and for 20,000 cycles after. Raised,
+                             then written to 0 again after 3 reads, the
+                             port sent no further frame in 20,000 cycles,
+                             and all 12 left once the limit was raised.
+top_edge_prescale_*          PRESCALE written 5, 2, 7, 0xFFFF_0003 and 1    6 s    19 s
+                             under light traffic, with writes of 0 and
+                             0x0001_0000 refused. Local time placed each
+                             accepted write within 1 to 4 cycles of its
+                             APB transfer of 33 to 38 cycles, and no
+                             refused write changed the tick rate.
+===========================  =============================================  =====  =====
+
+The filter order is given by table 4.2 of the interface specification and
+by the drop reason table of its section 1.6, so the test needed no order of
+its own. Each test was also run once on a scratch copy of the tree with a
+deliberate test bug in the reference model, never in this one, to see that
+it can fail. The scratch copy also reported the model's disagreement with a
+frame's intended reason instead of failing on it, so that the design's
+verdict met the faulty prediction. The results are listed in the following
+table.
+
+==================================================  ================================
+Deliberate model bug (scratch copy only)            Outcome
+==================================================  ================================
+Oversize when the length equals max_sdu             top_edge_max_sdu_small fails
+Oversize checked before priority                    top_edge_filter_order_small fails
+Byte limit counted as open only above 1,000 bytes   top_edge_byte_limit_zero_small
+                                                    fails
+A new period taken only after the next tick         top_edge_prescale_small fails
+==================================================  ================================
+
 The corner cases are also checked as cover points, which are bound into the
 RTL modules named in the following table and must each be hit at least once
 by the test list (``make coverage``).
@@ -418,6 +657,23 @@ The merged line and branch coverage of the RTL and the exclusions, each
 with its reason in ``dv/coverage/exclusions.txt``, are checked by
 ``make coverage`` after ``make test COVERAGE=1``. A point counts as hit when
 any instance of its line in either build hit it.
+
+The large top-level testbench and the three-hop testbench are built with
+cover points only (``--coverage-user``), without line and branch counters,
+because the counters cost their tests run time and add no hit. The CI set
+reaches 868 of 871 lines and 1,012 of 1,019 branches of the RTL without
+them (``make coverage``). Built with the counters, the 19 large top-level
+tests of the CI set took 796 s of processor time against 759 s without
+them and left both figures unchanged. For the three-hop tests the same
+rests on an earlier run of every test with counters in every build, in which
+their data and that of the large top-level tests added no hit. Of the tests
+of ``dv/regress.list``, the large-build unit tests of the queue manager,
+transmission selection, statistics and register file and every small-build
+top-level test were also run with the counters, and only
+regs_fast_pclk_large added a hit, one branch, so it was moved into the CI
+set. The other units reach every point in the CI set. The three lines and
+seven branches that the CI set misses are listed by ``make coverage`` in
+``build/coverage/missed.txt``.
 
 4.1 Descriptor pipeline cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,17 +841,17 @@ c_top_drop_oversize_small            The block discards with reason oversize, sm
                                      build
 c_top_drop_class_map_small           The block discards with reason class map,       top_drops_small
                                      small build
-c_top_drop_meter_small               The block discards with reason meter, small     top_meter_leaky_small
+c_top_drop_meter_small               The block discards with reason meter, small     top_isolation_metered_small
                                      build
-c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_discards_small
+c_top_drop_nonconforming_small       The block discards with reason nonconforming,   top_regulator_shared_small
                                      small build
-c_top_drop_residence_small           The block discards with reason residence,       top_regulator_discards_small
+c_top_drop_residence_small           The block discards with reason residence,       top_regulator_shared_small
                                      small build
 c_top_drop_share_small               The block discards with reason share, small     top_drops_small
                                      build
 c_top_drop_buffer_small              The block discards with reason buffer, small    top_exhaustion_small
                                      build
-c_top_drop_head_expiry_small         The block discards with reason head expiry,     top_meter_hold_deadline_small
+c_top_drop_head_expiry_small         The block discards with reason head expiry,     top_meter_hold_expiry_small
                                      small build
 ===================================  ==============================================  =============================
 
@@ -1175,12 +1431,23 @@ table, with the test or make target in which each is seen.
      - abc pdr did not finish. The run-time reads of the statistics testbench
        check the read window in simulation.
      - ``make formal``, stats_*
-   * - A gate list whose start time lies in the past is not tested (section
-       10.7 of the interface specification).
-     - The model starts such a list at the swap instead of stepping through
-       the entries already past, so its gate check of each frame would use the
-       wrong windows.
-     - Reference model
+   * - The model does not time the catch-up of a gate list whose start time
+       lies in the past, so a swap made before such a list has caught up is
+       not judged exactly.
+     - The catch-up takes one entry per fetch, and the fetch schedule is not
+       modelled (section 10.7 of the interface specification).
+     - Reference model, top_egress_gate_past_*
+   * - top_edge_prescale places each PRESCALE write only within its APB
+       transfer, so a look-ahead a few cycles off, or a write executed a few
+       cycles late within the transfer, passes.
+     - The cycle in which the core executes a write cannot be seen at the
+       ports of the block. The time base unit tests check those cycles.
+     - top_edge_prescale_*
+   * - The model checks a byte limit of 0 only. A limit above 0 is not
+       compared with the outstanding count at the top level.
+     - The outstanding count follows the editor's byte reports, which the
+       testbench does not probe.
+     - Reference model, top_edge_byte_limit_zero_*
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full

@@ -7,7 +7,7 @@
 `define CHT_TB_DUT cht_tm
 `endif
 `ifndef CHT_TB_CLASS
-`define CHT_TB_CLASS cht_tb_tests_ingress
+`define CHT_TB_CLASS cht_tb_tests_edge
 `endif
 
 module tb_cht_tm;
@@ -193,7 +193,11 @@ module tb_cht_tm;
 
   `CHT_TB_CLASS env;
 
-  always @(posedge tbi.clk) if (env != null) env.on_clock();
+  always @(posedge tbi.clk)
+    if (env != null) begin
+      env.on_clock();
+      `CHT_TB_APPLY_DRIVES(tbi, env)
+    end
 
   initial begin
     cht_tb_frame_lib lib;
