@@ -1047,7 +1047,7 @@ The look-ahead ports of a unit run have the unit's input budget (section
 2), and the worst of them, lookahead[719] to the rank flip-flops of group
 22, now has +64 ps. In the whole block each copy is a flip-flop of
 cht_time_base, which leaves about 960 ps more on this path (section 3.1).
-In the whole large build the path has +902 ps (section 4.3).
+In the whole large build the path has +967 ps (section 4.3).
 
 The worst register-to-register path after the change, -542 ps, runs from
 the scan phase register phase_q of the calendar through one INVx1 that
@@ -1057,7 +1057,7 @@ mapping loads each phase pin with 6 cells instead of 4. In the run before
 the change the same inverter drove 128 pins (117 fF), and the path had
 +30 ps. The scan phase is therefore the same kind of net as the look-ahead
 was, one driver for every group, and it was copied afterwards as described
-below. The whole large build times the path from the copies at +960 ps
+below. The whole large build times the path from the copies at +1,062 ps
 (section 4.3). The 400 worst register-to-register endpoints of the run after
 the change are all due and rank flags reached from phase_q, so its worst
 path elsewhere was not measured. The figures of both runs come from
@@ -1314,41 +1314,37 @@ one AND gate of the top changed to OR, a deliberate test change, was
 reported as not equivalent, with the difference in cycle 8. A difference
 that first shows after 6 cycles is therefore not excluded.
 
-The small build's netlist synthesized with the option (section 4.2) ran the
-gate_smoke test to its end in Verilator and passed (``make -C syn
-gate-verilator``, section 8 of the test plan), as did the netlist of the run
-before it. This checks the shared modules in use but proves nothing about
+The netlists of the two earlier runs of the small build with the option
+(section 4.2) ran the gate_smoke test to its end in Verilator and passed
+(``make -C syn gate-verilator``, section 8 of the test plan). This checks the shared modules in use but proves nothing about
 states the test does not reach.
 
 4.2 Small build
 ---------------
 
-``make -C syn synth-small`` was run on the RTL of this release with the
-scan phase copies of the calendar (section 3.10), before its check gate
-copies (section 3.11). It was capped at 10 GiB of address space and pinned to three cores
+``make -C syn synth-small`` was run on the RTL of this release, with the
+calendar's scan phase copies (section 3.10) and check gate copies (section
+3.11). It was capped at 10 GiB of address space and pinned to three cores
 (``taskset -c 2-4``) that it shared with the large build's run. Yosys mapped
-its 49 modules in 33 minutes with a peak resident memory of 1.1 GB, and the
-flow's conversion of the netlist to a database took 2.9 GB. The first
-timing run was ended after 3 minutes, at 3.4 GB, because a layout run had
-left the shared machine with less than 0.7 GB free. The timing step was then
-run alone with the target's arguments and took 5 minutes and 4.1 GB. Its
-figures are given in the following table. Slacks are in picoseconds, before
-layout.
+its 49 modules in 11 minutes with a peak resident memory of 1.1 GB, the
+flow's conversion of the netlist to a database took 2.9 GB, and OpenSTA
+took 4 minutes and 4.0 GB. Its figures are given in the following table.
+Slacks are in picoseconds, before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       746,575
-Area                                        246,552.1 um^2 including RAM macros
+Cells                                       742,562
+Area                                        246,221.0 um^2 including RAM macros
 RAM macros                                  130 (24 fakeram7_2048x39, 3 fakeram7_64x256,
                                             22 fakeram_256x128, 21 fakeram_256x64,
                                             4 fakeram7_128x64, 56 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +195 ps, the frame lengths of the sized stage of
+Worst register-to-register setup slack, WC  +238 ps, the frame lengths of the sized stage of
                                             transmission selection to the CBS credits of a
-                                            port's shaper, 37 cells
-Worst input-to-register setup slack, WC     +167 ps, m_axis_tready to the edit-mode FIFO
+                                            port's shaper, 40 cells
+Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +507 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +551 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
@@ -1358,40 +1354,51 @@ The paths between units that section 4.3 gives for the large build were
 timed in the same run. Their worst setup slacks at WC and hold slacks at BC
 are given in the following table. The netlist holds 256 look-ahead copy
 flip-flops in the time base and 24 scan phase flip-flops in the calendar,
-the 8 groups' copies.
+the copies of its 8 groups.
 
 =================  ========  =====  =======  ==============================================
 Path               Setup WC  Cells  Hold BC  Worst setup start and end
 =================  ========  =====  =======  ==============================================
-release_entry      +537      32     +95      staging valid_q to a transmission-queue link
+release_entry      +545      32     +95      staging valid_q to a transmission-queue link
                                              entry of cht_qm
-lookahead          +985      20     +109     a look-ahead copy to the rank flip-flops of
+lookahead          +983      20     +112     a look-ahead copy to the rank flip-flops of
                                              a slot group
-Scan phase         +1,058    20     +51      a phase_q copy to the rank flip-flops of its
+Scan phase         +1,046    21     +51      a phase_q copy to the rank flip-flops of its
                                              slot group
-tx_select inputs   +538      31     +40      init_done of cht_qm admission to a deficit
+tx_select inputs   +580      31     +40      init_done of cht_qm admission to a deficit
                                              counter of a port's shaper
-tx_select outputs  +1,045    19     +59      the dequeue register to a transmission-queue
-                                             link entry of cht_qm
-Within tx_select   +195      37     Not      the register-to-register path of the table
+tx_select outputs  +1,031    26     +59      init_done of cht_qm admission to the dequeue
+                                             register
+Within tx_select   +238      40     Not      the register-to-register path of the table
                                     timed    above
 =================  ========  =====  =======  ==============================================
 
-The netlist passed the gate_smoke replay of ``make -C syn gate-verilator``
-from random initial state. It ran the 38,434 clk and 8,027 pclk edges of the
-recorded stimulus with no unknown digit read, and the testbench passed on
-its outputs with 13,234 checks, 256 frames accepted, 248 delivered and 8
-meter drops. The target took 22 minutes 51 seconds on three cores with a
-peak of 3.1 GB in Verilator's translation of the netlist.
+The same target was run first on the RTL before the check gate copies, with
+the scan phase copies. That run gave 746,575 cells, 246,552.1 um^2 and the
+130 macros above, +195 ps register to register on the same path (37 cells),
++167 ps input to register, +507 ps register to output and -12 ps hold. Its
+Yosys step took 33 minutes and 1.1 GB on cores shared with both large
+runs, and its timing took 5 minutes and 4.1 GB. A first timing run of it
+was ended at 3.4 GB, because a layout run had left the shared machine with
+less than 0.7 GB free, and the timing step was then run alone with the
+target's arguments.
 
-The run before, on the RTL before the calendar's equivalent statement
-rewrite (section 3.8) and its scan phase copies, had 741,617 cells and
-+250 ps register to register, from a port's gate bank to the partial sums of
-transmission selection. The run without instance caching on the revision
-before this release's unit changes had 765,887 cells, 135 macros and
-+114 ps register to register, on the meter's init_done to the deficit
-counters of transmission selection. That path is gone, because the meter's
-rings are no longer written from init_done (section 3.9).
+That netlist of 746,575 cells passed the gate_smoke replay of ``make -C syn
+gate-verilator`` from random initial state. It ran the 38,434 clk and 8,027
+pclk edges of the recorded stimulus with no unknown digit read, and the
+testbench passed on its outputs with 13,234 checks, 256 frames accepted,
+248 delivered and 8 meter drops. The target took 22 minutes 51 seconds on
+three cores with a peak of 3.1 GB in Verilator's translation of the
+netlist. The present netlist has not been replayed.
+
+The run before those, on the RTL before the calendar's equivalent statement
+rewrite (section 3.8), had 741,617 cells and +250 ps register to register,
+from a port's gate bank to the partial sums of transmission selection. The
+run without instance caching on the revision before this release's unit
+changes had 765,887 cells, 135 macros and +114 ps register to register, on
+the meter's init_done to the deficit counters of transmission selection.
+That path is gone, because the meter's rings are no longer written from
+init_done (section 3.9).
 
 4.3 Large build
 ---------------
@@ -1400,52 +1407,27 @@ rings are no longer written from init_done (section 3.9).
 steps, synthesis and timing, were started as separate invocations of the
 flow with the target's arguments, so that the timing step could be held
 until 10 GB of the shared machine's memory were free. Both were capped at
-10 GiB and pinned to the same three cores. Yosys mapped its 52 modules in 44
+10 GiB and pinned to the same three cores. Yosys mapped its 52 modules in 18
 minutes with a peak resident memory of 1.7 GB, the conversion to a database
-took 5.6 GB, and OpenSTA then took 11 minutes and 8.0 GB. Its figures are
+took 5.6 GB, and OpenSTA then took 11 minutes and 7.9 GB. Its figures are
 given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       1,494,178
-Area                                        744,369.4 um^2 including RAM macros
+Cells                                       1,497,284
+Area                                        744,856.3 um^2 including RAM macros
 RAM macros                                  397 (132 fakeram7_2048x39, 31 fakeram_256x128,
                                             2 fakeram_256x64, 232 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  -129 ps, group_valid of the calendar's selector
-                                            through check_open to the busy flags of the
-                                            slot groups, 32 cells
+Worst register-to-register setup slack, WC  +51 ps, advance of transmission selection to
+                                            a CBS credit of a port's shaper, 30 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +226 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +208 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
-
-The miss of 129 ps starts at the selector's group_valid register, which
-is one of the heads in flight that check_room counts. check_open, the AND
-of check_room and the check turn, is driven by one AND4x1 of the
-calendar's own logic to the held-head gating of all 32 slot groups, a net
-of 160 pins and 81 fF with a slew of 1.1 ns, which alone takes 562 ps. The
-path then passes through one group's candidate flags into the selector's
-group arbitration and returns to the busy flags of every group. check_open
-is therefore the same kind of net that the look-ahead and the scan phase
-were before their copies, one driver for every group. The small build, with
-8 groups, meets the path. The calendar's unit run on the same RTL gave
--182 ps from the same register (section 3.10). The check gate copies of
-section 3.11, made after this run, give each group a gate flip-flop of its
-own and removed the miss from the unit run (+245 ps register to register).
-The whole block has not been synthesized with them.
-``make -C syn synth-violators BUILD=large
-VIOLATORS_THROUGH="u_calendar/g_group*/check_open"`` read the same netlist
-and found 685 endpoints that miss setup at WC, every one of them reached
-from group_valid. They are 255 group rank flip-flops and 160 last_member_q
-flags of the selector, 265 busy flags of the groups and 5 bits of slot_q.
-With the paths through the 32 check_open pins set false, the worst
-register-to-register path is +51 ps within transmission selection (the
-table below), so no other path of the netlist misses setup at WC. The run
-took 3 minutes and 6.8 GB.
 
 The calendar's port paths, its scan phase copies and the ports of
 transmission selection were timed in the same run, with
@@ -1457,27 +1439,49 @@ Path               Start and end                             Setup WC  Cells  Ho
 =================  ========================================  ========  =====  =======
 release_entry      staging locked_q to a transmission-queue  +473      35     +82
                    link entry of cht_qm
-lookahead          a look-ahead copy of cht_time_base to     +902      22     +113
+lookahead          a look-ahead copy of cht_time_base to     +967      21     +108
                    the rank flip-flops of a slot group
-Scan phase         a phase_q copy to the rank flip-flops     +960      20     +51
+Scan phase         a phase_q copy to the rank flip-flops     +1,062    20     +51
                    of its slot group
-tx_select inputs   now[8] of cht_time_base to based[96]      +103      25     +40
+tx_select inputs   now[8] of cht_time_base to based[96]      +122      25     +40
 tx_select outputs  init_done of cht_qm admission to the      +638      35     +59
                    dequeue register
 Within tx_select   advance to a credit of a port's shaper    +51       30     Not
                                                                               timed
 =================  ========================================  ========  =====  =======
 
-The netlist holds all 1,024 look-ahead copy flip-flops of the time base and
-all 96 scan phase flip-flops of the calendar, 3 for each of the 32 groups,
-so neither set of copies was merged. The look-ahead path missed by 588 ps in
-the run before the copies, when one register drove the rank flip-flops of
-all 1,024 slots, and it now has +902 ps. The phase path, -542 ps in the
-calendar's unit run with one phase register (section 3.10), has +960 ps.
-The worst hold slack from phase_q, +51 ps, is a copy's own increment. The
-run before also missed by 1,057 ps from the meter's init_done to the write
-mask of its ring macros, the path that the meter's second change removed
-(section 3.9), and it is gone from this netlist.
+The netlist holds all 1,024 look-ahead copy flip-flops of the time base,
+all 96 scan phase flip-flops of the calendar (3 for each of the 32 groups)
+and all 32 of its check gate copies, so none of the copies was merged. The
+worst hold slack from phase_q, +51 ps, is a copy's own increment.
+
+The same target was run first on the RTL before the check gate copies, with
+the scan phase copies, in 44 minutes of Yosys at 1.7 GB on cores shared
+with the small build's runs and 11 minutes and 8.0 GB of OpenSTA. That
+netlist had 1,494,178 cells and 744,369.4 um^2 with the same macros. It
+missed setup by 129 ps register to register, from the selector's
+group_valid register, one of the heads in flight that check_room counts,
+through check_open to the busy flags of the slot groups (32 cells). At that
+revision check_open was driven by one AND4x1 of the calendar's own logic
+to the held-head gating of all 32 groups, a net of 160 pins and 81 fF with
+a slew of 1.1 ns, which alone took 562 ps. ``make -C syn synth-violators
+BUILD=large VIOLATORS_THROUGH="u_calendar/g_group*/check_open"`` found 685
+endpoints that missed setup at WC in that netlist, every one reached from
+group_valid (255 group rank flip-flops and 160 last_member_q flags of the
+selector, 265 busy flags of the groups and 5 bits of slot_q). With the
+paths through the 32 check_open pins set false its worst path was the
++51 ps of the table above. The check gate copies of section 3.11 removed
+the miss, as the present run shows. The other paths of that run had
++473 ps through release_entry, +902 ps through lookahead, +960 ps from the
+scan phase copies, +103 ps and +638 ps through the ports of transmission
+selection, +168 ps input to register and +226 ps register to output.
+
+The run before those, on the revision before the meter's second change and
+the look-ahead copies, had 1,463,225 cells. Its lookahead path missed by
+588 ps, when one register drove the rank flip-flops of all 1,024 slots, and
+it also missed by 1,057 ps from the meter's init_done to the write mask of
+its ring macros, the path that the meter's second change removed (section
+3.9). Both paths are gone from the present netlist.
 
 4.4 Mapping times
 -----------------
@@ -1527,7 +1531,7 @@ which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
 ``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
 first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
 so that a run too large for the machine fails on its own, and the next run
-is started after a failure. The small build whole has 746,575 cells in the
+is started after a failure. The small build whole has 742,562 cells in the
 latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
 same target, on older RTL and without instance caching, gave 778,272 cells.
 Either is well past what the machine can hold (about 60,000 cells take
@@ -1694,15 +1698,6 @@ cht_qm             480 max-slew violations before buffering, 66 of them on the  
 All units and      Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run,
 cht_tm             flip-flop straight to an output port, repaired by the flow       ``make -C syn synth-small`` and
                                                                                     ``make -C syn synth-large``
-cht_tm large       Register-to-register setup miss of 129 ps before layout, from    ``make -C syn synth-large``,
-                   the calendar selector's group_valid through check_open, one      ``make -C syn synth-violators``
-                   AND4x1 that drives the held-head gating of all 32 slot groups    ``BUILD=large VIOLATORS_THROUGH=``
-                   (160 pins, 81 fF, 1.1 ns slew), to the busy flags of the         ``"u_calendar/g_group*/check_open"``
-                   groups and the selector's rank and last-member flags, 685
-                   endpoints in all (section 4.3). The netlist predates the
-                   check gate copies of section 3.11, which removed the miss
-                   from the calendar's unit run and have not been synthesized
-                   in the whole block. The small build meets the path
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5, except the editor's, and the editor's

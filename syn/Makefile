@@ -141,7 +141,7 @@ pnr-units:
 pnr-reduced:
 	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
 
-# The small build whole (746,575 cells) is past the memory of the machine,
+# The small build whole (742,562 cells) is past the memory of the machine,
 # so it is run apart from pnr to record the stage it reaches under the cap
 pnr-small:
 	$(call pnr_run,cht_tm,small,small,)
