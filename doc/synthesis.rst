@@ -1314,7 +1314,7 @@ one AND gate of the top changed to OR, a deliberate test change, was
 reported as not equivalent, with the difference in cycle 8. A difference
 that first shows after 6 cycles is therefore not excluded.
 
-The netlists of the two earlier runs of the small build with the option
+The netlists of all three runs of the small build with the option
 (section 4.2) ran the gate_smoke test to its end in Verilator and passed
 (``make -C syn gate-verilator``, section 8 of the test plan). This checks the shared modules in use but proves nothing about
 states the test does not reach.
@@ -1389,7 +1389,9 @@ pclk edges of the recorded stimulus with no unknown digit read, and the
 testbench passed on its outputs with 13,234 checks, 256 frames accepted,
 248 delivered and 8 meter drops. The target took 22 minutes 51 seconds on
 three cores with a peak of 3.1 GB in Verilator's translation of the
-netlist. The present netlist has not been replayed.
+netlist. The present netlist passed the same target, whose recording now
+holds 13,482 checks, with the same edges, frames and drops and no unknown
+digit, in 18 minutes 30 seconds on three cores and 3.1 GB.
 
 The run before those, on the RTL before the calendar's equivalent statement
 rewrite (section 3.8), had 741,617 cells and +250 ps register to register,
