@@ -1046,8 +1046,8 @@ hundred picoseconds on the same path.
 The look-ahead ports of a unit run have the unit's input budget (section
 2), and the worst of them, lookahead[719] to the rank flip-flops of group
 22, now has +64 ps. In the whole block each copy is a flip-flop of
-cht_time_base, which leaves about 960 ps more on this path (section 3.1), an
-estimate until ``make -C syn synth-large`` is run again.
+cht_time_base, which leaves about 960 ps more on this path (section 3.1).
+In the whole large build the path has +967 ps (section 4.3).
 
 The worst register-to-register path after the change, -542 ps, runs from
 the scan phase register phase_q of the calendar through one INVx1 that
@@ -1057,9 +1057,11 @@ mapping loads each phase pin with 6 cells instead of 4. In the run before
 the change the same inverter drove 128 pins (117 fF), and the path had
 +30 ps. The scan phase is therefore the same kind of net as the look-ahead
 was, one driver for every group, and it was copied afterwards as described
-below. The 400 worst register-to-register endpoints of the run after the
-change are all due and rank flags reached from phase_q, so its worst path
-elsewhere was not measured. The figures of both runs come from ``synth_summary.txt`` and from
+below. The whole large build times the path from the copies at +1,062 ps
+(section 4.3). The 400 worst register-to-register endpoints of the run after
+the change are all due and rank flags reached from phase_q, so its worst
+path elsewhere was not measured. The figures of both runs come from
+``synth_summary.txt`` and from
 OpenSTA reports from phase_q, from ``lookahead`` and between registers on
 the same netlists.
 
@@ -1381,42 +1383,89 @@ one AND gate of the top changed to OR, a deliberate test change, was
 reported as not equivalent, with the difference in cycle 8. A difference
 that first shows after 6 cycles is therefore not excluded.
 
-The small build's netlist synthesized with the option (section 4.2) ran the
-gate_smoke test to its end in Verilator and passed (section 8 of the test
-plan), which checks the shared modules in use but proves nothing about
+The netlists of all three runs of the small build with the option
+(section 4.2) ran the gate_smoke test to its end in Verilator and passed
+(``make -C syn gate-verilator``, section 8 of the test plan). This checks the shared modules in use but proves nothing about
 states the test does not reach.
 
 4.2 Small build
 ---------------
 
-``make -C syn synth-small`` with instance caching was run on the RTL of
-this release before the calendar's equivalent rewrite of its group and
-selector statements (section 3.8), capped at 10 GiB of address space and
-pinned to two cores that it shared with the large build's run. Yosys took
-31 minutes and a peak resident memory of 1.1 GB, and its 49 mapped modules
-came to the figures of the following table. Slacks are in picoseconds,
-before layout.
+``make -C syn synth-small`` was run on the RTL of this release, with the
+calendar's scan phase copies (section 3.10) and check gate copies (section
+3.11). It was capped at 10 GiB of address space and pinned to three cores
+(``taskset -c 2-4``) that it shared with the large build's run. Yosys mapped
+its 49 modules in 11 minutes with a peak resident memory of 1.1 GB, the
+flow's conversion of the netlist to a database took 2.9 GB, and OpenSTA
+took 4 minutes and 4.0 GB. Its figures are given in the following table.
+Slacks are in picoseconds, before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       741,617
-Area                                        245,941.0 um^2 including RAM macros
+Cells                                       742,562
+Area                                        246,221.0 um^2 including RAM macros
 RAM macros                                  130 (24 fakeram7_2048x39, 3 fakeram7_64x256,
                                             22 fakeram_256x128, 21 fakeram_256x64,
                                             4 fakeram7_128x64, 56 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +250 ps, gate_bank of a port's gate engine to
-                                            the partial sums of transmission selection,
-                                            37 cells
+Worst register-to-register setup slack, WC  +238 ps, the frame lengths of the sized stage of
+                                            transmission selection to the CBS credits of a
+                                            port's shaper, 40 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +538 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +551 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
-The run without instance caching on the revision before this release's unit
+The paths between units that section 4.3 gives for the large build were
+timed in the same run. Their worst setup slacks at WC and hold slacks at BC
+are given in the following table. The netlist holds 256 look-ahead copy
+flip-flops in the time base and 24 scan phase flip-flops in the calendar,
+the copies of its 8 groups.
+
+=================  ========  =====  =======  ==============================================
+Path               Setup WC  Cells  Hold BC  Worst setup start and end
+=================  ========  =====  =======  ==============================================
+release_entry      +545      32     +95      staging valid_q to a transmission-queue link
+                                             entry of cht_qm
+lookahead          +983      20     +112     a look-ahead copy to the rank flip-flops of
+                                             a slot group
+Scan phase         +1,046    21     +51      a phase_q copy to the rank flip-flops of its
+                                             slot group
+tx_select inputs   +580      31     +40      init_done of cht_qm admission to a deficit
+                                             counter of a port's shaper
+tx_select outputs  +1,031    26     +59      init_done of cht_qm admission to the dequeue
+                                             register
+Within tx_select   +238      40     Not      the register-to-register path of the table
+                                    timed    above
+=================  ========  =====  =======  ==============================================
+
+The same target was run first on the RTL before the check gate copies, with
+the scan phase copies. That run gave 746,575 cells, 246,552.1 um^2 and the
+130 macros above, +195 ps register to register on the same path (37 cells),
++167 ps input to register, +507 ps register to output and -12 ps hold. Its
+Yosys step took 33 minutes and 1.1 GB on cores shared with both large
+runs, and its timing took 5 minutes and 4.1 GB. A first timing run of it
+was ended at 3.4 GB, because a layout run had left the shared machine with
+less than 0.7 GB free, and the timing step was then run alone with the
+target's arguments.
+
+That netlist of 746,575 cells passed the gate_smoke replay of ``make -C syn
+gate-verilator`` from random initial state. It ran the 38,434 clk and 8,027
+pclk edges of the recorded stimulus with no unknown digit read, and the
+testbench passed on its outputs with 13,234 checks, 256 frames accepted,
+248 delivered and 8 meter drops. The target took 22 minutes 51 seconds on
+three cores with a peak of 3.1 GB in Verilator's translation of the
+netlist. The present netlist passed the same target, whose recording now
+holds 13,482 checks, with the same edges, frames and drops and no unknown
+digit, in 18 minutes 30 seconds on three cores and 3.1 GB.
+
+The run before those, on the RTL before the calendar's equivalent statement
+rewrite (section 3.8), had 741,617 cells and +250 ps register to register,
+from a port's gate bank to the partial sums of transmission selection. The
+run without instance caching on the revision before this release's unit
 changes had 765,887 cells, 135 macros and +114 ps register to register, on
 the meter's init_done to the deficit counters of transmission selection.
 That path is gone, because the meter's rings are no longer written from
@@ -1425,59 +1474,85 @@ init_done (section 3.9).
 4.3 Large build
 ---------------
 
-``make -C syn synth-large`` with instance caching finished on the third
-attempt, on the revision before the meter's second change (section 3.9),
-the calendar's equivalent rewrite and the queue manager's assertion
-signals. It ran capped at 10 GiB on two shared cores. Yosys mapped its 52
-modules in 52 minutes with a peak resident memory of 1.6 GB, and OpenSTA
-then took about 25 minutes and 7.7 GB. Its figures are given in the
-following table.
+``make -C syn synth-large`` was run on the same RTL as section 4.2. Its two
+steps, synthesis and timing, were started as separate invocations of the
+flow with the target's arguments, so that the timing step could be held
+until 10 GB of the shared machine's memory were free. Both were capped at
+10 GiB and pinned to the same three cores. Yosys mapped its 52 modules in 18
+minutes with a peak resident memory of 1.7 GB, the conversion to a database
+took 5.6 GB, and OpenSTA then took 11 minutes and 7.9 GB. Its figures are
+given in the following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       1,463,225
-Area                                        741,540.9 um^2 including RAM macros
+Cells                                       1,497,284
+Area                                        744,856.3 um^2 including RAM macros
 RAM macros                                  397 (132 fakeram7_2048x39, 31 fakeram_256x128,
                                             2 fakeram_256x64, 232 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  -1,057 ps, init_done of the meter to the write
-                                            mask of its ring macros, 4 cells
+Worst register-to-register setup slack, WC  +51 ps, advance of transmission selection to
+                                            a CBS credit of a port's shaper, 30 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +234 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +208 ps, now of the time base to local_time
 Input-to-output paths                       None
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
+                                            (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
-The meter's path is the one that its second change removed, which gives
-+951 ps register to register in the unit run at the large build's sizes
-(section 3.9). The netlist was not synthesized again after that change.
+The calendar's port paths, its scan phase copies and the ports of
+transmission selection were timed in the same run, with
+``report_checks -through`` their pins and ``-from`` the phase_q flip-flops.
+The results are given in the following table.
 
-The calendar's port paths and the ports of transmission selection were
-timed in the same run with ``report_checks -through`` their pins. The
-results are given in the following table.
+=================  ========================================  ========  =====  =======
+Path               Start and end                             Setup WC  Cells  Hold BC
+=================  ========================================  ========  =====  =======
+release_entry      staging locked_q to a transmission-queue  +473      35     +82
+                   link entry of cht_qm
+lookahead          a look-ahead copy of cht_time_base to     +967      21     +108
+                   the rank flip-flops of a slot group
+Scan phase         a phase_q copy to the rank flip-flops     +1,062    20     +51
+                   of its slot group
+tx_select inputs   now[8] of cht_time_base to based[96]      +122      25     +40
+tx_select outputs  init_done of cht_qm admission to the      +638      35     +59
+                   dequeue register
+Within tx_select   advance to a credit of a port's shaper    +51       30     Not
+                                                                              timed
+=================  ========================================  ========  =====  =======
 
-=====================  ========================================  ========  =====  =======
-Path                   Start and end                             Setup WC  Cells  Hold BC
-=====================  ========================================  ========  =====  =======
-release_entry          staging locked_q to a transmission-queue  +473      34     +98
-                       link entry of cht_qm
-lookahead              lookahead[9] of cht_time_base to the      -588      15     +175
-                       rank flip-flops of a slot group
-tx_select inputs       now[29] of cht_time_base to based[96]     +126      23     +40
-tx_select outputs      init_done of cht_qm admission to the      +687      34     +59
-                       dequeue register
-Within tx_select       advance to a credit of a port's shaper    +22       33     None
-=====================  ========================================  ========  =====  =======
+The netlist holds all 1,024 look-ahead copy flip-flops of the time base,
+all 96 scan phase flip-flops of the calendar (3 for each of the 32 groups)
+and all 32 of its check gate copies, so none of the copies was merged. The
+worst hold slack from phase_q, +51 ps, is a copy's own increment.
 
-The lookahead path misses by 588 ps. In the large build one lookahead
-register drives the lead subtraction of all 1,024 slots, and before layout
-that net is timed with its full pin load on one driver, while the small
-build with 256 slots meets it by +748 ps. Whether buffering in layout closes
-it was not checked, because the calendar is laid out at 64 slots. The time
-base now registers a copy of the look-ahead time for each slot group, loaded
-from its next value (section 3.10). The netlist of this section predates
-that change, which has not been measured in the whole block.
+The same target was run first on the RTL before the check gate copies, with
+the scan phase copies, in 44 minutes of Yosys at 1.7 GB on cores shared
+with the small build's runs and 11 minutes and 8.0 GB of OpenSTA. That
+netlist had 1,494,178 cells and 744,369.4 um^2 with the same macros. It
+missed setup by 129 ps register to register, from the selector's
+group_valid register, one of the heads in flight that check_room counts,
+through check_open to the busy flags of the slot groups (32 cells). At that
+revision check_open was driven by one AND4x1 of the calendar's own logic
+to the held-head gating of all 32 groups, a net of 160 pins and 81 fF with
+a slew of 1.1 ns, which alone took 562 ps. ``make -C syn synth-violators
+BUILD=large VIOLATORS_THROUGH="u_calendar/g_group*/check_open"`` found 685
+endpoints that missed setup at WC in that netlist, every one reached from
+group_valid (255 group rank flip-flops and 160 last_member_q flags of the
+selector, 265 busy flags of the groups and 5 bits of slot_q). With the
+paths through the 32 check_open pins set false its worst path was the
++51 ps of the table above. The check gate copies of section 3.11 removed
+the miss, as the present run shows. The other paths of that run had
++473 ps through release_entry, +902 ps through lookahead, +960 ps from the
+scan phase copies, +103 ps and +638 ps through the ports of transmission
+selection, +168 ps input to register and +226 ps register to output.
+
+The run before those, on the revision before the meter's second change and
+the look-ahead copies, had 1,463,225 cells. Its lookahead path missed by
+588 ps, when one register drove the rank flip-flops of all 1,024 slots, and
+it also missed by 1,057 ps from the meter's init_done to the write mask of
+its ring macros, the path that the meter's second change removed (section
+3.9). Both paths are gone from the present netlist.
 
 4.4 Mapping times
 -----------------
@@ -1527,7 +1602,7 @@ which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
 ``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
 first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
 so that a run too large for the machine fails on its own, and the next run
-is started after a failure. The small build whole has 741,617 cells in the
+is started after a failure. The small build whole has 742,562 cells in the
 latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
 same target, on older RTL and without instance caching, gave 778,272 cells.
 Either is well past what the machine can hold (about 60,000 cells take
@@ -1692,14 +1767,9 @@ cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to    
                    106,137 um^2 in the large build)
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets
-All units          Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run
-                   flip-flop straight to an output port, repaired by the flow
-cht_tm large       Register-to-register setup miss of 588 ps before layout,          ``make -C syn synth-large``
-                   from the lookahead register of the time base to the rank
-                   flip-flops of all 1,024 slots, a net timed with its full pin
-                   load on one driver (section 4.3). The netlist predates the
-                   meter's second change and the look-ahead copies of section
-                   3.10, which have not been measured in the whole block.
+All units and      Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run,
+cht_tm             flip-flop straight to an output port, repaired by the flow       ``make -C syn synth-small`` and
+                                                                                    ``make -C syn synth-large``
 =================  ===============================================================  =========================================
 
 The unit figures of section 3.5, except the editor's, and the editor's
