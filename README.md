@@ -85,6 +85,7 @@ with scapy, and zlib. The make targets are listed in the following table.
 | `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
 | `make synth` | Whole-block synthesis and pre-layout timing of both builds (`make -C syn synth-small` and `synth-large` run one build) |
 | `make pnr` | Layout of every unit, smallest first, with the results table of the synthesis and pre-layout timing notes, section 5 |
+| `make -C syn synth-violators` | Count of setup violators of a whole-block run and its worst path outside named pins |
 | `make -C syn macros` | RAM macros of every unit and the whole block in both builds, from a Yosys elaboration |
 | `make -C syn gate-netlist` | Reset check of the synthesized small build in Icarus, from X (`gate-rtl` runs the replay on the RTL) |
 | `make -C syn gate-verilator` | The gate_smoke replay on the synthesized small build in Verilator, from random initial state |
@@ -142,14 +143,14 @@ are given in the following table.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | at most 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +250 ps register to register (a port's gate bank to the partial sums of transmission selection, 37 cells), +168 ps input to register, +538 ps register to output, no input-to-output path. 741,617 cells and 245,941 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 31 minutes and 1.1 GB. The RTL of this run predates the calendar's equivalent statement rewrite | make -C syn synth-small |
-| Whole large build, 480 MHz, slow corner | no negative setup slack | not met. -1,057 ps register to register from the meter's init_done to its ring write masks, a path that the meter's second change removed (its unit run now has +951 ps). -588 ps from the time base's lookahead register to the calendar's rank flip-flops (see the known issues). +168 ps input to register, +234 ps register to output, no input-to-output path. release_entry +473 ps, transmission selection ports +126 ps and +687 ps. 1,463,225 cells and 741,541 um^2 with 397 RAM macros. Yosys took 52 minutes and 1.6 GB, timing 7.7 GB. The RTL of this run predates the meter's second change, the calendar's equivalent statement rewrite and the queue manager's assertion signals | make -C syn synth-large, and make -C syn synth-unit UNIT=cht_meter HIER=1 for the meter's path |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | +238 ps register to register (the sized stage of transmission selection to a port's shaper credits, 40 cells), +168 ps input to register, +551 ps register to output, no input-to-output path. release_entry +545 ps, lookahead +983 ps, scan phase copies +1,046 ps, transmission selection ports +580 ps and +1,031 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 742,562 cells and 246,221 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 11 minutes and 1.1 GB, timing 4 minutes and 4.0 GB. The RTL of this run predates the deficit update of transmission selection (synthesis notes, section 3.12) | make -C syn synth-small |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | met. +51 ps register to register (advance of transmission selection to a port's shaper credits, 30 cells), +168 ps input to register, +208 ps register to output, no input-to-output path. release_entry +473 ps, lookahead +967 ps, scan phase copies +1,062 ps, transmission selection ports +122 ps and +638 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,497,284 cells and 744,856 um^2 with 397 RAM macros. Yosys took 18 minutes and 1.7 GB, timing 11 minutes and 7.9 GB. The run before the calendar's check gate copies missed by 129 ps at 685 endpoints through check_open. The RTL of this run predates the deficit update of transmission selection | make -C syn synth-large, and make -C syn synth-violators for the earlier count |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
-| gate_smoke on the synthesized small build (741,617 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks and no unknown digit. 18 min 36 s on six cores, 3.1 GB peak | make -C syn gate-verilator |
+| gate_smoke on the synthesized small build (742,562 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 18 min 30 s on three cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
-| Same, netlist of make -C syn synth-small with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
+| Same, netlist of an earlier make -C syn synth-small run of this release with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,763 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
@@ -184,16 +185,15 @@ is measured.
 | Issue | Reason | Measured by |
 |---|---|---|
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 158 listed runs are in the full regression, which CI does not run | Both builds of every test cost about 113 minutes on two cores. The rule that picks the build, and the coverage of the CI set, are given in the test plan, section 1.1 | make regress |
-| In the large build's netlist the path from the time base's lookahead register to the rank flip-flops of the calendar's 1,024 slots misses setup by 588 ps before layout | One register drives the lead subtraction of every slot, and before layout that net is timed with its full pin load on one driver. The small build (256 slots) meets it by +748 ps. The fix is a copy of lookahead in each slot group, loaded from the next lookahead value, and it has not been made. The calendar is laid out at 64 slots, so buffering was not tried (synthesis notes, section 4.3) | make -C syn synth-large |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
-| The whole small build is not laid out | It has 741,617 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
+| The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
 | The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager has not been laid out | make -C syn synth-unit UNIT=cht_qm |
-| Whole-block synthesis figures predate the last unit changes | make -C syn synth-small ran on the RTL before the calendar's equivalent statement rewrite, and make -C syn synth-large also before the meter's second change and the queue manager's assertion signals. Instance caching, which shares a module among identical instances, is marked experimental upstream, and its netlist check on cht_editor was undecided after 6 cycles | make -C syn synth-small, make -C syn synth-large |
+| Identical instances share one module only through slang's instance caching, which is marked experimental upstream | Its netlist check on cht_editor was undecided after 6 cycles. The gate_smoke replay passes on the netlist with shared modules | make -C syn synth-small, make -C syn gate-verilator |
 | Flip-flops that drive output ports miss hold by up to 12 ps at BC before layout | The layout flow repairs them in the routed units (hold +5 ps and +4 ps at BC) | Each unit's make -C syn synth-unit, make -C syn synth-small and make -C syn synth-large, then make -C syn pnr-units |
 | The netlist replay runs only in zero-delay Verilator. The from-X check in Icarus covers the first 300 cycles of the netlist with shared modules (1,024 cycles of an earlier netlist) | Icarus runs the netlist at about 1.6 clk cycles per second, so its full run would take about 7 hours (test plan, section 8) | make -C syn gate-netlist, make -C syn gate-verilator |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure. The Icarus bench checks data only while its valid is high (test plan, section 8) | make -C syn gate-verilator, make -C syn gate-netlist |
