@@ -1298,8 +1298,8 @@ Hold at BC                               -6              -6
 The path from dequeue_ready now ends at a deficit counter after the accept
 decode and the counter's multiplexer. The register-to-register path from
 advance into the credits and the paths from tq_nonempty come from logic
-that the change leaves alone, and their spread is that of abc between
-runs. The hold figure is the path from the dequeue register to its output
+that the change leaves alone. Their lower slack after it was not traced to
+a cause, and it is taken to be the spread of abc between runs. The hold figure is the path from the dequeue register to its output
 port, which the layout repairs.
 
 The shaper is proved equivalent to the revision before the change by
