@@ -1600,9 +1600,14 @@ The units under 40,000 cells at the large build's sizes are laid out at
 those sizes. The larger units are laid out with a reduced configuration,
 which is passed as the CFG top parameter (``TOP_PARAMS``) and kept in
 ``syn/cht_reduced_pkg.sv``. The designs are run one at a time, smallest
-first. Every run is capped at 12 GiB of address space (``PNR_MEMORY_GB``),
-so that a run too large for the machine fails on its own, and the next run
-is started after a failure. The small build whole has 742,562 cells in the
+first. Every run is capped in memory, so that a run too large for the
+machine fails on its own, and the next run is started after a failure. The
+Makefile caps each run's address space at ``PNR_MEMORY_GB`` (12 GiB unless
+set). The last runs of this release were capped instead at 15 GiB of
+resident memory by a memory control group of the machine, with
+``PNR_MEMORY_GB`` set above that, on three or four cores (``MAX_CORES``)
+with detailed routing on two threads (``DRT_THREADS=2``), because the
+router's memory grows with its thread count. The small build whole has 742,562 cells in the
 latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
 same target, on older RTL and without instance caching, gave 778,272 cells.
 Either is well past what the machine can hold (about 60,000 cells take
@@ -1676,63 +1681,85 @@ following table, as ``make -C syn pnr-report`` prints them. Slacks and TNS
 are in picoseconds at the corner named, after the flow's repair and on
 extracted wires.
 
-=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
-Design             Cells    Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
-=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
-cht_time_base      1,236    0       594          37 %         +302      0         +5       0        0         0    11          1.6
-cht_editor         10,171   0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
-=================  =======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+=====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
+=====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
+cht_time_base          1,236   0       594          37 %         +302      0         +5       0        0         0    11          1.6
+cht_editor             10,171  0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
+cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
+cht_tx_select reduced  36,641  0       16,545       32 %         -8        -240      +14      0        0         0    73          11.8
+=====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-cht_time_base and cht_editor meet the sign-off rule with the port delays of
-section 2. Each was run by ``make -C syn pnr-units`` with the unit named in
-PNR_UNITS, cht_time_base on three cores and cht_editor on two, of a machine
-shared with synthesis runs and simulations. cht_time_base has +52 ps of
-hold slack at WC and +710 ps of setup slack at BC. It had stopped at the
-flow's hold buffer limit in clock tree synthesis (389 buffers, -38 ps left)
-with the fixed source latency of section 2. cht_editor, with mac_bytes
-registered, took no hold buffer and has +34 ps of hold slack at WC and
-+635 ps of setup slack at BC. Its run before the register had missed setup
-by 135 ps on the path from m_axis_tready to mac_bytes.
+cht_time_base, cht_editor and the reduced cht_regulator meet the sign-off
+rule with the port delays of section 2. cht_time_base and cht_editor were
+run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS,
+cht_time_base on three cores and cht_editor on two, of a machine shared
+with synthesis runs and simulations. cht_time_base has +52 ps of hold slack
+at WC and +710 ps of setup slack at BC. It had stopped at the flow's hold
+buffer limit in clock tree synthesis (389 buffers, -38 ps left) with the
+fixed source latency of section 2. cht_editor, with mac_bytes registered,
+took no hold buffer and has +34 ps of hold slack at WC and +635 ps of setup
+slack at BC. Its run before the register had missed setup by 135 ps on the
+path from m_axis_tready to mac_bytes.
+
+The reduced cht_regulator and cht_tx_select were run by ``make -C syn
+pnr-reduced`` with the unit named in PNR_REDUCED, under the resident cap of
+section 5. The regulator's second attempt passed with +38 ps of hold slack
+at WC and +596 ps of setup slack at BC. Its detailed routing took 42
+minutes in four iterations (6,792 violations after the first, none after
+the fourth) and held 14.3 GB at its end, 14.9 GB at its peak. The first
+attempt of transmission selection routed with no violation and missed
+setup at WC by 8 ps on five paths from dequeue_ready into the deficit
+counters, which section 3.12 removes in the RTL. It has +20 ps of hold slack
+at WC and +543 ps of setup slack at BC.
 
 5.3 Runs that did not end
 -------------------------
 
 The other runs of this release were made one at a time in the same way,
 with the unit named in PNR_UNITS or PNR_REDUCED, capped at 11 GiB or
-14 GiB of address space. They are listed in the following table with the
-stage they reached. The cells are those of the floorplan, before buffering,
-and the slacks are the flow's estimates after global routing.
+14 GiB of address space, or at 15 GiB of resident memory for the queue
+manager. They are listed in the following table with the stage they
+reached. The cells are those of the floorplan, before buffering, and the
+slacks are the flow's estimates after global routing. A dash marks a figure
+that the run's logs do not give.
 
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
 Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold BC  End
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
-cht_regulator reduced  36,232  3       29,683       0             +152      +13      Detailed routing, out of memory at
-                                                                                     the 11 GiB cap after 53 min
+cht_qm reduced         39,024  10      45,670       1,058         +86       --       Detailed routing, out of memory at
+                                                                                     the 15 GiB resident cap at 40 % of
+                                                                                     its first iteration, after 39 min
 cht_stream_filter      11,602  8       95,274       322           +144      -5       Detailed routing, out of memory at
                                                                                      the 11 GiB cap after 39 min
 cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
                                                                                      machine's memory after 84 min
+cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
+                                                                                     the 14 GiB cap in its second
+                                                                                     iteration (third attempt)
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
 
 Each run passed floorplan, power grid, placement, clock tree synthesis and
-global routing, and stopped in the first iteration of detailed routing.
-The router's memory grew from 1.5 GB before that iteration to 5.9 GB at
-10 % of it in the stream filter, and from 3.0 GB at 10 % to 9.4 GB at 20 %
-in the regulator. Its shape count grows with the die area,
-which the 30 % core utilization sets from the macros' area as well as the
-cells' (6.4 million V1 shapes in the stream filter's 95,274 um^2 core). The
-statistics run was at 8.8 GB when the kernel stopped it, while a synthesis
-timing run of the large build held another 7.7 GB. The stream filter's 114
-hold buffers after global routing left -5 ps at BC for detailed routing to
-settle. The statistics unit's worst hold misses after the clock tree, up
-to 232 ps, were on the data inputs of its RAM macros.
+global routing, and stopped in detailed routing. The router's memory grows
+during its first iteration, from 2.0 GB before it to 15.7 GB at 40 % of it
+in the queue manager, and from 1.5 GB to 5.9 GB at 10 % in the stream
+filter. Its shape count grows with the die area, which the 30 % core
+utilization sets from the macros' area as well as the cells' (6.4 million
+V1 shapes in the stream filter's 95,274 um^2 core, and the queue manager's
+core is three times its cells' area). The statistics run was at 8.8 GB
+when the kernel stopped it, while a synthesis timing run of the large build
+held another 7.7 GB. The stream filter's 114 hold buffers after global
+routing left -5 ps at BC for detailed routing to settle. The statistics
+unit's worst hold misses after the clock tree, up to 232 ps, were on the
+data inputs of its RAM macros. The register file's first iteration ended
+with 8,318 violations at a peak of 13.2 GB on three threads, and its third
+attempt stopped in the second. Its cell count in the table is that of
+synthesis, and its floorplan held about 43,000 instances with the tap
+cells.
 
-The register file's third attempt, after the change of section 2, was
-started last and had not ended. Its placed netlist of the second attempt
-has +2.0 ps of hold slack at BC with the reference pin, before any repair.
-The reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were queued
-behind it and not started, and neither was the whole small build (``make
--C syn pnr-small``).
+The reduced cht_calendar and cht_meter were not started, and neither was
+the whole small build (``make -C syn pnr-small``), because the machine
+runs one layout at a time and the runs above took its time.
 
 6. Known issues
 ===============
