@@ -1371,6 +1371,22 @@ instances and the same flip-flops.
 |                                               | of Verilator's timing support,  |
 |                                               | so gcc compiles the model.      |
 +-----------------------------------------------+---------------------------------+
+| ``make -C syn gate-verilator`` on the         | Passed on the netlist of        |
+| release RTL                                   | ``make -C syn synth-small`` of  |
+|                                               | the RTL with the calendar's     |
+|                                               | phase and check gate copies     |
+|                                               | (742,562 cells). The recording  |
+|                                               | on that RTL gave 13,482 checks, |
+|                                               | and the replay ran its 38,434   |
+|                                               | clk and 8,027 pclk edges to the |
+|                                               | end with 256 frames accepted,   |
+|                                               | 248 delivered, 8 meter drops,   |
+|                                               | 13,482 checks and no unknown    |
+|                                               | digit. 18 min 30 s on three     |
+|                                               | cores, 3.1 GB peak. The RTL     |
+|                                               | predates the deficit update of  |
+|                                               | transmission selection.         |
++-----------------------------------------------+---------------------------------+
 
 9. Known issues
 ---------------
