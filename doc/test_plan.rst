@@ -133,6 +133,11 @@ held three other cores of the machine. It took 1,748 s and ended with
 and lint, elaboration, the proofs (35 tasks in 311 s), the frame check and
 the coverage check as one result each. The tests ended after 1,601 s.
 
+The full regression was run by ``make regress JOBS=2`` under ``taskset -c
+0,1`` on a clone of the same revision. All 384 runs of both lists passed in
+2,807 s, and ``make coverage`` on its data gave the same line, branch and
+cover point figures as the CI set.
+
 2. Invariants
 -------------
 

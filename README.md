@@ -163,7 +163,7 @@ are given in the following table.
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | 1,748 s (29 min 8 s), 256 passed, 0 failed: 220 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1), and make regress runs all 378 listed tests | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | 1,748 s (29 min 8 s), 256 passed, 0 failed: 220 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1), and make regress runs all 384 listed runs (see the known issues) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
@@ -184,7 +184,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI runs each top-level test in one build and most unit tests in the small build only. The other 158 listed runs are in the full regression, which CI does not run | Both builds of every test cost about 113 minutes on two cores. The rule that picks the build, and the coverage of the CI set, are given in the test plan, section 1.1 | make regress |
+| CI runs each top-level test in one build and most unit tests in the small build only. The other 164 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 384 listed runs, 384 passed, 0 failed, in 2,807 s on two cores with coverage, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
