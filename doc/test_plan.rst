@@ -136,7 +136,10 @@ the coverage check as one result each. The tests ended after 1,601 s.
 The full regression was run by ``make regress JOBS=2`` under ``taskset -c
 0,1`` on a clone of the same revision. All 384 runs of both lists passed in
 2,807 s, and ``make coverage`` on its data gave the same line, branch and
-cover point figures as the CI set.
+cover point figures as the CI set. The deficit update of transmission
+selection (synthesis notes, section 3.12) came after both runs. It was run
+against the transmission selection unit tests of both lists and three
+top-level tests, and CI was run again on it.
 
 2. Invariants
 -------------
