@@ -139,7 +139,9 @@ The full regression was run by ``make regress JOBS=2`` under ``taskset -c
 cover point figures as the CI set. The deficit update of transmission
 selection (synthesis notes, section 3.12) came after both runs. It was run
 against the transmission selection unit tests of both lists and three
-top-level tests, and CI was run again on it.
+top-level tests, and CI was run again on it in the same way. That run took
+1,834 s and ended with 256 passed, 0 failed, with 868 of 871 lines, 1,018
+of 1,025 branches and 165 of 165 cover points.
 
 2. Invariants
 -------------

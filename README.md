@@ -154,16 +154,16 @@ are given in the following table.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,763 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (867 of 870), 99.3 % of branches (1,018 of 1,025) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (868 of 871), 99.3 % of branches (1,018 of 1,025) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
 | Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 311 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
+| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 326 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | 1,748 s (29 min 8 s), 256 passed, 0 failed: 220 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1), and make regress runs all 384 listed runs (see the known issues) | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, 34 s past half an hour. 1,834 s (30 min 34 s) on the release RTL, 256 passed, 0 failed: 220 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. 1,748 s on the revision before the deficit update of transmission selection. The CI set runs each top-level test in one build (test plan, section 1.1), and make regress runs all 384 listed runs (see the known issues) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
