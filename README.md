@@ -184,7 +184,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI on two cores took 1,834 s, 34 s past the half hour that the requirements aim at. It is within 60 minutes | The testbench builds take about 1,360 core-seconds of the run's 3,760, most of them the three top-level builds. Builds at a lower C++ optimisation level were not measured for them (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
+| CI on two cores took 1,834 s, 34 s past the half hour that the requirements aim at. It is within 60 minutes | The testbench builds take about 1,360 core-seconds of the run's 3,760, most of them the three top-level builds (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 164 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 384 listed runs, 384 passed, 0 failed, in 2,807 s on two cores with coverage, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base and cht_editor are laid out to sign-off. The reduced cht_regulator and cht_stream_filter ran out of memory at the 11 GiB cap in their first detailed routing iteration, and cht_stats (32 macros, 2,776 hold buffers on its RAM data inputs) was stopped there by the machine's memory at 8.8 GB. All three had passed clock tree synthesis and global routing. cht_regs (third attempt with the new port constraints, started last) and the reduced cht_qm, cht_calendar, cht_tx_select and cht_meter were not laid out to the end | Detailed routing needs about 9 GB and more for these units, whose dies the 30 % core utilization sizes with their macros. The runs go one at a time on a machine shared with synthesis and CI (synthesis notes, section 5.3) | make -C syn pnr |
