@@ -1687,11 +1687,11 @@ Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS W
 cht_time_base          1,236   0       594          37 %         +302      0         +5       0        0         0    11          1.6
 cht_editor             10,171  0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
-cht_tx_select reduced  36,641  0       16,545       32 %         -8        -240      +14      0        0         0    73          11.8
+cht_tx_select reduced  36,763  0       16,601       32 %         +9        0         +9       0        0         0    75          12.0
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-cht_time_base, cht_editor and the reduced cht_regulator meet the sign-off
-rule with the port delays of section 2. cht_time_base and cht_editor were
+Every design in the table meets the sign-off rule with the port delays of
+section 2. cht_time_base and cht_editor were
 run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS,
 cht_time_base on three cores and cht_editor on two, of a machine shared
 with synthesis runs and simulations. cht_time_base has +52 ps of hold slack
@@ -1708,10 +1708,16 @@ section 5. The regulator's second attempt passed with +38 ps of hold slack
 at WC and +596 ps of setup slack at BC. Its detailed routing took 42
 minutes in four iterations (6,792 violations after the first, none after
 the fourth) and held 14.3 GB at its end, 14.9 GB at its peak. The first
-attempt of transmission selection routed with no violation and missed
-setup at WC by 8 ps on five paths from dequeue_ready into the deficit
-counters, which section 3.12 removes in the RTL. It has +20 ps of hold slack
-at WC and +543 ps of setup slack at BC.
+attempt of transmission selection (36,641 cells, 16,545 um^2 core, 73
+minutes, 11.8 GiB) routed with no violation and missed setup at WC by 8 ps
+(TNS -240 ps) on five paths from dequeue_ready into the deficit counters,
+which section 3.12 removes in the RTL. Its second attempt, on the RTL of
+section 3.12, meets setup at WC by 9 ps, on the path from the table request
+port (tbl_req) through the gate list RAM, built of flip-flops at this
+size, to its read data register, and has +35 ps of hold slack at WC and +514 ps of setup slack at
+BC. It was run to global routing in 18 minutes at a peak of 1.4 GB, and
+then through detailed routing and timing by ``make -C syn pnr-reduced`` in
+57 minutes on four cores, which the table's wall time adds.
 
 5.3 Runs that did not end
 -------------------------
@@ -1770,8 +1776,8 @@ table.
 =================  ===============================================================  =========================================
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
-All units          Not laid out to sign-off with the present RTL and constraints,   ``make -C syn pnr``
-                   except cht_time_base and cht_editor (section 5.3)
+All units          Not laid out to sign-off, except cht_time_base, cht_editor and   ``make -C syn pnr``
+                   the reduced cht_regulator and cht_tx_select (section 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``
