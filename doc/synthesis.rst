@@ -983,7 +983,7 @@ group of the calendar (32 in the large build), and each group forms the due
 flags and ranks of the update and hold bypasses from its own copy, which
 also feeds its scanner lanes. Before the change the two bypasses were formed
 once in the calendar and drove the rank flip-flops of all 1,024 slots, the
-path that misses by 588 ps in section 4.3. No look-ahead net now drives the
+path that missed by 588 ps in the earlier whole-block run of section 4.3. No look-ahead net now drives the
 slots of more than one group. The copies are loaded from one next value, so
 Yosys would merge them (opt_merge), and they carry the keep attribute. A
 Yosys synthesis of the time base alone kept 1,146 flip-flops with the
