@@ -104,12 +104,18 @@ export CORE_UTILIZATION   = 30
 # rows (57,405 fixed instances against 28,490 movable ones in the global
 # placement of the statistics unit), and the detailed router's memory grows
 # with the instances, so they are given denser cores.
+# The queue manager's core was three times its cells' area at 30 %. The
+# calendar has two macros, so 40 % shrinks its die without crowding them.
 ifeq ($(DESIGN_NAME),cht_stats)
   CORE_UTILIZATION        = 60
 else ifeq ($(DESIGN_NAME),cht_stream_filter)
   CORE_UTILIZATION        = 55
 else ifeq ($(DESIGN_NAME),cht_meter)
   CORE_UTILIZATION        = 50
+else ifeq ($(DESIGN_NAME),cht_qm)
+  CORE_UTILIZATION        = 50
+else ifeq ($(DESIGN_NAME),cht_calendar)
+  CORE_UTILIZATION        = 40
 endif
 export PLACE_DENSITY      = 0.55
 # A halo of 2 um left channels between the statistics RAMs too narrow for the
