@@ -109,7 +109,9 @@ export CORE_UTILIZATION   = 30
 ifeq ($(DESIGN_NAME),cht_stats)
   CORE_UTILIZATION        = 60
 else ifeq ($(DESIGN_NAME),cht_stream_filter)
-  CORE_UTILIZATION        = 55
+  # Eight 166.6 um tall RAMs placed in one row need a die wider than tall
+  CORE_UTILIZATION        = 45
+  export CORE_ASPECT_RATIO = 0.8
 else ifeq ($(DESIGN_NAME),cht_meter)
   CORE_UTILIZATION        = 50
 else ifeq ($(DESIGN_NAME),cht_qm)
