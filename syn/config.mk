@@ -107,7 +107,8 @@ export CORE_UTILIZATION   = 30
 # The queue manager's core was three times its cells' area at 30 %. The
 # calendar has two macros, so 40 % shrinks its die without crowding them.
 ifeq ($(DESIGN_NAME),cht_stats)
-  CORE_UTILIZATION        = 60
+  # 60 % left no legal tiling of its 29 tall RAMs with their halos
+  CORE_UTILIZATION        = 42
 else ifeq ($(DESIGN_NAME),cht_stream_filter)
   # Eight 166.6 um tall RAMs placed in one row need a die wider than tall
   CORE_UTILIZATION        = 45
