@@ -1320,6 +1320,51 @@ killed: the two faults above (tx_select_drr_small, and the assertion
 a_one_visit in tx_select_slot_small) and a charge that keeps the deficit
 unpaid (tx_select_drr_small).
 
+3.13 Restructure proofs
+-----------------------
+
+The five restructure proofs of sections 3.4, 3.8, 3.10, 3.11 and 3.12 run
+one Yosys script, ``syn/restructure_equiv.tcl``. Each make target passes it
+the top, the file lists, the top parameters and the paired black boxes of
+the unit, the two revisions, and the steps in which the proofs differ: the
+register map, the registers that moved, the unpaired signals, the memory
+and constant flip-flop clean-up, the depth and the signals proved last. It
+takes the place of one script per target, and on the same revisions it
+hands the proof passes the same commands as those did and the same design,
+compared in an RTLIL dump taken before the proof passes.
+
+Each of the five proofs had passed before, as the sections above give. All
+five were run again with the script on this revision by ``make -C syn
+<target> EQUIV_MEMORY_GB=2``, which caps the address space of Yosys at
+2 GB, and all passed. Their figures are given in the following table. The
+memory is the peak reported by Yosys, and wall times depend on the other
+load of the shared machine.
+
+===========================  ==============  =========  ===========
+Target                       Paired signals  Wall time  Peak memory
+===========================  ==============  =========  ===========
+``equiv-calendar``           10,759          68 s       337 MB
+``equiv-tx-select``          13,596          128 s      616 MB
+``equiv-calendar-phase``     15,879          66 s       282 MB
+``equiv-calendar-open``      15,879          64 s       288 MB
+``equiv-tx-select-deficit``  1,847           6 s        98 MB
+===========================  ==============  =========  ===========
+
+``equiv-calendar-phase`` pairs 15,879 signals where section 3.10 gives
+15,881, because its later revision is the working tree, which now also
+holds the check gate copies of section 3.11. With the revision that made
+the phase copies as the later one (given by ``EQUIV_GATE_DIR``) the target
+pairs 15,881 signals, as before.
+
+Under the same cap the faulty copy of section 3.10 failed
+``equiv-calendar-phase`` with the same 6 signals unproven. The faulty copies
+of sections 3.8 and 3.4 failed their targets in another way.
+``equiv_simple`` left exactly the 64 due flags and the two ``port_open``
+flags unproven, and ``equiv_induct`` then ran into the 2 GB cap (1.4 GB
+resident) and stopped with an exception before ``equiv_status``. Under
+this cap such a fault is therefore named by the log of ``equiv_simple``,
+not by the status report.
+
 4. Whole-block results
 ======================
 

@@ -166,9 +166,10 @@ clean:
 # Each target proves a restructured unit equal, cycle for cycle, to the
 # revision before the change. Both revisions are taken from git into
 # build/equiv, or the later one is the working tree where no commit is
-# given, and Yosys pairs their registers one to one (syn/equiv).
-# EQUIV_GATE_DIR replaces the later revision by another source tree, for
-# example a copy with a deliberate fault.
+# given, and Yosys pairs their registers one to one (restructure_equiv.tcl,
+# which takes the arguments below as CHT_ variables). EQUIV_GATE_DIR
+# replaces the later revision by another source tree, for example a copy
+# with a deliberate fault.
 
 EQUIV_DIR          := $(REPO_DIR)/build/equiv
 EQUIV_MEMORY_GB    ?= 4
@@ -190,32 +191,102 @@ define equiv_tree
 	  git -C $(REPO_DIR) archive $(1) rtl syn | tar -x -C $(EQUIV_DIR)/$(1)
 endef
 
-# $(1) script, $(2) earlier commit, $(3) later commit or empty for the
-# working tree
+# Arguments of restructure_equiv.tcl, cleared from the environment first
+EQUIV_VARS         := CHT_TOP CHT_LISTS CHT_FILES CHT_PARAMS CHT_BLACK_BOXES CHT_MEMORY_MAP \
+                      CHT_CONST_FLOPS CHT_COPIES CHT_COPY_SCOPE CHT_SLICES CHT_SLICES_DOWN \
+                      CHT_REPEATS CHT_RENAMES CHT_BLACKLIST CHT_DEPTH CHT_LAST
+
+# $(1) run name, $(2) earlier commit, $(3) later commit or empty for the
+# working tree, and the target's EQUIV_ARGS
 define equiv_run
 	$(call equiv_tree,$(2))
 	$(if $(3),$(call equiv_tree,$(3)))
-	cd $(EQUIV_DIR) && CHT_GOLD=$(EQUIV_DIR)/$(2) \
+	cd $(EQUIV_DIR) && env $(addprefix -u ,$(EQUIV_VARS)) CHT_NAME=$(1) CHT_GOLD=$(EQUIV_DIR)/$(2) \
 	  CHT_GATE=$(or $(EQUIV_GATE_DIR),$(if $(3),$(EQUIV_DIR)/$(3),$(REPO_DIR))) \
+	  $(EQUIV_ARGS) \
 	  prlimit --as=$$(( $(EQUIV_MEMORY_GB) * 1024 * 1024 * 1024 )) \
-	  yosys -q -l $(EQUIV_DIR)/$(basename $(1)).log -c $(CURDIR)/equiv/$(1)
-	@grep -q "Equivalence successfully proven" $(EQUIV_DIR)/$(basename $(1)).log
+	  yosys -q -l $(EQUIV_DIR)/$(1).log -c $(CURDIR)/restructure_equiv.tcl
+	@grep -q "Equivalence successfully proven" $(EQUIV_DIR)/$(1).log
 endef
 
+# Calendar at the reduced configuration, 64 slots in 2 groups. The record
+# RAM macros stay black boxes.
+EQUIV_CALENDAR     := CHT_TOP=cht_calendar CHT_LISTS="rtl/calendar/calendar.f rtl/common/syn.f" \
+                      CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::CALENDAR \
+                      CHT_BLACK_BOXES=$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
+                      CHT_COPIES=2
+
+# Slot registers and their widths in one group of 32 slots
+SLOT_REGISTERS     := valid_q 32 due_q 32 busy_q 32 passed_q 32 head_mark_q 32 check_q 32 \
+                      key_q 1024 rank_q 96
+
+# Per-port registers of transmission selection and their widths at one port.
+# free_fraction and free_time drive no output and are gone from the earlier
+# revision after the clean-up, so they are not paired.
+PORT_REGISTERS     := free_fraction 16 free_time 32 hold_count 4 outstanding 17 port_open 1 \
+                      projected_ns 32 projected_slack 16 \
+                      u_gate.budget_current 16 u_gate.budget_start 32 u_gate.budget_upcoming 16 \
+                      u_gate.budget_view 25 u_gate.current 79 u_gate.fetch 7 u_gate.fetch_pending 1 \
+                      u_gate.final_view 25 u_gate.fits 8 u_gate.in_flight 1 u_gate.remain_current 16 \
+                      u_gate.remain_rate 16 u_gate.remain_start 32 u_gate.remain_upcoming 16 \
+                      u_gate.remain_view 25 u_gate.snap_current_end 32 u_gate.snap_lead_time 32 \
+                      u_gate.snap_rate 16 u_gate.snap_upcoming_end 32 u_gate.snap_view 25 \
+                      u_gate.start_time 64 u_gate.state 2 u_gate.upcoming 79 u_gate.upcoming_valid 1 \
+                      u_shaper.credit 272 u_shaper.deficit 144 u_shaper.pointer 3
+
+# List fetch registers, moved from the gate engine to the top
+MOVED_REGISTERS    := fetched fetched_port fetched_valid read_port_q read_valid_q sync_q sync_valid_q \
+                      u_fetch_arb.priority_mask
+
+# The slot registers of the flat revision are named as the slices of the groups
+equiv-calendar: EQUIV_ARGS = $(EQUIV_CALENDAR) CHT_COPY_SCOPE="g_group[%d].u_group." \
+                             CHT_SLICES="$(SLOT_REGISTERS)"
 equiv-calendar:
-	$(call equiv_run,calendar_groups.tcl,$(CALENDAR_BEFORE),$(CALENDAR_GROUPS))
+	$(call equiv_run,calendar_groups,$(CALENDAR_BEFORE),$(CALENDAR_GROUPS))
 
+# At 2 ports, because the revision before the change does not elaborate at 1.
+# Registers without reset and with constant data become constants, which
+# clears the unused port bits of the dequeue request that only the later
+# revision compares. The later revision's top wires of the blacklisted names
+# repeat the outputs of its port modules. A charge reaches the same port in
+# both revisions three cycles after the dequeue register, so the proof looks
+# four cycles back, and the budgets, products of paired registers, are
+# proved last.
+equiv-tx-select: EQUIV_ARGS = CHT_TOP=cht_tx_select \
+                              CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
+                              CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::TX_SELECT \
+                              CHT_CONST_FLOPS=1 CHT_COPIES=2 CHT_COPY_SCOPE="g_port[%d].u_port." \
+                              CHT_SLICES="$(PORT_REGISTERS)" CHT_SLICES_DOWN=u_gate.start_time \
+                              CHT_RENAMES="$(foreach register,$(MOVED_REGISTERS),$(register) u_gate.$(register))" \
+                              CHT_BLACKLIST="free_fraction free_time outstanding port_open projected_ns projected_slack" \
+                              CHT_DEPTH=4 \
+                              CHT_LAST="$(foreach port,0 1,$(foreach register,budget_current budget_upcoming,g_port[$(port)].u_port.u_gate.$(register)))"
 equiv-tx-select:
-	$(call equiv_run,tx_select_ports.tcl,$(TX_SELECT_BEFORE),$(TX_SELECT_PORTS))
+	$(call equiv_run,tx_select_ports,$(TX_SELECT_BEFORE),$(TX_SELECT_PORTS))
 
+# The single scan phase register of the earlier revision, 3 bits, is formed
+# again as one copy per group
+equiv-calendar-phase: EQUIV_ARGS = $(EQUIV_CALENDAR) CHT_REPEATS="phase_q 3"
 equiv-calendar-phase:
-	$(call equiv_run,calendar_phase.tcl,$(CALENDAR_PHASE),)
+	$(call equiv_run,calendar_phase,$(CALENDAR_PHASE),)
 
+# The check gate copies have no register to pair with, but each group's
+# check_open pin is paired, and equiv_simple follows a copy back through its
+# flip-flop to the paired signals of the cycle before. Every copy resets
+# open, as the earlier gate is with the turn set and the check FIFO and the
+# pipeline empty, so the state after reset is one in which the pairs agree.
+equiv-calendar-open: EQUIV_ARGS = $(EQUIV_CALENDAR)
 equiv-calendar-open:
-	$(call equiv_run,calendar_open.tcl,$(CALENDAR_OPEN),)
+	$(call equiv_run,calendar_open,$(CALENDAR_OPEN),)
 
+# The shaper alone, without memory mapping. The visited class pick is left
+# unpaired, because the later revision forms it also in cycles without a
+# visit, where the earlier one holds it at zero.
+equiv-tx-select-deficit: EQUIV_ARGS = CHT_TOP=cht_tx_select_shaper \
+                                      CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
+                                      CHT_MEMORY_MAP=0 CHT_BLACKLIST="visit_level visit_pick visited"
 equiv-tx-select-deficit:
-	$(call equiv_run,tx_select_deficit.tcl,$(DEFICIT_BEFORE),)
+	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
