@@ -172,6 +172,154 @@ testbench on every check, against its own recount of the admitted frames,
 and at the top level by reading rings through the table window during
 traffic.
 
+2.1 Strict priority at every dequeue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every top-level test judges each dequeue of the block against the selection
+rule of the interface specification, section 10.2. A dequeue of class t of
+port p fails the test when a class of p that takes precedence over t was
+eligible in the cycle of its selection, which is the cycle before the
+request first shows on ``dequeue_valid``. Strict and CBS classes share one
+order by class number, and every strict or CBS class takes precedence over
+every DRR class, because the DRR level lies below them. The byte limit,
+``port_allow`` and the spacing of a port's dequeues decide only whether the
+port is offered, so they do not enter the choice of its class.
+
+The testbench (``dv/tb/cht_tb_priority.sv``) derives the eligible set
+without reading transmission selection or ``tq_nonempty``. The source of
+each condition is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Condition
+     - Source in the testbench
+   * - The queue shows a head
+     - An image of every transmission queue, built from the append
+       handshakes at the ports of ``cht_qm_txq`` (interface specification,
+       section 8.1, through a probe bound to them) and the dequeue
+       handshakes at the top, with ``tq_nonempty`` derived by the rules of
+       sections 8.3 to 8.5
+   * - The gate admits the head
+     - The reference model's timeline of the programmed gate lists against
+       synchronized time, built once with every swap at its earliest and
+       once at its latest time. In the run state the guard band is judged
+       from bounds of the budget. The start time A lies between s + lead
+       and a bound of G(p) that follows the projection rule of section 10.4
+       with the largest lead and ns_per_byte of any bank, and the close time
+       between the ends of the current and the following entry
+   * - The credit is 0 or more
+     - A lower and an upper bound of every CBS credit, run through the four
+       rules of section 10.5 in every cycle, with the advance of
+       ``local_time``, the wire length W from the probed record's length and
+       tag in every edit mode that can be in force, and the backlog from the
+       queue image
+   * - Algorithm and parameters
+     - The bank contents that the reference model keeps for every swap. A
+       swap may be active from the start of its APB transfer to 4 cycles
+       after its end, and so may an edit mode written to PORT_EDIT_MODE
+
+Each condition is answered yes, no or undecided, and the bounds are chosen
+so that an answer of yes or no holds for every value that the testbench
+cannot tell apart. A dequeue is judged when every class that takes
+precedence is certainly eligible, which fails the test, or certainly not
+eligible. It is skipped as ambiguous when one of them is undecided. A
+condition is undecided in the following cases.
+
+* A frame was appended within 3 cycles after the dequeue of its queue's
+  last frame. Section 8.4 leaves open whether such a queue is empty or
+  loading, so the head is undecided until 2 cycles after the later of the
+  4-cycle load and the append.
+* The gate view, the engine state of cycle c - 4, lies within 32 ns of a
+  change of gate segment or list entry, the two timelines differ, a list
+  whose start time had passed may still be catching up, or the budget lies
+  between its bounds.
+* The bounds of a credit enclose 0.
+* The cycle lies within the window of a swap, or of an edit mode write,
+  whose values differ for the classes concerned.
+
+Every test prints one line with the dequeues, the judged ones (and among
+them those whose frame waited while a higher class was dequeued, and those
+with a higher class holding frames), the skipped ones by cause and those
+without a class above them. A test that judges no dequeue fails. The
+exceptions are the tests in which every frame leaves from class 7 or none is
+dequeued (top_regulator_idle, top_regulator_discards,
+top_isolation_allowance, top_regulator_shared and its metered variant,
+top_ingress_irq and the two three-hop tests), which say so in their log. The
+check is off in the gate-level test, whose replayed netlist has no
+transmission queue to probe (section 8). While the check was written, the
+queue image was compared with ``tq_nonempty`` of the RTL in a debug build in
+every cycle of top_random_alternate_small and of a version of
+top_egress_strict_small with port 2 alone, and the two never disagreed in a
+decided cycle (52 million queue-cycles, 3 of them undecided). The check
+itself never reads ``tq_nonempty``. The check adds 5 to 8 % to the run time of a
+small-build top-level test (top_random_alternate_small 35.4 s against
+38.3 s, top_shares_insert_small 34.2 s against 36.4 s and top_gates_small
+27.1 s against 28.9 s, ``make test JOBS=1`` before and after it).
+
+The counts of ``make test`` in the small build are listed in the following
+table for the tests that exercise selection. A dequeue judged after waiting
+is one whose frame waited while a class above it was dequeued, and one
+judged beside frames had a class above it that held frames but was not
+eligible. Every small-build top-level test of both lists passes with the
+check, and the large-build runs were not made in this revision.
+
+==============================  =========  =======  ========  ========  ==========  ========
+Test                            Dequeues   Judged   Judged    Judged    Skipped     Without
+                                                    after     beside                a higher
+                                                    waiting   frames                class
+==============================  =========  =======  ========  ========  ==========  ========
+top_egress_strict_small         960        862      684       119       0           98
+top_egress_priority_small       45         41       40        0         0           4
+top_random_small                4,000      3,639    747       0         0           361
+top_random_alternate_small      4,000      3,680    744       0         0           320
+top_smoke_random_init_small     32         30       0         0         0           2
+top_shares_insert_small         1,945      1,945    1,333     1,082     0           0
+top_shares_transparent_small    2,065      2,065    1,403     1,159     0           0
+top_gates_small                 958        887      492       374       71 (gate)   0
+top_egress_cbs_gate_small       26         26       0         0         0           0
+top_egress_cbs_swap_small       40         38       0         0         2 (bank)    0
+top_egress_gate_past_small      110        110      0         0         0           0
+top_swap_traffic_small          3,000      2,747    1,026     0         1 (bank)    252
+top_swap_intake_small           600        341      84        0         132 (bank)  127
+==============================  =========  =======  ========  ========  ==========  ========
+
+The check was run against the deliberate test bugs of the following table,
+each a one-line change of line 156 of ``rtl/tx_select/cht_tx_select_port.sv``
+in a copy of the repository and never in the product. The first was run
+with ``make test TESTS='top_egress_strict_small top_random_alternate_small
+top_smoke_random_init_small top_shares_insert_small top_gates_small
+top_egress_priority_small' JOBS=2``, and with the same tests except the new
+one on the testbench of the revision before the check. The second was run
+with ``make test TESTS=top_egress_strict_small``, and on the testbench before
+the check with ``make test TESTS='top_*_small tx_select_*' JOBS=2`` and
+``python3 scripts/run_tests.py --list dv/regress.list`` with the same
+patterns. It fails top_egress_strict_small at cycle 9,874, where strict
+class 3 of port 3 was taken while CBS class 4 held a frame with a credit of
+61.72 bytes, and no earlier test catches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Deliberate test bug
+     - With the check
+     - Testbench before the check
+   * - The lowest eligible strict or CBS class wins (``&& !strict_found``
+       added to the condition of the search)
+     - Fails top_egress_strict_small, top_random_alternate_small,
+       top_shares_insert_small, top_gates_small and
+       top_egress_priority_small. top_smoke_random_init_small passes
+     - Fails top_random_alternate_small (the model's check with released
+       frames as witnesses) and top_egress_priority_small (its order check).
+       The other three pass
+   * - A CBS class does not override a lower strict class (``&&
+       (!strict_found || shaper[class_index].algorithm != ALG_CBS)`` added)
+     - Fails top_egress_strict_small
+     - Passes every small-build top-level test of both lists and the 42
+       transmission selection unit tests of both builds (114 runs)
+
 3. Targets
 ----------
 
@@ -340,6 +488,11 @@ The features and corner cases are covered as listed in the following table.
 +------------------------------------------------+------------------------------------+
 | Strict priority over unshaped classes, and the | top_egress_priority_*              |
 | DRR visit order with a quantum below the frame |                                    |
++------------------------------------------------+------------------------------------+
+| Strict and CBS classes in one order by class   | every top-level test (section      |
+| number and DRR below them, judged at every     | 2.1), top_egress_strict_*          |
+| dequeue, with unshaped strict classes and a    |                                    |
+| CBS class contending on two ports              |                                    |
 +------------------------------------------------+------------------------------------+
 | CBS credit held at hi_credit behind a running  | top_egress_cbs_gate_*              |
 | gate list, window after window                 |                                    |
@@ -539,6 +692,18 @@ copies only.
    * - Test expects all nine frames to expire
      - top_egress_expiry_stalled
      - 6 head expiries, expected 9
+
+In top_egress_strict ports 2 and 3 take bursts of unshaped frames of random
+classes, lengths and tag states at about three times their line rate, with
+quiet spells that let every queue drain. Every class of port 2 is strict,
+and class 4 of port 3 is a CBS class at 40 % of the line rate that takes
+about 40 % of that port's frames, so strict classes contend below and above
+it. The test requires all 960 frames to be dequeued and the priority check
+(section 2.1) to have judged a quarter of them after they waited while a
+higher class was dequeued. In the small build (``make test``) it judged 862
+of the 960 dequeues, 684 of them after waiting and 119 beside frames of the
+CBS class, skipped none and took 19 s. The large-build run, which is listed
+in ``dv/regress.list``, was not made in this revision.
 
 The top_ingress tests check rules of the descriptor intake, the register
 file and the regulator stage that the other top-level tests leave unchecked.
@@ -1411,11 +1576,20 @@ table, with the test or make target in which each is seen.
    * - Issue
      - Reason
      - Seen in
-   * - Strict priority between unshaped classes is not checked by the
-       scoreboard.
-     - Only released frames serve as witnesses, because the release probe gives
-       their append cycle.
-     - Scoreboard of every top-level test
+   * - The priority check skips the selections that it cannot decide, 71 of
+       958 dequeues of top_gates_small and 132 of 600 of top_swap_intake_small,
+       and it is off in the gate-level test.
+     - The guard band, a credit near 0, the bank around a swap and a head
+       appended just after its queue emptied are known to the testbench only
+       within bounds (section 2.1). The replayed netlist has no transmission
+       queue to probe.
+     - top_gates_*, top_swap_intake_*, gate_smoke
+   * - The large-build top-level tests, top_egress_strict_large among them,
+       have not been run with the priority check.
+     - Only the small-build runs were made when the check was added, because
+       the large build's testbench did not fit beside the layout run on the
+       machine.
+     - ``make regress``
    * - The scapy tag check masks the marked flag.
      - Only the model predicts the meter's verdict, and it checks the bit in
        its match of the whole frame.

@@ -7,6 +7,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   function new(virtual cht_tb_if vif, cht_cfg_t cfg, string build, string test_name,
                int unsigned seed, cht_tb_frame_lib lib);
     super.new(vif, cfg, build, test_name, seed, lib);
+    priority_check.waive(
+        "the netlist replay that this test records for has no transmission queue to probe");
   endfunction
 
   // ===========================================================================

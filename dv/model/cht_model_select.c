@@ -706,6 +706,148 @@ void cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_
 }
 
 /* ==========================================================================
+ * Bank contents and gate view of a selection
+ * ========================================================================== */
+
+unsigned cht_select_swap_total(const cht_select_t *select)
+{
+    return select->swap_count;
+}
+
+/* Shaper entry of the bank that swap number swap made active, 0 for none */
+int cht_select_bank_shaper(const cht_select_t *select, unsigned swap, unsigned port,
+                           unsigned traffic_class, unsigned *algorithm, uint32_t *idle_slope,
+                           unsigned *hi_credit, unsigned *lo_credit)
+{
+    const shaper_entry_t *entry;
+
+    if (swap >= select->swap_count || port >= select->build.ports ||
+        traffic_class >= CHT_NUM_TC)
+        return 0;
+    entry       = &select->swaps[swap].contents.shaper[port * CHT_NUM_TC + traffic_class];
+    *algorithm  = entry->algorithm;
+    *idle_slope = entry->idle_slope;
+    *hi_credit  = entry->hi_credit;
+    *lo_credit  = entry->lo_credit;
+    return 1;
+}
+
+int cht_select_bank_timing(const cht_select_t *select, unsigned swap, unsigned port,
+                           unsigned *lead, uint32_t *ns_per_byte)
+{
+    const port_gate_t *gate;
+
+    if (swap >= select->swap_count || port >= select->build.ports)
+        return 0;
+    gate         = &select->swaps[swap].contents.gate[port];
+    *lead        = gate->lead;
+    *ns_per_byte = gate->ns_per_byte;
+    return 1;
+}
+
+/* Gate verdict of one timeline, with every swap at its earliest or latest
+ * time. The list entry must stay the same over the whole window, and a list
+ * whose start time had passed is still catching up for one fetch of 2P + 6
+ * cycles (3 ns each, rounded up) per entry already past. */
+static int gate_verdict_once(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                             uint64_t s_view, uint64_t slack, double free_high, unsigned wire_low,
+                             unsigned wire_high, int late)
+{
+    segment_t          segments[SEGMENTS_MAX];
+    unsigned           count = timeline(select, port, late, segments);
+    uint64_t           first = s_view > slack ? s_view - slack : 0;
+    uint64_t           last  = s_view + slack;
+    const segment_t   *segment = NULL;
+    const port_gate_t *gate;
+    uint64_t           end_first;
+    uint64_t           end_last;
+    uint64_t           close_high;
+    unsigned           mask;
+    int                catching = 0;
+    double             start_high;
+    double             start_low;
+    double             remaining;
+    double             budget_low;
+    double             budget_high;
+    unsigned           s;
+
+    for (s = 0; s < count; s++)
+        if (segments[s].from <= first && last < segments[s].to)
+            segment = &segments[s];
+    if (segment == NULL)
+        return -1;
+    if (!segment->run)
+        return (segment->hold_mask >> traffic_class) & 1u;
+
+    gate = &segment->bank->gate[port];
+    if (segment->cycle_start < segment->from && segment->cycle_time != 0) {
+        uint64_t entries = ((segment->from - segment->cycle_start) / segment->cycle_time + 1) *
+                           (gate->last_entry + 1);
+        uint64_t catchup = entries * (2 * select->build.ports + 6) * 3 + 1000;
+        if (first < segment->from + catchup)
+            catching = 1;
+    }
+
+    mask = segment_mask(segment, port, first, &end_first);
+    if (segment_mask(segment, port, last, &end_last) != mask || end_first != end_last)
+        return -1;
+    if (!((mask >> traffic_class) & 1u))
+        return 0;
+    if (catching)
+        return -1;
+
+    /* Budget from the latest start time and the current entry's end */
+    start_high = free_high > (double)last + gate->lead ? free_high : (double)last + gate->lead;
+    remaining  = (double)end_last - ceil(start_high);
+    remaining  = remaining < 0.0 ? 0.0 : remaining > 65535.0 ? 65535.0 : remaining;
+    budget_low = floor(remaining * gate->bytes_per_ns / 4096.0);
+    if (budget_low > 65535.0)
+        budget_low = 65535.0;
+    if ((double)wire_high <= budget_low)
+        return 2;
+
+    /* Budget from the earliest start time and the latest close time */
+    close_high = UINT64_MAX;
+    if (end_last < segment->to) {
+        uint64_t next_end;
+        unsigned next_mask = segment_mask(segment, port, end_last, &next_end);
+        close_high         = (next_mask >> traffic_class) & 1u ? next_end : end_last;
+    }
+    start_low   = (double)first + gate->lead;
+    remaining   = close_high == UINT64_MAX ? 65535.0 : (double)close_high - floor(start_low);
+    remaining   = remaining < 0.0 ? 0.0 : remaining > 65535.0 ? 65535.0 : remaining;
+    budget_high = floor(remaining * gate->bytes_per_ns / 4096.0);
+    if (budget_high > 65535.0)
+        budget_high = 65535.0;
+    if ((double)wire_low > budget_high)
+        return 0;
+    return -1;
+}
+
+/* Whether the gate of a class admits its head in a selection whose gate
+ * view has synchronized time s_view, known to within slack: 1 admitted
+ * through the hold mask, 2 admitted by a running list (which also needs
+ * the head in the cycle before), 0 not admitted and -1 when the two
+ * timelines differ or the answer lies within what the testbench cannot
+ * see. free_high bounds the port's G(p), and the head's wire length lies from
+ * wire_low to wire_high. */
+int cht_select_gate_verdict(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                            uint64_t s_view, uint64_t slack, double free_high, unsigned wire_low,
+                            unsigned wire_high)
+{
+    int early;
+    int late;
+
+    if (port >= select->build.ports || traffic_class >= CHT_NUM_TC)
+        return -1;
+    early = gate_verdict_once(select, port, traffic_class, s_view, slack, free_high, wire_low,
+                              wire_high, 0);
+    late  = gate_verdict_once(select, port, traffic_class, s_view, slack, free_high, wire_low,
+                              wire_high, 1);
+    return early == late ? early : -1;
+}
+
+/* ==========================================================================
  * Expected shares of the active bank
  * ========================================================================== */
 
@@ -830,6 +972,42 @@ unsigned cht_dpi_stats_used(void *model, unsigned table, unsigned k)
     count = cht_stats_used(SELECT(model), table, indexes, 4096);
 
     return k < count ? indexes[k] : 0xFFFFFFFFu;
+}
+
+/* Bank contents and gate view for the strict-priority check */
+
+unsigned cht_dpi_swap_total(void *model)
+{
+    return cht_select_swap_total(SELECT(model));
+}
+
+int cht_dpi_bank_shaper(void *model, unsigned swap, unsigned port, unsigned traffic_class,
+                        unsigned *algorithm, unsigned *idle_slope, unsigned *hi_credit,
+                        unsigned *lo_credit)
+{
+    uint32_t slope = 0;
+    int      found = cht_select_bank_shaper(SELECT(model), swap, port, traffic_class, algorithm,
+                                            &slope, hi_credit, lo_credit);
+
+    *idle_slope = slope;
+    return found;
+}
+
+int cht_dpi_bank_timing(void *model, unsigned swap, unsigned port, unsigned *lead,
+                        unsigned *ns_per_byte)
+{
+    uint32_t rate  = 0;
+    int      found = cht_select_bank_timing(SELECT(model), swap, port, lead, &rate);
+
+    *ns_per_byte = rate;
+    return found;
+}
+
+int cht_dpi_gate_verdict(void *model, unsigned port, unsigned traffic_class, uint64_t s_view,
+                         uint64_t slack, double free_high, unsigned wire_low, unsigned wire_high)
+{
+    return cht_select_gate_verdict(SELECT(model), port, traffic_class, s_view, slack, free_high,
+                                   wire_low, wire_high);
 }
 
 /* Pure functions for the self-test */

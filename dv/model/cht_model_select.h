@@ -111,6 +111,18 @@ void     cht_select_shaper(const cht_select_t *select, unsigned port, unsigned t
                            unsigned *algorithm, double *idle, unsigned *hi_credit,
                            unsigned *quantum);
 
+/* Bank contents by swap number and the gate view of one selection, for the
+ * strict-priority check of the top-level testbench */
+unsigned cht_select_swap_total(const cht_select_t *select);
+int      cht_select_bank_shaper(const cht_select_t *select, unsigned swap, unsigned port,
+                                unsigned traffic_class, unsigned *algorithm,
+                                uint32_t *idle_slope, unsigned *hi_credit, unsigned *lo_credit);
+int      cht_select_bank_timing(const cht_select_t *select, unsigned swap, unsigned port,
+                                unsigned *lead, uint32_t *ns_per_byte);
+int      cht_select_gate_verdict(const cht_select_t *select, unsigned port,
+                                 unsigned traffic_class, uint64_t s_view, uint64_t slack,
+                                 double free_high, unsigned wire_low, unsigned wire_high);
+
 /* The selection state of a scoreboard model */
 cht_select_t *cht_model_select(cht_model_t *model);
 

@@ -86,6 +86,7 @@ class cht_tb_env;
   int unsigned     tb_checks;
 
   cht_scoreboard   sb;
+  cht_tb_priority  priority_check;
   cht_tb_frame_lib lib;
   cht_tb_pbuf      pbuf;
   cht_tb_mac       mac;
@@ -144,6 +145,7 @@ class cht_tb_env;
     this.seed      = seed;
     this.lib       = lib;
     sb             = new(build);
+    priority_new();
     pbuf           = new(P);
     mac            = new(P, cfg.line_rate_mbps);
     unit           = instances++;
@@ -163,6 +165,35 @@ class cht_tb_env;
   function void check(bit condition, string message);
     tb_checks++;
     if (!condition) fail(message);
+  endfunction
+
+  // ===========================================================================
+  // Strict priority at every dequeue
+  // ===========================================================================
+
+  function void priority_new();
+    int unsigned mode_address[MAX_PORTS];
+    foreach (mode_address[p]) mode_address[p] = p < P ? cht_tb_reg("PORT_EDIT_MODE", p) : 0;
+    priority_check = new(vif, sb.model, P, cht_tb_reg("COMMAND", 0),
+                         cht_tb_const("COMMAND_SWAP"), mode_address);
+  endfunction
+
+  function void priority_step();
+    string problem;
+    priority_check.step(cycle, problem);
+    if (problem != "") fail({"priority check: ", problem});
+  endfunction
+
+  // End of test. A check that judged no dequeue fails the test.
+  function void priority_final();
+    if (!priority_check.enabled) begin
+      $display("priority check: not applied, %s", priority_check.waiver);
+      return;
+    end
+    $display("priority check: %s", priority_check.summary());
+    if (priority_check.judged == 0 && priority_check.nothing_reason != "")
+      $display("priority check: nothing to judge, %s", priority_check.nothing_reason);
+    else check(priority_check.judged != 0, "priority check: no dequeue was judged");
   endfunction
 
   // ===========================================================================
@@ -745,6 +776,7 @@ class cht_tb_env;
       if (vif.discard_valid && vif.discard_ready) on_discard();
       if (vif.release_valid && vif.release_ready) on_release();
       if (vif.dequeue_valid && vif.dequeue_ready) on_dequeue();
+      priority_step();
       if (measure_entry) track_entries();
       mac.cycle = cycle;
       cht_dpi_select_clock(sb.model, cycle, vif.sync_time);
@@ -845,6 +877,7 @@ class cht_tb_env;
     pbuf.reset();
     mac.reset();
     sb.core_reset();
+    priority_check.clear_state();
   endtask
 
   task core_reset_release();
@@ -882,6 +915,7 @@ class cht_tb_env;
     vif.pwdata  <= write ? data : 32'h0;
     vif.pstrb   <= write ? strobe : 4'h0;
     vif.pprot   <= 3'b000;
+    if (write) priority_check.apb_begin(address, data, strobe, cycle);
     aborted = 0;
     error   = 0;
     rdata   = 0;
@@ -914,6 +948,7 @@ class cht_tb_env;
       end
       if (write && !error) sb.apb_write(address, data);
     end
+    if (write) priority_check.apb_end(address, error, aborted, cycle);
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;
   endtask

@@ -185,6 +185,106 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
   endtask
 
   // ===========================================================================
+  // Strict priority between unshaped classes under contention
+  // ===========================================================================
+  // Ports 2 and 3 run all eight classes unshaped, PCP n to class n, in insert
+  // mode. Every class of port 2 is strict. Class 4 of port 3 is a CBS class
+  // at 40 % of the line rate between strict classes, which share one order
+  // with it by class number, and it takes about 40 % of that port's frames,
+  // so its credit runs out in every burst. Bursts of best-effort and
+  // unshaped-stream frames of random classes, lengths and tag states arrive
+  // at about three times each port's line rate, and quiet spells of one and
+  // a half bursts let every queue drain, so lower classes wait behind higher
+  // ones in every burst. The priority check of the environment judges each
+  // dequeue, and the test requires it to have judged a quarter of the frames
+  // after they waited while a higher class was dequeued.
+
+  localparam int STRICT_PORT = 2;
+  localparam int STRICT_CBS_PORT = 3;
+  localparam int STRICT_CBS_CLASS = 4;
+  localparam int STRICT_CBS_HI_CREDIT = 2000;
+  localparam int STRICT_BURST = 40;
+  localparam int STRICT_ROUNDS = 12;
+  localparam int STRICT_LENGTH_MAX = 536;
+
+  longint unsigned strict_taken[2][NUM_TC];
+
+  task program_strict();
+    int unsigned slope = int'(0.4 * 65536.0 / real'(ticks_per_byte_reset()) * 65536.0);
+    shaper_write(STRICT_CBS_PORT, STRICT_CBS_CLASS, ALGORITHM_CBS, slope, STRICT_CBS_HI_CREDIT,
+                 CBS_LO_CREDIT);
+  endtask
+
+  task strict_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (vif.rst_n === 1'b1 && vif.dequeue_valid && vif.dequeue_ready)
+        if (32'(vif.dequeue.port) == STRICT_PORT || 32'(vif.dequeue.port) == STRICT_CBS_PORT)
+          strict_taken[32'(vif.dequeue.port)-STRICT_PORT][vif.dequeue.traffic_class]++;
+    end
+  endtask
+
+  task test_egress_strict();
+    real         port_bytes_per_cycle = real'(cfg.line_rate_mbps) / (8.0 * 480.0);
+    int unsigned frame_cycles = int'(real'((MIN_FRAME + STRICT_LENGTH_MAX) / 2 + TAG_BYTES +
+                                           WIRE_OVERHEAD) / port_bytes_per_cycle);
+    int unsigned total = 2 * STRICT_ROUNDS * STRICT_BURST;
+    longint unsigned taken = 0;
+
+    bring_up();
+    for (int port = STRICT_PORT; port <= STRICT_CBS_PORT; port++) begin
+      set_edit_mode(port, EDIT_INSERT);
+      apb_write("PORT_TC_SHAPED", port, 0);
+      apb_write("PORT_PCP_TC_MAP", port, PRIORITY_PCP_MAP);
+    end
+    pbuf.latency_min  = 2;
+    pbuf.latency_max  = 24;
+    mac.stall_percent = 2;
+    fork
+      strict_monitor();
+    join_none
+
+    for (int round = 0; round < STRICT_ROUNDS; round++)
+    for (int i = 0; i < 2 * STRICT_BURST; i++) begin
+      route_e      route = $urandom_range(1) ? ROUTE_UNSHAPED : ROUTE_BEST_EFFORT;
+      frame_spec_t spec = spec_route(route, $urandom_range(P - 1), STRICT_PORT + i % 2);
+      cht_tb_frame frame;
+      spec.pcp = i % 2 && $urandom_range(2) == 0 ? STRICT_CBS_CLASS : $urandom_range(NUM_TC - 1);
+      spec.expect_reason = 0;
+      spec.gap = i == 0 && round != 0 ? STRICT_BURST * frame_cycles * 3 / 4 :
+          $urandom_range(frame_cycles / 3);
+      frame = make_frame(spec);
+      resize_frame(frame, $urandom_range(STRICT_LENGTH_MAX, MIN_FRAME));
+      queue_frame(frame);
+    end
+    drain(STRICT_ROUNDS * STRICT_BURST * frame_cycles * 4);
+
+    for (int k = 0; k < 2; k++) begin
+      $display("port %0d dequeues by class 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+               STRICT_PORT + k, strict_taken[k][0], strict_taken[k][1], strict_taken[k][2],
+               strict_taken[k][3], strict_taken[k][4], strict_taken[k][5], strict_taken[k][6],
+               strict_taken[k][7]);
+      foreach (strict_taken[k][c]) taken += strict_taken[k][c];
+    end
+    check(taken == total, $sformatf(
+          "%0d dequeues of ports %0d and %0d, expected %0d",
+          taken,
+          STRICT_PORT,
+          STRICT_CBS_PORT,
+          total
+          ));
+    $display(
+        "MEASURED ports %0d and %0d, strict classes and one CBS class: %0d dequeues, %0d judged by the priority check, %0d of them after waiting while a higher class was dequeued, %0d with a higher class holding frames, %0d skipped as ambiguous, 0 taken past an eligible higher class [make test, top_egress_strict_%s]",
+        STRICT_PORT, STRICT_CBS_PORT, taken, priority_check.judged,
+        priority_check.judged_waited, priority_check.judged_busy, priority_check.skipped, build);
+    check(priority_check.judged_waited >= total / 4, $sformatf(
+          "only %0d dequeues judged after waiting behind a higher class, expected %0d or more",
+          priority_check.judged_waited, total / 4));
+    check_counters();
+    report_traffic();
+  endtask
+
+  // ===========================================================================
   // Credit-based shaper behind a gate
   // ===========================================================================
   // Class 3 of port 2 is a CBS class whose gate is open for a short part of
@@ -956,6 +1056,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
     super.commit_tables();
     case (test_name)
       "egress_priority": program_priority();
+      "egress_strict":   program_strict();
       "egress_cbs_gate": program_cbs_gate();
       "egress_cbs_swap": program_cbs_swap(SWAP_CBS_OLD_HI, 8'hFF & ~(1 << SWAP_CBS_CLASS));
       "egress_gate_past": program_gate_past();
@@ -966,6 +1067,7 @@ class cht_tb_tests_egress extends cht_tb_tests_meet;
   task run_test();
     case (test_name)
       "egress_priority":     test_egress_priority();
+      "egress_strict":       test_egress_strict();
       "egress_cbs_gate":     test_egress_cbs_gate();
       "egress_cbs_swap":     test_egress_cbs_swap();
       "egress_counter_wrap": test_egress_counter_wrap();

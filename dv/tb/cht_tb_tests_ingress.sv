@@ -314,6 +314,8 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
     entry                       = stream_plain(0, 0);
     entry.max_sdu               = 200;
     stream_cfg[IRQ_STREAM_SDU]  = entry;
+    priority_check.expect_nothing(
+        "every frame of the test is discarded, so none is dequeued");
     bring_up();
     apb_write("PORT_PCP_TC_MAP", IRQ_CLASS_PORT, (cht_tb_const("PORT_PCP_TC_MAP_RESET"
               ) & ~32'hE0_0000) | (6 << 21));

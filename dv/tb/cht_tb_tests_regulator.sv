@@ -214,6 +214,8 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     stream_cfg[1].latency_class = 0;
     set_delta(egress, 0, 400);
     set_link_delay(ingress, 0);
+    priority_check.expect_nothing(
+        "every frame is of a shaped stream of latency class 0, which leaves from class 7");
     bring_up();
     set_edit_mode(egress, EDIT_INSERT);
 
@@ -277,6 +279,8 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     default_streams();
     regulate_stream(0, 9, RATE_ONE, 3000, 20_000, 0);
     stream_cfg[0].latency_class = 0;
+    priority_check.expect_nothing(
+        "every frame is of one shaped stream of latency class 0, which leaves from class 7");
     bring_up();
     set_edit_mode(egress, EDIT_INSERT);
 
@@ -587,6 +591,8 @@ class cht_tb_tests_regulator extends cht_tb_tests;
     stream_cfg[1].latency_class = 0;
     set_delta(egress, 0, delta);
     set_link_delay(ingress, 0);
+    priority_check.expect_nothing(
+        "every frame is of a shaped stream of latency class 0, which leaves from class 7");
     bring_up();
     set_edit_mode(egress, EDIT_INSERT);
 

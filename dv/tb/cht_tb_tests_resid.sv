@@ -56,6 +56,8 @@ class cht_tb_tests_resid extends cht_tb_tests_hold;
     int unsigned mates_held = 0;
 
     name = {metered ? "top_regulator_shared_metered_" : "top_regulator_shared_", build};
+    priority_check.expect_nothing(
+        "every frame is of a shaped stream of latency class 0, which leaves from class 7");
     if (metered) label = " behind a drop-mode meter";
     foreach (mate_discards[r]) mate_discards[r] = 0;
 

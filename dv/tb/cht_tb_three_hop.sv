@@ -61,6 +61,9 @@ class cht_tb_three_hop;
       hop[h] = new(vif[h], cfg, build, $sformatf("%s, bridge %0d", test_name, h), seed, lib);
       hop[h].watchdog_cycles = 40_000_000;
       hop[h].keep_delivered = 1;
+      hop[h].priority_check.dut_path = $sformatf("tb_three_hop.u_hop%0d.u_dut", h);
+      hop[h].priority_check.expect_nothing(
+          "every stream of the chain is shaped in latency class 0, which leaves from class 7");
       history[h].push_back(0);
     end
   endfunction
@@ -281,6 +284,7 @@ class cht_tb_three_hop;
     end
     hop[0].wait_cycles(8);
     for (int h = 0; h < HOPS; h++) begin
+      hop[h].priority_final();
       hop[h].sb.final_check();
       hop[h].check_counters();
       hop[h].report_traffic();

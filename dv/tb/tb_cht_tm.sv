@@ -251,6 +251,7 @@ module tb_cht_tm;
     if (!$value$plusargs("watchdog=%d", env.watchdog_cycles)) env.watchdog_cycles = 3_000_000;
     $display("test %s, %s build, seed %0d", test_name, BUILD, seed);
     env.run_test();
+    env.priority_final();
     env.sb.final_check();
     $display("TEST PASSED checks=%0d", env.tb_checks + env.sb.checks());
     $finish;

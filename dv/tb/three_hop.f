@@ -4,6 +4,8 @@
 dv/tb/cht_scoreboard.sv
 dv/tb/cht_tb_if.sv
 dv/tb/cht_tb_models.sv
+dv/tb/cht_tb_txq_probe.sv
+dv/tb/cht_tb_priority.sv
 dv/tb/cht_tb_env.sv
 dv/tb/cht_tb_tests.sv
 dv/tb/cht_tb_tests_regulator.sv

@@ -1,0 +1,746 @@
+// =============================================================================
+// cht_tb_priority.sv : strict-priority check of every dequeue
+// =============================================================================
+
+import "DPI-C" function int unsigned cht_dpi_swap_total(chandle model);
+import "DPI-C" function int cht_dpi_bank_shaper(
+  chandle model,
+  int unsigned swap,
+  int unsigned port,
+  int unsigned traffic_class,
+  output int unsigned algorithm,
+  output int unsigned idle_slope,
+  output int unsigned hi_credit,
+  output int unsigned lo_credit
+);
+import "DPI-C" function int cht_dpi_bank_timing(
+  chandle model,
+  int unsigned swap,
+  int unsigned port,
+  output int unsigned lead,
+  output int unsigned ns_per_byte
+);
+import "DPI-C" function int cht_dpi_gate_verdict(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  longint unsigned s_view,
+  longint unsigned slack,
+  real free_high,
+  int unsigned wire_low,
+  int unsigned wire_high
+);
+
+import cht_pkg::*;
+
+class cht_tb_priority;
+
+  localparam int MAX_TQ = MAX_PORTS * NUM_TC;
+  localparam int RING = 16;
+  localparam int ALGORITHM_CBS = 1;
+  localparam int ALGORITHM_DRR = 2;
+
+  // A register write may reach selection up to this many cycles after its
+  // APB transfer ends, and the gate view is placed within this many ns
+  localparam int SETTLE_CYCLES = 4;
+  localparam longint unsigned GATE_SLACK_NS = 32;
+
+  typedef enum int {
+    ANSWER_NO,
+    ANSWER_YES,
+    ANSWER_MAYBE
+  } answer_e;
+
+  typedef enum int {
+    CAUSE_QUEUE,
+    CAUSE_GATE,
+    CAUSE_CREDIT,
+    CAUSE_BANK
+  } cause_e;
+
+  virtual cht_tb_if vif;
+  chandle           model;
+  int               P;
+  string            dut_path;
+  bit               enabled;
+  string            waiver;
+  string            nothing_reason;
+
+  int unsigned      command_address;
+  int unsigned      command_swap;
+  int unsigned      mode_address    [MAX_PORTS];
+
+  // ===========================================================================
+  // Cycle history
+  // ===========================================================================
+
+  longint unsigned  cycle;
+  longint unsigned  time_ring       [     RING];
+  longint unsigned  sync_ring       [     RING];
+  int unsigned      local_ring      [     RING];
+
+  // ===========================================================================
+  // Transmission queues as appended and dequeued
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     length;
+    bit              tag_present;
+  } entry_t;
+
+  entry_t          queue           [   MAX_TQ] [$];
+  bit              dequeued        [   MAX_TQ];
+  longint unsigned dequeue_cycle   [   MAX_TQ];
+  int unsigned     charge_low      [   MAX_TQ];
+  int unsigned     charge_high     [   MAX_TQ];
+  longint unsigned appends;
+
+  bit              valid_before;
+  bit              accepted_before;
+  longint unsigned request_start;
+
+  // ===========================================================================
+  // Banks by swap number, and the cycles in which each swap may land
+  // ===========================================================================
+
+  longint unsigned swap_start      [        $];
+  longint unsigned swap_end        [        $];
+  bit              swap_open;
+  longint unsigned swap_open_start;
+  bit              banks_lost;
+  int unsigned     bank_algorithm  [        $];
+  int unsigned     bank_slope      [        $];
+  int unsigned     bank_hi         [        $];
+  int unsigned     bank_lo         [        $];
+  int unsigned     lead_most       [MAX_PORTS];
+  int unsigned     rate_most       [MAX_PORTS];
+
+  // ===========================================================================
+  // Edit modes, as masks of transparent (bit 0), insert and strip
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned finish;
+    bit              open;
+    bit              maybe;
+    int unsigned     mode;
+  } mode_change_t;
+
+  int unsigned     mode_settled  [MAX_PORTS];
+  mode_change_t    mode_changes  [MAX_PORTS] [   $];
+
+  // ===========================================================================
+  // Credit bounds of CBS classes, in 2^-16 bytes
+  // ===========================================================================
+
+  bit              tracked       [   MAX_TQ];
+  int unsigned     tracked_count;
+  longint          credit_low    [   MAX_TQ] [RING];
+  longint          credit_high   [   MAX_TQ] [RING];
+  longint unsigned credit_cycle;
+
+  // Inputs of credit updates that wait for a swap's bank to be known
+  longint unsigned wait_cycle    [        $];
+  bit              wait_advanced [        $];
+  answer_e         wait_backlog  [        $];
+  bit              wait_charge   [        $];
+
+  // Upper bound of each port's projected wire-free time X(p), in ns
+  real             wire_free_high[MAX_PORTS];
+
+  // ===========================================================================
+  // Counts
+  // ===========================================================================
+
+  longint unsigned dequeues;
+  longint unsigned judged;
+  longint unsigned judged_busy;
+  longint unsigned judged_waited;
+  longint unsigned skipped;
+  longint unsigned unopposed;
+  longint unsigned skipped_by    [        4];
+
+  function new(virtual cht_tb_if vif, chandle model, int P, int unsigned command_address,
+               int unsigned command_swap, int unsigned mode_address[MAX_PORTS]);
+    this.vif             = vif;
+    this.model           = model;
+    this.P               = P;
+    this.command_address = command_address;
+    this.command_swap    = command_swap;
+    this.mode_address    = mode_address;
+    dut_path             = "tb_cht_tm.u_dut";
+    enabled              = 1;
+    waiver               = "";
+    nothing_reason       = "";
+    clear_state();
+  endfunction
+
+  function void waive(string reason);
+    enabled = 0;
+    waiver  = reason;
+  endfunction
+
+  // A test whose every frame leaves from its port's highest class gives the
+  // check nothing to judge, which it then states instead of failing
+  function void expect_nothing(string reason);
+    nothing_reason = reason;
+  endfunction
+
+  // Core reset: every queue, register and table back to its reset value
+  function void clear_state();
+    for (int q = 0; q < MAX_TQ; q++) begin
+      queue[q].delete();
+      dequeued[q] = 0;
+      tracked[q]  = 0;
+      for (int r = 0; r < RING; r++) begin
+        credit_low[q][r]  = 0;
+        credit_high[q][r] = 0;
+      end
+    end
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      mode_settled[p] = 1;
+      mode_changes[p].delete();
+      wire_free_high[p] = 0.0;
+      lead_most[p]      = 0;
+      rate_most[p]      = 0;
+    end
+    swap_start.delete();
+    swap_end.delete();
+    bank_algorithm.delete();
+    bank_slope.delete();
+    bank_hi.delete();
+    bank_lo.delete();
+    wait_cycle.delete();
+    wait_advanced.delete();
+    wait_backlog.delete();
+    wait_charge.delete();
+    swap_open       = 0;
+    banks_lost      = 0;
+    valid_before    = 0;
+    accepted_before = 0;
+    credit_cycle    = 0;
+    tracked_count   = 0;
+    if (cht_tb_txq_probe_pkg::append_notes.exists(dut_path))
+      cht_tb_txq_probe_pkg::append_notes[dut_path].delete();
+    load_bank(0);
+  endfunction
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  function void load_bank(int unsigned swap);
+    for (int q = 0; q < MAX_TQ; q++) begin
+      int unsigned algorithm = 0;
+      int unsigned slope = 0;
+      int unsigned hi = 0;
+      int unsigned lo = 0;
+      if (q < P * NUM_TC)
+        void'(cht_dpi_bank_shaper(model, swap, q / NUM_TC, q % NUM_TC, algorithm, slope, hi, lo));
+      bank_algorithm.push_back(algorithm);
+      bank_slope.push_back(slope);
+      bank_hi.push_back(hi);
+      bank_lo.push_back(lo);
+
+      // A class that turns CBS starts from the C = 0 it held before
+      if (algorithm == ALGORITHM_CBS && !tracked[q]) begin
+        tracked[q] = 1;
+        tracked_count++;
+        for (int r = 0; r < RING; r++) begin
+          credit_low[q][r]  = 0;
+          credit_high[q][r] = 0;
+        end
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      int unsigned lead = 0;
+      int unsigned rate = 0;
+      void'(cht_dpi_bank_timing(model, swap, p, lead, rate));
+      if (lead > lead_most[p]) lead_most[p] = lead;
+      if (rate > rate_most[p]) rate_most[p] = rate;
+    end
+  endfunction
+
+  // Swap numbers whose bank may be active in cycle k, -1 when unknown
+  function void banks_at(longint unsigned k, output int first, output int last);
+    int done = 0;
+    while (done < swap_end.size() && swap_end[done] < k) done++;
+    first = done;
+    last  = done;
+    if (done < swap_start.size() && swap_start[done] <= k) last = done + 1;
+    if (swap_open && done == swap_end.size() && k >= swap_open_start) last = -1;
+    if (banks_lost) last = -1;
+  endfunction
+
+  function int unsigned algorithm_of(int swap, int unsigned q);
+    int unsigned value = bank_algorithm[swap*MAX_TQ+q];
+    return value == 3 ? 0 : value;
+  endfunction
+
+  // ===========================================================================
+  // APB writes that change selection
+  // ===========================================================================
+
+  function int unsigned mode_bit(int unsigned value);
+    return value == EDIT_INSERT ? 2 : value == EDIT_STRIP ? 4 : 1;
+  endfunction
+
+  function void apb_begin(int unsigned address, int unsigned data, logic [3:0] strobe,
+                          longint unsigned now_cycle);
+    if (address == command_address && (data & command_swap) != 0 && strobe[0]) begin
+      swap_open       = 1;
+      swap_open_start = now_cycle - 1;
+    end
+    for (int p = 0; p < P; p++)
+    if (address == mode_address[p] && strobe[0])
+      mode_changes[p].push_back('{now_cycle - 1, 0, 1, 0, data & 3});
+  endfunction
+
+  function void apb_end(int unsigned address, bit error, bit aborted, longint unsigned now_cycle);
+    if (address == command_address && swap_open) begin
+      swap_open = 0;
+      if (aborted) banks_lost = 1;
+      else if (!error) begin
+        swap_start.push_back(swap_open_start);
+        swap_end.push_back(now_cycle + SETTLE_CYCLES);
+        if (cht_dpi_swap_total(model) != swap_end.size() + 1) banks_lost = 1;
+        else load_bank(swap_end.size());
+      end
+    end
+    for (int p = 0; p < P; p++)
+    if (address == mode_address[p])
+      foreach (mode_changes[p][i])
+      if (mode_changes[p][i].open) begin
+        if (error && !aborted) begin
+          mode_changes[p].delete(i);
+        end else begin
+          mode_changes[p][i].open   = 0;
+          mode_changes[p][i].maybe  = aborted;
+          mode_changes[p][i].finish = now_cycle + SETTLE_CYCLES;
+        end
+        break;
+      end
+  endfunction
+
+  // Modes that csr.port[p].edit_mode may hold in cycle k
+  function int unsigned modes_at(int unsigned port, longint unsigned k);
+    int unsigned mask = mode_settled[port];
+    foreach (mode_changes[port][i]) begin
+      mode_change_t change = mode_changes[port][i];
+      if (k < change.start) continue;
+      if (change.open || change.maybe || k <= change.finish) mask |= mode_bit(change.mode);
+      else mask = mode_bit(change.mode);
+    end
+    return mask;
+  endfunction
+
+  function void settle_modes();
+    for (int p = 0; p < P; p++)
+    while (mode_changes[p].size() != 0 && !mode_changes[p][0].open &&
+             mode_changes[p][0].finish + 64 < cycle) begin
+      if (mode_changes[p][0].maybe) mode_settled[p] |= mode_bit(mode_changes[p][0].mode);
+      else mode_settled[p] = mode_bit(mode_changes[p][0].mode);
+      void'(mode_changes[p].pop_front());
+    end
+  endfunction
+
+  // Wire length W of a frame over a set of edit modes (interface
+  // specification, section 10.3)
+  function void wire_range(int unsigned length, bit tag_present, int unsigned modes,
+                           output int unsigned low, output int unsigned high);
+    low  = 32'hFFFF_FFFF;
+    high = 0;
+    for (int m = 0; m < 3; m++) begin
+      int unsigned edited = length;
+      if (((modes >> m) & 1) == 0) continue;
+      if (m == EDIT_INSERT && !tag_present) edited = length + TAG_BYTES;
+      if (m == EDIT_STRIP && tag_present)
+        edited = length < MIN_FRAME + TAG_BYTES ? MIN_FRAME : length - TAG_BYTES;
+      if (edited + WIRE_OVERHEAD < low) low = edited + WIRE_OVERHEAD;
+      if (edited + WIRE_OVERHEAD > high) high = edited + WIRE_OVERHEAD;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Queue state (interface specification, sections 8.3 to 8.5)
+  // ===========================================================================
+  // tq_nonempty rises the cycle after an append to an empty queue and four
+  // cycles after a dequeue when a successor waited. An append made while the
+  // dequeued head was its queue's last frame is left undecided until two
+  // cycles after the later of the two, because the specification does not
+  // say whether such a queue is empty or loading.
+
+  function answer_e nonempty(int unsigned q, longint unsigned k);
+    bit present = queue[q].size() != 0 && queue[q][0].cycle + 1 <= k;
+    if (dequeued[q] && k == dequeue_cycle[q]) return ANSWER_YES;
+    if (dequeued[q] && k < dequeue_cycle[q]) return ANSWER_MAYBE;
+    if (!present) return ANSWER_NO;
+    if (!dequeued[q] || queue[q][0].cycle > dequeue_cycle[q] + 3) return ANSWER_YES;
+    if (queue[q][0].cycle <= dequeue_cycle[q])
+      return k >= dequeue_cycle[q] + 4 ? ANSWER_YES : ANSWER_NO;
+    return k >= dequeue_cycle[q] + 6 && k >= queue[q][0].cycle + 3 ? ANSWER_YES : ANSWER_MAYBE;
+  endfunction
+
+  function void take_notes(output string problem);
+    problem = "";
+    if (!cht_tb_txq_probe_pkg::append_notes.exists(dut_path)) return;
+    while (cht_tb_txq_probe_pkg::append_notes[dut_path].size() != 0) begin
+      cht_tb_txq_probe_pkg::append_note_t note = cht_tb_txq_probe_pkg::append_notes[dut_path][0];
+      bit found = 0;
+      entry_t entry;
+      for (int back = 0; back < 8 && back <= cycle; back++)
+      if (time_ring[(cycle-back)%RING] == note.stamp) begin
+        entry.cycle = cycle - back;
+        found       = 1;
+        break;
+      end
+      if (!found) begin
+        problem = $sformatf("append to queue %0d at time %0d matches no recent cycle", note.tq,
+                            note.stamp);
+        return;
+      end
+      void'(cht_tb_txq_probe_pkg::append_notes[dut_path].pop_front());
+      entry.length      = note.length;
+      entry.tag_present = note.tag_present;
+      queue[note.tq].push_back(entry);
+      appends++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Credits (interface specification, section 10.5)
+  // ===========================================================================
+
+  function longint credit_rule(longint credit, longint add, bit charge, longint wire_bytes,
+                               bit backlogged, longint hi, longint lo);
+    longint value;
+    if (charge) begin
+      value = credit + add - wire_bytes;
+      return value < -lo ? -lo : value;
+    end
+    if (backlogged) return credit + add > hi ? hi : credit + add;
+    if (credit < 0) return credit + add > 0 ? 0 : credit + add;
+    return 0;
+  endfunction
+
+  function void credit_update(longint unsigned k, bit advanced, answer_e backlog[MAX_TQ],
+                              bit charge[MAX_TQ]);
+    int first;
+    int last;
+    banks_at(k, first, last);
+    for (int q = 0; q < P * NUM_TC; q++) begin
+      longint low = credit_low[q][k%RING];
+      longint high = credit_high[q][k%RING];
+      longint next_low = 64'sh7FFF_FFFF_FFFF_FFFF;
+      longint next_high = -64'sh7FFF_FFFF_FFFF_FFFF;
+      if (!tracked[q]) continue;
+      for (int swap = first; swap <= last; swap++) begin
+        int unsigned index = swap * MAX_TQ + q;
+        longint add = advanced ? longint'(bank_slope[index]) : 0;
+        longint hi = longint'(bank_hi[index]) <<< 16;
+        longint lo = longint'(bank_lo[index]) <<< 16;
+        if (algorithm_of(swap, q) != ALGORITHM_CBS) begin
+          if (next_low > 0) next_low = 0;
+          if (next_high < 0) next_high = 0;
+          continue;
+        end
+        for (int busy = 0; busy < 2; busy++) begin
+          longint value;
+          if (backlog[q] == ANSWER_NO && busy == 1) continue;
+          if (backlog[q] == ANSWER_YES && busy == 0) continue;
+          value = credit_rule(low, add, charge[q], longint'(charge_high[q]) <<< 16, busy, hi, lo);
+          if (value < next_low) next_low = value;
+          value = credit_rule(high, add, charge[q], longint'(charge_low[q]) <<< 16, busy, hi, lo);
+          if (value > next_high) next_high = value;
+        end
+      end
+      credit_low[q][(k+1)%RING]  = next_low;
+      credit_high[q][(k+1)%RING] = next_high;
+    end
+    credit_cycle = k + 1;
+  endfunction
+
+  // Updates of the cycles whose bank is known, in order
+  function void credit_flush();
+    int stride = P * NUM_TC;
+    while (wait_cycle.size() != 0) begin
+      int              first;
+      int              last;
+      answer_e         backlog           [MAX_TQ];
+      bit              charge            [MAX_TQ];
+      longint unsigned k = wait_cycle[0];
+      banks_at(k, first, last);
+      if (last < 0) return;
+      for (int q = 0; q < stride; q++) begin
+        backlog[q] = wait_backlog[q];
+        charge[q]  = wait_charge[q];
+      end
+      for (int q = 0; q < stride; q++) begin
+        void'(wait_backlog.pop_front());
+        void'(wait_charge.pop_front());
+      end
+      credit_update(k, wait_advanced[0], backlog, charge);
+      void'(wait_cycle.pop_front());
+      void'(wait_advanced.pop_front());
+    end
+  endfunction
+
+  // Inputs of the update of cycle k, taken before this cycle's dequeue. With
+  // no CBS class and no swap in flight every credit stays 0.
+  function void credit_step(longint unsigned k);
+    if (tracked_count == 0 && !swap_open && wait_cycle.size() == 0) begin
+      credit_cycle = k + 1;
+      return;
+    end
+    wait_cycle.push_back(k);
+    wait_advanced.push_back(local_ring[(k-1)%RING] != local_ring[(k-2)%RING]);
+    for (int q = 0; q < P * NUM_TC; q++) begin
+      bit recent = dequeued[q] && dequeue_cycle[q] + 2 <= k && dequeue_cycle[q] + 4 >= k;
+      wait_charge.push_back(dequeued[q] && dequeue_cycle[q] + 2 == k);
+      if (!tracked[q] && !swap_open) wait_backlog.push_back(ANSWER_NO);
+      else wait_backlog.push_back(recent ? ANSWER_YES : nonempty(q, k - 1));
+    end
+    credit_flush();
+  endfunction
+
+  // ===========================================================================
+  // Eligibility of one class in the selection of cycle c
+  // ===========================================================================
+
+  function answer_e eligible(int unsigned port, int unsigned traffic_class, longint unsigned c,
+                             int first, int last, output cause_e cause, output bit present,
+                             output string text);
+    int unsigned q = port * NUM_TC + traffic_class;
+    answer_e     queued = nonempty(q, c);
+    answer_e     credit = ANSWER_YES;
+    answer_e     gate;
+    int unsigned wire_low;
+    int unsigned wire_high;
+    int          verdict;
+    real         free_high;
+
+    present = queue[q].size() != 0 && queue[q][0].cycle + 1 <= c;
+    cause   = CAUSE_QUEUE;
+    text    = "";
+    if (queued == ANSWER_NO || queue[q].size() == 0) return ANSWER_NO;
+
+    // Credit held in c
+    if (tracked[q]) begin
+      bit all_met = 1;
+      bit all_short = 1;
+      longint low = credit_low[q][c%RING];
+      longint high = credit_high[q][c%RING];
+      if (c > credit_cycle || c + RING <= credit_cycle) begin
+        all_met   = 0;
+        all_short = 0;
+      end
+      for (int swap = first; swap <= last; swap++) begin
+        bit cbs = algorithm_of(swap, q) == ALGORITHM_CBS;
+        if (cbs && low < 0) all_met = 0;
+        if (!cbs || high >= 0) all_short = 0;
+      end
+      credit = all_met ? ANSWER_YES : all_short ? ANSWER_NO : ANSWER_MAYBE;
+      text = $sformatf("credit %0.2f to %0.2f bytes", real'(low) / 65536.0, real'(high) / 65536.0);
+    end
+    if (credit == ANSWER_NO) return ANSWER_NO;
+
+    // Gate view of c: engine state and s of cycle c - 4, G(p) of c - 3, head
+    // W formed with the edit mode of c - 1
+    wire_range(queue[q][0].length, queue[q][0].tag_present, modes_at(port, c - 1), wire_low,
+               wire_high);
+    free_high = wire_free_high[port] > real'(sync_ring[(c-3)%RING]) ?
+        wire_free_high[port] : real'(sync_ring[(c-3)%RING]);
+    verdict = cht_dpi_gate_verdict(
+        model,
+        port,
+        traffic_class,
+        sync_ring[(c-5)%RING],
+        GATE_SLACK_NS,
+        free_high + 1.0,
+        wire_low,
+        wire_high
+    );
+    case (verdict)
+      0:       gate = ANSWER_NO;
+      1:       gate = ANSWER_YES;
+      2:       gate = nonempty(q, c - 1);
+      default: gate = ANSWER_MAYBE;
+    endcase
+    if (gate == ANSWER_NO) return ANSWER_NO;
+    begin
+      string credit_text = text;
+      text = $sformatf(
+          "%0d frames queued, head appended in cycle %0d, W %0d to %0d, gate verdict %0d",
+          queue[q].size(),
+          queue[q][0].cycle,
+          wire_low,
+          wire_high,
+          verdict
+      );
+      if (credit_text != "") text = {text, ", ", credit_text};
+    end
+
+    if (queued == ANSWER_YES && gate == ANSWER_YES && credit == ANSWER_YES) return ANSWER_YES;
+    cause = queued != ANSWER_YES ? CAUSE_QUEUE : gate != ANSWER_YES ? CAUSE_GATE : CAUSE_CREDIT;
+    return ANSWER_MAYBE;
+  endfunction
+
+  // Whether class u takes precedence over class t in every bank that may be
+  // active: strict and CBS classes share one order by class number, and the
+  // DRR level lies below all of them (interface specification, section 10.2)
+  function answer_e competes(int unsigned port, int unsigned t, int unsigned u, int first,
+                             int last);
+    bit some = 0;
+    bit all = 1;
+    for (int swap = first; swap <= last; swap++) begin
+      int unsigned mine = algorithm_of(swap, port * NUM_TC + t);
+      int unsigned theirs = algorithm_of(swap, port * NUM_TC + u);
+      bit above = theirs != ALGORITHM_DRR && (mine == ALGORITHM_DRR || u > t);
+      some |= above;
+      all &= above;
+    end
+    return all ? ANSWER_YES : some ? ANSWER_MAYBE : ANSWER_NO;
+  endfunction
+
+  function void judge(int unsigned port, int unsigned t, longint unsigned c, output string problem);
+    int first;
+    int last;
+    bit opposed = 0;
+    bit open = 0;
+    bit busy = 0;
+    bit waited = 0;
+    longint unsigned appended = queue[port*NUM_TC+t][0].cycle;
+    cause_e reason = CAUSE_QUEUE;
+
+    problem = "";
+    dequeues++;
+    banks_at(c, first, last);
+    if (last < 0) begin
+      skipped++;
+      skipped_by[CAUSE_BANK]++;
+      return;
+    end
+    for (int u = 0; u < NUM_TC; u++) begin
+      answer_e rank;
+      answer_e ready;
+      cause_e  cause;
+      bit      present;
+      string   text;
+      if (u == t) continue;
+      rank = competes(port, t, u, first, last);
+      if (rank == ANSWER_NO) continue;
+      opposed = 1;
+      ready   = eligible(port, u, c, first, last, cause, present, text);
+      if (present) busy = 1;
+      if (dequeued[port*NUM_TC+u] && dequeue_cycle[port*NUM_TC+u] > appended) waited = 1;
+      if (rank == ANSWER_YES && ready == ANSWER_YES) begin
+        string taken = "strict";
+        string above = "strict";
+        if (algorithm_of(first, port * NUM_TC + t) == ALGORITHM_DRR) taken = "DRR";
+        if (algorithm_of(first, port * NUM_TC + t) == ALGORITHM_CBS) taken = "CBS";
+        if (algorithm_of(first, port * NUM_TC + u) == ALGORITHM_CBS) above = "CBS";
+        problem = $sformatf(
+            "port %0d dequeued class %0d (%s), selected in cycle %0d, while class %0d (%s) was eligible: %s",
+            port,
+            t,
+            taken,
+            c,
+            u,
+            above,
+            text
+        );
+        return;
+      end
+      if (ready != ANSWER_NO && !open) begin
+        open   = 1;
+        reason = rank == ANSWER_MAYBE && ready == ANSWER_YES ? CAUSE_BANK : cause;
+      end
+    end
+    if (!opposed) unopposed++;
+    else if (open) begin
+      skipped++;
+      skipped_by[reason]++;
+    end else begin
+      judged++;
+      if (busy) judged_busy++;
+      if (waited) judged_waited++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Every core cycle, with the values of the ending cycle
+  // ===========================================================================
+
+  function void step(longint unsigned now_cycle, output string problem);
+    cycle                  = now_cycle;
+    time_ring[cycle%RING]  = $time;
+    sync_ring[cycle%RING]  = vif.sync_time;
+    local_ring[cycle%RING] = vif.local_time;
+    problem                = "";
+    settle_modes();
+    take_notes(problem);
+    if (problem != "") return;
+
+    credit_step(cycle);
+
+    if (vif.dequeue_valid && (!valid_before || accepted_before)) request_start = cycle;
+    if (vif.dequeue_valid && vif.dequeue_ready) begin
+      int unsigned port = 32'(vif.dequeue.port);
+      int unsigned t = 32'(vif.dequeue.traffic_class);
+      int unsigned q = port * NUM_TC + t;
+      longint unsigned c = request_start - 1;
+      int unsigned modes = modes_at(port, c);
+      int unsigned wire_low;
+      int unsigned wire_high;
+
+      if (!cht_tb_txq_probe_pkg::append_notes.exists(dut_path)) begin
+        problem = $sformatf("no transmission queue probe reports for %s", dut_path);
+        return;
+      end
+      if (queue[q].size() == 0 || queue[q][0].cycle >= cycle) begin
+        problem = $sformatf(
+            "dequeue of port %0d class %0d in cycle %0d, but no frame was appended to it before",
+            port,
+            t,
+            cycle
+        );
+        return;
+      end
+      if (enabled) judge(port, t, c, problem);
+
+      // The frame leaves its queue, and its charge and projection follow
+      wire_range(queue[q][0].length, queue[q][0].tag_present, modes, wire_low, wire_high);
+      void'(queue[q].pop_front());
+      dequeued[q] = 1;
+      dequeue_cycle[q] = cycle;
+      charge_low[q] = wire_low;
+      charge_high[q] = wire_high;
+      wire_free_high[port] =
+          (wire_free_high[port] > real'(vif.sync_time) + real'(lead_most[port]) ?
+           wire_free_high[port] : real'(vif.sync_time) + real'(lead_most[port])) +
+          real'(wire_high) * real'(rate_most[port]) / 65536.0;
+    end
+    accepted_before = vif.dequeue_valid && vif.dequeue_ready;
+    valid_before    = vif.dequeue_valid;
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "%0d dequeues, %0d judged (%0d of frames that waited while a higher class was dequeued, %0d with a higher class holding frames), %0d skipped as ambiguous (queue %0d, gate %0d, credit %0d, bank %0d), %0d without a higher class, %0d appends",
+        dequeues,
+        judged,
+        judged_waited,
+        judged_busy,
+        skipped,
+        skipped_by[CAUSE_QUEUE],
+        skipped_by[CAUSE_GATE],
+        skipped_by[CAUSE_CREDIT],
+        skipped_by[CAUSE_BANK],
+        unopposed,
+        appends
+    );
+  endfunction
+
+endclass

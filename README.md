@@ -131,6 +131,7 @@ are given in the following table.
 | Credit-based shaper share, class at 20 % idle slope, insert mode | within the bound of section 10 | 62,468 wire bytes against 62,499 (bound 692) | top_shares_insert_large |
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
 | Time-aware gates, frames outside their window | none | 0 of 2,794 frames. The 14 frames that end just after a list start are not judged (see the known issues) | top_gates_large |
+| Strict priority at every dequeue, strict classes and a CBS class contending on two ports | no class taken while a strict or CBS class above it was eligible | 862 of 960 dequeues judged, 684 of them after waiting behind a higher class, none skipped, no violation | top_egress_strict_small |
 | Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered. A burst took 2.000 cycles per enqueue and 1.973 per release. Worst entry 1 cycle in 11,425, 0 drops | top_hold_release_rate_large |
 | Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound, worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
@@ -204,7 +205,8 @@ is measured.
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure. The Icarus bench checks data only while its valid is high (test plan, section 8) | make -C syn gate-verilator, make -C syn gate-netlist |
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector (test plan, section 7) | top_meter_hold_expiry, top_meter_hold_deadline, calendar unit tests |
 | The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, which is looser than section 5.5 | The update that makes a frame the head is not probed | top_meter_hold tests |
-| Strict priority between unshaped classes is not checked by the scoreboard | Only released frames serve as witnesses, because the release probe gives their append cycle | scoreboard of every top-level test |
+| The priority check skips the selections that it cannot decide (71 of 958 dequeues in top_gates_small, 132 of 600 in top_swap_intake_small) and is off in the gate-level replay | The guard band, a credit near 0, the bank around a swap and a head appended just after its queue emptied are known to the testbench only within bounds (test plan, section 2.1). The replayed netlist has no transmission queue to probe | top_gates_small, top_swap_intake_small, make -C syn gate-verilator |
+| The large-build top-level tests have not been run with the priority check | Only the small-build runs were made when the check was added, because the large build's testbench did not fit beside the layout run on the machine | make regress |
 | The scapy tag check masks the marked flag, and the tag delay of an unshaped frame is checked against a range (up to 5,909 ticks wide in top_edit_mode_change_small) | Only the model predicts the meter's verdict, and it checks the bit in its match of the whole frame. An unshaped frame's t1 lies between acceptance and its read request | top_edit_mode_change, top_damper_tags, top_three_hop |
 | top_gates does not judge the 14 frames that end just after a list start | In the idle and wait states the gates take the hold mask without a guard band (section 10.7), so such a frame may end inside the list's first entry | top_gates_large |
 | The fix that stops the projected wire-free time from gaining rounding with every frame sent through the hold mask has no test of its own in the idle and wait states | The gain is checked on a busy line only (design review, section 2) | tx_select_gate_swap_stop |

@@ -193,6 +193,18 @@ ends within `lead + (192 + 3,100) * ns_per_byte` after a change from the hold
 mask to a running list is counted as exempt, because the hold mask has no
 guard band and such a frame may have been selected before the list started.
 
+The strict-priority check of the top-level testbench (test plan, section
+2.1) reads from this part the shaper and port timing entries of the bank
+that each swap made active, and the gate verdict of one class in one
+selection. The verdict takes the synchronized time of the gate view within a
+slack, a bound of G(p) and the range of the head's wire length. It is 1 when
+the hold mask admits the class, 2 when a running list admits it with a
+budget that covers the head for every start time up to the bound, 0 when the
+entry's mask shuts the class or even the largest budget is short of the
+head, and -1 when the two timelines differ, the window meets a change of
+segment or entry, a list with a past start time may still be catching up,
+or the budget lies between its bounds.
+
 The expected shares follow section 10.5 and 10.6. A CBS class that stays
 backlogged sends I * T wire bytes within hi_credit plus one wire length, and
 the DRR classes share what the strict and CBS classes leave in proportion to
