@@ -1632,9 +1632,33 @@ selection (section 3.4), which now holds both.
 =========
 
 Each unit is placed and routed by the stock OpenROAD flow from the same
-``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, at 30 % core
-utilization and a placement density of 0.55, with a halo of 5 um around
-every RAM macro. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, at a placement
+density of 0.55, with a halo of 5 um around every RAM macro. The core
+utilization is 30 % except for the units whose macros or flip-flops would
+leave a mostly empty die, as listed in the following table. The detailed
+router's memory grows with the die, because the power grid's rails and vias
+count as shapes on every row, so these cores are sized for their macros at
+their halos and their cells.
+
+=================  ===========  ============  ==================================
+Unit               Utilization  Aspect ratio  Reason
+=================  ===========  ============  ==================================
+cht_stream_filter  45 %         0.8           Eight fakeram7_2048x39 macros,
+                                              166.6 um tall, placed in one row
+cht_stats          42 %         1             29 fakeram7_2048x39 and 3
+                                              fakeram_256x128 macros
+cht_meter          35 %         1             54 macros, 44 of them register
+                                              files of 8.4 by 33.6 um
+cht_qm             50 %         1             10 macros, core three times its
+                                              cells' area at 30 %
+cht_calendar       40 %         1             2 macros, mostly flip-flops
+=================  ===========  ============  ==================================
+
+At 55 % the stream filter's macros took 85 % of its core with their halos,
+and at 60 % the statistics unit's took 91 %. The macro placer found no legal
+tiling in either (MPL-0003), so both were lowered to the values above. At
+50 % the meter's macros with their halos left its cells no room
+(MPL-0065), so it was lowered to 35 %. After detailed routing, ``syn/route_sta.tcl`` extracts the routed
 wires with the PDK's OpenRCX rules and times the block with propagated
 clocks at both corners. Recovery and removal checks on the resets are
 included there, because the reset nets are buffered by then. A run is
@@ -1652,7 +1676,13 @@ set). The last runs of this release were capped instead at 15 GiB of
 resident memory by a memory control group of the machine, with
 ``PNR_MEMORY_GB`` set above that, on three or four cores (``MAX_CORES``)
 with detailed routing on two threads (``DRT_THREADS=2``), because the
-router's memory grows with its thread count. The small build whole has 742,562 cells in the
+router's memory grows with its thread count. From the stream filter's run
+on, the flow's steps up to global routing were run ahead in a memory group
+of 2 GiB, with the flow's ``grt`` target and the arguments of the make
+target, while another design was in detailed routing. Detailed routing and
+timing then ran by the make target named in the results, one design at a
+time, in a memory group capped at 20 GiB of resident memory, with nothing
+else above 2 GB beside it, on two router threads. The small build whole has 742,562 cells in the
 latest ``make -C syn synth-small`` run (section 4.2). An earlier run of the
 same target, on older RTL and without instance caching, gave 778,272 cells.
 Either is well past what the machine can hold (about 60,000 cells take
@@ -1733,6 +1763,7 @@ cht_time_base          1,236   0       594          37 %         +302      0    
 cht_editor             10,171  0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
 cht_tx_select reduced  36,763  0       16,601       32 %         +9        0         +9       0        0         0    75          12.0
+cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
 Every design in the table meets the sign-off rule with the port delays of
@@ -1764,6 +1795,17 @@ BC. It was run to global routing in 18 minutes at a peak of 1.4 GB, and
 then through detailed routing and timing by ``make -C syn pnr-reduced`` in
 57 minutes on four cores, which the table's wall time adds.
 
+The stream filter's third attempt, the first with the core of section 5
+and the 20 GiB group, meets sign-off. It was run to global routing in
+13 minutes and then through detailed routing and timing by ``make -C syn
+pnr-units PNR_UNITS=cht_stream_filter`` in 64 minutes, the table's wall
+time, on four cores with two router threads. Clock tree synthesis inserted
+222 hold buffers. The router left 1,565 violations after its first
+iteration and 178, 70, 3 and 0 after the next four, and its resident
+memory peaked at 13.2 GiB (12.7 GB in its first iteration, 3.2 GB at 10 %
+of it, where the run on the 95,274 um^2 core had 5.9 GB). It has +57 ps of
+hold slack at WC and +588 ps of setup slack at BC.
+
 5.3 Runs that did not end
 -------------------------
 
@@ -1781,8 +1823,6 @@ Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold
 cht_qm reduced         39,024  10      45,670       1,058         +86       --       Detailed routing, out of memory at
                                                                                      the 15 GiB resident cap at 40 % of
                                                                                      its first iteration, after 39 min
-cht_stream_filter      11,602  8       95,274       322           +144      -5       Detailed routing, out of memory at
-                                                                                     the 11 GiB cap after 39 min
 cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
                                                                                      machine's memory after 84 min
 cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
@@ -1808,9 +1848,34 @@ attempt stopped in the second. Its cell count in the table is that of
 synthesis, and its floorplan held about 43,000 instances with the tap
 cells.
 
-The reduced cht_calendar and cht_meter were not started, and neither was
-the whole small build (``make -C syn pnr-small``), because the machine
-runs one layout at a time and the runs above took its time.
+The register file's global routing was run again alone on the RTL of this
+release, by the flow's ``grt`` target with the unit's arguments, in about
+20 minutes at 1.4 GB. It found no overflow on any layer and used 18.7 % of
+the routing resources (32.9 % of M2 and 33.0 % of M3), so the flow wrote
+no congestion report. With the layer adjustment raised from the platform's
+0.25 to 0.65, two gcells overflowed by one track each, at the die's right
+edge on csr flip-flops that drive both an output port and the read
+multiplexer, and near the centre on nets of the event counters and the read
+multiplexer. The read multiplexer is the largest single cone (7,092 cells,
+about 18 % of the wire), and the 60 event counters are the largest group
+(about 14,500 cells). The earlier runs therefore ran out of memory because
+of the unit's size, 36,593 cells with about 4,870 tie cells and 3,300 port
+buffers that the flow adds, and not because of congestion. Their 13.2 GB on
+three threads is close to the 12.0 GiB in which transmission selection
+routed at 36,763 cells. A split of the read multiplexer into four
+registered groups was built and tested. It removed the two overflows of the
+tightened run and shortened the wire by 2.6 % for 273 more cells. It is not
+part of this release, because no congestion was found at the flow's
+settings. The register file has not been routed in the 20 GiB group.
+
+The statistics unit's first run with the core of section 5 passed macro
+placement and stopped in global routing at the 2 GiB cap of the steps run
+ahead (2.1 GB, after 11 minutes), and it was not run again in the 20 GiB
+group. The reduced cht_calendar was run to global routing, and the reduced
+cht_meter stopped in macro placement at 50 % (section 5) and was not run
+again at 35 %. Neither reached detailed routing, and neither did the whole small build (``make -C syn
+pnr-small``), because the machine runs one detailed routing at a time and
+the runs above took its time.
 
 6. Known issues
 ===============

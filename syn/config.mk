@@ -114,7 +114,8 @@ else ifeq ($(DESIGN_NAME),cht_stream_filter)
   CORE_UTILIZATION        = 45
   export CORE_ASPECT_RATIO = 0.8
 else ifeq ($(DESIGN_NAME),cht_meter)
-  CORE_UTILIZATION        = 50
+  # The halos of its 54 macros left no room for the cells at 50 %
+  CORE_UTILIZATION        = 35
 else ifeq ($(DESIGN_NAME),cht_qm)
   CORE_UTILIZATION        = 50
 else ifeq ($(DESIGN_NAME),cht_calendar)
