@@ -623,3 +623,25 @@ The findings and their coverage are listed in the following table.
        hold slack at BC before any repair.
      - ``make -C syn pnr`` (section 5 of the synthesis and pre-layout
        timing notes)
+   * - D-28
+     - The stream filter, the statistics unit, the queue manager and the
+       register file ran out of memory in detailed routing, at caps of 11
+       to 15 GiB on a machine shared with synthesis runs. Their cores were
+       sized at 30 % of cells and macros together, so the stream filter's
+       95,274 um^2 core held 11,602 cells and had 5.9 GB in the router at
+       10 % of its first iteration.
+     - high
+     - Cores sized for the macros at their halos and the cells (section 5
+       of the synthesis and pre-layout timing notes), and detailed routing
+       one design at a time in a 20 GiB memory group on two threads. The
+       stream filter's core is 63,562 um^2. It had 3.2 GB at 10 % of the
+       first iteration, peaked at 13.2 GiB and meets sign-off (+146 ps
+       setup at WC, +9 ps hold at BC, no DRC). The first sizes tried,
+       55 % for the stream filter, 60 % for the statistics unit and 50 %
+       for the meter, left the macro placer no legal tiling or no room for
+       the cells, and were lowered to 45 %, 42 % and 35 %. The register
+       file's global routing has no overflow at the flow's settings, so its
+       runs failed on size and not on congestion, and its RTL was not
+       changed.
+     - ``make -C syn pnr-units PNR_UNITS=cht_stream_filter`` and the runs
+       of section 5.3 of the synthesis and pre-layout timing notes
