@@ -1764,10 +1764,11 @@ cht_editor             10,171  0       4,796        31 %         +173      0    
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
 cht_tx_select reduced  36,763  0       16,601       32 %         +9        0         +9       0        0         0    75          12.0
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
+cht_qm reduced         39,024  10      27,411       52 %         +47       0         -2       -8       0         0    105         14.5
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-Every design in the table meets the sign-off rule with the port delays of
-section 2. cht_time_base and cht_editor were
+Every design in the table except the reduced cht_qm meets the sign-off
+rule with the port delays of section 2. cht_time_base and cht_editor were
 run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS,
 cht_time_base on three cores and cht_editor on two, of a machine shared
 with synthesis runs and simulations. cht_time_base has +52 ps of hold slack
@@ -1806,23 +1807,34 @@ memory peaked at 13.2 GiB (12.7 GB in its first iteration, 3.2 GB at 10 %
 of it, where the run on the 95,274 um^2 core had 5.9 GB). It has +57 ps of
 hold slack at WC and +588 ps of setup slack at BC.
 
+The reduced queue manager's second attempt, the first with its core at
+50 %, routed with no DRC violation and no unrouted net but misses hold at
+BC by 1.8 ps (TNS -7.9 ps) on four paths from flip-flops straight to output
+ports (tbl_rsp and admit_valid), against the -50 ps minimum output delay of
+section 2. Clock tree synthesis inserted 279 hold buffers. It was run to
+global routing in 29 minutes in the 2 GiB group, and then through detailed
+routing and timing by ``make -C syn pnr-reduced PNR_REDUCED=cht_qm`` in
+105 minutes on four cores with two router threads. The router left 10,224
+violations after its first iteration and 2,423, 1,692, 65, 5 and 0 after
+the next five, at a peak of 14.5 GiB, where the first attempt on its 45,670
+um^2 core had run out of memory at 15 GiB in its first iteration. The unit
+has +47 ps of setup slack at WC, +51 ps of hold slack at WC and +517 ps of
+setup slack at BC. A hold margin for the flow's repair (HOLD_SLACK_MARGIN)
+is the fix for a third attempt, which was not run.
+
 5.3 Runs that did not end
 -------------------------
 
-The other runs of this release were made one at a time in the same way,
-with the unit named in PNR_UNITS or PNR_REDUCED, capped at 11 GiB or
-14 GiB of address space, or at 15 GiB of resident memory for the queue
-manager. They are listed in the following table with the stage they
-reached. The cells are those of the floorplan, before buffering, and the
+The earlier runs of the statistics unit and the register file were made one
+at a time in the same way, with the unit named in PNR_UNITS, capped at
+11 GiB or 14 GiB of address space, on the cores of 30 % utilization. They
+are listed in the following table with the stage they reached. The cells are those of the floorplan, before buffering, and the
 slacks are the flow's estimates after global routing. A dash marks a figure
 that the run's logs do not give.
 
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
 Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold BC  End
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
-cht_qm reduced         39,024  10      45,670       1,058         +86       --       Detailed routing, out of memory at
-                                                                                     the 15 GiB resident cap at 40 % of
-                                                                                     its first iteration, after 39 min
 cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
                                                                                      machine's memory after 84 min
 cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
@@ -1832,15 +1844,14 @@ cht_regs               36,593  0       15,715       0             --        --  
 
 Each run passed floorplan, power grid, placement, clock tree synthesis and
 global routing, and stopped in detailed routing. The router's memory grows
-during its first iteration, from 2.0 GB before it to 15.7 GB at 40 % of it
-in the queue manager, and from 1.5 GB to 5.9 GB at 10 % in the stream
-filter. Its shape count grows with the die area, which the 30 % core
-utilization sets from the macros' area as well as the cells' (6.4 million
-V1 shapes in the stream filter's 95,274 um^2 core, and the queue manager's
-core is three times its cells' area). The statistics run was at 8.8 GB
+during its first iteration, and its shape count grows with the die area,
+which the 30 % core utilization set from the macros' area as well as the
+cells'. The queue manager's first attempt (45,670 um^2) reached 15.7 GB at
+40 % of its first iteration, and the stream filter's first two (95,274
+um^2, 6.4 million V1 shapes) 5.9 GB at 10 %, before the cores of section 5
+brought both to the end (section 5.2). The statistics run was at 8.8 GB
 when the kernel stopped it, while a synthesis timing run of the large build
-held another 7.7 GB. The stream filter's 114 hold buffers after global
-routing left -5 ps at BC for detailed routing to settle. The statistics
+held another 7.7 GB. The statistics
 unit's worst hold misses after the clock tree, up to 232 ps, were on the
 data inputs of its RAM macros. The register file's first iteration ended
 with 8,318 violations at a peak of 13.2 GB on three threads, and its third
