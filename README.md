@@ -150,6 +150,8 @@ are given in the following table.
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
 | Layout of transmission selection at reduced sizes (1 port), deficit update of synthesis notes section 3.12 | as above | 36,763 cells, 16,601 um^2 core, setup +9 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 75 minutes, 12.0 GiB. The first attempt missed setup by 8 ps from dequeue_ready into the deficit counters | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
+| Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
+| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors) | as above | not met: 39,024 cells, 10 RAM macros, 27,411 um^2 core, setup +47 ps at WC, hold -1.8 ps at BC on four flip-flop-to-output paths (TNS -7.9 ps), 0 DRC, 0 unrouted nets, 105 minutes of detailed routing and timing, 14.5 GiB. The first attempt, on a 45,670 um^2 core, ran out of memory at a 15 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (742,562 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 18 min 30 s on three cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
@@ -176,9 +178,11 @@ The small build whole is also past 40,000 cells, so it is laid out unit by
 unit too, at the small build's sizes where a unit is under 40,000 cells
 there. Of those runs only the meter's is in the flow, because its reduced
 size is the small build's own. The time base, the egress editor, the
-regulator stage and transmission selection meet sign-off. The other units
-have not been laid out to the end (see the known issues). The last runs
-were capped at 15 GiB of resident memory and routed on two threads
+stream filter, the regulator stage and transmission selection meet
+sign-off, and the queue manager is routed with a hold miss of 1.8 ps. The
+other units have not been laid out to the end (see the known issues).
+Detailed routing runs one design at a time in a 20 GiB memory group on two
+threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5).
 
 ## 5. Known issues
@@ -192,7 +196,7 @@ is measured.
 | CI on two cores took 1,834 s, 34 s past the half hour that the requirements aim at. It is within 60 minutes | The testbench builds take about 1,360 core-seconds of the run's 3,760, most of them the three top-level builds (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 164 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 384 listed runs, 384 passed, 0 failed, in 2,807 s on two cores with coverage, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| Only cht_time_base, cht_editor and the reduced cht_regulator and cht_tx_select are laid out to sign-off. The reduced cht_qm ran out of memory at the 15 GiB resident cap at 40 % of its first detailed routing iteration (one attempt). cht_stream_filter (two attempts) ran out of memory at 11 GiB, cht_stats (two attempts, 32 macros, 2,776 hold buffers on its RAM data inputs) was stopped by the machine's memory at 8.8 GB, and cht_regs (three attempts) ran out of memory at 14 GiB, all in detailed routing after clock tree synthesis and global routing. The reduced cht_calendar and cht_meter have not been run to the end | The detailed router's memory grows during its first iteration with the die, which the 30 % core utilization sizes with the macros (15.7 GB at 40 % in the queue manager, whose core is three times its cells' area). The machine has 23 GiB and runs one layout at a time, about an hour each (synthesis notes, section 5.3) | make -C syn pnr |
+| Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator and cht_tx_select are laid out to sign-off. The reduced cht_qm misses hold at BC by 1.8 ps on its second attempt (its first ran out of memory). cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_calendar and cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run. The queue manager's miss is on four flip-flop-to-output paths, for which a hold margin in the flow's repair is the fix (synthesis notes, sections 5.2 and 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
