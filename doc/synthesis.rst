@@ -1897,8 +1897,11 @@ table.
 =================  ===============================================================  =========================================
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
-All units          Not laid out to sign-off, except cht_time_base, cht_editor and   ``make -C syn pnr``
-                   the reduced cht_regulator and cht_tx_select (section 5.3)
+All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
+                   cht_stream_filter and the reduced cht_regulator and
+                   cht_tx_select (sections 5.2 and 5.3)
+cht_qm             Reduced layout misses hold at BC by 1.8 ps on four flip-flop     ``make -C syn pnr-reduced``
+                   to output paths, second attempt (section 5.2)                    ``PNR_REDUCED=cht_qm``
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``
