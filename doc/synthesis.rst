@@ -1828,7 +1828,10 @@ is the fix for a third attempt, which was not run.
 The earlier runs of the statistics unit and the register file were made one
 at a time in the same way, with the unit named in PNR_UNITS, capped at
 11 GiB or 14 GiB of address space, on the cores of 30 % utilization. They
-are listed in the following table with the stage they reached. The cells are those of the floorplan, before buffering, and the
+are listed in the following table with the stage they reached, together
+with the first attempt of the reduced calendar, which was made like the
+runs of section 5.2 and stopped by hand after its first iteration to free
+the machine for the full regression and the CI run. The cells are those of the floorplan, before buffering, and the
 slacks are the flow's estimates after global routing. A dash marks a figure
 that the run's logs do not give.
 
@@ -1840,6 +1843,9 @@ cht_stats              29,733  32      357,115      2,776         +51       +6  
 cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
                                                                                      the 14 GiB cap in its second
                                                                                      iteration (third attempt)
+cht_calendar reduced   40,905  2       14,261       0             -1        --       Detailed routing, stopped after its
+                                                                                     first iteration (10,715 violations,
+                                                                                     25 min, 12.1 GB) to free the machine
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
 
 Each run passed floorplan, power grid, placement, clock tree synthesis and
@@ -1882,9 +1888,8 @@ settings. The register file has not been routed in the 20 GiB group.
 The statistics unit's first run with the core of section 5 passed macro
 placement and stopped in global routing at the 2 GiB cap of the steps run
 ahead (2.1 GB, after 11 minutes), and it was not run again in the 20 GiB
-group. The reduced cht_calendar was run to global routing, and the reduced
-cht_meter stopped in macro placement at 50 % (section 5) and was not run
-again at 35 %. Neither reached detailed routing, and neither did the whole small build (``make -C syn
+group. The reduced cht_meter stopped in macro placement at 50 % (section 5)
+and was not run again at 35 %. It did not reach detailed routing, and neither did the whole small build (``make -C syn
 pnr-small``), because the machine runs one detailed routing at a time and
 the runs above took its time.
 
