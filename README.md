@@ -194,7 +194,7 @@ is measured.
 | Issue | Reason | Measured by |
 |---|---|---|
 | CI on two cores took 2,222 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with make regress and a layout. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
-| CI runs each top-level test in one build and most unit tests in the small build only. The other 164 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 384 listed runs, 384 passed, 0 failed, in 2,807 s on two cores with coverage, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
+| CI runs each top-level test in one build and most unit tests in the small build only. The other 165 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 386 listed runs of the code of this revision, 386 passed, 0 failed, in 3,325 s with two jobs on a machine that also ran the CI run and a layout, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator and cht_tx_select are laid out to sign-off. The reduced cht_qm misses hold at BC by 1.8 ps on its second attempt (its first ran out of memory). cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run. The queue manager's miss is on four flip-flop-to-output paths, for which a hold margin in the flow's repair is the fix (synthesis notes, sections 5.2 and 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
