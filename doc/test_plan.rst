@@ -320,6 +320,11 @@ class 3 of port 3 was taken while CBS class 4 held a frame with a credit of
      - Passes every small-build top-level test of both lists and the 42
        transmission selection unit tests of both builds (114 runs)
 
+Every large-build top-level test also ran with the check in ``make
+regress``, and all passed. top_egress_strict_large judged 854 of its 960
+dequeues, 709 of them after waiting while a higher class was dequeued, and
+skipped none.
+
 3. Targets
 ----------
 
@@ -1584,12 +1589,6 @@ table, with the test or make target in which each is seen.
        within bounds (section 2.1). The replayed netlist has no transmission
        queue to probe.
      - top_gates_*, top_swap_intake_*, gate_smoke
-   * - The large-build top-level tests, top_egress_strict_large among them,
-       have not been run with the priority check.
-     - Only the small-build runs were made when the check was added, because
-       the large build's testbench did not fit beside the layout run on the
-       machine.
-     - ``make regress``
    * - The scapy tag check masks the marked flag.
      - Only the model predicts the meter's verdict, and it checks the bit in
        its match of the whole frame.

@@ -210,7 +210,6 @@ is measured.
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector (test plan, section 7) | top_meter_hold_expiry, top_meter_hold_deadline, calendar unit tests |
 | The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, which is looser than section 5.5 | The update that makes a frame the head is not probed | top_meter_hold tests |
 | The priority check skips the selections that it cannot decide (71 of 958 dequeues in top_gates_small, 132 of 600 in top_swap_intake_small) and is off in the gate-level replay | The guard band, a credit near 0, the bank around a swap and a head appended just after its queue emptied are known to the testbench only within bounds (test plan, section 2.1). The replayed netlist has no transmission queue to probe | top_gates_small, top_swap_intake_small, make -C syn gate-verilator |
-| The large-build top-level tests have not been run with the priority check | Only the small-build runs were made when the check was added, because the large build's testbench did not fit beside the layout run on the machine | make regress |
 | The scapy tag check masks the marked flag, and the tag delay of an unshaped frame is checked against a range (up to 5,909 ticks wide in top_edit_mode_change_small) | Only the model predicts the meter's verdict, and it checks the bit in its match of the whole frame. An unshaped frame's t1 lies between acceptance and its read request | top_edit_mode_change, top_damper_tags, top_three_hop |
 | top_gates does not judge the 14 frames that end just after a list start | In the idle and wait states the gates take the hold mask without a guard band (section 10.7), so such a frame may end inside the list's first entry | top_gates_large |
 | The fix that stops the projected wire-free time from gaining rounding with every frame sent through the hold mask has no test of its own in the idle and wait states | The gain is checked on a busy line only (design review, section 2) | tx_select_gate_swap_stop |
