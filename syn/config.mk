@@ -118,6 +118,9 @@ else ifeq ($(DESIGN_NAME),cht_meter)
   CORE_UTILIZATION        = 35
 else ifeq ($(DESIGN_NAME),cht_qm)
   CORE_UTILIZATION        = 50
+  # Hold repair to 0 ps left four flip-flop-to-output paths 1.8 ps short at
+  # BC on extracted wires, so the repair aims 20 ps above 0
+  export HOLD_SLACK_MARGIN = 20
 else ifeq ($(DESIGN_NAME),cht_calendar)
   CORE_UTILIZATION        = 40
 endif

@@ -82,7 +82,7 @@ module cht_qm_admit
       if (int'(term_index) < PORTS) begin
         term[bank] = POOL_LIMIT_W'(buffer[bank].port_min[PORT_W'(term_index)]);
       end else begin
-        term[bank] = POOL_LIMIT_W'(buffer[bank].class_min[TC_W'(int'(term_index) - PORTS)])
+        term[bank] = POOL_LIMIT_W'(buffer[bank].class_min[TC_W'(term_index - TERM_BITS'(PORTS))])
                      << PORT_BITS;
       end
     end
