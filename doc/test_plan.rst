@@ -515,6 +515,11 @@ The features and corner cases are covered as listed in the following table.
 | Gate list whose start time has passed at the   | top_egress_gate_past_*             |
 | swap, windows at base_time + k x cycle_time    |                                    |
 +------------------------------------------------+------------------------------------+
+| Steps of synchronized time forward and back    | top_sync_step_forward_*,           |
+| under a running list, with every frame judged  | top_sync_step_backward_*,          |
+| against its window and the port's silence      | top_sync_step_random_*             |
+| bounded                                        |                                    |
++------------------------------------------------+------------------------------------+
 | Held heads expiring while the discard port is  | top_egress_expiry_stalled_*        |
 | stalled, each discarded once it takes them     |                                    |
 +------------------------------------------------+------------------------------------+
@@ -1568,6 +1573,58 @@ instances and the same flip-flops.
 |                                               | transmission selection.         |
 +-----------------------------------------------+---------------------------------+
 
+The three step tests run one port with every class unshaped and
+backlogged, PCP n to class n, in transparent mode, with the hold mask shut
+and a lead of 150 ns. The harness steps synchronized time with
+``sync_time_valid`` low for one cycle. The test works out the window of every
+frame from the list, in the synchronized time of the frame's selection, and
+takes its end from the MAC model's last beat. A frame must start in a window
+of its class and end before that window closes, the model must find no
+frame outside a window, and no two read requests of the port may lie more
+than two list cycles apart. The stimulus of each test is given in the
+following table. The small build runs every interval three times longer.
+
+==============================  ==========================================  ==========
+Test                            Stimulus (large build)                      Limit
+==============================  ==========================================  ==========
+top_sync_step_forward           Entries 0x0F and 0xF0 of 3,000 ns from a    6,000
+                                base_time 20 us ahead, frames of 800 to
+                                1,500 bytes. Four steps of +18,000 ns in
+                                the middle of entry 0, the first in the
+                                fourth list cycle, four cycles apart
+top_sync_step_backward          Entries 0xFF of 2,000 ns and 0x0F of        2,000
+                                1,000 ns from a base_time five cycles
+                                past, frames of 64 to 400 bytes. One step
+                                of -9,000 ns after 6,000 cycles
+top_sync_step_random            The list of top_sync_step_forward from a    2,000 to
+                                base_time 10 us ahead, frames of 64 to      6,000
+                                1,500 bytes. Eight steps forward or back
+                                by up to two list cycles, two to three
+                                cycles apart, drawn from the seed
+==============================  ==========================================  ==========
+
+The limit column gives PORT_BYTE_LIMIT in bytes. The results of
+``make test`` (small build) and of ``run_tests.py --list dv/regress.list``
+(large build) on this revision are given in the following table. Every run
+fails, so the six tests are listed as known issues (section 9).
+
+============================  =====  ======  ========  =========  ===========  =====
+Test                          Build  Judged  Ended     Worst      Longest      Time
+                                             late      overrun    silence
+============================  =====  ======  ========  =========  ===========  =====
+top_sync_step_forward         large  132     4         851 ns     1,432 cyc.   16 s
+top_sync_step_forward         small  108     11        1,872 ns   4,312 cyc.   21 s
+top_sync_step_backward        large  174     0         none       3,900 cyc.   7 s
+top_sync_step_backward        small  100     0         none       14,920 cyc.  5 s
+top_sync_step_random          large  208     5, 2 out  604 ns     6,696 cyc.   18 s
+top_sync_step_random          small  161     9, 8 out  2,497 ns   18,774 cyc.  21 s
+============================  =====  ======  ========  =========  ===========  =====
+
+"Out" counts frames that started outside every window of their class. The
+silence limit is 5,761 cycles in the large build and 17,283 cycles in the
+small build for the forward and random tests, and 2,880 and 8,641 cycles for
+the backward test.
+
 9. Known issues
 ---------------
 
@@ -1611,6 +1668,15 @@ table, with the test or make target in which each is seen.
        test of its own in the idle and wait states.
      - The gain is checked on a busy line only.
      - tx_select_gate_swap_stop_*
+   * - After a step of synchronized time, frames selected in the first list
+       cycles end after their window closes (up to 1,872 ns) or start outside
+       every window of their class, and after a step back the port sends
+       nothing for longer than two list cycles (14,920 cycles in the small
+       build).
+     - Transmission selection does not meet sections 10.7.1 and 10.11 of the
+       interface specification across a step. The tests are listed with
+       expect ``known`` until the design is mended.
+     - top_sync_step_*
    * - top_smoke_random_init_large and top_smoke_random_init_small draw a new
        reset seed on every run, so their outcome can differ between runs.
      - This is deliberate. The seed is printed in the log and the summary line

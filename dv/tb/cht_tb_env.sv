@@ -389,8 +389,15 @@ class cht_tb_env;
 
   // Gate check at the MAC, synchronized time of each frame's first beat
   longint unsigned mac_first_sync[MAX_PORTS];
+  longint          mac_first_shift[MAX_PORTS];
   longint unsigned gate_checked;
   longint unsigned gate_exempt;
+
+  // With gate_defer set, a frame outside its window is counted and the
+  // test fails on the count at its end, after printing its figures
+  bit              gate_defer;
+  longint unsigned gate_faults;
+  string           gate_fault_first;
 
   longint unsigned fcs_events[MAX_PORTS];
   longint unsigned read_events[MAX_PORTS];
@@ -538,7 +545,7 @@ class cht_tb_env;
     frame.t2 = mac.t2[port];
     frame.t2_cycle = mac.t2_cycle[port];
     sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
-    gate_frame(port);
+    gate_frame(port, frame);
 
     // The mode is fixed at selection, which the testbench cannot see, so the
     // frame is checked in the mode that the model placed it in
@@ -625,12 +632,31 @@ class cht_tb_env;
     live.delete(frame.handle);
   endfunction
 
-  // Every frame against the gate schedule of its port, as the model sees it
-  function void gate_frame(int unsigned port);
-    int verdict = cht_dpi_gate_frame(sb.model, port, mac_first_sync[port], vif.sync_time);
+  // Every frame against the gate schedule of its port, as the model sees it.
+  // Both ends are placed in one synchronized time, that of frame_shift, so a
+  // step made while the frame is in flight does not stretch or shrink it.
+  function void gate_frame(int unsigned port, cht_tb_frame frame);
+    longint          shift = frame_shift(port, frame);
+    longint unsigned first = mac_first_sync[port] - longint'(mac_first_shift[port] - shift);
+    longint unsigned last = vif.sync_time - longint'(vif.sync_shift - shift);
+    int              verdict = cht_dpi_gate_frame(sb.model, port, first, last);
     if (verdict < 0) gate_exempt++;
     else gate_checked++;
-    check(verdict <= 0, $sformatf("gate: %s", cht_dpi_gate_text()));
+    if (verdict > 0 && gate_defer) begin
+      if (gate_faults++ == 0) gate_fault_first = cht_dpi_gate_text();
+    end else check(verdict <= 0, $sformatf("gate: %s", cht_dpi_gate_text()));
+    frame_on_wire(port, frame, first, last);
+  endfunction
+
+  // Sum of the steps of synchronized time in which a frame is judged, that
+  // of its first beat unless a test knows when the frame was selected
+  virtual function longint frame_shift(int unsigned port, cht_tb_frame frame);
+    return mac_first_shift[port];
+  endfunction
+
+  // Each frame at the MAC with its first and last beat in that time
+  virtual function void frame_on_wire(int unsigned port, cht_tb_frame frame,
+                                      longint unsigned first, longint unsigned last);
   endfunction
 
   // ===========================================================================
@@ -786,7 +812,10 @@ class cht_tb_env;
           if (frame != null) frame.state = FRAME_SENT;
         end
         if (vif.m_axis_tvalid[p] && vif.m_axis_tready[p]) begin
-          if (!mac.open[p]) mac_first_sync[p] = vif.sync_time;
+          if (!mac.open[p]) begin
+            mac_first_sync[p]  = vif.sync_time;
+            mac_first_shift[p] = vif.sync_shift;
+          end
           if (mac.beat(
                   p,
                   vif.m_axis_tdata[p],

@@ -43,6 +43,13 @@ interface cht_tb_if;
   logic                [      SYNC_W-1:0]                  sync_time;
   logic                                                    sync_time_valid;
 
+  // Steps of synchronized time, asked for by a test and made by the harness
+  // with the valid bit low. sync_shift is the sum of the steps made so far.
+  int unsigned                                             sync_step_requests = 0;
+  longint                                                  sync_step_ns = 0;
+  int unsigned                                             sync_step_invalid = 1;
+  longint                                                  sync_shift = 0;
+
   // APB
   logic                                                    psel;
   logic                                                    penable;

@@ -7,7 +7,7 @@
 `define CHT_TB_DUT cht_tm
 `endif
 `ifndef CHT_TB_CLASS
-`define CHT_TB_CLASS cht_tb_tests_edge
+`define CHT_TB_CLASS cht_tb_tests_step
 `endif
 
 module tb_cht_tm;
@@ -50,11 +50,21 @@ module tb_cht_tm;
 
   // Synchronized time in nanoseconds, from an arbitrary epoch
   longint unsigned sync_ps;
+  longint          sync_offset = 0;
+  int unsigned     sync_steps_made = 0;
+  int unsigned     sync_invalid_left = 0;
 
   always @(posedge tbi.clk) begin
     sync_ps += cht_tb_env::CLK_PS;
-    tbi.sync_time       <= 64'h0000_1000_0000_0000 + sync_ps / 1000;
-    tbi.sync_time_valid <= 1'b1;
+    if (tbi.sync_step_requests != sync_steps_made) begin
+      sync_steps_made   = tbi.sync_step_requests;
+      sync_offset       += tbi.sync_step_ns;
+      sync_invalid_left = tbi.sync_step_invalid;
+    end
+    tbi.sync_time       <= 64'h0000_1000_0000_0000 + sync_ps / 1000 + sync_offset;
+    tbi.sync_time_valid <= sync_invalid_left == 0;
+    tbi.sync_shift      <= sync_offset;
+    if (sync_invalid_left != 0) sync_invalid_left--;
   end
 
   // ===========================================================================
