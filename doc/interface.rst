@@ -59,7 +59,7 @@ structs are defined in ``cht_pkg`` and passed to the top as type parameters.
 Port                      Dir      Width           Function
 ========================  =======  ==============  ====================================
 clk                       in       1               Core clock
-rst_n                     in       1               Core reset, active low, asynchronous
+rst_n                     in       1               Core reset, active low (section 1.9)
 desc_valid, desc_ready    in, out  1, 1            Descriptor handshake
 desc                      in       cht_desc_t      Descriptor (table 1.4)
 rdreq_valid, rdreq_ready  out, in  1, 1            Read-request handshake
@@ -71,7 +71,8 @@ m_axis_t*                 out      P x AXI4-S      Frame data to the MACs
 local_time                out      32              Local time in ticks
 sync_time                 in       64              Synchronized time in nanoseconds
 sync_time_valid           in       1               Synchronized time is valid
-pclk, presetn             in       1, 1            APB clock and reset, active low
+pclk                      in       1               APB clock, at most 100 MHz
+presetn                   in       1               APB reset, active low (section 1.9)
 psel .. pslverr           APB4     16-bit address  Configuration (section 3)
 irq                       out      1               Level interrupt (section 3)
 ========================  =======  ==============  ====================================
@@ -128,7 +129,8 @@ discard. A discard reports the first reason found, in the order of table
 1.6. The packet buffer frees the frame after a discard, and after it has
 streamed the frame for a read request. The order between discards and read
 requests of different frames is free. Read requests of one shaper queue
-leave in the order in which their descriptors were accepted, and so do read
+leave in the order in which their descriptors were accepted while
+PORT_LC_TC_MAP is changed only as section 3.3.5 allows, and so do read
 requests of one unshaped transmission queue.
 
 The drop reasons and their codes are listed in the following table.
@@ -189,7 +191,11 @@ low.
 -----------------------------
 
 The core (``clk``, ``rst_n``) and the APB interface (``pclk``, ``presetn``)
-are separate reset domains. A core reset alone clears every queue, every
+are separate reset domains. Each reset may be asserted asynchronously and
+must be released synchronously to its clock (``rst_n`` to ``clk``,
+``presetn`` to ``pclk``), because it reaches the flip-flops without a
+synchronizer and the timing constraints treat it as an input of that clock.
+A core reset alone clears every queue, every
 counter and every configuration register and table. While ``rst_n`` is low,
 and until initialization ends, no core-side port accepts a transfer
 (``desc_ready``, ``rdreq_valid``, ``discard_valid``, every ``s_axis_tready``
@@ -364,6 +370,12 @@ ends within the same bound and never waits for the swap. A transfer that touches
 a write of COMMAND with SWAP set, wait with PREADY low while a table operation
 is in progress, until that operation is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
+
+pclk may run at any frequency up to 100 MHz, the rate for which the timing
+constraints are written. It may stop between transfers, after the cycle in
+which PREADY is asserted and before the next setup phase. The core side
+waits for pclk only while a transfer is open, so the core, its counters and
+irq keep running on clk while pclk is stopped.
 
 3.2 Register map
 ----------------
@@ -542,6 +554,13 @@ the line rate at one tick per 480 MHz cycle, rounded to the nearest Q8.16
 value. It is 0x00_624E (0.384) in the large build and 0x01_8937 (1.536) in
 the small build.
 
+A shaped frame keeps the traffic class that lc_tc_map gave it in the stream
+filter (4.2). PORT_LC_TC_MAP must therefore change the class of a latency
+class only while no frame of that latency class waits at the port.
+Otherwise one shaper queue releases into two transmission queues, and the
+order of its read requests is not kept. The block does not check this
+rule.
+
 3.3.6 Buffer thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -575,7 +594,7 @@ cycle.
 ======================  ==================================================
 Counter                 Event
 ======================  ==================================================
-DROP_COUNT[r]           status.drop_event with status.drop_reason = r
+DROP_COUNT[r]           Discard with reason r on the block's discard port
 FCS_ERROR_COUNT[p]      status.fcs_error[p]
 READ_ERROR_COUNT[p]     status.read_error[p]
 LENGTH_ERROR_COUNT[p]   status.length_error[p]
@@ -584,7 +603,9 @@ LENGTH_ERROR_COUNT[p]   status.length_error[p]
 A write loads the counter with the written value. An event in the same core
 cycle as the write is added to the written value, so no event is lost. An
 event becomes visible to reads at most 2 core cycles after it occurs, and a
-drop reason from 12 to 15 is not counted.
+drop reason from 12 to 15 is not counted. A discard occurs, for DROP_COUNT
+and for the DROP flag below, in the cycle of its handshake on the discard
+port, so a discard held while ``discard_ready`` is low is not yet counted.
 
 IRQ_STATUS holds sticky event flags, which are listed in the following table.
 A flag is set by its event and cleared by writing 1 to its bit. When an event
@@ -603,8 +624,10 @@ Bit    Name          Set by
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
-IRQ_DROP_SELECT has one bit per drop reason, bits 11 to 0. Its reset value
-selects every reason except DROP_NONE.
+IRQ_ENABLE bit b enables IRQ_STATUS bit b, for b from 0 to 5. Bits 31 to 6
+of both registers are reserved and read as 0. IRQ_DROP_SELECT has one bit
+per drop reason, bits 11 to 0. Its reset value selects every reason except
+DROP_NONE.
 
 3.5 Shadow banks
 ----------------
@@ -1909,6 +1932,15 @@ discarded as nonconforming. A regulated stream without a damper must
 therefore be policed by a meter in drop mode (section 5) or be alone in its
 shaper queue. The block does not check this rule.
 
+A damped frame becomes eligible at t1 + delta only while the frames of its
+shaper queue arrive in the order of their upstream t1. Queue allocation
+rules 1 and 2 of the traffic damping paper give that order, because every
+frame of the queue then comes from one ingress port and one upstream
+transmission queue. Otherwise a frame whose t1 is earlier than that of a
+frame ahead of it takes the group eligibility time of its queue (6.4), which
+is no earlier than t7 of the frame ahead, and becomes eligible later than
+its own t1 + delta. The block does not check this rule.
+
 6.11 Verification
 -----------------
 
@@ -2667,7 +2699,10 @@ check_rsp          in    cht_head_check_rsp_t  Slot, pass flag and next key
 Every head record that leaves the calendar (``pop.head``,
 ``release_entry.head``) carries the current key of its slot in
 ``head.key``. The remaining fields are the ones written by the last update
-of the slot.
+of the slot, except that a mark answer of a head check (section 5.5) also
+sets ``marked``. The frame then leaves marked (``job.marked``, tag flags
+bit 7), but the marked-frames counter of section 12.1 counts only the marks
+given at admission.
 
 9.2 Slot state
 --------------

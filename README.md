@@ -3,7 +3,8 @@
 Chamois-TM is an egress traffic manager for time-sensitive Ethernet bridges.
 It sits between the forwarding pipeline and the MACs, holds descriptors and
 decides when each frame may leave. The large build serves 16 ports at
-10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7.
+10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7,
+with an APB clock of up to 100 MHz.
 
 ```
                   +------------------------------------ cht_tm -------------------------------------------+
@@ -110,7 +111,8 @@ for. A subset runs with `make test TESTS='qm_* calendar_*'`, or with
 Each row names the test or the make target that measured it. A test name
 stands for `make regress` with that test, and a test of the CI set also
 runs in CI as `make test COVERAGE=1`. Synthesis figures are before layout, with ideal clocks and no
-wire load, and the synthesis and pre-layout timing notes (doc/synthesis.rst,
+wire load, clock uncertainty, load on output ports, or drive or transition
+on input ports. The synthesis and pre-layout timing notes (doc/synthesis.rst,
 cited below as the synthesis notes) give them in full. A section number
 without a document name refers to the interface specification. The results
 are given in the following table.
@@ -183,7 +185,9 @@ sign-off, and the queue manager is routed with a hold miss of 1.8 ps. The
 other units have not been laid out to the end (see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
-(synthesis notes, section 5).
+(synthesis notes, section 5). Layout timing uses propagated clocks and the
+extracted wires, but no clock uncertainty, output load or input drive or
+transition.
 
 ## 5. Known issues
 
@@ -222,4 +226,5 @@ is measured.
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | The gate look-ahead of transmission selection is conservative (sections 10.2 and 10.7.1) | tx_select_gate_long_window |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering. Section 11.5 makes it a rule for the user | not tested |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
+| PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
