@@ -375,7 +375,8 @@ pclk may run at any frequency up to 100 MHz, the rate for which the timing
 constraints are written. It may stop between transfers, after the cycle in
 which PREADY is asserted and before the next setup phase. The core side
 waits for pclk only while a transfer is open, so the core, its counters and
-irq keep running on clk while pclk is stopped.
+irq keep running on clk while pclk is stopped. pclk must run while rst_n is
+low, because a core reset must last 4 pclk cycles (3.8).
 
 3.2 Register map
 ----------------
@@ -1934,7 +1935,7 @@ shaper queue. The block does not check this rule.
 
 A damped frame becomes eligible at t1 + delta only while the frames of its
 shaper queue arrive in the order of their upstream t1. Queue allocation
-rules 1 and 2 of the traffic damping paper give that order, because every
+rules 1 and 2 of the traffic damping paper (section III-C) give that order, because every
 frame of the queue then comes from one ingress port and one upstream
 transmission queue. Otherwise a frame whose t1 is earlier than that of a
 frame ahead of it takes the group eligibility time of its queue (6.4), which
