@@ -65,7 +65,8 @@ a RAM macro pin counts as one to or from a register. The summary of the
 whole block also gives the worst setup and hold paths through the
 calendar's release_entry and lookahead pins and through the input and
 output pins of transmission selection, and the worst register-to-register
-path within transmission selection.
+path within transmission selection. The summary of a design with pclk also
+gives the paths between clk and pclk (section 2.1).
 
 2. Corners and constraints
 ==========================
@@ -87,7 +88,7 @@ the requirements, so pclk is constrained at 100 MHz.
 Item                          Value
 ============================  ==================================
 clk period                    2,083 ps (480 MHz)
-pclk period                   10,000 ps, asynchronous to clk
+pclk period                   10,000 ps, no phase relation to clk
 Core input delay, max / min   1,042 ps / 50 ps
 Core output delay, max / min  1,042 ps / -50 ps
 APB input delay, max / min    5,000 ps / 50 ps
@@ -124,6 +125,82 @@ run of the whole block, where they end on registers. Every flip-flop that
 drives an output port directly misses hold at BC by up to 12 ps against the
 -50 ps minimum output delay. Hold buffers are inserted by the layout flow,
 and no hold miss is left in the routed units (section 5.2).
+
+2.1 Clock crossing
+------------------
+
+The register file crosses between pclk and clk by a four-phase handshake.
+The request and the acknowledge each pass the two flip-flops of a cht_sync,
+and the request and response words are held while the handshake is open.
+The far side takes a word two of its own cycles after the first synchronizer
+flip-flop has seen the flag, and that flip-flop cannot see the flag before
+its first edge after the launch. Each word and each synchronizer input is
+therefore bounded by one period of the destination clock with clock latency
+ignored (``set_max_delay -ignore_clock_latency``, because OpenSTA has no
+``-datapath_only``). The second cycle is left for the skew between the two
+clock trees, which the bound does not see. The bounds are listed in the
+following table.
+
+==================  ===============================  ===============================  ==========
+Path                Launch                           Capture                          Bound (ps)
+==================  ===============================  ===============================  ==========
+Request word        u_apb req_addr, req_wdata,       Every clk register it reaches    2,083
+                    req_write, req_strb              (u_core cmd_addr, cmd_wdata,
+                                                     cmd_write, cmd_strb)
+Request flag        Every pclk register              First flip-flop of u_req_sync    2,083
+Response word       u_core rsp_rdata, rsp_err        Every pclk register it reaches   10,000
+                                                     (u_apb prdata, pslverr)
+Acknowledge flags   Every clk register               First flip-flops of u_ack_sync   10,000
+==================  ===============================  ===============================  ==========
+
+Hold is not checked between the clocks. A word does not change until its
+capture has been acknowledged, and the first flip-flop of a synchronizer may
+go metastable by design. Any other setup path between the clocks is timed
+against the closest pair of edges that OpenSTA finds, 87 ps from pclk to clk
+and 8 ps from clk to pclk at these periods, so it fails at WC. OpenSTA then
+also warns that the two clocks have no common period.
+
+The launch registers and the synchronizers are found by name with either
+hierarchy separator, so the same SDC serves a flattened unit run and the
+whole block, and the SDC stops with an error when a name matches no
+register. The far end of a word is named by its clock, because synthesis
+moves the table select check of the write word ahead of a flip-flop of its
+own, which has no RTL name and is fed by req_wdata bits 3 to 0. The flags
+are also named by their clock, because the small build merges the req flag
+with the state register of the APB side. A design without pclk gets none of
+these constraints.
+
+An endpoint check (``check_setup -unconstrained_endpoints``) cannot find an
+unbounded crossing here, because every capture register also has paths
+within its own clock. It reported no unconstrained endpoint with the earlier
+asynchronous clock groups either, which left every crossing path untimed.
+The pre-layout timing script therefore reports every setup path from one
+clock to the other, one per endpoint, and fails the run when one of them is
+not under a bound. With the response word bound removed from a copy of the
+SDC, the run failed on the 33 response paths, at -186 ps.
+
+The crossing paths of the register file are given in the following table.
+Slacks are the worst setup slack at WC in picoseconds, and the run found no
+hold path between the clocks at BC. From pclk the 55 endpoints are the 53
+bits of cmd_addr, cmd_wdata, cmd_write and cmd_strb, the table select
+flip-flop and the first flip-flop of u_req_sync. From clk the 35 endpoints
+are prdata, pslverr and the two first flip-flops of u_ack_sync. pclk is
+timed at 100 MHz only.
+
+===========================  ==========  ===========  ==========  ===========
+Run                          pclk to     Worst slack  clk to      Worst slack
+                             clk paths                pclk paths
+===========================  ==========  ===========  ==========  ===========
+Large build, flattened       55          +1,787       35          +9,806
+Large build, ``HIER=1``      55          +1,780       35          +9,830
+Small build, flattened       55          +1,787       35          +9,806
+===========================  ==========  ===========  ==========  ===========
+
+The rows were measured by ``make -C syn synth-unit UNIT=cht_regs``, with
+``BUILD=large``, with ``BUILD=large HIER=1 CHT_SIZE=hier`` (CHT_SIZE keeps
+the run in a build directory of its own) and with ``BUILD=small``. The
+worst path from pclk in each run ends on the table select flip-flop. The
+whole block has not been synthesized with these bounds (section 6).
 
 3. Unit results
 ===============
@@ -1929,6 +2006,9 @@ cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to    
                    106,137 um^2 in the large build)
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets
+cht_tm             Clock crossing bounds of section 2.1 not timed in the whole      ``make -C syn synth-small`` and
+                   block, only in the cht_regs unit runs, flattened and with its    ``make -C syn synth-large``
+                   hierarchy kept
 All units and      Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run,
 cht_tm             flip-flop straight to an output port, repaired by the flow       ``make -C syn synth-small`` and
                                                                                     ``make -C syn synth-large``

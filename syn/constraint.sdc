@@ -1,5 +1,5 @@
 # =============================================================================
-# constraint.sdc : clocks and port delays for Chamois-TM blocks
+# constraint.sdc : clocks, crossing bounds and port delays of Chamois-TM
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -28,12 +28,73 @@ set has_apb       [llength [get_ports -quiet pclk]]
 
 if {$has_apb} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
+}
 
-  # Every signal between clk and pclk passes a cht_sync double flip-flop in a
-  # four-phase request and acknowledge handshake, and the request and response
-  # words stay stable while the handshake is open. No timing relation between
-  # the two clocks is assumed, so the clocks are declared asynchronous.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# -----------------------------------------------------------------------------
+# Clock crossing
+# -----------------------------------------------------------------------------
+# clk and pclk have no phase relation. The register file passes its request
+# and acknowledge through cht_sync flip-flops and holds the request and
+# response words while the handshake is open. The far side takes a word two
+# of its own cycles after the first synchronizer flip-flop has seen the flag,
+# and that flip-flop cannot see it before its first edge after the launch.
+
+# Registers of one clock by name. Either hierarchy separator is matched,
+# because a unit run is flattened (u_apb.req_addr) and the whole block keeps
+# its hierarchy (u_regs/u_core/cmd_addr).
+proc crossing_registers {clock patterns} {
+  set found [list]
+  foreach cell [all_registers -cells -clock $clock] {
+    set name [get_full_name $cell]
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        lappend found $cell
+        break
+      }
+    }
+  }
+  if {[llength $found] == 0} {
+    error "no register of $clock matches $patterns"
+  }
+  return $found
+}
+
+if {$has_apb} {
+  set request_sync   [crossing_registers clk  {*u_req_sync?*}]
+  set request_words  [crossing_registers pclk {*u_apb?req_addr* *u_apb?req_wdata* *u_apb?req_write*
+                                               *u_apb?req_strb*}]
+  set response_sync  [crossing_registers pclk {*u_ack_sync?*}]
+  set response_words [crossing_registers clk  {*u_core?rsp_rdata* *u_core?rsp_err*}]
+
+  # Held words
+  # Each word is bounded by one destination period from its launch register
+  # to every register of the far clock that takes it, with clock latency
+  # ignored. The handshake gives it two destination cycles, and the second is
+  # left for the skew between the two clock trees, which the bound does not
+  # see. The far end is named by its clock rather than by register, because
+  # synthesis moves the table select check of the write word ahead of a
+  # register of its own (an unnamed flip-flop fed by req_wdata bits 3 to 0).
+  set_max_delay -ignore_clock_latency -from $request_words  -to [get_clocks clk]  $clk_period
+  set_max_delay -ignore_clock_latency -from $response_words -to [get_clocks pclk] $apb_period
+
+  # Synchronizer inputs
+  # The first flip-flop of each synchronizer gets the same bound, so that the
+  # handshake's latency is set by the two flip-flops and not by a long wire.
+  # The flags are named by their clock, because synthesis may merge a flag
+  # with its state register (req with the APB state in the small build).
+  # Only the first flip-flop has a path from the other clock.
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to $request_sync  $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk]  -to $response_sync $apb_period
+
+  # Hold between the clocks
+  # Hold is not checked from one clock to the other. A word does not change
+  # until its capture has been acknowledged, and a synchronizer's first
+  # flip-flop may go metastable by design. Any other setup path between the
+  # clocks is timed against the closest pair of edges that OpenSTA finds (87
+  # and 8 ps at these periods), which a flip-flop alone does not meet at WC,
+  # so a stray path shows up as a miss.
+  set_false_path -hold -from [get_clocks clk]  -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 }
 
 # -----------------------------------------------------------------------------

@@ -34,6 +34,19 @@ set sta_recovery_removal_checks_enabled 0
 
 package require json
 
+# Paths of a JSON report. A warning that OpenSTA writes into the report
+# (no common period of two clocks) is passed over.
+proc read_checks {file_name} {
+  set handle [open $file_name]
+  set text [read $handle]
+  close $handle
+  set start [string first "\{\"checks\"" $text]
+  if {$start < 0} {
+    error "no path list in $file_name"
+  }
+  return [dict get [json::json2dict [string range $text $start end]] checks]
+}
+
 proc worst_checks {delay corner count {scope all}} {
   set file_name $::reports/synth_${delay}_[string tolower $corner]_$scope.json
   set limits [path_limits $scope]
@@ -42,9 +55,7 @@ proc worst_checks {delay corner count {scope all}} {
   report_checks -path_delay $delay -scenes $corner -group_path_count $fetch \
     -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack \
     {*}$limits -format json > $file_name
-  set handle [open $file_name]
-  set checks [dict get [json::json2dict [read $handle]] checks]
-  close $handle
+  set checks [read_checks $file_name]
   set data_checks [list]
   foreach check $checks {
     if {[dict get $check path_group] ne "asynchronous" && [in_scope $check $scope]} {
@@ -157,9 +168,7 @@ proc through_check {delay corner pins {limits {}}} {
   set file_name $::reports/synth_boundary.json
   report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
     -endpoint_path_count 1 -sort_by_slack {*}$limits -format json > $file_name
-  set handle [open $file_name]
-  set checks [dict get [json::json2dict [read $handle]] checks]
-  close $handle
+  set checks [read_checks $file_name]
   set data_checks [list]
   foreach check $checks {
     if {[dict get $check path_group] ne "asynchronous"} {
@@ -170,6 +179,21 @@ proc through_check {delay corner pins {limits {}}} {
     error "no constrained $delay path at $corner within $limits"
   }
   return [lindex [lsort -command compare_slack $data_checks] 0]
+}
+
+# Every path from one clock to the other, one per endpoint and path group
+proc crossing_checks {delay corner from to} {
+  set file_name $::reports/synth_crossing_${delay}_[string tolower $corner]_${from}_${to}.json
+  report_checks -path_delay $delay -scenes $corner -from [get_clocks $from] -to [get_clocks $to] \
+    -group_path_count 100000 -endpoint_path_count 1 -format json > $file_name
+  return [read_checks $file_name]
+}
+
+# Register name without its bit index and cell suffix
+proc register_name {pin} {
+  set name [pin_instance $pin]
+  regsub {(\\?\[[0-9]+\\?\])*\$.*$} $name {} name
+  return $name
 }
 
 # -----------------------------------------------------------------------------
@@ -235,6 +259,53 @@ foreach check [worst_checks min BC 3] {
   puts $summary [check_line $check]
 }
 
+# Paths between clk and pclk
+# A path between the clocks that is not under a max delay exception of the
+# SDC (path group "path delay") is timed by a clock relation that has no
+# meaning between these clocks, so the run fails after its reports.
+set crossing_strays 0
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  puts $summary "clock crossing setup paths at WC (endpoints, worst slack ps, register)"
+  foreach {from to} {pclk clk clk pclk} {
+    set names [dict create]
+    foreach check [crossing_checks max WC $from $to] {
+      set slack [expr {[dict get $check slack] * 1e12}]
+      if {[dict get $check path_group] ne "path delay"} {
+        incr crossing_strays
+        puts $summary "  stray [check_line $check]"
+        continue
+      }
+      set name [register_name [dict get $check endpoint]]
+      if {![dict exists $names $name]} {
+        dict set names $name [list 0 $slack]
+      }
+      lassign [dict get $names $name] count worst
+      dict set names $name [list [incr count] [expr {min($worst, $slack)}]]
+    }
+    set total 0
+    set worst_all ""
+    foreach name [lsort [dict keys $names]] {
+      lassign [dict get $names $name] count worst
+      incr total $count
+      if {$worst_all eq "" || $worst < $worst_all} {
+        set worst_all $worst
+      }
+    }
+    if {$total == 0} {
+      error "no bounded path from $from to $to"
+    }
+    puts $summary [format "  %4d  %7.0f  %s to %s" $total $worst_all $from $to]
+    foreach name [lsort [dict keys $names]] {
+      lassign [dict get $names $name] count worst
+      puts $summary [format "    %4d  %7.0f  %s" $count $worst $name]
+    }
+  }
+  foreach {from to} {pclk clk clk pclk} {
+    set hold_count [llength [crossing_checks min BC $from $to]]
+    puts $summary [format "clock crossing hold paths at BC, %s to %s  %d" $from $to $hold_count]
+  }
+}
+
 # Unit boundaries of the whole block that the unit runs cannot judge
 flush $summary
 if {$top eq "cht_tm"} {
@@ -275,3 +346,7 @@ report_checks -path_delay min -scenes BC -group_path_count 3 \
   -format full > $reports/synth_hold_bc.rpt
 report_check_types -scenes WC -max_slew -max_capacitance -max_fanout -violators \
   > $reports/synth_drv_wc.rpt
+
+if {$crossing_strays > 0} {
+  error "$crossing_strays paths between clk and pclk have no crossing bound"
+}
