@@ -463,6 +463,15 @@ MAX_FRAME         [13:0]   max_frame            Largest frame in bytes,
                                                 including FCS
 ================  =======  ===================  ===============================
 
+While intake_enable is 0, desc_ready is held low and no descriptor is
+accepted. Descriptors accepted earlier pass through the block normally. The
+stream filter registers the bit once, so desc_ready follows a write one clk
+cycle after the core applies it. The core applies a write before it
+acknowledges it, so the change reaches desc_ready at most one clk cycle after
+the APB write completes. A descriptor holds no entry of the free list
+until buffer admission, so STATUS.idle can read 1 while one accepted just
+before the write is still in the stream filter, meter or regulator stage.
+
 The reset EtherType 0x88B5 is the IEEE 802 local experimental EtherType 1,
 which a network must replace with its own assigned value.
 

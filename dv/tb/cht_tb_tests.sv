@@ -666,8 +666,10 @@ class cht_tb_tests extends cht_tb_env;
 
   task load_time(int unsigned value);
     int unsigned data;
-    apb_write("CONTROL", 0, 0);
+
+    // Queued descriptors go first, because none is accepted once intake stops
     drain(400_000);
+    apb_write("CONTROL", 0, 0);
     apb_read("STATUS", 0, data);
     check((data & cht_tb_const("STATUS_IDLE")) != 0, $sformatf("STATUS 0x%08h not idle", data));
     last_key.delete();

@@ -175,6 +175,9 @@ module cht_tm
   logic     filter_discard_valid;
   logic     filter_discard_ready;
   discard_t filter_discard;
+  logic     intake_open;
+
+  assign intake_open = init_done && csr.intake_enable;
 
   cht_stream_filter #(
       .CFG      (CFG),
@@ -184,7 +187,7 @@ module cht_tm
   ) u_stream_filter (
       .clk          (clk),
       .rst_n        (rst_n),
-      .enable       (init_done),
+      .enable       (intake_open),
       .csr          (csr),
       .init_done    (filter_init_done),
       .desc_valid   (desc_valid),
@@ -629,6 +632,9 @@ module cht_tm
 
   a_no_ready_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !desc_ready);
+
+  a_no_ready_while_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(csr.intake_enable) |-> !desc_ready);
 
   a_job_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);
