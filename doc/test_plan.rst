@@ -34,6 +34,23 @@ value, so the RAM models fill each word from the reset seed and the
 instance path instead, and a read of a word never written returns data
 that differs from word to word and from run to run.
 
+The tests qm_admit_netlist_small and qm_admit_netlist_large run in
+four-state simulation instead. Verilator holds no unknown value, so an index
+out of range reads back as a plausible value and a test of the RTL can pass
+over it. For the file lists that ``scripts/run_tests.py`` names as netlist
+tests, Yosys (read_slang) turns the SystemVerilog files of the list into a
+generic netlist of a named module, and Icarus Verilog simulates that netlist
+with the list's Verilog bench. Every register and RAM word starts unknown.
+The bench ``cht_qm_admit_netlist_tb`` drives buffer admission through a shell
+with plain ports (``cht_qm_admit_shell``), in which a flip-flop model
+replaces the occupancy RAM's macro tiles. It programs distinct minimums
+(class_min[c] = c + 10, port_min[p] = 40 + 3p, and 500 + p for ports the
+build lacks) and checks every decision against its own model of the
+admission rules of the interface specification, section 7.5. Marked frames
+fill half the shared pool at alpha 0 and then its remainder at alpha 7, and
+unmarked frames take their class and port reserves and then are refused.
+An unknown decision fails the test.
+
 1.1 CI set and full regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -370,6 +387,9 @@ The features and corner cases are covered as listed in the following table.
 | Buffer exhaustion with minimums held           | qm_exhaust_*, top_exhaustion_*     |
 +------------------------------------------------+------------------------------------+
 | Dynamic thresholds and marked frames           | qm_threshold_*                     |
++------------------------------------------------+------------------------------------+
+| Shared pool size from distinct minimums, in    | qm_admit_netlist_*                 |
+| four-state simulation                          |                                    |
 +------------------------------------------------+------------------------------------+
 | Stream share, back-to-back frames of one       | qm_stream_*, top_same_stream_*     |
 | stream and one queue                           |                                    |

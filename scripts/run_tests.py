@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_tests.py : build and run the Verilator test list
+# run_tests.py : build and run the test list in Verilator or Icarus
 # =============================================================================
 """Usage: run_tests.py [--list FILE] [--regress] [--jobs N] [--timeout S] [--coverage]
                     [--first-failure] [PATTERN ...]"""
@@ -84,6 +84,14 @@ COVER_POINTS_ONLY = {("dv/tb/tb.f", "large"), ("dv/tb/three_hop.f", "small")}
 COVERAGE_FILES = ["dv/coverage/coverage.vlt"] + sorted(
     os.path.relpath(path, ROOT)
     for path in glob.glob(os.path.join(ROOT, "dv", "coverage", "cht_cover*.sv")))
+
+# Four-state tests of a netlist. Yosys reads the SystemVerilog files of the
+# list into a generic netlist of the named module, and Icarus Verilog runs it
+# with the list's Verilog bench (.v). An index out of range then reads as X,
+# which Verilator's two-state model turns into a plausible value.
+NETLIST_TOPS = {
+    "dv/unit/qm/qm_admit_netlist.f": "cht_qm_admit_shell",
+}
 
 # A run listed with this plusarg starts from a reset seed drawn here, which its
 # log and the summary give so that a failure can be run again
@@ -182,10 +190,52 @@ def build_dir(test, coverage):
     return os.path.join(BUILD, f"{test['top']}_{test['build']}_{digest}")
 
 
+def read_filelist(path):
+    files = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line.startswith("-f "):
+                files += read_filelist(line[3:].strip())
+            elif line:
+                files.append(line)
+    return files
+
+
+def build_netlist(test, directory, log):
+    top = NETLIST_TOPS[test["filelist"]]
+    define = f"CHT_BUILD_{test['build'].upper()}"
+    files = read_filelist(test["filelist"])
+    sources = [path for path in files if path.endswith(".sv")]
+    benches = [path for path in files if path.endswith(".v")]
+    netlist = os.path.join(directory, "netlist.v")
+    script = (f"read_slang -D SYNTHESIS -D {define} --top {top} {' '.join(sources)}; "
+              f"hierarchy -check -top {top}; proc; flatten; opt_clean; "
+              f"write_verilog -noattr {netlist}")
+    commands = [["yosys", "-q", "-p", script],
+                ["iverilog", "-g2012", f"-D{define}", "-s", test["top"],
+                 "-o", os.path.join(directory, "sim.vvp"), netlist, *benches]]
+    start = time.time()
+    with open(log, "w") as out:
+        for command in commands:
+            out.write(" ".join(command) + "\n")
+            out.flush()
+            try:
+                result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+            except FileNotFoundError:
+                out.write(f"{command[0]} not found\n")
+                return False, log, time.time() - start
+            if result.returncode != 0:
+                return False, log, time.time() - start
+    return True, log, time.time() - start
+
+
 def build(test, jobs, coverage):
     directory = build_dir(test, coverage)
     os.makedirs(directory, exist_ok=True)
     log = os.path.join(directory, "build.log")
+    if test["filelist"] in NETLIST_TOPS:
+        return build_netlist(test, directory, log)
     level = OPTIMISATION.get(test["filelist"], DEFAULT_OPTIMISATION)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
                "-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", "OPT_SLOW=-O0",
@@ -217,10 +267,14 @@ def run(test, timeout, coverage):
     if RANDOM_SEED in plusargs:
         seed = 1 + int.from_bytes(os.urandom(4), "little") % 0x7FFFFFFE
         plusargs[plusargs.index(RANDOM_SEED)] = f"+verilator+seed+{seed}"
-    command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2", *plusargs]
+    netlist = test["filelist"] in NETLIST_TOPS
+    if netlist:
+        command = ["vvp", "-n", os.path.join(directory, "sim.vvp"), *plusargs]
+    else:
+        command = [os.path.join(directory, "sim"), "+verilator+rand+reset+2", *plusargs]
     data = os.path.join(COVERAGE, f"{test['name']}.dat")
     failed_data = os.path.join(COVERAGE, "failed", f"{test['name']}.dat")
-    if coverage:
+    if coverage and not netlist:
         for path in (data, failed_data):
             if os.path.exists(path):
                 os.remove(path)
@@ -235,7 +289,8 @@ def run(test, timeout, coverage):
         text = (expired.stdout or b"").decode(errors="replace")
         text += f"\nwall-clock time-out after {timeout} s\n"
         code = -1
-    header = " ".join([os.path.relpath(command[0], ROOT), *command[1:]]) + "\n"
+    header = " ".join(os.path.relpath(part, ROOT) if os.path.isabs(part) else part
+                      for part in command) + "\n"
     if seed is not None:
         header = f"random initial state, reset seed {seed}\n" + header
     text = header + text

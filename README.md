@@ -70,8 +70,8 @@ The documents are listed in the following table.
 
 ## 3. Use
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, Python 3
-with scapy, and zlib. The make targets are listed in the following table.
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, Icarus
+Verilog 13, Python 3 with scapy, and zlib. The make targets are listed in the following table.
 
 | Command | Action |
 |---|---|
