@@ -631,6 +631,267 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
   endtask
 
   // ===========================================================================
+  // Intake disabled
+  // ===========================================================================
+  // A CONTROL write is applied in the core before its response returns
+  // (interface specification, section 3.1), so desc_ready is checked low in
+  // every core cycle that starts after the write of 0 has ended, until the
+  // write of 1 begins. Descriptors wait at the port with desc_valid high
+  // meanwhile.
+
+  localparam int unsigned INTAKE_STREAM = SHAPED_STREAMS + 1;  // unshaped
+  localparam int unsigned INTAKE_WATCH = 2_000;  // cycles watched with a descriptor offered
+  localparam int unsigned HELD_FRAMES = 4;
+  localparam int unsigned HELD_LEAD = 20_000;  // ticks, keeps a descriptor in a shaper queue
+  localparam int unsigned ADMIT_CYCLES = 1_000;  // ample time from intake to admission
+  localparam int unsigned LOAD_STEP = 32'h0010_0000;
+
+  // Port whose classes 3 and 7 change kind while the block is idle
+  localparam int unsigned SWITCH_PORT = 3;
+  localparam int unsigned SWITCH_STREAM = 4;  // shaped, latency class 0
+  localparam int unsigned SWITCH_TC_SHAPED = 32'h78;  // classes 3 to 6
+  localparam int unsigned SWITCH_LC_TC_MAP = 3 | (6 << 3) | (5 << 6) | (4 << 9);
+
+  bit              intake_off;
+  longint unsigned intake_off_cycles;
+  longint unsigned intake_offered_cycles;
+
+  task intake_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (!intake_off) continue;
+      intake_off_cycles++;
+      if (vif.desc_valid === 1'b1) intake_offered_cycles++;
+      if (vif.desc_ready !== 1'b0)
+        fail($sformatf(
+             "desc_ready %b with intake disabled (desc_valid %b, %0d cycles after the write of 0)",
+             vif.desc_ready,
+             vif.desc_valid,
+             intake_off_cycles
+             ));
+    end
+  endtask
+
+  task intake_disable();
+    apb_write("CONTROL", 0, 0);
+    @(posedge vif.clk);
+    intake_off = 1;
+  endtask
+
+  task intake_enable();
+    intake_off = 0;
+    apb_write("CONTROL", 0, cht_tb_const("CONTROL_INTAKE_ENABLE"));
+  endtask
+
+  task expect_idle(bit wanted, string when);
+    int unsigned data;
+    apb_read("STATUS", 0, data);
+    check((data & cht_tb_const("STATUS_INIT_DONE")) != 0 &&
+          ((data & cht_tb_const("STATUS_IDLE")) != 0) == wanted, $sformatf(
+          "STATUS 0x%08h %s, expected idle %0d", data, when, wanted));
+  endtask
+
+  // Every accepted frame delivered or discarded, the one offered at the port aside
+  task wait_accepted_done(longint unsigned limit);
+    longint unsigned start = cycle;
+    while (live.size() > (presenting != null) || !pbuf.idle() || !mac_idle()) begin
+      @(posedge vif.clk);
+      if (cycle - start > limit)
+        fail($sformatf(
+             "%0d accepted frames still in flight %0d cycles after intake was disabled",
+             live.size() - (presenting != null),
+             limit
+             ));
+    end
+  endtask
+
+  // Descriptors stay at the port for a while and none is taken
+  task watch_held(string when);
+    longint unsigned accepted_before = accepted_count;
+    longint unsigned offered_before = intake_offered_cycles;
+    wait_cycles(INTAKE_WATCH);
+    check(accepted_count == accepted_before && presenting != null &&
+          intake_offered_cycles - offered_before >= INTAKE_WATCH - 1, $sformatf(
+          "%s: %0d descriptors taken, %0d of %0d cycles offered", when,
+          accepted_count - accepted_before, intake_offered_cycles - offered_before, INTAKE_WATCH));
+  endtask
+
+  function int unsigned switch_pcp_map();
+    int unsigned map = cht_tb_const("PORT_PCP_TC_MAP_RESET");
+    map &= ~(32'h3F << 18);
+    return map | (7 << 18) | (7 << 21);
+  endfunction
+
+  function cht_tb_frame switch_frame(bit shaped, int unsigned pcp, int unsigned ingress);
+    frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, ingress, SWITCH_PORT);
+    spec.length_max    = 600;
+    spec.expect_reason = 0;
+    if (shaped) begin
+      spec.stream_valid = 1;
+      spec.stream       = SWITCH_STREAM;
+    end else spec.pcp = pcp;
+    return make_frame(spec);
+  endfunction
+
+  task test_intake_disable();
+    cht_tb_frame     held         [HELD_FRAMES];
+    int unsigned     held_admitted;
+    int unsigned     data;
+    int unsigned     now_before;
+    int unsigned     load_value;
+    int unsigned     rdata;
+    bit              error;
+    bit              aborted;
+    longint unsigned accepted_before;
+    longint unsigned delivered_before;
+    longint unsigned traffic_start;
+    longint unsigned start;
+    int unsigned     total;
+    int unsigned     waiting;
+
+    bring_up();
+    fork
+      intake_monitor();
+    join_none
+
+    // One unshaped stream offered with intake off
+    intake_disable();
+    apb_expect("CONTROL", 0, 0);
+    accepted_before  = accepted_count;
+    delivered_before = delivered_count;
+    for (int i = 0; i < 20; i++)
+      queue_frame(plain_frame(INTAKE_STREAM, 1, 2, MIN_FRAME + 24 * i, 0));
+    watch_held("one stream with intake off");
+    expect_idle(1, "with every descriptor free and intake off");
+    apb_expect("FREE_COUNT", 0, cfg.descriptors);
+    intake_enable();
+    drain(100_000);
+    check(accepted_count - accepted_before == 20 && delivered_count - delivered_before == 20,
+          $sformatf("%0d of 20 held descriptors taken and %0d delivered after intake was enabled",
+                    accepted_count - accepted_before, delivered_count - delivered_before));
+
+    // Far-ahead shaped frames, and both classes of the switch port in use
+    for (int i = 0; i < HELD_FRAMES; i++) begin
+      frame_spec_t spec = spec_route(ROUTE_SHAPED, i, (i + 5) % P);
+      spec.stream        = 4 * i + 1;
+      spec.length_max    = 600;
+      spec.proc_lead     = HELD_LEAD;
+      spec.expect_reason = 0;
+      held[i]            = make_frame(spec);
+      queue_frame(held[i]);
+    end
+    queue_frame(switch_frame(0, 6, 0));
+    queue_frame(switch_frame(1, 0, 1));
+
+    // Several streams running when intake is disabled
+    for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
+    queue_random(24 * P, 1514, gap_for_load(400, 60), 300);
+    total         = send_queue.size();
+    traffic_start = accepted_count;
+    start         = cycle;
+    while (accepted_count - traffic_start < total / 3 ||
+           cycle - held[HELD_FRAMES-1].accept_cycle < ADMIT_CYCLES) begin
+      @(posedge vif.clk);
+      if (cycle - start > 400_000) fail("traffic before the disable not accepted");
+    end
+    intake_disable();
+    accepted_before = accepted_count;
+
+    // Not idle while shaper queues hold descriptors
+    held_admitted = 0;
+    foreach (held[i])
+    if (held[i].state == FRAME_ACCEPTED && cycle - held[i].accept_cycle > ADMIT_CYCLES)
+      held_admitted++;
+    check(held_admitted > 0, "no far-ahead frame waits in a shaper queue at the disable");
+    apb_read("FREE_COUNT", 0, data);
+    check(data <= cfg.descriptors - held_admitted, $sformatf(
+          "FREE_COUNT %0d with %0d frames held in shaper queues", data, held_admitted));
+    expect_idle(0, "with frames held in shaper queues");
+
+    // Idle once every accepted frame has left
+    wait_accepted_done(400_000);
+    check(accepted_count == accepted_before && presenting != null, $sformatf(
+          "%0d descriptors taken with intake off, descriptor offered %0d",
+          accepted_count - accepted_before, presenting != null));
+    apb_expect("FREE_COUNT", 0, cfg.descriptors);
+    expect_idle(1, "after the drain with intake off");
+    waiting = send_queue.size() + 1;
+    $display("intake disabled after %0d of %0d frames, %0d waiting at the port",
+             accepted_before - traffic_start, total, waiting);
+
+    // Time load while idle
+    apb_read("NOW", 0, now_before);
+    load_value = now_before + LOAD_STEP;
+    apb_write("TIME_LOAD_VALUE", 0, load_value);
+    apb_write("COMMAND", 0, cht_tb_const("COMMAND_TIME_LOAD"));
+    apb_read("NOW", 0, data);
+    check(data - load_value < 2000, $sformatf(
+          "NOW reads 0x%08h after loading 0x%08h while idle", data, load_value));
+
+    // Classes 3 and 7 of the switch port change kind while idle
+    apb_write("PORT_TC_SHAPED", SWITCH_PORT, SWITCH_TC_SHAPED);
+    apb_write("PORT_LC_TC_MAP", SWITCH_PORT, SWITCH_LC_TC_MAP);
+    apb_write("PORT_PCP_TC_MAP", SWITCH_PORT, switch_pcp_map());
+    watch_held("after the time load and the class switch");
+    for (int i = 0; i < 6; i++) begin
+      queue_frame(switch_frame(0, 7, i % P));
+      queue_frame(switch_frame(1, 0, (i + 1) % P));
+    end
+    waiting += 12;
+
+    // Held descriptors taken once intake is enabled
+    accepted_before = accepted_count;
+    intake_enable();
+    drain(400_000);
+    check(accepted_count - accepted_before == waiting, $sformatf(
+          "%0d of %0d waiting descriptors taken after intake was enabled",
+          accepted_count - accepted_before, waiting));
+
+    // CONTROL written in the first pclk cycle after an APB reset
+    @(negedge vif.pclk);
+    vif.presetn = 1'b0;
+    wait_pclk(2);
+    @(negedge vif.pclk);
+    vif.presetn = 1'b1;
+    apb_transfer(1, cht_tb_reg("CONTROL", 0), 0, rdata, error, aborted, 1);
+    check(!error && !aborted, "CONTROL write in the first pclk cycle after the APB reset failed");
+    @(posedge vif.clk);
+    intake_off = 1;
+    apb_expect("CONTROL", 0, 0);
+    for (int i = 0; i < 6; i++) queue_frame(plain_frame(INTAKE_STREAM, 2, 1, 300, 0));
+    watch_held("after the APB reset");
+    accepted_before = accepted_count;
+    intake_enable();
+    drain(100_000);
+    check(accepted_count - accepted_before == 6, $sformatf(
+          "%0d of 6 descriptors taken after the APB reset", accepted_count - accepted_before));
+
+    // CONTROL written in the first pclk cycle after a core reset is refused
+    core_reset_assert();
+    reset_bookkeeping();
+    wait_pclk(6);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    accepted_before = accepted_count;
+    begin
+      frame_spec_t spec = spec_route(ROUTE_BEST_EFFORT, 0, 1);
+      spec.expect_reason = 0;
+      queue_frame(make_frame(spec));
+    end
+    apb_transfer(1, cht_tb_reg("CONTROL", 0), 0, rdata, error, aborted, 1);
+    check(error && !aborted,
+          "CONTROL write in the first pclk cycle after the core reset did not give PSLVERR");
+    wait_init();
+    apb_expect("CONTROL", 0, cht_tb_const("CONTROL_RESET"));
+    drain(100_000);
+    check(accepted_count - accepted_before == 1, "descriptor not taken after the core reset");
+
+    $display("intake off for %0d cycles, descriptor offered in %0d of them", intake_off_cycles,
+             intake_offered_cycles);
+    finish_test(100_000);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -640,6 +901,7 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
       "ingress_command_pair":       test_ingress_command_pair();
       "ingress_irq":                test_ingress_irq();
       "ingress_tables_reset":       test_ingress_tables_reset();
+      "intake_disable":             test_intake_disable();
       default:                      super.run_test();
     endcase
   endtask
