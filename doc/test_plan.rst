@@ -529,6 +529,11 @@ The features and corner cases are covered as listed in the following table.
 | refused whole while intake is off and a        |                                    |
 | descriptor is held                             |                                    |
 +------------------------------------------------+------------------------------------+
+| Descriptors offered while intake is disabled,  | top_intake_disable_*               |
+| alone and under traffic, a time load and a     |                                    |
+| class kind change while idle, CONTROL written  |                                    |
+| in the first cycle after each reset            |                                    |
++------------------------------------------------+------------------------------------+
 | Each filter reason alone in IRQ_DROP_SELECT,   | top_ingress_irq_*                  |
 | a flag cleared, raised again, masked and       |                                    |
 | unmasked, TABLE_DONE and a drop counter wrap   |                                    |
@@ -749,6 +754,22 @@ top_ingress_tables_reset_*        After a core reset alone every register
                                   to 15, and a write of TBL_REG_STATE or of the
                                   reserved meter bits changes nothing.
 ================================  ==============================================
+
+In top_intake_disable a descriptor waits at the port with ``desc_valid``
+high while CONTROL.intake_enable is 0, and ``desc_ready`` must be low in
+every core cycle from the first one that starts after the write of 0 has
+ended until the write of 1 starts. The bound follows from the rule that a
+write is applied in the core before its response returns (interface
+specification, section 3.1). The test first offers 20 frames of one
+unshaped stream. It then disables intake under random traffic of every
+route while four shaped frames wait 20,000 ticks in their shaper queues,
+and requires STATUS.idle to stay clear while they hold descriptors and to
+be set once every accepted frame has been read or discarded. While idle it
+loads local time and moves classes 3 and 7 of port 3 to the other kind
+(interface specification, section 8.8), and after intake is enabled every
+waiting descriptor must be taken and delivered. A write of 0 in the first
+pclk cycle after an APB reset must disable intake, and the same write after
+a core reset must give PSLVERR and leave intake enabled.
 
 The top_edge tests check the stream filter at its boundaries, a byte limit
 of 0 and changes of the tick prescaler. The reference model gives every

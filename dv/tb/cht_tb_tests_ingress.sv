@@ -786,7 +786,7 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
     // Several streams running when intake is disabled
     for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
     queue_random(24 * P, 1514, gap_for_load(400, 60), 300);
-    total         = send_queue.size();
+    total         = HELD_FRAMES + 2 + 24 * P;
     traffic_start = accepted_count;
     start         = cycle;
     while (accepted_count - traffic_start < total / 3 ||
