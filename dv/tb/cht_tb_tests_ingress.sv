@@ -754,6 +754,16 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
       intake_monitor();
     join_none
 
+    // Empty but not idle, because intake is enabled
+    expect_idle(0, "with intake enabled and every descriptor free");
+    apb_read("NOW", 0, now_before);
+    apb_write("TIME_LOAD_VALUE", 0, now_before + LOAD_STEP);
+    apb_write("COMMAND", 0, cht_tb_const("COMMAND_TIME_LOAD"), 1);
+    apb_read("NOW", 0, data);
+    check(data - now_before < 20_000, $sformatf(
+          "NOW went from 0x%08h to 0x%08h across a time load refused with intake enabled",
+          now_before, data));
+
     // One unshaped stream offered with intake off
     intake_disable();
     apb_expect("CONTROL", 0, 0);
