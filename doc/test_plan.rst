@@ -757,10 +757,9 @@ top_ingress_tables_reset_*        After a core reset alone every register
 
 In top_intake_disable a descriptor waits at the port with ``desc_valid``
 high while CONTROL.intake_enable is 0, and ``desc_ready`` must be low in
-every core cycle from the first one that starts after the write of 0 has
-ended until the write of 1 starts. The bound follows from the rule that a
-write is applied in the core before its response returns (interface
-specification, section 3.1). The test first requires a time load to be
+every core cycle from the first clk edge after the write of 0 has ended
+until the write of 1 starts, the bound of the interface specification,
+section 3.3.2. The test first requires a time load to be
 refused while intake is enabled on an empty block, and then offers 20
 frames of one unshaped stream. It then disables intake under random traffic of every
 route while four shaped frames wait 20,000 ticks in their shaper queues,

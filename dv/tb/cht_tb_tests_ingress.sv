@@ -633,11 +633,11 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
   // ===========================================================================
   // Intake disabled
   // ===========================================================================
-  // A CONTROL write is applied in the core before its response returns
-  // (interface specification, section 3.1), so desc_ready is checked low in
-  // every core cycle that starts after the write of 0 has ended, until the
-  // write of 1 begins. Descriptors wait at the port with desc_valid high
-  // meanwhile.
+  // desc_ready follows a CONTROL write at most one clk cycle after the
+  // transfer ends (interface specification, section 3.3.2), so it is checked
+  // low in every core cycle from the first clk edge after the write of 0
+  // until the write of 1 begins. Descriptors wait at the port with desc_valid
+  // high meanwhile.
 
   localparam int unsigned INTAKE_STREAM = SHAPED_STREAMS + 1;  // unshaped
   localparam int unsigned INTAKE_WATCH = 2_000;  // cycles watched with a descriptor offered
