@@ -286,7 +286,7 @@ top_swap_intake_small           600        341      84        0         132 (ban
 ==============================  =========  =======  ========  ========  ==========  ========
 
 The check was run against the deliberate test bugs of the following table,
-each a one-line change of line 156 of ``rtl/tx_select/cht_tx_select_port.sv``
+each a one-line change of line 160 of ``rtl/tx_select/cht_tx_select_port.sv``
 in a copy of the repository and never in the product. The first was run
 with ``make test TESTS='top_egress_strict_small top_random_alternate_small
 top_smoke_random_init_small top_shares_insert_small top_gates_small

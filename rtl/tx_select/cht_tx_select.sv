@@ -60,6 +60,16 @@ module cht_tx_select
   localparam int NS_PRODUCT_W = WIRE_W + NS_PER_BYTE_W + 1;
   localparam int QUEUE_INDEX_W = $clog2(NUM_TQ);
   localparam int LIST_ADDR_W = $clog2(PORTS * 2 * GATE_ENTRIES);
+  localparam int REBASE_W = OUTSTANDING_W + 1;
+  localparam int REBASE_PARTIAL_W = REBASE_W + NS_HALF_W;
+  localparam int REBASE_PRODUCT_W = REBASE_W + NS_PER_BYTE_W;
+  // A rebase lands 5 cycles after its pick, and G(p) is read 3 cycles before
+  // the selection that uses it
+  localparam int REBASE_STAGES = 5;
+  localparam int VIEW_STAGES = 3;
+  localparam int SWEEP_LAST = PORTS + REBASE_STAGES + VIEW_STAGES - 2;
+  localparam int SWEEP_W = $clog2(SWEEP_LAST + 1);
+  localparam int FRAME_BOUND_SHIFT = 6;
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
   typedef logic [OUTSTANDING_W-1:0] outstanding_t;
@@ -133,10 +143,8 @@ module cht_tx_select
   tc_t            [        PORTS-1:0]                 best_class;
   logic           [        PORTS-1:0]                 best_visit;
   time_t          [        PORTS-1:0]                 start_view;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the unit testbench
   logic           [        PORTS-1:0]                 view_running;
   outstanding_t   [        PORTS-1:0]                 outstanding;
-  /* verilator lint_on UNUSEDSIGNAL */
   time_t          [        PORTS-1:0]                 free_time;
   logic           [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
   time_t          [        PORTS-1:0]                 projected_ns;
@@ -261,10 +269,12 @@ module cht_tx_select
   logic                    select;
   logic                    accept;
   logic        [PORTS-1:0] port_held;
+  logic        [PORTS-1:0] port_resync;
 
   assign can_select = enabled && !pending;
   assign port_request = can_select
-      ? (port_has_class & port_open & ~port_settling & ~port_held & port_allow) : '0;
+      ? (port_has_class & port_open & ~port_settling & ~port_held & ~port_resync & port_allow)
+      : '0;
   assign select = can_select && grant_valid;
 
   cht_rr_arb #(
@@ -520,6 +530,146 @@ module cht_tx_select
   assign update_free = based.base + time_t'(based.whole) + time_t'(based.fraction[FRACTION_W]);
 
   // ===========================================================================
+  // Rebase after a step of synchronized time
+  // ===========================================================================
+  // A step leaves X(p) in a time base that is gone, so dequeue updates of
+  // X(p) are dropped from a low valid bit on. Once the valid bit is back and
+  // the dequeue pipeline is empty, the ports are rebased one per cycle to
+  // s + lead + (O(p) + 20 * floor(O(p) / 64) + 20) * ns_per_byte. This is an
+  // upper bound of the wire time still owed, because every frame in O(p)
+  // except one partly sent holds at least 64 bytes.
+
+  typedef struct packed {
+    port_index_t              port;
+    logic [REBASE_W-1:0]      bytes;
+    logic [NS_PER_BYTE_W-1:0] rate;
+    time_t                    lead_time;
+  } rebase_pick_t;
+
+  typedef struct packed {
+    port_index_t                 port;
+    logic [REBASE_PARTIAL_W-1:0] low;
+    logic [REBASE_PARTIAL_W-1:0] high;
+    time_t                       lead_time;
+  } rebase_partial_t;
+
+  typedef struct packed {
+    port_index_t                 port;
+    logic [REBASE_PRODUCT_W-1:0] span;
+    time_t                       lead_time;
+  } rebase_span_t;
+
+  logic                                resync;
+  logic                                sweeping;
+  logic            [      SWEEP_W-1:0] sweep_count;
+  logic                                drained;
+  logic                                sweep_issue;
+  port_index_t                         sweep_port;
+  outstanding_t                        sweep_outstanding;
+  logic            [     REBASE_W-1:0] sweep_bytes;
+  logic            [NS_PER_BYTE_W-1:0] sweep_rate;
+  logic            [       LEAD_W-1:0] sweep_lead;
+
+  logic                                pick_valid;
+  rebase_pick_t                        pick;
+  logic                                rebase_partial_valid;
+  rebase_partial_t                     rebase_partial;
+  logic                                span_valid;
+  rebase_span_t                        span;
+  logic                                rebase_valid;
+  port_index_t                         rebase_port;
+  time_t                               rebase_projected;
+  logic            [   FRACTION_W-1:0] rebase_slack;
+
+  assign drained = !pending && !issued_valid && !sized_valid && !partial_valid && !duration_valid
+      && !based_valid;
+  assign sweep_issue = sweeping && sweep_count < SWEEP_W'(PORTS);
+  assign sweep_port = port_index_t'(sweep_count);
+  assign sweep_outstanding = outstanding[sweep_port];
+  assign sweep_rate = timing[gate_bank[sweep_port]][sweep_port].ns_per_byte;
+  assign sweep_lead = timing[gate_bank[sweep_port]][sweep_port].lead;
+  assign sweep_bytes = REBASE_W'(sweep_outstanding)
+      + (REBASE_W'(sweep_outstanding >> FRAME_BOUND_SHIFT) << 4)
+      + (REBASE_W'(sweep_outstanding >> FRAME_BOUND_SHIFT) << 2)
+      + REBASE_W'(WIRE_OVERHEAD);
+
+  // Every port is held until the gate view has seen the last rebase. While
+  // the valid bit is low only a view still running the old list holds its
+  // port, so hold masks keep working without synchronized time.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_resync[port] = sync_valid_q ? resync : view_running[port];
+    end
+  end
+
+  // Sweep control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync      <= 1'b1;
+      sweeping    <= 1'b0;
+      sweep_count <= '0;
+    end else if (!sync_valid_q) begin
+      resync      <= 1'b1;
+      sweeping    <= 1'b0;
+      sweep_count <= '0;
+    end else if (sweeping) begin
+      sweep_count <= sweep_count + 1'b1;
+      if (sweep_count == SWEEP_W'(SWEEP_LAST)) begin
+        resync   <= 1'b0;
+        sweeping <= 1'b0;
+      end
+    end else if (resync && drained) begin
+      sweeping    <= 1'b1;
+      sweep_count <= '0;
+    end
+  end
+
+  // An 18 by 24-bit multiply does not fit one cycle at the slow corner, so it
+  // is split into two half-rate products, with one stage each for the
+  // products, their sum and the add of s + lead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid           <= 1'b0;
+      rebase_partial_valid <= 1'b0;
+      span_valid           <= 1'b0;
+      rebase_valid         <= 1'b0;
+    end else begin
+      pick_valid           <= sweep_issue;
+      rebase_partial_valid <= pick_valid;
+      span_valid           <= rebase_partial_valid;
+      rebase_valid         <= span_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_issue) begin
+      pick.port      <= sweep_port;
+      pick.bytes     <= sweep_bytes;
+      pick.rate      <= sweep_rate;
+      pick.lead_time <= sync_q[TIME_W-1:0] + time_t'(sweep_lead);
+    end
+    if (pick_valid) begin
+      rebase_partial.port <= pick.port;
+      rebase_partial.low <= REBASE_PARTIAL_W'(pick.bytes) * REBASE_PARTIAL_W'(pick.rate[NS_HALF_W-1:0]);
+      rebase_partial.high <= REBASE_PARTIAL_W'(pick.bytes)
+                             * REBASE_PARTIAL_W'(pick.rate[NS_PER_BYTE_W-1:NS_HALF_W]);
+      rebase_partial.lead_time <= pick.lead_time;
+    end
+    if (rebase_partial_valid) begin
+      span.port <= rebase_partial.port;
+      span.span      <= REBASE_PRODUCT_W'(rebase_partial.low)
+                        + (REBASE_PRODUCT_W'(rebase_partial.high) << NS_HALF_W);
+      span.lead_time <= rebase_partial.lead_time;
+    end
+    if (span_valid) begin
+      rebase_port <= span.port;
+      rebase_projected <= span.lead_time + time_t'(span.span[REBASE_PRODUCT_W-1:FRACTION_W])
+                          + time_t'(span.span[FRACTION_W-1:0] != '0);
+      rebase_slack <= -span.span[FRACTION_W-1:0];
+    end
+  end
+
+  // ===========================================================================
   // Ports
   // ===========================================================================
 
@@ -559,10 +709,14 @@ module cht_tx_select
         .edited_bytes          (sized.edited_bytes),
         .mac_bytes             (mac_bytes[port]),
         .update_valid          (based_valid && based.port == port_index_t'(port)),
+        .update_ns_valid       (based_valid && based.port == port_index_t'(port) && !resync),
         .update_free           (update_free),
         .update_free_fraction  (based.fraction[FRACTION_W-1:0]),
         .update_projected      (update_projected),
         .update_projected_slack(based.ns_slack),
+        .rebase_valid          (rebase_valid && rebase_port == port_index_t'(port)),
+        .rebase_projected      (rebase_projected),
+        .rebase_slack          (rebase_slack),
         .fetch_pending         (fetch_pending[port]),
         .fetch_bank            (fetch_bank[port]),
         .fetch_index           (fetch_index[port]),
@@ -631,6 +785,9 @@ module cht_tx_select
 
   a_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) dequeue_valid |-> 32'(dequeue.port) < PORTS);
+
+  a_no_request_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !dequeue_valid);
 
   a_mac_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mac_beat_too_wide == '0);

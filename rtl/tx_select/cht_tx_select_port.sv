@@ -44,10 +44,14 @@ module cht_tx_select_port
 
     // Projection updates
     input logic                   update_valid,
+    input logic                   update_ns_valid,
     input time_t                  update_free,
     input logic  [FRACTION_W-1:0] update_free_fraction,
     input time_t                  update_projected,
     input logic  [FRACTION_W-1:0] update_projected_slack,
+    input logic                   rebase_valid,
+    input time_t                  rebase_projected,
+    input logic  [FRACTION_W-1:0] rebase_slack,
 
     // List fetches
     output logic                           fetch_pending,
@@ -236,7 +240,10 @@ module cht_tx_select_port
       free_time       <= '0;
       free_fraction   <= '0;
     end else begin
-      if (update_valid) begin
+      if (rebase_valid) begin
+        projected_ns    <= rebase_projected;
+        projected_slack <= rebase_slack;
+      end else if (update_ns_valid) begin
         projected_ns    <= update_projected;
         projected_slack <= update_projected_slack;
       end else if (time_stale(projected_ns, sync_now)) begin

@@ -8,7 +8,7 @@ module tb_tx_select_features;
   localparam cht_cfg_t CFG = CHT_BUILD;
   localparam int NUM_TQ = tx_queues(CFG);
   localparam int PORTS = CFG.ports;
-  localparam int WATCHDOG = 200000;
+  localparam int WATCHDOG = 400000;
   localparam int NS_PER_CYCLE = 2;
   localparam int QM_HIDE = 3;
 
@@ -69,6 +69,7 @@ module tb_tx_select_features;
     int traffic_class;
     int cycle;
     longint sync_ns;
+    longint offset;
     int length;
   } record_t;
 
@@ -76,6 +77,8 @@ module tb_tx_select_features;
   int          frame_length[NUM_TQ];
   logic        frame_tagged[NUM_TQ];
   int          hide_until  [NUM_TQ];
+  int          length_low  [NUM_TQ];
+  int          length_high [NUM_TQ];
   int          owed        [ PORTS];
   int          owed_from   [ PORTS] [$];
   int          owed_bytes  [ PORTS] [$];
@@ -83,6 +86,10 @@ module tb_tx_select_features;
   record_t     records     [     $];
   int unsigned checks;
   longint      sync_jump;
+  int          sync_drop;
+  longint      sync_offset;
+  int          jump_cycle  [     $];
+  longint      jump_offset [     $];
   int          cycle;
   string       test_name;
   logic        debug;
@@ -184,13 +191,31 @@ module tb_tx_select_features;
     return total + owed[port] + mac.unreported(port);
   endfunction
 
+  // The MAC runs on wire time, which is synchronized time less every jump
+  // made so far. A frame accepted in cycle a was selected in a - 1 with the
+  // gate view of a - 5, whose s was driven in a - 7, so its wire time is
+  // read in the time base of that cycle.
+  localparam int VIEW_AGE = 7;
+
+  function automatic longint offset_of(input int accepted);
+    longint offset = 0;
+    foreach (jump_cycle[index]) begin
+      if (jump_cycle[index] <= accepted - VIEW_AGE) offset = jump_offset[index];
+    end
+    return offset;
+  endfunction
+
   // Wire time in synchronized nanoseconds, rounded outwards
   function automatic longint wire_start_ns(input int index);
-    return mac.wire_start.exists(index) ? mac.wire_start[index] / 5 : -1;
+    return mac.wire_start.exists(index) ? mac.wire_start[index] / 5 + records[index].offset : -1;
   endfunction
 
   function automatic longint wire_end_ns(input int index);
-    return mac.wire_end.exists(index) ? (mac.wire_end[index] + 4) / 5 : -1;
+    return mac.wire_end.exists(index) ? (mac.wire_end[index] + 4) / 5 + records[index].offset : -1;
+  endfunction
+
+  function automatic longint wire_fifths();
+    return (longint'(sync_time) - sync_offset) * 5;
   endfunction
 
   task automatic step();
@@ -214,11 +239,15 @@ module tb_tx_select_features;
       record.traffic_class = int'(dequeue.traffic_class);
       record.cycle         = cycle;
       record.sync_ns       = longint'(sync_time);
+      record.offset        = offset_of(cycle);
       record.length        = frame_length[queue];
       records.push_back(record);
       owed_from[record.port].push_back(cycle + 3);
       owed_bytes[record.port].push_back(edited(record.port, queue));
       owed_record[record.port].push_back(records.size() - 1);
+      if (length_high[queue] > length_low[queue]) begin
+        frame_length[queue] = $urandom_range(length_high[queue], length_low[queue]);
+      end
     end
 
     beats = '0;
@@ -227,7 +256,7 @@ module tb_tx_select_features;
       // drains 8 bytes a cycle once the count holds them
       while (owed_from[port].size() != 0 && owed_from[port][0] <= cycle) begin
         if (mac_line_rate) begin
-          mac.start(port, owed_record[port][0], owed_bytes[port][0], longint'(sync_time) * 5);
+          mac.start(port, owed_record[port][0], owed_bytes[port][0], wire_fifths());
         end else begin
           owed[port] += owed_bytes[port][0];
         end
@@ -236,7 +265,7 @@ module tb_tx_select_features;
         void'(owed_record[port].pop_front());
       end
       if (mac_line_rate) begin
-        beats[port] = mac.report(port, longint'(sync_time) * 5);
+        beats[port] = mac.report(port, wire_fifths());
       end else begin
         beats[port] = 4'((owed[port] < 8) ? owed[port] : 8);
         owed[port] -= int'(beats[port]);
@@ -254,7 +283,14 @@ module tb_tx_select_features;
     tq_nonempty <= shown;
     tq_head     <= heads;
     now         <= now + 1'b1;
-    sync_time   <= sync_time + SYNC_W'(NS_PER_CYCLE) + SYNC_W'(sync_jump);
+    sync_time       <= sync_time + SYNC_W'(NS_PER_CYCLE) + SYNC_W'(sync_jump);
+    sync_time_valid <= sync_drop == 0;
+    if (sync_drop > 0) sync_drop--;
+    if (sync_jump != 0) begin
+      sync_offset += sync_jump;
+      jump_cycle.push_back(cycle + 1);
+      jump_offset.push_back(sync_offset);
+    end
     sync_jump = 0;
   endtask
 
@@ -1316,7 +1352,7 @@ module tb_tx_select_features;
       end
       if (list_cycle % 2 == 1) begin
         for (int port = 0; port < USED; port++) begin
-          check(mac.wire_free[port] <= longint'(sync_time) * 5 && owed_from[port].size() == 0,
+          check(mac.wire_free[port] <= wire_fifths() && owed_from[port].size() == 0,
                 $sformatf("port %0d wire busy at the time jump of cycle %0d", port, list_cycle));
         end
         @(negedge clk);
@@ -1645,6 +1681,245 @@ module tb_tx_select_features;
   endtask
 
   // ===========================================================================
+  // Steps of synchronized time
+  // ===========================================================================
+
+  int     step_cycle[$];
+  longint step_ns   [$];
+
+  // Step synchronized time by delta ns, with sync_time_valid low in the
+  // cycle that shows the new time
+  task automatic sync_step(input longint delta);
+    @(negedge clk);
+    step_ns.push_back(longint'(sync_time) + NS_PER_CYCLE + delta);
+    sync_jump = delta;
+    sync_drop = 1;
+    run_cycles(1);
+    step_cycle.push_back(cycle);
+  endtask
+
+  // Stop the traffic and let the MAC finish every frame
+  task automatic drain_port(input int port);
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      backlog[port*NUM_TC+class_index] = 0;
+    end
+    run_cycles(20);
+    while (owed_from[port].size() != 0 || mac.unreported(port) != 0) run_cycles(1);
+  endtask
+
+  // Every frame of port 0 must hold the wire inside one open window of its
+  // class, in the time base of the s its gate check used. Overruns are
+  // counted before the check fails, with the cycles from the last step.
+  task automatic check_step_windows(input string label);
+    int     overruns = 0;
+    longint worst = 0;
+    int     first_after = -1;
+    int     last_after = -1;
+    longint open_ns;
+    longint close_ns;
+    foreach (records[index]) begin
+      longint start_ns = wire_start_ns(index);
+      longint end_ns = wire_end_ns(index);
+      logic   opened;
+      int     after;
+      if (records[index].port != 0) continue;
+      check(start_ns >= 0, $sformatf("%s: frame accepted in cycle %0d never reached the wire",
+                                     label, records[index].cycle));
+      opened = window_of(records[index].traffic_class, start_ns, open_ns, close_ns);
+      if (opened && end_ns <= close_ns) continue;
+      after = -1;
+      foreach (step_cycle[step]) begin
+        if (step_cycle[step] <= records[index].cycle) after = records[index].cycle - step_cycle[step];
+      end
+      overruns++;
+      if (opened && end_ns - close_ns > worst) worst = end_ns - close_ns;
+      if (first_after < 0 || after < first_after) first_after = after;
+      if (after > last_after) last_after = after;
+      if (debug || overruns <= 4) begin
+        $display("%s: class %0d accepted %0d cycles after a step, wire %0d to %0d ns, %s %0d ns",
+                 label, records[index].traffic_class, after, start_ns, end_ns,
+                 opened ? "window closes at" : "no open window, window of start", close_ns);
+      end
+    end
+    $display("%s: %0d frames, %0d outside their windows, worst overrun %0d ns, %0d to %0d cycles after a step",
+             label, records.size(), overruns, worst, first_after, last_after);
+    check(overruns == 0, $sformatf("%s: %0d frames outside their windows", label, overruns));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Forward steps
+  // ---------------------------------------------------------------------------
+  // Entry 0 opens classes 0 to 3 and entry 1 classes 4 to 7, each for half of
+  // a 6,000 ns cycle (18,000 ns in the small build), with a lead of 150 ns and
+  // a byte limit of 6,000. Every class stays backlogged with frames of 800 to
+  // 1,500 bytes, so O(p) is several frames deep when synchronized time jumps
+  // three cycle times forward in the middle of entry 0 of list cycle 3. The
+  // jump is repeated three more times, four list cycles apart. Each list
+  // cycle that follows a step in full must carry at least as many frames of
+  // each half as fit its window from lead plus the selection latency.
+
+  task automatic case_sync_step_forward();
+    localparam int LEAD = 150;
+    localparam int STEPS = 4;
+    int     scale;
+    int     half;
+    int     cycle_time;
+    int     lowest;
+    longint base;
+    longint resume;
+    scale      = (CFG.line_rate_mbps >= 10000) ? 1 : 3;
+    half       = 3000 * scale;
+    cycle_time = 2 * half;
+    lowest     = fit(half, LEAD, late_ns(1), wire_ns(1520));
+    mac_line_rate          = 1'b1;
+    plan_ports             = 1;
+    plan_classes           = 8'hFF;
+    csr.port[0].edit_mode  = EDIT_TRANSPARENT;
+    csr.port[0].byte_limit = 16'd6000;
+    base                   = longint'(sync_time) + 20000 * scale;
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h0F, half));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'hF0, half));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, LEAD));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(base, cycle_time, 1, 1'b1));
+    plan.push_back(two_entry_plan(base, 8'h0F, half, cycle_time));
+    plan[0].mask[1] = 8'hF0;
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      length_low[class_index]   = 800;
+      length_high[class_index]  = 1500;
+      frame_length[class_index] = 800 + 100 * class_index;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+
+    for (int step = 0; step < STEPS; step++) begin
+      longint at = base + longint'(3 + 7 * step) * cycle_time + half / 2;
+      while (longint'(sync_time) < at) run_cycles(1);
+      sync_step(3 * cycle_time);
+    end
+    while (longint'(sync_time) < base + 31 * longint'(cycle_time)) run_cycles(1);
+    drain_port(0);
+
+    check_step_windows("sync_step_forward");
+    for (int step = 0; step < STEPS; step++) begin
+      resume = base + longint'(7 + 7 * step) * cycle_time;
+      check(count_wire_mask(0, 8'h0F, resume, resume + half, 0) >= lowest, $sformatf(
+            "step %0d: classes 0 to 3 sent %0d frames in the cycle from %0d ns, expected %0d",
+            step, count_wire_mask(0, 8'h0F, resume, resume + half, 0), resume, lowest));
+      check(count_wire_mask(0, 8'hF0, resume + half, resume + cycle_time, 0) >= lowest, $sformatf(
+            "step %0d: classes 4 to 7 sent %0d frames in the cycle from %0d ns, expected %0d",
+            step, count_wire_mask(0, 8'hF0, resume + half, resume + cycle_time, 0), resume, lowest
+            ));
+    end
+  endtask
+
+  // Frames of the classes in mask that start on the wire in [from_ns, to_ns),
+  // counting records from first_index on
+  function automatic int count_wire_mask(input int port, input int mask, input longint from_ns,
+                                         input longint to_ns, input int first_index);
+    int     total = 0;
+    longint start_ns;
+    for (int index = first_index; index < records.size(); index++) begin
+      start_ns = wire_start_ns(index);
+      if (records[index].port == port && mask[records[index].traffic_class]
+          && start_ns >= from_ns && start_ns < to_ns) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Backward step
+  // ---------------------------------------------------------------------------
+  // Every class is open for the first 2,000 ns of a 3,000 ns cycle and
+  // classes 0 to 3 for the rest (three times longer in the small build). The
+  // base lies five cycles in the past, the byte limit is 2,000 and every
+  // class sends frames of 64 to 400 bytes. After 6,000 cycles synchronized
+  // time steps back by three cycle times. The port must be served again
+  // within two list cycles of the step, and in every list cycle after that.
+  // Classes 0 to 3 are never shut, so in the small build, where the limit
+  // holds 6,400 ns of wire time, they keep G(p) past every close of entry 0
+  // and classes 4 to 7 are not expected to be served.
+
+  task automatic case_sync_step_backward();
+    localparam int LEAD = 150;
+    int     scale;
+    int     first;
+    int     cycle_time;
+    int     resumed;
+    int     first_index;
+    longint base;
+    longint stepped_ns;
+    longint from_ns;
+    scale      = (CFG.line_rate_mbps >= 10000) ? 1 : 3;
+    first      = 2000 * scale;
+    cycle_time = 3000 * scale;
+    mac_line_rate          = 1'b1;
+    plan_ports             = 1;
+    plan_classes           = 8'hFF;
+    csr.port[0].edit_mode  = EDIT_TRANSPARENT;
+    csr.port[0].byte_limit = 16'd2000;
+
+    // Move synchronized time on far enough for a base five cycles back
+    @(negedge clk);
+    sync_jump = 10 * cycle_time;
+    run_cycles(2);
+    base = longint'(sync_time) - 5 * longint'(cycle_time);
+
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'hFF, first));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h0F, cycle_time - first));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, LEAD));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(base, cycle_time, 1, 1'b1));
+    plan.push_back(two_entry_plan(base, 8'hFF, first, cycle_time));
+    plan[0].mask[1] = 8'h0F;
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      length_low[class_index]   = 64;
+      length_high[class_index]  = 400;
+      frame_length[class_index] = 64 + 40 * class_index;
+      frame_tagged[class_index] = 1'b0;
+      backlog[class_index]      = -1;
+    end
+
+    run_cycles(6000);
+    first_index = records.size();
+    sync_step(-3 * longint'(cycle_time));
+    stepped_ns = step_ns[0];
+    while (longint'(sync_time) < stepped_ns + 8 * longint'(cycle_time)) run_cycles(1);
+    drain_port(0);
+
+    check_step_windows("sync_step_backward");
+    if (debug) begin
+      for (int index = first_index; index < records.size(); index++) begin
+        $display("class %0d accepted %0d sync %0d wire %0d to %0d", records[index].traffic_class,
+                 records[index].cycle, records[index].sync_ns, wire_start_ns(index), wire_end_ns(index));
+      end
+    end
+    resumed = -1;
+    foreach (records[index]) begin
+      if (resumed < 0 && records[index].cycle >= step_cycle[0] + VIEW_AGE) resumed = index;
+    end
+    check(resumed >= 0, "port 0 sent nothing after the step");
+    $display("sync_step_backward: first dequeue %0d cycles and %0d ns after the step",
+             records[resumed].cycle - step_cycle[0], records[resumed].sync_ns - stepped_ns);
+    check(records[resumed].sync_ns - stepped_ns <= 2 * cycle_time, $sformatf(
+          "first dequeue %0d ns after the step, expected within two list cycles of %0d ns",
+          records[resumed].sync_ns - stepped_ns, cycle_time));
+    from_ns = base + ((stepped_ns - base) / cycle_time + 2) * cycle_time;
+    for (int list_cycle = 0; list_cycle < 5; list_cycle++) begin
+      longint open_ns = from_ns + list_cycle * longint'(cycle_time);
+      int served = 0;
+      for (int index = first_index; index < records.size(); index++) begin
+        if (records[index].cycle >= step_cycle[0] + VIEW_AGE && records[index].sync_ns >= open_ns
+            && records[index].sync_ns < open_ns + cycle_time) begin
+          served++;
+        end
+      end
+      check(served >= 1, $sformatf("no dequeue in the list cycle from %0d ns after the step",
+                                   open_ns));
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1664,6 +1939,8 @@ module tb_tx_select_features;
       frame_length[queue] = 64;
       frame_tagged[queue] = 1'b0;
       hide_until[queue]   = 0;
+      length_low[queue]   = 0;
+      length_high[queue]  = 0;
     end
     for (int port = 0; port < PORTS; port++) begin
       owed[port] = 0;
@@ -1671,6 +1948,8 @@ module tb_tx_select_features;
     mac.clear();
     mac_line_rate   = $test$plusargs("line_rate_mac");
     sync_jump       = 0;
+    sync_drop       = 0;
+    sync_offset     = 0;
     port_count      = PORTS;
     queue_count     = NUM_TQ;
 
@@ -1688,6 +1967,10 @@ module tb_tx_select_features;
     @(negedge clk);
     rst_n = 1'b1;
     run_cycles(4);
+
+    // Ports are held until the rebase that follows reset, and the first gap
+    // of cbs_insert counts from a selection made as soon as the head shows
+    while (dut.resync) run_cycles(1);
     @(negedge clk);
     enable = 1'b1;
 
@@ -1707,6 +1990,8 @@ module tb_tx_select_features;
       "cbs_floor":         case_cbs_floor();
       "cbs_ceiling":       case_cbs_ceiling();
       "drr_limits":        case_drr_limits();
+      "sync_step_forward": case_sync_step_forward();
+      "sync_step_backward": case_sync_step_backward();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
