@@ -3150,6 +3150,9 @@ Port p is offered in cycle c when all of the following hold.
   gate view of p in c is in the run state (10.7), no dequeue of p was
   accepted in cycles c - 8 to c - 1 either. These cover the latency of the
   outstanding count, the credits and the nanosecond projection.
+* The port is not held by a rebase (10.4). It is held in resync when the
+  valid bit of c is high, and when it is low while the gate view of p in c
+  is in the run state.
 * ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
   the port has 8 frames in flight (section 7.9).
 
@@ -3233,17 +3236,33 @@ after reset. The gates use G(p) = ceil(X(p)), the whole nanosecond at or after
 it. A frame's nanosecond duration is N = W * ns_per_byte / 2^16, an exact
 product with 16 fraction bits, with ns_per_byte the port's Q8.16 value in the
 gate configuration of the bank the port runs (10.8), read in cycle H + 2.
-For a dequeue accepted in cycle H, X(p) equals B + N from cycle H + 6, where
+For a dequeue accepted in cycle H outside resync (see below), X(p) equals
+B + N from cycle H + 6, where
 A is the start time that the gate check formed for the port in the selection
 that led to the dequeue (10.7). The base B is X(p) as held in cycle H + 4
 when A is at most G(p) of that cycle, compared modulo 2^32, and A otherwise.
 On a busy line A equals G(p), which is X(p) rounded up, so the base is then
 X(p) itself to avoid adding the rounding once per frame. Because N is not
 rounded either, X(p) gains nothing on a busy line from one frame to the next,
-and G(p) lies less than 1 ns after X(p). G(p) is stale in cycle k when G(p) minus s of cycle k, modulo
-2^32, is 2^30 or more, and in every cycle without an update a stale X(p) is
-set to s of that cycle with a zero fraction. X(p) is kept while
-``sync_time_valid`` is low, and it is updated the same way.
+and G(p) lies less than 1 ns after X(p). G(p) is stale in cycle k when
+G(p) minus s of cycle k, modulo 2^32, is 2^30 or more, and in every cycle
+without an update or a rebase a stale X(p) is set to s of that cycle with a
+zero fraction.
+
+A step of synchronized time (10.11) leaves X(p) in a time base that no
+longer holds, so every projection is rebased after it. The unit enters
+resync at reset and in the cycle after every cycle whose valid bit is low.
+In resync no dequeue update is made to X(p). The rebase starts after the
+first cycle r in resync whose valid bit is high, in which no request is
+shown and no dequeue was accepted in cycles r - 5 to r - 1. From cycle
+r + 6 + p, port p (from 0 to CFG.ports - 1) holds the exact value with 16
+fraction bits X(p) = s + lead + (O(p) + 20 * floor(O(p) / 64) + 20) *
+ns_per_byte / 2^16, with O(p), s, lead and ns_per_byte of bank b as held in
+cycle r + 1 + p. Resync ends in cycle
+r + CFG.ports + 8, and a cycle with the valid bit low starts it again.
+Every frame counted in O(p) except one partly sent holds at least 64 bytes,
+and lead covers a frame that has not yet reached the MAC, so the rebased
+X(p) is not earlier than the end of the wire time still owed.
 
 10.5 Credit-based shapers
 -------------------------
@@ -3415,7 +3434,9 @@ passes the check has a projected end A + N at or before the close time. The
 guard band is therefore exact for the projection. Frames on the wire also end
 in their window when the projection is not early, which requires lead to
 cover the loop from the selection to the MAC's first byte plus 9 cycles of
-selection latency, and the MAC to send at the port's line rate. Frames sent
+selection latency, and the MAC to send at the port's line rate. The rebase
+of 10.4 keeps the projection from being early across a step of synchronized
+time, so this holds for every frame selected after a step. Frames sent
 through the hold mask in the idle and wait states also advance G(p). A MAC
 that reports bytes faster than the line rate in those states can therefore
 leave G(p) past the close times of the first entries, and those entries admit
@@ -3517,7 +3538,8 @@ Operations in one cycle are resolved as follows.
 While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
 Reset sets every credit, deficit, pointer, outstanding count and projection
 to 0, every gate engine to idle with b = 0, and every table field to its reset
-value. The list RAM is not cleared. The first table request can be taken in
+value. The unit leaves reset in resync, so the first cycles with the valid
+bit high rebase every projection and hold every port (10.4). The list RAM is not cleared. The first table request can be taken in
 the first cycle after ``rst_n`` rises.
 
 10.11 Rules for the user
@@ -3538,7 +3560,7 @@ The following rules must hold.
 * ``sync_time`` advances by less than 2^20 ns per cycle and never steps back
   while ``sync_time_valid`` is asserted. A step is made with
   ``sync_time_valid`` low for at least one cycle, which restarts every list
-  at its base time.
+  at its base time and rebases every projection (10.4).
 * cycle_time is below 2^30 ns. Every interval, and the last entry's share of
   the cycle, is at least 128 ns, so the following entry is known before the
   current one ends. The intervals of entries 0 to n - 2 add up to less than

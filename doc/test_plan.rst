@@ -462,6 +462,10 @@ The features and corner cases are covered as listed in the following table.
 | a window over three entries                    | tx_select_gate_cycle_fetch_*,      |
 |                                                | tx_select_gate_long_window_*       |
 +------------------------------------------------+------------------------------------+
+| Steps of synchronized time forward and back    | tx_select_sync_step_forward_*,     |
+| under traffic, frames in their windows and the | tx_select_sync_step_backward_*     |
+| port served within two list cycles             |                                    |
++------------------------------------------------+------------------------------------+
 | Edit mode rewritten with frames in flight      | top_edit_mode_change_*,            |
 |                                                | editor_mode_change_*,              |
 |                                                | tx_select_mode_change_*            |
