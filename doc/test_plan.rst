@@ -303,7 +303,7 @@ top_swap_intake_small           600        341      84        0         132 (ban
 ==============================  =========  =======  ========  ========  ==========  ========
 
 The check was run against the deliberate test bugs of the following table,
-each a one-line change of line 156 of ``rtl/tx_select/cht_tx_select_port.sv``
+each a one-line change of line 160 of ``rtl/tx_select/cht_tx_select_port.sv``
 in a copy of the repository and never in the product. The first was run
 with ``make test TESTS='top_egress_strict_small top_random_alternate_small
 top_smoke_random_init_small top_shares_insert_small top_gates_small
@@ -481,6 +481,10 @@ The features and corner cases are covered as listed in the following table.
 | then a disable, a cycle end during a fetch and | tx_select_gate_swap_stop_*,        |
 | a window over three entries                    | tx_select_gate_cycle_fetch_*,      |
 |                                                | tx_select_gate_long_window_*       |
++------------------------------------------------+------------------------------------+
+| Steps of synchronized time forward and back    | tx_select_sync_step_forward_*,     |
+| under traffic, frames in their windows and the | tx_select_sync_step_backward_*     |
+| port served within two list cycles             |                                    |
 +------------------------------------------------+------------------------------------+
 | Edit mode rewritten with frames in flight      | top_edit_mode_change_*,            |
 |                                                | editor_mode_change_*,              |
