@@ -59,7 +59,7 @@ structs are defined in ``cht_pkg`` and passed to the top as type parameters.
 Port                      Dir      Width           Function
 ========================  =======  ==============  ====================================
 clk                       in       1               Core clock
-rst_n                     in       1               Core reset, active low, asynchronous
+rst_n                     in       1               Core reset, active low (section 1.9)
 desc_valid, desc_ready    in, out  1, 1            Descriptor handshake
 desc                      in       cht_desc_t      Descriptor (table 1.4)
 rdreq_valid, rdreq_ready  out, in  1, 1            Read-request handshake
@@ -71,7 +71,8 @@ m_axis_t*                 out      P x AXI4-S      Frame data to the MACs
 local_time                out      32              Local time in ticks
 sync_time                 in       64              Synchronized time in nanoseconds
 sync_time_valid           in       1               Synchronized time is valid
-pclk, presetn             in       1, 1            APB clock and reset, active low
+pclk                      in       1               APB clock, at most 100 MHz
+presetn                   in       1               APB reset, active low (section 1.9)
 psel .. pslverr           APB4     16-bit address  Configuration (section 3)
 irq                       out      1               Level interrupt (section 3)
 ========================  =======  ==============  ====================================
@@ -128,7 +129,8 @@ discard. A discard reports the first reason found, in the order of table
 1.6. The packet buffer frees the frame after a discard, and after it has
 streamed the frame for a read request. The order between discards and read
 requests of different frames is free. Read requests of one shaper queue
-leave in the order in which their descriptors were accepted, and so do read
+leave in the order in which their descriptors were accepted while
+PORT_LC_TC_MAP is changed only as section 3.3.5 allows, and so do read
 requests of one unshaped transmission queue.
 
 The drop reasons and their codes are listed in the following table.
@@ -189,7 +191,11 @@ low.
 -----------------------------
 
 The core (``clk``, ``rst_n``) and the APB interface (``pclk``, ``presetn``)
-are separate reset domains. A core reset alone clears every queue, every
+are separate reset domains. Each reset may be asserted asynchronously and
+must be released synchronously to its clock (``rst_n`` to ``clk``,
+``presetn`` to ``pclk``), because it reaches the flip-flops without a
+synchronizer and the timing constraints treat it as an input of that clock.
+A core reset alone clears every queue, every
 counter and every configuration register and table. While ``rst_n`` is low,
 and until initialization ends, no core-side port accepts a transfer
 (``desc_ready``, ``rdreq_valid``, ``discard_valid``, every ``s_axis_tready``
@@ -365,6 +371,13 @@ a write of COMMAND with SWAP set, wait with PREADY low while a table operation
 is in progress, until that operation is done (3.6). Transfers are served one at a time in order, so a register
 written by one transfer is seen by the next read.
 
+pclk may run at any frequency up to 100 MHz, the rate for which the timing
+constraints are written. It may stop between transfers, after the cycle in
+which PREADY is asserted and before the next setup phase. The core side
+waits for pclk only while a transfer is open, so the core, its counters and
+irq keep running on clk while pclk is stopped. pclk must run while rst_n is
+low, because a core reset must last 4 pclk cycles (3.8).
+
 3.2 Register map
 ----------------
 
@@ -463,6 +476,15 @@ MAX_FRAME         [13:0]   max_frame            Largest frame in bytes,
                                                 including FCS
 ================  =======  ===================  ===============================
 
+While intake_enable is 0, desc_ready is held low and no descriptor is
+accepted. Descriptors accepted earlier pass through the block normally. The
+stream filter registers the bit once, so desc_ready follows a write one clk
+cycle after the core applies it. The core applies a write before it
+acknowledges it, so the change reaches desc_ready at most one clk cycle after
+the APB write completes. A descriptor holds no entry of the free list
+until buffer admission, so STATUS.idle can read 1 while one accepted just
+before the write is still in the stream filter, meter or regulator stage.
+
 The reset EtherType 0x88B5 is the IEEE 802 local experimental EtherType 1,
 which a network must replace with its own assigned value.
 
@@ -542,6 +564,13 @@ the line rate at one tick per 480 MHz cycle, rounded to the nearest Q8.16
 value. It is 0x00_624E (0.384) in the large build and 0x01_8937 (1.536) in
 the small build.
 
+A shaped frame keeps the traffic class that lc_tc_map gave it in the stream
+filter (4.2). PORT_LC_TC_MAP must therefore change the class of a latency
+class only while no frame of that latency class waits at the port.
+Otherwise one shaper queue releases into two transmission queues, and the
+order of its read requests is not kept. The block does not check this
+rule.
+
 3.3.6 Buffer thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -575,7 +604,7 @@ cycle.
 ======================  ==================================================
 Counter                 Event
 ======================  ==================================================
-DROP_COUNT[r]           status.drop_event with status.drop_reason = r
+DROP_COUNT[r]           Discard with reason r on the block's discard port
 FCS_ERROR_COUNT[p]      status.fcs_error[p]
 READ_ERROR_COUNT[p]     status.read_error[p]
 LENGTH_ERROR_COUNT[p]   status.length_error[p]
@@ -584,7 +613,9 @@ LENGTH_ERROR_COUNT[p]   status.length_error[p]
 A write loads the counter with the written value. An event in the same core
 cycle as the write is added to the written value, so no event is lost. An
 event becomes visible to reads at most 2 core cycles after it occurs, and a
-drop reason from 12 to 15 is not counted.
+drop reason from 12 to 15 is not counted. A discard occurs, for DROP_COUNT
+and for the DROP flag below, in the cycle of its handshake on the discard
+port, so a discard held while ``discard_ready`` is low is not yet counted.
 
 IRQ_STATUS holds sticky event flags, which are listed in the following table.
 A flag is set by its event and cleared by writing 1 to its bit. When an event
@@ -603,8 +634,10 @@ Bit    Name          Set by
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
 
-IRQ_DROP_SELECT has one bit per drop reason, bits 11 to 0. Its reset value
-selects every reason except DROP_NONE.
+IRQ_ENABLE bit b enables IRQ_STATUS bit b, for b from 0 to 5. Bits 31 to 6
+of both registers are reserved and read as 0. IRQ_DROP_SELECT has one bit
+per drop reason, bits 11 to 0. Its reset value selects every reason except
+DROP_NONE.
 
 3.5 Shadow banks
 ----------------
@@ -1909,6 +1942,15 @@ discarded as nonconforming. A regulated stream without a damper must
 therefore be policed by a meter in drop mode (section 5) or be alone in its
 shaper queue. The block does not check this rule.
 
+A damped frame becomes eligible at t1 + delta only while the frames of its
+shaper queue arrive in the order of their upstream t1. Queue allocation
+rules 1 and 2 of the traffic damping paper (section III-C) give that order, because every
+frame of the queue then comes from one ingress port and one upstream
+transmission queue. Otherwise a frame whose t1 is earlier than that of a
+frame ahead of it takes the group eligibility time of its queue (6.4), which
+is no earlier than t7 of the frame ahead, and becomes eligible later than
+its own t1 + delta. The block does not check this rule.
+
 6.11 Verification
 -----------------
 
@@ -2667,7 +2709,10 @@ check_rsp          in    cht_head_check_rsp_t  Slot, pass flag and next key
 Every head record that leaves the calendar (``pop.head``,
 ``release_entry.head``) carries the current key of its slot in
 ``head.key``. The remaining fields are the ones written by the last update
-of the slot.
+of the slot, except that a mark answer of a head check (section 5.5) also
+sets ``marked``. The frame then leaves marked (``job.marked``, tag flags
+bit 7), but the marked-frames counter of section 12.1 counts only the marks
+given at admission.
 
 9.2 Slot state
 --------------
@@ -3150,6 +3195,9 @@ Port p is offered in cycle c when all of the following hold.
   gate view of p in c is in the run state (10.7), no dequeue of p was
   accepted in cycles c - 8 to c - 1 either. These cover the latency of the
   outstanding count, the credits and the nanosecond projection.
+* The port is not held by a rebase (10.4). It is held in resync when the
+  valid bit of c is high, and when it is low while the gate view of p in c
+  is in the run state.
 * ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
   the port has 8 frames in flight (section 7.9).
 
@@ -3233,17 +3281,33 @@ after reset. The gates use G(p) = ceil(X(p)), the whole nanosecond at or after
 it. A frame's nanosecond duration is N = W * ns_per_byte / 2^16, an exact
 product with 16 fraction bits, with ns_per_byte the port's Q8.16 value in the
 gate configuration of the bank the port runs (10.8), read in cycle H + 2.
-For a dequeue accepted in cycle H, X(p) equals B + N from cycle H + 6, where
+For a dequeue accepted in cycle H outside resync (see below), X(p) equals
+B + N from cycle H + 6, where
 A is the start time that the gate check formed for the port in the selection
 that led to the dequeue (10.7). The base B is X(p) as held in cycle H + 4
 when A is at most G(p) of that cycle, compared modulo 2^32, and A otherwise.
 On a busy line A equals G(p), which is X(p) rounded up, so the base is then
 X(p) itself to avoid adding the rounding once per frame. Because N is not
 rounded either, X(p) gains nothing on a busy line from one frame to the next,
-and G(p) lies less than 1 ns after X(p). G(p) is stale in cycle k when G(p) minus s of cycle k, modulo
-2^32, is 2^30 or more, and in every cycle without an update a stale X(p) is
-set to s of that cycle with a zero fraction. X(p) is kept while
-``sync_time_valid`` is low, and it is updated the same way.
+and G(p) lies less than 1 ns after X(p). G(p) is stale in cycle k when
+G(p) minus s of cycle k, modulo 2^32, is 2^30 or more, and in every cycle
+without an update or a rebase a stale X(p) is set to s of that cycle with a
+zero fraction.
+
+A step of synchronized time (10.11) leaves X(p) in a time base that no
+longer holds, so every projection is rebased after it. The unit enters
+resync at reset and in the cycle after every cycle whose valid bit is low.
+In resync no dequeue update is made to X(p). The rebase starts after the
+first cycle r in resync whose valid bit is high, in which no request is
+shown and no dequeue was accepted in cycles r - 5 to r - 1. From cycle
+r + 6 + p, port p (from 0 to CFG.ports - 1) holds the exact value with 16
+fraction bits X(p) = s + lead + (O(p) + 20 * floor(O(p) / 64) + 20) *
+ns_per_byte / 2^16, with O(p), s, lead and ns_per_byte of bank b as held in
+cycle r + 1 + p. Resync ends in cycle
+r + CFG.ports + 8, and a cycle with the valid bit low starts it again.
+Every frame counted in O(p) except one partly sent holds at least 64 bytes,
+and lead covers a frame that has not yet reached the MAC, so the rebased
+X(p) is not earlier than the end of the wire time still owed.
 
 10.5 Credit-based shapers
 -------------------------
@@ -3415,7 +3479,9 @@ passes the check has a projected end A + N at or before the close time. The
 guard band is therefore exact for the projection. Frames on the wire also end
 in their window when the projection is not early, which requires lead to
 cover the loop from the selection to the MAC's first byte plus 9 cycles of
-selection latency, and the MAC to send at the port's line rate. Frames sent
+selection latency, and the MAC to send at the port's line rate. The rebase
+of 10.4 keeps the projection from being early across a step of synchronized
+time, so this holds for every frame selected after a step. Frames sent
 through the hold mask in the idle and wait states also advance G(p). A MAC
 that reports bytes faster than the line rate in those states can therefore
 leave G(p) past the close times of the first entries, and those entries admit
@@ -3517,7 +3583,8 @@ Operations in one cycle are resolved as follows.
 While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
 Reset sets every credit, deficit, pointer, outstanding count and projection
 to 0, every gate engine to idle with b = 0, and every table field to its reset
-value. The list RAM is not cleared. The first table request can be taken in
+value. The unit leaves reset in resync, so the first cycles with the valid
+bit high rebase every projection and hold every port (10.4). The list RAM is not cleared. The first table request can be taken in
 the first cycle after ``rst_n`` rises.
 
 10.11 Rules for the user
@@ -3538,7 +3605,7 @@ The following rules must hold.
 * ``sync_time`` advances by less than 2^20 ns per cycle and never steps back
   while ``sync_time_valid`` is asserted. A step is made with
   ``sync_time_valid`` low for at least one cycle, which restarts every list
-  at its base time.
+  at its base time and rebases every projection (10.4).
 * cycle_time is below 2^30 ns. Every interval, and the last entry's share of
   the cycle, is at least 128 ns, so the following entry is known before the
   current one ends. The intervals of entries 0 to n - 2 add up to less than

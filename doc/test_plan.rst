@@ -34,6 +34,23 @@ value, so the RAM models fill each word from the reset seed and the
 instance path instead, and a read of a word never written returns data
 that differs from word to word and from run to run.
 
+The tests qm_admit_netlist_small and qm_admit_netlist_large run in
+four-state simulation instead. Verilator holds no unknown value, so an index
+out of range reads back as a plausible value and a test of the RTL can pass
+over it. For the file lists that ``scripts/run_tests.py`` names as netlist
+tests, Yosys (read_slang) turns the SystemVerilog files of the list into a
+generic netlist of a named module, and Icarus Verilog simulates that netlist
+with the list's Verilog bench. Every register and RAM word starts unknown.
+The bench ``cht_qm_admit_netlist_tb`` drives buffer admission through a shell
+with plain ports (``cht_qm_admit_shell``), in which a flip-flop model
+replaces the occupancy RAM's macro tiles. It programs distinct minimums
+(class_min[c] = c + 10, port_min[p] = 40 + 3p, and 500 + p for ports the
+build lacks) and checks every decision against its own model of the
+admission rules of the interface specification, section 7.5. Marked frames
+fill half the shared pool at alpha 0 and then its remainder at alpha 7, and
+unmarked frames take their class and port reserves and then are refused.
+An unknown decision fails the test.
+
 1.1 CI set and full regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -286,7 +303,7 @@ top_swap_intake_small           600        341      84        0         132 (ban
 ==============================  =========  =======  ========  ========  ==========  ========
 
 The check was run against the deliberate test bugs of the following table,
-each a one-line change of line 156 of ``rtl/tx_select/cht_tx_select_port.sv``
+each a one-line change of line 160 of ``rtl/tx_select/cht_tx_select_port.sv``
 in a copy of the repository and never in the product. The first was run
 with ``make test TESTS='top_egress_strict_small top_random_alternate_small
 top_smoke_random_init_small top_shares_insert_small top_gates_small
@@ -370,6 +387,9 @@ The features and corner cases are covered as listed in the following table.
 | Buffer exhaustion with minimums held           | qm_exhaust_*, top_exhaustion_*     |
 +------------------------------------------------+------------------------------------+
 | Dynamic thresholds and marked frames           | qm_threshold_*                     |
++------------------------------------------------+------------------------------------+
+| Shared pool size from distinct minimums, in    | qm_admit_netlist_*                 |
+| four-state simulation                          |                                    |
 +------------------------------------------------+------------------------------------+
 | Stream share, back-to-back frames of one       | qm_stream_*, top_same_stream_*     |
 | stream and one queue                           |                                    |
@@ -462,6 +482,10 @@ The features and corner cases are covered as listed in the following table.
 | a window over three entries                    | tx_select_gate_cycle_fetch_*,      |
 |                                                | tx_select_gate_long_window_*       |
 +------------------------------------------------+------------------------------------+
+| Steps of synchronized time forward and back    | tx_select_sync_step_forward_*,     |
+| under traffic, frames in their windows and the | tx_select_sync_step_backward_*     |
+| port served within two list cycles             |                                    |
++------------------------------------------------+------------------------------------+
 | Edit mode rewritten with frames in flight      | top_edit_mode_change_*,            |
 |                                                | editor_mode_change_*,              |
 |                                                | tx_select_mode_change_*            |
@@ -533,6 +557,11 @@ The features and corner cases are covered as listed in the following table.
 | Time load and capture in one COMMAND write,    | top_ingress_command_pair_*         |
 | refused whole while intake is off and a        |                                    |
 | descriptor is held                             |                                    |
++------------------------------------------------+------------------------------------+
+| Descriptors offered while intake is disabled,  | top_intake_disable_*               |
+| alone and under traffic, a time load and a     |                                    |
+| class kind change while idle, CONTROL written  |                                    |
+| in the first cycle after each reset            |                                    |
 +------------------------------------------------+------------------------------------+
 | Each filter reason alone in IRQ_DROP_SELECT,   | top_ingress_irq_*                  |
 | a flag cleared, raised again, masked and       |                                    |
@@ -754,6 +783,22 @@ top_ingress_tables_reset_*        After a core reset alone every register
                                   to 15, and a write of TBL_REG_STATE or of the
                                   reserved meter bits changes nothing.
 ================================  ==============================================
+
+In top_intake_disable a descriptor waits at the port with ``desc_valid``
+high while CONTROL.intake_enable is 0, and ``desc_ready`` must be low in
+every core cycle from the first clk edge after the write of 0 has ended
+until the write of 1 starts, the bound of the interface specification,
+section 3.3.2. The test first requires a time load to be
+refused while intake is enabled on an empty block, and then offers 20
+frames of one unshaped stream. It then disables intake under random traffic of every
+route while four shaped frames wait 20,000 ticks in their shaper queues,
+and requires STATUS.idle to stay clear while they hold descriptors and to
+be set once every accepted frame has been read or discarded. While idle it
+loads local time and moves classes 3 and 7 of port 3 to the other kind
+(interface specification, section 8.8), and after intake is enabled every
+waiting descriptor must be taken and delivered. A write of 0 in the first
+pclk cycle after an APB reset must disable intake, and the same write after
+a core reset must give PSLVERR and leave intake enabled.
 
 The top_edge tests check the stream filter at its boundaries, a byte limit
 of 0 and changes of the tick prescaler. The reference model gives every
