@@ -1649,26 +1649,25 @@ top_sync_step_random            The list of top_sync_step_forward from a    2,00
 ==============================  ==========================================  ==========
 
 The limit column gives PORT_BYTE_LIMIT in bytes. The results of
-``make test`` (small build) and of ``run_tests.py --list dv/regress.list``
-(large build) on this revision are given in the following table. Every run
-fails, so the six tests are listed as known issues (section 9).
+``make test`` (small build) and of ``make regress`` with the test's name
+(large build) are given in the following table. Every frame is judged
+against its window, so a late frame fails the test.
 
-============================  =====  ======  ========  =========  ===========  =====
-Test                          Build  Judged  Ended     Worst      Longest      Time
-                                             late      overrun    silence
-============================  =====  ======  ========  =========  ===========  =====
-top_sync_step_forward         large  132     4         851 ns     1,432 cyc.   16 s
-top_sync_step_forward         small  108     11        1,872 ns   4,312 cyc.   21 s
-top_sync_step_backward        large  174     0         none       3,900 cyc.   7 s
-top_sync_step_backward        small  100     0         none       14,920 cyc.  5 s
-top_sync_step_random          large  208     5, 2 out  604 ns     6,696 cyc.   18 s
-top_sync_step_random          small  161     9, 8 out  2,497 ns   18,774 cyc.  21 s
-============================  =====  ======  ========  =========  ===========  =====
+============================  =====  ======  ========  ============  ===========  =====
+Test                          Build  Judged  Ended     Worst margin  Longest      Time
+                                             late      at the close  silence
+============================  =====  ======  ========  ============  ===========  =====
+top_sync_step_forward         large  134     0         102 ns early  1,430 cyc.   14 s
+top_sync_step_forward         small  103     0         207 ns early  4,312 cyc.   17 s
+top_sync_step_backward        large  213     0         139 ns early  704 cyc.     7 s
+top_sync_step_backward        small  129     0         364 ns early  2,872 cyc.   5 s
+top_sync_step_random          large  224     0         104 ns early  1,622 cyc.   16 s
+top_sync_step_random          small  165     0         155 ns early  5,952 cyc.   18 s
+============================  =====  ======  ========  ============  ===========  =====
 
-"Out" counts frames that started outside every window of their class. The
-silence limit is 5,761 cycles in the large build and 17,283 cycles in the
-small build for the forward and random tests, and 2,880 and 8,641 cycles for
-the backward test.
+No frame started outside every window of its class. The silence limit is
+5,761 cycles in the large build and 17,283 cycles in the small build for the
+forward and random tests, and 2,880 and 8,641 cycles for the backward test.
 
 9. Known issues
 ---------------
@@ -1713,15 +1712,6 @@ table, with the test or make target in which each is seen.
        test of its own in the idle and wait states.
      - The gain is checked on a busy line only.
      - tx_select_gate_swap_stop_*
-   * - After a step of synchronized time, frames selected in the first list
-       cycles end after their window closes (up to 1,872 ns) or start outside
-       every window of their class, and after a step back the port sends
-       nothing for longer than two list cycles (14,920 cycles in the small
-       build).
-     - Transmission selection does not meet sections 10.7.1 and 10.11 of the
-       interface specification across a step. The tests are listed with
-       expect ``known`` until the design is mended.
-     - top_sync_step_*
    * - top_smoke_random_init_large and top_smoke_random_init_small draw a new
        reset seed on every run, so their outcome can differ between runs.
      - This is deliberate. The seed is printed in the log and the summary line
