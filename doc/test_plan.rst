@@ -539,6 +539,11 @@ The features and corner cases are covered as listed in the following table.
 | Gate list whose start time has passed at the   | top_egress_gate_past_*             |
 | swap, windows at base_time + k x cycle_time    |                                    |
 +------------------------------------------------+------------------------------------+
+| Steps of synchronized time forward and back    | top_sync_step_forward_*,           |
+| under a running list, with every frame judged  | top_sync_step_backward_*,          |
+| against its window and the port's silence      | top_sync_step_random_*             |
+| bounded                                        |                                    |
++------------------------------------------------+------------------------------------+
 | Held heads expiring while the discard port is  | top_egress_expiry_stalled_*        |
 | stalled, each discarded once it takes them     |                                    |
 +------------------------------------------------+------------------------------------+
@@ -1612,6 +1617,57 @@ instances and the same flip-flops.
 |                                               | predates the deficit update of  |
 |                                               | transmission selection.         |
 +-----------------------------------------------+---------------------------------+
+
+The three step tests run one port with every class unshaped and
+backlogged, PCP n to class n, in transparent mode, with the hold mask shut
+and a lead of 150 ns. The harness steps synchronized time with
+``sync_time_valid`` low for one cycle. The test works out the window of every
+frame from the list, in the synchronized time of the frame's selection, and
+takes its end from the MAC model's last beat. A frame must start in a window
+of its class and end before that window closes, the model must find no
+frame outside a window, and no two read requests of the port may lie more
+than two list cycles apart. The stimulus of each test is given in the
+following table. The small build runs every interval three times longer.
+
+==============================  ==========================================  ==========
+Test                            Stimulus (large build)                      Limit
+==============================  ==========================================  ==========
+top_sync_step_forward           Entries 0x0F and 0xF0 of 3,000 ns from a    6,000
+                                base_time 20 us ahead, frames of 800 to
+                                1,500 bytes. Four steps of +18,000 ns in
+                                the middle of entry 0, the first in the
+                                fourth list cycle, four cycles apart
+top_sync_step_backward          Entries 0xFF of 2,000 ns and 0x0F of        2,000
+                                1,000 ns from a base_time five cycles
+                                past, frames of 64 to 400 bytes. One step
+                                of -9,000 ns after 6,000 cycles
+top_sync_step_random            The list of top_sync_step_forward from a    2,000 to
+                                base_time 10 us ahead, frames of 64 to      6,000
+                                1,500 bytes. Eight steps forward or back
+                                by up to two list cycles, two to three
+                                cycles apart, drawn from the seed
+==============================  ==========================================  ==========
+
+The limit column gives PORT_BYTE_LIMIT in bytes. The results of
+``make test`` (small build) and of ``make regress`` with the test's name
+(large build) are given in the following table. Every frame is judged
+against its window, so a late frame fails the test.
+
+============================  =====  ======  ========  ============  ===========  =====
+Test                          Build  Judged  Ended     Worst margin  Longest      Time
+                                             late      at the close  silence
+============================  =====  ======  ========  ============  ===========  =====
+top_sync_step_forward         large  134     0         102 ns early  1,430 cyc.   14 s
+top_sync_step_forward         small  103     0         207 ns early  4,312 cyc.   17 s
+top_sync_step_backward        large  213     0         139 ns early  704 cyc.     7 s
+top_sync_step_backward        small  129     0         364 ns early  2,872 cyc.   5 s
+top_sync_step_random          large  224     0         104 ns early  1,622 cyc.   16 s
+top_sync_step_random          small  165     0         155 ns early  5,952 cyc.   18 s
+============================  =====  ======  ========  ============  ===========  =====
+
+No frame started outside every window of its class. The silence limit is
+5,761 cycles in the large build and 17,283 cycles in the small build for the
+forward and random tests, and 2,880 and 8,641 cycles for the backward test.
 
 9. Known issues
 ---------------
