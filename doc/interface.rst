@@ -481,9 +481,7 @@ accepted. Descriptors accepted earlier pass through the block normally. The
 stream filter registers the bit once, so desc_ready follows a write one clk
 cycle after the core applies it. The core applies a write before it
 acknowledges it, so the change reaches desc_ready at most one clk cycle after
-the APB write completes. A descriptor holds no entry of the free list
-until buffer admission, so STATUS.idle can read 1 while one accepted just
-before the write is still in the stream filter, meter or regulator stage.
+the APB write completes.
 
 The reset EtherType 0x88B5 is the IEEE 802 local experimental EtherType 1,
 which a network must replace with its own assigned value.
@@ -503,8 +501,12 @@ Bit    Name         Action
 =====  ===========  ==========================================================
 
 A write with TIME_LOAD set is accepted only while the block is idle, which
-means that CONTROL.intake_enable is 0 and the free descriptor count equals
-BUILD_DESCRIPTORS. A write with SWAP set is accepted only while no swap is
+means that CONTROL.intake_enable is 0 and no descriptor is inside the block.
+A descriptor is inside from the cycle in which it is accepted until its read
+request or its discard is transferred (section 1.6). A discard held while
+``discard_ready`` is low therefore keeps the block busy, just as it is not
+yet counted in DROP_COUNT (3.4). FREE_COUNT reads BUILD_DESCRIPTORS while the
+block is idle. A write with SWAP set is accepted only while no swap is
 pending (STATUS.swap_pending is 0). Otherwise the whole write gives PSLVERR
 and no command is issued. ctl.time_value always carries TIME_LOAD_VALUE.
 
@@ -1927,7 +1929,7 @@ range of section 1.7.
 * Every programmed duration (M, delta and link delay) is below 2^30 ticks,
   which the field widths ensure.
 * Local time is loaded only while no record is inside the stage, which the
-  idle condition of section 3.3.3 gives once the stages ahead are empty.
+  idle condition of section 3.3.3 ensures.
 
 With these rules every stored time lies between now - 2^30 - 2^28 and
 now + 2^30 + 2^28, and E - t5 is below 2^30 for every frame that passes.

@@ -423,6 +423,7 @@ package cht_pkg;
     logic [SYNC_W-1:0]    capture_sync;
     logic                 capture_sync_valid;
     count_t               free_count;
+    logic                 descriptor_inside;   // accepted and not yet read or discarded
     logic                 drop_event;
     drop_reason_e         drop_reason;
     logic [MAX_PORTS-1:0] fcs_error;

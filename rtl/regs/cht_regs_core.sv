@@ -164,6 +164,7 @@ module cht_regs_core
   logic                                                   swap_access;
   logic                                                   blocked;
   logic                                                   fire;
+  logic                                                   all_free;
   logic                                                   idle;
   logic                                                   time_load_refused;
   logic                                                   swap_refused;
@@ -208,7 +209,8 @@ module cht_regs_core
   logic                                                   tbl_done;
 
   assign shadow        = !active_bank;
-  assign idle          = !intake_enable && status.free_count == count_t'(CFG.descriptors);
+  assign all_free      = status.free_count == count_t'(CFG.descriptors);
+  assign idle          = !intake_enable && !status.descriptor_inside && all_free;
   assign tbl_done      = tbl_req.valid && tbl_rsp.done;
 
   // ===========================================================================

@@ -588,6 +588,36 @@ module cht_tm
   );
 
   // ===========================================================================
+  // Descriptors inside the block
+  // ===========================================================================
+  // A descriptor is counted until its read request or discard leaves on a
+  // port. The free count alone misses the stages ahead of admission and the
+  // discards held by discard_ready.
+
+  count_t in_flight;
+  logic   desc_accepted;
+  logic   rdreq_sent;
+  logic   discard_sent;
+  logic   descriptor_inside;
+
+  assign desc_accepted = desc_valid && desc_ready;
+  assign rdreq_sent    = rdreq_valid && rdreq_ready;
+  assign discard_sent  = discard_valid && discard_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + COUNT_W'(desc_accepted) - COUNT_W'(rdreq_sent)
+                 - COUNT_W'(discard_sent);
+    end
+  end
+
+  // desc_ready trails CONTROL by one cycle, and a descriptor taken in that
+  // cycle is not yet in the count
+  assign descriptor_inside = in_flight != '0 || desc_ready;
+
+  // ===========================================================================
   // Status
   // ===========================================================================
 
@@ -600,6 +630,7 @@ module cht_tm
     status.capture_sync                = capture_sync;
     status.capture_sync_valid          = capture_sync_valid;
     status.free_count                  = free_count;
+    status.descriptor_inside           = descriptor_inside;
     status.drop_event                  = discard_valid && discard_ready;
     status.drop_reason                 = discard.reason;
     status.fcs_error[CFG.ports-1:0]    = fcs_error;
@@ -635,6 +666,32 @@ module cht_tm
 
   a_no_ready_while_closed :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(csr.intake_enable) |-> !desc_ready);
+
+  // Descriptor count
+  a_in_flight_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(desc_accepted && in_flight == '1));
+
+  a_in_flight_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(rdreq_sent) + 32'(discard_sent) <= 32'(in_flight) + 32'(desc_accepted));
+
+  // Every taken free-list entry belongs to a counted descriptor
+  a_in_flight_holds_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done || 32'(in_flight) + 32'(free_count) >= CFG.descriptors);
+
+  // Idle as the register file sees it
+  logic block_idle;
+
+  assign block_idle = !csr.intake_enable && !descriptor_inside
+                    && free_count == count_t'(CFG.descriptors);
+
+  a_idle_stages_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_idle |-> !desc_accepted && !filter_enq_valid && !filter_discard_valid
+                && !meter_enq_valid && !meter_discard_valid
+                && !regulator_enq_valid && !regulator_discard_valid
+                && !admit_valid && !qm_discard_valid && !discard_valid && !rdreq_valid);
 
   a_job_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);

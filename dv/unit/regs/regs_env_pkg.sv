@@ -546,8 +546,10 @@ package regs_env_pkg;
           read_reg(addr);
         end else begin
           if (addr == A_COMMAND && $urandom_range(1) == 0) begin
-            model.free_count      = 15'(CFG.descriptors);
-            vif.status.free_count = model.free_count;
+            model.free_count             = 15'(CFG.descriptors);
+            vif.status.free_count        = model.free_count;
+            model.descriptor_inside      = 1'b0;
+            vif.status.descriptor_inside = model.descriptor_inside;
           end
           write_reg(addr, random_data(addr), ($urandom_range(9) == 0) ? 4'($urandom) : 4'hF);
           if ($urandom_range(1) == 0) read_reg(addr);
@@ -556,6 +558,8 @@ package regs_env_pkg;
           wait_table_idle();
           model.free_count = 15'($urandom_range(CFG.descriptors));
           vif.status.free_count = model.free_count;
+          model.descriptor_inside = ($urandom_range(3) == 0);
+          vif.status.descriptor_inside = model.descriptor_inside;
         end
       end
       wait_table_idle();
@@ -620,6 +624,15 @@ package regs_env_pkg;
       read_reg(A_STATUS);
       model.free_count = 15'(CFG.descriptors);
       vif.status.free_count = model.free_count;
+      read_reg(A_STATUS);
+
+      // Every entry free, but a descriptor inside
+      model.descriptor_inside = 1'b1;
+      vif.status.descriptor_inside = model.descriptor_inside;
+      read_reg(A_STATUS);
+      write_reg(A_COMMAND, 32'h1);
+      model.descriptor_inside = 1'b0;
+      vif.status.descriptor_inside = model.descriptor_inside;
       read_reg(A_STATUS);
       write_reg(A_COMMAND, 32'h1);
       write_reg(A_TIME_LOAD_VALUE, 32'h0000_0042);
@@ -1308,17 +1321,18 @@ package regs_env_pkg;
 
     task automatic run(string test_name, int unsigned seed);
       if (!$value$plusargs("table_delay=%d", table_delay_max)) table_delay_max = 64;
-      init_delay       = 100 + $urandom_range(200);
+      init_delay              = 100 + $urandom_range(200);
 
-      vif.status       = '0;
-      vif.tbl_rsp      = '0;
-      model.free_count = '0;
-      events_on        = 1'b0;
-      vif.accept       = 1'b0;
-      vif.pass_valid   = '0;
-      vif.pass_bank    = '0;
-      vif.drop_valid   = '0;
-      vif.gate_hold    = 1'b0;
+      vif.status              = '0;
+      vif.tbl_rsp             = '0;
+      model.free_count        = '0;
+      model.descriptor_inside = 1'b0;
+      events_on               = 1'b0;
+      vif.accept              = 1'b0;
+      vif.pass_valid          = '0;
+      vif.pass_bank           = '0;
+      vif.drop_valid          = '0;
+      vif.gate_hold           = 1'b0;
 
       fork
         run_core_environment();

@@ -91,6 +91,7 @@ package regs_model_pkg;
     // Live values supplied by the testbench
     bit              init_done;
     bit       [14:0] free_count;
+    bit              descriptor_inside;
     bit       [31:0] capture_local;
     bit       [63:0] capture_sync;
     bit              capture_sync_valid;
@@ -198,7 +199,7 @@ package regs_model_pkg;
     endfunction
 
     function bit idle();
-      return get(A_CONTROL) [0] == 0 && 32'(free_count) == cfg.descriptors;
+      return get(A_CONTROL) [0] == 0 && !descriptor_inside && 32'(free_count) == cfg.descriptors;
     endfunction
 
     function bit [31:0] get(int addr);
