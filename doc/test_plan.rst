@@ -554,6 +554,10 @@ The features and corner cases are covered as listed in the following table.
 | class kind change while idle, CONTROL written  |                                    |
 | in the first cycle after each reset            |                                    |
 +------------------------------------------------+------------------------------------+
+| STATUS.idle read back to back after a          | top_intake_idle_*                  |
+| descriptor taken just before intake closes,    |                                    |
+| with a time load at the first idle read        |                                    |
++------------------------------------------------+------------------------------------+
 | Each filter reason alone in IRQ_DROP_SELECT,   | top_ingress_irq_*                  |
 | a flag cleared, raised again, masked and       |                                    |
 | unmasked, TABLE_DONE and a drop counter wrap   |                                    |
@@ -790,6 +794,21 @@ loads local time and moves classes 3 and 7 of port 3 to the other kind
 waiting descriptor must be taken and delivered. A write of 0 in the first
 pclk cycle after an APB reset must disable intake, and the same write after
 a core reset must give PSLVERR and leave intake enabled.
+
+In top_intake_idle a descriptor is taken in the last cycles before the
+write of CONTROL 0 ends, and STATUS is then read back to back. The descriptor
+belongs to a metered and regulated stream, a metered, regulated and damped
+stream, or an unwritten stream that the filter drops while ``discard_ready``
+is held low. Whenever STATUS.idle reads 1, every descriptor taken before
+must have had its read request or discard at the ports, FREE_COUNT must
+read BUILD_DESCRIPTORS and a time load issued at once must be accepted.
+While the discard is held, a time load must give PSLVERR. Half of the 50
+trials start right after the load of the trial before, so their descriptor
+waits ahead of the regulator stage during its refill (interface
+specification, section 6.7). The model then judges every frame across the
+load, and a descriptor still inside the block at a load shows as a frame
+released at a key the model does not give. The plusarg ``+idle_keep_going``
+reports every violation and fails the test at its end.
 
 The top_edge tests check the stream filter at its boundaries, a byte limit
 of 0 and changes of the tick prescaler. The reference model gives every
@@ -1695,6 +1714,13 @@ table, with the test or make target in which each is seen.
      - The outstanding count follows the editor's byte reports, which the
        testbench does not probe.
      - Reference model, top_edge_byte_limit_zero_*
+   * - top_intake_idle fails. STATUS.idle reads 1 while a descriptor taken
+       just before intake closed has neither a read request nor a discard,
+       and a time load is then accepted with the descriptor inside the block.
+     - Idle requires only intake off and a full free list (interface
+       specification, section 3.3.3), and a descriptor holds no free-list
+       entry before buffer admission or while its discard waits at the port.
+     - top_intake_idle_*
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full

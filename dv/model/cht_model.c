@@ -597,6 +597,7 @@ void cht_model_core_reset(cht_model_t *model)
 }
 
 static void settle_upto(cht_model_t *model, size_t end, int force);
+static void regulate_upto(cht_model_t *model, const record_t *record);
 
 void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
 {
@@ -604,7 +605,12 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
 
     advance(model, cycle);
     if (addr == 0x0030u && (data & 1u)) {
+        /* A load is accepted only while the block is idle, so every record
+         * taken before it has already passed the regulator stage with the
+         * stored times of the old time base */
         settle_upto(model, model->record_count, 1);
+        if (model->record_count)
+            regulate_upto(model, model->records[model->record_count - 1]);
         cht_meter_engine_time_load(model->meter, model->time_load_value);
         model->seen_count = 0;
         cht_regulators_time_load(model->regulators);

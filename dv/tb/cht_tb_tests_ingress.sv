@@ -902,6 +902,257 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
   endtask
 
   // ===========================================================================
+  // Idle after a late descriptor
+  // ===========================================================================
+  // A descriptor is taken a few cycles before the write of CONTROL 0 ends,
+  // and STATUS is then read back to back. Whenever idle reads 1, every
+  // descriptor taken before the read must have left through the read-request
+  // or discard port, FREE_COUNT must read the whole pool and a time load must
+  // be accepted. The load is issued at the first idle read, so a descriptor
+  // still inside the block would meet the new time base, and the model would
+  // then see a frame read before its eligibility time or with another fate.
+  // Every other pair of trials starts right after the load of the trial
+  // before, so the descriptor waits ahead of the regulator stage while the
+  // stage refills its stored times.
+
+  typedef enum int {
+    IDLE_REGULATED,
+    IDLE_DAMPED,
+    IDLE_DROPPED
+  } idle_kind_e;
+
+  localparam int unsigned IDLE_TRIALS = 50;
+  localparam int unsigned IDLE_REGULATED_STREAM = 0;  // shaped, latency class 0
+  localparam int unsigned IDLE_DAMPED_STREAM = 1;  // shaped, latency class 1
+  localparam int unsigned IDLE_REGULATED_PORT = 2;
+  localparam int unsigned IDLE_DAMPED_PORT = 4;
+  localparam int unsigned IDLE_INGRESS = 1;
+  localparam int unsigned IDLE_LENGTH = 300;  // 1,200 ticks of bucket at 4 ticks per byte
+  localparam int unsigned IDLE_BURST = 64;
+  localparam int unsigned IDLE_DELTA = 600;
+  localparam int unsigned IDLE_RESIDENCE = 100_000;
+  localparam int unsigned IDLE_METER_FIRST = 2;  // one meter in each lane
+  localparam int unsigned IDLE_READS = 400;  // STATUS reads per trial
+  localparam int unsigned IDLE_STALL_READS = 6;
+  localparam int unsigned IDLE_LOAD_BACK = 256;
+  localparam int unsigned IDLE_LEFT_CYCLES = 20_000;
+
+  bit              idle_keep_going;
+  int unsigned     idle_violations;
+  int              idle_edge;
+  int unsigned     idle_caught           [3];
+  int unsigned     idle_caught_behind;
+  int unsigned     idle_reads_set;
+  int unsigned     idle_loads;
+  longint unsigned idle_write_lag_least;
+  longint unsigned idle_write_lag_most;
+  longint unsigned idle_read_lag_least;
+  longint unsigned idle_read_lag_most;
+
+  // With +idle_keep_going every violation is printed and the test fails at its end
+  function void idle_violation(string message);
+    idle_violations++;
+    if (!idle_keep_going) fail(message);
+    $display("idle violation %0d at cycle %0d: %s", idle_violations, cycle, message);
+  endfunction
+
+  function void judge_idle(string when);
+    tb_checks++;
+    foreach (live[handle]) begin
+      if (live[handle].state != FRAME_ACCEPTED) continue;
+      idle_violation($sformatf(
+                     "STATUS.idle read 1 %s while handle 0x%04h of stream %0d, taken %0d cycles before the read ended, had neither a read request nor a discard",
+                     when, handle, live[handle].desc.stream, cycle - live[handle].accept_cycle));
+      return;
+    end
+  endfunction
+
+  function cht_tb_frame idle_frame(idle_kind_e kind);
+    frame_spec_t spec;
+    case (kind)
+      IDLE_REGULATED:
+      return plain_frame(IDLE_REGULATED_STREAM, IDLE_INGRESS, IDLE_REGULATED_PORT, IDLE_LENGTH, -1);
+      IDLE_DAMPED:
+      return plain_frame(IDLE_DAMPED_STREAM, IDLE_INGRESS, IDLE_DAMPED_PORT, IDLE_LENGTH, -1);
+      default: ;
+    endcase
+    spec               = spec_route(ROUTE_BEST_EFFORT, IDLE_INGRESS, IDLE_REGULATED_PORT);
+    spec.stream_valid  = 1;
+    spec.stream        = STREAM_UNWRITTEN;
+    spec.length_max    = 600;
+    spec.expect_reason = DROP_STREAM;
+    return make_frame(spec);
+  endfunction
+
+  task wait_left(cht_tb_frame frame, string what);
+    longint unsigned start = cycle;
+    while (frame.state == FRAME_QUEUED || frame.state == FRAME_ACCEPTED) begin
+      @(posedge vif.clk);
+      if (cycle - start > IDLE_LEFT_CYCLES)
+        fail($sformatf("%s not read or discarded within %0d cycles", what, IDLE_LEFT_CYCLES));
+    end
+  endtask
+
+  task time_load_command(output bit error);
+    int unsigned rdata;
+    bit          aborted;
+    apb_transfer(1, cht_tb_reg("COMMAND", 0), cht_tb_const("COMMAND_TIME_LOAD"), rdata, error,
+                  aborted);
+    check(!aborted, "COMMAND write aborted");
+  endtask
+
+  task idle_trial(int unsigned trial, idle_kind_e kind, bit behind_load);
+    cht_tb_frame     last;
+    string           when;
+    int unsigned     data;
+    int unsigned     now_value;
+    int unsigned     load_value;
+    int              offset;
+    bit              caught;
+    bit              stalled;
+    bit              loaded;
+    bit              error;
+    longint unsigned write_end;
+
+    when = $sformatf("in trial %0d (%s%s)", trial, kind.name(), behind_load ? ", behind a load" : "");
+
+    // Lead frame sets the bucket and group time
+    if (!behind_load) drain(200_000);
+    if (!behind_load && kind != IDLE_DROPPED) begin
+      cht_tb_frame lead = idle_frame(kind);
+      queue_frame(lead);
+      wait_left(lead, {"lead frame ", when});
+    end
+
+    // Load value written ahead
+    apb_read("NOW", 0, now_value);
+    load_value = now_value - $urandom_range(IDLE_LOAD_BACK);
+    apb_write("TIME_LOAD_VALUE", 0, load_value);
+
+    // Last descriptor offered near the end of the write of CONTROL 0
+    stalled = kind == IDLE_DROPPED;
+    if (stalled) pbuf.discard_stall_percent = 100;
+    last   = idle_frame(kind);
+    offset = idle_edge - $urandom_range(8);
+    if (offset < 0) offset = 0;
+    last.not_before = cycle + offset;
+    queue_frame(last);
+    apb_write("CONTROL", 0, 0);
+    write_end = cycle;
+    caught    = last.state != FRAME_QUEUED;
+    if (caught) begin
+      idle_caught[kind]++;
+      if (behind_load) idle_caught_behind++;
+      idle_edge += 1;
+      if (write_end - last.accept_cycle < idle_write_lag_least)
+        idle_write_lag_least = write_end - last.accept_cycle;
+      if (write_end - last.accept_cycle > idle_write_lag_most)
+        idle_write_lag_most = write_end - last.accept_cycle;
+    end else idle_edge -= 4;
+
+    // STATUS back to back until idle
+    loaded = 0;
+    for (int reads = 0; reads < IDLE_READS && !loaded; reads++) begin
+      if (stalled && reads == IDLE_STALL_READS) begin
+        pbuf.discard_stall_percent = 0;
+        stalled                    = 0;
+      end
+      apb_read("STATUS", 0, data);
+      check((data & cht_tb_const("STATUS_INIT_DONE")) != 0, $sformatf("STATUS reads 0x%08h", data));
+      if (reads == 0 && caught) begin
+        if (cycle - last.accept_cycle < idle_read_lag_least)
+          idle_read_lag_least = cycle - last.accept_cycle;
+        if (cycle - last.accept_cycle > idle_read_lag_most)
+          idle_read_lag_most = cycle - last.accept_cycle;
+      end
+
+      // A discard held at the port keeps the block busy
+      if ((data & cht_tb_const("STATUS_IDLE")) == 0) begin
+        if (stalled && reads == 1 && caught) begin
+          time_load_command(error);
+          tb_checks++;
+          if (!error) begin
+            idle_violation({"time load accepted while a discard waited at the stalled port ", when});
+            loaded = 1;
+            idle_loads++;
+            last_key.delete();
+          end
+        end
+        continue;
+      end
+
+      // Time load at the first idle read
+      idle_reads_set++;
+      judge_idle(when);
+      time_load_command(error);
+      tb_checks++;
+      if (error) idle_violation({"time load refused right after STATUS.idle read 1 ", when});
+      else begin
+        loaded = 1;
+        idle_loads++;
+        last_key.delete();
+      end
+      apb_read("FREE_COUNT", 0, data);
+      tb_checks++;
+      if (data != cfg.descriptors)
+        idle_violation($sformatf("FREE_COUNT %0d after STATUS.idle read 1 %s", data, when));
+      if (loaded) begin
+        apb_read("NOW", 0, data);
+        check(data - load_value < 2000, $sformatf(
+              "NOW reads 0x%08h after loading 0x%08h %s", data, load_value, when));
+      end
+    end
+    check(loaded, $sformatf("no time load accepted within %0d STATUS reads %s", IDLE_READS, when));
+    pbuf.discard_stall_percent = 0;
+
+    apb_write("CONTROL", 0, cht_tb_const("CONTROL_INTAKE_ENABLE"));
+  endtask
+
+  task test_intake_idle();
+    longint unsigned start;
+    int unsigned     write_cycles = 0;
+
+    default_streams();
+    regulate_stream(IDLE_REGULATED_STREAM, 0, 4 * RATE_ONE, IDLE_BURST, IDLE_RESIDENCE, 0);
+    regulate_stream(IDLE_DAMPED_STREAM, 1, 4 * RATE_ONE, IDLE_BURST, IDLE_RESIDENCE, 1);
+    set_delta(IDLE_DAMPED_PORT, 1, IDLE_DELTA);
+    set_link_delay(IDLE_INGRESS, 0);
+    programs.delete();
+    for (int m = 0; m < 2; m++) begin
+      stream_cfg[IDLE_REGULATED_STREAM+m].meter_valid = 1;
+      stream_cfg[IDLE_REGULATED_STREAM+m].meter       = IDLE_METER_FIRST + m;
+      programs[IDLE_METER_FIRST+m]                    = program_leaky(0, 8, 5, 64'd1 << 40);
+    end
+    programs_with_streams = 1;
+    idle_keep_going       = $test$plusargs("idle_keep_going");
+    bring_up();
+
+    // Length of a CONTROL write in core cycles
+    for (int i = 0; i < 4; i++) begin
+      start = cycle;
+      apb_write("CONTROL", 0, cht_tb_const("CONTROL_INTAKE_ENABLE"));
+      if (cycle - start > write_cycles) write_cycles = cycle - start;
+    end
+    idle_edge            = 2 * write_cycles / 3;
+    idle_write_lag_least = '1;
+    idle_read_lag_least  = '1;
+
+    for (int trial = 0; trial < IDLE_TRIALS; trial++)
+      idle_trial(trial, trial % 10 == 9 ? IDLE_DROPPED : idle_kind_e'(trial % 2), trial % 4 >= 2);
+
+    $display(
+        "intake idle: %0d trials, last descriptor taken before intake closed in %0d regulated, %0d damped and %0d dropped trials (%0d of them behind a load), %0d to %0d cycles before the CONTROL write ended and %0d to %0d cycles before the first STATUS read ended, %0d idle reads, %0d time loads, %0d violations (CONTROL write %0d cycles)",
+        IDLE_TRIALS, idle_caught[IDLE_REGULATED], idle_caught[IDLE_DAMPED],
+        idle_caught[IDLE_DROPPED], idle_caught_behind, idle_write_lag_least, idle_write_lag_most,
+        idle_read_lag_least, idle_read_lag_most, idle_reads_set, idle_loads, idle_violations,
+        write_cycles);
+    check(idle_caught[IDLE_REGULATED] >= 10 && idle_caught[IDLE_DAMPED] >= 10 &&
+          idle_caught[IDLE_DROPPED] >= 2 && idle_caught_behind >= 10, "too few descriptors taken just before intake closed");
+    check(idle_violations == 0, $sformatf("%0d idle violations", idle_violations));
+    finish_test(200_000);
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -912,6 +1163,7 @@ class cht_tb_tests_ingress extends cht_tb_tests_egress;
       "ingress_irq":                test_ingress_irq();
       "ingress_tables_reset":       test_ingress_tables_reset();
       "intake_disable":             test_intake_disable();
+      "intake_idle":                test_intake_idle();
       default:                      super.run_test();
     endcase
   endtask

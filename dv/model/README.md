@@ -167,7 +167,10 @@ damper tables are read at the configuration in force when the descriptor
 was taken, so a table write under traffic is not judged. Stored times that
 have expired, or that were written before the last time load or core reset,
 read as now - 2^30 at the frame's acceptance, which gives the same outcome
-as the sweep of the specification.
+as the sweep of the specification. Every frame taken before a time load is
+passed through the regulators when the load is seen, because a load is
+accepted only while the block is idle, so such a frame always reads the
+stored times of the old time base.
 
 ## 4 Selection, statistics and the swap
 
