@@ -1714,13 +1714,6 @@ table, with the test or make target in which each is seen.
      - The outstanding count follows the editor's byte reports, which the
        testbench does not probe.
      - Reference model, top_edge_byte_limit_zero_*
-   * - top_intake_idle fails. STATUS.idle reads 1 while a descriptor taken
-       just before intake closed has neither a read request nor a discard,
-       and a time load is then accepted with the descriptor inside the block.
-     - Idle requires only intake off and a full free list (interface
-       specification, section 3.3.3), and a descriptor holds no free-list
-       entry before buffer admission or while its discard waits at the port.
-     - top_intake_idle_*
    * - The netlist replay runs in zero-delay Verilator only, and the Icarus
        from-X check covers the first 300 cycles.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
