@@ -645,3 +645,82 @@ The findings and their coverage are listed in the following table.
        changed.
      - ``make -C syn pnr-units PNR_UNITS=cht_stream_filter`` and the runs
        of section 5.3 of the synthesis and pre-layout timing notes
+   * - D-29
+     - Synchronized time steps forward by three list cycles with
+       ``sync_time_valid`` low for one cycle. The projection of the wire-free
+       time is found stale and set to s, which drops the wire time of the
+       bytes still outstanding, and frames selected up to 6,424 cycles later
+       end up to 2,797 ns after their window closes. After a step back of
+       9,000 ns the projection stays ahead of s, every gate budget is 0, and
+       the port sends nothing for 3,560 cycles.
+     - high
+     - While the registered valid is low, updates of the projection are
+       dropped and the unit waits. When it returns, every port in turn is
+       rebased to s + lead plus an upper bound on the wire time of its
+       outstanding bytes, and is held until its gate view has seen the
+       rebase. Reset starts in the same state (sections 10.4 and 10.11).
+     - tx_select_sync_step_forward, tx_select_sync_step_backward,
+       top_sync_step_forward, top_sync_step_backward, top_sync_step_random
+       (both builds)
+   * - D-30
+     - CONTROL is written 0 and reads back 0, then 20 descriptors are
+       offered. All 20 are accepted and sent, because intake_enable reached
+       only the idle term of the register file.
+     - high
+     - The stream filter's enable is init_done and intake_enable, and
+       desc_ready follows a write of CONTROL at most one clk cycle after
+       the APB write completes (section 3.3.2).
+     - top_intake_disable (both builds)
+   * - D-31
+     - A descriptor of a metered and regulated stream is accepted 13 to 26
+       cycles before CONTROL is written 0. STATUS.idle reads 1 while the
+       descriptor is still ahead of admission, and a time load is accepted
+       with a record inside the regulator stage.
+     - high
+     - The top counts every descriptor from acceptance until its read
+       request or discard is transferred, and idle also needs that count at
+       0 (section 3.3.3).
+     - top_intake_idle (both builds), register file unit test commands
+   * - D-32
+     - The class term of the shared pool limit indexed class_min with a size
+       cast of a signed difference, so classes 4 to 7 read class_min[-4] to
+       class_min[-1]. In a four-state simulation of the netlist the limit
+       is X and, at the first admission from the shared pool, every control
+       output of the block becomes X. A flow that reads the out-of-range
+       index as 0 leaves four class minimums out of the limit.
+     - high
+     - The index is formed from unsigned operands. Every other index
+       expression of the RTL was checked for a signed operand, and none
+       needed a change.
+     - qm_admit_netlist (Yosys generic netlist in Icarus, both builds)
+   * - D-33
+     - The clocks clk and pclk were declared asynchronous, which also left
+       the request and response words of the register file's crossing with
+       no timing bound, although each must settle before its synchronized
+       flag is seen.
+     - medium
+     - Each held word and each synchronizer input is bounded by one
+       destination period, and hold is not checked between the clocks
+       (section 2.1 of the synthesis and pre-layout timing notes).
+     - ``make -C syn synth-unit UNIT=cht_regs`` (55 paths from pclk, worst
+       +1,787 ps, and 35 paths from clk, worst +9,806 ps)
+   * - D-34
+     - Ten frames of one shaped stream wait at a port with a byte limit of
+       0. PORT_LC_TC_MAP then moves their latency class to a higher traffic
+       class, and ten more frames follow. The later frames are read before
+       the earlier ones, because each head keeps the class resolved at
+       filtering.
+     - low
+     - A rule for the user. PORT_LC_TC_MAP changes the class of a latency
+       class only while no frame of that latency class waits at the port
+       (sections 1.6 and 3.3.5).
+     - Not tested
+   * - D-35
+     - The reduced queue manager missed hold at BC by 1.8 ps on four
+       flip-flop-to-output paths after layout, with the flow's hold repair
+       aimed at 0 ps.
+     - medium
+     - The queue manager's hold repair aims 20 ps above 0
+       (HOLD_SLACK_MARGIN in syn/config.mk). The reduced queue manager then
+       meets sign-off with +14 ps of hold slack at BC.
+     - ``make -C syn pnr-reduced PNR_REDUCED=cht_qm``

@@ -3735,6 +3735,11 @@ more, or whose t1 lies after t2, therefore carries the saturated value. The
 delay field lies in the third output beat, which is formed only after the
 first beat has been accepted.
 
+The idle condition of a time load (3.3.3) does not wait for the editors, so a
+frame whose read request left before a time load carries a delay measured
+across the load. Software that needs every tag in one time base waits until
+the egress ports have drained before it loads the time.
+
 11.5 Edit modes
 ---------------
 
