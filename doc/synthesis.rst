@@ -1514,84 +1514,64 @@ states the test does not reach.
 ---------------
 
 ``make -C syn synth-small`` was run on the RTL of this release, with the
-calendar's scan phase copies (section 3.10) and check gate copies (section
-3.11). It was capped at 10 GiB of address space and pinned to three cores
-(``taskset -c 2-4``) that it shared with the large build's run. Yosys mapped
-its 49 modules in 11 minutes with a peak resident memory of 1.1 GB, the
-flow's conversion of the netlist to a database took 2.9 GB, and OpenSTA
-took 4 minutes and 4.0 GB. Its figures are given in the following table.
-Slacks are in picoseconds, before layout.
+bounds of the clock crossing (section 2.1). It was run in a memory group of
+6.5 GiB on two cores of a machine that also ran a layout and the CI run.
+Yosys mapped its modules in 14 minutes with a peak resident memory of
+1.1 GB, the flow's conversion of the netlist to a database took 2.9 GB, and
+OpenSTA took 4 minutes and 4.1 GB. Its figures are given in the following
+table. Slacks are in picoseconds, before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       742,562
-Area                                        246,221.0 um^2 including RAM macros
+Cells                                       746,138
+Area                                        246,704.6 um^2 including RAM macros
 RAM macros                                  130 (24 fakeram7_2048x39, 3 fakeram7_64x256,
                                             22 fakeram_256x128, 21 fakeram_256x64,
                                             4 fakeram7_128x64, 56 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +238 ps, the frame lengths of the sized stage of
+Worst register-to-register setup slack, WC  +321 ps, the frame lengths of the sized stage of
                                             transmission selection to the CBS credits of a
-                                            port's shaper, 40 cells
+                                            port's shaper, 34 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +551 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +494 ps, now of the time base to local_time
 Input-to-output paths                       None
+Crossing paths, pclk to clk                 55, worst +1,838 ps against a bound of 2,083 ps
+Crossing paths, clk to pclk                 35, worst +9,806 ps against a bound of 10,000 ps
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
 
 The paths between units that section 4.3 gives for the large build were
 timed in the same run. Their worst setup slacks at WC and hold slacks at BC
-are given in the following table. The netlist holds 256 look-ahead copy
-flip-flops in the time base and 24 scan phase flip-flops in the calendar,
-the copies of its 8 groups.
+are given in the following table. The netlist holds 24 scan phase
+flip-flops in the calendar, the copies of its 8 groups.
 
 =================  ========  =====  =======  ==============================================
 Path               Setup WC  Cells  Hold BC  Worst setup start and end
 =================  ========  =====  =======  ==============================================
-release_entry      +545      32     +95      staging valid_q to a transmission-queue link
+release_entry      +551      32     +95      staging valid_q to a transmission-queue link
                                              entry of cht_qm
-lookahead          +983      20     +112     a look-ahead copy to the rank flip-flops of
+lookahead          +1,023    18     +116     a look-ahead copy to the rank flip-flops of
                                              a slot group
-Scan phase         +1,046    21     +51      a phase_q copy to the rank flip-flops of its
+Scan phase         +995      20     +51      a phase_q copy to the rank flip-flops of its
                                              slot group
-tx_select inputs   +580      31     +40      init_done of cht_qm admission to a deficit
-                                             counter of a port's shaper
-tx_select outputs  +1,031    26     +59      init_done of cht_qm admission to the dequeue
+tx_select inputs   +505      20     +40      now of the time base to the rebase pipeline
+                                             of transmission selection
+tx_select outputs  +997      26     +59      init_done of cht_qm admission to the dequeue
                                              register
-Within tx_select   +238      40     Not      the register-to-register path of the table
+Within tx_select   +321      34     Not      the register-to-register path of the table
                                     timed    above
 =================  ========  =====  =======  ==============================================
 
-The same target was run first on the RTL before the check gate copies, with
-the scan phase copies. That run gave 746,575 cells, 246,552.1 um^2 and the
-130 macros above, +195 ps register to register on the same path (37 cells),
-+167 ps input to register, +507 ps register to output and -12 ps hold. Its
-Yosys step took 33 minutes and 1.1 GB on cores shared with both large
-runs, and its timing took 5 minutes and 4.1 GB. A first timing run of it
-was ended at 3.4 GB, because a layout run had left the shared machine with
-less than 0.7 GB free, and the timing step was then run alone with the
-target's arguments.
-
-That netlist of 746,575 cells passed the gate_smoke replay of ``make -C syn
-gate-verilator`` from random initial state. It ran the 38,434 clk and 8,027
-pclk edges of the recorded stimulus with no unknown digit read, and the
-testbench passed on its outputs with 13,234 checks, 256 frames accepted,
-248 delivered and 8 meter drops. The target took 22 minutes 51 seconds on
-three cores with a peak of 3.1 GB in Verilator's translation of the
-netlist. The present netlist passed the same target, whose recording now
-holds 13,482 checks, with the same edges, frames and drops and no unknown
-digit, in 18 minutes 30 seconds on three cores and 3.1 GB.
-
-The run before those, on the RTL before the calendar's equivalent statement
-rewrite (section 3.8), had 741,617 cells and +250 ps register to register,
-from a port's gate bank to the partial sums of transmission selection. The
-run without instance caching on the revision before this release's unit
-changes had 765,887 cells, 135 macros and +114 ps register to register, on
-the meter's init_done to the deficit counters of transmission selection.
-That path is gone, because the meter's rings are no longer written from
-init_done (section 3.9).
+The gate_smoke replay of ``make -C syn gate-verilator`` was last run on the
+netlist of an earlier run of this target (742,562 cells), before the
+changes of this release to transmission selection, descriptor intake, the
+idle condition and buffer admission. It ran the 38,434 clk and 8,027 pclk
+edges of its recording with no unknown digit read, and the testbench passed
+on its outputs with 13,482 checks, 256 frames accepted, 248 delivered and 8
+meter drops, in 18 minutes 30 seconds on three cores and 3.1 GB. The
+present netlist has not been replayed.
 
 4.3 Large build
 ---------------
@@ -1774,19 +1754,22 @@ table, and it fails when a finished run lacks any of its figures.
 The reduced configurations are listed in the following table. Each keeps
 the small build's value in every field that is not named. The cells and
 macros were counted by the flow's synthesis step with the arguments of
-``make -C syn pnr-reduced``. The cht_calendar, cht_qm, cht_regulator and
+``make -C syn pnr-reduced``. The cht_calendar, cht_regulator and
 cht_tx_select rows were counted by ``make -C syn synth-unit
 CHT_SIZE=reduced`` with the unit's CFG in TOP_PARAMS, which runs the same
-step with the same arguments.
+step with the same arguments. The cht_qm and cht_tx_select rows are those
+of the RTL of this release, and transmission selection grew from 36,763
+cells with the rebase of its projections after a step of synchronized time
+(section 10.4 of the interface specification).
 
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
 =============  ===============================================  =======  ======
 cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
                scan_lanes 8
-cht_qm         ports 2, streams 8, descriptors 512              39,153   10
+cht_qm         ports 2, streams 8, descriptors 512              39,323   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          36,763   0
+cht_tx_select  ports 1                                          39,996   0
 cht_meter      None                                             39,402   54
 =============  ===============================================  =======  ======
 
@@ -1841,10 +1824,10 @@ cht_editor             10,171  0       4,796        31 %         +173      0    
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
 cht_tx_select reduced  36,763  0       16,601       32 %         +9        0         +9       0        0         0    75          12.0
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
-cht_qm reduced         39,024  10      27,411       52 %         +47       0         -2       -8       0         0    105         14.5
+cht_qm reduced         39,323  10      27,420       52 %         +78       0         +14      0        0         0    107         14.8
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
-Every design in the table except the reduced cht_qm meets the sign-off
+Every design in the table meets the sign-off
 rule with the port delays of section 2. cht_time_base and cht_editor were
 run by ``make -C syn pnr-units`` with the unit named in PNR_UNITS,
 cht_time_base on three cores and cht_editor on two, of a machine shared
@@ -1884,20 +1867,17 @@ memory peaked at 13.2 GiB (12.7 GB in its first iteration, 3.2 GB at 10 %
 of it, where the run on the 95,274 um^2 core had 5.9 GB). It has +57 ps of
 hold slack at WC and +588 ps of setup slack at BC.
 
-The reduced queue manager's second attempt, the first with its core at
-50 %, routed with no DRC violation and no unrouted net but misses hold at
+The reduced queue manager's third attempt, on the RTL of this release and
+with its hold repair aimed 20 ps above 0 (HOLD_SLACK_MARGIN), meets
+sign-off. Its second attempt, with the repair aimed at 0, had missed hold at
 BC by 1.8 ps (TNS -7.9 ps) on four paths from flip-flops straight to output
-ports (tbl_rsp and admit_valid), against the -50 ps minimum output delay of
-section 2. Clock tree synthesis inserted 279 hold buffers. It was run to
-global routing in 29 minutes in the 2 GiB group, and then through detailed
-routing and timing by ``make -C syn pnr-reduced PNR_REDUCED=cht_qm`` in
-105 minutes on four cores with two router threads. The router left 10,224
-violations after its first iteration and 2,423, 1,692, 65, 5 and 0 after
-the next five, at a peak of 14.5 GiB, where the first attempt on its 45,670
-um^2 core had run out of memory at 15 GiB in its first iteration. The unit
-has +47 ps of setup slack at WC, +51 ps of hold slack at WC and +517 ps of
-setup slack at BC. A hold margin for the flow's repair (HOLD_SLACK_MARGIN)
-is the fix for a third attempt, which was not run.
+ports (tbl_rsp and admit_valid). Clock tree synthesis inserted 1,217 hold
+buffers, against 279 in the second attempt. The whole flow ran by ``make -C
+syn pnr-reduced PNR_REDUCED=cht_qm`` in 107 minutes on four cores with two
+router threads, 89 of them in detailed routing, in the 20 GiB group. The
+router left 12,630 violations after its first iteration and 1,879, 1,443,
+83, 15, 10, 10 and 0 after the next ones, at a peak of 14.8 GiB. The unit
+has +62 ps of hold slack at WC and +528 ps of setup slack at BC.
 
 5.3 Runs that did not end
 -------------------------
