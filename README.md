@@ -134,6 +134,10 @@ are given in the following table.
 | Deficit round robin, quanta 3,000 and 1,000 | share 0.750 | 0.750 | top_shares_transparent_large |
 | Time-aware gates, frames outside their window | none | 0 of 2,794 frames. The 14 frames that end just after a list start are not judged (see the known issues) | top_gates_large |
 | Strict priority at every dequeue, strict classes and a CBS class contending on two ports | no class taken while a strict or CBS class above it was eligible | 862 of 960 dequeues judged, 684 of them after waiting behind a higher class, none skipped, no violation | top_egress_strict_small |
+| Steps of synchronized time, forward by three list cycles, back by three, and eight at random, under a running gate list | every frame selected after a step ends inside its window, and the port is served again within two list cycles | 0 frames late of 134, 213 and 224 judged, worst margin at the close 102 ns, longest silence 1,622 cycles against 5,761 (704 against 2,880 after the step back) | top_sync_step_forward_large, top_sync_step_backward_large, top_sync_step_random_large |
+| CONTROL.intake_enable written 0 with descriptors offered and under traffic | no descriptor taken from one clk cycle after the write ends until it is written 1, nothing lost, duplicated or reordered | desc_ready low in every cycle of the disabled interval, 20 of 20 held descriptors and every frame in flight delivered as the model predicts | top_intake_disable_small, top_intake_disable_large |
+| STATUS.idle with a descriptor accepted 13 to 26 cycles before intake is disabled, 50 trials | idle only when no accepted descriptor is inside the block, and a time load then accepted | 0 violations in 50 trials of each build | top_intake_idle_small, top_intake_idle_large |
+| Shared pool limit of buffer admission in four-state simulation, distinct class minimums | the limit of section 7.5 with all eight class minimums, no unknown value | shared limit 2,828 in the small build with 2,928 checks, 13,756 checks in the large build, no unknown value | qm_admit_netlist_small, qm_admit_netlist_large |
 | Line rate beside 192 hold-mode meters holding (179 held heads at most) | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 enqueues and 0.360 conforming releases per cycle, both equal to offered. A burst took 2.000 cycles per enqueue and 1.973 per release. Worst entry 1 cycle in 11,425, 0 drops | top_hold_release_rate_large |
 | Queue-mates behind held heads in a shared shaper queue | within the bound of section 5.5.1 | all 96 within the bound, worst delay 1,712 ticks beside a hold limit of 1,500 ticks | top_meter_hold_shared_large |
 | Swap of rates, bursts, deltas, link delays and meter and buffer thresholds under traffic | every frame as the model predicts from its bank | 4 swaps, 2,186 frames that waited across a swap kept their old-bank eligibility, 0 mismatches | top_swap_rates_large |
@@ -146,20 +150,20 @@ are given in the following table.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | at most 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | +238 ps register to register (the sized stage of transmission selection to a port's shaper credits, 40 cells), +168 ps input to register, +551 ps register to output, no input-to-output path. release_entry +545 ps, lookahead +983 ps, scan phase copies +1,046 ps, transmission selection ports +580 ps and +1,031 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 742,562 cells and 246,221 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 11 minutes and 1.1 GB, timing 4 minutes and 4.0 GB. The RTL of this run predates the deficit update of transmission selection (synthesis notes, section 3.12) | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | met. +321 ps register to register (the sized stage of transmission selection to a port's shaper credits, 34 cells), +168 ps input to register, +494 ps register to output, no input-to-output path. release_entry +551 ps, lookahead +1,023 ps, scan phase copies +995 ps, transmission selection ports +505 ps and +997 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 746,138 cells and 246,705 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 14 minutes and 1.1 GB, timing 4 minutes and 4.1 GB | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | met. +51 ps register to register (advance of transmission selection to a port's shaper credits, 30 cells), +168 ps input to register, +208 ps register to output, no input-to-output path. release_entry +473 ps, lookahead +967 ps, scan phase copies +1,062 ps, transmission selection ports +122 ps and +638 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,497,284 cells and 744,856 um^2 with 397 RAM macros. Yosys took 18 minutes and 1.7 GB, timing 11 minutes and 7.9 GB. The run before the calendar's check gate copies missed by 129 ps at 685 endpoints through check_open. The RTL of this run predates the deficit update of transmission selection | make -C syn synth-large, and make -C syn synth-violators for the earlier count |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
 | Layout of transmission selection at reduced sizes (1 port), deficit update of synthesis notes section 3.12 | as above | 36,763 cells, 16,601 um^2 core, setup +9 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 75 minutes, 12.0 GiB. The first attempt missed setup by 8 ps from dequeue_ready into the deficit counters | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
-| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors) | as above | not met: 39,024 cells, 10 RAM macros, 27,411 um^2 core, setup +47 ps at WC, hold -1.8 ps at BC on four flip-flop-to-output paths (TNS -7.9 ps), 0 DRC, 0 unrouted nets, 105 minutes of detailed routing and timing, 14.5 GiB. The first attempt, on a 45,670 um^2 core, ran out of memory at a 15 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
+| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (742,562 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 18 min 30 s on three cores, 3.1 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
 | Same, netlist of an earlier make -C syn synth-small run of this release with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,153 (8 streams), regulator 35,656 (256 streams), transmission selection 36,763 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (868 of 871), 99.3 % of branches (1,018 of 1,025) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
 | Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage, in the same CI run |
@@ -200,13 +204,13 @@ is measured.
 | CI on two cores took 2,222 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with make regress and a layout. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 165 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 386 listed runs of the code of this revision, 386 passed, 0 failed, in 3,325 s with two jobs on a machine that also ran the CI run and a layout, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator and cht_tx_select are laid out to sign-off. The reduced cht_qm misses hold at BC by 1.8 ps on its second attempt (its first ran out of memory). cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run. The queue manager's miss is on four flip-flop-to-output paths, for which a hold margin in the flow's repair is the fix (synthesis notes, sections 5.2 and 5.3) | make -C syn pnr |
+| Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator, cht_tx_select and cht_qm are laid out to sign-off. cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
-| The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager has not been laid out | make -C syn synth-unit UNIT=cht_qm |
+| The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager is laid out only at its reduced sizes | make -C syn synth-unit UNIT=cht_qm |
 | Identical instances share one module only through slang's instance caching, which is marked experimental upstream | Its netlist check on cht_editor was undecided after 6 cycles. The gate_smoke replay passes on the netlist with shared modules | make -C syn synth-small, make -C syn gate-verilator |
 | Flip-flops that drive output ports miss hold by up to 12 ps at BC before layout | The layout flow repairs them in the routed units (hold +5 ps and +4 ps at BC) | Each unit's make -C syn synth-unit, make -C syn synth-small and make -C syn synth-large, then make -C syn pnr-units |
 | The netlist replay runs only in zero-delay Verilator. The from-X check in Icarus covers the first 300 cycles of the netlist with shared modules (1,024 cycles of an earlier netlist) | Icarus runs the netlist at about 1.6 clk cycles per second, so its full run would take about 7 hours (test plan, section 8) | make -C syn gate-netlist, make -C syn gate-verilator |
@@ -225,6 +229,8 @@ is measured.
 | A regulated stream without a damper that exceeds its contract delays its queue-mates up to its maximum residence time, and damped queue-mates can then be discarded as nonconforming (54 of 80 in top_regulator_shared_large) | This is a rule for the user (section 6.10). Such a stream must be policed by a meter in drop mode or have its own shaper queue, and top_regulator_shared_metered shows the remedy | top_regulator_shared, top_regulator_shared_metered |
 | A gated port is offered at most once in 9 cycles, and a gate window longer than two entries is treated as closing at the end of the next entry | The gate look-ahead of transmission selection is conservative (sections 10.2 and 10.7.1) | tx_select_gate_long_window |
 | A port switched to insert mode while its untagged frames are queued can send a frame up to 8 bytes longer than MAX_FRAME | The stream filter checks the length with the mode at filtering. Section 11.5 makes it a rule for the user | not tested |
+| After a step of synchronized time the projected wire-free time of a port is later than the wire by up to the gate lead plus 20 bytes of wire time per outstanding frame, and it stays late until the line goes idle. This shortens the usable part of the windows that follow | The rebase of section 10.4 takes an upper bound on the wire time still owed, so that no frame can end after its window | top_sync_step_forward, top_sync_step_random |
+| A frame whose read request left before a time load carries a delay tag measured across the load | The idle condition of a time load does not wait for the editors. Section 11.4 makes draining the egress ports first a rule for the user | not tested |
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
 | PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
