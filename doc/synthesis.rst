@@ -96,6 +96,10 @@ APB output delay, max / min   5,000 ps / -50 ps
 Clock arrival at neighbours   Insertion delay of the design's tree
 ============================  ==================================
 
+No clock uncertainty, no load on output ports and no drive or input
+transition on input ports are set, so every synthesis and layout figure of
+these notes is timed without them.
+
 The port delays are given against the clock pin of one of the design's own
 flip-flops (``-reference_pin``, the first register of clk or pclk that the
 SDC finds), which stands for a neighbour on the same balanced clock tree.

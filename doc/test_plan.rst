@@ -166,7 +166,9 @@ of 1,025 branches and 165 of 165 cover points.
 The scoreboard checks the following invariants on every top-level test:
 
 * no descriptor is lost, duplicated or reordered within a shaper queue or an
-  unshaped transmission queue,
+  unshaped transmission queue (no test changes PORT_LC_TC_MAP while frames
+  of the latency class wait, which section 3.3.5 of the interface
+  specification forbids),
 * no frame enters its transmission queue before its eligibility time (t1 read
   back from the tag equals the eligibility time of a shaped frame),
 * no stream holds more descriptors than its share at any admission,
