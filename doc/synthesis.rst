@@ -1826,7 +1826,7 @@ Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS W
 cht_time_base          1,236   0       594          37 %         +302      0         +5       0        0         0    11          1.6
 cht_editor             10,171  0       4,796        31 %         +173      0         +4       0        0         0    66          4.1
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
-cht_tx_select reduced  36,763  0       16,601       32 %         +9        0         +9       0        0         0    75          12.0
+cht_tx_select reduced  39,996  0       18,014       31 %         +18       0         +17      0        0         0    68          12.9
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
 cht_qm reduced         39,323  10      27,420       52 %         +78       0         +14      0        0         0    107         14.8
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
@@ -1848,17 +1848,19 @@ pnr-reduced`` with the unit named in PNR_REDUCED, under the resident cap of
 section 5. The regulator's second attempt passed with +38 ps of hold slack
 at WC and +596 ps of setup slack at BC. Its detailed routing took 42
 minutes in four iterations (6,792 violations after the first, none after
-the fourth) and held 14.3 GB at its end, 14.9 GB at its peak. The first
-attempt of transmission selection (36,641 cells, 16,545 um^2 core, 73
-minutes, 11.8 GiB) routed with no violation and missed setup at WC by 8 ps
-(TNS -240 ps) on five paths from dequeue_ready into the deficit counters,
-which section 3.12 removes in the RTL. Its second attempt, on the RTL of
-section 3.12, meets setup at WC by 9 ps, on the path from the table request
-port (tbl_req) through the gate list RAM, built of flip-flops at this
-size, to its read data register, and has +35 ps of hold slack at WC and +514 ps of setup slack at
-BC. It was run to global routing in 18 minutes at a peak of 1.4 GB, and
-then through detailed routing and timing by ``make -C syn pnr-reduced`` in
-57 minutes on four cores, which the table's wall time adds.
+the fourth) and held 14.3 GB at its end, 14.9 GB at its peak.
+Transmission selection was laid out again on the RTL of this release, with
+the rebase of its projections after a step of synchronized time. Its flow
+ran to global routing in 9 minutes at a peak of 1.3 GB in a memory group of
+3 GiB, beside the queue manager's detailed routing, and then through
+detailed routing and timing by ``make -C syn pnr-reduced
+PNR_REDUCED=cht_tx_select`` in 59 minutes on four cores with two router
+threads, which the table's wall time adds. The router left 9,421
+violations after its first iteration and 836, 519, 2, 1, 1 and 0 after the
+next ones, at a peak of 12.9 GiB. The unit has +27 ps of hold slack at WC
+and +546 ps of setup slack at BC. Its release run on the RTL before the
+rebase (36,763 cells) had met sign-off with +9 ps of setup slack at WC and
++9 ps of hold slack at BC.
 
 The stream filter's third attempt, the first with the core of section 5
 and the 20 GiB group, meets sign-off. It was run to global routing in

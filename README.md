@@ -155,7 +155,7 @@ are given in the following table.
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
-| Layout of transmission selection at reduced sizes (1 port), deficit update of synthesis notes section 3.12 | as above | 36,763 cells, 16,601 um^2 core, setup +9 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 75 minutes, 12.0 GiB. The first attempt missed setup by 8 ps from dequeue_ready into the deficit counters | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
+| Layout of transmission selection at reduced sizes (1 port), with the rebase of its projections after a step of synchronized time | as above | 39,996 cells, 18,014 um^2 core, setup +18 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 68 minutes (9 to global routing, 59 for detailed routing and timing), 12.9 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
