@@ -184,9 +184,9 @@ The small build whole is also past 40,000 cells, so it is laid out unit by
 unit too, at the small build's sizes where a unit is under 40,000 cells
 there. Of those runs only the meter's is in the flow, because its reduced
 size is the small build's own. The time base, the egress editor, the
-stream filter, the regulator stage and transmission selection meet
-sign-off, and the queue manager is routed with a hold miss of 1.8 ps. The
-other units have not been laid out to the end (see the known issues).
+stream filter, the regulator stage, the queue manager and transmission
+selection meet sign-off. The other units have not been laid out to the end
+(see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
