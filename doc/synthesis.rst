@@ -1583,25 +1583,26 @@ present netlist has not been replayed.
 ``make -C syn synth-large`` was run on the same RTL as section 4.2. Its two
 steps, synthesis and timing, were started as separate invocations of the
 flow with the target's arguments, so that the timing step could be held
-until 10 GB of the shared machine's memory were free. Both were capped at
-10 GiB and pinned to the same three cores. Yosys mapped its 52 modules in 18
-minutes with a peak resident memory of 1.7 GB, the conversion to a database
-took 5.6 GB, and OpenSTA then took 11 minutes and 7.9 GB. Its figures are
-given in the following table.
+until a layout run had ended. Yosys mapped its modules in 20 minutes with a
+peak resident memory of 1.7 GB, the conversion to a database took 5.6 GB,
+and OpenSTA then took 9 minutes and 8.1 GB. Its figures are given in the
+following table.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       1,497,284
-Area                                        744,856.3 um^2 including RAM macros
+Cells                                       1,528,999
+Area                                        748,564.8 um^2 including RAM macros
 RAM macros                                  397 (132 fakeram7_2048x39, 31 fakeram_256x128,
                                             2 fakeram_256x64, 232 fakeregfile_128x64)
-Worst register-to-register setup slack, WC  +51 ps, advance of transmission selection to
-                                            a CBS credit of a port's shaper, 30 cells
+Worst register-to-register setup slack, WC  +67 ps, now of the time base to the check gate
+                                            copies of the calendar, 18 cells
 Worst input-to-register setup slack, WC     +168 ps, m_axis_tready to the edit-mode FIFO
                                             count of its editor, 21 cells
-Worst register-to-output setup slack, WC    +208 ps, now of the time base to local_time
+Worst register-to-output setup slack, WC    +116 ps, now of the time base to local_time
 Input-to-output paths                       None
+Crossing paths, pclk to clk                 55, worst +1,838 ps against a bound of 2,083 ps
+Crossing paths, clk to pclk                 35, worst +9,806 ps against a bound of 10,000 ps
 Worst hold slack, BC                        -12 ps, flip-flops that drive output ports
                                             (pslverr, irq, prdata), repaired in layout
 ==========================================  =================================================
@@ -1614,51 +1615,22 @@ The results are given in the following table.
 =================  ========================================  ========  =====  =======
 Path               Start and end                             Setup WC  Cells  Hold BC
 =================  ========================================  ========  =====  =======
-release_entry      staging locked_q to a transmission-queue  +473      35     +82
+release_entry      staging locked_q to a transmission-queue  +441      35     +99
                    link entry of cht_qm
-lookahead          a look-ahead copy of cht_time_base to     +967      21     +108
+lookahead          a look-ahead copy of cht_time_base to     +932      21     +110
                    the rank flip-flops of a slot group
-Scan phase         a phase_q copy to the rank flip-flops     +1,062    20     +51
+Scan phase         a phase_q copy to the rank flip-flops     +987      19     +51
                    of its slot group
-tx_select inputs   now[8] of cht_time_base to based[96]      +122      25     +40
-tx_select outputs  init_done of cht_qm admission to the      +638      35     +59
+tx_select inputs   now[10] of cht_time_base to based[96]     +139      21     +40
+tx_select outputs  init_done of cht_qm admission to the      +712      33     +59
                    dequeue register
-Within tx_select   advance to a credit of a port's shaper    +51       30     Not
-                                                                              timed
+Within tx_select   sync_q to the upcoming gate entry of a    +115      20     Not
+                   port                                                       timed
 =================  ========================================  ========  =====  =======
 
-The netlist holds all 1,024 look-ahead copy flip-flops of the time base,
-all 96 scan phase flip-flops of the calendar (3 for each of the 32 groups)
-and all 32 of its check gate copies, so none of the copies was merged. The
-worst hold slack from phase_q, +51 ps, is a copy's own increment.
-
-The same target was run first on the RTL before the check gate copies, with
-the scan phase copies, in 44 minutes of Yosys at 1.7 GB on cores shared
-with the small build's runs and 11 minutes and 8.0 GB of OpenSTA. That
-netlist had 1,494,178 cells and 744,369.4 um^2 with the same macros. It
-missed setup by 129 ps register to register, from the selector's
-group_valid register, one of the heads in flight that check_room counts,
-through check_open to the busy flags of the slot groups (32 cells). At that
-revision check_open was driven by one AND4x1 of the calendar's own logic
-to the held-head gating of all 32 groups, a net of 160 pins and 81 fF with
-a slew of 1.1 ns, which alone took 562 ps. ``make -C syn synth-violators
-BUILD=large VIOLATORS_THROUGH="u_calendar/g_group*/check_open"`` found 685
-endpoints that missed setup at WC in that netlist, every one reached from
-group_valid (255 group rank flip-flops and 160 last_member_q flags of the
-selector, 265 busy flags of the groups and 5 bits of slot_q). With the
-paths through the 32 check_open pins set false its worst path was the
-+51 ps of the table above. The check gate copies of section 3.11 removed
-the miss, as the present run shows. The other paths of that run had
-+473 ps through release_entry, +902 ps through lookahead, +960 ps from the
-scan phase copies, +103 ps and +638 ps through the ports of transmission
-selection, +168 ps input to register and +226 ps register to output.
-
-The run before those, on the revision before the meter's second change and
-the look-ahead copies, had 1,463,225 cells. Its lookahead path missed by
-588 ps, when one register drove the rank flip-flops of all 1,024 slots, and
-it also missed by 1,057 ps from the meter's init_done to the write mask of
-its ring macros, the path that the meter's second change removed (section
-3.9). Both paths are gone from the present netlist.
+The netlist holds all 96 scan phase flip-flops of the calendar (3 for each
+of the 32 groups), so none of the copies was merged. The worst hold slack
+from phase_q, +51 ps, is a copy's own increment.
 
 4.4 Mapping times
 -----------------

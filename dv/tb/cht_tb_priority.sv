@@ -679,6 +679,8 @@ class cht_tb_priority;
     sync_ring[cycle%RING]  = vif.sync_time;
     local_ring[cycle%RING] = vif.local_time;
     problem                = "";
+    if (!enabled) return;
+
     settle_modes();
     take_notes(problem);
     if (problem != "") return;

@@ -151,7 +151,7 @@ are given in the following table.
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | at most 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | met. +321 ps register to register (the sized stage of transmission selection to a port's shaper credits, 34 cells), +168 ps input to register, +494 ps register to output, no input-to-output path. release_entry +551 ps, lookahead +1,023 ps, scan phase copies +995 ps, transmission selection ports +505 ps and +997 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 746,138 cells and 246,705 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 14 minutes and 1.1 GB, timing 4 minutes and 4.1 GB | make -C syn synth-small |
-| Whole large build, 480 MHz, slow corner | no negative setup slack | met. +51 ps register to register (advance of transmission selection to a port's shaper credits, 30 cells), +168 ps input to register, +208 ps register to output, no input-to-output path. release_entry +473 ps, lookahead +967 ps, scan phase copies +1,062 ps, transmission selection ports +122 ps and +638 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,497,284 cells and 744,856 um^2 with 397 RAM macros. Yosys took 18 minutes and 1.7 GB, timing 11 minutes and 7.9 GB. The run before the calendar's check gate copies missed by 129 ps at 685 endpoints through check_open. The RTL of this run predates the deficit update of transmission selection | make -C syn synth-large, and make -C syn synth-violators for the earlier count |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | met. +67 ps register to register (now of the time base to the calendar's check gate copies, 18 cells), +168 ps input to register, +116 ps register to output, no input-to-output path. release_entry +441 ps, lookahead +932 ps, scan phase copies +987 ps, transmission selection ports +139 ps and +712 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,528,999 cells and 748,565 um^2 with 397 RAM macros. Yosys took 20 minutes and 1.7 GB, timing 9 minutes and 8.1 GB | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
