@@ -1568,14 +1568,13 @@ Within tx_select   +321      34     Not      the register-to-register path of th
                                     timed    above
 =================  ========  =====  =======  ==============================================
 
-The gate_smoke replay of ``make -C syn gate-verilator`` was last run on the
-netlist of an earlier run of this target (742,562 cells), before the
-changes of this release to transmission selection, descriptor intake, the
-idle condition and buffer admission. It ran the 38,434 clk and 8,027 pclk
-edges of its recording with no unknown digit read, and the testbench passed
-on its outputs with 13,482 checks, 256 frames accepted, 248 delivered and 8
-meter drops, in 18 minutes 30 seconds on three cores and 3.1 GB. The
-present netlist has not been replayed.
+The netlist of this run passed the gate_smoke replay of ``make -C syn
+gate-verilator`` from random initial state. It ran the 38,434 clk and 8,027
+pclk edges of its recording with no unknown digit read, and the testbench
+passed on its outputs with 13,482 checks, 256 frames accepted, 248
+delivered and 8 meter drops. On one job, Verilator's translation of the
+netlist took 19 minutes at 3.2 GB, its compilation 9 minutes and the run 3
+minutes.
 
 4.3 Large build
 ---------------

@@ -159,7 +159,7 @@ are given in the following table.
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
-| gate_smoke on the synthesized small build (742,562 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 18 min 30 s on three cores, 3.1 GB peak | make -C syn gate-verilator |
+| gate_smoke on the synthesized small build (746,138 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 32 minutes on one job (19 to translate, 9 to compile, 3 to run), 3.2 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
 | Same, netlist of an earlier make -C syn synth-small run of this release with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
@@ -202,7 +202,7 @@ is measured.
 | Issue | Reason | Measured by |
 |---|---|---|
 | CI on two cores took 2,222 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with make regress and a layout. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
-| CI runs each top-level test in one build and most unit tests in the small build only. The other 165 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress ran all 386 listed runs of the code of this revision, 386 passed, 0 failed, in 3,325 s with two jobs on a machine that also ran the CI run and a layout, and its merged coverage equals that of the CI set (99.7 % of lines, 99.3 % of branches, 165 of 165 cover points) | make regress, then make coverage |
+| CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. The 173 runs of dv/regress.list were run without coverage on the RTL of this revision, 173 passed, 0 failed, in 847 s with four and five jobs on a machine that also ran the CI run and synthesis. make regress itself, with coverage, was not run on this revision | python3 scripts/run_tests.py --list dv/regress.list |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator, cht_tx_select and cht_qm are laid out to sign-off. cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
