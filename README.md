@@ -165,16 +165,16 @@ are given in the following table.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (868 of 871), 99.3 % of branches (1,018 of 1,025) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (878 of 881), 99.3 % of branches (1,036 of 1,043) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
 | Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 417 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
+| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 291 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,222 s (37 min) on cores 0 and 1 of a machine that also ran make regress and a layout on its other cores, 257 passed, 0 failed: 221 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The run before the priority check, on an otherwise idle machine, took 1,834 s. The CI set runs each top-level test in one build (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,122 s (35 min) on cores 0 and 1 of a machine that also ran whole-block synthesis, the netlist replay and the regression runs on its other cores, 265 passed, 0 failed: 229 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
@@ -201,7 +201,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI on two cores took 2,222 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with make regress and a layout. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
+| CI on two cores took 2,122 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with synthesis, the netlist replay and regression runs. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. The 173 runs of dv/regress.list were run without coverage on the RTL of this revision, 173 passed, 0 failed, in 847 s with four and five jobs on a machine that also ran the CI run and synthesis. make regress itself, with coverage, was not run on this revision | python3 scripts/run_tests.py --list dv/regress.list |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator, cht_tx_select and cht_qm are laid out to sign-off. cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run (synthesis notes, section 5.3) | make -C syn pnr |
