@@ -204,7 +204,8 @@ The rows were measured by ``make -C syn synth-unit UNIT=cht_regs``, with
 ``BUILD=large``, with ``BUILD=large HIER=1 CHT_SIZE=hier`` (CHT_SIZE keeps
 the run in a build directory of its own) and with ``BUILD=small``. The
 worst path from pclk in each run ends on the table select flip-flop. The
-whole block has not been synthesized with these bounds (section 6).
+crossing paths of the whole block in both builds are given in sections 4.2
+and 4.3.
 
 3. Unit results
 ===============
@@ -1937,10 +1938,8 @@ table.
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
-                   cht_stream_filter and the reduced cht_regulator and
-                   cht_tx_select (sections 5.2 and 5.3)
-cht_qm             Reduced layout misses hold at BC by 1.8 ps on four flip-flop     ``make -C syn pnr-reduced``
-                   to output paths, second attempt (section 5.2)                    ``PNR_REDUCED=cht_qm``
+                   cht_stream_filter and the reduced cht_regulator, cht_tx_select
+                   and cht_qm (sections 5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``
@@ -1963,9 +1962,6 @@ cht_stats          Area doubled by the one-port counter RAMs (56,340 um^2 to    
                    106,137 um^2 in the large build)
 cht_qm             480 max-slew violations before buffering, 66 of them on the      ``make -C syn synth-unit UNIT=cht_qm``
                    occupancy RAM write nets
-cht_tm             Clock crossing bounds of section 2.1 not timed in the whole      ``make -C syn synth-small`` and
-                   block, only in the cht_regs unit runs, flattened and with its    ``make -C syn synth-large``
-                   hierarchy kept
 All units and      Hold misses of up to 12 ps at BC before layout from a            Each unit's ``synth-unit`` run,
 cht_tm             flip-flop straight to an output port, repaired by the flow       ``make -C syn synth-small`` and
                                                                                     ``make -C syn synth-large``
