@@ -45,7 +45,8 @@ file with the two-phase shadow swap, stream filter, profile meter engine,
 token-bucket regulators with jitter dampers, queue manager with buffer
 admission, eligibility calendar, transmission selection with strict
 priority, credit-based shapers, deficit round robin and time-aware gates,
-the egress editor and the statistics tables.
+the egress editor and the statistics tables. Frame preemption with an
+express and a preemptable channel per port is described in section 13.
 
 1.3 Ports
 ---------
@@ -75,6 +76,8 @@ pclk                      in       1               APB clock, at most 100 MHz
 presetn                   in       1               APB reset, active low (section 1.9)
 psel .. pslverr           APB4     16-bit address  Configuration (section 3)
 irq                       out      1               Level interrupt (section 3)
+s_axis_pre_t*, ..         in, out  P x AXI4-S      Preemptable channel (section 13)
+hold_request              out      P               MAC merge hold request (section 13)
 ========================  =======  ==============  ====================================
 
 Each AXI4-Stream port carries ``tvalid``, ``tready``, 64-bit ``tdata``, 8-bit
@@ -410,6 +413,7 @@ Address           Name                        Type  Reset
 0x0050            CAPTURE_SYNC_HIGH           RO    live
 0x0054            CAPTURE_SYNC_VALID          RO    live
 0x0058            FREE_COUNT                  RO    live
+0x005C            HOLD_STATUS                 RO    live
 0x0060            IRQ_STATUS                  W1C   0x0000_0000
 0x0064            IRQ_ENABLE                  RW    0x0000_0000
 0x0068            IRQ_DROP_SELECT             RW    0x0000_0FFE
@@ -428,6 +432,7 @@ Address           Name                        Type  Reset
 0x100C + 32p      PORT_TC_SHAPED[p]           RW    0x0000_00F0
 0x1010 + 32p      PORT_BYTE_LIMIT[p]          RW    0x0000_00C0 (192)
 0x1014 + 32p      PORT_TICKS_PER_BYTE[p]      RW    see 3.3.5
+0x1018 + 32p      PORT_HOLDOVER[p]            RW    see 13.2
 0x2000 + 4c       CLASS_MIN[c]                RW    0x0000_0008
 0x2040 + 4p       PORT_MIN[p]                 RW    0x0000_0020
 0x2080            ALPHA                       RW    0x0000_0000
@@ -529,6 +534,7 @@ CAPTURE_SYNC_LOW     [31:0]   synchronized time at the last capture, low word
 CAPTURE_SYNC_HIGH    [31:0]   synchronized time at the last capture, high word
 CAPTURE_SYNC_VALID   [0]      synchronized time was valid at the capture
 FREE_COUNT           [14:0]   free descriptors
+HOLD_STATUS          [P-1:0]  bit p is hold_request[p] (13.5)
 ===================  =======  ===============================================
 
 The capture values are held by the time base between captures, so the two
@@ -557,6 +563,7 @@ PORT_TC_SHAPED          [7:0]    tc_shaped         Bit c set: class c takes
 PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes not yet
                                                    accepted by the MAC
 PORT_TICKS_PER_BYTE     [23:0]   ticks_per_byte    Unsigned Q8.16
+PORT_HOLDOVER           [15:0]   holdover          Nanoseconds (13.4)
 ======================  =======  ================  ==========================
 
 The reset maps send PCP 0 and 1 to class 0, PCP 2 and 3 to class 1, PCP 4
@@ -3516,6 +3523,7 @@ Field             Entry bits   Window word, bits       Meaning
 ================  ===========  ======================  ========================
 algorithm         [1:0]        TBL_DATA[0] [1:0]       0 strict, 1 CBS, 2 DRR,
                                                        3 strict
+preemptable       [2]          TBL_DATA[0] [2]         Preemptable channel (13)
 idle_slope        [55:32]      TBL_DATA[1] [23:0]      Bytes per tick, Q8.16
 hi_credit         [79:64]      TBL_DATA[2] [15:0]      Bytes
 lo_credit         [95:80]      TBL_DATA[2] [31:16]     Bytes, credit floor -L
@@ -3532,6 +3540,7 @@ enabled.
 Field             Entry bits   Window word, bits       Meaning
 ================  ===========  ======================  ========================
 mask              [7:0]        TBL_DATA[0] [7:0]       Bit t opens class t
+hold              [8]          TBL_DATA[0] [8]         Hold level (13.5)
 interval          [63:32]      TBL_DATA[1] [31:0]      Nanoseconds
 ================  ===========  ======================  ========================
 
@@ -4068,3 +4077,194 @@ cleared in cycle k + 1, and ``init_done`` rises in cycle CFG.streams + 1
 includes it. Events are not counted before ``init_done``, which the block
 guarantees by closing its ports until its own init_done. Table requests wait
 until ``init_done``. An APB reset alone leaves the counters unchanged.
+
+13. Frame preemption
+====================
+
+A MAC with frame preemption (IEEE 802.1Q clause 6.7.2 and IEEE 802.3
+clause 99) has two clients per port, the express MAC and the preemptable
+MAC, and its merge sublayer interleaves them on one wire. It can pause a
+preemptable frame between fragments while express frames pass, so an
+express frame never waits for a whole preemptable frame. The block serves
+both clients of every port. Each port has two channels, express (channel 0)
+and preemptable (channel 1), and each channel has its own frame stream from
+the packet buffer, its own egress editor and its own frame stream to the
+MAC. The streams of section 1.3 are the express channel. A paused
+preemptable frame stalls only its own channel, so express frames pass it
+inside the block as well as on the wire.
+
+Each traffic class of a port is express or preemptable, set by its
+TBL_SHAPER entry in the active bank. After reset every class is express, the
+preemptable streams are idle and ``hold_request`` is low, and the block
+behaves as described in sections 1 to 12. It behaves exactly so whenever
+every class is express and no gate list entry in use has its hold bit set.
+
+13.1 Ports
+----------
+
+The ports that the feature adds to ``cht_tm`` are listed in the following
+table. Each AXI4-Stream port follows the rules of section 1.3.
+
+========================  =======  ==============  ====================================
+Port                      Dir      Width           Function
+========================  =======  ==============  ====================================
+s_axis_pre_t*             in       P x AXI4-S      Preemptable frame data from the
+                                                   packet buffer
+m_axis_pre_t*             out      P x AXI4-S      Preemptable frame data to the MACs
+hold_request              out      P               MAC merge hold request, high holds
+                                                   the preemptable MAC
+========================  =======  ==============  ====================================
+
+The read request carries the frame's channel in ``rdreq.channel`` (0
+express, 1 preemptable). The packet buffer streams the frame on
+``s_axis_t*`` of the port for channel 0 and on ``s_axis_pre_t*`` for
+channel 1, and it streams the frames of each channel of a port in the order
+of that channel's read requests. The order between the two channels is
+free.
+
+13.2 Registers and table fields
+-------------------------------
+
+The feature adds the registers and table fields listed in the following
+table.
+
+====================  ==========================  ===========  ===============================
+Item                  Place                       Reset        Meaning
+====================  ==========================  ===========  ===============================
+preemptable           TBL_SHAPER entry bit [2],   0, express   Class t of port p uses the
+                      TBL_DATA[0] [2], banked                  preemptable channel
+hold                  TBL_GATE list entry bit     not cleared  Hold level in force during the
+                      [8], TBL_DATA[0] [8],                    entry (13.5)
+                      banked
+PORT_HOLDOVER[p]      0x1018 + 32p, [15:0], RW    build value  Holdover of the port in
+                                                               nanoseconds (13.4)
+HOLD_STATUS           0x005C, [P-1:0], RO         live         Bit p is ``hold_request[p]``
+====================  ==========================  ===========  ===============================
+
+PORT_HOLDOVER drives ``csr.port[p].holdover``. Its reset value is the wire
+time of a 1,522-byte frame at the build's line rate, rounded up: 1,234 ns
+(0x04D2) in the large build and 4,935 ns (0x1347) in the small build. It is
+not banked.
+
+The error counters of section 3.4 count the events of both editors of a
+port, and events of both in one cycle add 2. An error event of either
+channel raises the interrupt cause of its kind.
+
+13.3 Dequeue, jobs and frames in flight
+---------------------------------------
+
+The dequeue request carries the channel of the selected class in
+``dequeue.channel``. The queue manager copies it into ``job.channel`` and
+``rdreq.channel``, and the job waits at the head of the shared job queue
+(7.9) for the ready of the editor of its port and channel. Jobs and read
+requests of one channel of a port leave in dequeue order.
+
+The queue manager counts the frames in flight per port and channel, from the
+cycle after the dequeue is accepted to the cycle after the last beat of the
+frame is accepted on that channel's output stream (``frame_sent`` of the
+channel). ``port_allow[p][ch]`` is asserted while ``init_done`` is high and
+the count of port p and channel ch is below 8. Each editor holds 8 jobs, so
+the editor of the head job always has room for it.
+
+Each channel of a port has its own editor. An editor works on its own
+channel exactly as section 11 describes, with its own job FIFO, tag, FCS,
+error handling and byte reporting. t2 is the cycle in which the first beat
+of the frame is accepted on its channel's output stream, so a pause after
+that beat is not part of the tag's delay. A core reset aborts the open
+frames of both channels as section 11.9 describes.
+
+13.4 Selection with two channels
+--------------------------------
+
+Transmission selection keeps per port and channel the outstanding count
+O(p, ch) against ``csr.port[p].byte_limit``, with the bytes reported by that
+channel's editor, and a DRR pointer r(p, ch). Credits and deficits stay per
+class. Class t of port p belongs to channel P(t), its preemptable bit in the
+active bank.
+
+Class t is counted in flight from the cycle after its dequeue is accepted to
+the cycle after the ``frame_sent`` pulse at which that frame ends, and the
+unit keeps the channel of those frames. Because a class is dequeued on one
+channel at a time, all its frames in flight are on one channel. Class t is
+eligible in cycle c, as defined in 10.2, only when it has no frame in flight
+on the channel other than P(t). A class moved by a swap therefore waits for
+its own frames on the old channel and for no other frame, and frames of one
+class never pass each other on the wire. It is selectable again at most
+9 cycles after the ``frame_sent`` pulse of the last of them.
+
+Channel ch of port p is offered in cycle c when at least one class of
+channel ch is eligible, O(p, ch) held during cycle c - 1 is below the byte
+limit and ``port_allow[p][ch]`` is asserted. Port p is offered when either
+of its channels is offered and the other conditions of 10.2 hold, which
+still count the dequeues of both channels. The offered port gives its
+express channel when that is offered and its preemptable channel otherwise.
+Within the channel the class is chosen by the rules of 10.2 and 10.6 among
+the classes of that channel, with the channel's own pointer. The winner
+among the offered ports is chosen in round-robin order as in 10.2, and one
+dequeue is accepted per two cycles in total.
+
+Each port keeps two nanosecond projections. Xe(p) counts the frames of the
+express channel and Xa(p) counts every frame of the port, because express
+frames lengthen the preemptable frame that they interrupt. Each is kept by
+the rules of 10.4 for X(p), and Ge(p) and Ga(p) are their whole nanoseconds
+at or after them. A dequeue of channel ch with start time A updates Xa(p),
+and also Xe(p) when ch is 0, each from its own base. The rebase after a step
+of synchronized time gives Xe(p) from O(p, 0) and Xa(p) from O(p, 0) +
+O(p, 1) with the formula of 10.4. While ``hold_request[p]`` of cycle k - 1
+is high and Xa(p) has no dequeue update and no rebase in cycle k, Xa(p)
+advances by s of cycle k minus s of cycle k - 1 instead of being set to s
+when stale. The bytes held at the MAC therefore stay counted at the release.
+Because Xa(p) also advances over the express frames sent during a hold, it
+can lie after the true end of the wire time owed, which delays preemptable
+frames but never lets one start early. The tick projection F(p) of 10.4
+counts every frame of the port as before.
+
+The gate check of 10.7.1 forms the start time of a channel as follows, with
+h = ``csr.port[p].holdover`` and s and lead as in 10.7.1.
+
+=========  ===========================================================
+Channel    Start time A
+=========  ===========================================================
+Express    max(Ge(p), s + lead, min(Ga(p), s + lead + h))
+Preempt    max(Ga(p), s + lead)
+=========  ===========================================================
+
+The projections are those of cycle c - 3 and the other values those of
+cycle c - 4, as in 10.7.1. The express start time allows for a preemptable
+frame already on the wire, which the MAC finishes or pauses within h. With
+every class express, Xe(p) equals Xa(p) and A is that of 10.7.1.
+
+13.5 Hold and release
+---------------------
+
+Each gate control list entry carries the hold level in force during it.
+Software converts the operations of IEEE 802.1Q clause 8.6.9 (set gate
+states, set and hold MAC, set and release MAC) into a level per entry when it
+writes the list. ``hold_request[p]`` is driven from a flip-flop and shows in
+cycle c the hold bit of the current entry of the gate view of port p in
+cycle c - 1 (10.7.1) when that view is in the run state, and 0 in the idle
+and wait states. The request therefore follows the current entry on
+synchronized time like the gates, and a new list, a list start and a list
+start in the past all take their level from their own entries. It is low
+during reset, while the port's list does not run and after a return to idle.
+
+While the request is high the MAC holds the preemptable channel, which fills
+to its byte limit and then waits. Nothing else of the port is affected.
+
+13.6 Rules for the user
+-----------------------
+
+The following rules must hold in addition to those of sections 10.11 and
+11.
+
+* The entries before each protected express window have the hold bit set for
+  at least the MAC's hold advance, which covers the longest non-preemptable
+  fragment, or a whole frame when the link partner does not support
+  preemption.
+* PORT_HOLDOVER is at least the time the MAC needs to finish or pause a
+  preemptable frame on the wire: the longest non-preemptable fragment when
+  the link partner preempts, and the longest frame otherwise. The reset value
+  covers a whole frame.
+* The MAC finishes a preemptable frame on the wire before a frame dequeued
+  after the acceptance of its last beat reaches the MAC, which the loop
+  through the packet buffer ensures.

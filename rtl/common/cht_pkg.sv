@@ -102,6 +102,8 @@ package cht_pkg;
   localparam int BURST_W = 20;  // committed burst in bytes
   localparam int DURATION_W = 30;  // programmed durations, below 2^30 ticks
   localparam int LIMIT_W = 16;
+  localparam int HOLDOVER_W = 16;
+  localparam int CHANNELS = 2;  // express and preemptable
   localparam int BANK_W = 1;
 
   localparam int AXIS_DATA_W = 64;
@@ -205,6 +207,7 @@ package cht_pkg;
   } cht_desc_t;
 
   typedef struct packed {
+    logic    channel;       // 0 express, 1 preemptable
     port_t   port;
     handle_t handle;
     len_t    length;
@@ -326,6 +329,7 @@ package cht_pkg;
     port_t      port;
     tc_t        traffic_class;
     edit_mode_t edit_mode;
+    logic       channel;
   } cht_dequeue_t;
 
   // Queue manager to the port's editor
@@ -342,6 +346,7 @@ package cht_pkg;
     tc_t        traffic_class;
     logic       stream_valid;
     stream_t    stream;
+    logic       channel;
   } cht_job_t;
 
   // ===========================================================================
@@ -372,6 +377,7 @@ package cht_pkg;
     logic [NUM_TC-1:0]      tc_shaped;       // class takes released frames
     logic [LIMIT_W-1:0]     byte_limit;      // dequeued, not yet at the MAC
     logic [RATE_W-1:0]      ticks_per_byte;
+    logic [HOLDOVER_W-1:0]  holdover;        // nanoseconds
   } cht_port_csr_t;
 
   typedef struct packed {
@@ -426,9 +432,10 @@ package cht_pkg;
     logic                 descriptor_inside;   // accepted and not yet read or discarded
     logic                 drop_event;
     drop_reason_e         drop_reason;
-    logic [MAX_PORTS-1:0] fcs_error;
-    logic [MAX_PORTS-1:0] read_error;
-    logic [MAX_PORTS-1:0] length_error;
+    logic [MAX_PORTS-1:0] hold_request;
+    logic [CHANNELS-1:0][MAX_PORTS-1:0] fcs_error;
+    logic [CHANNELS-1:0][MAX_PORTS-1:0] read_error;
+    logic [CHANNELS-1:0][MAX_PORTS-1:0] length_error;
   } cht_status_t;
 
   // ===========================================================================
