@@ -31,18 +31,20 @@ module cht_tx_select
     input  logic     dequeue_ready,
     output dequeue_t dequeue,
 
-    // Bytes accepted by each MAC
-    input logic [CFG.ports-1:0][3:0] mac_bytes,
+    // Bytes accepted by each MAC channel, and the last beats of frames
+    input logic [CFG.ports-1:0][CHANNELS-1:0][3:0] mac_bytes,
+    input logic [CFG.ports-1:0][CHANNELS-1:0]      frame_sent,
 
-    // Ports the queue manager can take a frame for
-    input logic [CFG.ports-1:0] port_allow,
+    // Channels the queue manager can take a frame for
+    input logic [CFG.ports-1:0][CHANNELS-1:0] port_allow,
 
     // Shaper and gate tables
     input  cht_tbl_req_t tbl_req,
     output cht_tbl_rsp_t tbl_rsp,
 
-    // Bank of the gate list each port runs
-    output logic [CFG.ports-1:0] gate_bank
+    // Bank of the gate list each port runs, and the MAC merge hold
+    output logic [CFG.ports-1:0] gate_bank,
+    output logic [CFG.ports-1:0] hold_request
 );
 
   localparam int PORTS = CFG.ports;
@@ -56,11 +58,12 @@ module cht_tx_select
   localparam int PRODUCT_W = WIRE_W + RATE_W;
   localparam int WHOLE_W = PRODUCT_W - FRACTION_W;
   localparam int NS_HALF_W = NS_PER_BYTE_W / 2;
-  localparam int NS_PARTIAL_W = WIRE_W + NS_HALF_W;
-  localparam int NS_PRODUCT_W = WIRE_W + NS_PER_BYTE_W + 1;
   localparam int QUEUE_INDEX_W = $clog2(NUM_TQ);
   localparam int LIST_ADDR_W = $clog2(PORTS * 2 * GATE_ENTRIES);
   localparam int REBASE_W = OUTSTANDING_W + 1;
+  localparam int NS_BYTES_W = REBASE_W;
+  localparam int NS_PARTIAL_W = NS_BYTES_W + NS_HALF_W;
+  localparam int NS_PRODUCT_W = NS_BYTES_W + NS_PER_BYTE_W + 1;
   localparam int REBASE_PARTIAL_W = REBASE_W + NS_HALF_W;
   localparam int REBASE_PRODUCT_W = REBASE_W + NS_PER_BYTE_W;
   // A rebase lands 5 cycles after its pick, and G(p) is read 3 cycles before
@@ -87,6 +90,7 @@ module cht_tx_select
   typedef struct packed {
     port_index_t              port;
     logic [QUEUE_INDEX_W-1:0] tq;
+    logic                     channel;
     time_t                    start;
     len_t                     length;
     logic                     tag_present;
@@ -96,6 +100,7 @@ module cht_tx_select
   typedef struct packed {
     port_index_t              port;
     logic [QUEUE_INDEX_W-1:0] tq;
+    logic                     channel;
     time_t                    start;
     wire_len_t                edited_bytes;
     wire_len_t                wire_bytes;
@@ -139,18 +144,26 @@ module cht_tx_select
   logic                                               charge_valid;
 
   // Offers and kept state of the ports
+  logic           [        PORTS-1:0]                 port_offer;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cover points only
   logic           [        PORTS-1:0]                 port_has_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [        PORTS-1:0]                 best_channel;
   tc_t            [        PORTS-1:0]                 best_class;
   logic           [        PORTS-1:0]                 best_visit;
-  time_t          [        PORTS-1:0]                 start_view;
+  time_t          [        PORTS-1:0][  CHANNELS-1:0] start_view;
   logic           [        PORTS-1:0]                 view_running;
-  outstanding_t   [        PORTS-1:0]                 outstanding;
+  outstanding_t   [        PORTS-1:0][  CHANNELS-1:0] outstanding;
   time_t          [        PORTS-1:0]                 free_time;
   logic           [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
-  time_t          [        PORTS-1:0]                 projected_ns;
-  logic           [        PORTS-1:0][FRACTION_W-1:0] projected_slack;
+  time_t          [        PORTS-1:0]                 projected_express;
+  logic           [        PORTS-1:0][FRACTION_W-1:0] express_slack;
+  time_t          [        PORTS-1:0]                 projected_all;
+  logic           [        PORTS-1:0][FRACTION_W-1:0] all_slack;
 
   logic                                               enabled;
+  time_t                                              sync_previous;
+  time_t                                              sync_step;
 
   // Local time advances are seen one cycle late, like the bank. Enable is
   // registered so that no input port reaches dequeue_valid combinationally.
@@ -163,6 +176,7 @@ module cht_tx_select
       nonempty_previous <= '0;
       sync_q            <= '0;
       sync_valid_q      <= 1'b0;
+      sync_previous     <= '0;
     end else begin
       enabled           <= enable;
       active_bank       <= csr.active_bank;
@@ -171,8 +185,11 @@ module cht_tx_select
       nonempty_previous <= tq_nonempty;
       sync_q            <= sync_time;
       sync_valid_q      <= sync_time_valid;
+      sync_previous     <= sync_q[TIME_W-1:0];
     end
   end
+
+  assign sync_step = sync_q[TIME_W-1:0] - sync_previous;
 
   cht_tx_select_tables #(
       .CFG(CFG)
@@ -255,7 +272,9 @@ module cht_tx_select
   // Port arbitration
   // ===========================================================================
 
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cover points only
   logic        [PORTS-1:0] port_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [PORTS-1:0] port_settling;
   logic        [PORTS-1:0] port_request;
   /* verilator lint_off UNUSEDSIGNAL */  // the winner is taken from grant_index
@@ -272,9 +291,7 @@ module cht_tx_select
   logic        [PORTS-1:0] port_resync;
 
   assign can_select = enabled && !pending;
-  assign port_request = can_select
-      ? (port_has_class & port_open & ~port_settling & ~port_held & ~port_resync & port_allow)
-      : '0;
+  assign port_request = can_select ? (port_offer & ~port_settling & ~port_held & ~port_resync) : '0;
   assign select = can_select && grant_valid;
 
   cht_rr_arb #(
@@ -310,8 +327,9 @@ module cht_tx_select
       dequeue.port          <= port_t'(grant_index);
       dequeue.traffic_class <= best_class[grant_index];
       dequeue.edit_mode     <= csr.port[grant_index].edit_mode;
+      dequeue.channel       <= best_channel[grant_index];
       request_visit         <= best_visit[grant_index];
-      request_start         <= start_view[grant_index];
+      request_start         <= start_view[grant_index][best_channel[grant_index]];
     end
   end
 
@@ -374,6 +392,7 @@ module cht_tx_select
     if (accept) begin
       issued.port        <= port_index_t'(dequeue.port);
       issued.tq          <= dequeue_index;
+      issued.channel     <= dequeue.channel;
       issued.start       <= request_start;
       issued.length      <= tq_head[dequeue_index].length;
       issued.tag_present <= tq_head[dequeue_index].tag_present;
@@ -382,6 +401,7 @@ module cht_tx_select
     if (issued_valid) begin
       sized.port         <= issued.port;
       sized.tq           <= issued.tq;
+      sized.channel      <= issued.channel;
       sized.start        <= issued.start;
       sized.edited_bytes <= edited_length;
       sized.wire_bytes   <= wire_length;
@@ -409,13 +429,17 @@ module cht_tx_select
   end
 
   // ===========================================================================
-  // Projected wire-free time
+  // Projected wire-free times
   // ===========================================================================
   // The wire duration multiply is split into two half-rate products so that
-  // each stage holds one narrow multiply or one add.
+  // each stage holds one narrow multiply or one add. The nanosecond multiply
+  // also takes the rebase of Xa(p) during a sweep, when no dequeue is in the
+  // pipeline.
 
   typedef struct packed {
     port_index_t             port;
+    logic                    channel;
+    logic                    rebase;
     logic [PARTIAL_W-1:0]    low;
     logic [PARTIAL_W-1:0]    high;
     logic [NS_PARTIAL_W-1:0] ns_low;
@@ -425,6 +449,8 @@ module cht_tx_select
 
   typedef struct packed {
     port_index_t           port;
+    logic                  channel;
+    logic                  rebase;
     logic [PRODUCT_W-1:0]  scaled;
     time_t                 nanoseconds;
     logic [FRACTION_W-1:0] ns_fraction;
@@ -433,14 +459,27 @@ module cht_tx_select
 
   typedef struct packed {
     port_index_t           port;
+    logic                  channel;
+    logic                  rebase;
     time_t                 base;
     logic [WHOLE_W-1:0]    whole;
     fraction_sum_t         fraction;
-    time_t                 base_ns;
     time_t                 nanoseconds;
-    logic                  ns_round;
-    logic [FRACTION_W-1:0] ns_slack;
+    time_t                 express_base;
+    logic                  express_round;
+    logic [FRACTION_W-1:0] express_slack;
+    time_t                 all_base;
+    logic                  all_round;
+    logic [FRACTION_W-1:0] all_slack;
   } based_t;
+
+  typedef struct packed {
+    port_index_t              port;
+    logic [REBASE_W-1:0]      bytes;
+    logic [REBASE_W-1:0]      all_bytes;
+    logic [NS_PER_BYTE_W-1:0] rate;
+    time_t                    lead_time;
+  } rebase_pick_t;
 
   logic                              partial_valid;
   partial_t                          partial;
@@ -451,16 +490,21 @@ module cht_tx_select
   logic          [       RATE_W-1:0] rate;
   logic                              base_stale;
 
+  logic                              pick_valid;
+  rebase_pick_t                      pick;
+
   logic          [NS_PER_BYTE_W-1:0] ns_rate;
+  logic          [   NS_BYTES_W-1:0] ns_bytes;
   logic          [ NS_PRODUCT_W-1:0] ns_scaled;
-  logic                              ns_from_projected;
-  fraction_sum_t                     ns_excess_projected;
-  fraction_sum_t                     ns_excess_start;
-  fraction_sum_t                     ns_excess;
+  logic                              express_from_projected;
+  logic                              all_from_projected;
+  fraction_sum_t                     express_excess;
+  fraction_sum_t                     all_excess;
 
   assign rate = csr.port[sized.port].ticks_per_byte;
   assign base_stale = time_stale(free_time[duration.port], now);
-  assign ns_rate = timing[gate_bank[sized.port]][sized.port].ns_per_byte;
+  assign ns_rate = pick_valid ? pick.rate : timing[gate_bank[sized.port]][sized.port].ns_per_byte;
+  assign ns_bytes = pick_valid ? NS_BYTES_W'(pick.all_bytes) : NS_BYTES_W'(sized.wire_bytes);
 
   assign ns_scaled = NS_PRODUCT_W'(partial.ns_low) + (NS_PRODUCT_W'(partial.ns_high) << NS_HALF_W);
 
@@ -470,12 +514,16 @@ module cht_tx_select
   //
   // A start equal to G(p) came from G(p) itself, so the frame is added to
   // X(p) with its slack. Taking that start as the base would round X(p) up
-  // once per frame on a busy line.
-  assign ns_from_projected = !time_before(projected_ns[duration.port], duration.start);
-  assign ns_excess_projected = fraction_sum_t'(duration.ns_fraction)
-                               - fraction_sum_t'(projected_slack[duration.port]);
-  assign ns_excess_start = fraction_sum_t'(duration.ns_fraction);
-  assign ns_excess = ns_from_projected ? ns_excess_projected : ns_excess_start;
+  // once per frame on a busy line. A rebase always starts from s + lead.
+  assign express_from_projected = !time_before(projected_express[duration.port], duration.start);
+  assign all_from_projected = !duration.rebase
+      && !time_before(projected_all[duration.port], duration.start);
+  assign express_excess = express_from_projected
+      ? fraction_sum_t'(duration.ns_fraction) - fraction_sum_t'(express_slack[duration.port])
+      : fraction_sum_t'(duration.ns_fraction);
+  assign all_excess = all_from_projected
+      ? fraction_sum_t'(duration.ns_fraction) - fraction_sum_t'(all_slack[duration.port])
+      : fraction_sum_t'(duration.ns_fraction);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,24 +531,27 @@ module cht_tx_select
       duration_valid <= 1'b0;
       based_valid    <= 1'b0;
     end else begin
-      partial_valid  <= sized_valid;
+      partial_valid  <= sized_valid || pick_valid;
       duration_valid <= partial_valid;
       based_valid    <= duration_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sized_valid) begin
-      partial.port <= sized.port;
+    if (sized_valid || pick_valid) begin
+      partial.port <= pick_valid ? pick.port : sized.port;
+      partial.channel <= sized.channel;
+      partial.rebase <= pick_valid;
       partial.low <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
       partial.high <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_W-1:RATE_HALF_W]);
-      partial.ns_low <= NS_PARTIAL_W'(sized.wire_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
-      partial.ns_high <= NS_PARTIAL_W'(sized.wire_bytes)
-                         * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
-      partial.start <= sized.start;
+      partial.ns_low <= NS_PARTIAL_W'(ns_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
+      partial.ns_high <= NS_PARTIAL_W'(ns_bytes) * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
+      partial.start <= pick_valid ? pick.lead_time : sized.start;
     end
     if (partial_valid) begin
       duration.port        <= partial.port;
+      duration.channel     <= partial.channel;
+      duration.rebase      <= partial.rebase;
       duration.scaled      <= PRODUCT_W'(partial.low) + (PRODUCT_W'(partial.high) << RATE_HALF_W);
       duration.nanoseconds <= time_t'(ns_scaled[NS_PRODUCT_W-1:FRACTION_W]);
       duration.ns_fraction <= ns_scaled[FRACTION_W-1:0];
@@ -508,10 +559,16 @@ module cht_tx_select
     end
     if (duration_valid) begin
       based.port <= duration.port;
+      based.channel <= duration.channel;
+      based.rebase <= duration.rebase;
       based.nanoseconds <= duration.nanoseconds;
-      based.base_ns <= ns_from_projected ? projected_ns[duration.port] : duration.start;
-      based.ns_round <= !ns_excess[FRACTION_W] && ns_excess[FRACTION_W-1:0] != '0;
-      based.ns_slack <= -ns_excess[FRACTION_W-1:0];
+      based.express_base <= express_from_projected ? projected_express[duration.port]
+                                                   : duration.start;
+      based.express_round <= !express_excess[FRACTION_W] && express_excess[FRACTION_W-1:0] != '0;
+      based.express_slack <= -express_excess[FRACTION_W-1:0];
+      based.all_base <= all_from_projected ? projected_all[duration.port] : duration.start;
+      based.all_round <= !all_excess[FRACTION_W] && all_excess[FRACTION_W-1:0] != '0;
+      based.all_slack <= -all_excess[FRACTION_W-1:0];
       based.base <= base_stale ? now : free_time[duration.port];
       based.whole <= duration.scaled[PRODUCT_W-1:FRACTION_W];
       based.fraction <= fraction_sum_t'(duration.scaled[FRACTION_W-1:0])
@@ -519,14 +576,16 @@ module cht_tx_select
     end
   end
 
-  time_t update_projected;
+  time_t update_express;
+  time_t update_all;
   time_t update_free;
 
   // A stored time behind local time, or 2^30 ticks or more ahead of it, is
   // replaced by local time in the port. The second case only arises after
   // reset or a time load, because the byte limit keeps a real projection far
   // closer.
-  assign update_projected = based.base_ns + based.nanoseconds + time_t'(based.ns_round);
+  assign update_express = based.express_base + based.nanoseconds + time_t'(based.express_round);
+  assign update_all = based.all_base + based.nanoseconds + time_t'(based.all_round);
   assign update_free = based.base + time_t'(based.whole) + time_t'(based.fraction[FRACTION_W]);
 
   // ===========================================================================
@@ -535,16 +594,10 @@ module cht_tx_select
   // A step leaves X(p) in a time base that is gone, so dequeue updates of
   // X(p) are dropped from a low valid bit on. Once the valid bit is back and
   // the dequeue pipeline is empty, the ports are rebased one per cycle to
-  // s + lead + (O(p) + 20 * floor(O(p) / 64) + 20) * ns_per_byte. This is an
-  // upper bound of the wire time still owed, because every frame in O(p)
-  // except one partly sent holds at least 64 bytes.
-
-  typedef struct packed {
-    port_index_t              port;
-    logic [REBASE_W-1:0]      bytes;
-    logic [NS_PER_BYTE_W-1:0] rate;
-    time_t                    lead_time;
-  } rebase_pick_t;
+  // s + lead + (O + 20 * floor(O / 64) + 20) * ns_per_byte. This is an
+  // upper bound of the wire time still owed, because every frame in O except
+  // one partly sent holds at least 64 bytes. Xe(p) takes O(p, 0) here, and
+  // Xa(p) takes O(p, 0) + O(p, 1) through the dequeue pipeline's multiply.
 
   typedef struct packed {
     port_index_t                 port;
@@ -566,12 +619,12 @@ module cht_tx_select
   logic                                sweep_issue;
   port_index_t                         sweep_port;
   outstanding_t                        sweep_outstanding;
+  logic            [     REBASE_W-1:0] sweep_all_outstanding;
   logic            [     REBASE_W-1:0] sweep_bytes;
+  logic            [     REBASE_W-1:0] sweep_all_bytes;
   logic            [NS_PER_BYTE_W-1:0] sweep_rate;
   logic            [       LEAD_W-1:0] sweep_lead;
 
-  logic                                pick_valid;
-  rebase_pick_t                        pick;
   logic                                rebase_partial_valid;
   rebase_partial_t                     rebase_partial;
   logic                                span_valid;
@@ -581,16 +634,24 @@ module cht_tx_select
   time_t                               rebase_projected;
   logic            [   FRACTION_W-1:0] rebase_slack;
 
-  assign drained = !pending && !issued_valid && !sized_valid && !partial_valid && !duration_valid
-      && !based_valid;
+  // A rebase of Xa(p) still in the pipeline after a sweep is cut short does
+  // not hold back the next sweep
+  assign drained = !pending && !issued_valid && !sized_valid && !(partial_valid && !partial.rebase)
+      && !(duration_valid && !duration.rebase) && !(based_valid && !based.rebase);
   assign sweep_issue = sweeping && sweep_count < SWEEP_W'(PORTS);
   assign sweep_port = port_index_t'(sweep_count);
-  assign sweep_outstanding = outstanding[sweep_port];
+  assign sweep_outstanding = outstanding[sweep_port][0];
+  assign sweep_all_outstanding = REBASE_W'(outstanding[sweep_port][0])
+      + REBASE_W'(outstanding[sweep_port][1]);
   assign sweep_rate = timing[gate_bank[sweep_port]][sweep_port].ns_per_byte;
   assign sweep_lead = timing[gate_bank[sweep_port]][sweep_port].lead;
   assign sweep_bytes = REBASE_W'(sweep_outstanding)
       + (REBASE_W'(sweep_outstanding >> FRAME_BOUND_SHIFT) << 4)
       + (REBASE_W'(sweep_outstanding >> FRAME_BOUND_SHIFT) << 2)
+      + REBASE_W'(WIRE_OVERHEAD);
+  assign sweep_all_bytes = sweep_all_outstanding
+      + ((sweep_all_outstanding >> FRAME_BOUND_SHIFT) << 4)
+      + ((sweep_all_outstanding >> FRAME_BOUND_SHIFT) << 2)
       + REBASE_W'(WIRE_OVERHEAD);
 
   // Every port is held until the gate view has seen the last rebase. While
@@ -645,6 +706,7 @@ module cht_tx_select
     if (sweep_issue) begin
       pick.port      <= sweep_port;
       pick.bytes     <= sweep_bytes;
+      pick.all_bytes <= sweep_all_bytes;
       pick.rate      <= sweep_rate;
       pick.lead_time <= sync_q[TIME_W-1:0] + time_t'(sweep_lead);
     end
@@ -684,58 +746,76 @@ module cht_tx_select
     assign port_dequeue  = dequeue.port == port_t'(port);
     assign port_sized    = sized.port == port_index_t'(port);
 
+    logic port_based;
+
+    assign port_based = based_valid && based.port == port_index_t'(port);
+
     cht_tx_select_port u_port (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .now                   (now),
-        .advance               (advance),
-        .active_bank           (active_bank),
-        .sync_time             (sync_q),
-        .sync_valid            (sync_valid_q),
-        .shaper                (shaper[port*NUM_TC+:NUM_TC]),
-        .schedule              (port_schedule),
-        .timing                (port_timing),
-        .edit_mode             (csr.port[port].edit_mode),
-        .byte_limit            (csr.port[port].byte_limit),
-        .tq_nonempty           (tq_nonempty[port*NUM_TC+:NUM_TC]),
-        .tq_head               (tq_head[port*NUM_TC+:NUM_TC]),
-        .backlogged            (backlogged[port*NUM_TC+:NUM_TC]),
-        .accepted              (accept && port_dequeue),
-        .visit_valid           (visit_valid && port_dequeue),
-        .visit_class           (dequeue.traffic_class),
-        .charge_valid          (charge_valid && port_sized),
-        .charge_class          (sized.tq[TC_W-1:0]),
-        .charge_bytes          (sized.wire_bytes),
-        .edited_bytes          (sized.edited_bytes),
-        .mac_bytes             (mac_bytes[port]),
-        .update_valid          (based_valid && based.port == port_index_t'(port)),
-        .update_ns_valid       (based_valid && based.port == port_index_t'(port) && !resync),
-        .update_free           (update_free),
-        .update_free_fraction  (based.fraction[FRACTION_W-1:0]),
-        .update_projected      (update_projected),
-        .update_projected_slack(based.ns_slack),
-        .rebase_valid          (rebase_valid && rebase_port == port_index_t'(port)),
-        .rebase_projected      (rebase_projected),
-        .rebase_slack          (rebase_slack),
-        .fetch_pending         (fetch_pending[port]),
-        .fetch_bank            (fetch_bank[port]),
-        .fetch_index           (fetch_index[port]),
-        .fetch_grant           (fetch_valid && fetch_port == port_index_t'(port)),
-        .fetched_valid         (fetched_valid && fetched_port == port_index_t'(port)),
-        .fetched               (fetched),
-        .has_class             (port_has_class[port]),
-        .best_class            (best_class[port]),
-        .best_visit            (best_visit[port]),
-        .port_open             (port_open[port]),
-        .held                  (port_held[port]),
-        .view_running          (view_running[port]),
-        .start_view            (start_view[port]),
-        .gate_bank             (gate_bank[port]),
-        .outstanding           (outstanding[port]),
-        .free_time             (free_time[port]),
-        .free_fraction         (free_fraction[port]),
-        .projected_ns          (projected_ns[port]),
-        .projected_slack       (projected_slack[port])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .now                 (now),
+        .advance             (advance),
+        .active_bank         (active_bank),
+        .sync_time           (sync_q),
+        .sync_valid          (sync_valid_q),
+        .sync_step           (sync_step),
+        .shaper              (shaper[port*NUM_TC+:NUM_TC]),
+        .schedule            (port_schedule),
+        .timing              (port_timing),
+        .edit_mode           (csr.port[port].edit_mode),
+        .byte_limit          (csr.port[port].byte_limit),
+        .holdover            (csr.port[port].holdover),
+        .tq_nonempty         (tq_nonempty[port*NUM_TC+:NUM_TC]),
+        .tq_head             (tq_head[port*NUM_TC+:NUM_TC]),
+        .backlogged          (backlogged[port*NUM_TC+:NUM_TC]),
+        .channel_allow       (port_allow[port]),
+        .frame_sent          (frame_sent[port]),
+        .accepted            (accept && port_dequeue),
+        .visit_valid         (visit_valid && port_dequeue),
+        .dequeue_class       (dequeue.traffic_class),
+        .dequeue_channel     (dequeue.channel),
+        .charge_valid        (charge_valid && port_sized),
+        .charge_class        (sized.tq[TC_W-1:0]),
+        .charge_channel      (sized.channel),
+        .charge_bytes        (sized.wire_bytes),
+        .edited_bytes        (sized.edited_bytes),
+        .mac_bytes           (mac_bytes[port]),
+        .update_valid        (port_based && !based.rebase),
+        .update_free         (update_free),
+        .update_free_fraction(based.fraction[FRACTION_W-1:0]),
+        .update_express_valid(port_based && !based.rebase && !resync && based.channel == 1'b0),
+        .update_express      (update_express),
+        .update_express_slack(based.express_slack),
+        .update_all_valid    (port_based && (based.rebase || !resync)),
+        .update_all          (update_all),
+        .update_all_slack    (based.all_slack),
+        .rebase_valid        (rebase_valid && rebase_port == port_index_t'(port)),
+        .rebase_projected    (rebase_projected),
+        .rebase_slack        (rebase_slack),
+        .fetch_pending       (fetch_pending[port]),
+        .fetch_bank          (fetch_bank[port]),
+        .fetch_index         (fetch_index[port]),
+        .fetch_grant         (fetch_valid && fetch_port == port_index_t'(port)),
+        .fetched_valid       (fetched_valid && fetched_port == port_index_t'(port)),
+        .fetched             (fetched),
+        .offer               (port_offer[port]),
+        .best_channel        (best_channel[port]),
+        .best_class          (best_class[port]),
+        .best_visit          (best_visit[port]),
+        .has_class           (port_has_class[port]),
+        .port_open           (port_open[port]),
+        .held                (port_held[port]),
+        .view_running        (view_running[port]),
+        .start_view          (start_view[port]),
+        .gate_bank           (gate_bank[port]),
+        .hold_request        (hold_request[port]),
+        .outstanding         (outstanding[port]),
+        .free_time           (free_time[port]),
+        .free_fraction       (free_fraction[port]),
+        .projected_express   (projected_express[port]),
+        .express_slack       (express_slack[port]),
+        .projected_all       (projected_all[port]),
+        .all_slack           (all_slack[port])
     );
   end
 
@@ -745,7 +825,7 @@ module cht_tx_select
   // ===========================================================================
 
   logic [NUM_TQ-1:0] awaiting_low;
-  logic [ PORTS-1:0] mac_beat_too_wide;
+  logic [ PORTS-1:0][CHANNELS-1:0] mac_beat_too_wide;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -760,7 +840,9 @@ module cht_tx_select
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      mac_beat_too_wide[port] = mac_bytes[port] > 4'(AXIS_KEEP_W);
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        mac_beat_too_wide[port][channel] = mac_bytes[port][channel] > 4'(AXIS_KEEP_W);
+      end
     end
   end
 
@@ -788,6 +870,9 @@ module cht_tx_select
 
   a_no_request_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !dequeue_valid);
+
+  a_pipeline_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pick_valid && sized_valid));
 
   a_mac_bytes_bound :
   assert property (@(posedge clk) disable iff (!rst_n) mac_beat_too_wide == '0);

@@ -17,8 +17,11 @@ module cht_tx_select_gate
     input gate_schedule_t [1:0] schedule,
     input gate_timing_t   [1:0] timing,
 
-    // Projected wire-free time in nanoseconds
-    input time_t projected,
+    // Projected wire-free times in nanoseconds, express and all frames
+    input time_t                  projected_express,
+    input time_t                  projected_all,
+    input logic  [HOLDOVER_W-1:0] holdover,
+    input logic  [    NUM_TC-1:0] preemptable,
 
     input logic        [NUM_TC-1:0] tq_nonempty,
     input cht_tx_rec_t [NUM_TC-1:0] tq_head,
@@ -33,10 +36,11 @@ module cht_tx_select_gate
     input  gate_entry_t                    fetched,
 
     // Gate view of the selection cycle
-    output logic  [NUM_TC-1:0] gate_open,
-    output logic               view_running,
-    output time_t              start_view,
-    output logic               gate_bank
+    output logic  [  NUM_TC-1:0] gate_open,
+    output logic                 view_running,
+    output time_t [CHANNELS-1:0] start_view,
+    output logic                 gate_bank,
+    output logic                 hold_request
 );
 
   localparam int PRODUCT_W = BUDGET_W + BYTES_PER_NS_W;
@@ -52,6 +56,7 @@ module cht_tx_select_gate
 
   typedef struct packed {
     logic [MASK_W-1:0]       mask;
+    logic                    hold;
     time_t                   end_time;
     logic [GATE_INDEX_W-1:0] index;
     logic                    bank;
@@ -101,6 +106,7 @@ module cht_tx_select_gate
   always_comb begin
     fetched_slot           = '0;
     fetched_slot.mask      = fetched.mask;
+    fetched_slot.hold      = fetched.hold;
     fetched_slot.index     = fetch.index;
     fetched_slot.bank      = fetch.bank;
     fetched_slot.new_cycle = fetch.new_cycle || fetch.first;
@@ -231,29 +237,31 @@ module cht_tx_select_gate
     logic [MASK_W-1:0] mask;
     logic [MASK_W-1:0] hold;
     logic [MASK_W-1:0] extend;
+    logic              hold_level;
   } view_t;
 
-  view_t                        snap_view;
-  time_t                        snap_current_end;
-  time_t                        snap_upcoming_end;
-  time_t                        snap_lead_time;
-  logic    [BYTES_PER_NS_W-1:0] snap_rate;
+  view_t                                       snap_view;
+  time_t                                       snap_current_end;
+  time_t                                       snap_upcoming_end;
+  time_t                                       snap_lead_time;
+  time_t                                       snap_holdover_time;
+  logic    [BYTES_PER_NS_W-1:0]                snap_rate;
 
-  view_t                        remain_view;
-  time_t                        remain_start;
-  budget_t                      remain_current;
-  budget_t                      remain_upcoming;
-  logic    [BYTES_PER_NS_W-1:0] remain_rate;
+  view_t                                       remain_view;
+  time_t   [      CHANNELS-1:0]                remain_start;
+  budget_t [      CHANNELS-1:0]                remain_current;
+  budget_t [      CHANNELS-1:0]                remain_upcoming;
+  logic    [BYTES_PER_NS_W-1:0]                remain_rate;
 
-  view_t                        budget_view;
-  time_t                        budget_start;
-  budget_t                      budget_current;
-  budget_t                      budget_upcoming;
+  view_t                                       budget_view;
+  time_t   [      CHANNELS-1:0]                budget_start;
+  budget_t [      CHANNELS-1:0]                budget_current;
+  budget_t [      CHANNELS-1:0]                budget_upcoming;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the next mask is used up by the budget stage
-  view_t                        final_view;
+  view_t                                       final_view;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [        NUM_TC-1:0] fits;
+  logic    [        NUM_TC-1:0]                fits;
 
   function automatic budget_t clamp_remaining(time_t remaining);
     if (remaining[TIME_W-1]) return '0;
@@ -270,26 +278,36 @@ module cht_tx_select_gate
     return product[BYTES_FRACTION_W+:BUDGET_W];
   endfunction
 
-  localparam view_t VIEW_RESET = '{running: 1'b0, mask: '0, hold: '1, extend: '0};
+  localparam view_t VIEW_RESET = '{
+      running: 1'b0,
+      mask: '0,
+      hold: '1,
+      extend: '0,
+      hold_level: 1'b0
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_view   <= VIEW_RESET;
-      remain_view <= VIEW_RESET;
-      budget_view <= VIEW_RESET;
-      final_view  <= VIEW_RESET;
-      fits        <= '0;
+      snap_view    <= VIEW_RESET;
+      remain_view  <= VIEW_RESET;
+      budget_view  <= VIEW_RESET;
+      final_view   <= VIEW_RESET;
+      fits         <= '0;
+      hold_request <= 1'b0;
     end else begin
       snap_view.running <= state == GATE_RUN;
       snap_view.mask <= current.mask;
       snap_view.hold <= timing[bank].hold_mask;
       snap_view.extend <= (upcoming_valid && !upcoming.stop) ? upcoming.mask : '0;
+      snap_view.hold_level <= current.hold;
       remain_view <= snap_view;
       budget_view <= remain_view;
       final_view <= budget_view;
+      hold_request <= final_view.running && final_view.hold_level;
       for (int class_index = 0; class_index < NUM_TC; class_index++) begin
         budget_t budget;
-        budget = budget_view.extend[class_index] ? budget_upcoming : budget_current;
+        budget = budget_view.extend[class_index] ? budget_upcoming[preemptable[class_index]]
+                                                 : budget_current[preemptable[class_index]];
         fits[class_index] <= tq_nonempty[class_index] && (BUDGET_W'(frame_wire_length(
             tq_head[class_index].length, tq_head[class_index].tag_present, edit_mode
         )) <= budget);
@@ -297,32 +315,62 @@ module cht_tx_select_gate
     end
   end
 
-  logic  projected_later;
-  time_t start;
+  // Start times of the two channels
+  // The express start max(Ge, L, min(Ga, L + h)) is formed from compares made
+  // side by side, so that no compare waits for the result of another.
+  time_t                    lead_time;
+  time_t                    holdover_time;
+  logic                     all_after_lead;
+  logic                     all_before_holdover;
+  logic                     express_after;
+  time_t                    bounded_all;
+  time_t [CHANNELS-1:0]     start;
 
-  assign projected_later = time_before(snap_lead_time, projected);
-  assign start = projected_later ? projected : snap_lead_time;
+  assign lead_time = snap_lead_time;
+  assign holdover_time = snap_holdover_time;
+  assign all_after_lead = time_before(lead_time, projected_all);
+  assign all_before_holdover = time_before(projected_all, holdover_time);
+
+  always_comb begin
+    if (!all_after_lead) begin
+      bounded_all   = lead_time;
+      express_after = time_before(lead_time, projected_express);
+    end else if (all_before_holdover) begin
+      bounded_all   = projected_all;
+      express_after = time_before(projected_all, projected_express);
+    end else begin
+      bounded_all   = holdover_time;
+      express_after = time_before(holdover_time, projected_express);
+    end
+    start[0] = express_after ? projected_express : bounded_all;
+    start[1] = all_after_lead ? projected_all : lead_time;
+  end
 
   always_ff @(posedge clk) begin
     // Snapshot of the engine
-    snap_current_end  <= current.end_time;
-    snap_upcoming_end <= upcoming.end_time;
-    snap_lead_time    <= sync_low + time_t'(timing[bank].lead);
-    snap_rate         <= timing[bank].bytes_per_ns;
+    snap_current_end   <= current.end_time;
+    snap_upcoming_end  <= upcoming.end_time;
+    snap_lead_time     <= sync_low + time_t'(timing[bank].lead);
+    snap_holdover_time <= sync_low + time_t'(timing[bank].lead) + time_t'(holdover);
+    snap_rate          <= timing[bank].bytes_per_ns;
 
     // Start and remaining time
-    remain_rate       <= snap_rate;
-    remain_start      <= start;
-    remain_current    <= clamp_remaining(snap_current_end - start);
-    remain_upcoming   <= clamp_remaining(snap_upcoming_end - start);
+    remain_rate        <= snap_rate;
+    remain_start       <= start;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      remain_current[channel]  <= clamp_remaining(snap_current_end - start[channel]);
+      remain_upcoming[channel] <= clamp_remaining(snap_upcoming_end - start[channel]);
+    end
 
     // Budget in bytes
-    budget_start      <= remain_start;
-    budget_current    <= scale_budget(remain_current, remain_rate);
-    budget_upcoming   <= scale_budget(remain_upcoming, remain_rate);
+    budget_start <= remain_start;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      budget_current[channel]  <= scale_budget(remain_current[channel], remain_rate);
+      budget_upcoming[channel] <= scale_budget(remain_upcoming[channel], remain_rate);
+    end
 
     // Start of the offered frame
-    start_view        <= budget_start;
+    start_view <= budget_start;
   end
 
   always_comb begin

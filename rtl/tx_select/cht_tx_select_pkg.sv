@@ -29,6 +29,7 @@ package cht_tx_select_pkg;
 
   typedef struct packed {
     logic [1:0]                algorithm;
+    logic                      preemptable;
     logic [SLOPE_W-1:0]        idle_slope;
     logic [CREDIT_LIMIT_W-1:0] hi_credit;
     logic [CREDIT_LIMIT_W-1:0] lo_credit;
@@ -51,6 +52,7 @@ package cht_tx_select_pkg;
 
   typedef struct packed {
     logic [MASK_W-1:0]     mask;
+    logic                  hold;
     logic [INTERVAL_W-1:0] interval;
   } gate_entry_t;
 

@@ -16,13 +16,14 @@ module cht_tx_select_shaper
     // Visit at acceptance, charge two cycles later
     input logic           visit_valid,
     input tc_t            visit_class,
+    input logic           visit_channel,
     input logic           charge_valid,
     input tc_t            charge_class,
     input logic [LEN_W:0] charge_bytes,
 
-    output logic [NUM_TC-1:0] credit_ok,
-    output logic [NUM_TC-1:0] deficit_ok,
-    output tc_t               pointer
+    output logic [  NUM_TC-1:0] credit_ok,
+    output logic [  NUM_TC-1:0] deficit_ok,
+    output tc_t  [CHANNELS-1:0] pointer
 );
 
   localparam int FRACTION_W = 16;
@@ -218,7 +219,7 @@ module cht_tx_select_shaper
       credit  <= credit_next;
       deficit <= deficit_next;
       if (visit_valid) begin
-        pointer <= visit_class;
+        pointer[visit_channel] <= visit_class;
       end
     end
   end

@@ -122,11 +122,12 @@ module cht_tx_select_tables
       && tbl_req.bank != next_active_bank;
 
   always_comb begin
-    shaper_wdata.algorithm  = wdata[1:0];
-    shaper_wdata.idle_slope = wdata[32+:SLOPE_W];
-    shaper_wdata.hi_credit  = wdata[64+:CREDIT_LIMIT_W];
-    shaper_wdata.lo_credit  = wdata[80+:CREDIT_LIMIT_W];
-    shaper_wdata.quantum    = wdata[96+:QUANTUM_W];
+    shaper_wdata.algorithm   = wdata[1:0];
+    shaper_wdata.preemptable = wdata[2];
+    shaper_wdata.idle_slope  = wdata[32+:SLOPE_W];
+    shaper_wdata.hi_credit   = wdata[64+:CREDIT_LIMIT_W];
+    shaper_wdata.lo_credit   = wdata[80+:CREDIT_LIMIT_W];
+    shaper_wdata.quantum     = wdata[96+:QUANTUM_W];
   end
 
   // ===========================================================================
@@ -235,6 +236,7 @@ module cht_tx_select_tables
       case (target)
         TARGET_SHAPER: begin
           rdata_q[1:0]                <= read_shaper.algorithm;
+          rdata_q[2]                  <= read_shaper.preemptable;
           rdata_q[32+:SLOPE_W]        <= read_shaper.idle_slope;
           rdata_q[64+:CREDIT_LIMIT_W] <= read_shaper.hi_credit;
           rdata_q[80+:CREDIT_LIMIT_W] <= read_shaper.lo_credit;
@@ -257,6 +259,7 @@ module cht_tx_select_tables
     end else if (table_read_q) begin
       rdata_q                 <= '0;
       rdata_q[0+:MASK_W]      <= list_rdata.mask;
+      rdata_q[MASK_W]         <= list_rdata.hold;
       rdata_q[32+:INTERVAL_W] <= list_rdata.interval;
     end
   end
@@ -276,6 +279,7 @@ module cht_tx_select_tables
     ram_write          = 1'b0;
     ram_address        = fetch_address;
     ram_wdata.mask     = wdata[0+:MASK_W];
+    ram_wdata.hold     = wdata[MASK_W];
     ram_wdata.interval = wdata[32+:INTERVAL_W];
     if (table_access) begin
       ram_enable  = 1'b1;

@@ -10,6 +10,7 @@ module tb_tx_select;
   localparam int PORTS = CFG.ports;
   localparam int WATCHDOG = 100000;
   localparam int HISTORY = 8;
+  localparam int FLIGHT_LIMIT = 8;
 
   // ===========================================================================
   // Device under test
@@ -25,13 +26,15 @@ module tb_tx_select;
   logic                           dequeue_valid;
   logic                           dequeue_ready;
   cht_dequeue_t                   dequeue;
-  logic         [ PORTS-1:0][3:0] mac_bytes;
+  logic         [ PORTS-1:0][CHANNELS-1:0][3:0] mac_bytes;
+  logic         [ PORTS-1:0][CHANNELS-1:0]      frame_sent;
   logic         [SYNC_W-1:0]      sync_time;
   logic                           sync_time_valid;
   cht_tbl_req_t                   tbl_req;
   cht_tbl_rsp_t                   tbl_rsp;
   logic         [ PORTS-1:0]      gate_bank;
-  logic         [ PORTS-1:0]      port_allow;
+  logic         [ PORTS-1:0]      hold_request;
+  logic         [ PORTS-1:0][CHANNELS-1:0] port_allow;
 
   cht_tx_select #(
       .CFG(CFG)
@@ -47,12 +50,14 @@ module tb_tx_select;
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
+      .frame_sent     (frame_sent),
       .port_allow     (port_allow),
       .sync_time      (sync_time),
       .sync_time_valid(sync_time_valid),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp),
-      .gate_bank      (gate_bank)
+      .gate_bank      (gate_bank),
+      .hold_request   (hold_request)
   );
 
   initial clk = 1'b0;
@@ -62,8 +67,13 @@ module tb_tx_select;
   // Environment models
   // ===========================================================================
   // Queue manager: FIFOs of records whose head hides for 1 to 4 cycles
-  // after a dequeue. MAC: takes a dequeued frame after a loop delay and
-  // accepts up to 8 bytes per beat.
+  // after a dequeue, and port_allow of the express channel low while 8 frames
+  // are in flight or for a random stretch. MAC: takes a dequeued frame after
+  // a loop delay and accepts up to 8 bytes per beat. The preemptable channel
+  // stays idle.
+  //
+  // frame_sent is shown with the byte report of the last beat, one cycle
+  // after the beat, which only keeps a frame counted one cycle longer.
 
   typedef struct {
     int port;
@@ -76,6 +86,8 @@ module tb_tx_select;
   mac_frame_t      mac_frames       [ PORTS] [$];
   int              beat_every       [ PORTS];
   int              allow_hold       [ PORTS];
+  logic            allow_random     [ PORTS];
+  int              in_flight        [ PORTS];
   int              next_id;
 
   // ===========================================================================
@@ -129,6 +141,7 @@ module tb_tx_select;
   int          allow_blocks;
   int          allow_releases;
   int          allow_percent;
+  int          flight_blocks;
 
   task automatic fail(input string message);
     $display("TEST FAILED cycle=%0d %s", cycle, message);
@@ -195,6 +208,7 @@ module tb_tx_select;
            request_model.edit_mode
            ));
     end
+    if (hold_request !== '0) fail($sformatf("hold_request=%b without a gate list", hold_request));
     checks++;
     accept = dequeue_valid && dequeue_ready;
     if (dequeue_valid && !dequeue_ready) backpressure_cycles++;
@@ -209,9 +223,10 @@ module tb_tx_select;
         has_class |= visible(port * NUM_TC + class_index);
       end
       offered[port] = has_class && port_open_model[port] && (cycle - last_accept_cycle[port] > 3)
-          && port_allow[port];
+          && port_allow[port][0];
       if (has_class && !port_open_model[port]) limit_blocks++;
-      if (has_class && port_open_model[port] && !port_allow[port]) allow_blocks++;
+      if (has_class && port_open_model[port] && !port_allow[port][0]) allow_blocks++;
+      if (has_class && in_flight[port] >= FLIGHT_LIMIT) flight_blocks++;
       any_offered |= offered[port];
       offered_count += int'(offered[port]);
     end
@@ -265,6 +280,7 @@ module tb_tx_select;
       flight.based      = 1'b0;
       flights.push_back(flight);
       last_accept_cycle[flight.port] = cycle;
+      in_flight[flight.port]++;
       mac_frames[flight.port].push_back('{flight.port, flight.edited,
                                         cycle + $urandom_range(loop_min, loop_max)});
     end
@@ -323,13 +339,16 @@ module tb_tx_select;
   always @(negedge clk) begin
     if (rst_n && cycle > 0) begin
       for (int port = 0; port < PORTS; port++) begin
-        if (longint'(dut.outstanding[port]) != outstanding_model[port]) begin
+        if (longint'(dut.outstanding[port][0]) != outstanding_model[port]) begin
           fail($sformatf(
                "outstanding of port %0d is %0d, model expects %0d",
                port,
-               dut.outstanding[port],
+               dut.outstanding[port][0],
                outstanding_model[port]
                ));
+        end
+        if (dut.outstanding[port][1] != '0) begin
+          fail($sformatf("preemptable outstanding of port %0d is %0d", port, dut.outstanding[port][1]));
         end
         if ({dut.free_time[port], dut.free_fraction[port]} != free_model[port][47:0]) begin
           fail($sformatf(
@@ -348,7 +367,9 @@ module tb_tx_select;
   task automatic drive_next();
     logic        [NUM_TQ-1:0]      shown;
     cht_tx_rec_t [NUM_TQ-1:0]      heads;
-    logic        [ PORTS-1:0][3:0] beats;
+    logic        [ PORTS-1:0][CHANNELS-1:0][3:0] beats;
+    logic        [ PORTS-1:0][CHANNELS-1:0]      ends;
+    logic        [ PORTS-1:0][CHANNELS-1:0]      allow;
     // Arrivals
     for (int queue = 0; queue < NUM_TQ; queue++) begin
       if (queue / NUM_TC < active_ports && queue_model[queue].size() < 8 && $urandom_range(
@@ -375,42 +396,51 @@ module tb_tx_select;
     tq_nonempty <= shown;
     tq_head     <= heads;
 
-    // MAC beats
+    // MAC beats, and frames in flight as the queue manager counts them
     beats = '0;
+    ends  = '0;
     for (int port = 0; port < PORTS; port++) begin
       int take = 0;
+      if (frame_sent[port][0]) in_flight[port]--;
       if (mac_frames[port].size() != 0 && mac_frames[port][0].start_cycle <= cycle
           && (cycle % beat_every[port]) == 0) begin
         take = (mac_frames[port][0].remaining < 8) ? mac_frames[port][0].remaining : 8;
         mac_frames[port][0].remaining -= take;
-        if (mac_frames[port][0].remaining == 0) void'(mac_frames[port].pop_front());
+        if (mac_frames[port][0].remaining == 0) begin
+          void'(mac_frames[port].pop_front());
+          ends[port][0] = 1'b1;
+        end
       end
-      beats[port] = 4'(take);
+      beats[port][0] = 4'(take);
     end
-    mac_bytes <= beats;
+    mac_bytes  <= beats;
+    frame_sent <= ends;
 
     // Port register writes while frames are in flight
     if ($urandom_range(99) < mode_change_percent) begin
       csr.port[$urandom_range(PORTS-1)].edit_mode <= 2'($urandom);
     end
 
-    // Queue manager full for a random stretch of cycles
+    // Queue manager full for a random stretch of cycles. The preemptable
+    // channel's allow is random and must not matter.
     if (allow_percent < 100) begin
-      logic [PORTS-1:0] allow;
-      allow = port_allow;
       for (int port = 0; port < PORTS; port++) begin
         if (allow_hold[port] > 0) begin
           allow_hold[port]--;
         end else begin
           logic next;
           next = ($urandom_range(99) < allow_percent);
-          if (!allow[port] && next) allow_releases++;
-          allow[port]      = next;
-          allow_hold[port] = $urandom_range(1, 40);
+          if (!allow_random[port] && next) allow_releases++;
+          allow_random[port] = next;
+          allow_hold[port]   = $urandom_range(1, 40);
         end
       end
-      port_allow <= allow;
     end
+    for (int port = 0; port < PORTS; port++) begin
+      allow[port][0] = allow_random[port] && in_flight[port] < FLIGHT_LIMIT;
+      allow[port][1] = 1'($urandom);
+    end
+    port_allow <= allow;
 
     dequeue_ready <= ($urandom_range(99) < ready_percent);
     now           <= now + 1'b1;
@@ -450,6 +480,7 @@ module tb_tx_select;
     allow_blocks        = 0;
     allow_releases      = 0;
     allow_percent       = 100;
+    flight_blocks       = 0;
     pending_model       = 1'b0;
     enabled_model       = 1'b0;
     request_model       = '0;
@@ -517,6 +548,8 @@ module tb_tx_select;
       port_open_model[port]   = 1'b0;
       free_model[port]        = 0;
       allow_hold[port]        = 0;
+      allow_random[port]      = 1'b1;
+      in_flight[port]         = 0;
     end
     for (int queue = 0; queue < NUM_TQ; queue++) hide_until[queue] = 0;
 
@@ -528,6 +561,7 @@ module tb_tx_select;
     tq_head         = '0;
     dequeue_ready   = 1'b1;
     mac_bytes       = '0;
+    frame_sent      = '0;
     sync_time       = 64'd1_000_000;
     sync_time_valid = 1'b0;
     tbl_req         = '0;
@@ -559,7 +593,8 @@ module tb_tx_select;
         selections, priority_choices, crowded_selections, limit_blocks, withdrawals,
         backpressure_cycles);
     $display("coverage: mode_races=%0d", mode_races);
-    $display("coverage: allow_blocks=%0d allow_releases=%0d", allow_blocks, allow_releases);
+    $display("coverage: allow_blocks=%0d allow_releases=%0d flight_blocks=%0d", allow_blocks,
+             allow_releases, flight_blocks);
 
     if (selections < 250) fail("too few selections");
     case (test_name)

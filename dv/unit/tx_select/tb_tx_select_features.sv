@@ -11,6 +11,7 @@ module tb_tx_select_features;
   localparam int WATCHDOG = 400000;
   localparam int NS_PER_CYCLE = 2;
   localparam int QM_HIDE = 3;
+  localparam int FLIGHT_LIMIT = 8;
 
   // ===========================================================================
   // Device under test
@@ -26,7 +27,10 @@ module tb_tx_select_features;
   logic                           dequeue_valid;
   logic                           dequeue_ready;
   cht_dequeue_t                   dequeue;
-  logic         [ PORTS-1:0][3:0] mac_bytes;
+  logic         [ PORTS-1:0][CHANNELS-1:0][3:0] mac_bytes;
+  logic         [ PORTS-1:0][CHANNELS-1:0]      frame_sent;
+  logic         [ PORTS-1:0][CHANNELS-1:0]      port_allow;
+  logic         [ PORTS-1:0]                    hold_request;
   logic         [SYNC_W-1:0]      sync_time;
   logic                           sync_time_valid;
   cht_tbl_req_t                   tbl_req;
@@ -49,10 +53,12 @@ module tb_tx_select_features;
       .dequeue_ready  (dequeue_ready),
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
-      .port_allow     ('1),
+      .frame_sent     (frame_sent),
+      .port_allow     (port_allow),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp),
-      .gate_bank      (gate_bank)
+      .gate_bank      (gate_bank),
+      .hold_request   (hold_request)
   );
 
   initial clk = 1'b0;
@@ -63,6 +69,9 @@ module tb_tx_select_features;
   // ===========================================================================
   // Each queue holds frames of one length and tag state. A dequeued head
   // hides for three cycles, as the queue manager's successor load does.
+  // port_allow of the express channel is low while 8 frames are in flight,
+  // counted up to frame_sent, which is shown with the byte report of the
+  // frame's last byte. The preemptable channel stays idle.
 
   typedef struct {
     int port;
@@ -83,6 +92,8 @@ module tb_tx_select_features;
   int          owed_from   [ PORTS] [$];
   int          owed_bytes  [ PORTS] [$];
   int          owed_record [ PORTS] [$];
+  int          owed_frames [ PORTS] [$];
+  int          in_flight   [ PORTS];
   record_t     records     [     $];
   int unsigned checks;
   longint      sync_jump;
@@ -133,8 +144,9 @@ module tb_tx_select_features;
       bytes_left[port].push_back(edited_bytes);
     endfunction
 
-    function logic [3:0] report(int port, longint now_fifths);
+    function logic [3:0] report(int port, longint now_fifths, output logic ended);
       logic [3:0] reported = '0;
+      ended = 1'b0;
       while (reported < 8 && byte_due[port].size() != 0 && byte_due[port][0] <= now_fifths) begin
         reported++;
         byte_due[port][0] += BYTE_FIFTHS;
@@ -142,6 +154,7 @@ module tb_tx_select_features;
         if (bytes_left[port][0] == 0) begin
           void'(byte_due[port].pop_front());
           void'(bytes_left[port].pop_front());
+          ended = 1'b1;
         end
       end
       return reported;
@@ -221,10 +234,14 @@ module tb_tx_select_features;
   task automatic step();
     logic        [NUM_TQ-1:0]      shown;
     cht_tx_rec_t [NUM_TQ-1:0]      heads;
-    logic        [ PORTS-1:0][3:0] beats;
+    logic        [ PORTS-1:0][CHANNELS-1:0][3:0] beats;
+    logic        [ PORTS-1:0][CHANNELS-1:0]      ends;
+    logic        [ PORTS-1:0][CHANNELS-1:0]      allow;
 
     cycle++;
     if (cycle > WATCHDOG) fail("cycle watchdog expired");
+    if (hold_request !== '0) fail($sformatf("hold_request=%b with no hold bit set", hold_request));
+    if (dequeue_valid && dequeue.channel !== 1'b0) fail("dequeue on the preemptable channel");
 
     if (dequeue_valid && dequeue_ready) begin
       record_t record;
@@ -245,13 +262,17 @@ module tb_tx_select_features;
       owed_from[record.port].push_back(cycle + 3);
       owed_bytes[record.port].push_back(edited(record.port, queue));
       owed_record[record.port].push_back(records.size() - 1);
+      in_flight[record.port]++;
       if (length_high[queue] > length_low[queue]) begin
         frame_length[queue] = $urandom_range(length_high[queue], length_low[queue]);
       end
     end
 
     beats = '0;
+    ends  = '0;
+    allow = '1;
     for (int port = 0; port < port_count; port++) begin
+      if (frame_sent[port][0]) in_flight[port]--;
       // Owed frames to the MAC, which is either paced at the line rate or
       // drains 8 bytes a cycle once the count holds them
       while (owed_from[port].size() != 0 && owed_from[port][0] <= cycle) begin
@@ -259,19 +280,32 @@ module tb_tx_select_features;
           mac.start(port, owed_record[port][0], owed_bytes[port][0], wire_fifths());
         end else begin
           owed[port] += owed_bytes[port][0];
+          owed_frames[port].push_back(owed_bytes[port][0]);
         end
         void'(owed_from[port].pop_front());
         void'(owed_bytes[port].pop_front());
         void'(owed_record[port].pop_front());
       end
       if (mac_line_rate) begin
-        beats[port] = mac.report(port, wire_fifths());
+        beats[port][0] = mac.report(port, wire_fifths(), ends[port][0]);
       end else begin
-        beats[port] = 4'((owed[port] < 8) ? owed[port] : 8);
-        owed[port] -= int'(beats[port]);
+        beats[port][0] = 4'((owed[port] < 8) ? owed[port] : 8);
+        owed[port] -= int'(beats[port][0]);
+        if (beats[port][0] != 0) begin
+          owed_frames[port][0] -= int'(beats[port][0]);
+          if (owed_frames[port][0] <= 0) begin
+            if (owed_frames[port].size() > 1) owed_frames[port][1] += owed_frames[port][0];
+            void'(owed_frames[port].pop_front());
+            ends[port][0] = 1'b1;
+          end
+        end
       end
+      allow[port][0] = in_flight[port] < FLIGHT_LIMIT;
+      allow[port][1] = 1'b1;
     end
-    mac_bytes <= beats;
+    mac_bytes  <= beats;
+    frame_sent <= ends;
+    port_allow <= allow;
 
     for (int queue = 0; queue < queue_count; queue++) begin
       shown[queue]             = backlog[queue] != 0 && cycle + 1 >= hide_until[queue];
@@ -1944,6 +1978,8 @@ module tb_tx_select_features;
     end
     for (int port = 0; port < PORTS; port++) begin
       owed[port] = 0;
+      owed_frames[port].delete();
+      in_flight[port] = 0;
     end
     mac.clear();
     mac_line_rate   = $test$plusargs("line_rate_mac");
@@ -1962,6 +1998,8 @@ module tb_tx_select_features;
     tq_head         = '0;
     dequeue_ready   = 1'b1;
     mac_bytes       = '0;
+    frame_sent      = '0;
+    port_allow      = '1;
     tbl_req         = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
