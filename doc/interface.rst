@@ -3124,10 +3124,13 @@ winner is sent to the queue manager as a dequeue request.
 
 Selection stays close to wire time because a port is offered only while the
 bytes it has dequeued but the MAC has not yet accepted are below its byte
-limit. The unit keeps, per port, two projections of the time at which the
-wire will be free, one in local ticks and one in synchronized nanoseconds,
-and it forms the wire length of every frame. The wire length drives the
-gates' guard band, the credits and the deficits.
+limit. The unit keeps, per port, projections of the time at which the wire
+will be free, one in local ticks and one in synchronized nanoseconds, and it
+forms the wire length of every frame. The wire length drives the gates'
+guard band, the credits and the deficits. Each port has an express and a
+preemptable channel (section 13). This section describes the unit with
+every class express, which is its state after reset, and section 13.4 gives
+the rules that change when a class is preemptable.
 
 After reset every class is a strict-priority class and every gate list is
 disabled with all gates open, so the unit selects by strict priority alone.
@@ -3148,7 +3151,7 @@ Port               Dir   Function
 =================  ====  =========================================================
 enable             in    Selection allowed (initialization done)
 csr                in    active_bank and the port registers (edit_mode,
-                         byte_limit, ticks_per_byte)
+                         byte_limit, ticks_per_byte, holdover)
 now                in    Local time in ticks
 sync_time          in    Synchronized time in nanoseconds, 64 bits
 sync_time_valid    in    Synchronized time is valid
@@ -3156,13 +3159,22 @@ tq_nonempty        in    Queue shows a head, from the queue manager
 tq_head            in    Head records, from the queue manager
 dequeue_valid      out   Dequeue request, valid/ready
 dequeue_ready      in    Dequeue accepted
-dequeue            out   Port, traffic class and edit mode of the request
-mac_bytes          in    Per port, bytes reported by the editor (0 to 8, 11.7)
+dequeue            out   Port, traffic class, edit mode and channel of the request
+mac_bytes          in    Per port and channel, bytes reported by the editor of
+                         the channel (0 to 8, 11.7)
+frame_sent         in    Per port and channel, the last beat of a frame was
+                         accepted on the channel's output stream (13.4)
 tbl_req            in    Table request (section 3.6)
 tbl_rsp            out   Table response, 0 except for TBL_SHAPER and TBL_GATE
 gate_bank          out   Per port, the bank of the gate list the port runs
-port_allow         in    Per port, the queue manager can take a frame (7.9)
+hold_request       out   Per port, MAC merge hold request (13.5)
+port_allow         in    Per port and channel, the queue manager can take a
+                         frame (13.3)
 =================  ====  =========================================================
+
+``mac_bytes``, ``frame_sent`` and ``port_allow`` are indexed [p][ch], with
+channel 0 express and channel 1 preemptable. With every class express,
+channel 1 carries no frame and only the express inputs of a port matter.
 
 10.2 Selection
 --------------
@@ -3207,8 +3219,8 @@ Port p is offered in cycle c when all of the following hold.
 * The port is not held by a rebase (10.4). It is held in resync when the
   valid bit of c is high, and when it is low while the gate view of p in c
   is in the run state.
-* ``port_allow[p]`` is asserted in c. The queue manager deasserts it while
-  the port has 8 frames in flight (section 7.9).
+* ``port_allow[p][0]`` is asserted in c. The queue manager deasserts it
+  while the channel has 8 frames in flight (section 13.3).
 
 The offered port p is given with one class, chosen in the following order
 of precedence.
@@ -3254,12 +3266,13 @@ with ``csr.port[p].edit_mode`` of the cycle in which it checks.
 
 Each port keeps an outstanding count O(p) of 17 bits, which is 0 after reset.
 For a dequeue of port p accepted in cycle H, E is added in cycle H + 2, and
-the bytes shown on ``mac_bytes[p]`` are subtracted in the cycle in which they
-are shown. The bytes of a beat that the MAC accepts in cycle a are shown in
+the bytes shown on ``mac_bytes[p][0]`` are subtracted in the cycle in which
+they are shown. With preemptable classes the count is kept per channel
+(13.4). The bytes of a beat that the MAC accepts in cycle a are shown in
 cycle a + 1 (section 11.7), so O(p) of cycle a + 2 is the first value without
 them. Written as an update, O(p) in cycle k + 1 equals O(p) in cycle k minus
-``mac_bytes[p]`` in cycle k, plus E when a dequeue of p was accepted in cycle
-k - 2. The MAC must never report bytes of a frame that was not dequeued, so
+``mac_bytes[p][0]`` in cycle k, plus E when a dequeue of p was accepted in
+cycle k - 2. The MAC must never report bytes of a frame that was not dequeued, so
 O(p) never goes below 0. The limit must cover the loop from selection through
 the read request and the packet buffer to the MAC, and the cycle of the byte
 report. Because a port is offered while O(p) is below the limit, a port with
@@ -3471,7 +3484,8 @@ The budget of a class is formed from the engine state X of cycle c - 4 and
 s of cycle c - 4, as follows.
 
 1. The start time A = max(G(p) of cycle c - 3, s + lead), modulo 2^32, with
-   lead the port's value of bank b.
+   lead the port's value of bank b. With preemptable classes each channel
+   has its own start time (13.4).
 2. The close time is the end of the entry after the current one when that
    entry is known, has bit t set, and is not a return to idle. Otherwise it
    is the end E of the current entry. A window that continues past the
@@ -3593,8 +3607,8 @@ Operations in one cycle are resolved as follows.
 
 While ``rst_n`` is low, ``dequeue_valid`` and ``tbl_rsp.done`` are low.
 Reset sets every credit, deficit, pointer, outstanding count and projection
-to 0, every gate engine to idle with b = 0, and every table field to its reset
-value. The unit leaves reset in resync, so the first cycles with the valid
+to 0, clears every frame in flight, sets ``hold_request`` low, every gate
+engine to idle with b = 0, and every table field to its reset value. The unit leaves reset in resync, so the first cycles with the valid
 bit high rebase every projection and hold every port (10.4). The list RAM is not cleared. The first table request can be taken in
 the first cycle after ``rst_n`` rises.
 
@@ -4182,15 +4196,22 @@ channel's editor, and a DRR pointer r(p, ch). Credits and deficits stay per
 class. Class t of port p belongs to channel P(t), its preemptable bit in the
 active bank.
 
-Class t is counted in flight from the cycle after its dequeue is accepted to
-the cycle after the ``frame_sent`` pulse at which that frame ends, and the
-unit keeps the channel of those frames. Because a class is dequeued on one
-channel at a time, all its frames in flight are on one channel. Class t is
-eligible in cycle c, as defined in 10.2, only when it has no frame in flight
-on the channel other than P(t). A class moved by a swap therefore waits for
-its own frames on the old channel and for no other frame, and frames of one
-class never pass each other on the wire. It is selectable again at most
-9 cycles after the ``frame_sent`` pulse of the last of them.
+A frame is in flight from the cycle after its dequeue is accepted up to and
+including the cycle of the ``frame_sent`` pulse that ends it, as the queue
+manager counts it (13.3). Frames of one channel of a port end in dequeue
+order, so each pulse of ``frame_sent[p][ch]`` ends the oldest frame in flight
+on that channel. The unit keeps the class of every frame in flight, up to 8
+per channel, which ``port_allow`` ensures. A pulse on a channel with no frame
+in flight is an error that an assertion in the unit reports.
+
+Because a class is dequeued on one channel at a time, all its frames in
+flight are on one channel. Class t is eligible in cycle c, as defined in
+10.2, only when it has no frame in flight on the channel other than P(t). A
+class moved by a swap therefore waits for its own frames on the old channel
+and for no other frame, and frames of one class never pass each other on the
+wire. When the last of them ends with a pulse in cycle a, the rule no longer
+holds the class back from cycle a + 1, so a selection of the class can be
+made in a + 1 and shown from a + 2.
 
 Channel ch of port p is offered in cycle c when at least one class of
 channel ch is eligible, O(p, ch) held during cycle c - 1 is below the byte
@@ -4230,9 +4251,12 @@ Preempt    max(Ga(p), s + lead)
 =========  ===========================================================
 
 The projections are those of cycle c - 3 and the other values those of
-cycle c - 4, as in 10.7.1. The express start time allows for a preemptable
-frame already on the wire, which the MAC finishes or pauses within h. With
-every class express, Xe(p) equals Xa(p) and A is that of 10.7.1.
+cycle c - 4, as in 10.7.1. The budget of class t that the check of cycle c
+uses is formed in cycle c - 1 with the start time of P(t) in the active bank
+of cycle c - 1, and the selection records the start time of the channel that
+it offers. The express start time allows for a preemptable frame already on
+the wire, which the MAC finishes or pauses within h. With every class
+express, Xe(p) equals Xa(p) and A is that of 10.7.1.
 
 13.5 Hold and release
 ---------------------
@@ -4247,6 +4271,12 @@ and wait states. The request therefore follows the current entry on
 synchronized time like the gates, and a new list, a list start and a list
 start in the past all take their level from their own entries. It is low
 during reset, while the port's list does not run and after a return to idle.
+
+When ``sync_time`` first reaches the start of an entry in cycle j and that
+entry is already known (10.7), the gates of port p take its mask in the
+gate check of cycle j + 6, and ``hold_request[p]`` shows its hold bit from
+cycle j + 7. The start of a list (the wait state reaching T0) follows the
+same timing.
 
 While the request is high the MAC holds the preemptable channel, which fills
 to its byte limit and then waits. Nothing else of the port is affected.

@@ -12,6 +12,7 @@ module tb_tx_select_features;
   localparam int NS_PER_CYCLE = 2;
   localparam int QM_HIDE = 3;
   localparam int FLIGHT_LIMIT = 8;
+  localparam int MASK_W_TB = 8;
 
   // ===========================================================================
   // Device under test
@@ -80,6 +81,7 @@ module tb_tx_select_features;
     longint sync_ns;
     longint offset;
     int length;
+    logic channel;
   } record_t;
 
   int          backlog     [NUM_TQ];
@@ -94,6 +96,15 @@ module tb_tx_select_features;
   int          owed_record [ PORTS] [$];
   int          owed_frames [ PORTS] [$];
   int          in_flight   [ PORTS];
+  int          pre_frames  [ PORTS] [$];
+  int          pre_from    [ PORTS] [$];
+  int          pre_flight  [ PORTS];
+  logic        pre_mac_run;
+  logic        one_channel;
+  longint      sync_seen   [int];
+  logic        hold_seen   [int];
+  time_t       all_seen    [int];
+  logic [MASK_W_TB-1:0] mask_seen [int];
   record_t     records     [     $];
   int unsigned checks;
   longint      sync_jump;
@@ -240,8 +251,14 @@ module tb_tx_select_features;
 
     cycle++;
     if (cycle > WATCHDOG) fail("cycle watchdog expired");
-    if (hold_request !== '0) fail($sformatf("hold_request=%b with no hold bit set", hold_request));
-    if (dequeue_valid && dequeue.channel !== 1'b0) fail("dequeue on the preemptable channel");
+    if (one_channel) begin
+      if (hold_request !== '0) fail($sformatf("hold_request=%b with no hold bit set", hold_request));
+      if (dequeue_valid && dequeue.channel !== 1'b0) fail("dequeue on the preemptable channel");
+    end
+    sync_seen[cycle] = longint'(sync_time);
+    hold_seen[cycle] = hold_request[0];
+    all_seen[cycle]  = dut.projected_all[0];
+    mask_seen[cycle] = dut.g_port[0].u_port.u_gate.final_view.mask;
 
     if (dequeue_valid && dequeue_ready) begin
       record_t record;
@@ -258,11 +275,18 @@ module tb_tx_select_features;
       record.sync_ns       = longint'(sync_time);
       record.offset        = offset_of(cycle);
       record.length        = frame_length[queue];
+      record.channel       = dequeue.channel;
       records.push_back(record);
-      owed_from[record.port].push_back(cycle + 3);
-      owed_bytes[record.port].push_back(edited(record.port, queue));
-      owed_record[record.port].push_back(records.size() - 1);
-      in_flight[record.port]++;
+      if (dequeue.channel) begin
+        pre_frames[record.port].push_back(edited(record.port, queue));
+        pre_from[record.port].push_back(cycle + 3);
+        pre_flight[record.port]++;
+      end else begin
+        owed_from[record.port].push_back(cycle + 3);
+        owed_bytes[record.port].push_back(edited(record.port, queue));
+        owed_record[record.port].push_back(records.size() - 1);
+        in_flight[record.port]++;
+      end
       if (length_high[queue] > length_low[queue]) begin
         frame_length[queue] = $urandom_range(length_high[queue], length_low[queue]);
       end
@@ -300,8 +324,20 @@ module tb_tx_select_features;
           end
         end
       end
+      // Preemptable MAC, 8 bytes a cycle while it runs
+      if (frame_sent[port][1]) pre_flight[port]--;
+      if (pre_mac_run && pre_frames[port].size() != 0 && pre_from[port][0] <= cycle) begin
+        int take = (pre_frames[port][0] < 8) ? pre_frames[port][0] : 8;
+        beats[port][1] = 4'(take);
+        pre_frames[port][0] -= take;
+        if (pre_frames[port][0] == 0) begin
+          void'(pre_frames[port].pop_front());
+          void'(pre_from[port].pop_front());
+          ends[port][1] = 1'b1;
+        end
+      end
       allow[port][0] = in_flight[port] < FLIGHT_LIMIT;
-      allow[port][1] = 1'b1;
+      allow[port][1] = pre_flight[port] < FLIGHT_LIMIT;
     end
     mac_bytes  <= beats;
     frame_sent <= ends;
@@ -1957,6 +1993,139 @@ module tb_tx_select_features;
   // Sequence
   // ===========================================================================
 
+  // First cycle whose synchronized time has reached a time, and the first
+  // cycle from a given one on in which a sampled bit takes a value
+  function automatic int reach_cycle(input longint target);
+    for (int index = 1; index <= cycle; index++) begin
+      if (sync_seen.exists(index) && sync_seen[index] >= target) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int request_cycle(input int from, input logic value);
+    for (int index = from; index <= cycle; index++) begin
+      if (hold_seen.exists(index) && hold_seen[index] == value) return index;
+    end
+    return -1;
+  endfunction
+
+  // Port 0 runs entry 0 (all gates, hold 0, 1,000 ns) and entry 1 (classes 0
+  // to 3, hold 1) in a 2,000 ns cycle from T0. hold_request must follow each
+  // entry start 7 cycles after the cycle in which sync_time reaches it, and
+  // the gate view's mask 6 cycles after it. A preemptable 200-byte frame is
+  // dequeued during the hold, after which Xa(p) must advance with s while
+  // the request stays high.
+  task automatic case_hold_level();
+    longint t0;
+    int     reach;
+    int     change;
+    int     advanced;
+    int     ahead;
+    one_channel = 1'b0;
+    t0          = ((longint'(sync_time) + 3000) / 2) * 2;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_SHAPER, 1'b0, 3, shaper_word(0, 0, 0, 0, 0) | (TBL_DATA_W'(1) << 2));
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'hFF, 1000));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h0F, 1000) | (TBL_DATA_W'(1) << 8));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'hFF, 0));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 2000, 1, 1'b1));
+    frame_length[3] = 200;
+    frame_tagged[3] = 1'b0;
+    while (!hold_request[0] && longint'(sync_time) < t0 + 2000) run_cycles(1);
+    backlog[3] = 1;
+    while (longint'(sync_time) < t0 + 4100) run_cycles(1);
+
+    check(records.size() == 1 && records[0].channel == 1'b1 && records[0].traffic_class == 3,
+          "the preemptable frame was not dequeued once on channel 1");
+    for (int boundary = 1; boundary <= 4; boundary++) begin
+      logic level;
+      level  = boundary % 2 == 1;
+      reach  = reach_cycle(t0 + 1000 * boundary);
+      change = request_cycle(reach, level);
+      check(change == reach + 7, $sformatf(
+            "hold_request took %0d at cycle %0d, %0d cycles after sync_time reached %0d",
+            level, change, change - reach, t0 + 1000 * boundary));
+      check(mask_seen[reach + 5] != mask_seen[reach + 6]
+            && mask_seen[reach + 6] == (level ? 8'h0F : 8'hFF), $sformatf(
+            "gate mask of entry %0d not in the view 6 cycles after its start", boundary % 2));
+    end
+
+    // Xa moves with s in every cycle after a cycle with the request high
+    advanced = 0;
+    ahead    = 0;
+    for (int index = request_cycle(1, 1) + 1; index < cycle; index++) begin
+      if (hold_seen[index-1] && index != records[0].cycle + 5) begin
+        check(all_seen[index+1] - all_seen[index] == time_t'(sync_seen[index] - sync_seen[index-1]),
+              $sformatf("Xa did not advance with s at cycle %0d", index));
+        advanced++;
+        if (time_before(time_t'(sync_seen[index]), all_seen[index])) ahead++;
+      end
+    end
+    check(advanced > 500 && ahead > 50, $sformatf(
+          "Xa checked in %0d held cycles, %0d of them ahead of s", advanced, ahead));
+    $display("hold_level: Xa advanced in %0d held cycles, %0d ahead of s", advanced, ahead);
+  endtask
+
+  // Class 2 is express and class 5 preemptable in bank 0, and both become
+  // backlogged together: the express class goes first although class 5 has
+  // the higher priority. With the preemptable MAC stopped, a swap to bank 1
+  // makes class 5 express while three of its frames are in flight on
+  // channel 1. It must wait for them, and be shown again exactly 2 cycles
+  // after the frame_sent pulse of the last one.
+  task automatic case_channels();
+    int start;
+    int last_sent;
+    int shown;
+    one_channel = 1'b0;
+    pre_mac_run = 1'b0;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    table_write(TBL_SHAPER, 1'b0, 5, shaper_word(0, 0, 0, 0, 0) | (TBL_DATA_W'(1) << 2));
+    table_write(TBL_SHAPER, 1'b1, 5, shaper_word(0, 0, 0, 0, 0));
+    frame_length[2] = 100;
+    frame_length[5] = 200;
+    frame_tagged[2] = 1'b0;
+    frame_tagged[5] = 1'b0;
+    backlog[2]      = 1;
+    backlog[5]      = 3;
+    start           = cycle;
+    while (records.size() < 4 && cycle < start + 200) run_cycles(1);
+    check(records.size() == 4, $sformatf("%0d frames dequeued, expected 4", records.size()));
+    check(records[0].traffic_class == 2 && records[0].channel == 1'b0,
+          "the express class did not go first");
+    for (int index = 1; index < 4; index++) begin
+      check(records[index].traffic_class == 5 && records[index].channel == 1'b1, $sformatf(
+            "frame %0d is class %0d on channel %0d", index, records[index].traffic_class,
+            records[index].channel));
+    end
+    run_cycles(10);
+    check(dut.outstanding[0][1] == 3 * 200, $sformatf(
+          "preemptable outstanding %0d, expected 600", dut.outstanding[0][1]));
+
+    // Move class 5 while its frames wait
+    backlog[5] = 2;
+    @(negedge clk);
+    csr.active_bank = 1'b1;
+    run_cycles(200);
+    check(records.size() == 4, "class 5 dequeued with frames in flight on the other channel");
+
+    pre_mac_run = 1'b1;
+    last_sent   = -1;
+    shown       = -1;
+    start       = cycle;
+    while (shown < 0 && cycle < start + 400) begin
+      run_cycles(1);
+      if (frame_sent[0][1]) last_sent = cycle;
+      if (dequeue_valid && shown < 0) shown = cycle;
+    end
+    check(last_sent > 0 && shown == last_sent + 2, $sformatf(
+          "class 5 shown at cycle %0d, last frame_sent at %0d", shown, last_sent));
+    check(dequeue.channel == 1'b0 && dequeue.traffic_class == 5,
+          "the moved class was not requested on the express channel");
+    run_cycles(20);
+    check(dut.outstanding[0][1] == 0, "preemptable outstanding not back to 0");
+    $display("channels: last frame_sent at %0d, class 5 shown at %0d", last_sent, shown);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cbs_insert";
     debug = $test$plusargs("debug");
@@ -1980,8 +2149,13 @@ module tb_tx_select_features;
       owed[port] = 0;
       owed_frames[port].delete();
       in_flight[port] = 0;
+      pre_frames[port].delete();
+      pre_from[port].delete();
+      pre_flight[port] = 0;
     end
     mac.clear();
+    pre_mac_run     = 1'b1;
+    one_channel     = 1'b1;
     mac_line_rate   = $test$plusargs("line_rate_mac");
     sync_jump       = 0;
     sync_drop       = 0;
@@ -2030,6 +2204,8 @@ module tb_tx_select_features;
       "drr_limits":        case_drr_limits();
       "sync_step_forward": case_sync_step_forward();
       "sync_step_backward": case_sync_step_backward();
+      "hold_level":        case_hold_level();
+      "channels":          case_channels();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
