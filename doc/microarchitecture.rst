@@ -319,10 +319,12 @@ window. Reads keep their 2 cycles.
 
 Everything that transmission selection keeps for a port sits in one module,
 ``cht_tx_select_port``, which is instantiated once per port with the same
-parameters. It holds the credits, deficits and DRR pointer of the port's
-eight classes (``cht_tx_select_shaper``), the gate engine and guard band
-budget (``cht_tx_select_gate``), the class pick, the hold after a dequeue, the
-outstanding count and the two projected wire-free times. Hierarchical
+parameters. It holds the credits and deficits of the port's eight classes
+and the DRR pointers of its two channels (``cht_tx_select_shaper``), the
+gate engine, guard band budget and hold request (``cht_tx_select_gate``),
+the classes of the frames in flight on each channel, the class pick, the
+hold after a dequeue, the outstanding count of each channel and the three
+projected wire-free times. Hierarchical
 synthesis keeps each instance as a module of its own, so no netlist that the
 mapper takes holds more than one port. The top ``cht_tx_select`` keeps what
 the ports share, as listed in the following table.
@@ -338,7 +340,8 @@ Port arbiter                   Round robin over the offering ports, request
                                register
 Dequeue pipeline               Frame lengths, backlog, charge and visit strobes
 Projection pipeline            Wire durations in ticks and nanoseconds, one
-                               multiplier set for all ports
+                               multiplier set for all ports, and the rebase
+                               of Xa during a sweep
 =============================  ================================================
 
 A port's state is updated from strobes that the top decodes from the
@@ -349,6 +352,65 @@ a flip-flop before the port arbiter and the request register. No input port
 then reaches ``dequeue_valid`` or any other output without a register, and
 the first selection after initialization comes one cycle later (section
 10.2 of the interface specification).
+
+2.14 Two channels in transmission selection
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The two channels of a port share everything that section 13 of the
+interface specification lets them share. Credits and deficits stay per
+class, and the gate engine, its list fetches and its view stages serve both
+channels. The logic that the channels add to a port is listed in the
+following table.
+
+====================================  =============================================
+Added logic                           Size per port
+====================================  =============================================
+Outstanding count and open flag       One more 17-bit count and compare
+DRR pointer                           One more 3-bit pointer
+Class pick                            A strict and a DRR pick per channel, the
+                                      express channel first
+Frames in flight                      Per channel 8 class entries of 3 bits in
+                                      dequeue order, per class a 4-bit count and
+                                      the channel of its frames
+Projection Xa                         32 + 16 bits, with an add of the step of s
+                                      while the hold request was high
+Start times                           Express start from five compares made side
+                                      by side, and a start per channel in the
+                                      view stages
+Guard band budgets                    Four remaining times and four 16 by 16-bit
+                                      products, one per channel and close time
+Hold request                          One bit in the view stages and the output
+                                      flip-flop
+====================================  =============================================
+
+A class's budget is picked by its channel and by whether its window
+continues into the next entry, so four budgets cover every class. Forming a
+budget per class with its own start time would take eight products. The
+express start time max(Ge, s + lead, min(Ga, s + lead + h)) is taken as a
+choice among Ge, Ga, s + lead and s + lead + h. The compares of Ga with s +
+lead and with s + lead + h and of Ge with the other three are made in
+parallel, so the start time takes one compare and a four-way multiplexer
+before the subtraction of the remaining times, where the single start time
+took one compare and a two-way multiplexer.
+
+The rebase after a step of synchronized time must give both projections of
+port p in the same cycle, so that the sweep keeps one port per cycle and the
+timing of section 10.4 of the interface specification. Xe(p) is rebased
+through the rebase pipeline from O(p, 0). Xa(p) is rebased through the
+nanosecond multiply of the dequeue pipeline, whose byte operand is widened
+from 15 to 18 bits. That multiply is free during a sweep, because no port is
+offered in resync and the sweep starts only when the pipeline holds no
+dequeue. The rebase enters the pipeline in the cycle in which the rebase
+pipeline takes its pick, with s + lead as its start and no projection as its
+base, so the dequeue pipeline's rounding gives the value of the rebase
+formula and Xa(p) lands in the same cycle as Xe(p). A flag in the pipeline
+keeps the rebase away from the tick projection, the credits and the
+outstanding counts.
+
+The cell count at the reduced size (section 5.1 of Chamois-TM synthesis and
+pre-layout timing) was not measured on this revision. At 1 port the unit had
+39,996 cells before the channels, so the added logic is expected to take it
+past the 40,000 cells of a unit layout.
 
 3. Calendar modules
 -------------------

@@ -545,7 +545,8 @@ module cht_tx_select
       partial.low <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
       partial.high <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_W-1:RATE_HALF_W]);
       partial.ns_low <= NS_PARTIAL_W'(ns_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
-      partial.ns_high <= NS_PARTIAL_W'(ns_bytes) * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
+      partial.ns_high <= NS_PARTIAL_W'(ns_bytes)
+                         * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
       partial.start <= pick_valid ? pick.lead_time : sized.start;
     end
     if (partial_valid) begin

@@ -220,8 +220,12 @@ module cht_tx_select_port
     end
   end
 
+  logic [FLIGHT_INDEX_W-1:0] flight_slot;
+
+  assign flight_slot = flight_tail[dequeue_channel][FLIGHT_INDEX_W-1:0];
+
   always_ff @(posedge clk) begin
-    if (accepted) flight_class[dequeue_channel][flight_tail[dequeue_channel][FLIGHT_INDEX_W-1:0]] <= dequeue_class;
+    if (accepted) flight_class[dequeue_channel][flight_slot] <= dequeue_class;
   end
 
   // ===========================================================================
@@ -429,7 +433,8 @@ module cht_tx_select_port
 
   a_class_one_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accepted && class_flights[dequeue_class] != '0 |-> class_channel[dequeue_class] == dequeue_channel);
+    accepted && class_flights[dequeue_class] != '0
+        |-> class_channel[dequeue_class] == dequeue_channel);
 `endif
 
 endmodule

@@ -348,7 +348,8 @@ module tb_tx_select;
                ));
         end
         if (dut.outstanding[port][1] != '0) begin
-          fail($sformatf("preemptable outstanding of port %0d is %0d", port, dut.outstanding[port][1]));
+          fail($sformatf("preemptable outstanding of port %0d is %0d", port,
+                         dut.outstanding[port][1]));
         end
         if ({dut.free_time[port], dut.free_fraction[port]} != free_model[port][47:0]) begin
           fail($sformatf(

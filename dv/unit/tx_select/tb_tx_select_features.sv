@@ -252,7 +252,9 @@ module tb_tx_select_features;
     cycle++;
     if (cycle > WATCHDOG) fail("cycle watchdog expired");
     if (one_channel) begin
-      if (hold_request !== '0) fail($sformatf("hold_request=%b with no hold bit set", hold_request));
+      if (hold_request !== '0) begin
+        fail($sformatf("hold_request=%b with no hold bit set", hold_request));
+      end
       if (dequeue_valid && dequeue.channel !== 1'b0) fail("dequeue on the preemptable channel");
     end
     sync_seen[cycle] = longint'(sync_time);
