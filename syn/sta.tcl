@@ -312,8 +312,9 @@ if {$top eq "cht_tm"} {
   foreach {title instance pattern} {
     "calendar release_entry"          u_calendar  release_entry*
     "calendar lookahead"              u_calendar  lookahead*
-    "transmission selection inputs"   u_tx_select {enable csr* now* sync_time* tq_* dequeue_ready mac_bytes*}
-    "transmission selection outputs"  u_tx_select {dequeue_valid dequeue\[* port_allow* gate_bank*}
+    "transmission selection inputs"   u_tx_select {enable csr* now* sync_time* tq_* dequeue_ready mac_bytes*
+                                                   frame_sent* port_allow*}
+    "transmission selection outputs"  u_tx_select {dequeue_valid dequeue\[* gate_bank* hold_request*}
   } {
     set pins [boundary_pins $instance $pattern]
     puts $summary "worst paths through $title (slack ps, depth, start -> end)"
