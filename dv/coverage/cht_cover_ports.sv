@@ -7,15 +7,16 @@
 // =============================================================================
 
 module cht_cover_tx_select #(
-    parameter int PORTS   = 16,
-    parameter int ENTRY_W = 74
+    parameter int PORTS    = 16,
+    parameter int CHANNELS = 2,
+    parameter int ENTRY_W  = 75
 ) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       enable,
     input logic                       active_bank,
     input logic [        PORTS*8-1:0] tq_nonempty,
-    input logic [          PORTS-1:0] port_allow,
+    input logic [ PORTS*CHANNELS-1:0] port_allow,
     input logic                       dequeue_valid,
     input logic                       dequeue_ready,
     input logic [                3:0] dequeue_port,
@@ -30,7 +31,16 @@ module cht_cover_tx_select #(
   localparam logic [3:0] TBL_GATE = 4'd4;
   localparam logic [3:0] TBL_SHAPER = 4'd7;
 
-  logic bank_q = 1'b0;
+  logic             bank_q = 1'b0;
+  logic [PORTS-1:0] express_allow;
+
+  // Express channel allow, which is the port_allow of a port without
+  // preemptable classes
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      express_allow[port] = port_allow[port*CHANNELS];
+    end
+  end
 
   always_ff @(posedge clk) bank_q <= active_bank;
 
@@ -49,12 +59,12 @@ module cht_cover_tx_select #(
     if (rst_n && enable) begin
       c_tx_select_byte_limit : cover ((port_has_class & ~port_open) != '0);
     end
-    if (rst_n && enable && !(&port_allow)) begin : port_blocked
+    if (rst_n && enable && !(&express_allow)) begin : port_blocked
       logic [PORTS-1:0] port_traffic;
       for (int port = 0; port < PORTS; port++) begin
         port_traffic[port] = tq_nonempty[port*8+:8] != '0;
       end
-      c_tx_select_port_stalled : cover ((port_traffic & ~port_allow) != '0);
+      c_tx_select_port_stalled : cover ((port_traffic & ~express_allow) != '0);
     end
     if (rst_n && dequeue_valid) begin
       c_tx_select_request_waits : cover (!dequeue_ready);
@@ -72,8 +82,9 @@ endmodule
 // The algorithm comes from the shaper table and the byte limit from the
 // outstanding count, neither of which reaches a port of the unit
 bind cht_tx_select cht_cover_tx_select #(
-    .PORTS  (CFG.ports),
-    .ENTRY_W($bits(shaper) / (CFG.ports * 8))
+    .PORTS   (CFG.ports),
+    .CHANNELS(CHANNELS),
+    .ENTRY_W ($bits(shaper) / (CFG.ports * 8))
 ) u_cover_ports (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -93,21 +104,23 @@ bind cht_tx_select cht_cover_tx_select #(
 );
 
 module cht_cover_tx_shaper #(
-    parameter int PORTS   = 16,
-    parameter int ENTRY_W = 74
+    parameter int PORTS    = 16,
+    parameter int CHANNELS = 2,
+    parameter int ENTRY_W  = 75
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [PORTS*8*ENTRY_W-1:0] shaper,
-    input logic [        PORTS*8-1:0] backlogged,
-    input logic [        PORTS*8-1:0] below_high,
-    input logic [        PORTS*8-1:0] charge_hit,
-    input logic                       charge_valid,
-    input logic [$clog2(PORTS*8)-1:0] charge_queue,
-    input logic                       under_floor,
-    input logic                       visit_valid,
-    input logic [$clog2(PORTS*8)-1:0] visit_queue,
-    input logic [        PORTS*3-1:0] pointer
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [ PORTS*8*ENTRY_W-1:0] shaper,
+    input logic [         PORTS*8-1:0] backlogged,
+    input logic [         PORTS*8-1:0] below_high,
+    input logic [         PORTS*8-1:0] charge_hit,
+    input logic                        charge_valid,
+    input logic [ $clog2(PORTS*8)-1:0] charge_queue,
+    input logic                        under_floor,
+    input logic                        visit_valid,
+    input logic [ $clog2(PORTS*8)-1:0] visit_queue,
+    input logic                        visit_channel,
+    input logic [PORTS*CHANNELS*3-1:0] pointer
 );
 
   logic [PORTS*8-1:0] at_high;
@@ -133,32 +146,37 @@ module cht_cover_tx_shaper #(
           shaper[32'(charge_queue)*ENTRY_W+ENTRY_W-2+:2] == 2'd1);
     end
 
-    // A visit whose class is at or below the pointer has gone round past class 7
-    if (rst_n && visit_valid) begin
-      c_tx_select_drr_pointer_wrap : cover (visit_queue[2:0] <= pointer[32'(visit_queue>>3)*3+:3]);
+    // A visit whose class is at or below its channel's pointer has gone round
+    // past class 7
+    if (rst_n && visit_valid) begin : drr_visit
+      int pointer_index;
+      pointer_index = 32'(visit_queue >> 3) * CHANNELS + 32'(visit_channel);
+      c_tx_select_drr_pointer_wrap : cover (visit_queue[2:0] <= pointer[pointer_index*3+:3]);
     end
   end
 
 endmodule
 
-// Credits, deficits and the round-robin pointer never leave the shaper, so
-// the limits are sampled on its internal compares. Each port has its own.
+// Credits and deficits never leave the shaper, so the limits are sampled on
+// its internal compares. Each port has its own, and a DRR pointer per channel.
 bind cht_tx_select_shaper cht_cover_tx_shaper #(
-    .PORTS  (1),
-    .ENTRY_W($bits(shaper) / NUM_TC)
+    .PORTS   (1),
+    .CHANNELS(CHANNELS),
+    .ENTRY_W ($bits(shaper) / NUM_TC)
 ) u_cover_ports (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .shaper      (shaper),
-    .backlogged  (backlogged),
-    .below_high  (below_high),
-    .charge_hit  (charge_hit),
-    .charge_valid(charge_valid),
-    .charge_queue(charge_class),
-    .under_floor (above_floor[$bits(above_floor)-1]),
-    .visit_valid (visit_valid),
-    .visit_queue (visit_class),
-    .pointer     (pointer)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .shaper       (shaper),
+    .backlogged   (backlogged),
+    .below_high   (below_high),
+    .charge_hit   (charge_hit),
+    .charge_valid (charge_valid),
+    .charge_queue (charge_class),
+    .under_floor  (above_floor[$bits(above_floor)-1]),
+    .visit_valid  (visit_valid),
+    .visit_queue  (visit_class),
+    .visit_channel(visit_channel),
+    .pointer      (pointer)
 );
 
 module cht_cover_tx_gate #(
