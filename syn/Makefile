@@ -180,6 +180,7 @@ TX_SELECT_PORTS    := 4c028334a341a655f3329a46511a79c69202cd25
 CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
+DEFICIT_AFTER      := f4586d830f8c8714e73a9cd9d1365e0976a9e80d
 
 .PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open \
         equiv-tx-select-deficit
@@ -281,12 +282,13 @@ equiv-calendar-open:
 
 # The shaper alone, without memory mapping. The visited class pick is left
 # unpaired, because the later revision forms it also in cycles without a
-# visit, where the earlier one holds it at zero.
+# visit, where the earlier one holds it at zero. The later revision is the
+# change itself, because the shaper has since gained a pointer per channel.
 equiv-tx-select-deficit: EQUIV_ARGS = CHT_TOP=cht_tx_select_shaper \
                                       CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
                                       CHT_MEMORY_MAP=0 CHT_BLACKLIST="visit_level visit_pick visited"
 equiv-tx-select-deficit:
-	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),)
+	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),$(DEFICIT_AFTER))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
