@@ -407,10 +407,9 @@ formula and Xa(p) lands in the same cycle as Xe(p). A flag in the pipeline
 keeps the rebase away from the tick projection, the credits and the
 outstanding counts.
 
-The cell count at the reduced size (section 5.1 of Chamois-TM synthesis and
-pre-layout timing) was not measured on this revision. At 1 port the unit had
-39,996 cells before the channels, so the added logic is expected to take it
-past the 40,000 cells of a unit layout.
+At the reduced size of 1 port the unit has 47,756 cells, against 39,996
+before the channels, which is above the 40,000 cells of a unit layout
+(section 3.14 of Chamois-TM synthesis and pre-layout timing).
 
 3. Calendar modules
 -------------------

@@ -237,7 +237,9 @@ The cht_editor row was measured at the large build's sizes with mac_bytes
 driven from a flip-flop (section 3.2). The cht_regulator, cht_regs and
 cht_tx_select rows were measured on the revisions of those units in this
 release, before the last change to the regulator's eligibility of damped
-frames. The cht_stats row was measured
+frames. The cht_tx_select row also predates the two channels of frame
+preemption, which were measured at the reduced size only (section 3.14).
+The cht_stats row was measured
 after its counters moved to one-port RAMs (section 3.6). Before that change
 the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
 and +774 ps register to register. The cht_tx_select miss of 526 ps runs
@@ -1447,6 +1449,106 @@ resident) and stopped with an exception before ``equiv_status``. Under
 this cap such a fault is therefore named by the log of ``equiv_simple``,
 not by the status report.
 
+The later revision of ``equiv-tx-select-deficit`` was the working tree,
+and the shaper has since gained the visited channel and a DRR pointer per
+channel, so the target stopped on the unmatched visit_channel port. Its
+later revision is now the commit of the change itself, and on this revision
+the target again proved all 1,847 paired signals.
+
+3.14 Transmission selection with two channels
+---------------------------------------------
+
+The two channels of frame preemption (section 13 of the interface
+specification, section 2.14 of the microarchitecture notes) were
+synthesized at the reduced size of section 5.1, which is 1 port. The flattened run
+was made by ``make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced
+TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which runs the synthesis
+step of ``make -C syn pnr-reduced``, and the run that keeps the hierarchy by
+the same target with ``HIER=1``. Both runs were made on the same RTL, the
+two-channel transmission selection of this revision, and their figures are
+given in the following table. Slacks are in picoseconds.
+
+=========================  ==================================  ==================================
+Figure                     Flattened                           ``HIER=1``
+=========================  ==================================  ==================================
+Cells                      47,756                              53,857
+Flip-flops                 5,452                               5,665
+Area (um^2)                6,422.3                             7,086.9
+Worst setup, WC            +10, holdover of port 0 (csr) to    -181, ticks_per_byte of port 0
+                           the gate view's holdover time,      (csr) to the tick duration
+                           23 cells                            products, 27 cells
+Register to register, WC   +384, Xa to the remaining time of   +164, Xa to the remaining time of
+                           the next entry, 32 cells            the current entry, 36 cells
+Register to output, WC     +613, gate_bank                     +675, gate_bank
+Hold, BC                   -10, the hold_request flip-flop to  -10, the same path
+                           its port
+Yosys wall time and peak   1 min 44 s, 302 MB                  3 min 15 s, 254 MB
+=========================  ==================================  ==================================
+
+Neither run has a path from an input port to an output port. The tick
+projection F(p) of section 10.4 of the interface specification reaches no
+output of the unit, so the flattened run removes it with its tick duration
+multiply. With the hierarchy kept it crosses the boundary of the port
+module and stays, which is where the worst setup path of that run ends. The
+RAM macros of the unit are unchanged by the wider gate list entry, 1 in the
+small build and 2 in the large build, as counted by ``syn/macros.tcl`` for
+cht_tx_select alone in both builds.
+
+At 1 port the unit had 39,996 cells before the channels (section 5.1), so
+the channels added 7,760 cells (19 %) and took the unit above the 40,000
+cells of a unit layout. The modules of the run that keeps the hierarchy are
+given in the following table.
+
+=================================  ======
+Module                             Cells
+=================================  ======
+cht_tx_select (own cells)          13,067
+cht_tx_select_gate                 12,227
+cht_tx_select_tables (own cells)   10,402
+cht_tx_select_shaper               8,368
+cht_ram_1rw, the gate list RAM     6,755
+cht_tx_select_port (own cells)     3,038
+=================================  ======
+
+One instance of section 3.4, measured in the small build at 8 ports on an
+earlier revision, had 7,972 cells in the gate, 7,959 in the shaper and
+1,368 of the port module's own. Most of the growth is in the gate, whose
+guard band now forms four budgets where it formed two, each from a 32-bit
+remaining time and a 16 by 16-bit product, and whose express start time
+takes five compares where the single start time took one. The port module
+adds the second outstanding count, the classes in flight and a class pick
+per channel, and the top forms the updates of both projections.
+
+The added logic was searched for parts that the specification lets the
+channels share or that can be narrowed. Apart from the class pick and the
+add of a charge to the outstanding counts, which serve one channel per
+cycle, each block of section 2.14 of the microarchitecture notes is used by
+both channels in the same cycle. The gate check of every cycle uses the
+budget of each class's own channel (section 13.4 of the interface
+specification), a dequeue of the express channel updates Xe(p) and Xa(p) in
+the same cycle, and the rebase gives both from cycle r + 6 + p (section
+10.4). Sharing the class pick and the charge add saves a priority pick, a
+round-robin pick and a 17-bit adder, and puts port_allow ahead of the pick.
+The budgets could be cut from 16 to 15 bits, because no wire length reaches
+2^15 bytes, but their saturation still needs the whole product. The time
+compares are modulo 2^32 by the specification. These changes were not made,
+because together they are far smaller than the 7,760 cells and the runs
+above would then no longer describe the RTL.
+
+Transmission selection therefore cannot be laid out whole at 1 port. It can
+be laid out as two designs, the port module (cht_tx_select_port with its
+shaper and gate, 23,633 cells in the run that keeps the hierarchy) and the
+rest (the top's own logic, the tables and the list RAM, 30,224 cells). The
+rest needs the port module as a black box, which the flow does not offer
+yet, so ``make -C syn pnr-reduced`` still lays out cht_tx_select whole. In
+separate runs the paths between the two get half the period on each side,
+as at every unit boundary (section 2), among them the class pick into the
+port arbiter and the dequeue into the port's counters. F(p) crosses the
+same boundary, so a separate port design keeps it unless the RTL stops
+forming it. Putting the gate list RAM on a macro at 1 port, as both builds
+do, is not enough on its own, because the flattened unit less all 6,755
+cells of the RAM module would still have about 41,000.
+
 4. Whole-block results
 ======================
 
@@ -1733,10 +1835,12 @@ macros were counted by the flow's synthesis step with the arguments of
 ``make -C syn pnr-reduced``. The cht_calendar, cht_regulator and
 cht_tx_select rows were counted by ``make -C syn synth-unit
 CHT_SIZE=reduced`` with the unit's CFG in TOP_PARAMS, which runs the same
-step with the same arguments. The cht_qm and cht_tx_select rows are those
-of the RTL of this release, and transmission selection grew from 36,763
-cells with the rebase of its projections after a step of synchronized time
-(section 10.4 of the interface specification).
+step with the same arguments. The cht_qm row is that of the RTL of this
+release. The cht_tx_select row was measured on the two-channel RTL of frame
+preemption (section 3.14). On the RTL of this release, which the layout of
+section 5.2 used, the unit had 39,996 cells, up from 36,763 with the rebase
+of its projections after a step of synchronized time (section 10.4 of the
+interface specification).
 
 =============  ===============================================  =======  ======
 Unit           Fields changed from the small build              Cells    Macros
@@ -1745,7 +1849,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,323   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          39,996   0
+cht_tx_select  ports 1                                          47,756   0
 cht_meter      None                                             39,402   54
 =============  ===============================================  =======  ======
 
@@ -1777,7 +1881,10 @@ the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
 out at 1 port. Its row was measured after that change, the
-register on enable (section 3.2) and the deficit update of section 3.12. The meter keeps the small build's sizes
+register on enable (section 3.2), the deficit update of section 3.12 and
+the two channels of section 3.14. The channels take it above 40,000 cells
+at 1 port, so it cannot be laid out whole at this size, and section 3.14
+gives the split into two designs that is proposed instead. The meter keeps the small build's sizes
 and comes under 40,000 cells after the second change of section 3.9
 (42,249 before it). Its row was measured by ``make -C syn synth-unit
 UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's submodules,
@@ -1954,6 +2061,10 @@ cht_tm             Identical instances share one module only through slang's    
 cht_tx_select      Cell count of the large build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
                    known, the run was stopped after 59 minutes. The small build     ``BUILD=large HIER=1 SYNTH_SLANG_ARGS=``
                    grew from 206,545 to 227,290 cells (section 3.4)                 ``--disable-instance-caching=false``
+cht_tx_select      47,756 cells at 1 port with the two channels, above the 40,000   ``make -C syn synth-unit UNIT=cht_tx_select``
+                   cells of a unit layout. The reduced layout of section 5.2 is     ``CHT_SIZE=reduced TOP_PARAMS="CFG``
+                   of the RTL before the channels, and a split into two designs     ``cht_reduced_pkg::TX_SELECT"``
+                   is proposed (section 3.14)
 cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276               ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with
