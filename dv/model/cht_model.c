@@ -82,6 +82,12 @@ typedef struct record {
     int      has_data;
     int      delivered;
 
+    /* Channel of its read request and its beats at the MAC */
+    unsigned channel;
+    int      class_listed;
+    uint64_t first_cycle;
+    uint64_t done_cycle;
+
     /* Meter stage: hold-mode records are checked at their release key */
     int             metered;
     int             meter_verdict;
@@ -244,7 +250,8 @@ struct cht_model {
     list_t    *releases;
     list_t    *appended;
     uint64_t  *last_read;
-    list_t     port_out[CHT_MAX_PORTS];
+    list_t     port_out[CHT_MAX_PORTS][CHT_CHANNELS];
+    list_t    *class_out;
     list_t     reads;
     size_t     free_next;
     uint64_t  *seen_cycle;
@@ -303,6 +310,12 @@ struct cht_model {
     limit_check_t *limit_checks;
     size_t         limit_count;
     size_t         limit_capacity;
+
+    uint64_t channel_counts[CHT_CHANNEL_COUNTS];
+    uint64_t hold_counts[CHT_HOLD_COUNTS];
+    uint64_t hold_next;
+    int      hold_started;
+    uint64_t hold_bad_until[CHT_MAX_PORTS];
 };
 
 static unsigned shaper_queues(const cht_build_t *build)
@@ -432,10 +445,11 @@ static void epoch_clear(cht_model_t *model)
     for (q = 0; q < model->build.ports * CHT_NUM_TC; q++) {
         list_clear(&model->transmission[q]);
         list_clear(&model->appended[q]);
+        list_clear(&model->class_out[q]);
         model->last_read[q] = 0;
     }
-    for (q = 0; q < CHT_MAX_PORTS; q++)
-        list_clear(&model->port_out[q]);
+    for (q = 0; q < CHT_MAX_PORTS * CHT_CHANNELS; q++)
+        list_clear(&model->port_out[q / CHT_CHANNELS][q % CHT_CHANNELS]);
     list_clear(&model->reads);
     model->free_next     = 0;
     model->seen_count    = 0;
@@ -490,6 +504,7 @@ cht_model_t *cht_model_create(int large)
     model->releases          = (list_t *)calloc(queues, sizeof(list_t));
     model->transmission      = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
     model->appended          = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
+    model->class_out         = (list_t *)calloc(model->build.ports * CHT_NUM_TC, sizeof(list_t));
     model->last_read         = (uint64_t *)calloc(model->build.ports * CHT_NUM_TC,
                                                   sizeof(uint64_t));
     model->select            = cht_select_create(&model->build);
@@ -509,11 +524,13 @@ void cht_model_destroy(cht_model_t *model)
     for (q = 0; q < model->build.ports * CHT_NUM_TC; q++) {
         list_free(&model->transmission[q]);
         list_free(&model->appended[q]);
+        list_free(&model->class_out[q]);
     }
-    for (q = 0; q < CHT_MAX_PORTS; q++)
-        list_free(&model->port_out[q]);
+    for (q = 0; q < CHT_MAX_PORTS * CHT_CHANNELS; q++)
+        list_free(&model->port_out[q / CHT_CHANNELS][q % CHT_CHANNELS]);
     list_free(&model->reads);
     free(model->appended);
+    free(model->class_out);
     free(model->last_read);
     while (cht_model_next_message(model))
         ;
@@ -584,9 +601,15 @@ static void select_fate(cht_model_t *model, const record_t *record)
     cht_select_fate(model->select, &fate);
 }
 
+static void hold_judge(cht_model_t *model, uint64_t upto);
+
 void cht_model_core_reset(cht_model_t *model)
 {
     judge_limits(model, 1);
+    if (model->hold_started) {
+        hold_judge(model, cht_select_history_cycle(model->select));
+        model->hold_next = cht_select_history_cycle(model->select) + 1;
+    }
     epoch_clear(model);
     cht_select_reset(model->select);
     cht_config_reset(&model->config, &model->build, model->large);
@@ -1908,8 +1931,39 @@ static void check_byte_limit(cht_model_t *model, const record_t *record, uint32_
     model->limit_checks[model->limit_count++] = check;
 }
 
+/* The class was selected on the channel of its preemptable bit in the bank
+ * active at the selection, which lies between select_first and 4 cycles
+ * before the read request */
+static void check_channel(cht_model_t *model, const record_t *record, unsigned port,
+                          unsigned channel)
+{
+    unsigned allowed;
+    uint64_t latest = record->out_cycle >= 4 ? record->out_cycle - 4 : 0;
+    uint64_t first  = record->select_first ? record->select_first - 1 : 0;
+
+    model->channel_counts[channel ? CHT_CHANNEL_READS_PREEMPT : CHT_CHANNEL_READS_EXPRESS]++;
+    if (!record->route_valid || port >= model->build.ports)
+        return;
+    allowed = cht_select_channels(model->select, port, record->route.traffic_class, first,
+                                  latest < first ? first : latest);
+    if (allowed == 3u)
+        model->channel_counts[CHT_CHANNEL_EITHER]++;
+    CHECK(model, (allowed >> channel) & 1u, "handle 0x%04x of class %u read on channel %u of "
+          "port %u, but the class was %s in every bank active from cycle %llu to %llu",
+          record->desc.handle, record->route.traffic_class, channel, port,
+          channel ? "express" : "preemptable", (unsigned long long)first,
+          (unsigned long long)latest);
+}
+
 void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
                             uint32_t length, uint64_t cycle, uint32_t now)
+{
+    cht_model_read_request_channel(model, port, 0, handle, length, cycle, now);
+}
+
+void cht_model_read_request_channel(cht_model_t *model, uint32_t port, uint32_t channel,
+                                    uint32_t handle, uint32_t length, uint64_t cycle,
+                                    uint32_t now)
 {
     record_t *record = model->pending_by_handle[handle & 0xFFFFu];
     int       late_route;
@@ -1926,7 +1980,11 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
     record->outcome   = OUT_READ;
     record->out_cycle = cycle;
     record->out_now   = now;
+    record->channel   = channel & 1u;
     time_seen(model, cycle, now);
+
+    CHECK(model, channel < CHT_CHANNELS, "read request for handle 0x%04x names channel %u",
+          handle, channel);
 
     CHECK(model, port == record->desc.egress_port,
           "read request for handle 0x%04x names port %u, descriptor egress port %u", handle, port,
@@ -1965,12 +2023,16 @@ void cht_model_read_request(cht_model_t *model, uint32_t port, uint32_t handle,
         record->select_first = model->reads.items[model->reads.count - 5]->out_cycle + 1;
     check_priority(model, record, cycle);
     check_byte_limit(model, record, port);
+    check_channel(model, record, port, record->channel);
     select_fate(model, record);
-    if (record->route_valid && port < model->build.ports)
+    if (record->route_valid && port < model->build.ports) {
         model->last_read[port * CHT_NUM_TC + record->route.traffic_class] = cycle;
+        list_push(&model->class_out[port * CHT_NUM_TC + record->route.traffic_class], record);
+        record->class_listed = 1;
+    }
     list_push(&model->reads, record);
     if (port < CHT_MAX_PORTS)
-        list_push(&model->port_out[port], record);
+        list_push(&model->port_out[port][record->channel], record);
     model->data_by_handle[handle & 0xFFFFu] = record;
     judge_ready(model, 0);
     settle_aged(model);
@@ -2385,8 +2447,48 @@ static void check_insert_tag(cht_model_t *model, const record_t *record, const u
     }
 }
 
+/* Frames of one class never pass each other on the wire. Within a channel
+ * the channel order keeps them, and a class moved to the other channel
+ * waits until the last beat of its frames on the old one (section 13.4). */
+static void check_class_order(cht_model_t *model, const record_t *record, unsigned port)
+{
+    list_t *list;
+    size_t  i;
+
+    if (!record->class_listed)
+        return;
+    list = &model->class_out[port * CHT_NUM_TC + record->route.traffic_class];
+    for (i = list->head; i < list->count && list->items[i] != record; i++) {
+        const record_t *earlier = list->items[i];
+        if (!earlier->delivered) {
+            message(model, 1, "handle 0x%04x of class %u on channel %u of port %u reached the "
+                    "MAC before handle 0x%04x of its class on channel %u, read earlier",
+                    record->desc.handle, record->route.traffic_class, record->channel, port,
+                    earlier->desc.handle, earlier->channel);
+            break;
+        }
+        CHECK(model, earlier->channel == record->channel ||
+                         earlier->done_cycle < record->first_cycle,
+              "handle 0x%04x of class %u started on channel %u of port %u in cycle %llu, before "
+              "handle 0x%04x of its class ended on channel %u in cycle %llu",
+              record->desc.handle, record->route.traffic_class, record->channel, port,
+              (unsigned long long)record->first_cycle, earlier->desc.handle, earlier->channel,
+              (unsigned long long)earlier->done_cycle);
+    }
+    model->checks++;
+    while (list->head < list->count && list->items[list->head]->delivered)
+        list->head++;
+}
+
 void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes,
                          unsigned length, int abort, uint32_t t2, uint64_t cycle)
+{
+    cht_model_mac_frame_channel(model, port, 0, bytes, length, abort, t2, cycle, cycle);
+}
+
+void cht_model_mac_frame_channel(cht_model_t *model, uint32_t port, uint32_t channel,
+                                 const uint8_t *bytes, unsigned length, int abort, uint32_t t2,
+                                 uint64_t first_cycle, uint64_t cycle)
 {
     list_t             *list;
     record_t           *record;
@@ -2407,21 +2509,26 @@ void cht_model_mac_frame(cht_model_t *model, uint32_t port, const uint8_t *bytes
 
     advance(model, cycle);
     model->frames++;
-    if (port >= CHT_MAX_PORTS) {
-        CHECK(model, 0, "frame on port %u out of range", port);
+    if (port >= CHT_MAX_PORTS || channel >= CHT_CHANNELS) {
+        CHECK(model, 0, "frame on port %u channel %u out of range", port, channel);
         return;
     }
     model->mode_chosen[port] = -1;
-    list = &model->port_out[port];
+    list = &model->port_out[port][channel];
     while (list->head < list->count && list->items[list->head] == NULL)
         list->head++;
-    CHECK(model, list->head < list->count, "frame of %u bytes on port %u in cycle %llu without a "
-          "read request", length, port, (unsigned long long)cycle);
+    CHECK(model, list->head < list->count, "frame of %u bytes on channel %u of port %u in cycle "
+          "%llu without a read request of that channel", length, channel, port,
+          (unsigned long long)cycle);
     if (list->head >= list->count)
         return;
     record = list->items[list->head++];
+    record->first_cycle = first_cycle;
+    record->done_cycle  = cycle;
+    check_class_order(model, record, port);
     record->delivered = 1;
-    cht_select_mac_frame(model->select, port, record->route.traffic_class, record->desc.length);
+    cht_select_mac_frame_channel(model->select, port, channel, record->route.traffic_class,
+                                 record->desc.length, record->select_first);
     CHECK(model, record->has_data, "frame for handle 0x%04x on port %u left without frame data "
           "from the packet buffer", record->desc.handle, port);
     if (!record->has_data)
@@ -2581,6 +2688,101 @@ uint64_t cht_model_mode_ambiguous(const cht_model_t *model, uint64_t *frames)
 }
 
 /* ==========================================================================
+ * Frame preemption
+ * ========================================================================== */
+
+unsigned cht_model_class_channels(cht_model_t *model, unsigned port, unsigned traffic_class,
+                                  uint64_t first, uint64_t last)
+{
+    return cht_select_channels(model->select, port, traffic_class, first, last);
+}
+
+uint64_t cht_model_channel_count(const cht_model_t *model, unsigned which)
+{
+    return which < CHT_CHANNEL_COUNTS ? model->channel_counts[which] : 0;
+}
+
+uint64_t cht_model_hold_count(const cht_model_t *model, unsigned which)
+{
+    return which < CHT_HOLD_COUNTS ? model->hold_counts[which] : 0;
+}
+
+int cht_model_hold_expect(cht_model_t *model, unsigned port, uint64_t cycle)
+{
+    return cht_select_hold_level(model->select, port, cycle);
+}
+
+/* A mismatch is reported at the first cycle of each run of them and
+ * counted in every cycle */
+static void hold_judge(cht_model_t *model, uint64_t upto)
+{
+    while (model->hold_next <= upto) {
+        uint64_t cycle = model->hold_next++;
+        uint32_t levels;
+        unsigned port;
+
+        if (!cht_select_hold_observed(model->select, cycle, &levels))
+            continue;
+        for (port = 0; port < model->build.ports; port++) {
+            int      expect = cht_select_hold_level(model->select, port, cycle);
+            unsigned level  = (levels >> port) & 1u;
+
+            if (expect == CHT_HOLD_UNKNOWN)
+                continue;
+            model->hold_counts[CHT_HOLD_JUDGED]++;
+            if (level)
+                model->hold_counts[CHT_HOLD_HIGH_CYCLES]++;
+            if (expect == CHT_HOLD_EITHER) {
+                model->hold_counts[CHT_HOLD_FREE]++;
+                continue;
+            }
+            model->checks++;
+            if ((int)level == expect)
+                continue;
+            model->hold_counts[CHT_HOLD_MISMATCH]++;
+            if (model->hold_bad_until[port] + 1 != cycle)
+                message(model, 1, "hold_request[%u] is %u in cycle %llu, the gate list gives %d",
+                        port, level, (unsigned long long)cycle, expect);
+            model->hold_bad_until[port] = cycle;
+        }
+    }
+}
+
+/* A level is judged once every swap that can have been executed by its
+ * cycle has been reported, which takes the APB window and the 8 cycles of
+ * the hold latency */
+void cht_model_sync(cht_model_t *model, uint64_t cycle, uint64_t sync_time, int valid)
+{
+    uint64_t margin = model->apb_window + 8;
+
+    cht_select_sync(model->select, cycle, sync_time, valid);
+    if (!model->hold_started) {
+        model->hold_next    = cycle;
+        model->hold_started = 1;
+    }
+    if (model->hold_next + 4000 < cycle)
+        model->hold_next = cycle - 4000;
+    if (cycle > margin)
+        hold_judge(model, cycle - margin);
+}
+
+void cht_model_hold_seen(cht_model_t *model, uint64_t cycle, uint32_t levels)
+{
+    cht_select_hold_seen(model->select, cycle, levels);
+}
+
+int cht_model_gate_frame(cht_model_t *model, unsigned port, unsigned channel, uint64_t first,
+                         uint64_t last, char *text, unsigned size)
+{
+    int verdict = cht_select_gate_frame_channel(model->select, port, channel, first, last, text,
+                                                size);
+
+    if (channel == CHT_CHANNEL_PREEMPT && verdict == 0)
+        model->channel_counts[CHT_CHANNEL_PREEMPT_GATED]++;
+    return verdict;
+}
+
+/* ==========================================================================
  * Register reads
  * ========================================================================== */
 
@@ -2594,6 +2796,35 @@ static void read_counter(cht_model_t *model, const event_log_t *log, const char 
     event_range(log, first, cycle, &low, &high);
     CHECK(model, data - low <= high - low, "%s reads %u, model expects %u to %u", name, data, low,
           high);
+}
+
+/* HOLD_STATUS against the hold_request levels seen in the APB window before
+ * the read's completion. Unchecked when the test reports no levels. */
+static void read_hold_status(cht_model_t *model, uint32_t data, uint64_t cycle)
+{
+    uint64_t first    = cycle > model->apb_window + 2 ? cycle - model->apb_window - 2 : 0;
+    uint32_t seen_low = 0;
+    uint32_t seen_high = 0;
+    uint32_t levels;
+    uint32_t mask     = model->build.ports >= 32 ? 0xFFFFFFFFu
+                                                 : (1u << model->build.ports) - 1u;
+    uint64_t k;
+    int      seen     = 0;
+
+    for (k = first; k <= cycle; k++) {
+        if (!cht_select_hold_observed(model->select, k, &levels))
+            continue;
+        seen = 1;
+        seen_high |= levels;
+        seen_low |= ~levels;
+    }
+    if (!seen)
+        return;
+    CHECK(model, (data & ~mask) == 0 && (data & ~seen_high & mask) == 0 &&
+                     (~data & ~seen_low & mask) == 0,
+          "HOLD_STATUS reads 0x%08x, hold_request from cycle %llu to %llu was never low on "
+          "0x%08x and never high on 0x%08x", data, (unsigned long long)first,
+          (unsigned long long)cycle, ~seen_low & mask, ~seen_high & mask);
 }
 
 /* A read reported at its completion in cycle c was executed within the APB
@@ -2632,6 +2863,9 @@ void cht_model_apb_read(cht_model_t *model, uint32_t addr, uint32_t data, uint64
         CHECK(model, (data & 1u) && ((data >> 2) & 1u) == csr->active_bank,
               "STATUS reads 0x%08x, active bank %u", data, csr->active_bank);
         return;
+    case CHT_HOLD_STATUS_ADDR:
+        read_hold_status(model, data, cycle);
+        return;
     default:
         known = 0;
         break;
@@ -2643,11 +2877,13 @@ void cht_model_apb_read(cht_model_t *model, uint32_t addr, uint32_t data, uint64
         snprintf(name, sizeof name, "DROP_COUNT[%u]", (addr - 0x0100u) / 4);
         read_counter(model, &model->drop_log[(addr - 0x0100u) / 4], name, data, cycle);
         return;
-    } else if (addr >= 0x1000u && addr < 0x1000u + 32 * ports && (addr & 31u) < 0x18u) {
+    } else if (addr >= 0x1000u && addr < 0x1000u + 32 * ports &&
+               (addr & 31u) <= CHT_PORT_HOLDOVER_OFFSET) {
         const cht_port_regs_t *port = &csr->port[(addr - 0x1000u) / 32];
-        const unsigned         values[6] = {port->edit_mode,  port->pcp_tc_map,
+        const unsigned         values[7] = {port->edit_mode,  port->pcp_tc_map,
                                             port->lc_tc_map,  port->tc_shaped,
-                                            port->byte_limit, port->ticks_per_byte};
+                                            port->byte_limit, port->ticks_per_byte,
+                                            port->holdover};
         value = values[(addr & 31u) / 4];
         known = 1;
     } else if (addr >= 0x2000u && addr < 0x2020u) {
@@ -2683,6 +2919,8 @@ void cht_model_final_check(cht_model_t *model)
     settle_upto(model, model->record_count, 1);
     judge_ready(model, 1);
     judge_limits(model, 1);
+    if (model->hold_started)
+        hold_judge(model, cht_select_history_cycle(model->select));
     for (i = 0; i < model->record_count; i++) {
         record_t *record = model->records[i];
         if (record->outcome == OUT_PENDING) {

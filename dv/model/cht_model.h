@@ -332,6 +332,78 @@ void     cht_model_time_base_stop(cht_model_t *model);
 int      cht_model_prescale_applied(const cht_model_t *model, unsigned k, uint64_t *first,
                                     uint64_t *last);
 
+/* ==========================================================================
+ * Frame preemption
+ * ========================================================================== */
+
+#define CHT_CHANNELS          2
+#define CHT_CHANNEL_EXPRESS   0
+#define CHT_CHANNEL_PREEMPT   1
+
+/* Level of hold_request that a cycle allows */
+enum cht_hold_level {
+    CHT_HOLD_UNKNOWN = -2,
+    CHT_HOLD_EITHER  = -1,
+    CHT_HOLD_LOW     = 0,
+    CHT_HOLD_HIGH    = 1
+};
+
+enum cht_hold_count {
+    CHT_HOLD_JUDGED,
+    CHT_HOLD_FREE,
+    CHT_HOLD_HIGH_CYCLES,
+    CHT_HOLD_MISMATCH,
+    CHT_HOLD_COUNTS
+};
+
+enum cht_channel_count {
+    CHT_CHANNEL_READS_EXPRESS,
+    CHT_CHANNEL_READS_PREEMPT,
+    CHT_CHANNEL_EITHER,
+    CHT_CHANNEL_PREEMPT_GATED,
+    CHT_CHANNEL_COUNTS
+};
+
+/* The calls without a channel are those of channel 0 */
+void cht_model_read_request_channel(cht_model_t *model, uint32_t port, uint32_t channel,
+                                    uint32_t handle, uint32_t length, uint64_t cycle,
+                                    uint32_t now);
+void cht_model_mac_frame_channel(cht_model_t *model, uint32_t port, uint32_t channel,
+                                 const uint8_t *bytes, unsigned length, int abort, uint32_t t2,
+                                 uint64_t first_cycle, uint64_t cycle);
+
+/* Channels that the preemptable bit of a class allows for a selection made
+ * from cycle first to cycle last: bit 0 express, bit 1 preemptable */
+unsigned cht_model_class_channels(cht_model_t *model, unsigned port, unsigned traffic_class,
+                                  uint64_t first, uint64_t last);
+
+/* Synchronized time and its valid bit of every cycle, and the hold_request
+ * levels seen in a cycle (bit p for port p). A level is judged once every
+ * swap that can have been executed before it has been reported. */
+void     cht_model_sync(cht_model_t *model, uint64_t cycle, uint64_t sync_time, int valid);
+void     cht_model_hold_seen(cht_model_t *model, uint64_t cycle, uint32_t levels);
+int      cht_model_hold_expect(cht_model_t *model, unsigned port, uint64_t cycle);
+uint64_t cht_model_hold_count(const cht_model_t *model, unsigned which);
+uint64_t cht_model_channel_count(const cht_model_t *model, unsigned which);
+
+/* Gate check of the next frame of a channel at the MAC, from its first to
+ * its last beat in synchronized time. 0 passed, 1 failed, -1 exempt. */
+int cht_model_gate_frame(cht_model_t *model, unsigned port, unsigned channel, uint64_t first,
+                         uint64_t last, char *text, unsigned size);
+
+/* Start time of a gate check (section 13.4), all values in nanoseconds
+ * modulo 2^32 */
+uint32_t cht_start_time(unsigned channel, uint32_t s, uint32_t lead, uint32_t holdover,
+                        uint32_t g_express, uint32_t g_all);
+/* Budget in bytes from a start and a close time (section 10.7.1) */
+uint32_t cht_gate_budget(uint32_t start, uint32_t close, uint32_t bytes_per_ns);
+/* Projected end A + N of a frame of W wire bytes, 16 fraction bits */
+uint64_t cht_projected_end(uint32_t start, uint32_t wire, uint32_t ns_per_byte);
+/* One cycle of a nanosecond projection with 16 fraction bits (sections
+ * 10.4 and 13.4). start and duration apply when update is set. */
+uint64_t cht_projection_step(uint64_t x, uint32_t s_before, uint32_t s, int held, int update,
+                             uint32_t start, uint64_t duration);
+
 void     cht_model_swap_open(cht_model_t *model, uint64_t cycle);
 void     cht_model_swap_close(cht_model_t *model, uint64_t cycle, int applied);
 uint64_t cht_model_window_count(const cht_model_t *model, unsigned which);

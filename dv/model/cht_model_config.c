@@ -79,6 +79,7 @@ static void csr_reset_values(cht_csr_t *csr, const cht_build_t *build, int large
         csr->port[p].byte_limit     = CHT_PORT_BYTE_LIMIT_RESET;
         csr->port[p].ticks_per_byte = large ? CHT_PORT_TICKS_LARGE_RESET
                                             : CHT_PORT_TICKS_SMALL_RESET;
+        csr->port[p].holdover       = large ? CHT_HOLDOVER_LARGE_RESET : CHT_HOLDOVER_SMALL_RESET;
     }
     for (b = 0; b < 2; b++) {
         for (c = 0; c < CHT_NUM_TC; c++)
@@ -302,6 +303,9 @@ void cht_config_write(cht_config_t *config, const cht_build_t *build, uint32_t a
             case 0x0C: csr.port[p].tc_shaped      = data & CHT_PORT_TC_SHAPED_MASK; break;
             case 0x10: csr.port[p].byte_limit     = data & CHT_PORT_BYTE_LIMIT_MASK; break;
             case 0x14: csr.port[p].ticks_per_byte = data & CHT_PORT_TICKS_MASK; break;
+            case CHT_PORT_HOLDOVER_OFFSET:
+                csr.port[p].holdover = data & CHT_PORT_HOLDOVER_MASK;
+                break;
             default: break;
             }
         } else if (addr >= CHT_CLASS_MIN(0) && addr < CHT_CLASS_MIN(CHT_NUM_TC)) {

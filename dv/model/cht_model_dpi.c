@@ -183,6 +183,80 @@ uint64_t cht_dpi_mode_ambiguous(void *model, uint64_t *frames)
 }
 
 /* ==========================================================================
+ * Frame preemption
+ * ========================================================================== */
+
+void cht_dpi_read_request_channel(void *model, unsigned port, unsigned channel, unsigned handle,
+                                  unsigned length, uint64_t cycle, unsigned now)
+{
+    cht_model_read_request_channel(MODEL(model), port, channel, handle, length, cycle, now);
+}
+
+void cht_dpi_mac_frame_channel(void *model, unsigned port, unsigned channel,
+                               const svOpenArrayHandle bytes, unsigned length, svBit abort,
+                               unsigned t2, uint64_t first_cycle, uint64_t cycle)
+{
+    uint8_t *copy = copy_bytes(bytes, length);
+
+    cht_model_mac_frame_channel(MODEL(model), port, channel, copy, length, abort, t2,
+                                first_cycle, cycle);
+    free(copy);
+}
+
+unsigned cht_dpi_class_channels(void *model, unsigned port, unsigned traffic_class,
+                                uint64_t first, uint64_t last)
+{
+    return cht_model_class_channels(MODEL(model), port, traffic_class, first, last);
+}
+
+void cht_dpi_sync(void *model, uint64_t cycle, uint64_t sync_time, svBit valid)
+{
+    cht_model_sync(MODEL(model), cycle, sync_time, valid);
+}
+
+void cht_dpi_hold_seen(void *model, uint64_t cycle, unsigned levels)
+{
+    cht_model_hold_seen(MODEL(model), cycle, levels);
+}
+
+int cht_dpi_hold_expect(void *model, unsigned port, uint64_t cycle)
+{
+    return cht_model_hold_expect(MODEL(model), port, cycle);
+}
+
+uint64_t cht_dpi_hold_count(void *model, unsigned which)
+{
+    return cht_model_hold_count(MODEL(model), which);
+}
+
+uint64_t cht_dpi_channel_count(void *model, unsigned which)
+{
+    return cht_model_channel_count(MODEL(model), which);
+}
+
+unsigned cht_dpi_start_time(unsigned channel, unsigned s, unsigned lead, unsigned holdover,
+                            unsigned g_express, unsigned g_all)
+{
+    return cht_start_time(channel, s, lead, holdover, g_express, g_all);
+}
+
+unsigned cht_dpi_gate_budget(unsigned start, unsigned close, unsigned bytes_per_ns)
+{
+    return cht_gate_budget(start, close, bytes_per_ns);
+}
+
+uint64_t cht_dpi_projected_end(unsigned start, unsigned wire, unsigned ns_per_byte)
+{
+    return cht_projected_end(start, wire, ns_per_byte);
+}
+
+uint64_t cht_dpi_projection_step(uint64_t x, unsigned s_before, unsigned s, svBit held,
+                                 svBit update, unsigned start, uint64_t duration)
+{
+    return cht_projection_step(x, s_before, s, held, update, start, duration);
+}
+
+/* ==========================================================================
  * Pure functions for the self-test
  * ========================================================================== */
 

@@ -27,7 +27,15 @@ typedef struct {
     unsigned tc_shaped;
     unsigned byte_limit;
     unsigned ticks_per_byte;
+    unsigned holdover;
 } cht_port_regs_t;
+
+/* Frame preemption registers (section 13.2) */
+#define CHT_HOLD_STATUS_ADDR      0x005Cu
+#define CHT_PORT_HOLDOVER_OFFSET  0x18u
+#define CHT_PORT_HOLDOVER_MASK    0xFFFFu
+#define CHT_HOLDOVER_LARGE_RESET  1234u
+#define CHT_HOLDOVER_SMALL_RESET  4935u
 
 typedef struct {
     unsigned class_min[CHT_NUM_TC];

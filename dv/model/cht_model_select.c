@@ -48,10 +48,10 @@ uint64_t cht_gate_next_cycle_start(const cht_gate_list_t *list, uint64_t time)
     return start == time ? start : start + length;
 }
 
-/* Mask in force at time and the time of the next change. Entries past the
- * cycle length are cut, and a cycle longer than the entries keeps the last
- * entry's mask. */
-unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *next_change)
+/* Entry in force at time and the time of the next change, -1 before the
+ * base or for an empty list. Entries past the cycle length are cut, and a
+ * cycle longer than the entries keeps the last entry. */
+static int gate_entry_at(const cht_gate_list_t *list, uint64_t time, uint64_t *next_change)
 {
     uint64_t length = cht_gate_cycle_length(list);
     uint64_t start;
@@ -62,7 +62,7 @@ unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *
     if (list->count == 0 || length == 0 || time < list->base) {
         if (next_change)
             *next_change = list->count == 0 || length == 0 ? UINT64_MAX : list->base;
-        return 0xFFu;
+        return -1;
     }
     start  = cht_gate_cycle_start(list, time);
     offset = time - start;
@@ -71,12 +71,20 @@ unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *
         if (offset < edge || i + 1 == list->count) {
             if (next_change)
                 *next_change = start + (edge < length && offset < edge ? edge : length);
-            return list->mask[i];
+            return (int)i;
         }
     }
     if (next_change)
         *next_change = start + length;
-    return list->mask[list->count - 1];
+    return (int)list->count - 1;
+}
+
+/* Mask in force at time and the time of the next change */
+unsigned cht_gate_mask_at(const cht_gate_list_t *list, uint64_t time, uint64_t *next_change)
+{
+    int entry = gate_entry_at(list, time, next_change);
+
+    return entry < 0 ? 0xFFu : list->mask[entry];
 }
 
 /* Class open at every time from first to last inclusive */
@@ -325,10 +333,14 @@ void cht_select_reset(cht_select_t *select)
     select->swap_count              = 1;
     select->swaps[0].earliest       = 0;
     select->swaps[0].latest         = 0;
+    select->swaps[0].cycle_earliest = 0;
+    select->swaps[0].cycle_latest   = 0;
     select->swaps[0].bank           = 0;
     select->swaps[0].contents       = select->bank[0];
     memset(select->mac_head, 0, sizeof select->mac_head);
     memset(select->mac_count, 0, sizeof select->mac_count);
+    memset(select->express, 0, sizeof select->express);
+    memset(select->express_next, 0, sizeof select->express_next);
     memset(select->stream, 0, build->streams * sizeof(stream_stats_t));
     memset(select->sq, 0, sq_count(build) * sizeof(sq_stats_t));
     memset(select->tq, 0, build->ports * CHT_NUM_TC * sizeof(tq_stats_t));
@@ -373,7 +385,8 @@ static void table_write(cht_select_t *select, unsigned bank_number, unsigned tab
 
     if (table == TABLE_SHAPER && index < ports * CHT_NUM_TC) {
         shaper_entry_t *entry = &bank->shaper[index];
-        entry->algorithm  = (unsigned)field(words, 0, 2);
+        entry->algorithm   = (unsigned)field(words, 0, 2);
+        entry->preemptable = (int)field(words, 2, 1);
         entry->idle_slope = (uint32_t)field(words, 32, 24);
         entry->hi_credit  = (unsigned)field(words, 64, 16);
         entry->lo_credit  = (unsigned)field(words, 80, 16);
@@ -384,6 +397,7 @@ static void table_write(cht_select_t *select, unsigned bank_number, unsigned tab
         port_gate_t *gate = &bank->gate[port];
         if (k < LIST_ENTRIES) {
             bank->list[port][k].mask     = (unsigned)field(words, 0, 8);
+            bank->list[port][k].hold     = (int)field(words, 8, 1);
             bank->list[port][k].interval = (uint32_t)field(words, 32, 32);
         } else if (k == GATE_SCHEDULE) {
             gate->base_time  = field(words, 0, 64);
@@ -441,6 +455,8 @@ void cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data, ui
 
         swap->latest   = done;
         swap->earliest = done > window ? done - window : 0;
+        swap->cycle_latest   = cycle;
+        swap->cycle_earliest = cycle > select->apb_window ? cycle - select->apb_window : 0;
         swap->bank     = active_bank;
         swap->contents = select->bank[active_bank];
         select->active_bank = active_bank;
@@ -629,52 +645,78 @@ static int span_check(const segment_t *segments, unsigned count, unsigned port,
     return 0;
 }
 
-int cht_select_gate_frame(cht_select_t *select, unsigned port, uint64_t first, uint64_t last,
-                          char *text, unsigned size)
+/* A frame that ends shortly after a change from the hold mask to a running
+ * list may have been picked under the hold mask, which has no guard band */
+static int near_list_start(const segment_t *segments, unsigned count, uint64_t first,
+                           uint64_t last, uint64_t exempt)
 {
-    segment_t  segments[SEGMENTS_MAX];
-    mac_item_t item;
-    unsigned   count;
-    uint64_t   closed_early = 0;
-    uint64_t   closed_late  = 0;
-    uint64_t   exempt;
-    int        exempted;
-    int        bad_early;
-    int        bad_late;
-    const port_gate_t *gate;
+    unsigned s;
 
-    text[0] = 0;
-    if (port >= select->build.ports || select->mac_count[port] == 0) {
-        snprintf(text, size, "port %u: gate check without a frame seen by the model", port);
-        return 1;
+    for (s = 0; s + 1 < count; s++) {
+        if (segments[s].run || !segments[s + 1].run)
+            continue;
+        if (segments[s].to + exempt > first && segments[s].to <= last)
+            return 1;
     }
-    item = select->mac_queue[port][select->mac_head[port]];
-    select->mac_head[port] = (select->mac_head[port] + 1) % MAC_QUEUE_MAX;
-    select->mac_count[port]--;
+    return 0;
+}
 
-    /* A frame picked under the hold mask may run into the list */
-    gate   = &select->swaps[select->swap_count - 1].contents.gate[port];
-    exempt = gate->lead + (uint64_t)((192.0 + 2.0 * 1550.0) * gate->ns_per_byte / 65536.0) + 64;
+static uint64_t exempt_time(const cht_select_t *select, unsigned port)
+{
+    const port_gate_t *gate = &select->swaps[select->swap_count - 1].contents.gate[port];
+
+    return gate->lead + (uint64_t)((192.0 + 2.0 * 1550.0) * gate->ns_per_byte / 65536.0) + 64;
+}
+
+static int pop_item(cht_select_t *select, unsigned port, unsigned channel, mac_item_t *item)
+{
+    if (port >= select->build.ports || channel >= CHT_CHANNELS ||
+        select->mac_count[port][channel] == 0)
+        return 0;
+    *item = select->mac_queue[port][channel][select->mac_head[port][channel]];
+    select->mac_head[port][channel] = (select->mac_head[port][channel] + 1) % MAC_QUEUE_MAX;
+    select->mac_count[port][channel]--;
+    return 1;
+}
+
+static int gate_express(cht_select_t *select, unsigned port, const mac_item_t *item,
+                        uint64_t first, uint64_t last, char *text, unsigned size)
+{
+    segment_t segments[SEGMENTS_MAX];
+    unsigned  count;
+    uint64_t  closed_early = 0;
+    uint64_t  closed_late  = 0;
+    uint64_t  exempt       = exempt_time(select, port);
+    int       exempted;
+    int       bad_early;
+    int       bad_late;
 
     count     = timeline(select, port, 0, segments);
-    bad_early = span_check(segments, count, port, item.traffic_class, first, last, exempt,
+    bad_early = span_check(segments, count, port, item->traffic_class, first, last, exempt,
                            &closed_early, &exempted);
     if (exempted)
         return -1;
     if (!bad_early)
         return 0;
     count    = timeline(select, port, 1, segments);
-    bad_late = span_check(segments, count, port, item.traffic_class, first, last, exempt,
+    bad_late = span_check(segments, count, port, item->traffic_class, first, last, exempt,
                           &closed_late, &exempted);
     if (exempted)
         return -1;
     if (!bad_late)
         return 0;
     snprintf(text, size, "port %u class %u frame of %u bytes on the wire from %llu to %llu ns, "
-             "gate closed at %llu ns", port, item.traffic_class, item.length,
+             "gate closed at %llu ns", port, item->traffic_class, item->length,
              (unsigned long long)first, (unsigned long long)last,
              (unsigned long long)(closed_early > closed_late ? closed_early : closed_late));
     return 1;
+}
+
+int cht_select_gate_frame(cht_select_t *select, unsigned port, uint64_t first, uint64_t last,
+                          char *text, unsigned size)
+{
+    return cht_select_gate_frame_channel(select, port, CHT_CHANNEL_EXPRESS, first, last, text,
+                                         size);
 }
 
 /* Time at which the port's gate engine takes the newest bank, which is the
@@ -695,14 +737,458 @@ uint64_t cht_select_new_cycle_start(const cht_select_t *select, unsigned port, i
 void cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_class,
                           unsigned length)
 {
-    unsigned tail;
+    cht_select_mac_frame_channel(select, port, CHT_CHANNEL_EXPRESS, traffic_class, length, 0);
+}
 
-    if (port >= CHT_MAX_PORTS || select->mac_count[port] == MAC_QUEUE_MAX)
+void cht_select_mac_frame_channel(cht_select_t *select, unsigned port, unsigned channel,
+                                  unsigned traffic_class, unsigned length, uint64_t select_first)
+{
+    mac_item_t *item;
+    unsigned    tail;
+
+    if (port >= CHT_MAX_PORTS || channel >= CHT_CHANNELS ||
+        select->mac_count[port][channel] == MAC_QUEUE_MAX)
         return;
-    tail = (select->mac_head[port] + select->mac_count[port]) % MAC_QUEUE_MAX;
-    select->mac_queue[port][tail].traffic_class = traffic_class;
-    select->mac_queue[port][tail].length        = length;
-    select->mac_count[port]++;
+    tail = (select->mac_head[port][channel] + select->mac_count[port][channel]) % MAC_QUEUE_MAX;
+    item = &select->mac_queue[port][channel][tail];
+    item->traffic_class = traffic_class;
+    item->length        = length;
+    item->select_first  = select_first;
+    select->mac_count[port][channel]++;
+}
+
+/* ==========================================================================
+ * Frame preemption
+ * ========================================================================== */
+
+#define STEPS_MAX     65536u
+#define LOOKBACK_NS   (UINT64_C(1) << 26)
+#define PAUSES_MAX    4096u
+#define NO_CYCLE      UINT64_MAX
+
+/* Channels that the preemptable bit of a class allows for a selection from
+ * cycle first to cycle last. The contents of swap i are active from its
+ * earliest execution to the cycle after the latest execution of swap i + 1. */
+unsigned cht_select_channels(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                             uint64_t first, uint64_t last)
+{
+    unsigned allowed = 0;
+    unsigned i;
+
+    if (port >= select->build.ports || traffic_class >= CHT_NUM_TC)
+        return 1u;
+    for (i = 0; i < select->swap_count; i++) {
+        uint64_t from = i == 0 ? 0 : select->swaps[i].cycle_earliest;
+        uint64_t to   = i + 1 < select->swap_count ? select->swaps[i + 1].cycle_latest + 1
+                                                   : UINT64_MAX;
+        int      preemptable =
+            select->swaps[i].contents.shaper[port * CHT_NUM_TC + traffic_class].preemptable;
+
+        if (from <= last && first <= to)
+            allowed |= preemptable ? 2u : 1u;
+    }
+    return allowed ? allowed : 1u;
+}
+
+/* ==========================================================================
+ * Synchronized time and hold levels by cycle
+ * ========================================================================== */
+
+static int history_has(const cht_select_t *select, uint64_t cycle)
+{
+    return select->history_count != 0 && select->history_stamp[cycle % HISTORY] == cycle;
+}
+
+void cht_select_sync(cht_select_t *select, uint64_t cycle, uint64_t sync_time, int valid)
+{
+    unsigned index = (unsigned)(cycle % HISTORY);
+
+    cht_select_clock(select, cycle, sync_time);
+    if (select->history_count == 0) {
+        unsigned i;
+        for (i = 0; i < HISTORY; i++) {
+            select->history_stamp[i]      = NO_CYCLE;
+            select->history_hold_cycle[i] = NO_CYCLE;
+        }
+        select->last_invalid = NO_CYCLE;
+    }
+    if (!valid)
+        select->last_invalid = cycle;
+    select->history_stamp[index]   = cycle;
+    select->history_sync[index]    = sync_time;
+    select->history_valid[index]   = valid != 0;
+    select->history_invalid[index] = select->last_invalid;
+    if (cycle > select->history_cycle || select->history_count == 0)
+        select->history_cycle = cycle;
+    select->history_count++;
+}
+
+uint64_t cht_select_history_cycle(const cht_select_t *select)
+{
+    return select->history_count ? select->history_cycle : 0;
+}
+
+void cht_select_hold_seen(cht_select_t *select, uint64_t cycle, uint32_t levels)
+{
+    unsigned index = (unsigned)(cycle % HISTORY);
+
+    if (select->history_count == 0)
+        return;
+    select->history_hold[index]       = levels;
+    select->history_hold_cycle[index] = cycle;
+}
+
+int cht_select_hold_observed(const cht_select_t *select, uint64_t cycle, uint32_t *levels)
+{
+    unsigned index = (unsigned)(cycle % HISTORY);
+
+    if (select->history_count == 0 || select->history_hold_cycle[index] != cycle)
+        return 0;
+    *levels = select->history_hold[index];
+    return 1;
+}
+
+/* One fetch of the list RAM, 2P + 6 cycles, in nanoseconds with a margin */
+static double fetch_ns(const cht_select_t *select)
+{
+    return (2.0 * select->build.ports + 6.0) * select->ns_per_cycle * 1.25 + 16.0;
+}
+
+/* Mask and hold level of a timeline at a time, and the time of the next
+ * change. The level is -1 while the engine may still be fetching entry 0
+ * of a list it has just started or stepping through the entries of a start
+ * time in the past. Returns 0 past the end of the timeline. */
+static int piece_at(const cht_select_t *select, const segment_t *segments, unsigned count,
+                    unsigned port, uint64_t time, unsigned *mask, int *hold, uint64_t *change)
+{
+    const segment_t *segment = NULL;
+    cht_gate_list_t  list;
+    uint64_t         next;
+    uint64_t         free_until = 0;
+    unsigned         s;
+    unsigned         i;
+    int              entry;
+
+    for (s = 0; s < count; s++) {
+        if (time >= segments[s].from && time < segments[s].to) {
+            segment = &segments[s];
+            break;
+        }
+    }
+    if (segment == NULL)
+        return 0;
+    if (!segment->run) {
+        *mask   = segment->hold_mask;
+        *hold   = 0;
+        *change = segment->to;
+        return 1;
+    }
+
+    memset(&list, 0, sizeof list);
+    list.count = segment->bank->gate[port].last_entry + 1;
+    for (i = 0; i < list.count; i++) {
+        list.mask[i]     = (uint8_t)segment->bank->list[port][i].mask;
+        list.interval[i] = segment->bank->list[port][i].interval;
+    }
+    list.base  = segment->cycle_start;
+    list.cycle = segment->cycle_time;
+    entry      = gate_entry_at(&list, time, &next);
+    *mask      = entry < 0 ? 0xFFu : list.mask[entry];
+    *hold      = entry < 0 ? 0 : segment->bank->list[port][entry].hold;
+    *change    = next < segment->to ? next : segment->to;
+
+    if (s > 0 && !segments[s - 1].run) {
+        uint64_t fetched = segments[s - 1].from + (uint64_t)fetch_ns(select);
+        if (fetched > segment->from)
+            free_until = fetched;
+        if (segment->cycle_start < segment->from && segment->cycle_time != 0) {
+            uint64_t entries = ((segment->from - segment->cycle_start) / segment->cycle_time + 1) *
+                               list.count;
+            uint64_t caught  = segment->from + (uint64_t)((double)(entries + 1) * fetch_ns(select));
+            if (caught > free_until)
+                free_until = caught;
+        }
+    }
+    if (time < free_until) {
+        *hold = -1;
+        if (*change > free_until)
+            *change = free_until;
+    }
+    return 1;
+}
+
+/* After a cycle with the valid bit low the engine starts again from idle
+ * and steps through every entry since the base time */
+static int restarting(const cht_select_t *select, const segment_t *segments, unsigned count,
+                      unsigned port, uint64_t cycle)
+{
+    uint64_t         invalid = select->history_invalid[cycle % HISTORY];
+    uint64_t         sync    = select->history_sync[cycle % HISTORY];
+    const segment_t *segment = NULL;
+    uint64_t         entries = 0;
+    uint64_t         cycles;
+    unsigned         s;
+
+    if (invalid == NO_CYCLE || invalid >= cycle)
+        return 0;
+    for (s = 0; s < count; s++)
+        if (sync >= segments[s].from && sync < segments[s].to)
+            segment = &segments[s];
+    if (segment == NULL || !segment->run)
+        return 0;
+    if (segment->cycle_time != 0 && sync > segment->bank->gate[port].base_time)
+        entries = ((sync - segment->bank->gate[port].base_time) / segment->cycle_time + 1) *
+                  (segment->bank->gate[port].last_entry + 1);
+    cycles = (entries + 2) * (2 * select->build.ports + 6) + 16;
+    return cycle - invalid <= cycles;
+}
+
+/* hold_request of cycle c shows the entry of the gate view of c - 1, the
+ * engine state of c - 5, whose entry follows s of that cycle, registered
+ * from sync_time one or two cycles earlier */
+int cht_select_hold_level(const cht_select_t *select, unsigned port, uint64_t cycle)
+{
+    segment_t segments[2][SEGMENTS_MAX];
+    unsigned  count[2];
+    int       result = 2;
+    uint64_t  view;
+    int       late;
+
+    if (port >= select->build.ports || cycle < 7 || !history_has(select, cycle - 7) ||
+        !history_has(select, cycle - 6))
+        return CHT_HOLD_UNKNOWN;
+    for (late = 0; late < 2; late++)
+        count[late] = timeline(select, port, late, segments[late]);
+
+    for (view = cycle - 7; view <= cycle - 6; view++) {
+        unsigned index = (unsigned)(view % HISTORY);
+
+        for (late = 0; late < 2; late++) {
+            unsigned mask;
+            int      level = 0;
+            uint64_t change;
+
+            if (select->history_valid[index]) {
+                if (!piece_at(select, segments[late], count[late], port,
+                              select->history_sync[index], &mask, &level, &change))
+                    return CHT_HOLD_UNKNOWN;
+                if (level != 0 && restarting(select, segments[late], count[late], port, view))
+                    level = -1;
+                if (level == 0 && restarting(select, segments[late], count[late], port, view))
+                    level = -1;
+            }
+            if (level < 0)
+                return CHT_HOLD_EITHER;
+            if (result == 2)
+                result = level;
+            else if (result != level)
+                return CHT_HOLD_EITHER;
+        }
+    }
+    return result;
+}
+
+/* ==========================================================================
+ * Gate windows of preemptable frames
+ * ========================================================================== */
+
+static int span_order(const void *a, const void *b)
+{
+    const span_t *left  = (const span_t *)a;
+    const span_t *right = (const span_t *)b;
+
+    return left->first < right->first ? -1 : left->first > right->first ? 1 : 0;
+}
+
+static void pause_add(span_t *spans, unsigned *count, uint64_t first, uint64_t last,
+                      uint64_t from, uint64_t to)
+{
+    if (last <= from || first >= to || *count == PAUSES_MAX)
+        return;
+    spans[*count].first = first < from ? from : first;
+    spans[*count].last  = last > to ? to : last;
+    (*count)++;
+}
+
+/* Time from `from` to `to` during which the preemptable channel of the port
+ * was paused: express frames on the wire with their gap and the overhead of
+ * a preemption (44 bytes), and hold levels of the gate timelines, 1 or
+ * either, until the MAC has seen them (8 cycles), and hold_request levels
+ * seen high */
+static uint64_t paused_time(const cht_select_t *select, unsigned port,
+                            const segment_t segments[2][SEGMENTS_MAX], const unsigned count[2],
+                            uint64_t from, uint64_t to)
+{
+    static span_t      spans[PAUSES_MAX];
+    unsigned           used  = 0;
+    const port_gate_t *gate  = &select->swaps[select->swap_count - 1].contents.gate[port];
+    uint64_t           tail  = (uint64_t)(44.0 * gate->ns_per_byte / 65536.0) + 1;
+    uint64_t           lag   = (uint64_t)(8.0 * select->ns_per_cycle) + 16;
+    uint64_t           total = 0;
+    uint64_t           end   = 0;
+    unsigned           i;
+    int                late;
+
+    if (to <= from)
+        return 0;
+    for (i = 0; i < EXPRESS_SPANS; i++) {
+        const span_t *span = &select->express[port][i];
+        if (span->last != 0)
+            pause_add(spans, &used, span->first, span->last + tail, from, to);
+    }
+
+    for (late = 0; late < 2; late++) {
+        uint64_t time  = from > lag ? from - lag : 0;
+        unsigned steps = 0;
+
+        while (time < to && steps++ < STEPS_MAX) {
+            unsigned mask;
+            int      hold;
+            uint64_t change;
+
+            if (!piece_at(select, segments[late], count[late], port, time, &mask, &hold, &change))
+                break;
+            if (hold != 0)
+                pause_add(spans, &used, time, change == UINT64_MAX ? to : change + lag, from, to);
+            if (change <= time)
+                break;
+            time = change;
+        }
+    }
+
+    if (select->history_count) {
+        uint64_t cycle = select->history_cycle;
+        uint64_t stop  = cycle >= HISTORY ? cycle - HISTORY + 1 : 0;
+        uint64_t step  = (uint64_t)select->ns_per_cycle + 1;
+
+        for (; cycle + 1 > stop + 1; cycle--) {
+            uint32_t levels;
+            uint64_t sync;
+
+            if (!history_has(select, cycle) || !cht_select_hold_observed(select, cycle, &levels))
+                continue;
+            sync = select->history_sync[cycle % HISTORY];
+            if (sync + step < from)
+                break;
+            if ((levels >> port) & 1u)
+                pause_add(spans, &used, sync, sync + step, from, to);
+        }
+    }
+
+    qsort(spans, used, sizeof spans[0], span_order);
+    for (i = 0; i < used; i++) {
+        uint64_t first = spans[i].first > end ? spans[i].first : end;
+        if (spans[i].last > first)
+            total += spans[i].last - first;
+        if (spans[i].last > end)
+            end = spans[i].last;
+    }
+    return total;
+}
+
+/* A preemptable frame passes when an open window of its class that opened
+ * by its first beat closes no earlier than its last beat less the time its
+ * channel was paused since the window opened, or since the earliest
+ * selection when that is later */
+static int preempt_fits(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                        const segment_t segments[2][SEGMENTS_MAX], const unsigned count[2],
+                        int late, uint64_t earliest, uint64_t first, uint64_t last,
+                        uint64_t *seen_end, uint64_t *seen_close)
+{
+    uint64_t time      = earliest;
+    uint64_t open_from = UINT64_MAX;
+    unsigned steps     = 0;
+
+    if (first > LOOKBACK_NS && time < first - LOOKBACK_NS)
+        time = first - LOOKBACK_NS;
+    while (steps++ < STEPS_MAX) {
+        unsigned mask;
+        int      hold;
+        uint64_t change;
+        int      more = time != UINT64_MAX &&
+                   piece_at(select, segments[late], count[late], port, time, &mask, &hold,
+                            &change);
+        int      open = more && ((mask >> traffic_class) & 1u);
+
+        if (open && open_from == UINT64_MAX && time <= first)
+            open_from = time;
+        if (!open && open_from != UINT64_MAX) {
+            uint64_t close = more ? time : UINT64_MAX;
+            uint64_t from  = open_from > earliest ? open_from : earliest;
+            uint64_t pause = paused_time(select, port, segments, count, from, last);
+            uint64_t end   = last - (pause < last ? pause : last);
+
+            if (close > earliest && end <= close)
+                return 1;
+            *seen_end   = end;
+            *seen_close = close;
+            open_from   = UINT64_MAX;
+        }
+        if (!more || (time > first && open_from == UINT64_MAX))
+            return 0;
+        time = change <= time ? UINT64_MAX : change;
+    }
+    return 0;
+}
+
+static uint64_t sync_of_cycle(const cht_select_t *select, uint64_t cycle)
+{
+    if (history_has(select, cycle))
+        return select->history_sync[cycle % HISTORY];
+    return sync_at(select, cycle);
+}
+
+static int gate_preempt(cht_select_t *select, unsigned port, const mac_item_t *item,
+                        uint64_t first, uint64_t last, char *text, unsigned size)
+{
+    segment_t segments[2][SEGMENTS_MAX];
+    unsigned  count[2];
+    uint64_t  earliest = 0;
+    uint64_t  seen_end = 0;
+    uint64_t  seen_close = 0;
+    uint64_t  exempt = exempt_time(select, port);
+    int       late;
+
+    if (item->select_first != 0) {
+        earliest = sync_of_cycle(select, item->select_first);
+        earliest = earliest > 1000 ? earliest - 1000 : 0;
+    }
+    for (late = 0; late < 2; late++) {
+        count[late] = timeline(select, port, late, segments[late]);
+        if (near_list_start(segments[late], count[late], first, last, exempt))
+            return -1;
+    }
+    for (late = 0; late < 2; late++)
+        if (preempt_fits(select, port, item->traffic_class, segments, count, late, earliest,
+                         first, last, &seen_end, &seen_close))
+            return 0;
+    snprintf(text, size, "port %u class %u preemptable frame of %u bytes on the wire from %llu "
+             "to %llu ns, %llu ns without its pauses, after the close at %llu ns of every window "
+             "open by its first beat", port, item->traffic_class, item->length,
+             (unsigned long long)first, (unsigned long long)last, (unsigned long long)seen_end,
+             (unsigned long long)seen_close);
+    return 1;
+}
+
+int cht_select_gate_frame_channel(cht_select_t *select, unsigned port, unsigned channel,
+                                  uint64_t first, uint64_t last, char *text, unsigned size)
+{
+    mac_item_t item;
+
+    text[0] = 0;
+    if (!pop_item(select, port, channel, &item)) {
+        snprintf(text, size, "port %u channel %u: gate check without a frame seen by the model",
+                 port, channel);
+        return 1;
+    }
+    if (channel == CHT_CHANNEL_EXPRESS) {
+        span_t *span = &select->express[port][select->express_next[port]];
+        span->first  = first;
+        span->last   = last;
+        select->express_next[port] = (select->express_next[port] + 1) % EXPRESS_SPANS;
+        return gate_express(select, port, &item, first, last, text, size);
+    }
+    return gate_preempt(select, port, &item, first, last, text, size);
 }
 
 /* ==========================================================================
@@ -919,6 +1405,13 @@ const char *cht_dpi_gate_text(void)
     return gate_text;
 }
 
+int cht_dpi_gate_frame_channel(void *model, unsigned port, unsigned channel, uint64_t first,
+                               uint64_t last)
+{
+    return cht_model_gate_frame((cht_model_t *)model, port, channel, first, last, gate_text,
+                                sizeof gate_text);
+}
+
 void cht_dpi_select_mac_frame(void *model, unsigned port, unsigned traffic_class,
                               unsigned length)
 {
@@ -1088,3 +1581,66 @@ double cht_dpi_port_run(const svOpenArrayHandle kind, const svOpenArrayHandle id
 #ifdef __cplusplus
 }
 #endif
+
+/* ==========================================================================
+ * Start time, budget and projection
+ * ========================================================================== */
+
+static uint32_t later_of(uint32_t a, uint32_t b)
+{
+    return (int32_t)(a - b) >= 0 ? a : b;
+}
+
+static uint32_t earlier_of(uint32_t a, uint32_t b)
+{
+    return (int32_t)(a - b) <= 0 ? a : b;
+}
+
+uint32_t cht_start_time(unsigned channel, uint32_t s, uint32_t lead, uint32_t holdover,
+                        uint32_t g_express, uint32_t g_all)
+{
+    uint32_t ready = s + lead;
+
+    if (channel == CHT_CHANNEL_PREEMPT)
+        return later_of(g_all, ready);
+    return later_of(later_of(g_express, ready), earlier_of(g_all, ready + holdover));
+}
+
+uint32_t cht_gate_budget(uint32_t start, uint32_t close, uint32_t bytes_per_ns)
+{
+    uint32_t remaining = close - start;
+    uint64_t budget;
+
+    if (remaining & 0x80000000u)
+        remaining = 0;
+    else if (remaining > 65535u)
+        remaining = 65535u;
+    budget = ((uint64_t)remaining * bytes_per_ns) >> 12;
+    return budget > 65535u ? 65535u : (uint32_t)budget;
+}
+
+uint64_t cht_projected_end(uint32_t start, uint32_t wire, uint32_t ns_per_byte)
+{
+    return ((uint64_t)start << 16) + (uint64_t)wire * ns_per_byte;
+}
+
+#define PROJECTION_MASK ((UINT64_C(1) << 48) - 1u)
+
+static uint32_t projection_ceil(uint64_t x)
+{
+    return (uint32_t)(x >> 16) + ((x & 0xFFFFu) != 0);
+}
+
+uint64_t cht_projection_step(uint64_t x, uint32_t s_before, uint32_t s, int held, int update,
+                             uint32_t start, uint64_t duration)
+{
+    if (update) {
+        uint64_t base = (int32_t)(start - projection_ceil(x)) <= 0 ? x : (uint64_t)start << 16;
+        return (base + duration) & PROJECTION_MASK;
+    }
+    if (held)
+        return (x + ((uint64_t)(uint32_t)(s - s_before) << 16)) & PROJECTION_MASK;
+    if ((uint32_t)(projection_ceil(x) - s) >= 0x40000000u)
+        return (uint64_t)s << 16;
+    return x;
+}

@@ -123,6 +123,20 @@ int      cht_select_gate_verdict(const cht_select_t *select, unsigned port,
                                  unsigned traffic_class, uint64_t s_view, uint64_t slack,
                                  double free_high, unsigned wire_low, unsigned wire_high);
 
+/* Frame preemption */
+unsigned cht_select_channels(const cht_select_t *select, unsigned port, unsigned traffic_class,
+                             uint64_t first, uint64_t last);
+void     cht_select_sync(cht_select_t *select, uint64_t cycle, uint64_t sync_time, int valid);
+void     cht_select_hold_seen(cht_select_t *select, uint64_t cycle, uint32_t levels);
+int      cht_select_hold_observed(const cht_select_t *select, uint64_t cycle, uint32_t *levels);
+int      cht_select_hold_level(const cht_select_t *select, unsigned port, uint64_t cycle);
+uint64_t cht_select_history_cycle(const cht_select_t *select);
+void     cht_select_mac_frame_channel(cht_select_t *select, unsigned port, unsigned channel,
+                                      unsigned traffic_class, unsigned length,
+                                      uint64_t select_first);
+int      cht_select_gate_frame_channel(cht_select_t *select, unsigned port, unsigned channel,
+                                       uint64_t first, uint64_t last, char *text, unsigned size);
+
 /* The selection state of a scoreboard model */
 cht_select_t *cht_model_select(cht_model_t *model);
 

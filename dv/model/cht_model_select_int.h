@@ -20,6 +20,8 @@
 #define LIST_ENTRIES      16u
 #define SWAPS_MAX         64u
 #define MAC_QUEUE_MAX     4096u
+#define HISTORY           4096u
+#define EXPRESS_SPANS     64u
 
 #define ADDR_COMMAND      0x0030u
 #define ADDR_TBL_COMMAND  0x0098u
@@ -27,6 +29,7 @@
 
 typedef struct {
     unsigned algorithm;
+    int      preemptable;
     uint32_t idle_slope;
     unsigned hi_credit;
     unsigned lo_credit;
@@ -35,6 +38,7 @@ typedef struct {
 
 typedef struct {
     unsigned mask;
+    int      hold;
     uint32_t interval;
 } list_entry_t;
 
@@ -60,6 +64,8 @@ typedef struct {
 typedef struct {
     uint64_t earliest;
     uint64_t latest;
+    uint64_t cycle_earliest;
+    uint64_t cycle_latest;
     unsigned bank;
     bank_t   contents;
 } swap_t;
@@ -67,7 +73,14 @@ typedef struct {
 typedef struct {
     unsigned traffic_class;
     unsigned length;
+    uint64_t select_first;
 } mac_item_t;
+
+/* Wire time of an express frame in synchronized time */
+typedef struct {
+    uint64_t first;
+    uint64_t last;
+} span_t;
 
 typedef struct {
     uint64_t admitted;
@@ -100,9 +113,23 @@ struct cht_select {
     double   ns_per_cycle;
     unsigned apb_window;
 
-    mac_item_t mac_queue[CHT_MAX_PORTS][MAC_QUEUE_MAX];
-    unsigned   mac_head[CHT_MAX_PORTS];
-    unsigned   mac_count[CHT_MAX_PORTS];
+    mac_item_t mac_queue[CHT_MAX_PORTS][CHT_CHANNELS][MAC_QUEUE_MAX];
+    unsigned   mac_head[CHT_MAX_PORTS][CHT_CHANNELS];
+    unsigned   mac_count[CHT_MAX_PORTS][CHT_CHANNELS];
+
+    /* Synchronized time, its valid bit and the hold levels seen, by cycle */
+    uint64_t history_stamp[HISTORY];
+    uint64_t history_sync[HISTORY];
+    uint8_t  history_valid[HISTORY];
+    uint64_t history_invalid[HISTORY];
+    uint32_t history_hold[HISTORY];
+    uint64_t history_hold_cycle[HISTORY];
+    uint64_t history_cycle;
+    uint64_t history_count;
+    uint64_t last_invalid;
+
+    span_t   express[CHT_MAX_PORTS][EXPRESS_SPANS];
+    unsigned express_next[CHT_MAX_PORTS];
 
     stream_stats_t *stream;
     sq_stats_t     *sq;

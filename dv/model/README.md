@@ -233,6 +233,30 @@ shorter than the fetch time (section 10.7), and a second swap before the
 first has cleared (the register file refuses it). A start time more than
 2^30 ns in the past lies outside section 10.7 and is given the same phase.
 
+## 5 Frame preemption
+
+### 5.1 Calls
+
+The testbench reports both channels of every port through the calls in the
+following table. The calls without a channel are kept and act on channel 0,
+so a testbench that never sets a preemptable bit needs no change.
+
+| DPI-C import | Use |
+|---|---|
+| `void cht_dpi_read_request_channel(chandle model, int unsigned port, int unsigned channel, int unsigned handle, int unsigned length, longint unsigned cycle, int unsigned now)` | Read request with `rdreq.channel` |
+| `void cht_dpi_mac_frame_channel(chandle model, int unsigned port, int unsigned channel, input byte unsigned bytes[], int unsigned length, bit aborted, int unsigned t2, longint unsigned first_cycle, longint unsigned cycle)` | Frame at the MAC on one channel, with the cycles of its first and last beat |
+| `int cht_dpi_gate_frame_channel(chandle model, int unsigned port, int unsigned channel, longint unsigned first, longint unsigned last)` | Gate check of the same frame, first and last beat in synchronized time, after the call above (0 passed, 1 failed with `cht_dpi_gate_text()`, -1 exempt) |
+| `void cht_dpi_sync(chandle model, longint unsigned cycle, longint unsigned sync_time, bit valid)` | `sync_time` and `sync_time_valid` of every cycle, in place of `cht_dpi_select_clock` |
+| `void cht_dpi_hold_seen(chandle model, longint unsigned cycle, int unsigned levels)` | `hold_request` of a cycle, bit p for port p, after `cht_dpi_sync` of that cycle |
+| `int cht_dpi_hold_expect(chandle model, int unsigned port, longint unsigned cycle)` | Level the gate list gives: 0, 1, -1 either, -2 not known (too recent or too old) |
+| `longint unsigned cht_dpi_hold_count(chandle model, int unsigned which)` | Cycles judged, left free, seen high, and mismatches (0 to 3) |
+| `longint unsigned cht_dpi_channel_count(chandle model, int unsigned which)` | Reads on channel 0, reads on channel 1, reads whose class could have had either channel, preemptable frames that passed the gate check (0 to 3) |
+| `int unsigned cht_dpi_class_channels(chandle model, int unsigned port, int unsigned traffic_class, longint unsigned first, longint unsigned last)` | Channels a selection of the class from cycle first to last can take, bit 0 express and bit 1 preemptable |
+| `int unsigned cht_dpi_start_time(int unsigned channel, int unsigned s, int unsigned lead, int unsigned holdover, int unsigned g_express, int unsigned g_all)` | Start time A of section 13.4 |
+| `int unsigned cht_dpi_gate_budget(int unsigned start, int unsigned close, int unsigned bytes_per_ns)` | Budget of section 10.7.1 in bytes |
+| `longint unsigned cht_dpi_projected_end(int unsigned start, int unsigned wire, int unsigned ns_per_byte)` | A + N with 16 fraction bits |
+| `longint unsigned cht_dpi_projection_step(longint unsigned x, int unsigned s_before, int unsigned s, bit held, bit update, int unsigned start, longint unsigned duration)` | One cycle of a projection with 16 fraction bits (sections 10.4 and 13.4) |
+
 ## 5 Self-test
 
 The self-test (test/tb_model_selftest.sv) drives the model through DPI with
