@@ -255,6 +255,86 @@ module tb_model_selftest;
     output longint unsigned last
   );
 
+  // Frame preemption
+  import "DPI-C" function void cht_dpi_read_request_channel(
+    chandle model,
+    int unsigned port,
+    int unsigned channel,
+    int unsigned handle,
+    int unsigned length,
+    longint unsigned cycle,
+    int unsigned now
+  );
+  import "DPI-C" function void cht_dpi_mac_frame_channel(
+    chandle model,
+    int unsigned port,
+    int unsigned channel,
+    input byte unsigned bytes[],
+    int unsigned length,
+    bit aborted,
+    int unsigned t2,
+    longint unsigned first_cycle,
+    longint unsigned cycle
+  );
+  import "DPI-C" function int cht_dpi_gate_frame_channel(
+    chandle model,
+    int unsigned port,
+    int unsigned channel,
+    longint unsigned first,
+    longint unsigned last
+  );
+  import "DPI-C" function void cht_dpi_sync(
+    chandle model,
+    longint unsigned cycle,
+    longint unsigned sync_time,
+    bit valid
+  );
+  import "DPI-C" function void cht_dpi_hold_seen(
+    chandle model,
+    longint unsigned cycle,
+    int unsigned levels
+  );
+  import "DPI-C" function int cht_dpi_hold_expect(
+    chandle model,
+    int unsigned port,
+    longint unsigned cycle
+  );
+  import "DPI-C" function longint unsigned cht_dpi_hold_count(
+    chandle model,
+    int unsigned which
+  );
+  import "DPI-C" function longint unsigned cht_dpi_channel_count(
+    chandle model,
+    int unsigned which
+  );
+  import "DPI-C" function int unsigned cht_dpi_start_time(
+    int unsigned channel,
+    int unsigned s,
+    int unsigned lead,
+    int unsigned holdover,
+    int unsigned g_express,
+    int unsigned g_all
+  );
+  import "DPI-C" function int unsigned cht_dpi_gate_budget(
+    int unsigned start,
+    int unsigned close,
+    int unsigned bytes_per_ns
+  );
+  import "DPI-C" function longint unsigned cht_dpi_projected_end(
+    int unsigned start,
+    int unsigned wire_bytes,
+    int unsigned ns_per_byte
+  );
+  import "DPI-C" function longint unsigned cht_dpi_projection_step(
+    longint unsigned x,
+    int unsigned s_before,
+    int unsigned s,
+    bit held,
+    bit update,
+    int unsigned start,
+    longint unsigned duration
+  );
+
   // ===========================================================================
   // Register addresses and values
   // ===========================================================================
@@ -1479,6 +1559,312 @@ module tb_model_selftest;
   endtask
 
   // ===========================================================================
+  // Frame preemption (section 13)
+  // ===========================================================================
+
+  localparam int unsigned PREEMPTABLE = 32'h4;
+  localparam int unsigned HOLD_BIT = 32'h100;
+  localparam int unsigned HOLD_STATUS = 32'h005C;
+  localparam int unsigned NS_PER_BYTE_LARGE = 32'h00_CCCC;
+  localparam int unsigned BYTES_PER_NS_LARGE = 32'h1400;
+
+  function automatic int unsigned port_holdover(int unsigned port);
+    return 32'h1018 + 32 * port;
+  endfunction
+
+  // Unshaped 100-byte frame of a PCP from port 1 to port, class PCP / 2
+  function automatic void unshaped(chandle model, int unsigned port, int unsigned pcp,
+                                   int unsigned handle, longint unsigned cycle);
+    cht_dpi_descriptor(model, 0, 0, 1, port, pcp, 100, 0, 100, handle, 0, 0, cycle, 100);
+  endfunction
+
+  function automatic void read_channel(chandle model, int unsigned handle, int unsigned port,
+                                       int unsigned channel, longint unsigned cycle);
+    make_frame(100, handle);
+    cht_dpi_read_request_channel(model, port, channel, handle, 100, cycle, 500);
+    cht_dpi_frame_data(model, port, handle, frame_in, 100, 0);
+  endfunction
+
+  function automatic void deliver(chandle model, int unsigned handle, int unsigned port,
+                                  int unsigned channel, longint unsigned first_cycle,
+                                  longint unsigned last_cycle);
+    make_frame(100, handle);
+    cht_dpi_mac_frame_channel(model, port, channel, frame_in, 100, 0, 600, first_cycle,
+                              last_cycle);
+  endfunction
+
+  // Class 0 of port 2 (TBL_SHAPER index 16) is preemptable in the bank that
+  // the swap reported in cycle 2000 makes active, class 3 stays express
+  task automatic test_preempt_channels();
+    chandle model;
+
+    for (int planted = 0; planted < 3; planted++) begin
+      model = cht_dpi_create(1);
+      table_write(model, 7, 16, PREEMPTABLE, 0, 0, 0, 1000);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 2000);
+      unshaped(model, 2, 0, 1, 3000);
+      unshaped(model, 2, 6, 2, 3010);
+      read_channel(model, 1, 2, planted == 1 ? 0 : 1, 3500);
+      read_channel(model, 2, 2, 0, 3510);
+      deliver(model, 2, 2, 0, 3600, 3612);
+      deliver(model, 1, 2, planted == 2 ? 0 : 1, 3590, 3700);
+      if (planted == 0) begin
+        check(cht_dpi_channel_count(model, 0) == 1 && cht_dpi_channel_count(model, 1) == 1 &&
+              cht_dpi_channel_count(model, 2) == 0, "one read on each channel, neither open");
+        expect_clean(model, "express frame passing a preemptable frame");
+      end else if (planted == 1) begin
+        expect_caught(model, "preemptable class read on the express channel");
+      end else begin
+        expect_caught(model, "frame read on the preemptable channel sent on the express one");
+      end
+    end
+
+    // Reported in cycle 3400, the swap was executed from cycle 3336 on, and
+    // a read in cycle 3420 of a descriptor from cycle 3000 was selected
+    // between cycles 2999 and 3416, so either channel is allowed. A
+    // descriptor taken in cycle 3500 has only the new bank.
+    for (int channel = 0; channel < 2; channel++) begin
+      model = cht_dpi_create(1);
+      table_write(model, 7, 16, PREEMPTABLE, 0, 0, 0, 1000);
+      unshaped(model, 2, 0, 1, 3000);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 3400);
+      read_channel(model, 1, 2, channel, 3420);
+      deliver(model, 1, 2, channel, 3500, 3520);
+      check(cht_dpi_channel_count(model, 2) == 1, "read within the swap window counted");
+      expect_clean(model, $sformatf("channel %0d of a read within the swap window", channel));
+    end
+    model = cht_dpi_create(1);
+    table_write(model, 7, 16, PREEMPTABLE, 0, 0, 0, 1000);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 3400);
+    unshaped(model, 2, 0, 1, 3500);
+    read_channel(model, 1, 2, 0, 3520);
+    deliver(model, 1, 2, 0, 3600, 3620);
+    expect_caught(model, "express channel for a descriptor taken after the swap window");
+
+    // Handle 1 of class 0 is read on the express channel before the swap
+    // and handle 2 on the preemptable channel after it. Handle 2 must start
+    // after handle 1 has ended in cycle 5000.
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      table_write(model, 7, 16, PREEMPTABLE, 0, 0, 0, 100);
+      unshaped(model, 2, 0, 1, 1000);
+      unshaped(model, 2, 0, 2, 1010);
+      read_channel(model, 1, 2, 0, 1500);
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 1600);
+      read_channel(model, 2, 2, 1, 2200);
+      deliver(model, 1, 2, 0, 2300, 5000);
+      deliver(model, 2, 2, 1, planted ? 4990 : 5010, 5100);
+      if (planted) expect_caught(model, "frame of a moved class started before its last frame ended");
+      else expect_clean(model, "frame of a moved class after its last frame on the old channel");
+    end
+  endtask
+
+  // PORT_HOLDOVER resets to the wire time of a 1,522-byte frame and keeps
+  // 16 bits. HOLD_STATUS is checked in test_preempt_hold.
+  task automatic test_preempt_registers();
+    chandle model;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      cht_dpi_apb_read(model, port_holdover(5), 1234, 10);
+      cht_dpi_apb_write(model, port_holdover(5), 32'h0001_0200, 20);
+      cht_dpi_apb_read(model, port_holdover(5), planted ? 1234 : 32'h0200, 30);
+      cht_dpi_apb_read(model, port_holdover(4), 1234, 40);
+      if (planted) expect_caught(model, "PORT_HOLDOVER read back unchanged after a write");
+      else expect_clean(model, "PORT_HOLDOVER reset value and write");
+    end
+    model = cht_dpi_create(0);
+    cht_dpi_apb_read(model, port_holdover(7), 4935, 10);
+    expect_clean(model, "PORT_HOLDOVER reset value of the small build");
+  endtask
+
+  // Synchronized time is 2 ns per cycle. Port 3 runs from 20,000 ns a list
+  // of 5,000 ns whose entry 0 (2,000 ns) has the hold bit and entry 1
+  // (3,000 ns) has not. hold_request of cycle c follows the synchronized
+  // time of cycle c - 7 or c - 6, so it is high from cycle 10,007 to 11,005
+  // and from 12,507 to 13,505, either in the cycle before and after. The
+  // valid bit is low in cycles 12,600 and 12,601: the view of cycle 12,607
+  // holds only those cycles and gives 0, and the engine then steps again
+  // through 4 entries since the base time, which leaves the level free
+  // while the view lies within (4 + 2) x 38 + 16 = 244 cycles of cycle
+  // 12,601, up to cycle 12,852.
+  function automatic bit hold_hand(longint unsigned cycle, int unsigned late);
+    longint unsigned c = cycle - late;
+    return (c >= 10007 && c <= 11005) || (c >= 12507 && c <= 12605) || (c >= 12701 && c <= 13505);
+  endfunction
+
+  task automatic test_preempt_hold();
+    chandle model;
+
+    for (int planted = 0; planted < 3; planted++) begin
+      model = cht_dpi_create(1);
+      for (longint unsigned c = 1; c <= 14000; c++) begin
+        if (c == 1000) begin
+          table_write(model, 4, 96, 8'hFF | HOLD_BIT, 2000, 0, 0, c);
+          table_write(model, 4, 97, 8'hFF, 3000, 0, 0, c);
+          table_write(model, 4, 112, 20_000, 0, 5000, 32'h11, c);
+        end
+        if (c == 2000) cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, c);
+        cht_dpi_sync(model, c, 2 * c, !(c == 12600 || c == 12601));
+        cht_dpi_hold_seen(model, c, hold_hand(c, planted == 1 ? 2 : 0) << 3);
+        if (c == 10800) cht_dpi_apb_read(model, HOLD_STATUS, planted == 2 ? 0 : 32'h8, c);
+      end
+      if (planted == 0) begin
+        check(cht_dpi_hold_expect(model, 3, 10006) == -1 &&
+              cht_dpi_hold_expect(model, 3, 10007) == 1 &&
+              cht_dpi_hold_expect(model, 3, 11005) == 1 &&
+              cht_dpi_hold_expect(model, 3, 11006) == -1 &&
+              cht_dpi_hold_expect(model, 3, 11007) == 0 &&
+              cht_dpi_hold_expect(model, 3, 12607) == 0 &&
+              cht_dpi_hold_expect(model, 3, 12700) == -1 &&
+              cht_dpi_hold_expect(model, 3, 12852) == -1 &&
+              cht_dpi_hold_expect(model, 3, 12853) == 1 &&
+              cht_dpi_hold_expect(model, 2, 10500) == 0, $sformatf(
+              "hold levels %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              cht_dpi_hold_expect(model, 3, 10006), cht_dpi_hold_expect(model, 3, 10007),
+              cht_dpi_hold_expect(model, 3, 11005), cht_dpi_hold_expect(model, 3, 11006),
+              cht_dpi_hold_expect(model, 3, 11007), cht_dpi_hold_expect(model, 3, 12607),
+              cht_dpi_hold_expect(model, 3, 12700), cht_dpi_hold_expect(model, 3, 12852),
+              cht_dpi_hold_expect(model, 3, 12853), cht_dpi_hold_expect(model, 2, 10500)));
+        cht_dpi_final_check(model);
+        check(cht_dpi_hold_count(model, 3) == 0 && cht_dpi_hold_count(model, 0) > 13000 * 16,
+              $sformatf("hold cycles judged %0d, mismatches %0d", cht_dpi_hold_count(model, 0),
+                        cht_dpi_hold_count(model, 3)));
+        expect_clean(model, "hold_request from the gate list");
+      end else if (planted == 1) begin
+        expect_caught(model, "hold_request two cycles late");
+      end else begin
+        expect_caught(model, "HOLD_STATUS low while hold_request was high");
+      end
+    end
+  endtask
+
+  // Port 4 runs from 20,000 ns a list of 5,000 ns: entry 0 (3,000 ns) opens
+  // classes 0 and 3, entry 1 (2,000 ns) opens class 3 and holds. Class 0
+  // (PCP 0) is preemptable, class 3 (PCP 6) express. The frames lie in the
+  // second cycle, past the 2.7 us after the list start that are exempt.
+  // The preemptable frame starts at 26,400 ns, pauses for the express
+  // frame from 26,600 to 27,400 ns and its 44 bytes of gap and preemption
+  // overhead (36 ns), then for the hold from 28,000 to 30,000 ns and the 8
+  // cycles (16 ns) plus 16 ns the MAC takes to see it, and ends at
+  // 30,466 ns. The last 32 ns of the hold before 25,000 ns also count, so
+  // 30,466 - 836 - 2,064 = 27,566 ns lies before the close at 28,000 ns.
+  // Without the express frame it would end at 28,402 ns, which is reported.
+  task automatic test_preempt_gate();
+    chandle model;
+    int     verdict;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(1);
+      for (longint unsigned c = 1; c <= 15500; c++) begin
+        if (c == 1000) begin
+          table_write(model, 7, 32, PREEMPTABLE, 0, 0, 0, c);
+          table_write(model, 4, 128, 8'h09, 3000, 0, 0, c);
+          table_write(model, 4, 129, 8'h08 | HOLD_BIT, 2000, 0, 0, c);
+          table_write(model, 4, 144, 20_000, 0, 5000, 32'h11, c);
+        end
+        if (c == 2000) cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, c);
+        if (c == 12500) begin
+          unshaped(model, 4, 0, 1, c);
+          if (!planted) unshaped(model, 4, 6, 2, c + 2);
+        end
+        if (c == 13150) read_channel(model, 1, 4, 1, c);
+        if (c == 13260 && !planted) read_channel(model, 2, 4, 0, c);
+        cht_dpi_sync(model, c, 2 * c, 1);
+      end
+      if (!planted) begin
+        deliver(model, 2, 4, 0, 13300, 13700);
+        verdict = cht_dpi_gate_frame_channel(model, 4, 0, 26_600, 27_400);
+        check(verdict == 0, $sformatf("express frame in its window: %0d %s", verdict,
+                                      cht_dpi_gate_text()));
+      end
+      deliver(model, 1, 4, 1, 13200, 15233);
+      verdict = cht_dpi_gate_frame_channel(model, 4, 1, 26_400, 30_466);
+      if (planted) begin
+        $display("selftest: preemptable frame without its express pause, planted fault: %s",
+                 cht_dpi_gate_text());
+        check(verdict == 1, "planted fault: preemptable frame past its window not reported");
+      end else begin
+        check(verdict == 0, $sformatf("preemptable frame paused by express and hold: %0d %s",
+                                      verdict, cht_dpi_gate_text()));
+        check(cht_dpi_channel_count(model, 3) == 1, "preemptable frame counted as gate checked");
+      end
+      expect_clean(model, planted ? "preemptable frame alone" : "frames of both channels");
+    end
+  endtask
+
+  // Design review case at 10 Gb/s with a partner without preemption:
+  // holdover 1,234 ns, a 1,518-byte preemptable frame (1,538 wire bytes,
+  // 1,230.4 ns) on the wire from 18,760 ns, so Ga = 19,991 ns. An express
+  // frame of 1,020 wire bytes (816 ns) checked at s = 18,900 ns, lead 0,
+  // against a close at 20,000 ns starts at 19,991 ns and has a budget of
+  // floor(9 x 1.25) = 11 bytes, so it is refused. Without the holdover it
+  // would start at 18,900 ns with 1,375 bytes and end at 19,716 ns, while
+  // the wire only frees at 19,990.4 ns. With a fragment holdover of 123 ns
+  // it starts at 19,023 ns with 1,221 bytes and is admitted.
+  task automatic test_preempt_start();
+    longint unsigned preempt_end;
+    int unsigned     g_all;
+    int unsigned     start;
+
+    preempt_end = cht_dpi_projected_end(18_760, 1538, NS_PER_BYTE_LARGE);
+    g_all = int'(preempt_end >> 16) + ((preempt_end & 16'hFFFF) != 0);
+    check(g_all == 19_991, $sformatf("Ga of the preemptable frame %0d, expected 19,991", g_all));
+
+    start = cht_dpi_start_time(0, 18_900, 0, 1234, 18_000, g_all);
+    check(start == 19_991, $sformatf("express start %0d, expected 19,991", start));
+    check(cht_dpi_gate_budget(start, 20_000, BYTES_PER_NS_LARGE) == 11,
+          "budget of 11 bytes at 19,991 ns");
+    check(cht_dpi_gate_budget(start, 20_000, BYTES_PER_NS_LARGE) < 1020,
+          "express frame of 1,020 wire bytes refused");
+    check((cht_dpi_projected_end(start, 1020, NS_PER_BYTE_LARGE) >> 16) == 20_806,
+          "express frame would end at 20,806 ns");
+
+    start = cht_dpi_start_time(0, 18_900, 0, 0, 18_000, g_all);
+    check(start == 18_900 && cht_dpi_gate_budget(start, 20_000, BYTES_PER_NS_LARGE) == 1375,
+          "without holdover the express frame would be admitted");
+    start = cht_dpi_start_time(0, 18_900, 0, 123, 18_000, g_all);
+    check(start == 19_023 && cht_dpi_gate_budget(start, 20_000, BYTES_PER_NS_LARGE) == 1221,
+          "fragment holdover admits the express frame");
+
+    // An express frame still owed ends after Ga, the preemptable channel
+    // waits for every frame of the port, and a stale projection gives way
+    // to s + lead
+    check(cht_dpi_start_time(0, 18_900, 50, 1234, 20_100, g_all) == 20_100,
+          "express start after an express frame still owed");
+    check(cht_dpi_start_time(1, 18_900, 50, 1234, 18_000, g_all) == 19_991,
+          "preemptable start at Ga");
+    check(cht_dpi_start_time(1, 20_100, 50, 1234, 18_000, g_all) == 20_150,
+          "preemptable start at s + lead");
+    check(cht_dpi_gate_budget(20_150, 20_000, BYTES_PER_NS_LARGE) == 0,
+          "no budget after the close");
+  endtask
+
+  // A 1,518-byte preemptable frame dequeued at s = 50,000 ns, with lead 0,
+  // during a hold that lasts until s = 60,000 ns, s gaining 2 ns per cycle.
+  // While held Xa keeps its distance from s, so at the release the frame's
+  // 1,230.4 ns are still counted. Without the hold rule Xa goes stale at
+  // 51,232 ns and is set to s, and the frame is lost.
+  task automatic test_preempt_projection();
+    longint unsigned duration = 1538 * longint'(NS_PER_BYTE_LARGE);
+    longint unsigned held;
+    longint unsigned free_running;
+    int unsigned     s = 50_000;
+
+    held = cht_dpi_projection_step(0, s - 2, s, 1, 1, s, duration);
+    check(held == (longint'(s) << 16) + duration, "dequeue from a stale projection");
+    free_running = held;
+    while (s < 60_000) begin
+      held         = cht_dpi_projection_step(held, s, s + 2, 1, 0, 0, 0);
+      free_running = cht_dpi_projection_step(free_running, s, s + 2, 0, 0, 0, 0);
+      s += 2;
+    end
+    check(held - (longint'(s) << 16) == duration, $sformatf(
+          "held frame counted at the release: Xa - s = %0d / 65536 ns", held - (longint'(s) << 16)));
+    check(free_running == longint'(s) << 16, "projection without the hold rule set to s");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1502,6 +1888,12 @@ module tb_model_selftest;
     test_select_statistics();
     test_byte_limit();
     test_time_base();
+    test_preempt_channels();
+    test_preempt_registers();
+    test_preempt_hold();
+    test_preempt_gate();
+    test_preempt_start();
+    test_preempt_projection();
     if (failures != 0) begin
       $display("TEST FAILED checks=%0d failures=%0d", checks, failures);
       $fatal(1, "model self-test failed");

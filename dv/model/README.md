@@ -254,7 +254,7 @@ so a testbench that never sets a preemptable bit needs no change.
 | `int unsigned cht_dpi_class_channels(chandle model, int unsigned port, int unsigned traffic_class, longint unsigned first, longint unsigned last)` | Channels a selection of the class from cycle first to last can take, bit 0 express and bit 1 preemptable |
 | `int unsigned cht_dpi_start_time(int unsigned channel, int unsigned s, int unsigned lead, int unsigned holdover, int unsigned g_express, int unsigned g_all)` | Start time A of section 13.4 |
 | `int unsigned cht_dpi_gate_budget(int unsigned start, int unsigned close, int unsigned bytes_per_ns)` | Budget of section 10.7.1 in bytes |
-| `longint unsigned cht_dpi_projected_end(int unsigned start, int unsigned wire, int unsigned ns_per_byte)` | A + N with 16 fraction bits |
+| `longint unsigned cht_dpi_projected_end(int unsigned start, int unsigned wire_bytes, int unsigned ns_per_byte)` | A + N with 16 fraction bits |
 | `longint unsigned cht_dpi_projection_step(longint unsigned x, int unsigned s_before, int unsigned s, bit held, bit update, int unsigned start, longint unsigned duration)` | One cycle of a projection with 16 fraction bits (sections 10.4 and 13.4) |
 
 ## 5 Self-test
