@@ -1011,10 +1011,11 @@ static void pause_add(span_t *spans, unsigned *count, uint64_t first, uint64_t l
 }
 
 /* Time from `from` to `to` during which the preemptable channel of the port
- * was paused: express frames on the wire with their gap and the overhead of
- * a preemption (44 bytes), and hold levels of the gate timelines, 1 or
- * either, until the MAC has seen them (8 cycles), and hold_request levels
- * seen high */
+ * was paused: express frames on the wire with the mCRC and gap before them
+ * (20 bytes) and the gap, continuation preamble and a margin after them (44
+ * bytes), hold levels of the gate timelines, 1 or either, until the MAC has
+ * seen the release and sent a preamble (10 cycles and 8 bytes), and
+ * hold_request levels seen high */
 static uint64_t paused_time(const cht_select_t *select, unsigned port,
                             const segment_t segments[2][SEGMENTS_MAX], const unsigned count[2],
                             uint64_t from, uint64_t to)
@@ -1022,8 +1023,10 @@ static uint64_t paused_time(const cht_select_t *select, unsigned port,
     static span_t      spans[PAUSES_MAX];
     unsigned           used  = 0;
     const port_gate_t *gate  = &select->swaps[select->swap_count - 1].contents.gate[port];
+    uint64_t           head  = (uint64_t)(20.0 * gate->ns_per_byte / 65536.0) + 1;
     uint64_t           tail  = (uint64_t)(44.0 * gate->ns_per_byte / 65536.0) + 1;
-    uint64_t           lag   = (uint64_t)(8.0 * select->ns_per_cycle) + 16;
+    uint64_t           lag   = (uint64_t)(10.0 * select->ns_per_cycle +
+                                           8.0 * gate->ns_per_byte / 65536.0) + 16;
     uint64_t           total = 0;
     uint64_t           end   = 0;
     unsigned           i;
@@ -1034,7 +1037,8 @@ static uint64_t paused_time(const cht_select_t *select, unsigned port,
     for (i = 0; i < EXPRESS_SPANS; i++) {
         const span_t *span = &select->express[port][i];
         if (span->last != 0)
-            pause_add(spans, &used, span->first, span->last + tail, from, to);
+            pause_add(spans, &used, span->first > head ? span->first - head : 0,
+                      span->last + tail, from, to);
     }
 
     for (late = 0; late < 2; late++) {

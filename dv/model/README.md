@@ -26,7 +26,7 @@ The files are listed in the following table.
 | cht_model_edit.c | Egress editor and CRC-32 (zlib) |
 | cht_model_regulator.c | Token-bucket regulators, group eligibility times, dampers, expiry of stored times, regulator and damper tables |
 | cht_model_dpi.c | DPI-C entry points |
-| cht_model_select.c | Shaper, round-robin and gate algorithms, shaper and gate tables by bank, gate engine timeline, DPI-C entry points of this part |
+| cht_model_select.c | Shaper, round-robin and gate algorithms, shaper and gate tables by bank, gate engine timeline, hold levels, channels by bank, gate windows of preemptable frames, start time and projection, DPI-C entry points of this part |
 | cht_model_stats.c | Expected statistics table entries |
 | cht_model_time_base.c | Prescaler check of local time sampled in every cycle |
 | cht_model_select.h, cht_model_select_int.h | Interface and state of the two files above |
@@ -235,7 +235,89 @@ first has cleared (the register file refuses it). A start time more than
 
 ## 5 Frame preemption
 
-### 5.1 Calls
+Every port has an express channel (0) and a preemptable channel (1), each
+with its own read requests, frame streams and editor (section 13 of the
+specification). The model keeps the preemptable bit of every TBL_SHAPER
+entry and the hold bit of every TBL_GATE list entry in the bank contents
+that each swap freezes, and PORT_HOLDOVER in the register versions. Reads
+of PORT_HOLDOVER are checked against the register versions, with the reset
+values 1,234 ns in the large build and 4,935 ns in the small build. A read
+of HOLD_STATUS is checked against the `hold_request` levels that the test
+reported in the APB window before its completion, and is not checked when
+the test reports none. The error counters take the events of both editors
+of a port, so two events in one cycle add 2.
+
+### 5.1 Checks
+
+The checks added for the two channels are listed in the following table.
+With every class express and no hold bit set they all pass trivially and
+the checks of section 2 behave as before.
+
+| Event | Check |
+|---|---|
+| Read request | The channel is allowed by the preemptable bit of the frame's class in a bank that can have been active in the cycles in which the frame can have been selected (section 10.2, from `select_first` to 4 cycles before the read request) |
+| MAC frame | Frames of one channel of a port leave in that channel's read-request order, with bytes, length, abort flag, tag and FCS as in section 2. A frame of a class starts after the last beat of every frame of that class read earlier on the other channel, and no frame of a class reaches the MAC while an earlier frame of that class has not. |
+| Gate, express frame | As in section 4, from the first to the last beat |
+| Gate, preemptable frame | The rule of 5.3 |
+| hold_request (every cycle the test reports) | The level equals the hold bit of the gate list entry that the timeline gives, within the tolerance of 5.2 |
+| HOLD_STATUS read | Every bit equals a level that its port showed in the APB window before the completion |
+
+### 5.2 Outcomes left free
+
+The outcomes that section 13 leaves free, or that the testbench cannot
+place exactly, are listed in the following table. Each is accepted in full
+and nothing outside it.
+
+| Outcome | Accepted |
+|---|---|
+| Channel of a read whose selection window meets a swap window (the APB window before the swap write's reported completion, plus one cycle) | Either channel, counted as reads open to either channel |
+| `hold_request` of cycle c | The hold bit of the entry at the synchronized time of cycle c - 7 or c - 6, since the flip-flop shows the gate view of c - 1, the engine state of c - 5, whose entry follows s, which is `sync_time` registered once or twice. Where the two differ, either level. |
+| `hold_request` near a swap | Either level where the timeline with every swap at its earliest time and the one with every swap at its latest time differ |
+| `hold_request` at the start of a list | Either level until one fetch of the list RAM (2P + 6 cycles, with a quarter added and 16 ns) after the engine took its bank, and, for a start time in the past, until one fetch per entry already past and one more |
+| `hold_request` after a cycle with `sync_time_valid` low | 0 while both views of the cycle have the valid bit low, then either level while the engine can still be stepping through the entries since the base time ((entries + 2) x (2P + 6) + 16 cycles) |
+| Level of a cycle that the model has not yet judged | `cht_dpi_hold_expect` returns -2 until the views of the cycle are in the history of the last 4,096 cycles; a level is judged 8 cycles plus the APB window after its cycle, when every swap that can have been executed by then has been reported |
+
+### 5.3 Gate windows of preemptable frames
+
+A preemptable frame is checked by its class's windows, as an express frame
+is, but the MAC pauses it while express frames pass and while the port is
+held. Section 13.4 gives it a start time A at or after Ga(p), which counts
+every frame dequeued on the port before it, and the gate check admits it
+only when A + N lies at or before the close of its window. After the
+selection the frame is delayed only by express frames dequeued after it and
+by holds, so its last byte lies at or before the close plus the time its
+channel was paused after the selection. The model therefore requires the
+following, with times in synchronized nanoseconds.
+
+* An open window [o, close) of the frame's class must exist with o at or
+  before the frame's first beat, such that the last beat less the time
+  paused from the later of o and the earliest selection to the last beat
+  lies at or before close.
+* The earliest selection is the synchronized time of the frame's
+  `select_first` cycle less 1,000 ns.
+* Paused time is the union of three kinds of interval: every express frame
+  of the port from 20 bytes before its first beat to 44 bytes after its last
+  beat, every hold level 1 or either of both gate timelines until 10 cycles
+  and 8 byte times after its end, and every cycle in which the test reported
+  `hold_request` high.
+
+Counting a pause before the selection, or a hold during which the MAC was
+still finishing a fragment, can only make the check looser, never fail a
+frame that the specification allows. The check cannot tell a frame that the
+MAC sent during a hold from one it paused, so it trusts the testbench's MAC
+to hold. A frame within the exempt time after a change from the hold mask
+to a running list is exempt, as an express frame is (section 4).
+
+The start time of section 13.4 and the budget of section 10.7.1 are also
+available as pure functions, so that a test can compute the latest end
+time that the guard band allows for an express frame checked while a
+preemptable frame is on the wire (P-3). The projection step gives one
+cycle of Xa(p) or Xe(p), with the advance by s while held (P-5). The checks
+of the gate windows test both rules on the wire, because an express frame
+that starts before the preemptable frame can finish, or a preemptable
+frame selected while the held bytes are still owed, ends after its close.
+
+### 5.4 Calls
 
 The testbench reports both channels of every port through the calls in the
 following table. The calls without a channel are kept and act on channel 0,
@@ -257,7 +339,7 @@ so a testbench that never sets a preemptable bit needs no change.
 | `longint unsigned cht_dpi_projected_end(int unsigned start, int unsigned wire_bytes, int unsigned ns_per_byte)` | A + N with 16 fraction bits |
 | `longint unsigned cht_dpi_projection_step(longint unsigned x, int unsigned s_before, int unsigned s, bit held, bit update, int unsigned start, longint unsigned duration)` | One cycle of a projection with 16 fraction bits (sections 10.4 and 13.4) |
 
-## 5 Self-test
+## 6 Self-test
 
 The self-test (test/tb_model_selftest.sv) drives the model through DPI with
 examples worked out by hand from the figures of the specification: the
@@ -273,12 +355,26 @@ bucket, give damper times for tags of 0, delta - 1, delta, 2^31 + 1 and all
 ones, test the nonconforming rule at t7 + 2 and t7 + 3, and find a full
 bucket after a time load, CBS credits and shares, DRR rounds, gate windows, the bank change
 of a running list after a swap, the phase of a list whose start time has
-passed at the swap, and statistics entries. Each example that carries a planted fault must
-be reported by the model. It is registered as `model_selftest_large` and
+passed at the swap, and statistics entries. The preemption examples send a frame on each channel, with the express
+frame passing the preemptable one, read a preemptable class on the express
+channel and send a preemptable frame on the express stream (both
+reported), allow either channel only within a swap window, move a class to
+the preemptable channel and start its frame one cycle before the last
+frame on the old channel ends (reported), read PORT_HOLDOVER after reset
+and a write, follow `hold_request` through two hold entries and a cycle
+with the valid bit low (a level two cycles late and a wrong HOLD_STATUS
+are reported), pass a preemptable frame paused by an express frame and a
+hold and report it without the express frame, and work the P-3 case of the
+design review (10 Gb/s, partner without preemption, holdover 1,234 ns, a
+1,518-byte preemptable frame from 18,760 ns, a 1,020-wire-byte express
+frame checked at 18,900 ns against a close at 20,000 ns is refused) and
+the P-5 case (a 1,518-byte preemptable frame dequeued during a hold is
+still counted at the release). Each example that carries a planted fault
+must be reported by the model. It is registered as `model_selftest_large` and
 `model_selftest_small` in dv/tests.list and runs with
 `python3 scripts/run_tests.py 'model_selftest*'`.
 
-## 5 Profile meter
+## 7 Profile meter
 
 The meter of section 5 of the specification is kept in cht_model_meter.c.
 Each meter has a ring of 32 sums, the running sum, the last granule and the
@@ -321,7 +417,7 @@ a verdict-3 window), then checks 8 random programs of 4,000 frames against
 a brute-force recount. It is registered as `model_meter_selftest_large` and
 `model_meter_selftest_small`.
 
-## 6 Time base
+## 8 Time base
 
 A test that samples local time in every cycle hands each sample to the
 model, and the model checks the samples against the prescaler of section 2.2
