@@ -1744,12 +1744,13 @@ module tb_model_selftest;
   // (PCP 0) is preemptable, class 3 (PCP 6) express. The frames lie in the
   // second cycle, past the 2.7 us after the list start that are exempt.
   // The preemptable frame starts at 26,400 ns, pauses for the express
-  // frame from 26,600 to 27,400 ns and its 44 bytes of gap and preemption
-  // overhead (36 ns), then for the hold from 28,000 to 30,000 ns and the 8
-  // cycles (16 ns) plus 16 ns the MAC takes to see it, and ends at
-  // 30,466 ns. The last 32 ns of the hold before 25,000 ns also count, so
-  // 30,466 - 836 - 2,064 = 27,566 ns lies before the close at 28,000 ns.
-  // Without the express frame it would end at 28,402 ns, which is reported.
+  // frame from 26,600 to 27,400 ns with 20 bytes before it and 44 after it
+  // (16 and 36 ns), then for the hold from 28,000 to 30,000 ns and the 10
+  // cycles and 8 byte times (26 ns) plus 16 ns the MAC takes to resume, and
+  // ends at 30,466 ns. The last 42 ns of the hold before 25,000 ns also
+  // count, so 30,466 - 852 - 2,084 = 27,530 ns lies before the close at
+  // 28,000 ns. Without the express frame it would end at 28,382 ns, which
+  // is reported.
   task automatic test_preempt_gate();
     chandle model;
     int     verdict;
@@ -1784,6 +1785,10 @@ module tb_model_selftest;
         $display("selftest: preemptable frame without its express pause, planted fault: %s",
                  cht_dpi_gate_text());
         check(verdict == 1, "planted fault: preemptable frame past its window not reported");
+        check(cht_dpi_gate_text() == {"port 4 class 0 preemptable frame of 100 bytes on the ",
+                                      "wire from 26400 to 30466 ns, 28382 ns without its ",
+                                      "pauses, after the close at 28000 ns of every window ",
+                                      "open by its first beat"}, "pauses of the planted frame");
       end else begin
         check(verdict == 0, $sformatf("preemptable frame paused by express and hold: %0d %s",
                                       verdict, cht_dpi_gate_text()));
