@@ -283,7 +283,7 @@ struct cht_model {
     uint64_t two_outcome;
     uint64_t mode_frames;
     uint64_t mode_ambiguous;
-    unsigned mode_floor[CHT_MAX_PORTS];
+    unsigned mode_floor[CHT_MAX_PORTS][CHT_CHANNELS];
     int      mode_chosen[CHT_MAX_PORTS];
     uint64_t contested;
     uint64_t discards[CHT_NUM_REASONS];
@@ -1781,6 +1781,12 @@ static void check_priority(cht_model_t *model, const record_t *record, uint64_t 
         list_t   *list = &model->appended[tq];
         record_t *head;
 
+        /* Each channel chooses among its own classes, and the express
+         * channel goes first whatever the classes (section 13.4) */
+        if (cht_select_channels(model->select, port, level, select_first ? select_first - 1 : 0,
+                                cycle - 4) != 1u << record->channel)
+            continue;
+
         while (list->head < list->count && list->items[list->head]->outcome == OUT_READ)
             list->head++;
         if (list->head >= list->count)
@@ -2552,12 +2558,13 @@ void cht_model_mac_frame_channel(cht_model_t *model, uint32_t port, uint32_t cha
      * read request. */
     regulate_upto(model, record);
 
-    /* Modes of a port are taken in write order across its frames, so the
-     * lowest matching entry at or above the floor is chosen */
+    /* Modes of a port are taken in write order across the frames of each
+     * channel, which reach the MAC in selection order, so the lowest
+     * matching entry at or above the channel's floor is chosen */
     history = &model->config.modes[port];
     mode_window(model, record, port, &low, &high);
-    if (low < model->mode_floor[port])
-        low = model->mode_floor[port];
+    if (low < model->mode_floor[port][channel])
+        low = model->mode_floor[port][channel];
     model->mode_frames++;
     for (k = low + 1; k <= high; k++) {
         if (history->items[k].mode != history->items[low].mode) {
@@ -2611,7 +2618,7 @@ void cht_model_mac_frame_channel(cht_model_t *model, uint32_t port, uint32_t cha
 
     model->checks++;
     if (matched) {
-        model->mode_floor[port]  = chosen;
+        model->mode_floor[port][channel] = chosen;
         model->mode_chosen[port] = (int)history->items[chosen].mode;
         if (history->items[chosen].mode == CHT_MODE_INSERT)
             check_insert_tag(model, record, bytes, length, t2);

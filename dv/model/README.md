@@ -261,6 +261,8 @@ the checks of section 2 behave as before.
 | Gate, preemptable frame | The rule of 5.3 |
 | hold_request (every cycle the test reports) | The level equals the hold bit of the gate list entry that the timeline gives, within the tolerance of 5.2 |
 | HOLD_STATUS read | Every bit equals a level that its port showed in the APB window before the completion |
+| Strict priority | Only higher classes of the read frame's own channel, in every bank that can have been active, serve as witnesses, because each channel chooses among its own classes and the express channel goes first |
+| Edit mode | The write order of PORT_EDIT_MODE is kept per channel, because frames of the two channels reach the MAC in another order than their selections |
 
 ### 5.2 Outcomes left free
 
