@@ -1153,9 +1153,14 @@ static int gate_preempt(cht_select_t *select, unsigned port, const mac_item_t *i
     uint64_t  exempt = exempt_time(select, port);
     int       late;
 
+    /* A step of synchronized time between the selection and the frame
+     * leaves the selection's time unusable, and then only the windows
+     * bound the pauses */
     if (item->select_first != 0) {
         earliest = sync_of_cycle(select, item->select_first);
         earliest = earliest > 1000 ? earliest - 1000 : 0;
+        if (earliest > first)
+            earliest = 0;
     }
     for (late = 0; late < 2; late++) {
         count[late] = timeline(select, port, late, segments[late]);
