@@ -4170,8 +4170,8 @@ channel raises the interrupt cause of its kind.
 The dequeue request carries the channel of the selected class in
 ``dequeue.channel``. The queue manager copies it into ``job.channel`` and
 ``rdreq.channel``, and the job waits at the head of the shared job queue
-(7.9) for the ready of the editor of its port and channel. Jobs and read
-requests of one channel of a port leave in dequeue order.
+(7.9) for the ready of the editor of its port and channel. Jobs leave in
+dequeue order, and so do read requests, as in 7.9.
 
 The queue manager counts the frames in flight per port and channel, from the
 cycle after the dequeue is accepted to the cycle after the last beat of the
@@ -4276,7 +4276,11 @@ When ``sync_time`` first reaches the start of an entry in cycle j and that
 entry is already known (10.7), the gates of port p take its mask in the
 gate check of cycle j + 6, and ``hold_request[p]`` shows its hold bit from
 cycle j + 7. The start of a list (the wait state reaching T0) follows the
-same timing.
+same timing. A list started in the past steps through the entries already
+past, one per fetch (10.7), and the request shows the hold bit of each while
+it is current, so it can change several times before the list has caught up.
+Software that needs a defined level from the start gives those entries the
+level of the entry that will be current.
 
 While the request is high the MAC holds the preemptable channel, which fills
 to its byte limit and then waits. Nothing else of the port is affected.
