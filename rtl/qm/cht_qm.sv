@@ -50,9 +50,9 @@ module cht_qm
     output logic                     dequeue_ready,
     input  dequeue_t                 dequeue,
 
-    // Frames in flight per port
-    input  logic [CFG.ports-1:0] frame_sent,
-    output logic [CFG.ports-1:0] port_allow,
+    // Frames in flight per port and channel
+    input  logic [CFG.ports-1:0][CHANNELS-1:0] frame_sent,
+    output logic [CFG.ports-1:0][CHANNELS-1:0] port_allow,
 
     // Editors and packet buffer
     output logic   job_valid,
@@ -178,6 +178,7 @@ module cht_qm
   logic          expiry_waiting;
   cht_tx_rec_t   popped_head;
   edit_mode_t    popped_head_mode;
+  logic          popped_head_channel;
   logic          popped_waiting;
 
   always_comb begin
@@ -428,15 +429,16 @@ module cht_qm
   );
 
   // ===========================================================================
-  // Frames in flight per port
+  // Frames in flight per port and channel
   // ===========================================================================
-  // The jobs of all ports share one output queue, whose head waits for its
-  // own editor. A port is therefore held to as many frames between dequeue
-  // and the end of transmission as its editor can queue, so the editor of
-  // the head always has room and a stalled MAC stops only its own port.
+  // The jobs of all ports share one output queue, whose head waits for the
+  // editor of its own port and channel. Each channel is therefore held to as
+  // many frames between dequeue and the end of transmission as its editor can
+  // queue, so the editor of the head always has room and a stalled MAC
+  // channel stops only itself.
 
-  logic [CFG.ports-1:0][PORT_FRAMES_W-1:0] port_frames;
-  logic                                    dequeue_fire;
+  logic [CFG.ports-1:0][CHANNELS-1:0][PORT_FRAMES_W-1:0] port_frames;
+  logic                                                  dequeue_fire;
 
   assign dequeue_fire = dequeue_valid && dequeue_ready;
 
@@ -445,16 +447,22 @@ module cht_qm
       port_frames <= '0;
     end else begin
       for (int port = 0; port < CFG.ports; port++) begin
-        port_frames[port] <= port_frames[port]
-            + PORT_FRAMES_W'(dequeue_fire && 32'(dequeue.port) == port)
-            - PORT_FRAMES_W'(frame_sent[port]);
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          port_frames[port][channel] <= port_frames[port][channel]
+              + PORT_FRAMES_W'(dequeue_fire && 32'(dequeue.port) == port
+                               && 32'(dequeue.channel) == channel)
+              - PORT_FRAMES_W'(frame_sent[port][channel]);
+        end
       end
     end
   end
 
   always_comb begin
     for (int port = 0; port < CFG.ports; port++) begin
-      port_allow[port] = init_done && (port_frames[port] < PORT_FRAMES_W'(PORT_FRAMES));
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        port_allow[port][channel] = init_done
+            && (port_frames[port][channel] < PORT_FRAMES_W'(PORT_FRAMES));
+      end
     end
   end
 
@@ -463,6 +471,7 @@ module cht_qm
   // ===========================================================================
 
   typedef struct packed {
+    logic        channel;
     edit_mode_t  edit_mode;
     cht_tx_rec_t rec;
   } popped_entry_t;
@@ -470,21 +479,25 @@ module cht_qm
   logic          popped_push_ready;
   logic          expiry_push_ready;
   edit_mode_t    dequeue_mode;
+  logic          dequeue_channel;
   popped_entry_t popped_entry;
   popped_entry_t popped_out;
 
   // The queues pop a record in the cycle after the dequeue, so the mode
-  // of the request is held for that cycle
+  // and channel of the request are held for that cycle
   always_ff @(posedge clk) begin
     if (dequeue_fire) begin
-      dequeue_mode <= dequeue.edit_mode;
+      dequeue_mode    <= dequeue.edit_mode;
+      dequeue_channel <= dequeue.channel;
     end
   end
 
+  assign popped_entry.channel   = dequeue_channel;
   assign popped_entry.edit_mode = dequeue_mode;
   assign popped_entry.rec       = popped_rec;
   assign popped_head            = popped_out.rec;
   assign popped_head_mode       = popped_out.edit_mode;
+  assign popped_head_channel    = popped_out.channel;
 
   // Queues below are sized by credits, so their fill levels are not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -527,6 +540,7 @@ module cht_qm
   logic        result_expiry;
   cht_tx_rec_t result_rec;
   edit_mode_t  result_mode;
+  logic        result_channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,9 +552,10 @@ module cht_qm
 
   always_ff @(posedge clk) begin
     if (read_expiry || read_dequeue) begin
-      result_expiry <= read_expiry;
-      result_rec    <= popped_head;
-      result_mode   <= popped_head_mode;
+      result_expiry  <= read_expiry;
+      result_rec     <= popped_head;
+      result_mode    <= popped_head_mode;
+      result_channel <= popped_head_channel;
       if (read_expiry) begin
         result_rec.id <= expiry_id;
       end
@@ -573,11 +588,13 @@ module cht_qm
     new_job.traffic_class       = desc_rdata.traffic_class;
     new_job.stream_valid        = desc_rdata.stream_valid;
     new_job.stream              = desc_rdata.stream;
+    new_job.channel             = result_channel;
 
     new_rdreq                   = '0;
     new_rdreq.port              = desc_rdata.egress_port;
     new_rdreq.handle            = desc_rdata.handle;
     new_rdreq.length            = result_rec.length;
+    new_rdreq.channel           = result_channel;
 
     expiry_discard              = '0;
     expiry_discard.handle       = desc_rdata.handle;
@@ -738,23 +755,26 @@ module cht_qm
 
   a_dequeue_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !dequeue_fire || port_allow[PORT_BITS'(dequeue.port)]);
+    !dequeue_fire || port_allow[PORT_BITS'(dequeue.port)][dequeue.channel]);
 
-  // A port never sends more frames than it dequeued
-  logic [CFG.ports-1:0] port_holds_frame;
+  // A channel never sends more frames than it dequeued
+  logic [CFG.ports-1:0][CHANNELS-1:0] channel_holds_frame;
 
   always_comb begin
     for (int port = 0; port < CFG.ports; port++) begin
-      port_holds_frame[port] = (port_frames[port] != '0);
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        channel_holds_frame[port][channel] = (port_frames[port][channel] != '0);
+      end
     end
   end
 
   a_frame_sent_dequeued :
-  assert property (@(posedge clk) disable iff (!rst_n) (frame_sent & ~port_holds_frame) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (frame_sent & ~channel_holds_frame) == '0);
 
   a_port_frames_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !dequeue_fire || port_frames[PORT_BITS'(dequeue.port)] < PORT_FRAMES_W'(PORT_FRAMES));
+    !dequeue_fire
+    || port_frames[PORT_BITS'(dequeue.port)][dequeue.channel] < PORT_FRAMES_W'(PORT_FRAMES));
 
   a_dequeue_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)
