@@ -66,12 +66,14 @@
 #define CHT_CAPTURE_SYNC_HIGH       0x0050u
 #define CHT_CAPTURE_SYNC_VALID      0x0054u
 #define CHT_FREE_COUNT              0x0058u
+#define CHT_HOLD_STATUS             0x005Cu
 
 #define CHT_STATUS_INIT_DONE        0x00000001u
 #define CHT_STATUS_SWAP_PENDING     0x00000002u
 #define CHT_STATUS_ACTIVE_BANK      0x00000004u
 #define CHT_STATUS_IDLE             0x00000008u
 #define CHT_FREE_COUNT_MASK         0x00007FFFu
+#define CHT_HOLD_STATUS_PORT(p)     (1u << (unsigned)(p))
 
 /* ==========================================================================
  * Interrupts
@@ -232,6 +234,7 @@
 #define CHT_PORT_TC_SHAPED(p)       (0x100Cu + 32u * (unsigned)(p))
 #define CHT_PORT_BYTE_LIMIT(p)      (0x1010u + 32u * (unsigned)(p))
 #define CHT_PORT_TICKS_PER_BYTE(p)  (0x1014u + 32u * (unsigned)(p))
+#define CHT_PORT_HOLDOVER(p)        (0x1018u + 32u * (unsigned)(p))
 
 #define CHT_EDIT_TRANSPARENT        0u
 #define CHT_EDIT_INSERT             1u
@@ -247,6 +250,7 @@
 #define CHT_PORT_TC_SHAPED_MASK     0x000000FFu
 #define CHT_PORT_BYTE_LIMIT_MASK    0x0000FFFFu
 #define CHT_PORT_TICKS_MASK         0x00FFFFFFu
+#define CHT_PORT_HOLDOVER_MASK      0x0000FFFFu
 
 #define CHT_PORT_EDIT_MODE_RESET    0x00000000u
 #define CHT_PORT_PCP_TC_MAP_RESET   0x006D2240u
@@ -255,6 +259,8 @@
 #define CHT_PORT_BYTE_LIMIT_RESET   192u
 #define CHT_PORT_TICKS_LARGE_RESET  0x0000624Eu
 #define CHT_PORT_TICKS_SMALL_RESET  0x00018937u
+#define CHT_HOLDOVER_LARGE_RESET    1234u      /* nanoseconds */
+#define CHT_HOLDOVER_SMALL_RESET    4935u
 
 /* ==========================================================================
  * Buffer thresholds, shadow bank
@@ -350,6 +356,7 @@
 #define CHT_SHAPER_STRICT                0u
 #define CHT_SHAPER_CBS                   1u
 #define CHT_SHAPER_DRR                   2u
+#define CHT_SHAPER_PREEMPTABLE_LSB       2u
 #define CHT_SHAPER_IDLE_SLOPE_LSB        32u    /* bytes per tick, Q8.16 */
 #define CHT_SHAPER_IDLE_SLOPE_W          24u
 #define CHT_SHAPER_HI_CREDIT_LSB         64u
@@ -362,6 +369,7 @@
 #define CHT_GATE_SCHEDULE                16u
 #define CHT_GATE_PORT_TIMING             17u
 #define CHT_GATE_MASK_LSB                0u
+#define CHT_GATE_HOLD_LSB                8u
 #define CHT_GATE_INTERVAL_LSB            32u    /* nanoseconds */
 #define CHT_GATE_BASE_TIME_LSB           0u     /* 64 bits, nanoseconds */
 #define CHT_GATE_CYCLE_TIME_LSB          64u

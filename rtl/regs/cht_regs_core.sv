@@ -49,13 +49,18 @@ module cht_regs_core
   localparam longint LINE_RATE = longint'(CFG.line_rate_mbps);
   localparam longint TICKS_Q16 = (longint'(8 * CORE_MHZ) * 65536 * 2 + LINE_RATE) / (2 * LINE_RATE);
 
+  // Wire time of a 1,522-byte frame with preamble and gap, in ns rounded up
+  localparam longint HOLDOVER_BITS = longint'(8 * (1522 + 20)) * 1000;
+  localparam longint HOLDOVER_NS = (HOLDOVER_BITS + LINE_RATE - 1) / LINE_RATE;
+
   localparam cht_port_csr_t PORT_RESET = '{
       edit_mode: EDIT_TRANSPARENT,
       pcp_tc_map: 24'h6D_2240,
       lc_tc_map: 12'h977,
       tc_shaped: 8'hF0,
       byte_limit: LIMIT_W'(192),
-      ticks_per_byte: RATE_W'(TICKS_Q16)
+      ticks_per_byte: RATE_W'(TICKS_Q16),
+      holdover: HOLDOVER_W'(HOLDOVER_NS)
   };
 
   localparam cht_buffer_csr_t BUFFER_RESET = '{
@@ -109,6 +114,7 @@ module cht_regs_core
     R_CAPTURE_SYNC_HIGH,
     R_CAPTURE_SYNC_VALID,
     R_FREE_COUNT,
+    R_HOLD_STATUS,
     R_IRQ_STATUS,
     R_IRQ_ENABLE,
     R_IRQ_DROP_SELECT,
@@ -127,6 +133,7 @@ module cht_regs_core
     R_PORT_TC_SHAPED,
     R_PORT_BYTE_LIMIT,
     R_PORT_TICKS_PER_BYTE,
+    R_PORT_HOLDOVER,
     R_CLASS_MIN,
     R_PORT_MIN,
     R_ALPHA,
@@ -196,9 +203,9 @@ module cht_regs_core
   logic            [                 1:0]                 counter_group;
   logic                                                   drop_event_q;
   drop_reason_e                                           drop_reason_q;
-  logic            [       CFG.ports-1:0]                 fcs_error_q;
-  logic            [       CFG.ports-1:0]                 read_error_q;
-  logic            [       CFG.ports-1:0]                 length_error_q;
+  logic            [        CHANNELS-1:0][ CFG.ports-1:0] fcs_error_q;
+  logic            [        CHANNELS-1:0][ CFG.ports-1:0] read_error_q;
+  logic            [        CHANNELS-1:0][ CFG.ports-1:0] length_error_q;
   logic            [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] drop_count;
   logic            [       CFG.ports-1:0][APB_DATA_W-1:0] fcs_count;
   logic            [       CFG.ports-1:0][APB_DATA_W-1:0] read_count;
@@ -321,6 +328,7 @@ module cht_regs_core
         8'h50:   decode_kind = R_CAPTURE_SYNC_HIGH;
         8'h54:   decode_kind = R_CAPTURE_SYNC_VALID;
         8'h58:   decode_kind = R_FREE_COUNT;
+        8'h5C:   decode_kind = R_HOLD_STATUS;
         8'h60:   decode_kind = R_IRQ_STATUS;
         8'h64:   decode_kind = R_IRQ_ENABLE;
         8'h68:   decode_kind = R_IRQ_DROP_SELECT;
@@ -359,6 +367,7 @@ module cht_regs_core
           3'd3:    decode_kind = R_PORT_TC_SHAPED;
           3'd4:    decode_kind = R_PORT_BYTE_LIMIT;
           3'd5:    decode_kind = R_PORT_TICKS_PER_BYTE;
+          3'd6:    decode_kind = R_PORT_HOLDOVER;
           default: decode_kind = R_NONE;
         endcase
       end
@@ -382,7 +391,7 @@ module cht_regs_core
   assign decode_read_only = decode_kind inside {
       R_ID, R_BUILD_PORTS, R_BUILD_LINE_RATE, R_BUILD_STREAMS, R_BUILD_METERS,
       R_BUILD_DESCRIPTORS, R_STATUS, R_NOW, R_CAPTURE_LOCAL, R_CAPTURE_SYNC_LOW,
-      R_CAPTURE_SYNC_HIGH, R_CAPTURE_SYNC_VALID, R_FREE_COUNT, R_TBL_STATUS};
+      R_CAPTURE_SYNC_HIGH, R_CAPTURE_SYNC_VALID, R_FREE_COUNT, R_HOLD_STATUS, R_TBL_STATUS};
 
   always_comb begin
     decode_bad_value = 1'b0;
@@ -446,6 +455,7 @@ module cht_regs_core
       R_CAPTURE_SYNC_HIGH: read_value = status.capture_sync[63:32];
       R_CAPTURE_SYNC_VALID: read_value = 32'(status.capture_sync_valid);
       R_FREE_COUNT: read_value = 32'(status.free_count);
+      R_HOLD_STATUS: read_value = 32'(status.hold_request[CFG.ports-1:0]);
       R_IRQ_STATUS: read_value = 32'(irq_status);
       R_IRQ_ENABLE: read_value = 32'(irq_enable);
       R_IRQ_DROP_SELECT: read_value = 32'(drop_select);
@@ -463,6 +473,7 @@ module cht_regs_core
       R_PORT_TC_SHAPED: read_value = 32'(port_cfg[index].tc_shaped);
       R_PORT_BYTE_LIMIT: read_value = 32'(port_cfg[index].byte_limit);
       R_PORT_TICKS_PER_BYTE: read_value = 32'(port_cfg[index].ticks_per_byte);
+      R_PORT_HOLDOVER: read_value = 32'(port_cfg[index].holdover);
       R_CLASS_MIN: read_value = 32'(buffer_bank[shadow].class_min[index[2:0]]);
       R_PORT_MIN: read_value = 32'(buffer_bank[shadow].port_min[index]);
       R_ALPHA: read_value = buffer_bank[shadow].alpha;
@@ -547,6 +558,7 @@ module cht_regs_core
           R_PORT_TC_SHAPED:      port_cfg[port].tc_shaped <= cmd_wdata[NUM_TC-1:0];
           R_PORT_BYTE_LIMIT:     port_cfg[port].byte_limit <= cmd_wdata[LIMIT_W-1:0];
           R_PORT_TICKS_PER_BYTE: port_cfg[port].ticks_per_byte <= cmd_wdata[RATE_W-1:0];
+          R_PORT_HOLDOVER:       port_cfg[port].holdover <= cmd_wdata[HOLDOVER_W-1:0];
           default:               ;
         endcase
       end

@@ -22,11 +22,11 @@ module cht_regs_counters
     input logic [APB_DATA_W-1:0] load_value,
 
     // Registered events, for the interrupt flags
-    output logic                         drop_event_q,
-    output drop_reason_e                 drop_reason_q,
-    output logic         [CFG.ports-1:0] fcs_error_q,
-    output logic         [CFG.ports-1:0] read_error_q,
-    output logic         [CFG.ports-1:0] length_error_q,
+    output logic                                       drop_event_q,
+    output drop_reason_e                               drop_reason_q,
+    output logic         [CHANNELS-1:0][CFG.ports-1:0] fcs_error_q,
+    output logic         [CHANNELS-1:0][CFG.ports-1:0] read_error_q,
+    output logic         [CHANNELS-1:0][CFG.ports-1:0] length_error_q,
 
     // Counter values
     output logic [NUM_DROP_REASONS-1:0][APB_DATA_W-1:0] drop_count,
@@ -54,16 +54,18 @@ module cht_regs_counters
     end else begin
       drop_event_q   <= status.drop_event;
       drop_reason_q  <= status.drop_reason;
-      fcs_error_q    <= status.fcs_error[CFG.ports-1:0];
-      read_error_q   <= status.read_error[CFG.ports-1:0];
-      length_error_q <= status.length_error[CFG.ports-1:0];
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        fcs_error_q[channel]    <= status.fcs_error[channel][CFG.ports-1:0];
+        read_error_q[channel]   <= status.read_error[channel][CFG.ports-1:0];
+        length_error_q[channel] <= status.length_error[channel][CFG.ports-1:0];
+      end
     end
   end
 
   // ===========================================================================
   // Counters
   // ===========================================================================
-  // A load and an event in one cycle give the loaded value plus one.
+  // A load and events in one cycle give the loaded value plus the events.
 
   for (genvar reason = 0; reason < NUM_DROP_REASONS; reason++) begin : g_drop
     logic load;
@@ -82,13 +84,22 @@ module cht_regs_counters
   end
 
   for (genvar port = 0; port < CFG.ports; port++) begin : g_port
-    logic load_fcs;
-    logic load_read;
-    logic load_length;
+    logic                  load_fcs;
+    logic                  load_read;
+    logic                  load_length;
+    logic [APB_DATA_W-1:0] fcs_events;
+    logic [APB_DATA_W-1:0] read_events;
+    logic [APB_DATA_W-1:0] length_events;
 
     assign load_fcs    = load_valid && load_group == GROUP_FCS && load_index == 4'(port);
     assign load_read   = load_valid && load_group == GROUP_READ && load_index == 4'(port);
     assign load_length = load_valid && load_group == GROUP_LENGTH && load_index == 4'(port);
+
+    // Both channels of the port, so up to two events per cycle
+    assign fcs_events    = APB_DATA_W'(fcs_error_q[0][port]) + APB_DATA_W'(fcs_error_q[1][port]);
+    assign read_events   = APB_DATA_W'(read_error_q[0][port]) + APB_DATA_W'(read_error_q[1][port]);
+    assign length_events = APB_DATA_W'(length_error_q[0][port])
+                         + APB_DATA_W'(length_error_q[1][port]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -96,17 +107,14 @@ module cht_regs_counters
         read_count[port]   <= '0;
         length_count[port] <= '0;
       end else begin
-        if (load_fcs || fcs_error_q[port]) begin
-          fcs_count[port] <= (load_fcs ? load_value : fcs_count[port]) +
-                             APB_DATA_W'(fcs_error_q[port]);
+        if (load_fcs || fcs_events != '0) begin
+          fcs_count[port] <= (load_fcs ? load_value : fcs_count[port]) + fcs_events;
         end
-        if (load_read || read_error_q[port]) begin
-          read_count[port] <= (load_read ? load_value : read_count[port]) +
-                              APB_DATA_W'(read_error_q[port]);
+        if (load_read || read_events != '0) begin
+          read_count[port] <= (load_read ? load_value : read_count[port]) + read_events;
         end
-        if (load_length || length_error_q[port]) begin
-          length_count[port] <= (load_length ? load_value : length_count[port]) +
-                                APB_DATA_W'(length_error_q[port]);
+        if (load_length || length_events != '0) begin
+          length_count[port] <= (load_length ? load_value : length_count[port]) + length_events;
         end
       end
     end
