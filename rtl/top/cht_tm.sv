@@ -222,11 +222,9 @@ module cht_tm
       .discard      (filter_discard)
   );
 
-  // Frames between dequeue and the last beat at the MAC, counted per port
-  logic [CFG.ports-1:0] frame_sent;
-  logic [CFG.ports-1:0] port_allow;
-
-  assign frame_sent = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+  // Frames between dequeue and the last beat at the MAC, counted per channel
+  logic [CFG.ports-1:0][CHANNELS-1:0] frame_sent;
+  logic [CFG.ports-1:0][CHANNELS-1:0] port_allow;
 
   // ===========================================================================
   // Profile meter engine
@@ -426,9 +424,9 @@ module cht_tm
   // Transmission selection
   // ===========================================================================
 
-  logic [CFG.ports-1:0][3:0] mac_bytes;
+  logic [CFG.ports-1:0][CHANNELS-1:0][3:0] mac_bytes;
 
-  logic [CFG.ports-1:0]      gate_bank;
+  logic [CFG.ports-1:0]                    gate_bank;
 
   cht_tx_select #(
       .CFG      (CFG),
@@ -448,6 +446,8 @@ module cht_tm
       .dequeue        (dequeue),
       .mac_bytes      (mac_bytes),
       .port_allow     (port_allow),
+      .frame_sent     (frame_sent),
+      .hold_request   (hold_request),
       .tbl_req        (tbl_req),
       .tbl_rsp        (tbl_rsp_tx_select),
       .gate_bank      (gate_bank)
@@ -457,47 +457,84 @@ module cht_tm
   // Egress editors
   // ===========================================================================
 
-  logic [CFG.ports-1:0] editor_job_ready;
-  logic [CFG.ports-1:0] fcs_error;
-  logic [CFG.ports-1:0] read_error;
-  logic [CFG.ports-1:0] length_error;
+  // Both channels of a port side by side, express at index 0
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  in_tvalid;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  in_tready;
+  logic [CFG.ports-1:0][CHANNELS-1:0][AXIS_DATA_W-1:0] in_tdata;
+  logic [CFG.ports-1:0][CHANNELS-1:0][AXIS_KEEP_W-1:0] in_tkeep;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  in_tlast;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  in_tuser;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  out_tvalid;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  out_tready;
+  logic [CFG.ports-1:0][CHANNELS-1:0][AXIS_DATA_W-1:0] out_tdata;
+  logic [CFG.ports-1:0][CHANNELS-1:0][AXIS_KEEP_W-1:0] out_tkeep;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  out_tlast;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  out_tuser;
 
-  logic [CFG.ports-1:0] editor_s_ready;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  editor_job_ready;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  fcs_error;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  read_error;
+  logic [CFG.ports-1:0][CHANNELS-1:0]                  length_error;
 
-  assign job_ready = editor_job_ready[job.port[$clog2(CFG.ports)-1:0]];
+  assign job_ready = editor_job_ready[job.port[$clog2(CFG.ports)-1:0]][job.channel];
 
-  // Frame inputs stay closed until initialization ends, like every other port
-  assign s_axis_tready = editor_s_ready & {CFG.ports{init_done}};
+  for (genvar port = 0; port < CFG.ports; port++) begin : g_port_streams
+    assign in_tvalid[port]  = {s_axis_pre_tvalid[port], s_axis_tvalid[port]};
+    assign in_tdata[port]   = {s_axis_pre_tdata[port], s_axis_tdata[port]};
+    assign in_tkeep[port]   = {s_axis_pre_tkeep[port], s_axis_tkeep[port]};
+    assign in_tlast[port]   = {s_axis_pre_tlast[port], s_axis_tlast[port]};
+    assign in_tuser[port]   = {s_axis_pre_tuser[port], s_axis_tuser[port]};
+    assign out_tready[port] = {m_axis_pre_tready[port], m_axis_tready[port]};
+
+    // Frame inputs stay closed until initialization ends, like every other port
+    assign s_axis_tready[port]     = in_tready[port][0] && init_done;
+    assign s_axis_pre_tready[port] = in_tready[port][1] && init_done;
+
+    assign m_axis_tvalid[port]     = out_tvalid[port][0];
+    assign m_axis_tdata[port]      = out_tdata[port][0];
+    assign m_axis_tkeep[port]      = out_tkeep[port][0];
+    assign m_axis_tlast[port]      = out_tlast[port][0];
+    assign m_axis_tuser[port]      = out_tuser[port][0];
+    assign m_axis_pre_tvalid[port] = out_tvalid[port][1];
+    assign m_axis_pre_tdata[port]  = out_tdata[port][1];
+    assign m_axis_pre_tkeep[port]  = out_tkeep[port][1];
+    assign m_axis_pre_tlast[port]  = out_tlast[port][1];
+    assign m_axis_pre_tuser[port]  = out_tuser[port][1];
+  end
+
+  assign frame_sent = out_tvalid & out_tready & out_tlast;
 
   for (genvar port = 0; port < CFG.ports; port++) begin : g_editor
-    cht_editor #(
-        .CFG  (CFG),
-        .job_t(job_t)
-    ) u_editor (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .tag_ethertype(csr.tag_ethertype),
-        .now          (now),
-        .job_valid    (job_valid && job.port == port_t'(port)),
-        .job_ready    (editor_job_ready[port]),
-        .job          (job),
-        .s_axis_tvalid(s_axis_tvalid[port] && init_done),
-        .s_axis_tready(editor_s_ready[port]),
-        .s_axis_tdata (s_axis_tdata[port]),
-        .s_axis_tkeep (s_axis_tkeep[port]),
-        .s_axis_tlast (s_axis_tlast[port]),
-        .s_axis_tuser (s_axis_tuser[port]),
-        .m_axis_tvalid(m_axis_tvalid[port]),
-        .m_axis_tready(m_axis_tready[port]),
-        .m_axis_tdata (m_axis_tdata[port]),
-        .m_axis_tkeep (m_axis_tkeep[port]),
-        .m_axis_tlast (m_axis_tlast[port]),
-        .m_axis_tuser (m_axis_tuser[port]),
-        .mac_bytes    (mac_bytes[port]),
-        .fcs_error    (fcs_error[port]),
-        .read_error   (read_error[port]),
-        .length_error (length_error[port])
-    );
+    for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+      cht_editor #(
+          .CFG  (CFG),
+          .job_t(job_t)
+      ) u_editor (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .tag_ethertype(csr.tag_ethertype),
+          .now          (now),
+          .job_valid    (job_valid && job.port == port_t'(port) && job.channel == 1'(channel)),
+          .job_ready    (editor_job_ready[port][channel]),
+          .job          (job),
+          .s_axis_tvalid(in_tvalid[port][channel] && init_done),
+          .s_axis_tready(in_tready[port][channel]),
+          .s_axis_tdata (in_tdata[port][channel]),
+          .s_axis_tkeep (in_tkeep[port][channel]),
+          .s_axis_tlast (in_tlast[port][channel]),
+          .s_axis_tuser (in_tuser[port][channel]),
+          .m_axis_tvalid(out_tvalid[port][channel]),
+          .m_axis_tready(out_tready[port][channel]),
+          .m_axis_tdata (out_tdata[port][channel]),
+          .m_axis_tkeep (out_tkeep[port][channel]),
+          .m_axis_tlast (out_tlast[port][channel]),
+          .m_axis_tuser (out_tuser[port][channel]),
+          .mac_bytes    (mac_bytes[port][channel]),
+          .fcs_error    (fcs_error[port][channel]),
+          .read_error   (read_error[port][channel]),
+          .length_error (length_error[port][channel])
+      );
+    end
   end
 
   // ===========================================================================
@@ -652,9 +689,14 @@ module cht_tm
     status.descriptor_inside           = descriptor_inside;
     status.drop_event                  = discard_valid && discard_ready;
     status.drop_reason                 = discard.reason;
-    status.fcs_error[CFG.ports-1:0]    = fcs_error;
-    status.read_error[CFG.ports-1:0]   = read_error;
-    status.length_error[CFG.ports-1:0] = length_error;
+    status.hold_request[CFG.ports-1:0] = hold_request;
+    for (int port = 0; port < CFG.ports; port++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        status.fcs_error[channel][port]    = fcs_error[port][channel];
+        status.read_error[channel][port]   = read_error[port][channel];
+        status.length_error[channel][port] = length_error[port][channel];
+      end
+    end
   end
 
   // ===========================================================================
@@ -714,6 +756,10 @@ module cht_tm
 
   a_job_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);
+
+  a_frame_inputs_closed_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |-> s_axis_tready == '0 && s_axis_pre_tready == '0);
 `endif
 
 endmodule
