@@ -52,6 +52,10 @@ package regs_env_pkg;
 
     bit                 events_on;
     bit                 fcs_every_cycle;
+    int                 both_channels_port;
+    bit                 one_event_pending;
+    int                 one_event_port;
+    int                 one_event_kind;
     bit          [31:0] now_count;
     realtime            init_rise_time;
     int unsigned        time_load_pulses;
@@ -82,30 +86,59 @@ package regs_env_pkg;
               if (model.get(A_IRQ_DROP_SELECT) [reason]) model.irq_event(IRQ_DROP);
             end
           end
+          // Each editor of a port raises its own events
           for (int port = 0; port < int'(CFG.ports); port++) begin
-            if ($urandom_range(15) == 0) begin
-              vif.status.fcs_error[port] = 1'b1;
-              model.count(port_count_addr(port, 0));
-              model.irq_event(IRQ_FCS_ERROR);
+            int fcs_events;
+            int read_events;
+            int length_events;
+            fcs_events    = 0;
+            read_events   = 0;
+            length_events = 0;
+            for (int channel = 0; channel < CHANNELS; channel++) begin
+              if ($urandom_range(15) == 0) begin
+                vif.status.fcs_error[channel][port] = 1'b1;
+                fcs_events++;
+              end
+              if ($urandom_range(15) == 0) begin
+                vif.status.read_error[channel][port] = 1'b1;
+                read_events++;
+              end
+              if ($urandom_range(15) == 0) begin
+                vif.status.length_error[channel][port] = 1'b1;
+                length_events++;
+              end
             end
-            if ($urandom_range(15) == 0) begin
-              vif.status.read_error[port] = 1'b1;
-              model.count(port_count_addr(port, 1));
-              model.irq_event(IRQ_READ_ERROR);
-            end
-            if ($urandom_range(15) == 0) begin
-              vif.status.length_error[port] = 1'b1;
-              model.count(port_count_addr(port, 2));
-              model.irq_event(IRQ_LENGTH_ERROR);
-            end
+            count_port_events(port, fcs_events, read_events, length_events);
           end
         end
 
         // One flag raised in every cycle
         if (vif.rst_n && fcs_every_cycle) begin
-          vif.status.fcs_error[0] = 1'b1;
+          vif.status.fcs_error[0][0] = 1'b1;
           model.count(port_count_addr(0, 0));
           model.irq_event(IRQ_FCS_ERROR);
+        end
+
+        // Every error of both channels of one port in every cycle
+        if (vif.rst_n && both_channels_port >= 0) begin
+          for (int channel = 0; channel < CHANNELS; channel++) begin
+            vif.status.fcs_error[channel][both_channels_port]    = 1'b1;
+            vif.status.read_error[channel][both_channels_port]   = 1'b1;
+            vif.status.length_error[channel][both_channels_port] = 1'b1;
+          end
+          count_port_events(both_channels_port, CHANNELS, CHANNELS, CHANNELS);
+        end
+
+        // One event of the preemptable channel for one cycle
+        if (vif.rst_n && one_event_pending) begin
+          unique case (one_event_kind)
+            0:       vif.status.fcs_error[1][one_event_port] = 1'b1;
+            1:       vif.status.read_error[1][one_event_port] = 1'b1;
+            default: vif.status.length_error[1][one_event_port] = 1'b1;
+          endcase
+          count_port_events(one_event_port, int'(one_event_kind == 0), int'(one_event_kind == 1),
+                            int'(one_event_kind == 2));
+          one_event_pending = 1'b0;
         end
 
         // Commands from the register file
@@ -127,6 +160,22 @@ package regs_env_pkg;
         end
       end
     endtask
+
+    function automatic void count_port_events(int port, int fcs_events, int read_events,
+                                              int length_events);
+      if (fcs_events != 0) begin
+        model.count(port_count_addr(port, 0), fcs_events);
+        model.irq_event(IRQ_FCS_ERROR);
+      end
+      if (read_events != 0) begin
+        model.count(port_count_addr(port, 1), read_events);
+        model.irq_event(IRQ_READ_ERROR);
+      end
+      if (length_events != 0) begin
+        model.count(port_count_addr(port, 2), length_events);
+        model.irq_event(IRQ_LENGTH_ERROR);
+      end
+    endfunction
 
     // Commands are one-cycle pulses
     logic [2:0] ctl_previous;
@@ -335,6 +384,7 @@ package regs_env_pkg;
         check(32'(vif.csr.port[p].byte_limit) == model.value[port_cfg_addr(p, 4)], "byte_limit");
         check(32'(vif.csr.port[p].ticks_per_byte) == model.value[port_cfg_addr(p, 5)],
               "ticks_per_byte");
+        check(32'(vif.csr.port[p].holdover) == model.value[port_cfg_addr(p, 6)], "holdover");
       end
       for (int b = 0; b < 2; b++) begin
         for (int c = 0; c < 8; c++) begin
@@ -560,6 +610,7 @@ package regs_env_pkg;
           vif.status.free_count = model.free_count;
           model.descriptor_inside = ($urandom_range(3) == 0);
           vif.status.descriptor_inside = model.descriptor_inside;
+          set_hold_request(16'($urandom));
         end
       end
       wait_table_idle();
@@ -1278,6 +1329,119 @@ package regs_env_pkg;
     // in the cycle it executes, whichever cycle that is. The flag must stay
     // set, so irq never drops for a cycle.
 
+    // ===========================================================================
+    // Two channels per port
+    // ===========================================================================
+
+    // Bits at or above CFG.ports are driven too, and HOLD_STATUS must not show them
+    function automatic void set_hold_request(bit [15:0] value);
+      model.hold_request      = value;
+      vif.status.hold_request = MAX_PORTS'(value);
+    endfunction
+
+    task automatic test_channels();
+      bit [15:0] patterns[$];
+
+      // HOLD_STATUS follows the live request of every port
+      patterns = '{16'h0000, 16'hFFFF, 16'h0001, 16'h8000, 16'h00FF, 16'hA5A5};
+      for (int i = 0; i < 10; i++) patterns.push_back(16'($urandom));
+      foreach (patterns[i]) begin
+        set_hold_request(patterns[i]);
+        read_reg(A_HOLD_STATUS);
+      end
+      for (int port = 0; port < int'(CFG.ports); port++) begin
+        set_hold_request(16'(1) << port);
+        read_reg(A_HOLD_STATUS);
+      end
+      write_reg(A_HOLD_STATUS, 32'hFFFF_FFFF);
+      set_hold_request('0);
+      read_reg(A_HOLD_STATUS);
+
+      // PORT_HOLDOVER of every port, reset value first
+      for (int port = 0; port < int'(CFG.ports); port++) read_reg(port_cfg_addr(port, 6));
+      for (int port = 0; port < int'(CFG.ports); port++) begin
+        write_reg(port_cfg_addr(port, 6), $urandom);
+        read_reg(port_cfg_addr(port, 6));
+      end
+      write_reg(port_cfg_addr(0, 6), 32'hFFFF_FFFF);
+      write_reg(port_cfg_addr(int'(CFG.ports) - 1, 6), 32'h0000_0000);
+      read_reg(port_cfg_addr(0, 6));
+      read_reg(port_cfg_addr(int'(CFG.ports) - 1, 6));
+
+      // Each kind raised by the preemptable channel alone sets its flag
+      write_reg(A_IRQ_ENABLE, 32'h3F);
+      for (int kind = 0; kind < 3; kind++) begin
+        int port;
+        write_reg(A_IRQ_STATUS, 32'h3F);
+        read_reg(A_IRQ_STATUS);
+        check_irq();
+        port = $urandom_range(CFG.ports - 1);
+        one_event_port    = port;
+        one_event_kind    = kind;
+        one_event_pending = 1'b1;
+        while (one_event_pending) @(negedge vif.clk);
+        wait_quiet();
+        read_reg(A_IRQ_STATUS);
+        read_reg(port_count_addr(port, kind));
+        check_irq();
+      end
+
+      // Both channels of one port in every cycle, so every counter of the
+      // port steps by two
+      for (int round = 0; round < 4; round++) begin
+        int port;
+        port = (round == 0) ? 0 : $urandom_range(CFG.ports - 1);
+        for (int kind = 0; kind < 3; kind++) write_reg(port_count_addr(port, kind), $urandom);
+        both_channels_port = port;
+        repeat (20 + $urandom_range(40)) @(negedge vif.clk);
+        both_channels_port = -1;
+        wait_quiet();
+        for (int kind = 0; kind < 3; kind++) read_reg(port_count_addr(port, kind));
+        read_reg(A_IRQ_STATUS);
+      end
+
+      // A load of a counter while both channels count
+      for (int i = 0; i < 6; i++) begin
+        result_t        result;
+        bit      [31:0] base;
+        bit      [31:0] count_before;
+        bit      [31:0] count_after;
+        int             port;
+        int             addr;
+
+        port               = $urandom_range(CFG.ports - 1);
+        addr               = port_count_addr(port, $urandom_range(2));
+        base               = 32'hFFFF_FFFF - $urandom_range(500);
+        count_before       = model.value[addr];
+        both_channels_port = port;
+        apb(1'b1, addr, base, 4'hF, result);
+        check(!result.err, "counter load");
+        count_after        = model.value[addr];
+        both_channels_port = -1;
+        wait_quiet();
+        apb(1'b0, addr, 0, 4'hF, result);
+        check(!result.err, "counter read");
+        check(result.rdata - base <= model.value[addr] - count_before, $sformatf(
+              "counter %h: %h after load of %h, more than %0d events",
+              addr,
+              result.rdata,
+              base,
+              model.value[addr] - count_before
+              ));
+        check(result.rdata - base >= model.value[addr] - count_after, $sformatf(
+              "counter %h: %h after load of %h, fewer than %0d events",
+              addr,
+              result.rdata,
+              base,
+              model.value[addr] - count_after
+              ));
+        check((result.rdata - base) % 2 == 0, $sformatf(
+              "counter %h: odd step %0d with two events in every cycle", addr, result.rdata - base));
+        model.value[addr] = result.rdata;
+      end
+      check_irq();
+    endtask
+
     task automatic test_irq_meet(int clears);
       int unsigned low_cycles;
       bit          watching;
@@ -1328,6 +1492,8 @@ package regs_env_pkg;
       model.free_count        = '0;
       model.descriptor_inside = 1'b0;
       events_on               = 1'b0;
+      both_channels_port      = -1;
+      one_event_pending       = 1'b0;
       vif.accept              = 1'b0;
       vif.pass_valid          = '0;
       vif.pass_bank           = '0;
@@ -1377,12 +1543,14 @@ package regs_env_pkg;
         "apb_reset":  test_apb_reset(30);
         "swap":       test_swap(12);
         "irq_meet":   test_irq_meet(40);
+        "channels":   test_channels();
         "all": begin
           test_reset_values();
           test_read_write(200);
           test_errors();
           test_table(20);
           test_counters();
+          test_channels();
           test_commands();
           test_core_reset(4);
           test_apb_reset(10);

@@ -35,6 +35,7 @@ package regs_model_pkg;
   localparam int A_CAPTURE_SYNC_HIGH = 'h0050;
   localparam int A_CAPTURE_SYNC_VALID = 'h0054;
   localparam int A_FREE_COUNT = 'h0058;
+  localparam int A_HOLD_STATUS = 'h005C;
   localparam int A_IRQ_STATUS = 'h0060;
   localparam int A_IRQ_ENABLE = 'h0064;
   localparam int A_IRQ_DROP_SELECT = 'h0068;
@@ -68,7 +69,8 @@ package regs_model_pkg;
     return A_PORT_COUNT + 16 * port + 4 * kind;
   endfunction
 
-  // field 0 edit mode, 1 PCP map, 2 LC map, 3 shaped, 4 byte limit, 5 ticks
+  // field 0 edit mode, 1 PCP map, 2 LC map, 3 shaped, 4 byte limit, 5 ticks,
+  // 6 holdover
   function automatic int port_cfg_addr(int port, int field);
     return A_PORT_CFG + 32 * port + 4 * field;
   endfunction
@@ -91,6 +93,7 @@ package regs_model_pkg;
     // Live values supplied by the testbench
     bit              init_done;
     bit       [14:0] free_count;
+    bit       [15:0] hold_request;
     bit              descriptor_inside;
     bit       [31:0] capture_local;
     bit       [63:0] capture_sync;
@@ -123,6 +126,16 @@ package regs_model_pkg;
       return 32'($rtoi(ticks + 0.5));
     endfunction
 
+    // PORT_HOLDOVER reset values as the specification lists them
+    function bit [31:0] holdover_reset();
+      unique case (cfg.line_rate_mbps)
+        10000:   return 1234;
+        2500:    return 4935;
+        default: $fatal(1, "no holdover reset value for this line rate");
+      endcase
+      return 0;
+    endfunction
+
     function void build();
       add(A_ID, ACC_RO, 32'hFFFF_FFFF, 32'h4354_4D01);
       add(A_BUILD_PORTS, ACC_RO, 32'hFFFF_FFFF,
@@ -145,6 +158,7 @@ package regs_model_pkg;
       add(A_CAPTURE_SYNC_HIGH, ACC_LIVE, 0, 0);
       add(A_CAPTURE_SYNC_VALID, ACC_LIVE, 0, 0);
       add(A_FREE_COUNT, ACC_LIVE, 0, 0);
+      add(A_HOLD_STATUS, ACC_LIVE, 0, 0);
       add(A_IRQ_STATUS, ACC_W1C, 32'h0000_003F, 0);
       add(A_IRQ_ENABLE, ACC_RW, 32'h0000_003F, 0);
       add(A_IRQ_DROP_SELECT, ACC_RW, 32'h0000_0FFF, 32'h0FFE);
@@ -162,6 +176,7 @@ package regs_model_pkg;
         add(port_cfg_addr(p, 3), ACC_RW, 32'h0000_00FF, 32'h0000_00F0);
         add(port_cfg_addr(p, 4), ACC_RW, 32'h0000_FFFF, 192);
         add(port_cfg_addr(p, 5), ACC_RW, 32'h00FF_FFFF, ticks_reset());
+        add(port_cfg_addr(p, 6), ACC_RW, 32'h0000_FFFF, holdover_reset());
         add(A_PORT_MIN + 4 * p, ACC_RW, 32'h0000_7FFF, 32, 1);
       end
       for (int c = 0; c < 8; c++) add(A_CLASS_MIN + 4 * c, ACC_RW, 32'h0000_7FFF, 8, 1);
@@ -281,13 +296,14 @@ package regs_model_pkg;
         A_CAPTURE_SYNC_HIGH:  return capture_sync[63:32];
         A_CAPTURE_SYNC_VALID: return 32'(capture_sync_valid);
         A_FREE_COUNT:         return 32'(free_count);
+        A_HOLD_STATUS:        return 32'(hold_request) & ((32'(1) << cfg.ports) - 1);
         default:              return 0;
       endcase
     endfunction
 
-    // Events seen by the core
-    function void count(int addr);
-      value[addr] = value[addr] + 1;
+    // Events seen by the core, one or two in a cycle
+    function void count(int addr, int events = 1);
+      value[addr] = value[addr] + 32'(events);
     endfunction
 
     function void irq_event(int bit_index);
