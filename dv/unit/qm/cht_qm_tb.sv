@@ -72,8 +72,8 @@ module cht_qm_tb;
   cht_tbl_rsp_t                  tbl_rsp;
   logic                          admit_valid;
   cht_admit_event_t              admit;
-  logic             [ PORTS-1:0] frame_sent;
-  logic             [ PORTS-1:0] port_allow;
+  logic             [ PORTS-1:0][CHANNELS-1:0] frame_sent;
+  logic             [ PORTS-1:0][CHANNELS-1:0] port_allow;
 
   cht_qm #(
       .CFG(CFG)
@@ -349,6 +349,7 @@ module cht_qm_tb;
   int pop_percent;
   int release_delay_max;
   int dequeue_percent;
+  int preempt_percent;
   int job_ready_percent;
   int rdreq_ready_percent;
   int discard_ready_percent;
@@ -590,9 +591,11 @@ module cht_qm_tb;
     int          tq;
     cht_tx_rec_t rec;
     logic [1:0]  edit_mode;
+    logic        channel;
   } dequeued_t;
 
   dequeued_t dequeued      [$];
+  logic      rdreq_channels[$];
   int        job_handles   [$];
   int        rdreq_handles [$];
   int        jobs_seen;
@@ -618,12 +621,19 @@ module cht_qm_tb;
         int start;
         start = $urandom_range(0, NUM_TQ - 1);
         for (int step = 0; step < NUM_TQ; step++) begin
-          int queue;
-          queue = (start + step) % NUM_TQ;
-          if (tq_nonempty[queue] && port_allow[queue/NUM_TC]) begin
+          int   queue;
+          logic channel;
+          queue   = (start + step) % NUM_TQ;
+          channel = 1'($urandom_range(0, 99) < preempt_percent);
+          // The other channel when the drawn one is full, if the mix allows it
+          if (!port_allow[queue/NUM_TC][channel] && preempt_percent > 0 && preempt_percent < 100) begin
+            channel = !channel;
+          end
+          if (tq_nonempty[queue] && port_allow[queue/NUM_TC][channel]) begin
             dequeue.port          <= port_t'(queue / NUM_TC);
             dequeue.traffic_class <= tc_t'(queue % NUM_TC);
             dequeue.edit_mode     <= 2'($urandom);
+            dequeue.channel       <= channel;
             dequeue_valid         <= 1'b1;
             break;
           end
@@ -677,6 +687,8 @@ module cht_qm_tb;
     check(job.edit_mode == taken.edit_mode, $sformatf(
           "frame %0d job edit mode %0d, dequeued with %0d", serial, job.edit_mode, taken.edit_mode
           ));
+    check(job.channel == taken.channel, $sformatf(
+          "frame %0d job channel %0d, dequeued on %0d", serial, job.channel, taken.channel));
     if (id_owner.exists(int'(taken.rec.id))) id_owner.delete(int'(taken.rec.id));
     frames[serial].done          = 1'b1;
     frames[serial].admitted_seen = 1'b1;
@@ -692,7 +704,9 @@ module cht_qm_tb;
         check(tq_nonempty[taken.tq], "dequeue of an empty queue");
         taken.rec       = tq_head[taken.tq];
         taken.edit_mode = dequeue.edit_mode;
+        taken.channel   = dequeue.channel;
         dequeued.push_back(taken);
+        rdreq_channels.push_back(dequeue.channel);
         dequeue_taken = 1'b1;
       end
 
@@ -714,6 +728,10 @@ module cht_qm_tb;
             rdreq.port == frames[serial].enq.desc.egress_port &&
               rdreq.length == frames[serial].enq.desc.length,
             "read request fields");
+        check(rdreq_channels.size() != 0, "read request without a dequeue");
+        check(rdreq.channel == rdreq_channels.pop_front(), $sformatf(
+              "read request of frame %0d on channel %0d, not that of its dequeue", serial,
+              rdreq.channel));
         rdreq_handles.push_back(int'(rdreq.handle));
       end
 
@@ -792,24 +810,26 @@ module cht_qm_tb;
     end
   end
 
-  // Editor and MAC: a job's frame is sent 1 to sent_delay_max cycles after the
-  // job, at most one per cycle and in job order per port. A port takes at most 8 frames between dequeue
-  // and sending.
+  // Editors and MACs: a job's frame is sent 1 to sent_delay_max cycles after
+  // the job, at most one per cycle and in job order per port and channel. A
+  // channel takes at most 8 frames between dequeue and sending.
   localparam int PORT_FRAMES = 8;
 
-  int sent_delay_max;
-  bit sent_hold;  // port 0 reports no sent frame, as a stalled MAC
-  int port_jobs                                                    [PORTS];
-  int sent_due                                                     [PORTS] [$];
-  int port_frames                                                  [PORTS];
+  int                  sent_delay_max;
+  logic [CHANNELS-1:0] sent_hold;  // channels of port 0 that report no sent frame, as a stalled MAC
+  int                  port_jobs                                       [PORTS] [CHANNELS];
+  int                  sent_due                                        [PORTS] [CHANNELS] [$];
+  int                  port_frames                                     [PORTS] [CHANNELS];
 
   always @(negedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
-      frame_sent[port] <= 1'b0;
-      if (rst_n && sent_due[port].size() != 0 && sent_due[port][0] <= cycle &&
-          !(sent_hold && port == 0)) begin
-        frame_sent[port] <= 1'b1;
-        void'(sent_due[port].pop_front());
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        frame_sent[port][channel] <= 1'b0;
+        if (rst_n && sent_due[port][channel].size() != 0 && sent_due[port][channel][0] <= cycle &&
+            !(sent_hold[channel] && port == 0)) begin
+          frame_sent[port][channel] <= 1'b1;
+          void'(sent_due[port][channel].pop_front());
+        end
       end
     end
   end
@@ -817,27 +837,34 @@ module cht_qm_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int port = 0; port < PORTS; port++) begin
-        sent_due[port].delete();
-        port_frames[port] = 0;
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          sent_due[port][channel].delete();
+          port_frames[port][channel] = 0;
+        end
       end
     end else begin
       for (int port = 0; port < PORTS; port++) begin
-        if (init_done) begin
-          check(port_allow[port] == (port_frames[port] < PORT_FRAMES), $sformatf(
-                "port_allow[%0d] with %0d frames in flight", port, port_frames[port]));
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          if (init_done) begin
+            check(port_allow[port][channel] == (port_frames[port][channel] < PORT_FRAMES),
+                  $sformatf("port_allow[%0d][%0d] with %0d frames in flight", port, channel,
+                            port_frames[port][channel]));
+          end
+          if (frame_sent[port][channel]) port_frames[port][channel]--;
         end
-        if (frame_sent[port]) port_frames[port]--;
       end
-      if (dequeue_valid && dequeue_ready) port_frames[int'(dequeue.port)]++;
+      if (dequeue_valid && dequeue_ready) port_frames[int'(dequeue.port)][int'(dequeue.channel)]++;
       if (job_valid && job_ready) begin
         int last;
         int port;
+        int channel;
         int due;
-        port = int'(job.port);
-        port_jobs[port]++;
-        last = (sent_due[port].size() != 0) ? sent_due[port][$] + 1 : 0;
+        port    = int'(job.port);
+        channel = int'(job.channel);
+        port_jobs[port][channel]++;
+        last = (sent_due[port][channel].size() != 0) ? sent_due[port][channel][$] + 1 : 0;
         due  = cycle + $urandom_range(1, sent_delay_max);
-        sent_due[port].push_back(last > due ? last : due);
+        sent_due[port][channel].push_back(last > due ? last : due);
       end
     end
   end
@@ -928,6 +955,7 @@ module cht_qm_tb;
     pop_script.delete();
     staged.delete();
     dequeued.delete();
+    rdreq_channels.delete();
     job_handles.delete();
     rdreq_handles.delete();
     id_owner.delete();
@@ -1013,7 +1041,8 @@ module cht_qm_tb;
     rdreq_ready_percent   = 100;
     discard_ready_percent = 100;
     sent_delay_max        = 20;
-    sent_hold             = 1'b0;
+    sent_hold             = '0;
+    preempt_percent       = 50;
   endtask
 
   // Random mixed traffic on a few ports so queues grow
@@ -1457,13 +1486,19 @@ module cht_qm_tb;
     end
   endtask
 
-  // Pops with drop set free their descriptor and report head expiry
+  task automatic clear_port_jobs();
+    for (int port = 0; port < PORTS; port++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) port_jobs[port][channel] = 0;
+    end
+  endtask
+
   // Port 0 stalls with frames queued for it while the other ports run on
   task automatic test_stall();
     int start;
     int waiting;
-    for (int port = 0; port < PORTS; port++) port_jobs[port] = 0;
-    sent_hold = 1'b1;
+    clear_port_jobs();
+    preempt_percent = 0;
+    sent_hold       = '1;
     random_frames(2000, 24, 0);
     start = cycle;
     do begin
@@ -1477,13 +1512,71 @@ module cht_qm_tb;
       if (cycle - start > 100000) fail($sformatf("%0d frames of other ports held", waiting));
     end while (waiting != 0 || enq_list.size() != 0);
     $display("stall: other ports done after %0d cycles, port 0 took %0d jobs", cycle - start,
-             port_jobs[0]);
-    check(port_jobs[0] == PORT_FRAMES, $sformatf(
-          "port 0 took %0d jobs while its frames were not sent", port_jobs[0]));
-    check(!port_allow[0], "port 0 allowed with 8 frames in flight");
-    for (int port = 1; port < 4; port++) check(port_jobs[port] > 0, "a port took no job");
-    sent_hold = 1'b0;
+             port_jobs[0][0]);
+    check(port_jobs[0][0] == PORT_FRAMES, $sformatf(
+          "port 0 took %0d jobs while its frames were not sent", port_jobs[0][0]));
+    check(!port_allow[0][0], "port 0 allowed with 8 frames in flight");
+    for (int port = 1; port < 4; port++) check(port_jobs[port][0] > 0, "a port took no job");
+    for (int port = 0; port < PORTS; port++) begin
+      check(port_jobs[port][1] == 0, "preemptable job without a preemptable dequeue");
+    end
+    sent_hold = '0;
     drain(200000);
+  endtask
+
+  // The express channel of port 0 stalls. Its preemptable channel and every
+  // other port must go on, so every frame leaves while the stall lasts.
+  task automatic test_channel_stall();
+    int start;
+    int port0_running;
+    for (int round = 0; round < 2; round++) begin
+      clear_port_jobs();
+      sent_hold = (round == 0) ? 2'b01 : 2'b10;
+      random_frames(2000, 24, 0);
+      start = cycle;
+      while (!all_resolved()) begin
+        @(posedge clk);
+        if (cycle - start > 100000) fail("frames held behind the stalled channel");
+      end
+      wait_cycles(40);
+      port0_running = port_jobs[0][round == 0 ? 1 : 0];
+      $display("channel_stall: channel %0d of port 0 took %0d jobs, channel %0d took %0d",
+               round, port_jobs[0][round], 1 - round, port0_running);
+      check(port_jobs[0][round] == PORT_FRAMES, $sformatf(
+            "stalled channel %0d of port 0 took %0d jobs", round, port_jobs[0][round]));
+      check(!port_allow[0][round], "stalled channel allowed with 8 frames in flight");
+      check(port_allow[0][1-round], "running channel of port 0 not allowed");
+      check(port0_running > 0, "port 0 took no job on its running channel");
+      drain(200000);
+      sent_hold = '0;
+      wait_cycles(40);
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        check(port_frames[0][channel] == 0, "frames of port 0 still in flight after the stall");
+      end
+    end
+  endtask
+
+  // Random channels with backpressure everywhere. Each channel must see its
+  // frames in dequeue order and its own limit of 8.
+  task automatic test_channels();
+    int preemptable_jobs;
+    for (int s = 0; s < STREAMS; s++) stream_share[s] = 4 + (s % 3);
+    for (int round = 0; round < 3; round++) begin
+      clear_port_jobs();
+      preempt_percent       = (round == 0) ? 100 : 30 + 20 * round;
+      job_ready_percent     = 50 + 20 * round;
+      rdreq_ready_percent   = 60;
+      discard_ready_percent = 70;
+      sent_delay_max        = 60 - 20 * round;
+      random_frames(1500, 24, 10);
+      drain(200000);
+      preemptable_jobs = 0;
+      for (int port = 0; port < PORTS; port++) preemptable_jobs += port_jobs[port][1];
+      $display("channels: round %0d, %0d preemptable jobs", round, preemptable_jobs);
+      check(preemptable_jobs > 0, "no preemptable job");
+    end
+    sent_delay_max = 20;
+    check_occupancy_zero(24);
   endtask
 
   task automatic test_drop();
@@ -1527,6 +1620,8 @@ module cht_qm_tb;
       "reset":           test_reset();
       "drop":            test_drop();
       "stall":           test_stall();
+      "channel_stall":   test_channel_stall();
+      "channels":        test_channels();
       "occupancy_table": test_occupancy_table();
       "free_empty":      test_free_empty();
       default:           fail({"unknown test ", test_name});
