@@ -64,11 +64,17 @@ rst_n                     in       1               Core reset, active low (secti
 desc_valid, desc_ready    in, out  1, 1            Descriptor handshake
 desc                      in       cht_desc_t      Descriptor (table 1.4)
 rdreq_valid, rdreq_ready  out, in  1, 1            Read-request handshake
-rdreq                     out      cht_rdreq_t     Egress port, frame handle, length
+rdreq                     out      cht_rdreq_t     Egress port, channel, frame handle,
+                                                   length
 discard_valid, .._ready   out, in  1, 1            Discard handshake
 discard                   out      cht_discard_t   Frame handle, stream, reason
-s_axis_t*                 in       P x AXI4-S      Frame data from the packet buffer
-m_axis_t*                 out      P x AXI4-S      Frame data to the MACs
+s_axis_t*                 in       P x AXI4-S      Express frame data from the packet
+                                                   buffer
+m_axis_t*                 out      P x AXI4-S      Express frame data to the MACs
+s_axis_pre_t*             in       P x AXI4-S      Preemptable frame data from the
+                                                   packet buffer (section 13)
+m_axis_pre_t*             out      P x AXI4-S      Preemptable frame data to the MACs
+                                                   (section 13)
 local_time                out      32              Local time in ticks
 sync_time                 in       64              Synchronized time in nanoseconds
 sync_time_valid           in       1               Synchronized time is valid
@@ -76,7 +82,6 @@ pclk                      in       1               APB clock, at most 100 MHz
 presetn                   in       1               APB reset, active low (section 1.9)
 psel .. pslverr           APB4     16-bit address  Configuration (section 3)
 irq                       out      1               Level interrupt (section 3)
-s_axis_pre_t*, ..         in, out  P x AXI4-S      Preemptable channel (section 13)
 hold_request              out      P               MAC merge hold request (section 13)
 ========================  =======  ==============  ====================================
 
@@ -607,20 +612,22 @@ manager applies these values is specified in its own section.
 ---------------------------
 
 Every counter is a 32-bit register that wraps from 0xFFFF_FFFF to 0. The
-counters count the core events listed below, at most one per counter per core
-cycle.
+counters count the core events listed below. A port has an editor on each of
+its two channels (section 13), and the error counters of the port count the
+events of both, so they can step by 2 in one core cycle. DROP_COUNT counts at
+most one event per core cycle.
 
-======================  ==================================================
-Counter                 Event
-======================  ==================================================
+======================  ======================================================
+Counter                 Events
+======================  ======================================================
 DROP_COUNT[r]           Discard with reason r on the block's discard port
-FCS_ERROR_COUNT[p]      status.fcs_error[p]
-READ_ERROR_COUNT[p]     status.read_error[p]
-LENGTH_ERROR_COUNT[p]   status.length_error[p]
-======================  ==================================================
+FCS_ERROR_COUNT[p]      status.fcs_error[ch][p] of channels 0 and 1
+READ_ERROR_COUNT[p]     status.read_error[ch][p] of channels 0 and 1
+LENGTH_ERROR_COUNT[p]   status.length_error[ch][p] of channels 0 and 1
+======================  ======================================================
 
-A write loads the counter with the written value. An event in the same core
-cycle as the write is added to the written value, so no event is lost. An
+A write loads the counter with the written value. The events of the same
+core cycle as the write are added to the written value, so no event is lost. An
 event becomes visible to reads at most 2 core cycles after it occurs, and a
 drop reason from 12 to 15 is not counted. A discard occurs, for DROP_COUNT
 and for the DROP flag below, in the cycle of its handshake on the discard
@@ -636,9 +643,9 @@ follows a change of either register within 2 core cycles.
 Bit    Name          Set by
 =====  ============  =========================================================
 0      DROP          a discard whose reason r has bit r of IRQ_DROP_SELECT set
-1      FCS_ERROR     status.fcs_error of any port
-2      READ_ERROR    status.read_error of any port
-3      LENGTH_ERROR  status.length_error of any port
+1      FCS_ERROR     status.fcs_error of any port and channel
+2      READ_ERROR    status.read_error of any port and channel
+3      LENGTH_ERROR  status.length_error of any port and channel
 4      SWAP_DONE     the end of a pending swap (3.5)
 5      TABLE_DONE    the end of a table operation (3.6)
 =====  ============  =========================================================
@@ -847,7 +854,8 @@ cycle, with the outcomes given below.
 =========================================  ==================================
 Meeting                                    Outcome
 =========================================  ==================================
-Counter write and counter event            written value + 1
+Counter write and counter events           written value + number of
+                                           events (1 or 2)
 IRQ_STATUS clear and event of that flag    flag stays set
 Swap during a table operation              the COMMAND write waits until
                                            the operation is done (3.6)
@@ -2036,9 +2044,11 @@ release_*           in    cht_release_t        Staged head to append, valid/read
 tq_nonempty         out   NUM_TQ bits          From section 8
 tq_head             out   NUM_TQ records       From section 8
 dequeue_*           in    cht_dequeue_t        Frame chosen by transmission selection, valid/ready
-frame_sent          in    CFG.ports bits       Per port, the MAC accepted the last beat of a frame
-port_allow          out   CFG.ports bits       Per port, a frame can be dequeued (7.9)
-job_*               out   cht_job_t            Job for the editor of ``job.port``, valid/ready
+frame_sent          in    CFG.ports x 2 bits   Per port and channel, the MAC accepted the last
+                                               beat of a frame
+port_allow          out   CFG.ports x 2 bits   Per port and channel, a frame can be dequeued (7.9)
+job_*               out   cht_job_t            Job for the editor of ``job.port`` and
+                                               ``job.channel``, valid/ready
 rdreq_*             out   cht_rdreq_t          Read request to the packet buffer, valid/ready
 admit_valid         out   logic                Admission decision, one-cycle pulse, no ready
 admit               out   cht_admit_event_t    Fields of that decision (7.5)
@@ -2346,7 +2356,9 @@ job.latency_class  Descriptor latency class (0 for an unshaped frame)
 job.traffic_class  Descriptor traffic class
 job.stream_valid   Descriptor stream_valid
 job.stream         Descriptor stream
+job.channel        ``dequeue.channel`` of the frame's dequeue
 rdreq.port         job.port
+rdreq.channel      job.channel
 rdreq.handle       job.handle
 rdreq.length       job.length
 =================  =========================================================
@@ -2354,19 +2366,24 @@ rdreq.length       job.length
 ``dequeue_ready`` is low while four dequeues have a job or a read request that
 has not yet left its output queue, so neither output queue can overflow. The
 job and read request of one frame leave independently. Jobs leave in dequeue
-order, and so do read requests.
+order, and so do read requests, so the jobs and read requests of each
+channel of a port also leave in the order of that channel's dequeues.
 
-The jobs of all ports share one output queue, and the job at its head waits
-for the ready of its own port's editor, which holds 8 jobs (section 11.3).
-To keep one stalled MAC from holding back the jobs of other ports, the unit
-counts per port the frames in flight, which are the frames dequeued and not
-yet reported on ``frame_sent``. The count rises in the cycle after a
-dequeue of the port is accepted and falls in the cycle after a
-``frame_sent`` pulse of the port. ``port_allow[p]`` is asserted while
-``init_done`` is high and the count of port p is below 8. Transmission
-selection offers port p only while ``port_allow[p]`` is asserted (section
-10.2), so a port never has more than 8 frames in flight, and the editor of
-the head job always has room for it. This holds for every byte limit.
+The jobs of all ports and channels share one output queue, and the job at
+its head waits for the ready of the editor of its port and channel
+(``job.port`` and ``job.channel``), which holds 8 jobs (section 11.3). To
+keep one stalled MAC channel from holding back the other jobs, the unit
+counts the frames in flight per port and channel, which are the frames
+dequeued and not yet reported on ``frame_sent`` of that channel. The count
+of port p and channel ch rises in the cycle after a dequeue with port p and
+channel ch is accepted and falls in the cycle after a pulse of
+``frame_sent[p][ch]``. ``port_allow[p][ch]`` is asserted while
+``init_done`` is high and that count is below 8. Transmission selection
+dequeues for channel ch of port p only while ``port_allow[p][ch]`` is
+asserted (sections 10.2 and 13.4), so no channel has more than 8 frames in
+flight, and the editor of the head job always has room for it. This holds
+for every byte limit. A stalled channel therefore stops only itself, and the
+other channel of its port keeps running.
 
 7.10 Table access
 -----------------
@@ -2426,14 +2443,16 @@ checked inside the block.
 * The popped head record is the one last sent for that queue.
 * A dequeue names a queue whose ``tq_nonempty`` bit is asserted.
 * CFG.ports is a power of two.
-* ``frame_sent[p]`` is asserted exactly once for every dequeued frame of port
-  p, in the cycle in which the MAC accepts its last beat. At the top it is
-  formed from ``m_axis_tvalid``, ``m_axis_tready`` and ``m_axis_tlast``.
-* A dequeue of port p is accepted only while ``port_allow[p]`` is asserted.
-* The packet buffer accepts the read requests of every port while the frame
-  stream of another port is stalled. Because a port has at most 8 frames in
-  flight, a buffer that holds 8 pending requests per port never has to
-  refuse one.
+* ``frame_sent[p][ch]`` is asserted exactly once for every frame dequeued
+  for port p and channel ch, in the cycle in which the MAC accepts its last
+  beat. At the top it is formed from ``tvalid``, ``tready`` and ``tlast`` of
+  ``m_axis_t*`` for channel 0 and of ``m_axis_pre_t*`` for channel 1.
+* A dequeue for port p and channel ch is accepted only while
+  ``port_allow[p][ch]`` is asserted.
+* The packet buffer accepts the read requests of every port and channel
+  while the frame stream of another port or channel is stalled. Because a
+  channel has at most 8 frames in flight, a buffer that holds 8 pending
+  requests per port and channel never has to refuse one.
 * Along each shaper queue the eligibility times of admitted frames do not
   decrease.
 
@@ -2466,10 +2485,12 @@ transmission selection around cht_qm and its transmission queues. Its
 calendar keeps one slot per shaper queue, pops heads at random and presents
 each popped head for release after 1 to 7 cycles in pop order. Its
 transmission selection dequeues random non-empty queues of ports whose
-``port_allow`` bit is asserted, and its editors report each frame on
-``frame_sent`` 1 to 20 cycles after its job, in job order per port. The
-testbench checks ``port_allow`` against its own count of frames in flight
-in every cycle, and checks every admission event against the accepted
+``port_allow`` bit is asserted, on a channel drawn at random in most tests,
+and its editors report each frame on ``frame_sent`` 1 to 20 cycles after
+its job, in job order per port and channel. The testbench checks
+``port_allow`` against its own count of frames in flight per port and
+channel in every cycle, checks the channel of every job and read request
+against its dequeue, and checks every admission event against the accepted
 enqueue records in order and against the later refusal or job. The testbench keeps
 a list of accepted frames per shaper queue and per transmission queue and
 checks every update, release, job, read request and discard against it,
@@ -2483,32 +2504,40 @@ share in every cycle, and an empty pool with zero occupancy after the drain.
 Each test runs on both builds, and its cases are listed in the following
 table.
 
-==============  ===============================================================
-Test            Case
-==============  ===============================================================
-qm_basic        Random mixed traffic with backpressure on job, read request and
-                discard, occupancy reads after the drain, no answer to
-                another table
-qm_rate         Shaped traffic without backpressure, one enqueue, pop, release
-                and dequeue per slot over 4,000 cycles, occupancy read with both
-                read cycles busy
-qm_meet         Enqueue to a one-element queue and pop of its head at relative
-                offsets of -5 to 7 cycles, both meeting orders required
-qm_stream       Back-to-back frames of one stream and one queue against the
-                share, then admissions and frees of that stream in one slot
-qm_exhaust      Shared pool exhausted by one class and marked frames, then the
-                minimums of every other port and class
-qm_threshold    Alphas from -8 to 4 in both banks, marked frames, exact model
-qm_reset        Every descriptor allocated once, reset in mid-traffic with a
-                descriptor offered from the first cycle after it
-qm_drop         Pops with drop = 1 on a third of the shaped heads
-qm_stall        Port 0 reports no sent frame while frames keep arriving for every
-                port. The other ports must finish all their frames, port 0 must
-                take exactly 8 jobs, and everything drains once port 0 resumes
-qm_free_empty   Class minimums above the pool, so the free list runs out while
-                every class is below its minimum and the next frames are
-                refused with reason buffer
-==============  ===============================================================
+================  ===============================================================
+Test              Case
+================  ===============================================================
+qm_basic          Random mixed traffic with backpressure on job, read request and
+                  discard, occupancy reads after the drain, no answer to
+                  another table
+qm_rate           Shaped traffic without backpressure, one enqueue, pop, release
+                  and dequeue per slot over 4,000 cycles, occupancy read with both
+                  read cycles busy
+qm_meet           Enqueue to a one-element queue and pop of its head at relative
+                  offsets of -5 to 7 cycles, both meeting orders required
+qm_stream         Back-to-back frames of one stream and one queue against the
+                  share, then admissions and frees of that stream in one slot
+qm_exhaust        Shared pool exhausted by one class and marked frames, then the
+                  minimums of every other port and class
+qm_threshold      Alphas from -8 to 4 in both banks, marked frames, exact model
+qm_reset          Every descriptor allocated once, reset in mid-traffic with a
+                  descriptor offered from the first cycle after it
+qm_drop           Pops with drop = 1 on a third of the shaped heads
+qm_stall          Port 0 reports no sent frame while frames keep arriving for every
+                  port, all on the express channel. The other ports must finish
+                  all their frames, port 0 must take exactly 8 jobs, and
+                  everything drains once port 0 resumes
+qm_channels       Random channels (all preemptable, then mixed) with backpressure
+                  on job, read request and discard and expired heads, channel of
+                  every job and read request
+qm_channel_stall  One channel of port 0 reports no sent frame, first the express
+                  channel, then the preemptable one. The stalled channel must take
+                  exactly 8 jobs, and every frame must still leave through the
+                  other channel and the other ports
+qm_free_empty     Class minimums above the pool, so the free list runs out while
+                  every class is below its minimum and the next frames are
+                  refused with reason buffer
+================  ===============================================================
 
 8. Transmission queues
 ======================
@@ -3631,10 +3660,14 @@ The following rules must hold.
 11. Egress editor
 =================
 
-Every egress port has its own editor (``cht_editor``) between the packet
-buffer and the MAC. The queue manager hands the editor one job per dequeued
-frame, and the editor pairs each job with the next frame that the packet
-buffer streams on the port. Depending on the edit mode that the job
+Every egress port has an editor (``cht_editor``) for each of its two
+channels between the packet buffer and the MAC, on ``s_axis_t*`` and
+``m_axis_t*`` for the express channel and on ``s_axis_pre_t*`` and
+``m_axis_pre_t*`` for the preemptable channel (section 13). The two editors
+are identical and independent, and this section describes one of them. The
+queue manager hands the editor one job per frame dequeued for its port and
+channel, and the editor pairs each job with the next frame that the packet
+buffer streams on its channel. Depending on the edit mode that the job
 carries, the frame passes unchanged, receives the delay tag, has its
 existing tag updated, or loses its tag. In the two editing modes the editor checks the received FCS
 and writes a new one, which is inverted when the frame arrived in error.

@@ -22,7 +22,7 @@ shown below.
                  |             +--> transmission queues --> transmission selection
                  |             |                                  |  dequeue
                  v             v                                  v
-              discard mux --> discard          read request, job --> editor x P --> MAC
+              discard mux --> discard          read request, job --> editor x 2P --> MAC
 
 Every large memory is single-port and takes exactly two accesses in each
 two-cycle slot. The owner of each access is fixed per memory, as listed in
@@ -204,18 +204,27 @@ visit does the stage take a slot at intake. A limit of 256 slots gave 2.006
 cycles per enqueue in a burst of 2,000 shaped frames (``make test``,
 top_throughput_regulated_large), against a target of 2.0.
 
-2.9 Frames in flight per port
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+2.9 Frames in flight per port and channel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The queue manager has one job queue for all editors, and its head waits for
-the ready of its own port's editor, which holds 8 jobs. The byte limit of a
-port can allow more frames in flight than that, and a port whose MAC stalls
-then held back the jobs of every other port. Rather than one job queue per
-port, the queue manager counts per port the frames between dequeue and the
-last beat accepted by the MAC, and transmission selection offers a port only
-while its count is below 8. The head job then always finds room in its
-editor, whatever the byte limit. Eight frames of 64 bytes cover 258 cycles
-at 10 Gb/s, well beyond the loop through the packet buffer.
+the ready of the editor of its own port and channel, which holds 8 jobs. The
+byte limit of a port can allow more frames in flight than that, and a port
+whose MAC stalls then held back the jobs of every other port. Rather than one
+job queue per editor, the queue manager counts per port and channel the
+frames between dequeue and the last beat accepted by the MAC, and
+transmission selection dequeues for a channel only while its count is below
+8. The head job then always finds room in its editor, whatever the byte
+limit. Eight frames of 64 bytes cover 258 cycles at 10 Gb/s, well beyond the
+loop through the packet buffer.
+
+The channel travels with the dequeue through the popped-record queue and
+the descriptor read into the job and the read request, so the shared job
+queue and read-request queue need no second copy. A MAC that holds its
+preemptable channel stops only the jobs of that channel once its count
+reaches 8, and the express jobs of the port keep flowing. Each channel has
+an editor of its own at the top, two per port, and ``job_ready`` is the
+ready of the editor named by ``job.port`` and ``job.channel``.
 
 2.10 Active and shadow shaper copies
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
