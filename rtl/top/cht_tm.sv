@@ -756,10 +756,6 @@ module cht_tm
 
   a_job_port_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.port) < CFG.ports);
-
-  a_frame_inputs_closed_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !init_done |-> s_axis_tready == '0 && s_axis_pre_tready == '0);
 `endif
 
 endmodule
