@@ -207,7 +207,8 @@ A core reset alone clears every queue, every
 counter and every configuration register and table. While ``rst_n`` is low,
 and until initialization ends, no core-side port accepts a transfer
 (``desc_ready``, ``rdreq_valid``, ``discard_valid``, every ``s_axis_tready``
-and every ``m_axis_tvalid`` are low). After ``rst_n`` rises the block clears
+and ``s_axis_pre_tready``, and every ``m_axis_tvalid`` and
+``m_axis_pre_tvalid`` are low). After ``rst_n`` rises the block clears
 its state memories and builds its free list, which takes one cycle per
 descriptor plus a few cycles (about 16,400 cycles in the large build and
 4,100 in the small build). ``rst_n`` is also the ARESETn of every frame
@@ -4193,9 +4194,7 @@ time of a 1,522-byte frame at the build's line rate, rounded up: 1,234 ns
 (0x04D2) in the large build and 4,935 ns (0x1347) in the small build. It is
 not banked.
 
-The error counters of section 3.4 count the events of both editors of a
-port, and events of both in one cycle add 2. An error event of either
-channel raises the interrupt cause of its kind.
+The error counters count the events of both editors of a port (3.4).
 
 13.3 Dequeue, jobs and frames in flight
 ---------------------------------------
@@ -4206,12 +4205,9 @@ The dequeue request carries the channel of the selected class in
 (7.9) for the ready of the editor of its port and channel. Jobs leave in
 dequeue order, and so do read requests, as in 7.9.
 
-The queue manager counts the frames in flight per port and channel, from the
-cycle after the dequeue is accepted to the cycle after the last beat of the
-frame is accepted on that channel's output stream (``frame_sent`` of the
-channel). ``port_allow[p][ch]`` is asserted while ``init_done`` is high and
-the count of port p and channel ch is below 8. Each editor holds 8 jobs, so
-the editor of the head job always has room for it.
+The queue manager counts the frames in flight and asserts ``port_allow``
+per port and channel (7.9), so each editor has room for the head job of its
+channel.
 
 Each channel of a port has its own editor. An editor works on its own
 channel exactly as section 11 describes, with its own job FIFO, tag, FCS,
