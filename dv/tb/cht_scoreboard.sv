@@ -342,8 +342,8 @@ class cht_scoreboard;
     drain();
   endfunction
 
-  function void mac_frame(int unsigned port, byte unsigned bytes[$], bit abort, int unsigned t2,
-                          longint unsigned cycle);
+  function void mac_frame(int unsigned port, int unsigned channel, byte unsigned bytes[$],
+                          bit abort, int unsigned t2, longint unsigned cycle);
     int unsigned count = fill(bytes);
     note_cycle(cycle);
     cht_dpi_mac_frame(model, port, buffer, count, abort, t2, cycle);

@@ -103,7 +103,7 @@ class cht_tb_env;
 
   // Frame ledger
   cht_tb_frame     live[int unsigned];
-  cht_tb_frame     read_order         [       MAX_PORTS] [$];
+  cht_tb_frame     read_order         [       MAX_PORTS] [CHANNELS] [$];
   cht_tb_frame     send_queue         [               $];
   cht_tb_frame     presenting;
   int unsigned     gap_count;
@@ -348,8 +348,13 @@ class cht_tb_env;
     if (!frame.route_known)
       frame.route_known = sb.route(handle, frame.route_shaped, frame.route_latency_class);
     sb.frame_data(vif.rdreq.port, handle, frame.data, frame.read_error);
-    read_order[vif.rdreq.port].push_back(frame);
-    pbuf.request(frame, vif.rdreq.port, cycle);
+    frame.channel = vif.rdreq.channel;
+    if (!preempt_written)
+      check(frame.channel == 0, $sformatf(
+            "read request for handle 0x%04h on the preemptable channel, no class is preemptable",
+            handle));
+    read_order[vif.rdreq.port][frame.channel].push_back(frame);
+    pbuf.request(frame, vif.rdreq.port, frame.channel, cycle);
   endfunction
 
   function void on_discard();
@@ -388,8 +393,8 @@ class cht_tb_env;
   // against the frame's own times. The FCS is checked through zlib.
 
   // Gate check at the MAC, synchronized time of each frame's first beat
-  longint unsigned mac_first_sync[MAX_PORTS];
-  longint          mac_first_shift[MAX_PORTS];
+  longint unsigned mac_first_sync[MAX_PORTS][CHANNELS];
+  longint          mac_first_shift[MAX_PORTS][CHANNELS];
   longint unsigned gate_checked;
   longint unsigned gate_exempt;
 
@@ -522,7 +527,7 @@ class cht_tb_env;
           ));
   endfunction
 
-  function void on_mac_frame(int unsigned port);
+  function void on_mac_frame(int unsigned port, int unsigned channel);
     cht_tb_frame  frame;
     byte unsigned wanted         [$];
     int           tag_first;
@@ -537,14 +542,18 @@ class cht_tb_env;
     bit    [31:0] delay_low;
     bit    [31:0] delay_high;
 
-    check(read_order[port].size() != 0, $sformatf(
-          "port %0d sent a frame without a read request", port));
-    frame = read_order[port].pop_front();
+    check(read_order[port][channel].size() != 0, $sformatf(
+          "port %0d channel %0d sent a frame without a read request", port, channel));
+    frame = read_order[port][channel].pop_front();
     check(frame.state == FRAME_SENT, $sformatf(
-          "port %0d sent handle 0x%04h before the packet buffer finished it", port, frame.handle));
-    frame.t2 = mac.t2[port];
-    frame.t2_cycle = mac.t2_cycle[port];
-    sb.mac_frame(port, mac.bytes[port], mac.abort[port], mac.t2[port], cycle);
+          "port %0d channel %0d sent handle 0x%04h before the packet buffer finished it", port,
+          channel, frame.handle));
+    frame.t2 = mac.t2[port][channel];
+    frame.t2_cycle = mac.t2_cycle[port][channel];
+    frame.on_wire = mac.record[port][channel];
+    frame.on_wire.handle = frame.handle;
+    sb.mac_frame(port, channel, mac.bytes[port][channel], mac.abort[port][channel],
+                 mac.t2[port][channel], cycle);
     gate_frame(port, frame);
 
     // The mode is fixed at selection, which the testbench cannot see, so the
@@ -563,17 +572,17 @@ class cht_tb_env;
     if (frame.read_error) read_events[port]++;
     if (length_error) length_events[port]++;
 
-    check(mac.abort[port] == abort_expected, $sformatf(
+    check(mac.abort[port][channel] == abort_expected, $sformatf(
           "port %0d handle 0x%04h mode %0d: abort %0d, expected %0d",
           port,
           frame.handle,
           frame.edit_mode,
-          mac.abort[port],
+          mac.abort[port][channel],
           abort_expected
           ));
 
     expected_frame(frame, wanted, tag_first, tag_last);
-    size = mac.bytes[port].size();
+    size = mac.bytes[port][channel].size();
     check(size == wanted.size(), $sformatf(
           "port %0d handle 0x%04h mode %0d tag %0d: %0d bytes, expected %0d",
           port,
@@ -585,32 +594,32 @@ class cht_tb_env;
           ));
     for (int i = 0; i < (edited ? size - FCS_BYTES : size); i++) begin
       if (i >= tag_first && i <= tag_last) continue;
-      if (mac.bytes[port][i] != wanted[i])
+      if (mac.bytes[port][channel][i] != wanted[i])
         fail($sformatf(
              "port %0d handle 0x%04h mode %0d: byte %0d is %02h, expected %02h",
              port,
              frame.handle,
              frame.edit_mode,
              i,
-             mac.bytes[port][i],
+             mac.bytes[port][channel][i],
              wanted[i]
              ));
     end
     tb_checks++;
     if (tag_first >= 0)
-      check_tag(frame, port, mac.bytes[port], tag_first, ethertype_expected, flags_expected,
+      check_tag(frame, port, mac.bytes[port][channel], tag_first, ethertype_expected, flags_expected,
                 delay_low, delay_high);
 
     // New FCS through zlib, inverted for a frame in error
     if (edited)
-      check(cht_tb_fcs_good(mac.bytes[port]) == !(fcs_error || frame.read_error || length_error),
+      check(cht_tb_fcs_good(mac.bytes[port][channel]) == !(fcs_error || frame.read_error || length_error),
             $sformatf(
             "port %0d handle 0x%04h mode %0d: FCS %s (fcs %0d read %0d length %0d)",
             port,
             frame.handle,
             frame.edit_mode,
             cht_tb_fcs_good(
-                mac.bytes[port]
+                mac.bytes[port][channel]
             ) ? "good" : "bad",
             fcs_error,
             frame.read_error,
@@ -619,17 +628,91 @@ class cht_tb_env;
 
     // The marked bit is the meter's verdict, which only the model predicts
     // in its match of the whole frame, so the capture masks it
-    mac.capture(unit, port, edited ? !(fcs_error || frame.read_error || length_error) : !fcs_error,
+    mac.capture(unit, port, channel, edited ? !(fcs_error || frame.read_error || length_error) : !fcs_error,
                 tag_first >= 0, ethertype_expected, flags_expected, 8'h7F, delay_low, delay_high);
 
     frame.state      = FRAME_DELIVERED;
     frame.done_cycle = cycle;
     delivered_count++;
     if (keep_delivered) begin
-      frame.sent = mac.bytes[port];
+      frame.sent = mac.bytes[port][channel];
       delivered_log.push_back(frame);
     end
     live.delete(frame.handle);
+  endfunction
+
+  // ===========================================================================
+  // Channels
+  // ===========================================================================
+
+  // Set by the first table write of a preemptable class or a gate list entry
+  // with its hold bit, in either bank. Until then the preemptable streams
+  // must stay idle and hold_request low (interface specification, section 13).
+  bit          preempt_written;
+  bit          hold_written;
+  int unsigned table_select;
+  int unsigned table_index;
+  int unsigned table_word0;
+
+  function void note_table_write(int unsigned address, int unsigned data);
+    if (address == cht_tb_reg("TBL_SELECT", 0)) table_select = data;
+    else if (address == cht_tb_reg("TBL_INDEX", 0)) table_index = data;
+    else if (address == cht_tb_reg("TBL_DATA", 0)) table_word0 = data;
+    else if (address == cht_tb_reg("TBL_COMMAND", 0) && data == cht_tb_const("TBL_COMMAND_WRITE"))
+    begin
+      if (table_select == TBL_SHAPER && table_word0[2]) preempt_written = 1;
+      if (table_select == TBL_GATE && table_index % 32 < 16 && table_word0[8]) hold_written = 1;
+    end
+  endfunction
+
+  function void check_channels();
+    if (!preempt_written)
+      check(vif.m_axis_pre_tvalid === '0, $sformatf(
+            "m_axis_pre_tvalid 0x%0h, no class is preemptable", vif.m_axis_pre_tvalid));
+    if (!hold_written)
+      check(vif.hold_request === '0, $sformatf(
+            "hold_request 0x%0h, no gate list entry has its hold bit", vif.hold_request));
+  endfunction
+
+  function bit input_taken(int unsigned port, int unsigned channel);
+    if (channel == 0) return vif.s_axis_tvalid[port] && vif.s_axis_tready[port];
+    return vif.s_axis_pre_tvalid[port] && vif.s_axis_pre_tready[port];
+  endfunction
+
+  function bit output_valid(int unsigned port, int unsigned channel);
+    return channel == 0 ? vif.m_axis_tvalid[port] === 1'b1 : vif.m_axis_pre_tvalid[port] === 1'b1;
+  endfunction
+
+  function bit output_taken(int unsigned port, int unsigned channel);
+    if (channel == 0) return vif.m_axis_tvalid[port] && vif.m_axis_tready[port];
+    return vif.m_axis_pre_tvalid[port] && vif.m_axis_pre_tready[port];
+  endfunction
+
+  // Output length of the next frame of a channel, for the merge sublayer
+  function int unsigned next_output_length(int unsigned port, int unsigned channel);
+    byte unsigned wanted[$];
+    int           tag_first;
+    int           tag_last;
+    if (read_order[port][channel].size() == 0) return 0;
+    expected_frame(read_order[port][channel][0], wanted, tag_first, tag_last);
+    return wanted.size();
+  endfunction
+
+  function void mac_beat(int unsigned port, int unsigned channel);
+    bit closed;
+    if (!mac.open[port][channel]) begin
+      mac_first_sync[port][channel]  = vif.sync_time;
+      mac_first_shift[port][channel] = vif.sync_shift;
+      if (channel == 1) mac.pre_length[port] = next_output_length(port, channel);
+    end
+    if (channel == 0)
+      closed = mac.beat(port, 0, vif.m_axis_tdata[port], vif.m_axis_tkeep[port],
+                        vif.m_axis_tlast[port], vif.m_axis_tuser[port], vif.local_time);
+    else
+      closed = mac.beat(port, 1, vif.m_axis_pre_tdata[port], vif.m_axis_pre_tkeep[port],
+                        vif.m_axis_pre_tlast[port], vif.m_axis_pre_tuser[port], vif.local_time);
+    if (mac.protocol_error) fail(mac.protocol_message);
+    if (closed) on_mac_frame(port, channel);
   endfunction
 
   // Every frame against the gate schedule of its port, as the model sees it.
@@ -637,7 +720,8 @@ class cht_tb_env;
   // step made while the frame is in flight does not stretch or shrink it.
   function void gate_frame(int unsigned port, cht_tb_frame frame);
     longint          shift = frame_shift(port, frame);
-    longint unsigned first = mac_first_sync[port] - longint'(mac_first_shift[port] - shift);
+    longint unsigned first = mac_first_sync[port][frame.channel] -
+        longint'(mac_first_shift[port][frame.channel] - shift);
     longint unsigned last = vif.sync_time - longint'(vif.sync_shift - shift);
     int              verdict = cht_dpi_gate_frame(sb.model, port, first, last);
     if (verdict < 0) gate_exempt++;
@@ -651,7 +735,7 @@ class cht_tb_env;
   // Sum of the steps of synchronized time in which a frame is judged, that
   // of its first beat unless a test knows when the frame was selected
   virtual function longint frame_shift(int unsigned port, cht_tb_frame frame);
-    return mac_first_shift[port];
+    return mac_first_shift[port][frame.channel];
   endfunction
 
   // Each frame at the MAC with its first and last beat in that time
@@ -731,6 +815,9 @@ class cht_tb_env;
     if (vif.discard_valid !== 1'b0) active = {active, " discard_valid"};
     if (vif.s_axis_tready !== '0) active = {active, " s_axis_tready"};
     if (vif.m_axis_tvalid !== '0) active = {active, " m_axis_tvalid"};
+    if (vif.s_axis_pre_tready !== '0) active = {active, " s_axis_pre_tready"};
+    if (vif.m_axis_pre_tvalid !== '0) active = {active, " m_axis_pre_tvalid"};
+    if (vif.hold_request !== '0) active = {active, " hold_request"};
     check(active == "", $sformatf("%s not low %s", active, when));
   endfunction
 
@@ -765,6 +852,12 @@ class cht_tb_env;
   logic [MAX_PORTS-1:0]                  drive_tlast;
   logic [MAX_PORTS-1:0]                  drive_tuser;
   logic [MAX_PORTS-1:0]                  drive_tready;
+  logic [MAX_PORTS-1:0]                  drive_pre_tvalid;
+  logic [MAX_PORTS-1:0][AXIS_DATA_W-1:0] drive_pre_tdata;
+  logic [MAX_PORTS-1:0][AXIS_KEEP_W-1:0] drive_pre_tkeep;
+  logic [MAX_PORTS-1:0]                  drive_pre_tlast;
+  logic [MAX_PORTS-1:0]                  drive_pre_tuser;
+  logic [MAX_PORTS-1:0]                  drive_pre_tready;
 
   // Called at every rising clk edge. Port values are those of the ending
   // cycle. Ports above P keep their values.
@@ -775,13 +868,25 @@ class cht_tb_env;
     drive_tlast  = vif.s_axis_tlast;
     drive_tuser  = vif.s_axis_tuser;
     drive_tready = vif.m_axis_tready;
+    drive_pre_tvalid = vif.s_axis_pre_tvalid;
+    drive_pre_tdata  = vif.s_axis_pre_tdata;
+    drive_pre_tkeep  = vif.s_axis_pre_tkeep;
+    drive_pre_tlast  = vif.s_axis_pre_tlast;
+    drive_pre_tuser  = vif.s_axis_pre_tuser;
+    drive_pre_tready = vif.m_axis_pre_tready;
     for (int p = 0; p < P; p++) begin
-      drive_tvalid[p] = pbuf.tvalid[p];
-      drive_tdata[p]  = pbuf.tdata[p];
-      drive_tkeep[p]  = pbuf.tkeep[p];
-      drive_tlast[p]  = pbuf.tlast[p];
-      drive_tuser[p]  = pbuf.tuser[p];
-      drive_tready[p] = mac.tready[p];
+      drive_tvalid[p]     = pbuf.tvalid[p][0];
+      drive_tdata[p]      = pbuf.tdata[p][0];
+      drive_tkeep[p]      = pbuf.tkeep[p][0];
+      drive_tlast[p]      = pbuf.tlast[p][0];
+      drive_tuser[p]      = pbuf.tuser[p][0];
+      drive_tready[p]     = mac.tready[p][0];
+      drive_pre_tvalid[p] = pbuf.tvalid[p][1];
+      drive_pre_tdata[p]  = pbuf.tdata[p][1];
+      drive_pre_tkeep[p]  = pbuf.tkeep[p][1];
+      drive_pre_tlast[p]  = pbuf.tlast[p][1];
+      drive_pre_tuser[p]  = pbuf.tuser[p][1];
+      drive_pre_tready[p] = mac.tready[p][1];
     end
   endfunction
 
@@ -804,29 +909,21 @@ class cht_tb_env;
       if (vif.dequeue_valid && vif.dequeue_ready) on_dequeue();
       priority_step();
       if (measure_entry) track_entries();
-      mac.cycle = cycle;
+      mac.cycle      = cycle;
+      mac.sync_time  = vif.sync_time;
+      mac.sync_shift = vif.sync_shift;
       cht_dpi_select_clock(sb.model, cycle, vif.sync_time);
+      check_channels();
       for (int p = 0; p < P; p++) begin
-        if (vif.s_axis_tvalid[p] && vif.s_axis_tready[p]) begin
-          cht_tb_frame frame = pbuf.beat_taken(p);
-          if (frame != null) frame.state = FRAME_SENT;
-        end
-        if (vif.m_axis_tvalid[p] && vif.m_axis_tready[p]) begin
-          if (!mac.open[p]) begin
-            mac_first_sync[p]  = vif.sync_time;
-            mac_first_shift[p] = vif.sync_shift;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          if (input_taken(p, ch)) begin
+            cht_tb_frame frame = pbuf.beat_taken(p, ch);
+            if (frame != null) frame.state = FRAME_SENT;
           end
-          if (mac.beat(
-                  p,
-                  vif.m_axis_tdata[p],
-                  vif.m_axis_tkeep[p],
-                  vif.m_axis_tlast[p],
-                  vif.m_axis_tuser[p],
-                  vif.local_time
-              ))
-            on_mac_frame(p);
-          if (mac.protocol_error) fail(mac.protocol_message);
+          if (output_taken(p, ch)) mac_beat(p, ch);
+          mac.valid[p][ch] = output_valid(p, ch) && !output_taken(p, ch);
         end
+        mac.hold[p] = vif.hold_request[p] === 1'b1;
       end
 
       // Next descriptor
@@ -883,8 +980,11 @@ class cht_tb_env;
       frame.state = FRAME_RECLAIMED;
       live.delete(handles[i]);
     end
-    for (int p = 0; p < MAX_PORTS; p++) read_order[p].delete();
-    for (int p = 0; p < P; p++) if (mac.open[p]) aborted_count++;
+    for (int p = 0; p < MAX_PORTS; p++)
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      read_order[p][ch].delete();
+      if (p < P && mac.open[p][ch]) aborted_count++;
+    end
     presenting = null;
     gap_count  = 0;
     last_key.delete();
@@ -902,6 +1002,8 @@ class cht_tb_env;
     vif.discard_ready = 1'b0;
     vif.s_axis_tvalid = '0;
     vif.m_axis_tready = '0;
+    vif.s_axis_pre_tvalid = '0;
+    vif.m_axis_pre_tready = '0;
     reclaim_all();
     pbuf.reset();
     mac.reset();
@@ -975,7 +1077,10 @@ class cht_tb_env;
               "APB transfer to 0x%04h took %0d ps, limit is %0d pclk + %0d clk cycles", address,
               took, APB_RESPONSE_PCLK, APB_RESPONSE_CLK));
       end
-      if (write && !error) sb.apb_write(address, data);
+      if (write && !error) begin
+        note_table_write(address, data);
+        sb.apb_write(address, data);
+      end
     end
     if (write) priority_check.apb_end(address, error, aborted, cycle);
     vif.psel    <= 1'b0;
@@ -1031,4 +1136,10 @@ endclass
     IFC.s_axis_tlast  <= ENV.drive_tlast; \
     IFC.s_axis_tuser  <= ENV.drive_tuser; \
     IFC.m_axis_tready <= ENV.drive_tready; \
+    IFC.s_axis_pre_tvalid <= ENV.drive_pre_tvalid; \
+    IFC.s_axis_pre_tdata  <= ENV.drive_pre_tdata; \
+    IFC.s_axis_pre_tkeep  <= ENV.drive_pre_tkeep; \
+    IFC.s_axis_pre_tlast  <= ENV.drive_pre_tlast; \
+    IFC.s_axis_pre_tuser  <= ENV.drive_pre_tuser; \
+    IFC.m_axis_pre_tready <= ENV.drive_pre_tready; \
   end

@@ -38,6 +38,21 @@ interface cht_tb_if;
   logic                [   MAX_PORTS-1:0]                  m_axis_tlast;
   logic                [   MAX_PORTS-1:0]                  m_axis_tuser;
 
+  // Preemptable channel streams and the merge hold
+  logic                [   MAX_PORTS-1:0]                  s_axis_pre_tvalid;
+  logic                [   MAX_PORTS-1:0]                  s_axis_pre_tready;
+  logic                [   MAX_PORTS-1:0][AXIS_DATA_W-1:0] s_axis_pre_tdata;
+  logic                [   MAX_PORTS-1:0][AXIS_KEEP_W-1:0] s_axis_pre_tkeep;
+  logic                [   MAX_PORTS-1:0]                  s_axis_pre_tlast;
+  logic                [   MAX_PORTS-1:0]                  s_axis_pre_tuser;
+  logic                [   MAX_PORTS-1:0]                  m_axis_pre_tvalid;
+  logic                [   MAX_PORTS-1:0]                  m_axis_pre_tready;
+  logic                [   MAX_PORTS-1:0][AXIS_DATA_W-1:0] m_axis_pre_tdata;
+  logic                [   MAX_PORTS-1:0][AXIS_KEEP_W-1:0] m_axis_pre_tkeep;
+  logic                [   MAX_PORTS-1:0]                  m_axis_pre_tlast;
+  logic                [   MAX_PORTS-1:0]                  m_axis_pre_tuser;
+  logic                [   MAX_PORTS-1:0]                  hold_request;
+
   // Time
   logic                [      TIME_W-1:0]                  local_time;
   logic                [      SYNC_W-1:0]                  sync_time;

@@ -275,7 +275,7 @@ class cht_tb_tests extends cht_tb_env;
   // ===========================================================================
 
   function bit mac_idle();
-    for (int p = 0; p < P; p++) if (mac.open[p]) return 0;
+    for (int p = 0; p < P; p++) for (int ch = 0; ch < CHANNELS; ch++) if (mac.open[p][ch]) return 0;
     return 1;
   endfunction
 
@@ -779,7 +779,7 @@ class cht_tb_tests extends cht_tb_env;
       @(posedge vif.clk);
       if (accepted_count < accepted_least) continue;
       for (int p = 0; p < P; p++)
-      if (mac.open[p] && pbuf.active[p] != null && live.size() > 8) return;
+      if (mac.open[p][0] && pbuf.active[p][0] != null && live.size() > 8) return;
     end
     fail("no frame in progress to reset in");
   endtask
@@ -936,12 +936,12 @@ class cht_tb_tests extends cht_tb_env;
     end
 
     // Measure between the 100th and the 500th frame leaving the MAC
-    while (!(mac.frames[port] >= 100)) @(posedge vif.clk);
+    while (!(mac.frames[port][0] >= 100)) @(posedge vif.clk);
     first_cycle = cycle;
-    first_count = mac.frames[port];
-    while (!(mac.frames[port] >= 500)) @(posedge vif.clk);
+    first_count = mac.frames[port][0];
+    while (!(mac.frames[port][0] >= 500)) @(posedge vif.clk);
     last_cycle = cycle;
-    wire_cycles = real'(mac.frames[port] - first_count) * real'(MIN_FRAME + WIRE_OVERHEAD) *
+    wire_cycles = real'(mac.frames[port][0] - first_count) * real'(MIN_FRAME + WIRE_OVERHEAD) *
                   real'(cht_tb_mac::BYTE_COST) / real'(cfg.line_rate_mbps);
     utilization = wire_cycles / real'(last_cycle - first_cycle);
     $display(
@@ -1794,13 +1794,13 @@ class cht_tb_tests extends cht_tb_env;
     mac.stall[0] = int'(stall_end - cycle);
     window_start = start + 1000;
     while (cycle < window_start) @(posedge vif.clk);
-    for (int p = 0; p < P; p++) frames_before[p] = mac.frames[p];
+    for (int p = 0; p < P; p++) frames_before[p] = mac.frames[p][0];
     while (cycle < stall_end - 10) @(posedge vif.clk);
-    stalled_sent = mac.frames[0];
+    stalled_sent = mac.frames[0][0];
     worst = 1.0;
     worst_port = 1;
     for (int p = 1; p < P; p++) begin
-      real utilization = real'(mac.frames[p] - frames_before[p]) * wire_cycles /
+      real utilization = real'(mac.frames[p][0] - frames_before[p]) * wire_cycles /
                          real'(cycle - window_start);
       if (utilization < worst) begin
         worst      = utilization;
@@ -1817,7 +1817,7 @@ class cht_tb_tests extends cht_tb_env;
 
     // Port 0 resumes and drains its backlog
     while (cycle < stall_end + longint'(4.0 * wire_cycles)) @(posedge vif.clk);
-    check(mac.frames[0] > stalled_sent, "port 0 did not resume after its MAC did");
+    check(mac.frames[0][0] > stalled_sent, "port 0 did not resume after its MAC did");
     drain(600_000);
     check(discarded_count == 0, $sformatf("%0d frames discarded", discarded_count));
     check_counters();

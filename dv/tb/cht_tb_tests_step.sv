@@ -246,7 +246,7 @@ class cht_tb_tests_step extends cht_tb_tests_edge;
 
     if (port != STEP_PORT) return;
     traffic_class = frame.desc.pcp;
-    length        = mac.bytes[port].size();
+    length        = mac.bytes[port][frame.channel].size();
     last_beat     = length % 8 == 0 ? 8 : length % 8;
     finish        = last + longint'($ceil(real'(last_beat) * 8000.0 / real'(cfg.line_rate_mbps)));
     close         = window_close(first, traffic_class);

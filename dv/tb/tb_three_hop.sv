@@ -18,62 +18,91 @@ module tb_three_hop_dut #(
   logic [P-1:0][AXIS_KEEP_W-1:0] m_axis_tkeep;
   logic [P-1:0]                  m_axis_tlast;
   logic [P-1:0]                  m_axis_tuser;
+  logic [P-1:0]                  s_axis_pre_tready;
+  logic [P-1:0]                  m_axis_pre_tvalid;
+  logic [P-1:0][AXIS_DATA_W-1:0] m_axis_pre_tdata;
+  logic [P-1:0][AXIS_KEEP_W-1:0] m_axis_pre_tkeep;
+  logic [P-1:0]                  m_axis_pre_tlast;
+  logic [P-1:0]                  m_axis_pre_tuser;
+  logic [P-1:0]                  hold_request;
 
   cht_tm #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (tbi.clk),
-      .rst_n          (tbi.rst_n),
-      .desc_valid     (tbi.desc_valid),
-      .desc_ready     (tbi.desc_ready),
-      .desc           (tbi.desc),
-      .rdreq_valid    (tbi.rdreq_valid),
-      .rdreq_ready    (tbi.rdreq_ready),
-      .rdreq          (tbi.rdreq),
-      .discard_valid  (tbi.discard_valid),
-      .discard_ready  (tbi.discard_ready),
-      .discard        (tbi.discard),
-      .s_axis_tvalid  (tbi.s_axis_tvalid[P-1:0]),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (tbi.s_axis_tdata[P-1:0]),
-      .s_axis_tkeep   (tbi.s_axis_tkeep[P-1:0]),
-      .s_axis_tlast   (tbi.s_axis_tlast[P-1:0]),
-      .s_axis_tuser   (tbi.s_axis_tuser[P-1:0]),
-      .m_axis_tvalid  (m_axis_tvalid),
-      .m_axis_tready  (tbi.m_axis_tready[P-1:0]),
-      .m_axis_tdata   (m_axis_tdata),
-      .m_axis_tkeep   (m_axis_tkeep),
-      .m_axis_tlast   (m_axis_tlast),
-      .m_axis_tuser   (m_axis_tuser),
-      .local_time     (tbi.local_time),
-      .sync_time      (tbi.sync_time),
-      .sync_time_valid(tbi.sync_time_valid),
-      .pclk           (tbi.pclk),
-      .presetn        (tbi.presetn),
-      .psel           (tbi.psel),
-      .penable        (tbi.penable),
-      .pwrite         (tbi.pwrite),
-      .paddr          (tbi.paddr),
-      .pwdata         (tbi.pwdata),
-      .pstrb          (tbi.pstrb),
-      .pprot          (tbi.pprot),
-      .prdata         (tbi.prdata),
-      .pready         (tbi.pready),
-      .pslverr        (tbi.pslverr),
-      .irq            (tbi.irq)
+      .clk              (tbi.clk),
+      .rst_n            (tbi.rst_n),
+      .desc_valid       (tbi.desc_valid),
+      .desc_ready       (tbi.desc_ready),
+      .desc             (tbi.desc),
+      .rdreq_valid      (tbi.rdreq_valid),
+      .rdreq_ready      (tbi.rdreq_ready),
+      .rdreq            (tbi.rdreq),
+      .discard_valid    (tbi.discard_valid),
+      .discard_ready    (tbi.discard_ready),
+      .discard          (tbi.discard),
+      .s_axis_tvalid    (tbi.s_axis_tvalid[P-1:0]),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (tbi.s_axis_tdata[P-1:0]),
+      .s_axis_tkeep     (tbi.s_axis_tkeep[P-1:0]),
+      .s_axis_tlast     (tbi.s_axis_tlast[P-1:0]),
+      .s_axis_tuser     (tbi.s_axis_tuser[P-1:0]),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (tbi.m_axis_tready[P-1:0]),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tkeep     (m_axis_tkeep),
+      .m_axis_tlast     (m_axis_tlast),
+      .m_axis_tuser     (m_axis_tuser),
+      .s_axis_pre_tvalid(tbi.s_axis_pre_tvalid[P-1:0]),
+      .s_axis_pre_tready(s_axis_pre_tready),
+      .s_axis_pre_tdata (tbi.s_axis_pre_tdata[P-1:0]),
+      .s_axis_pre_tkeep (tbi.s_axis_pre_tkeep[P-1:0]),
+      .s_axis_pre_tlast (tbi.s_axis_pre_tlast[P-1:0]),
+      .s_axis_pre_tuser (tbi.s_axis_pre_tuser[P-1:0]),
+      .m_axis_pre_tvalid(m_axis_pre_tvalid),
+      .m_axis_pre_tready(tbi.m_axis_pre_tready[P-1:0]),
+      .m_axis_pre_tdata (m_axis_pre_tdata),
+      .m_axis_pre_tkeep (m_axis_pre_tkeep),
+      .m_axis_pre_tlast (m_axis_pre_tlast),
+      .m_axis_pre_tuser (m_axis_pre_tuser),
+      .hold_request     (hold_request),
+      .local_time       (tbi.local_time),
+      .sync_time        (tbi.sync_time),
+      .sync_time_valid  (tbi.sync_time_valid),
+      .pclk             (tbi.pclk),
+      .presetn          (tbi.presetn),
+      .psel             (tbi.psel),
+      .penable          (tbi.penable),
+      .pwrite           (tbi.pwrite),
+      .paddr            (tbi.paddr),
+      .pwdata           (tbi.pwdata),
+      .pstrb            (tbi.pstrb),
+      .pprot            (tbi.pprot),
+      .prdata           (tbi.prdata),
+      .pready           (tbi.pready),
+      .pslverr          (tbi.pslverr),
+      .irq              (tbi.irq)
   );
 
   assign tbi.s_axis_tready = MAX_PORTS'(s_axis_tready);
   assign tbi.m_axis_tvalid = MAX_PORTS'(m_axis_tvalid);
   assign tbi.m_axis_tlast  = MAX_PORTS'(m_axis_tlast);
   assign tbi.m_axis_tuser  = MAX_PORTS'(m_axis_tuser);
+  assign tbi.s_axis_pre_tready = MAX_PORTS'(s_axis_pre_tready);
+  assign tbi.m_axis_pre_tvalid = MAX_PORTS'(m_axis_pre_tvalid);
+  assign tbi.m_axis_pre_tlast  = MAX_PORTS'(m_axis_pre_tlast);
+  assign tbi.m_axis_pre_tuser  = MAX_PORTS'(m_axis_pre_tuser);
+  assign tbi.hold_request      = MAX_PORTS'(hold_request);
 
   always_comb begin
     tbi.m_axis_tdata = '0;
     tbi.m_axis_tkeep = '0;
+    tbi.m_axis_pre_tdata = '0;
+    tbi.m_axis_pre_tkeep = '0;
     for (int p = 0; p < P; p++) begin
-      tbi.m_axis_tdata[p] = m_axis_tdata[p];
-      tbi.m_axis_tkeep[p] = m_axis_tkeep[p];
+      tbi.m_axis_tdata[p]     = m_axis_tdata[p];
+      tbi.m_axis_tkeep[p]     = m_axis_tkeep[p];
+      tbi.m_axis_pre_tdata[p] = m_axis_pre_tdata[p];
+      tbi.m_axis_pre_tkeep[p] = m_axis_pre_tkeep[p];
     end
   end
 
@@ -222,6 +251,12 @@ module tb_three_hop;
     vif.s_axis_tlast  = '0;
     vif.s_axis_tuser  = '0;
     vif.m_axis_tready = '0;
+    vif.s_axis_pre_tvalid = '0;
+    vif.s_axis_pre_tdata  = '0;
+    vif.s_axis_pre_tkeep  = '0;
+    vif.s_axis_pre_tlast  = '0;
+    vif.s_axis_pre_tuser  = '0;
+    vif.m_axis_pre_tready = '0;
     vif.sync_time     = '0;
   endtask
 
