@@ -12,7 +12,7 @@ from scapy.all import BitField, ByteField, Ether, IntField, Packet, XShortField,
 FCS_BYTES = 4
 TAG_OFFSET = 12
 TAG_BYTES = 8
-FIELDS = ("unit", "port", "fcs", "tag", "ethertype", "flags", "mask", "delay", "bytes")
+FIELDS = ("unit", "port", "channel", "fcs", "tag", "ethertype", "flags", "mask", "delay", "bytes")
 
 
 # =============================================================================
@@ -63,6 +63,8 @@ def parse_line(text):
             raise ValueError(f"no {key} field")
     if fields["fcs"] not in ("good", "bad") or fields["tag"] not in ("none", "written"):
         raise ValueError("bad fcs or tag field")
+    if fields.get("channel", "0") not in ("0", "1"):
+        raise ValueError("bad channel field")
     frame = bytes.fromhex(fields["bytes"])
     if len(frame) < TAG_OFFSET + TAG_BYTES + FCS_BYTES:
         raise ValueError(f"frame of {len(frame)} bytes")
@@ -76,7 +78,9 @@ def parse_line(text):
             raise ValueError("bad delay range")
         expected = dict(ethertype=int(fields["ethertype"], 16), flags=int(fields["flags"], 16),
                         mask=int(fields["mask"], 16), low=int(low), high=int(high))
-    return int(fields["unit"]), int(fields["port"]), fields["fcs"] == "good", expected, frame
+    port = int(fields["port"])
+    return int(fields["unit"]), port, int(fields.get("channel", "0")), fields["fcs"] == "good", \
+        expected, frame
 
 
 def check_frame(fcs_good, expected, frame):
@@ -124,7 +128,7 @@ def check_file(path):
         return 0, 0, 1
     for number, line in enumerate(lines, 1):
         try:
-            unit, port, fcs_good, expected, frame = parse_line(line)
+            unit, port, channel, fcs_good, expected, frame = parse_line(line)
         except ValueError as error:
             print(f"{path}:{number}: line does not parse ({error})")
             failures += 1
@@ -134,7 +138,7 @@ def check_file(path):
             tags += 1
         problems = check_frame(fcs_good, expected, frame)
         for problem in problems:
-            print(f"{path}:{number}: unit {unit} port {port}: {problem}")
+            print(f"{path}:{number}: unit {unit} port {port} channel {channel}: {problem}")
         failures += bool(problems)
     if tags == 0:
         print(f"{path}: no frame with a written tag")

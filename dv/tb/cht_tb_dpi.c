@@ -40,6 +40,15 @@ uint32_t cht_tb_crc_beat(uint32_t crc, uint64_t data, int count)
 
 #define CHT_TB_UNKNOWN 0xFFFFFFFFu
 
+/* Frame preemption registers at their places in the interface
+ * specification (section 13.2), for a header that does not name them yet */
+#ifndef CHT_PORT_HOLDOVER
+#define CHT_PORT_HOLDOVER(p) (0x1018u + 32u * (unsigned)(p))
+#endif
+#ifndef CHT_HOLD_STATUS
+#define CHT_HOLD_STATUS 0x005Cu
+#endif
+
 struct cht_tb_name {
     const char *name;
     uint32_t    value;
@@ -66,6 +75,7 @@ static const struct cht_tb_name cht_tb_registers[] = {
     {"CAPTURE_SYNC_HIGH", CHT_CAPTURE_SYNC_HIGH},
     {"CAPTURE_SYNC_VALID", CHT_CAPTURE_SYNC_VALID},
     {"FREE_COUNT", CHT_FREE_COUNT},
+    {"HOLD_STATUS", CHT_HOLD_STATUS},
     {"IRQ_STATUS", CHT_IRQ_STATUS},
     {"IRQ_ENABLE", CHT_IRQ_ENABLE},
     {"IRQ_DROP_SELECT", CHT_IRQ_DROP_SELECT},
@@ -171,6 +181,8 @@ uint32_t cht_tb_reg(const char *name, uint32_t index)
         return CHT_PORT_BYTE_LIMIT(index);
     if (strcmp(name, "PORT_TICKS_PER_BYTE") == 0)
         return CHT_PORT_TICKS_PER_BYTE(index);
+    if (strcmp(name, "PORT_HOLDOVER") == 0)
+        return CHT_PORT_HOLDOVER(index);
     if (strcmp(name, "CLASS_MIN") == 0)
         return CHT_CLASS_MIN(index);
     if (strcmp(name, "PORT_MIN") == 0)

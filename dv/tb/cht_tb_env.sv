@@ -114,6 +114,8 @@ class cht_tb_env;
   longint unsigned discarded_count;
   longint unsigned delivered_count;
   bit              keep_delivered;
+  bit              keep_wire_records;
+  cht_tb_wire_record wire_log         [               $];
   cht_tb_frame     delivered_log      [               $];
   longint unsigned reclaimed_count;
   longint unsigned aborted_count;
@@ -634,6 +636,7 @@ class cht_tb_env;
     frame.state      = FRAME_DELIVERED;
     frame.done_cycle = cycle;
     delivered_count++;
+    if (keep_wire_records) wire_log.push_back(frame.on_wire);
     if (keep_delivered) begin
       frame.sent = mac.bytes[port][channel];
       delivered_log.push_back(frame);

@@ -192,6 +192,7 @@ class cht_tb_tests extends cht_tb_env;
       read_back_stream(index, stream_cfg[index]);
       break;
     end
+    commit_preemptable();
     commit_tables();
     swap_banks(swap_cycles);
   endtask
@@ -1825,6 +1826,7 @@ class cht_tb_tests extends cht_tb_env;
   endtask
 
   `include "cht_tb_tests_select.svh"
+  `include "cht_tb_tests_channels.svh"
 
   task run_test();
     case (test_name)
@@ -1853,6 +1855,7 @@ class cht_tb_tests extends cht_tb_env;
       "swap_stall":        test_swap_stall();
       "swap_traffic":      test_swap_traffic();
       "throughput_shaped": test_throughput_shaped();
+      "preempt_smoke":     test_preempt_smoke();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -37,9 +37,10 @@
   // Idle slope in bytes per tick as Q8.16
   task shaper_write(int unsigned port, int unsigned traffic_class, algorithm_e algorithm,
                     int unsigned idle_slope = 0, int unsigned hi_credit = 0,
-                    int unsigned lo_credit = 0, int unsigned quantum = 0);
+                    int unsigned lo_credit = 0, int unsigned quantum = 0,
+                    bit preemptable = 0);
     int unsigned data[4];
-    data[0] = algorithm;
+    data[0] = algorithm | 32'(preemptable) << 2;
     data[1] = idle_slope & 32'h00FF_FFFF;
     data[2] = (lo_credit & 16'hFFFF) << 16 | (hi_credit & 16'hFFFF);
     data[3] = quantum & 16'hFFFF;
@@ -47,9 +48,9 @@
   endtask
 
   task gate_entry_write(int unsigned port, int unsigned entry, int unsigned mask,
-                        int unsigned interval);
+                        int unsigned interval, bit hold = 0);
     int unsigned data[4];
-    data = '{mask & 8'hFF, interval, 0, 0};
+    data = '{mask & 8'hFF | 32'(hold) << 8, interval, 0, 0};
     table_write(TBL_GATE, port * GATE_STRIDE + entry, data);
   endtask
 
