@@ -168,6 +168,61 @@ import "DPI-C" function longint unsigned cht_dpi_mode_ambiguous(
   output longint unsigned frames
 );
 
+// Frame preemption
+import "DPI-C" function void cht_dpi_read_request_channel(
+  chandle model,
+  int unsigned port,
+  int unsigned channel,
+  int unsigned handle,
+  int unsigned length,
+  longint unsigned cycle,
+  int unsigned now
+);
+import "DPI-C" function void cht_dpi_mac_frame_channel(
+  chandle model,
+  int unsigned port,
+  int unsigned channel,
+  input byte unsigned bytes[],
+  int unsigned length,
+  bit aborted,
+  int unsigned t2,
+  longint unsigned first_cycle,
+  longint unsigned cycle
+);
+import "DPI-C" function int cht_dpi_gate_frame_channel(
+  chandle model,
+  int unsigned port,
+  int unsigned channel,
+  longint unsigned first,
+  longint unsigned last
+);
+import "DPI-C" function void cht_dpi_sync(
+  chandle model,
+  longint unsigned cycle,
+  longint unsigned sync_time,
+  bit valid
+);
+import "DPI-C" function void cht_dpi_hold_seen(
+  chandle model,
+  longint unsigned cycle,
+  int unsigned levels
+);
+import "DPI-C" function longint unsigned cht_dpi_hold_count(
+  chandle model,
+  int unsigned which
+);
+import "DPI-C" function longint unsigned cht_dpi_channel_count(
+  chandle model,
+  int unsigned which
+);
+import "DPI-C" function int unsigned cht_dpi_class_channels(
+  chandle model,
+  int unsigned port,
+  int unsigned traffic_class,
+  longint unsigned first,
+  longint unsigned last
+);
+
 // Selection, gates and statistics (dv/model/cht_model_select.c)
 import "DPI-C" function void cht_dpi_select_clock(
   chandle model,
@@ -338,15 +393,25 @@ class cht_scoreboard;
 
   function void read_request(cht_pkg::cht_rdreq_t r, longint unsigned cycle, int unsigned now);
     note_cycle(cycle);
-    cht_dpi_read_request(model, 32'(r.port), 32'(r.handle), 32'(r.length), cycle, now);
+    cht_dpi_read_request_channel(model, 32'(r.port), 32'(r.channel), 32'(r.handle), 32'(r.length),
+                                 cycle, now);
     drain();
   endfunction
 
   function void mac_frame(int unsigned port, int unsigned channel, byte unsigned bytes[$],
-                          bit abort, int unsigned t2, longint unsigned cycle);
+                          bit abort, int unsigned t2, longint unsigned first_cycle,
+                          longint unsigned cycle);
     int unsigned count = fill(bytes);
     note_cycle(cycle);
-    cht_dpi_mac_frame(model, port, buffer, count, abort, t2, cycle);
+    cht_dpi_mac_frame_channel(model, port, channel, buffer, count, abort, t2, first_cycle, cycle);
+    drain();
+  endfunction
+
+  // Synchronized time and the hold levels of every cycle after reset
+  function void clock(longint unsigned cycle, longint unsigned sync_time, bit sync_valid,
+                      int unsigned hold_levels);
+    cht_dpi_sync(model, cycle, sync_time, sync_valid);
+    cht_dpi_hold_seen(model, cycle, hold_levels);
     drain();
   endfunction
 
@@ -432,6 +497,12 @@ class cht_scoreboard;
     keep_going = 1;
     drain();
     $display("scoreboard: %s", cht_dpi_summary(model));
+    $display("scoreboard: hold levels judged in %0d cycles, left free in %0d, high in %0d, %0d mismatches",
+             cht_dpi_hold_count(model, 0), cht_dpi_hold_count(model, 1),
+             cht_dpi_hold_count(model, 2), cht_dpi_hold_count(model, 3));
+    $display("scoreboard: reads on channel 0 %0d, on channel 1 %0d, %0d of a class with either channel, %0d preemptable frames gate-checked",
+             cht_dpi_channel_count(model, 0), cht_dpi_channel_count(model, 1),
+             cht_dpi_channel_count(model, 2), cht_dpi_channel_count(model, 3));
     if (cht_dpi_errors(model) != 0) begin
       $display("TEST FAILED scoreboard: %0d mismatches against the reference model",
                cht_dpi_errors(model));

@@ -40,15 +40,6 @@ uint32_t cht_tb_crc_beat(uint32_t crc, uint64_t data, int count)
 
 #define CHT_TB_UNKNOWN 0xFFFFFFFFu
 
-/* Frame preemption registers at their places in the interface
- * specification (section 13.2), for a header that does not name them yet */
-#ifndef CHT_PORT_HOLDOVER
-#define CHT_PORT_HOLDOVER(p) (0x1018u + 32u * (unsigned)(p))
-#endif
-#ifndef CHT_HOLD_STATUS
-#define CHT_HOLD_STATUS 0x005Cu
-#endif
-
 struct cht_tb_name {
     const char *name;
     uint32_t    value;
@@ -143,6 +134,8 @@ static const struct cht_tb_name cht_tb_constants[] = {
     {"PORT_MIN_RESET", CHT_PORT_MIN_RESET},
     {"ALPHA_RESET", CHT_ALPHA_RESET},
     {"MARKED_ALPHA_RESET", CHT_MARKED_ALPHA_RESET},
+    {"HOLDOVER_LARGE_RESET", CHT_HOLDOVER_LARGE_RESET},
+    {"HOLDOVER_SMALL_RESET", CHT_HOLDOVER_SMALL_RESET},
 };
 
 static uint32_t cht_tb_lookup(const struct cht_tb_name *table, size_t count, const char *name)

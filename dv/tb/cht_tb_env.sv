@@ -555,7 +555,7 @@ class cht_tb_env;
     frame.on_wire = mac.record[port][channel];
     frame.on_wire.handle = frame.handle;
     sb.mac_frame(port, channel, mac.bytes[port][channel], mac.abort[port][channel],
-                 mac.t2[port][channel], cycle);
+                 mac.t2[port][channel], mac.t2_cycle[port][channel], cycle);
     gate_frame(port, frame);
 
     // The mode is fixed at selection, which the testbench cannot see, so the
@@ -677,6 +677,29 @@ class cht_tb_env;
             "hold_request 0x%0h, no gate list entry has its hold bit", vif.hold_request));
   endfunction
 
+  // End of test. Levels of hold_request that the model never judged would
+  // leave the hold bits written unchecked.
+  function void channel_final();
+    longint unsigned preemptable_frames = 0;
+    longint unsigned pauses = 0;
+    for (int p = 0; p < P; p++) begin
+      preemptable_frames += mac.frames[p][1];
+      pauses += mac.pauses[p];
+    end
+    if (preempt_written || hold_written)
+      $display("channels: %0d preemptable frames at the MACs, %0d pauses", preemptable_frames,
+               pauses);
+    if (hold_written)
+      check(cht_dpi_hold_count(sb.model, 0) != 0,
+            "hold bits were written, but no hold_request level was judged");
+  endfunction
+
+  function int unsigned hold_levels();
+    int unsigned levels = 0;
+    for (int p = 0; p < P; p++) levels[p] = vif.hold_request[p] === 1'b1;
+    return levels;
+  endfunction
+
   function bit input_taken(int unsigned port, int unsigned channel);
     if (channel == 0) return vif.s_axis_tvalid[port] && vif.s_axis_tready[port];
     return vif.s_axis_pre_tvalid[port] && vif.s_axis_pre_tready[port];
@@ -726,7 +749,7 @@ class cht_tb_env;
     longint unsigned first = mac_first_sync[port][frame.channel] -
         longint'(mac_first_shift[port][frame.channel] - shift);
     longint unsigned last = vif.sync_time - longint'(vif.sync_shift - shift);
-    int              verdict = cht_dpi_gate_frame(sb.model, port, first, last);
+    int verdict = cht_dpi_gate_frame_channel(sb.model, port, frame.channel, first, last);
     if (verdict < 0) gate_exempt++;
     else gate_checked++;
     if (verdict > 0 && gate_defer) begin
@@ -915,7 +938,7 @@ class cht_tb_env;
       mac.cycle      = cycle;
       mac.sync_time  = vif.sync_time;
       mac.sync_shift = vif.sync_shift;
-      cht_dpi_select_clock(sb.model, cycle, vif.sync_time);
+      sb.clock(cycle, vif.sync_time, vif.sync_time_valid, hold_levels());
       check_channels();
       for (int p = 0; p < P; p++) begin
         for (int ch = 0; ch < CHANNELS; ch++) begin

@@ -604,7 +604,18 @@ class cht_tb_priority;
     return all ? ANSWER_YES : some ? ANSWER_MAYBE : ANSWER_NO;
   endfunction
 
-  function void judge(int unsigned port, int unsigned t, longint unsigned c, output string problem);
+  // Classes of the other channel are chosen apart (interface specification,
+  // section 13.4), so only a class that is on the dequeue's channel in every
+  // bank that may be active competes with it
+  function answer_e same_channel(int unsigned port, int unsigned u, int unsigned channel,
+                                 longint unsigned c);
+    int unsigned allowed = cht_dpi_class_channels(model, port, u, c, c);
+    if (allowed == 1 << channel) return ANSWER_YES;
+    return allowed[channel] ? ANSWER_MAYBE : ANSWER_NO;
+  endfunction
+
+  function void judge(int unsigned port, int unsigned t, int unsigned channel, longint unsigned c,
+                      output string problem);
     int first;
     int last;
     bit opposed = 0;
@@ -630,6 +641,11 @@ class cht_tb_priority;
       string   text;
       if (u == t) continue;
       rank = competes(port, t, u, first, last);
+      case (same_channel(port, u, channel, c))
+        ANSWER_NO:    rank = ANSWER_NO;
+        ANSWER_MAYBE: if (rank == ANSWER_YES) rank = ANSWER_MAYBE;
+        default:      ;
+      endcase
       if (rank == ANSWER_NO) continue;
       opposed = 1;
       ready   = eligible(port, u, c, first, last, cause, present, text);
@@ -710,7 +726,7 @@ class cht_tb_priority;
         );
         return;
       end
-      if (enabled) judge(port, t, c, problem);
+      if (enabled) judge(port, t, 32'(vif.dequeue.channel), c, problem);
 
       // The frame leaves its queue, and its charge and projection follow
       wire_range(queue[q][0].length, queue[q][0].tag_present, modes, wire_low, wire_high);

@@ -11,7 +11,7 @@
   int unsigned preemptable_cfg[MAX_PORTS];
 
   function int unsigned holdover_reset();
-    return P == 16 ? 1_234 : 4_935;
+    return cht_tb_const(P == 16 ? "HOLDOVER_LARGE_RESET" : "HOLDOVER_SMALL_RESET");
   endfunction
 
   // Preemptable bits of a port's classes in the shadow bank. The other fields

@@ -285,6 +285,7 @@ class cht_tb_three_hop;
     hop[0].wait_cycles(8);
     for (int h = 0; h < HOPS; h++) begin
       hop[h].priority_final();
+      hop[h].channel_final();
       hop[h].sb.final_check();
       hop[h].check_counters();
       hop[h].report_traffic();

@@ -297,6 +297,7 @@ module tb_cht_tm;
     $display("test %s, %s build, seed %0d", test_name, BUILD, seed);
     env.run_test();
     env.priority_final();
+    env.channel_final();
     env.sb.final_check();
     $display("TEST PASSED checks=%0d", env.tb_checks + env.sb.checks());
     $finish;
