@@ -694,9 +694,16 @@ class cht_tb_env;
             "hold bits were written, but no hold_request level was judged");
   endfunction
 
+  // +hold_trace prints every change of the levels with its time
+  int unsigned hold_before;
+
   function int unsigned hold_levels();
     int unsigned levels = 0;
     for (int p = 0; p < P; p++) levels[p] = vif.hold_request[p] === 1'b1;
+    if (levels != hold_before && $test$plusargs("hold_trace"))
+      $display("hold_request 0x%04h in cycle %0d, synchronized time %0d ns", levels, cycle,
+               vif.sync_time);
+    hold_before = levels;
     return levels;
   endfunction
 

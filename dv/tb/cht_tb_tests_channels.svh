@@ -46,9 +46,27 @@
   // express classes carry short frames, so express frames arrive while
   // preemptable ones are on the wire. The link partner of port 2 does not
   // preempt. The bank does not change while frames flow, so the channel of
-  // every frame follows from its class.
+  // every frame follows from its class. With +smoke_hold every gate of
+  // port 1 stays open and its list holds the preemptable MAC for the last
+  // 3 us of each 10 us (12 us of 40 us in the small build), and traffic
+  // starts once the list runs.
 
   localparam int SMOKE_PORTS = 3;
+  localparam int SMOKE_HOLD_PORT = 1;
+
+  longint unsigned smoke_list_base;
+
+  task program_preempt_smoke();
+    int unsigned     scale = P == 16 ? 1 : 4;
+    longint unsigned base = vif.sync_time + 20_000;
+    if (!$test$plusargs("smoke_hold")) return;
+    smoke_list_base = base;
+    $display("port %0d: list from %0d ns, cycle %0d ns", SMOKE_HOLD_PORT, base, 10_000 * scale);
+    gate_entry_write(SMOKE_HOLD_PORT, 0, 8'hFF, 7_000 * scale);
+    gate_entry_write(SMOKE_HOLD_PORT, 1, 8'hFF, 3_000 * scale, 1);
+    gate_schedule_write(SMOKE_HOLD_PORT, base, 10_000 * scale, 1, 1);
+    gate_timing_write(SMOKE_HOLD_PORT, 8'hFF, 150);
+  endtask
 
   task test_preempt_smoke();
     int unsigned     frames[MAX_PORTS][CHANNELS];
@@ -62,6 +80,8 @@
     for (int p = 0; p < SMOKE_PORTS; p++) set_edit_mode(p, p);
     keep_wire_records = 1;
     keep_delivered    = 1;
+    if ($test$plusargs("smoke_hold"))
+      while (vif.sync_time < smoke_list_base + 1_000) @(posedge vif.clk);
 
     for (int i = 0; i < 40 * SMOKE_PORTS; i++) begin
       int unsigned egress = i % SMOKE_PORTS;
@@ -102,4 +122,6 @@
     end
     check(mac.pauses[0] + mac.pauses[1] != 0, "no preemptable frame was paused on ports 0 and 1");
     check(mac.pauses[2] == 0, "a frame was paused on port 2, whose partner does not preempt");
+    if ($test$plusargs("smoke_hold"))
+      check(cht_dpi_hold_count(sb.model, 2) != 0, "hold_request was never high");
   endtask

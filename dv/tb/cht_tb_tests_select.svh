@@ -753,6 +753,7 @@
       end
       "swap_stall":        program_long_list();
       "throughput_shaped": program_open();
+      "preempt_smoke":     program_preempt_smoke();
       default:             ;
     endcase
   endtask
