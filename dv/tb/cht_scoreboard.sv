@@ -493,16 +493,18 @@ class cht_scoreboard;
   endfunction
 
   function void final_check();
+    longint unsigned hold[4];
+    longint unsigned channel[4];
     cht_dpi_final_check(model);
     keep_going = 1;
     drain();
     $display("scoreboard: %s", cht_dpi_summary(model));
-    $display("scoreboard: hold levels judged in %0d cycles, left free in %0d, high in %0d, %0d mismatches",
-             cht_dpi_hold_count(model, 0), cht_dpi_hold_count(model, 1),
-             cht_dpi_hold_count(model, 2), cht_dpi_hold_count(model, 3));
-    $display("scoreboard: reads on channel 0 %0d, on channel 1 %0d, %0d of a class with either channel, %0d preemptable frames gate-checked",
-             cht_dpi_channel_count(model, 0), cht_dpi_channel_count(model, 1),
-             cht_dpi_channel_count(model, 2), cht_dpi_channel_count(model, 3));
+    foreach (hold[i]) hold[i] = cht_dpi_hold_count(model, i);
+    foreach (channel[i]) channel[i] = cht_dpi_channel_count(model, i);
+    $display("scoreboard: hold levels judged %0d, free %0d, high %0d, mismatched %0d cycles",
+             hold[0], hold[1], hold[2], hold[3]);
+    $display("scoreboard: reads on channels 0 and 1 %0d and %0d, either %0d, gated channel 1 %0d",
+             channel[0], channel[1], channel[2], channel[3]);
     if (cht_dpi_errors(model) != 0) begin
       $display("TEST FAILED scoreboard: %0d mismatches against the reference model",
                cht_dpi_errors(model));

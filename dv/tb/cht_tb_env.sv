@@ -532,6 +532,7 @@ class cht_tb_env;
   function void on_mac_frame(int unsigned port, int unsigned channel);
     cht_tb_frame  frame;
     byte unsigned wanted         [$];
+    byte unsigned got            [$];
     int           tag_first;
     int           tag_last;
     bit           fcs_error;
@@ -550,11 +551,12 @@ class cht_tb_env;
     check(frame.state == FRAME_SENT, $sformatf(
           "port %0d channel %0d sent handle 0x%04h before the packet buffer finished it", port,
           channel, frame.handle));
+    got = mac.bytes[port][channel];
     frame.t2 = mac.t2[port][channel];
     frame.t2_cycle = mac.t2_cycle[port][channel];
     frame.on_wire = mac.record[port][channel];
     frame.on_wire.handle = frame.handle;
-    sb.mac_frame(port, channel, mac.bytes[port][channel], mac.abort[port][channel],
+    sb.mac_frame(port, channel, got, mac.abort[port][channel],
                  mac.t2[port][channel], mac.t2_cycle[port][channel], cycle);
     gate_frame(port, frame);
 
@@ -584,7 +586,7 @@ class cht_tb_env;
           ));
 
     expected_frame(frame, wanted, tag_first, tag_last);
-    size = mac.bytes[port][channel].size();
+    size = got.size();
     check(size == wanted.size(), $sformatf(
           "port %0d handle 0x%04h mode %0d tag %0d: %0d bytes, expected %0d",
           port,
@@ -596,33 +598,30 @@ class cht_tb_env;
           ));
     for (int i = 0; i < (edited ? size - FCS_BYTES : size); i++) begin
       if (i >= tag_first && i <= tag_last) continue;
-      if (mac.bytes[port][channel][i] != wanted[i])
+      if (got[i] != wanted[i])
         fail($sformatf(
              "port %0d handle 0x%04h mode %0d: byte %0d is %02h, expected %02h",
              port,
              frame.handle,
              frame.edit_mode,
              i,
-             mac.bytes[port][channel][i],
+             got[i],
              wanted[i]
              ));
     end
     tb_checks++;
     if (tag_first >= 0)
-      check_tag(frame, port, mac.bytes[port][channel], tag_first, ethertype_expected, flags_expected,
-                delay_low, delay_high);
+      check_tag(frame, port, got, tag_first, ethertype_expected, flags_expected, delay_low,
+                delay_high);
 
     // New FCS through zlib, inverted for a frame in error
     if (edited)
-      check(cht_tb_fcs_good(mac.bytes[port][channel]) == !(fcs_error || frame.read_error || length_error),
-            $sformatf(
+      check(cht_tb_fcs_good(got) == !(fcs_error || frame.read_error || length_error), $sformatf(
             "port %0d handle 0x%04h mode %0d: FCS %s (fcs %0d read %0d length %0d)",
             port,
             frame.handle,
             frame.edit_mode,
-            cht_tb_fcs_good(
-                mac.bytes[port][channel]
-            ) ? "good" : "bad",
+            cht_tb_fcs_good(got) ? "good" : "bad",
             fcs_error,
             frame.read_error,
             length_error
@@ -630,7 +629,8 @@ class cht_tb_env;
 
     // The marked bit is the meter's verdict, which only the model predicts
     // in its match of the whole frame, so the capture masks it
-    mac.capture(unit, port, channel, edited ? !(fcs_error || frame.read_error || length_error) : !fcs_error,
+    mac.capture(unit, port, channel,
+                edited ? !(fcs_error || frame.read_error || length_error) : !fcs_error,
                 tag_first >= 0, ethertype_expected, flags_expected, 8'h7F, delay_low, delay_high);
 
     frame.state      = FRAME_DELIVERED;
@@ -638,7 +638,7 @@ class cht_tb_env;
     delivered_count++;
     if (keep_wire_records) wire_log.push_back(frame.on_wire);
     if (keep_delivered) begin
-      frame.sent = mac.bytes[port][channel];
+      frame.sent = got;
       delivered_log.push_back(frame);
     end
     live.delete(frame.handle);

@@ -215,18 +215,18 @@ class cht_tb_pbuf;
   int unsigned            rdreq_stall_percent;
   int unsigned            discard_stall_percent;
 
-  cht_tb_frame            pending               [cht_pkg::MAX_PORTS] [CHANNELS] [$];
-  longint unsigned        due                   [cht_pkg::MAX_PORTS] [CHANNELS] [$];
-  cht_tb_frame            active                [cht_pkg::MAX_PORTS] [CHANNELS];
-  int unsigned            next_beat             [cht_pkg::MAX_PORTS] [CHANNELS];
+  cht_tb_frame            pending               [cht_pkg::MAX_PORTS][CHANNELS] [$];
+  longint unsigned        due                   [cht_pkg::MAX_PORTS][CHANNELS] [$];
+  cht_tb_frame            active                [cht_pkg::MAX_PORTS][CHANNELS];
+  int unsigned            next_beat             [cht_pkg::MAX_PORTS][CHANNELS];
   longint unsigned        largest_wait;
 
   // Drive values for the next cycle
-  bit                     tvalid                [cht_pkg::MAX_PORTS] [CHANNELS];
-  logic            [63:0] tdata                 [cht_pkg::MAX_PORTS] [CHANNELS];
-  logic            [ 7:0] tkeep                 [cht_pkg::MAX_PORTS] [CHANNELS];
-  bit                     tlast                 [cht_pkg::MAX_PORTS] [CHANNELS];
-  bit                     tuser                 [cht_pkg::MAX_PORTS] [CHANNELS];
+  bit                     tvalid                [cht_pkg::MAX_PORTS][CHANNELS];
+  logic            [63:0] tdata                 [cht_pkg::MAX_PORTS][CHANNELS];
+  logic            [ 7:0] tkeep                 [cht_pkg::MAX_PORTS][CHANNELS];
+  bit                     tlast                 [cht_pkg::MAX_PORTS][CHANNELS];
+  bit                     tuser                 [cht_pkg::MAX_PORTS][CHANNELS];
   bit                     rdreq_ready;
   bit                     discard_ready;
 
@@ -313,7 +313,8 @@ class cht_tb_pbuf;
   endfunction
 
   function void step(longint unsigned cycle);
-    for (int p = 0; p < ports; p++) for (int ch = 0; ch < CHANNELS; ch++) step_channel(cycle, p, ch);
+    for (int p = 0; p < ports; p++)
+    for (int ch = 0; ch < CHANNELS; ch++) step_channel(cycle, p, ch);
     rdreq_ready   = $urandom_range(99) >= rdreq_stall_percent;
     discard_ready = $urandom_range(99) >= discard_stall_percent;
   endfunction
@@ -356,51 +357,51 @@ class cht_tb_mac;
   localparam int FRAGMENT_LEAST = 60;
   localparam int REMAINDER_LEAST = 64;
 
-  int unsigned       ports;
-  int                rate;
-  int unsigned       stall_percent;
-  int unsigned       stall_longest;
-  int unsigned       pre_stall_percent;
+  int unsigned            ports;
+  int                     rate;
+  int unsigned            stall_percent;
+  int unsigned            stall_longest;
+  int unsigned            pre_stall_percent;
 
-  int                credit           [cht_pkg::MAX_PORTS];
-  int unsigned       stall            [cht_pkg::MAX_PORTS];
-  int unsigned       pre_stall        [cht_pkg::MAX_PORTS];
-  bit                open             [cht_pkg::MAX_PORTS] [CHANNELS];
-  byte unsigned      bytes            [cht_pkg::MAX_PORTS] [CHANNELS] [$];
-  bit                abort            [cht_pkg::MAX_PORTS] [CHANNELS];
-  int unsigned       t2               [cht_pkg::MAX_PORTS] [CHANNELS];
-  longint unsigned   t2_cycle         [cht_pkg::MAX_PORTS] [CHANNELS];
-  longint unsigned   cycle;
-  longint unsigned   accepted_bytes   [cht_pkg::MAX_PORTS] [CHANNELS];
-  longint unsigned   frames           [cht_pkg::MAX_PORTS] [CHANNELS];
-  bit                protocol_error;
-  string             protocol_message;
+  int                     credit            [cht_pkg::MAX_PORTS];
+  int unsigned            stall             [cht_pkg::MAX_PORTS];
+  int unsigned            pre_stall         [cht_pkg::MAX_PORTS];
+  bit                     open              [cht_pkg::MAX_PORTS] [CHANNELS];
+  byte unsigned           bytes             [cht_pkg::MAX_PORTS] [CHANNELS] [$];
+  bit                     abort             [cht_pkg::MAX_PORTS] [CHANNELS];
+  int unsigned            t2                [cht_pkg::MAX_PORTS] [CHANNELS];
+  longint unsigned        t2_cycle          [cht_pkg::MAX_PORTS] [CHANNELS];
+  longint unsigned        cycle;
+  longint unsigned        accepted_bytes    [cht_pkg::MAX_PORTS] [CHANNELS];
+  longint unsigned        frames            [cht_pkg::MAX_PORTS] [CHANNELS];
+  bit                     protocol_error;
+  string                  protocol_message;
 
   // Merge sublayer
-  bit                preempting       [cht_pkg::MAX_PORTS];
-  bit                paused           [cht_pkg::MAX_PORTS];
-  int unsigned       fragment_bytes   [cht_pkg::MAX_PORTS];
-  int unsigned       pre_length       [cht_pkg::MAX_PORTS];
-  bit                pause_for_hold   [cht_pkg::MAX_PORTS];
-  longint unsigned   pauses           [cht_pkg::MAX_PORTS];
-  longint unsigned   hold_pauses      [cht_pkg::MAX_PORTS];
+  bit                     preempting        [cht_pkg::MAX_PORTS];
+  bit                     paused            [cht_pkg::MAX_PORTS];
+  int unsigned            fragment_bytes    [cht_pkg::MAX_PORTS];
+  int unsigned            pre_length        [cht_pkg::MAX_PORTS];
+  bit                     pause_for_hold    [cht_pkg::MAX_PORTS];
+  longint unsigned        pauses            [cht_pkg::MAX_PORTS];
+  longint unsigned        hold_pauses       [cht_pkg::MAX_PORTS];
 
   // Inputs of the ending cycle, set by the environment before step
-  bit                valid            [cht_pkg::MAX_PORTS] [CHANNELS];
-  bit                hold             [cht_pkg::MAX_PORTS];
-  longint unsigned   sync_time;
-  longint            sync_shift;
+  bit                     valid             [cht_pkg::MAX_PORTS] [CHANNELS];
+  bit                     hold              [cht_pkg::MAX_PORTS];
+  longint unsigned        sync_time;
+  longint                 sync_shift;
 
   // Wire records of the open frames, and the cycle each client's next frame
   // was first offered
-  cht_tb_wire_record record           [cht_pkg::MAX_PORTS] [CHANNELS];
-  longint unsigned   offered          [cht_pkg::MAX_PORTS] [CHANNELS];
-  bit                offered_seen     [cht_pkg::MAX_PORTS] [CHANNELS];
+  cht_tb_wire_record      record            [cht_pkg::MAX_PORTS] [CHANNELS];
+  longint unsigned        offered           [cht_pkg::MAX_PORTS] [CHANNELS];
+  bit                     offered_seen      [cht_pkg::MAX_PORTS] [CHANNELS];
 
-  bit                tready           [cht_pkg::MAX_PORTS] [CHANNELS];
+  bit                     tready            [cht_pkg::MAX_PORTS] [CHANNELS];
 
   // Frame capture, one file for every MAC of the run
-  static int         capture_file;
+  static int              capture_file;
   static longint unsigned captured;
 
   function new(int unsigned ports, int unsigned line_rate_mbps);
@@ -452,37 +453,37 @@ class cht_tb_mac;
       t2_cycle[port][channel] = cycle;
       bytes[port][channel].delete();
       credit[port] -= PREAMBLE * BYTE_COST;
-      record[port][channel]               = new();
-      record[port][channel].port          = port;
-      record[port][channel].channel       = channel;
-      record[port][channel].first         = now();
+      record[port][channel] = new();
+      record[port][channel].port = port;
+      record[port][channel].channel = channel;
+      record[port][channel].first = now();
       record[port][channel].offered_cycle = offered_seen[port][channel] ? offered[port][channel] :
                                                                           cycle;
-      offered_seen[port][channel]         = 0;
+      offered_seen[port][channel] = 0;
       if (channel == 1) fragment_bytes[port] = 0;
     end else if (channel == 1 && paused[port]) begin
       cht_tb_pause_t pause = record[port][1].pauses[$];
-      pause.resume                       = now();
-      record[port][1].pauses[$]          = pause;
-      paused[port]                       = 0;
-      fragment_bytes[port]               = 0;
+      pause.resume              = now();
+      record[port][1].pauses[$] = pause;
+      paused[port]              = 0;
+      fragment_bytes[port]      = 0;
       credit[port] -= PREAMBLE * BYTE_COST;
     end
     for (int b = 0; b < 8; b++) begin
       if (keep[b]) begin
         if (b != count) begin
-          protocol_error   = 1;
-          protocol_message = $sformatf("port %0d channel %0d tkeep %b not contiguous", port,
-                                       channel, keep);
+          protocol_error = 1;
+          protocol_message =
+              $sformatf("port %0d channel %0d tkeep %b not contiguous", port, channel, keep);
         end
         bytes[port][channel].push_back(data[8*b+:8]);
         count++;
       end
     end
     if (!last && count != 8) begin
-      protocol_error   = 1;
-      protocol_message = $sformatf("port %0d channel %0d partial beat tkeep %b before tlast", port,
-                                   channel, keep);
+      protocol_error = 1;
+      protocol_message =
+          $sformatf("port %0d channel %0d partial beat tkeep %b before tlast", port, channel, keep);
     end
     if (user && !last) begin
       protocol_error   = 1;
@@ -546,8 +547,15 @@ class cht_tb_mac;
     if (channel != 0) $fwrite(capture_file, " channel=%0d", channel);
     $fwrite(capture_file, " fcs=%s", fcs_good ? "good" : "bad");
     if (tag_written)
-      $fwrite(capture_file, " tag=written ethertype=%04h flags=%02h mask=%02h delay=%0d-%0d",
-              16'(ethertype), flags, mask, delay_low, delay_high);
+      $fwrite(
+          capture_file,
+          " tag=written ethertype=%04h flags=%02h mask=%02h delay=%0d-%0d",
+          16'(ethertype),
+          flags,
+          mask,
+          delay_low,
+          delay_high
+      );
     else $fwrite(capture_file, " tag=none");
     $fwrite(capture_file, " bytes=");
     foreach (bytes[port][channel][i]) $fwrite(capture_file, "%02h", bytes[port][channel][i]);

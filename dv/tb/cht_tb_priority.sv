@@ -635,17 +635,16 @@ class cht_tb_priority;
     end
     for (int u = 0; u < NUM_TC; u++) begin
       answer_e rank;
+      answer_e sharing;
       answer_e ready;
       cause_e  cause;
       bit      present;
       string   text;
       if (u == t) continue;
-      rank = competes(port, t, u, first, last);
-      case (same_channel(port, u, channel, c))
-        ANSWER_NO:    rank = ANSWER_NO;
-        ANSWER_MAYBE: if (rank == ANSWER_YES) rank = ANSWER_MAYBE;
-        default:      ;
-      endcase
+      rank    = competes(port, t, u, first, last);
+      sharing = same_channel(port, u, channel, c);
+      if (sharing == ANSWER_NO) rank = ANSWER_NO;
+      else if (sharing == ANSWER_MAYBE && rank == ANSWER_YES) rank = ANSWER_MAYBE;
       if (rank == ANSWER_NO) continue;
       opposed = 1;
       ready   = eligible(port, u, c, first, last, cause, present, text);

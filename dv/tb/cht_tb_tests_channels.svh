@@ -115,8 +115,9 @@
           "%0d wire records for %0d delivered frames", wire_log.size(), delivered_log.size()));
 
     for (int p = 0; p < SMOKE_PORTS; p++) begin
-      $display("port %0d: %0d express and %0d preemptable frames, %0d pauses (%0d for a hold), longest express wait at the MAC %0d cycles",
-               p, frames[p][0], frames[p][1], mac.pauses[p], mac.hold_pauses[p], express_wait[p]);
+      $display("port %0d: %0d express and %0d preemptable frames, %0d pauses (%0d for a hold)", p,
+               frames[p][0], frames[p][1], mac.pauses[p], mac.hold_pauses[p]);
+      $display("port %0d: longest express wait at the MAC %0d cycles", p, express_wait[p]);
       check(frames[p][0] != 0 && frames[p][1] != 0, $sformatf(
             "port %0d did not send on both channels", p));
     end

@@ -83,10 +83,10 @@ module tb_three_hop_dut #(
       .irq              (tbi.irq)
   );
 
-  assign tbi.s_axis_tready = MAX_PORTS'(s_axis_tready);
-  assign tbi.m_axis_tvalid = MAX_PORTS'(m_axis_tvalid);
-  assign tbi.m_axis_tlast  = MAX_PORTS'(m_axis_tlast);
-  assign tbi.m_axis_tuser  = MAX_PORTS'(m_axis_tuser);
+  assign tbi.s_axis_tready     = MAX_PORTS'(s_axis_tready);
+  assign tbi.m_axis_tvalid     = MAX_PORTS'(m_axis_tvalid);
+  assign tbi.m_axis_tlast      = MAX_PORTS'(m_axis_tlast);
+  assign tbi.m_axis_tuser      = MAX_PORTS'(m_axis_tuser);
   assign tbi.s_axis_pre_tready = MAX_PORTS'(s_axis_pre_tready);
   assign tbi.m_axis_pre_tvalid = MAX_PORTS'(m_axis_pre_tvalid);
   assign tbi.m_axis_pre_tlast  = MAX_PORTS'(m_axis_pre_tlast);
@@ -232,32 +232,32 @@ module tb_three_hop;
     end
 
   task automatic idle_drives(virtual cht_tb_if vif);
-    vif.rst_n         = 1'b1;
-    vif.presetn       = 1'b1;
-    vif.psel          = 1'b0;
-    vif.penable       = 1'b0;
-    vif.pwrite        = 1'b0;
-    vif.paddr         = '0;
-    vif.pwdata        = '0;
-    vif.pstrb         = '0;
-    vif.pprot         = '0;
-    vif.desc_valid    = 1'b0;
-    vif.desc          = '0;
-    vif.rdreq_ready   = 1'b0;
-    vif.discard_ready = 1'b0;
-    vif.s_axis_tvalid = '0;
-    vif.s_axis_tdata  = '0;
-    vif.s_axis_tkeep  = '0;
-    vif.s_axis_tlast  = '0;
-    vif.s_axis_tuser  = '0;
-    vif.m_axis_tready = '0;
+    vif.rst_n             = 1'b1;
+    vif.presetn           = 1'b1;
+    vif.psel              = 1'b0;
+    vif.penable           = 1'b0;
+    vif.pwrite            = 1'b0;
+    vif.paddr             = '0;
+    vif.pwdata            = '0;
+    vif.pstrb             = '0;
+    vif.pprot             = '0;
+    vif.desc_valid        = 1'b0;
+    vif.desc              = '0;
+    vif.rdreq_ready       = 1'b0;
+    vif.discard_ready     = 1'b0;
+    vif.s_axis_tvalid     = '0;
+    vif.s_axis_tdata      = '0;
+    vif.s_axis_tkeep      = '0;
+    vif.s_axis_tlast      = '0;
+    vif.s_axis_tuser      = '0;
+    vif.m_axis_tready     = '0;
     vif.s_axis_pre_tvalid = '0;
     vif.s_axis_pre_tdata  = '0;
     vif.s_axis_pre_tkeep  = '0;
     vif.s_axis_pre_tlast  = '0;
     vif.s_axis_pre_tuser  = '0;
     vif.m_axis_pre_tready = '0;
-    vif.sync_time     = '0;
+    vif.sync_time         = '0;
   endtask
 
   initial begin
