@@ -66,6 +66,7 @@ static const struct cht_tb_name cht_tb_registers[] = {
     {"CAPTURE_SYNC_HIGH", CHT_CAPTURE_SYNC_HIGH},
     {"CAPTURE_SYNC_VALID", CHT_CAPTURE_SYNC_VALID},
     {"FREE_COUNT", CHT_FREE_COUNT},
+    {"HOLD_STATUS", CHT_HOLD_STATUS},
     {"IRQ_STATUS", CHT_IRQ_STATUS},
     {"IRQ_ENABLE", CHT_IRQ_ENABLE},
     {"IRQ_DROP_SELECT", CHT_IRQ_DROP_SELECT},
@@ -133,6 +134,8 @@ static const struct cht_tb_name cht_tb_constants[] = {
     {"PORT_MIN_RESET", CHT_PORT_MIN_RESET},
     {"ALPHA_RESET", CHT_ALPHA_RESET},
     {"MARKED_ALPHA_RESET", CHT_MARKED_ALPHA_RESET},
+    {"HOLDOVER_LARGE_RESET", CHT_HOLDOVER_LARGE_RESET},
+    {"HOLDOVER_SMALL_RESET", CHT_HOLDOVER_SMALL_RESET},
 };
 
 static uint32_t cht_tb_lookup(const struct cht_tb_name *table, size_t count, const char *name)
@@ -171,6 +174,8 @@ uint32_t cht_tb_reg(const char *name, uint32_t index)
         return CHT_PORT_BYTE_LIMIT(index);
     if (strcmp(name, "PORT_TICKS_PER_BYTE") == 0)
         return CHT_PORT_TICKS_PER_BYTE(index);
+    if (strcmp(name, "PORT_HOLDOVER") == 0)
+        return CHT_PORT_HOLDOVER(index);
     if (strcmp(name, "CLASS_MIN") == 0)
         return CHT_CLASS_MIN(index);
     if (strcmp(name, "PORT_MIN") == 0)
