@@ -1,0 +1,2 @@
+-f rtl/tx_select/tx_select.f
+dv/unit/tx_select/tb_tx_select_preempt.sv
