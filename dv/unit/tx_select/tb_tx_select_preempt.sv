@@ -1255,6 +1255,10 @@ module tb_tx_select_preempt;
     // Credits and deficits
     advanced = now_before != now_before_2;
     for (queue = 0; queue < queue_count; queue++) begin
+      longint floor_credit;
+      longint ceiling_credit;
+      floor_credit   = -(shaper_lo[bank_held][queue] << 16);
+      ceiling_credit = shaper_hi[bank_held][queue] << 16;
       algorithm  = shaper_algorithm[bank_held][queue];
       age        = cycle - last_accept_queue[queue];
       backlogged = ring_nonempty[ring(cycle-1)][queue] || (age >= 2 && age <= 4);
@@ -1265,9 +1269,9 @@ module tb_tx_select_preempt;
         grown = credit[queue] + (advanced ? shaper_slope[bank_held][queue] : 0);
         if (charged) begin
           grown = grown - (longint'(last_wire_queue[queue]) << 16);
-          if (grown < -(shaper_lo[bank_held][queue] << 16)) grown = -(shaper_lo[bank_held][queue] << 16);
+          if (grown < floor_credit) grown = floor_credit;
         end else if (backlogged) begin
-          if (grown > (shaper_hi[bank_held][queue] << 16)) grown = shaper_hi[bank_held][queue] << 16;
+          if (grown > ceiling_credit) grown = ceiling_credit;
         end else if (credit[queue] < 0) begin
           if (grown > 0) grown = 0;
         end else begin
@@ -1321,8 +1325,8 @@ module tb_tx_select_preempt;
                                    ring_outstanding[ring(cycle)][port][0]
                                    + ring_outstanding[ring(cycle)][port][1],
                                    ring_npb[ring(cycle)][port]);
-        if (ring_outstanding[ring(cycle)][port][0] > 0 && ring_outstanding[ring(cycle)][port][1] > 0)
-        begin
+        if (ring_outstanding[ring(cycle)][port][0] > 0
+            && ring_outstanding[ring(cycle)][port][1] > 0) begin
           rebases_with_preempt++;
         end
       end
@@ -1726,8 +1730,8 @@ module tb_tx_select_preempt;
     @(negedge clk);
     enable = 1'b1;
     run_cycles(30000);
-    check(express_first > 50, $sformatf("express chosen over an offered preemptable channel %0d times",
-                                         express_first));
+    check(express_first > 50, $sformatf(
+          "express chosen over an offered preemptable channel %0d times", express_first));
     check(channel_selections[1] > 500, "too few preemptable selections");
     check(limit_blocks[0] > 100 && limit_blocks[1] > 100, "byte limit held back too few channels");
     check(allow_blocks[0] > 100 && allow_blocks[1] > 100, "port_allow held back too few channels");
@@ -2023,7 +2027,8 @@ module tb_tx_select_preempt;
     // Wait, then the lists run
     run_until(base - 2 * unit);
     for (int port = 0; port < port_count; port++) begin
-      check(hold_request[port] == 1'b0, $sformatf("hold_request of waiting port %0d is high", port));
+      check(hold_request[port] == 1'b0, $sformatf("hold_request of waiting port %0d is high",
+                                                  port));
     end
     run_until(base + 12 * unit);
 
@@ -2047,7 +2052,8 @@ module tb_tx_select_preempt;
     table_write(TBL_GATE, 1'b1, 16, schedule_word(base, 7 * unit, 2, 1'b0));
     stop_cycle = cycle;
     run_until(longint'(sync_time) + 10 * unit);
-    check(engine_state[3] == IDLE && engine_state[0] == IDLE, "ports 0 and 3 did not return to idle");
+    check(engine_state[3] == IDLE && engine_state[0] == IDLE,
+          "ports 0 and 3 did not return to idle");
     check(hold_request[0] == 1'b0 && hold_request[3] == 1'b0, "hold_request high in idle");
 
     // Swap back while port 1 runs bank 1, and a new list start on port 0
@@ -2065,6 +2071,7 @@ module tb_tx_select_preempt;
   // Every class express and no hold bit: the rules of section 10 alone,
   // with random algorithms, lists, limits, modes and enable
   task automatic case_random(input logic preemption);
+    int algorithm;
     for (int port = 0; port < port_count; port++) begin
       csr.port[port].byte_limit = 16'($urandom_range(0, 20) == 0 ? 0 : $urandom_range(64, 3000));
       csr.port[port].holdover   = 16'($urandom_range(0, 2 * RESET_HOLDOVER));
@@ -2073,10 +2080,12 @@ module tb_tx_select_preempt;
         beat_percent[port][channel] = $urandom_range(10, 100);
       end
       for (int traffic_class = 0; traffic_class < class_count; traffic_class++) begin
+        algorithm = $urandom_range(1) ? 2 : $urandom_range(3);
         shaper_both(port, traffic_class, shaper_word(
-                    $urandom_range(1) ? 2 : $urandom_range(3), preemption && $urandom_range(1), $urandom_range(
-                    24'h00_0800, 24'h00_8000), $urandom_range(100, 4000), $urandom_range(
-                    1600, 4000), $urandom_range(64, 3000)));
+                    algorithm, preemption && $urandom_range(1), $urandom_range(24'h00_0800,
+                                                                               24'h00_8000),
+                    $urandom_range(100, 4000), $urandom_range(1600, 4000), $urandom_range(64, 3000)
+                    ));
         traffic(port, traffic_class, $urandom_range(0, 50), 64, ($urandom_range(3) == 0) ? 1522 :
                                                                 300);
       end
@@ -2112,7 +2121,9 @@ module tb_tx_select_preempt;
     check(withdrawals > 0, "no request withdrawn by enable");
     check(term_refused[0] + term_refused[1] > 20, "too few heads refused by the guard band");
     check(drr_visits[0] + drr_visits[1] > 10, "too few DRR visits");
-    if (!preemption) check(channel_selections[1] == 0, "a preemptable selection without preemption");
+    if (!preemption) begin
+      check(channel_selections[1] == 0, "a preemptable selection without preemption");
+    end
     else check(channel_selections[1] > 50, "too few preemptable selections");
   endtask
 
