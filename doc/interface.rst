@@ -4262,8 +4262,8 @@ and also Xe(p) when ch is 0, each from its own base. The rebase after a step
 of synchronized time gives Xe(p) from O(p, 0) and Xa(p) from O(p, 0) +
 O(p, 1) with the formula of 10.4. While ``hold_request[p]`` of cycle k - 1
 is high and Xa(p) has no dequeue update and no rebase in cycle k, Xa(p)
-advances by s of cycle k minus s of cycle k - 1 instead of being set to s
-when stale. The bytes held at the MAC therefore stay counted at the release.
+advances by s of cycle k minus s of cycle k - 1, whether or not it is stale,
+and the stale rule of 10.4 does not apply in that cycle. The bytes held at the MAC therefore stay counted at the release.
 Because Xa(p) also advances over the express frames sent during a hold, it
 can lie after the true end of the wire time owed, which delays preemptable
 frames but never lets one start early. The tick projection F(p) of 10.4
