@@ -11,6 +11,7 @@ the plan added the cases numbered R-14 to R-19. A review of the
 specification's meter, regulator and calendar sections added M-1 to M-5, a
 code review of the first end-to-end top level added C-1 and C-2, and the
 rows from D-1 on were found while the later units were built and verified.
+A review of the plan for frame preemption (section 13) added P-1 to P-5.
 Every finding changed the plan. The table of section 2 gives the case, its
 severity, the fix and the test or run that covers it. Its section numbers
 are those of the interface specification unless another document is named.
@@ -724,3 +725,69 @@ The findings and their coverage are listed in the following table.
        (HOLD_SLACK_MARGIN in syn/config.mk). The reduced queue manager then
        meets sign-off with +14 ps of hold slack at BC.
      - ``make -C syn pnr-reduced PNR_REDUCED=cht_qm``
+   * - P-1
+     - The last entry of the old list holds the preemptable MAC ahead of a
+       protected window in entry 0. A swap to a list without hold takes
+       effect at the next cycle start without passing idle, so a request
+       kept from the old list stays high while the new list runs and the
+       preemptable channel never resumes. A list started from wait whose
+       entry 0 is protected gets no hold in its first cycle.
+     - high
+     - Each list entry carries the hold level in force during it, which
+       software forms from the operations of IEEE 802.1Q. ``hold_request``
+       is registered from the hold bit of the current entry of the port's
+       gate view in the run state and is 0 in idle and wait, so a new list,
+       a list start and a list start in the past take their level from
+       their own entries (sections 13.2 and 13.5).
+     - top_preempt_hold_timing (both builds)
+   * - P-2
+     - Port 3 floods 64-byte frames of preemptable class 0, and a swap
+       moves class 5 to express. A rule that holds the moved class until its
+       old channel has nothing in flight is never met, because the flood
+       refills the channel at each byte report. Class 5 is never selected
+       and its conforming stream is dropped.
+     - high
+     - Frames in flight are counted per class from the dequeue to the
+       ``frame_sent`` pulse that ends them. A class is eligible only while
+       it has no frame in flight on the other channel, so it waits for its
+       own frames alone and is selectable again within a bound that the
+       specification states (section 13.4).
+     - top_preempt_channel_move (both builds)
+   * - P-3
+     - 10 Gb/s, link partner without preemption. A 1,518-byte preemptable
+       frame is on the wire from 18,760 ns to 19,990 ns. At 18,900 ns a
+       class 6 express frame of 1,020 wire bytes is checked against a close
+       at 20,000 ns with a start of 19,100 ns from the express projection.
+       It waits at the MAC and ends at 20,806 ns, 806 ns into the protected
+       window of class 7. A single projection of the port would have
+       refused it.
+     - high
+     - The express start time is max(Ge, s + lead, min(Ga, s + lead + h)),
+       with the projection Ga of every frame of the port and the holdover h
+       of PORT_HOLDOVER. The holdover is the longest non-preemptable
+       fragment, or a whole frame when the partner does not preempt, and
+       resets to a whole frame (sections 13.2 and 13.4).
+     - top_preempt_holdover (both builds, partner with and without
+       preemption), model_selftest_small (this case)
+   * - P-4
+     - Port 0 carries only preemptable 64-byte frames at line rate while
+       ports 1 to 15 open aligned express windows with backlogs. If express
+       requests won across ports, 45 express selections (about 90 cycles)
+       would take every slot at each window start, port 0's wire would idle
+       about 60 cycles per window and its backlog would grow with every gate
+       cycle until conforming frames are dropped.
+     - medium
+     - The round robin over ports is kept, and the express channel goes
+       first only within the winning port (section 13.4).
+     - top_preempt_line_rate_large
+   * - P-5
+     - During a hold a 1,518-byte preemptable frame is dequeued and waits at
+       the MAC. The preemptable projection falls behind synchronized time,
+       goes stale and is set to s, so at the release a second 1,518-byte
+       frame passes its check with a start 1,230 ns too early and runs 460
+       ns into the window of the next class.
+     - medium
+     - While ``hold_request`` is high, the projection Xa advances with s
+       instead of going stale, so the bytes held at the MAC stay counted at
+       the release (section 13.4).
+     - top_preempt_hold_release (both builds), model_selftest_small
