@@ -18,6 +18,7 @@ dv/tb/cht_tb_tests_egress.sv
 dv/tb/cht_tb_tests_ingress.sv
 dv/tb/cht_tb_tests_edge.sv
 dv/tb/cht_tb_tests_step.sv
+dv/tb/cht_tb_tests_preempt.sv
 dv/tb/tb_cht_tm.sv
 dv/tb/cht_tb_dpi.c
 -LDFLAGS -lz

@@ -7,7 +7,7 @@
 `define CHT_TB_DUT cht_tm
 `endif
 `ifndef CHT_TB_CLASS
-`define CHT_TB_CLASS cht_tb_tests_step
+`define CHT_TB_CLASS cht_tb_tests_preempt
 `endif
 
 module tb_cht_tm;
