@@ -768,7 +768,7 @@ The findings and their coverage are listed in the following table.
        fragment, or a whole frame when the partner does not preempt, and
        resets to a whole frame (sections 13.2 and 13.4).
      - top_preempt_holdover (both builds, partner with and without
-       preemption), model_selftest_small (this case)
+       preemption), model_selftest (this case worked by hand)
    * - P-4
      - Port 0 carries only preemptable 64-byte frames at line rate while
        ports 1 to 15 open aligned express windows with backlogs. If express
@@ -779,7 +779,8 @@ The findings and their coverage are listed in the following table.
      - medium
      - The round robin over ports is kept, and the express channel goes
        first only within the winning port (section 13.4).
-     - top_preempt_line_rate_large
+     - top_preempt_line_rate_large, a known issue in this revision (test
+       plan, section 9)
    * - P-5
      - During a hold a 1,518-byte preemptable frame is dequeued and waits at
        the MAC. The preemptable projection falls behind synchronized time,
@@ -790,4 +791,5 @@ The findings and their coverage are listed in the following table.
      - While ``hold_request`` is high, the projection Xa advances with s
        instead of going stale, so the bytes held at the MAC stay counted at
        the release (section 13.4).
-     - top_preempt_hold_release (both builds), model_selftest_small
+     - top_preempt_hold_release (both builds), model_selftest (a frame
+       dequeued during a hold, worked by hand)

@@ -77,7 +77,8 @@ following table.
        top_throughput, top_throughput_shaped, top_throughput_regulated,
        top_throughput_entry, top_meter_throughput, top_random,
        top_release_latency, top_release_flood, top_line_rate_latency,
-       top_hold_release_rate
+       top_hold_release_rate, top_preempt_express_latency,
+       top_preempt_line_rate
      - Large
    * - Tests that alone hit a cover point of the large build in CI:
        top_regulator_discards, top_meter_leaky, top_meter_hold_deadline
@@ -93,6 +94,8 @@ following table.
 
 The large run is the shorter one for top_shares_transparent,
 top_largest_frame, top_edit_mode_change and top_egress_cbs_swap.
+top_preempt_holdover runs in the large build because review finding P-3 is
+stated at 10 Gb/s.
 
 Unit and model tests run in the small build, except the calendar's, which
 run in both, and regs_fast_pclk_large, the only test of either list that
@@ -371,6 +374,14 @@ produced it.
 | Three chained instances, delay spread within  | top_three_hop_small,          |
 | 2 ticks at the last hop                       | top_three_hop_alternate_small |
 +-----------------------------------------------+-------------------------------+
+| Express delay beside preemptable line-rate    | top_preempt_express_latency_* |
+| traffic within the delay alone plus the MAC's |                               |
+| preemption latency                            |                               |
++-----------------------------------------------+-------------------------------+
+| The first target and entry within 6 cycles    | top_preempt_line_rate_large   |
+| with half the classes preemptable and aligned |                               |
+| express windows                               |                               |
++-----------------------------------------------+-------------------------------+
 
 4. Features and corner cases
 ----------------------------
@@ -593,6 +604,25 @@ The features and corner cases are covered as listed in the following table.
 | traffic, local time checked against the        |                                    |
 | prescaler rule in every cycle, refused writes  |                                    |
 | of a zero field                                |                                    |
++------------------------------------------------+------------------------------------+
+| Hold level at every entry start across a swap  | top_preempt_hold_timing_*          |
+| to a list without hold, a list start from wait |                                    |
+| and in the past, a return to idle and a step   |                                    |
+| of synchronized time (review P-1)              |                                    |
++------------------------------------------------+------------------------------------+
+| Frames dequeued into a held channel, kept in   | top_preempt_hold_release_*         |
+| order and counted in the next window after the |                                    |
+| release (review P-5)                           |                                    |
++------------------------------------------------+------------------------------------+
+| A class moved between channels by swaps beside | top_preempt_channel_move_*         |
+| a 64-byte flood, order and bound (review P-2)  |                                    |
++------------------------------------------------+------------------------------------+
+| Express frames checked while a preemptable     | top_preempt_holdover_*             |
+| frame is on the wire, partner with and without |                                    |
+| preemption (review P-3)                        |                                    |
++------------------------------------------------+------------------------------------+
+| Each reset alone with a preemptable frame      | top_preempt_core_reset_*,          |
+| paused, access in the first cycle after it     | top_preempt_apb_reset_*            |
 +------------------------------------------------+------------------------------------+
 
 In top_swap_intake the scoreboard is told of each COMMAND write that swaps
@@ -1215,6 +1245,131 @@ c_top_core_reset_alone          Core reset alone with frames queued             
 c_top_apb_reset_alone           APB reset alone with frames queued              top_apb_reset_small
 ==============================  ==============================================  ================================
 
+4.3 Frame preemption
+~~~~~~~~~~~~~~~~~~~~
+
+The preemption tests run at the top level with the MAC model's merge
+sublayer (interface specification, section 13) and the checks of every
+top-level test, which judge each frame on its own channel, its gate window
+as the reference model gives it and the order of each channel's frames. Each
+test also checks its own case, worked out from the lists and rules that it
+programs. The tests and those checks are listed in the following table.
+
+==============================  ===========================================================
+Test                            Case and check
+==============================  ===========================================================
+top_preempt_express_latency_*   Express 64-byte frames of class 7, each alone, measured from
+                                the eligibility time that the model gives to t2, first
+                                alone, then beside 1,518-byte frames of preemptable class 0
+                                offered at 103 % of the line rate, then after a swap that
+                                makes class 0 express. The worst delay beside the flood
+                                must stay within the worst alone plus the MAC model's
+                                preemption latency (88 wire bytes, 34 cycles at 10 Gb/s)
+                                and the dequeue spacing of section 10.2 (5 cycles), and the
+                                run with every class express must exceed that bound.
+top_preempt_hold_timing_*       Seven lists in turn on one port (review P-1): a start from
+                                wait with entry 0 held, a swap to a list without hold while
+                                the last entry holds, a swap from it, a return to idle
+                                while held, a start 2.4 cycles in the past, a step of
+                                synchronized time with the valid bit low for 200 cycles,
+                                and idle again. hold_request must show in every cycle the
+                                level of the list at sync_time 7 cycles earlier (section
+                                13.5). A list catching up on a past start is not judged.
+                                HOLD_STATUS is read where the level is steady.
+top_preempt_hold_release_*      Entry 0 holds the preemptable MAC with classes 0, 1 and 7
+                                open, entry 1 releases it for classes 0 and 1, and entry 2
+                                is the window of class 7 (review P-5). Every frame of a
+                                class must arrive once and in order, every preemptable
+                                frame must lie inside entry 1, and no express frame may
+                                wait for a preemptable one.
+top_preempt_channel_move_*      Six swaps move class 5 between the channels while class 0
+                                floods 64-byte frames on the preemptable channel (review
+                                P-2). Class 5 must keep its order on the wire. A move to
+                                express must be selected no later than section 10.2 allows
+                                from the cycle after the last beat of its last preemptable
+                                frame, and a move to preemptable within that point plus the
+                                wire time of the byte limit and one largest frame.
+top_preempt_holdover_*          Class 6 express frames of 1,000 bytes beside 1,518-byte
+                                preemptable frames, with a protected window of class 7 after
+                                a held entry (review P-3). Every class 6 frame must end
+                                before that window, and no preemptable byte may fall in it,
+                                with a partner that preempts (holdover 71 ns in the large
+                                build) and one that does not (reset holdover).
+top_preempt_line_rate_large     top_throughput with +entry at 600 rounds, classes 0 to 3 of
+                                every port preemptable, port 0 with preemptable frames
+                                alone, and ports 1 to 15 on one list of an express window
+                                with the hold bit and a preemptable window, 1,000 ns each
+                                (review P-4). The targets of top_throughput apply, and port
+                                0 may hold at most 12 frames accepted and not sent.
+top_preempt_core_reset_small    A core reset while a preemptable frame is paused, an APB
+                                write in the first pclk cycle after it (PSLVERR), then
+                                HOLD_STATUS 0, the reset holdover, every class express and
+                                both preemptable outputs idle for 2,000 cycles, and traffic
+                                again.
+top_preempt_apb_reset_small     An APB reset alone while a preemptable frame is paused,
+                                PORT_HOLDOVER read in the first pclk cycle after it, and
+                                preemptable frames still sent.
+==============================  ===========================================================
+
+The results of ``make test`` in this revision are given in the following
+table. The tests of ``dv/regress.list`` (the other build of each) were not
+run.
+
+==============================  =====  =========================================================
+Test                            Build  Result
+==============================  =====  =========================================================
+top_preempt_express_latency     large  Worst delay 29 cycles alone, 60 beside the flood (bound
+                                       68), 641 with every class express. Longest wait at the
+                                       MAC 0, 32 and 6 cycles, 50 preemptions
+top_preempt_hold_timing         small  89,189 cycles judged, 60 edges, 31 of them timed at 7
+                                       cycles, HOLD_STATUS read 8 times
+top_preempt_hold_release        small  20 frames dequeued during a hold, 11 release windows sent
+                                       a frame after a held one, 22 express frames sent during
+                                       holds
+top_preempt_channel_move        small  36 frames of class 5 in order, 3 moves to express judged
+                                       (slowest selection 1 cycle after the last beat), 3 moves
+                                       to preemptable judged (slowest 130 cycles, limit 6,988)
+top_preempt_holdover            large  32 class 6 frames in each half, 17 preemptions with the
+                                       preempting partner, 10 frames that waited for a whole
+                                       preemptable frame without it
+top_preempt_line_rate           large  Fails, listed as a known issue (section 9)
+top_preempt_core_reset          small  Fails, listed as a known issue (section 9)
+top_preempt_apb_reset           small  Passes
+==============================  =====  =========================================================
+
+The cover points of the feature are kept in
+``dv/coverage/cht_cover_preempt.sv``, bound into ``cht_tm``, and sample its
+ports and the dequeue request between transmission selection and the queue
+manager. They are listed in the following table, each with the test that is
+meant to hit it. ``make test COVERAGE=1`` and ``make coverage`` were not run
+on them in this revision, so no hit is claimed yet.
+
+===================================  ==============================================  =================================
+Cover point                          Event                                           Test
+===================================  ==============================================  =================================
+c_top_preempt_dequeue_express        A dequeue on the express channel                top_preempt_express_latency_large
+c_top_preempt_dequeue_preemptable    A dequeue on the preemptable channel            top_preempt_express_latency_large
+c_top_preempt_held_dequeue           A preemptable dequeue while its port's          top_preempt_hold_release_small
+                                     hold_request is high
+c_top_preempt_class_to_express       A class dequeued on the express channel after   top_preempt_channel_move_small
+                                     its last dequeue on the preemptable one
+c_top_preempt_class_to_preemptable   A class dequeued on the preemptable channel     top_preempt_channel_move_small
+                                     after its last dequeue on the express one
+c_top_preempt_frame_preemptable      The last beat of a frame on m_axis_pre          top_preempt_express_latency_large
+c_top_preempt_hold_rise              hold_request rises on a port                    top_preempt_hold_timing_small
+c_top_preempt_hold_fall              hold_request falls on a port                    top_preempt_hold_timing_small
+c_top_preempt_pause_express          A preemptable frame waits mid-frame while an    top_preempt_express_latency_large
+                                     express beat of its port is accepted
+c_top_preempt_pause_hold             A preemptable frame waits mid-frame while its   top_preempt_holdover_large
+                                     port's hold_request is high
+c_top_preempt_core_reset_open        Core reset alone with a preemptable frame open  top_preempt_core_reset_small
+c_top_preempt_apb_reset_open         APB reset alone with a preemptable frame open   top_preempt_apb_reset_small
+===================================  ==============================================  =================================
+
+The reset point of the core is waived in
+``dv/coverage/functional_waivers_preempt.txt`` while its test is a known
+issue, and the waiver fails ``make coverage`` once the point is hit.
+
 5. Choice of delta
 ------------------
 
@@ -1781,6 +1936,41 @@ table, with the test or make target in which each is seen.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
        run would take about 7 hours (section 8).
      - ``make -C syn gate-netlist``, ``make -C syn gate-verilator``
+   * - top_preempt_line_rate_large fails. The model finds frames outside
+       their windows on the ports with aligned express windows (696 in the
+       run), the first a 64-byte frame of express class 4 on port 8 whose
+       last beat comes 2 ns after its window closes. The longest time from a
+       request to the MAC's first beat was 93 cycles, within the lead of
+       400 ns, so the loop alone does not explain it. Port 0's backlog and
+       the burst phase were not reached.
+     - Not yet found. The case is reported to the owners of transmission
+       selection and of the model.
+     - top_preempt_line_rate_large
+   * - top_preempt_core_reset_small fails before its reset. The priority
+       check takes preemptable class 1 of port 1, whose list holds in its
+       express window, as eligible with a 1,534-byte head while the design
+       dequeues class 0 of the same channel.
+     - The check bounds the start time of a gate check by the projection of
+       section 10.4 and not by the preemptable start time of section 13.4,
+       which counts the bytes held at the MAC.
+     - top_preempt_core_reset_small
+   * - The move of a class to the preemptable channel is held only to a
+       loose limit, the byte limit's wire time and one largest frame after
+       the bound of section 10.2.
+     - The outstanding count of the preemptable channel is not probed, so
+       the cycle in which the channel is offered again is not known.
+     - top_preempt_channel_move_*
+   * - The frame_sent pulse is taken in the cycle in which the MAC accepts a
+       frame's last beat.
+     - Section 13.3 names the acceptance of the last beat but does not say
+       whether the pulse is in that cycle or the next.
+     - top_preempt_channel_move_*
+   * - The reference model fails a preemptable frame whose class is open in
+       every entry of the running list, with a close time of 0 ns.
+     - A close time of 0 ns is what the model reports when its search finds
+       no close. The preemption tests therefore give each list a window that
+       closes the preemptable classes.
+     - Reference model
    * - The replay needs the netlist to match the RTL cycle for cycle, and the
        Icarus bench checks data only while its valid is high.
      - A legal one-cycle difference would show as a divergence of the inputs

@@ -21,6 +21,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   localparam int PRE_LEAD_NS = 400;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
+  typedef int int_pair_t[2];
+
   typedef struct {
     int unsigned     entries;
     int unsigned     mask     [16];
@@ -99,6 +101,9 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
       table_write(TBL_GATE, port * GATE_STRIDE + e, data);
     end
     gate_schedule_write(port, list.base, 32'(list.cycle_ns), list.entries - 1, list.enable);
+    if (hold_keep_going)
+      $display("port %0d schedule written (enable %0d) by %0d ns", port, list.enable,
+               vif.sync_time);
     gate_timing_write(port, 8'hFF, PRE_LEAD_NS);
   endtask
 
@@ -126,14 +131,21 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
 
   // Swap at once. first and last bound the synchronized time at which the
   // flip can take place, which the register file places within the write.
-  task swap_now(output longint unsigned first, output longint unsigned last);
-    int unsigned     status;
-    longint unsigned start;
+  task swap_command(output longint unsigned first, output longint unsigned last);
     first = vif.sync_time;
     apb_write("COMMAND", 0, cht_tb_const("COMMAND_SWAP"));
     last        = vif.sync_time + 4 * CLK_PS / 1000 + 1;
     shadow_bank = 1 - shadow_bank;
-    start       = cycle;
+  endtask
+
+  task swap_now(output longint unsigned first, output longint unsigned last);
+    swap_command(first, last);
+    swap_settle();
+  endtask
+
+  task swap_settle();
+    int unsigned     status;
+    longint unsigned start = cycle;
     forever begin
       apb_read("STATUS", 0, status);
       if (!swap_pending_now(status)) break;
@@ -314,16 +326,12 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // Hold levels against the programmed lists
   // ===========================================================================
   // Each run is a list in force on synchronized time from start to stop,
-  // whose cycles count from origin. hold_request of cycle c shows the gate
-  // view of c - 1, which is the engine state of c - 5 (sections 10.7.1 and
-  // 13.5). That state follows s, the registered sync_time, one or two cycles
-  // after s reaches an entry's end, so the level of cycle c is that of the
-  // list at sync_time of cycle c - 6 or c - 7. A gate list catching up on a
-  // start time in the past is left free, as is every cycle whose view can
-  // still be idle after a cycle with the valid bit low.
+  // whose cycles count from origin. When sync_time first reaches an entry's
+  // start in cycle j, hold_request shows its level from cycle j + 7 (section
+  // 13.5), so the level of cycle c is that of the list at sync_time of cycle
+  // c - 7. A list catching up on a start time in the past is left free.
 
-  localparam int HOLD_EARLIEST = 6;
-  localparam int HOLD_LATEST = 7;
+  localparam int HOLD_LATENCY = 7;
 
   typedef struct {
     pre_list_t       list;
@@ -345,6 +353,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   longint unsigned hold_sync       [16];
   bit              hold_valid      [16];
   bit              hold_seen;
+  bit              hold_keep_going;
+  longint unsigned hold_mismatches;
   bit              hold_level_q;
   longint unsigned hold_change     [2];
   bit              hold_change_set [2];
@@ -353,7 +363,6 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   longint unsigned hold_edges_timed;
   int              hold_fastest;
   int              hold_slowest;
-  longint unsigned hold_catchup_cycles;
 
   function int run_level(hold_run_t run, longint unsigned time_ns);
     return run.list.hold[entry_at(run.list, (time_ns - run.origin) % run.list.cycle_ns)];
@@ -412,6 +421,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     // Each observed change against the latest change of the list to its level
     if (hold_seen && level != hold_level_q) begin
       hold_edges++;
+      if (hold_keep_going)
+        $display("hold edge to %0d in cycle %0d at %0d ns", level, cycle, now_ns);
       if (hold_change_set[level] && cycle - hold_change[level] <= 32 && !cycle_free(cycle)) begin
         int latency = int'(cycle - hold_change[level]);
         hold_edges_timed++;
@@ -422,33 +433,34 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     hold_level_q = level;
     hold_seen    = 1;
 
-    if (cycle < HOLD_LATEST + 16 || cycle_free(cycle)) return;
+    // A low valid bit reaches the request within a cycle of a level, so the
+    // cycles around it are judged only where all of them are low
+    if (cycle < 32 || cycle_free(cycle)) return;
     begin
-      int late_slot = int'((cycle - HOLD_LATEST) % 16);
-      int early_slot = int'((cycle - HOLD_EARLIEST) % 16);
-      int late_level;
-      int early_level;
-      if (!hold_valid[late_slot] && !hold_valid[early_slot]) begin
-        late_level  = 0;
-        early_level = 0;
-      end else if (!hold_valid[late_slot] || !hold_valid[early_slot]) begin
-        return;
-      end else begin
-        late_level  = level_at(hold_sync[late_slot]);
-        early_level = level_at(hold_sync[early_slot]);
-      end
-      if (late_level < 0 || early_level < 0) return;
+      int slot_seen = int'((cycle - HOLD_LATENCY) % 16);
+      int invalid = 0;
+      int wanted;
+      for (int back = HOLD_LATENCY - 1; back <= HOLD_LATENCY + 2; back++)
+      if (!hold_valid[(cycle-back)%16]) invalid++;
+      if (invalid == 4) wanted = 0;
+      else if (invalid != 0) return;
+      else wanted = level_at(hold_sync[slot_seen]);
+      if (wanted < 0) return;
       hold_judged++;
-      if (late_level == early_level)
-        check(int'(level) == late_level, $sformatf(
-              "hold_request[%0d] is %0d, the list gives %0d at %0d ns (cycle %0d - %0d)",
-              hold_port, level, late_level, hold_sync[late_slot], cycle, HOLD_LATEST));
+      if (int'(level) != wanted) begin
+        string text = $sformatf(
+            "hold_request[%0d] is %0d in cycle %0d, the list gives %0d at %0d ns in cycle %0d",
+            hold_port, level, cycle, wanted, hold_sync[slot_seen], cycle - HOLD_LATENCY);
+        if (!hold_keep_going) fail(text);
+        if (hold_mismatches++ < 40) $display("hold mismatch: %s", text);
+      end
     end
   endfunction
 
   function void hold_watch_start(int unsigned port);
     hold_port        = port;
     hold_watch       = 1;
+    hold_keep_going  = $test$plusargs("hold_keep_going");
     hold_fastest     = 1 << 30;
     hold_edges       = 0;
     hold_edges_timed = 0;
@@ -471,8 +483,9 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // prepared bank, and ends the run where the swap takes effect: at the end
   // of the cycle, or of the next one when the swap falls in the last entry
   // (section 10.7). A swap too close to the start of the last entry to tell
-  // fails the test, because it says nothing.
-  task swap_in_entry(int unsigned entry, output longint unsigned boundary);
+  // fails the test, because it says nothing. The next list, when it runs,
+  // takes over at that point.
+  task swap_in_entry(int unsigned entry, pre_list_t next, output longint unsigned boundary);
     hold_run_t       run = hold_runs[$];
     longint unsigned first;
     longint unsigned last;
@@ -485,7 +498,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
       if (offset >= low && offset < high) break;
       @(posedge vif.clk);
     end
-    swap_now(first, last);
+    swap_command(first, last);
     cycle_start = run.origin + (first - run.origin) / run.list.cycle_ns * run.list.cycle_ns;
     last_start  = cycle_start + entry_start(run.list, run.list.entries - 1);
     if (last + 50 < last_start) boundary = cycle_start + run.list.cycle_ns;
@@ -494,6 +507,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
       fail($sformatf(
            "swap from %0d to %0d ns too close to the last entry at %0d ns", first, last, last_start));
     hold_runs[$].stop = boundary;
+    if (next.enable) add_run(next, boundary, boundary);
+    swap_settle();
     $display("swap from %0d to %0d ns in entry %0d, the list changes at %0d ns", first, last,
              entry, boundary);
   endtask
@@ -639,16 +654,19 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // ===========================================================================
   // Hold timing across swaps, a list start in the past and idle
   // ===========================================================================
-  // Port 2 runs with every gate open, and only its hold levels change.
-  //   A  from wait, entry 0 held (a protected window at the list start)
+  // Port 2 sends preemptable class 0 and express classes 6 and 7. Each list
+  // has a window of class 7 alone, and the hold levels change around it.
+  //   A  from wait, entry 0 held and protected, the last entry held ahead
+  //      of it
   //   B  no hold, swapped in while A holds; A's last entry holds up to B
-  //   C  entry 0 held, swapped in from B at B's cycle end
+  //   C  entry 0 held and protected, swapped in from B at B's cycle end
   //   off, swapped in while C holds, so the port returns to idle
   //   C again, with its start time 2.4 cycles in the past
   //   a step of synchronized time with the valid bit low for 200 cycles
   //   off again
   // hold_request is judged in every cycle against the lists, and HOLD_STATUS
-  // where the level is steady. Light traffic runs on both channels.
+  // where the level is steady. Light traffic runs on both channels, with
+  // class 0 frames short enough for the shortest window of class 0.
 
   localparam int HOLD_PORT = 2;
 
@@ -656,8 +674,11 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     longint unsigned start = cycle;
     for (longint unsigned at = start + 100; at < start + span_cycles;
          at += $urandom_range(P == 16 ? 1_500 : 4_000, P == 16 ? 500 : 1_500)) begin
-      if ($urandom_range(1)) queue_at(plain_frame(HOLD_PORT, 0, $urandom_range(1_500, 200)), at);
-      else queue_at(plain_frame(HOLD_PORT, 7, $urandom_range(300, MIN_FRAME)), at);
+      case ($urandom_range(2))
+        0: queue_at(plain_frame(HOLD_PORT, 0, $urandom_range(P == 16 ? 1_500 : 500, 200)), at);
+        1: queue_at(plain_frame(HOLD_PORT, 6, $urandom_range(300, MIN_FRAME)), at);
+        default: queue_at(plain_frame(HOLD_PORT, 7, $urandom_range(300, MIN_FRAME)), at);
+      endcase
     end
   endtask
 
@@ -670,9 +691,9 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     longint unsigned last;
     longint unsigned boundary;
 
-    list_a = make_list('{8'hFF, 8'hFF, 8'hFF}, '{1, 0, 1}, '{2_000, 3_000, 1_000});
-    list_b = make_list('{8'hFF, 8'hFF}, '{0, 0}, '{2_500, 2_500});
-    list_c = make_list('{8'hFF, 8'hFF, 8'hFF}, '{1, 0, 0}, '{1_500, 2_500, 1_000});
+    list_a = make_list('{8'h80, 8'hFF, 8'hFF}, '{1, 0, 1}, '{2_000, 3_000, 1_000});
+    list_b = make_list('{8'hFF, 8'h80}, '{0, 0}, '{2_500, 2_500});
+    list_c = make_list('{8'h80, 8'hFF, 8'hFF}, '{1, 0, 0}, '{1_500, 2_500, 1_000});
     list_off = list_b;
     list_off.enable = 0;
 
@@ -690,6 +711,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     swap_now(first, last);
     check(last + 1_000 < list_a.base, $sformatf(
           "list A was made active at %0d ns, after its start time %0d ns", last, list_a.base));
+    $display("list A starts at %0d ns", list_a.base);
     add_run(list_a, list_a.base, list_a.base);
     hold_traffic(P == 16 ? 200_000 : 300_000);
     wait_sync(list_a.base + 300);
@@ -700,23 +722,21 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     // B while A holds in its entry 0
     use_list(HOLD_PORT, list_b);
     prepare_shadow();
-    swap_in_entry(0, boundary);
-    add_run(list_b, boundary, boundary);
+    swap_in_entry(0, list_b, boundary);
     wait_sync(boundary + 2 * list_b.cycle_ns + 200);
     check_hold_status();
 
     // C from B's cycle end
     use_list(HOLD_PORT, list_c);
     prepare_shadow();
-    swap_in_entry(0, boundary);
-    add_run(list_c, boundary, boundary);
+    swap_in_entry(0, list_c, boundary);
     wait_sync(boundary + 200);
     check_hold_status();
 
     // Back to idle at the end of a cycle of C whose entry 0 holds
     use_list(HOLD_PORT, list_off);
     prepare_shadow();
-    swap_in_entry(0, boundary);
+    swap_in_entry(0, list_off, boundary);
     wait_sync(boundary + 1_000);
     check_hold_status();
 
@@ -724,16 +744,17 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     list_c.base = vif.sync_time - 12 * list_c.cycle_ns / 5;
     use_list(HOLD_PORT, list_c);
     prepare_shadow();
-    swap_now(first, last);
-    add_run(list_c, list_c.base, first);
     begin
-      span_t           span;
-      longint unsigned catch_ns = catchup_cycles(hold_runs[$], last) * CLK_PS / 1000 + 200;
-      span.first = first;
-      span.last  = last + catch_ns;
+      span_t span;
+      span.first = vif.sync_time;
+      span.last  = NEVER;
       hold_free_ns.push_back(span);
-      hold_catchup_cycles = catchup_cycles(hold_runs[$], last);
+      add_run(list_c, list_c.base, span.first);
+      swap_command(first, last);
+      hold_free_ns[$].last = last + catchup_cycles(hold_runs[$], last) * CLK_PS / 1000 + 200;
     end
+    $display("swap from %0d to %0d ns to a list started at %0d ns", first, last, list_c.base);
+    swap_settle();
     wait_sync(last + 2 * list_c.cycle_ns);
     check_hold_status();
 
@@ -753,19 +774,21 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     // Idle again
     use_list(HOLD_PORT, list_off);
     prepare_shadow();
-    swap_in_entry(1, boundary);
+    swap_in_entry(1, list_off, boundary);
     wait_sync(boundary + 2_000);
     check_hold_status();
     hold_watch = 0;
 
     $display(
-        "MEASURED hold_request on port %0d: %0d cycles judged, %0d edges, %0d timed from the list's change at %0d to %0d cycles (allowed %0d to %0d), HOLD_STATUS read %0d times [make test, top_preempt_hold_timing_%s]",
+        "MEASURED hold_request on port %0d: %0d cycles judged, %0d edges, %0d timed from the list's change at %0d to %0d cycles (specified %0d), HOLD_STATUS read %0d times [make test, top_preempt_hold_timing_%s]",
         HOLD_PORT, hold_judged, hold_edges, hold_edges_timed, hold_fastest, hold_slowest,
-        HOLD_EARLIEST, HOLD_LATEST, hold_status_reads, build);
+        HOLD_LATENCY, hold_status_reads, build);
+    check(hold_mismatches == 0, $sformatf("%0d cycles of hold_request differ from the lists",
+                                          hold_mismatches));
     check(hold_edges_timed >= 12, $sformatf("only %0d hold edges timed", hold_edges_timed));
-    check(hold_fastest >= HOLD_EARLIEST && hold_slowest <= HOLD_LATEST, $sformatf(
-          "hold_request changed %0d to %0d cycles after its list, allowed %0d to %0d",
-          hold_fastest, hold_slowest, HOLD_EARLIEST, HOLD_LATEST));
+    check(hold_fastest == HOLD_LATENCY && hold_slowest == HOLD_LATENCY, $sformatf(
+          "hold_request changed %0d to %0d cycles after its list, specified %0d", hold_fastest,
+          hold_slowest, HOLD_LATENCY));
     finish_test(1_000_000);
   endtask
 
@@ -917,16 +940,17 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // Class 5 carries frames of 200 to 1,500 bytes in bursts, and six swaps
   // move it between the channels while its frames are in flight. Its frames
   // must never pass each other on the wire. After a move to the express
-  // channel, whose count and queue are empty, its first dequeue must come
-  // no later than the first selection that section 10.2 allows once the
-  // class is selectable again, at most 9 cycles after the frame_sent pulse
-  // of its last frame on the old channel (section 13.4). A move to the
-  // preemptable channel waits also for that channel's byte limit, so it is
-  // measured and held to the limit's wire time on top.
+  // channel, whose count and queue are empty, its first selection must come
+  // no later than the first that section 10.2 allows from the cycle after
+  // the frame_sent pulse of its last frame on the old channel, and not
+  // before that cycle (section 13.4). The pulse is taken in the cycle in
+  // which the MAC accepts the last beat. A move to the preemptable channel
+  // waits also for that channel's byte limit, so it is measured and held to
+  // the limit's wire time on top.
 
   localparam int MOVE_PORT = 3;
   localparam int MOVE_CLASS = 5;
-  localparam int MOVE_SELECTABLE = 9;
+  localparam int MOVE_SELECTABLE = 1;
   localparam int MOVE_BYTE_LIMIT = 3_000;
 
   function longint unsigned earliest_selection(longint unsigned from, int unsigned port);
@@ -1013,7 +1037,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
       check(notes[i].channel == to_channel, "dequeue and read request differ in channel");
       sent     = picked[i-1].on_wire.last.cycle;
       selected = notes[i].show - 1;
-      check(selected >= sent + 2, $sformatf(
+      check(selected >= sent + MOVE_SELECTABLE, $sformatf(
             "class %0d selected on channel %0d in cycle %0d, its frame on the old channel ended in cycle %0d",
             MOVE_CLASS, to_channel, selected, sent));
       // Judged only when the frame waited in its queue by then
@@ -1045,8 +1069,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // ===========================================================================
   // Port 2 sends 1,518-byte frames of preemptable class 0 and 1,000-byte
   // frames of express class 6 in entries 0 and 1, and class 7 alone in entry
-  // 2, its protected window. Entry 1 holds the preemptable MAC for longer
-  // than a whole frame. The first half runs with a link partner that
+  // 2, its protected window. Entries 1 and 2 hold the preemptable MAC,
+  // entry 1 for longer than a whole frame. The first half runs with a link partner that
   // preempts and PORT_HOLDOVER at the MAC model's preemption latency, the
   // second with one that does not and the reset holdover. Every class 6
   // frame must end before entry 2, and no preemptable byte may fall in it.
@@ -1127,7 +1151,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     int unsigned     waited    [2];
     int unsigned     holdover = int'(wire_ns(mac_preemption_bytes()));
 
-    list = make_list('{8'h41, 8'h41, 8'h80}, '{0, 1, 0},
+    list = make_list('{8'h41, 8'h41, 8'h80}, '{0, 1, 1},
                      '{6_000 * scale, 1_500 * scale, 2_500 * scale});
     use_port(HOLDOVER_PORT, 8'h01);
     bring_up();
@@ -1183,6 +1207,37 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // the round robin gives port 0.
 
   localparam int LINE_WINDOW_NS = 1_000;
+
+  // Frames of one port and channel are read in dequeue order, so the k-th
+  // read of a channel is its k-th dequeue
+  function int_pair_t selection_to_mac(cht_tb_frame frames[$]);
+    int_pair_t worst = '{0, 0};
+    for (int p = 0; p < P; p++)
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      cht_tb_frame   read [$];
+      dequeue_note_t notes[$];
+      foreach (pre_dequeues[i])
+      if (pre_dequeues[i].port == p && pre_dequeues[i].channel == ch) notes.push_back(pre_dequeues[i]);
+      foreach (frames[i]) begin
+        int at;
+        if (frames[i].desc.egress_port != p || frames[i].channel != ch ||
+            frames[i].state != FRAME_DELIVERED)
+          continue;
+        at = read.size();
+        while (at > 0 && read[at-1].read_cycle > frames[i].read_cycle) at--;
+        read.insert(at, frames[i]);
+      end
+      // Dequeues before the first frame of this list belong to bring-up traffic
+      for (int k = 0; k < read.size() && k < notes.size(); k++) begin
+        int index = notes.size() - read.size() + k;
+        int loop;
+        if (index < 0) continue;
+        loop = int'(read[k].t2_cycle - notes[index].show);
+        if (loop > worst[ch]) worst[ch] = loop;
+      end
+    end
+    return worst;
+  endfunction
   localparam int LINE_BACKLOG_LIMIT = 12;
 
   task test_preempt_line_rate();
@@ -1198,7 +1253,9 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     real             enqueue_cycles;
     real             release_cycles;
     cht_tb_frame     port0 [$];
+    cht_tb_frame     sent  [$];
     int unsigned     backlog_worst = 0;
+    int unsigned     loop_worst    [2];
     pre_list_t       list;
 
     list = make_list('{8'hF0, 8'h0F}, '{1, 0}, '{LINE_WINDOW_NS, LINE_WINDOW_NS});
@@ -1208,6 +1265,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
     measure_entry = 1;
+    gate_defer    = 1;
+    pre_watch     = 1;
     wait_sync(list.base + 1_000);
 
     interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
@@ -1229,6 +1288,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
         frame            = make_frame(spec);
         frame.not_before = start + longint'(real'(r * P + k) * interval);
         queue_frame(frame);
+        sent.push_back(frame);
         if (order[k] == 0) port0.push_back(frame);
       end
     end
@@ -1256,6 +1316,13 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     check(port0[i].channel == 1, $sformatf("port 0 handle 0x%04h left on channel %0d",
                                            port0[i].handle, port0[i].channel));
     measure_entry = 0;
+    loop_worst    = selection_to_mac(sent);
+    $display(
+        "MEASURED longest time from the first show of a dequeue request to the MAC's first beat: express %0d cycles, preemptable %0d cycles, lead %0d ns [make test, top_preempt_line_rate_%s]",
+        loop_worst[0], loop_worst[1], PRE_LEAD_NS, build);
+    if (gate_faults != 0) $display("first model gate error: %s", gate_fault_first);
+    check(gate_faults == 0, $sformatf("the model found %0d frames outside their window",
+                                      gate_faults));
     $display(
         "MEASURED sustained 64-byte line rate, %0d ports, half the classes preemptable, aligned express windows on ports 1 to %0d: %0d descriptors in %0d cycles (%.3f per cycle offered %.3f), largest lag %0d cycles, %0d releases, %0d discards, port 0 backlog at most %0d frames (limit %0d) [make test, top_preempt_line_rate_%s]",
         P, P - 1, enqueues, window, real'(enqueues) / real'(window), 1.0 / interval, lag_worst,
@@ -1309,9 +1376,10 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // ===========================================================================
   // Ports 0 to 3 take best-effort frames of every priority under the reset
   // maps. Classes 0 and 1 are preemptable with long frames, the express
-  // classes carry short ones, and port 1 runs a list that holds its
-  // preemptable MAC for 2 us in every 5 us. Each reset is made while a
-  // preemptable frame is paused at the MAC.
+  // classes carry short ones, and port 1 runs a list whose express window
+  // of 2 us in every 5 us (four times as long in the small build) holds its
+  // preemptable MAC. Each reset is made
+  // while a preemptable frame is paused at the MAC.
 
   localparam int RESET_PORTS = 4;
   localparam int RESET_HOLD_PORT = 1;
@@ -1333,7 +1401,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   endtask
 
   function void reset_setup();
-    pre_list_t list = make_list('{8'hFF, 8'hFF}, '{1, 0}, '{2_000, 3_000});
+    int unsigned scale = P == 16 ? 1 : 4;
+    pre_list_t   list = make_list('{8'hFC, 8'hFF}, '{1, 0}, '{2_000 * scale, 3_000 * scale});
     for (int p = 0; p < RESET_PORTS; p++) use_port(p, 8'h03);
     list.base = vif.sync_time + (P == 16 ? 150_000 : 60_000);
     use_list(RESET_HOLD_PORT, list);
