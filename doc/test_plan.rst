@@ -1347,6 +1347,12 @@ following table.
 | and at done, and is done within 7  | two and three lanes   |           |           |
 | cycles                             |                       |           |           |
 +------------------------------------+-----------------------+-----------+-----------+
+| Frames in flight of a port: counts | cht_tx_select_port, 1 | induction | full,     |
+| match the order, one channel per   | port, 8 classes, 8    |           | k = 1     |
+| class, held back exactly while own | places per channel    |           |           |
+| frames are on the other channel    |                       |           |           |
+| (7.1)                              |                       |           |           |
++------------------------------------+-----------------------+-----------+-----------+
 
 Each proof has cover tasks, so none passes vacuously. The whole queue
 manager and the transmission queue beyond 12 cycles are not proved, because
@@ -1356,6 +1362,37 @@ follows from the same round robins by reasoning. Held heads are not part of
 the selector proof. The statistics path is proved only to 22 cycles, because
 abc pdr did not finish, and its read window is checked in simulation by the
 run-time reads of the statistics testbench rather than by SVA.
+
+7.1 Frames in flight of transmission selection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof runs one port of transmission selection against a reference order
+per channel that the harness keeps from the accepted dequeues and the
+``frame_sent`` pulses. Its sizes are those of the design, because the class
+count and the 8 places per channel are fixed. The gate engine and the
+shapers are cut out with free outputs, the preemptable bits are free in
+every cycle, and the request register of the unit is modelled in the
+harness. The environment follows the interface specification, sections 10.2
+and 13.3: ``port_allow`` is low while a channel has 8 frames in flight,
+``frame_sent`` comes only for a frame in flight, and at most one dequeue is
+accepted per two cycles. The harness accepts or withdraws a request in any
+cycle, which includes the timing of section 10.11.
+
+The following are proved for every reachable state. The order of each
+channel holds the classes of the reference in the same order, never more
+than 8, and each pulse ends the oldest frame. The count of every class
+equals its entries in the order of its recorded channel, and its frames are
+all on that channel. A class is offered only on its own channel, and it is
+held back exactly while it has frames in flight on the other channel, so a
+class moved by a swap is free in the cycle after the pulse that ends its
+last frame (section 13.4). The port arbitration and the holds of the unit
+are not modelled, because they only take selections away.
+
+The same properties are bound as SVA to every port in the two transmission
+selection unit testbenches. Controls with deliberate faults in a copy of the
+port, among them the channel-wide wait of design review finding P-2, are
+listed with the assertion that caught each in Transmission selection proofs,
+section 6.
 
 8. Gate-level simulation
 ------------------------

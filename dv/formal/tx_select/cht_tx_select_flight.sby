@@ -6,7 +6,7 @@ bmc
 [options]
 induction: mode prove
 induction: depth 1
-induction: timeout 300
+induction: timeout 120
 reach: mode cover
 reach: depth 24
 reach: timeout 120

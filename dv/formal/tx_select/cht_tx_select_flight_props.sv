@@ -306,7 +306,7 @@ module cht_tx_select_flight_props
     ended = 1'b0;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       if (frame_sent[channel] && expected_class[channel][0] == tracked_class
-          && expected_flights[channel] == flight_t'(1) && expected_flights[!channel] == '0) begin
+          && expected_flights[channel] == flight_t'(1) && expected_flights[1 - channel] == '0) begin
         ended = 1'b1;
       end
     end
