@@ -73,7 +73,7 @@ The tasks are listed in the following table, with the run times of one
 
 | Task      | Engine                    | Depth      | Run time |
 |-----------|---------------------------|------------|----------|
-| induction | smtbmc yices, k-induction | full, k = 1 | 7 s |
+| induction | smtbmc yices, k-induction | full, k = 1 | 8 s |
 | reach     | smtbmc yices              | cover, 24  | 2 s |
 
 The assertions together are inductive at k = 1, so the induction task is a
@@ -90,6 +90,13 @@ for every class at once, with the same reference order, and adds that an
 accepted dequeue has room on its channel. It is bound to every
 `cht_tx_select_port` in both transmission selection unit testbenches
 (`dv/unit/tx_select/tx_select_tb.f` and `tx_select_features_tb.f`).
+
+As a check that the assertions can fire in simulation, the first testbench
+was built by hand (small build) from a copy of `cht_tx_select_port.sv` whose
+class counts are not decremented by `frame_sent`. Test random with seed 2
+stopped on `a_count_in_order` at 461 ps. No other fault was tried in
+simulation, and whether the channel tests reach a class held back by its own
+frames with these assertions bound was not measured.
 
 ## 5. Running
 
@@ -109,7 +116,9 @@ part of `make formal`.
 ## 6. Results
 
 Both tasks printed PASS with `dv/formal/tx_select/prove.sh` (Yosys 0.69 with
-sby). As controls, faults were applied to copies of `cht_tx_select_port.sv`
+sby). Every `tx_select_*_small` test passed with the assertions bound
+(`make test TESTS='tx_select_*_small'`, 25 tests). The large builds were
+not run. As controls, faults were applied to copies of `cht_tx_select_port.sv`
 by `faults.sh`. These are deliberate test faults, not part of the design.
 The held-back assertion fails first for most faults that break the channel
 rules, so three runs also leave it out of the copy of the proof, to show
