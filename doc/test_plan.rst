@@ -1372,8 +1372,8 @@ per channel that the harness keeps from the accepted dequeues and the
 count and the 8 places per channel are fixed. The gate engine and the
 shapers are cut out with free outputs, the preemptable bits are free in
 every cycle, and the request register of the unit is modelled in the
-harness. The environment follows the interface specification, sections 10.2
-and 13.3: ``port_allow`` is low while a channel has 8 frames in flight,
+harness. The environment follows the interface specification, sections 7.9,
+10.2 and 13.4: ``port_allow`` is low while a channel has 8 frames in flight,
 ``frame_sent`` comes only for a frame in flight, and at most one dequeue is
 accepted per two cycles. The harness accepts or withdraws a request in any
 cycle, which includes the timing of section 10.11.
@@ -1388,8 +1388,8 @@ class moved by a swap is free in the cycle after the pulse that ends its
 last frame (section 13.4). The port arbitration and the holds of the unit
 are not modelled, because they only take selections away.
 
-The same properties are bound as SVA to every port in the two transmission
-selection unit testbenches. Controls with deliberate faults in a copy of the
+The same properties are bound as SVA to every port in the three
+transmission selection unit testbenches. Controls with deliberate faults in a copy of the
 port, among them the channel-wide wait of design review finding P-2, are
 listed with the assertion that caught each in Transmission selection proofs,
 section 6.

@@ -88,8 +88,9 @@ The bmc task in the sby file is used only by `faults.sh` (section 6).
 `cht_tx_select_flight_sva.sv` states the same properties as concurrent SVA
 for every class at once, with the same reference order, and adds that an
 accepted dequeue has room on its channel. It is bound to every
-`cht_tx_select_port` in both transmission selection unit testbenches
-(`dv/unit/tx_select/tx_select_tb.f` and `tx_select_features_tb.f`).
+`cht_tx_select_port` in the three transmission selection unit testbenches
+(`dv/unit/tx_select/tx_select_tb.f`, `tx_select_features_tb.f` and
+`tx_select_preempt_tb.f`).
 
 As a check that the assertions can fire in simulation, the first testbench
 was built by hand (small build) from a copy of `cht_tx_select_port.sv` whose
