@@ -1389,10 +1389,10 @@ last frame (section 13.4). The port arbitration and the holds of the unit
 are not modelled, because they only take selections away.
 
 The same properties are bound as SVA to every port in the three
-transmission selection unit testbenches. Controls with deliberate faults in a copy of the
-port, among them the channel-wide wait of design review finding P-2, are
-listed with the assertion that caught each in Transmission selection proofs,
-section 6.
+transmission selection unit testbenches. Controls with deliberate faults in
+a copy of the port, among them the channel-wide wait of design review
+finding P-2, are listed with the assertion that caught each in Transmission
+selection proofs, section 6.
 
 8. Gate-level simulation
 ------------------------

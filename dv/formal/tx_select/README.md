@@ -117,9 +117,9 @@ part of `make formal`.
 ## 6. Results
 
 Both tasks printed PASS with `dv/formal/tx_select/prove.sh` (Yosys 0.69 with
-sby). Every `tx_select_*_small` test passed with the assertions bound
-(`make test TESTS='tx_select_*_small'`, 25 tests). The large builds were
-not run. As controls, faults were applied to copies of `cht_tx_select_port.sv`
+sby). Every small-build test of the three unit testbenches passed with the
+assertions bound (`make test TESTS='tx_select_*_small'`, 34 tests). The
+large builds were not run. As controls, faults were applied to copies of `cht_tx_select_port.sv`
 by `faults.sh`. These are deliberate test faults, not part of the design.
 The held-back assertion fails first for most faults that break the channel
 rules, so three runs also leave it out of the copy of the proof, to show
