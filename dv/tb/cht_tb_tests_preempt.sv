@@ -1207,6 +1207,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // the round robin gives port 0.
 
   localparam int LINE_WINDOW_NS = 1_000;
+  localparam int LINE_START_NS = 250_000;
 
   // Frames of one port and channel are read in dequeue order, so the k-th
   // read of a channel is its k-th dequeue
@@ -1260,9 +1261,16 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
 
     list = make_list('{8'hF0, 8'h0F}, '{1, 0}, '{LINE_WINDOW_NS, LINE_WINDOW_NS});
     for (int p = 0; p < P; p++) use_port(p, 8'h0F);
-    list.base = vif.sync_time + 150_000;
+    // Take the base only once synchronized time runs, because it reads 0
+    // before the first clock edge and a base from it would lie 2^44 ns in
+    // the past, far beyond the 2^30 ns a list may start behind.
+    while (vif.sync_time_valid !== 1'b1) @(posedge vif.clk);
+    list.base = vif.sync_time + LINE_START_NS;
     for (int p = 1; p < P; p++) use_list(p, list);
     bring_up();
+    check(vif.sync_time < list.base, $sformatf(
+          "the gate lists were made active %0d ns after their start time",
+          vif.sync_time - list.base));
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
     measure_entry = 1;
     gate_defer    = 1;
