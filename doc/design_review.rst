@@ -779,8 +779,7 @@ The findings and their coverage are listed in the following table.
      - medium
      - The round robin over ports is kept, and the express channel goes
        first only within the winning port (section 13.4).
-     - top_preempt_line_rate_large, a known issue in this revision (test
-       plan, section 9)
+     - top_preempt_line_rate_large
    * - P-5
      - During a hold a 1,518-byte preemptable frame is dequeued and waits at
        the MAC. The preemptable projection falls behind synchronized time,

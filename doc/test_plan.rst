@@ -1332,7 +1332,13 @@ top_preempt_channel_move        small  36 frames of class 5 in order, 3 moves to
 top_preempt_holdover            large  32 class 6 frames in each half, 17 preemptions with the
                                        preempting partner, 10 frames that waited for a whole
                                        preemptable frame without it
-top_preempt_line_rate           large  Fails, listed as a known issue (section 9)
+top_preempt_line_rate           large  9,599 descriptors in 19,352 cycles (0.496 per cycle
+                                       offered 0.496), largest lag 0 cycles, port 0 backlog at
+                                       most 4 frames, entry worst 1 cycle in 316 samples, burst
+                                       1.999 cycles per enqueue and 1.977 per release. No frame
+                                       outside its window among 9,539 judged (61 exempt near
+                                       the list start). Longest loop from request to the MAC's
+                                       first beat 93 cycles on both channels
 top_preempt_core_reset          small  Fails, listed as a known issue (section 9)
 top_preempt_apb_reset           small  Passes
 ==============================  =====  =========================================================
@@ -1973,16 +1979,16 @@ table, with the test or make target in which each is seen.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
        run would take about 7 hours (section 8).
      - ``make -C syn gate-netlist``, ``make -C syn gate-verilator``
-   * - top_preempt_line_rate_large fails. The model finds frames outside
-       their windows on the ports with aligned express windows (696 in the
-       run), the first a 64-byte frame of express class 4 on port 8 whose
-       last beat comes 2 ns after its window closes. The longest time from a
-       request to the MAC's first beat was 93 cycles, within the lead of
-       400 ns, so the loop alone does not explain it. Port 0's backlog and
-       the burst phase were not reached.
-     - Not yet found. The case is reported to the owners of transmission
-       selection and of the model.
-     - top_preempt_line_rate_large
+   * - Neither the model nor the testbench reports a gate list whose
+       base_time lies more than 2^30 ns before the cycle in which it starts,
+       which section 10.7 of the interface specification does not allow.
+       The model places such a list's entries in 64-bit time while the
+       design compares them modulo 2^32, so the two disagree on every window
+       and the fault shows only as frames outside their windows.
+     - No check of the start time against the swap that enables the list
+       has been written. The preemption tests take every base from running
+       synchronized time.
+     - Reference model
    * - top_preempt_core_reset_small fails before its reset. The priority
        check takes preemptable class 1 of port 1, whose list holds in its
        express window, as eligible with a 1,534-byte head while the design
