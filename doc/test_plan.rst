@@ -1986,9 +1986,10 @@ table, with the test or make target in which each is seen.
        design compares them modulo 2^32, so the two disagree on every window
        and the fault shows only as frames outside their windows.
      - No check of the start time against the swap that enables the list
-       has been written. The preemption tests take every base from running
-       synchronized time.
-     - Reference model
+       has been written. top_preempt_core_reset_* and top_preempt_apb_reset_*
+       still take the base of their first list before synchronized time runs,
+       so that list starts 2^44 ns in the past.
+     - Reference model, top_preempt_core_reset_*, top_preempt_apb_reset_*
    * - top_preempt_core_reset_small fails before its reset. The priority
        check takes preemptable class 1 of port 1, whose list holds in its
        express window, as eligible with a 1,534-byte head while the design
