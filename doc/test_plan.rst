@@ -1990,6 +1990,16 @@ table, with the test or make target in which each is seen.
        still take the base of their first list before synchronized time runs,
        so that list starts 2^44 ns in the past.
      - Reference model, top_preempt_core_reset_*, top_preempt_apb_reset_*
+   * - A held express window passes fewer express frames than its guard
+       band allows. In top_preempt_line_rate_large (``make test``, port 8
+       traced by hand) every held window of 1,000 ns with an express backlog
+       sent 4 or 5 frames of 64 bytes, also after the preemptable traffic had
+       ended, where starts from Ge and s + lead alone would admit 8.
+     - During a hold Xa advances with s and also by every express frame
+       dequeued, so it counts the express wire time twice, and the express
+       start time follows Ga (section 13.4 of the interface specification).
+       No frame ends outside its window, so the test does not fail on it.
+     - top_preempt_line_rate_large
    * - top_preempt_core_reset_small fails before its reset. The priority
        check takes preemptable class 1 of port 1, whose list holds in its
        express window, as eligible with a 1,534-byte head while the design
