@@ -1988,13 +1988,17 @@ table, with the test or make target in which each is seen.
      - No check of the start time against the swap that enables the list
        has been written. top_preempt_core_reset_* and top_preempt_apb_reset_*
        still take the base of their first list before synchronized time runs,
-       so that list starts 2^44 ns in the past.
+       so that list starts 2^44 ns in the past. With a base from running time
+       top_preempt_core_reset_small passes and top_preempt_core_reset_large
+       fails with the priority check error described below for the small
+       build, so the base is kept until that check is corrected.
      - Reference model, top_preempt_core_reset_*, top_preempt_apb_reset_*
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
-       traced by hand) every held window of 1,000 ns with an express backlog
-       sent 4 or 5 frames of 64 bytes, also after the preemptable traffic had
-       ended, where starts from Ge and s + lead alone would admit 8.
+       traced by hand) the held windows of 1,000 ns that sent express frames
+       sent 3 to 5 of 64 bytes (4 or 5 in 88 of 91), also after the
+       preemptable traffic had ended, where starts from Ge and s + lead alone
+       would admit 8.
      - During a hold Xa advances with s and also by every express frame
        dequeued, so it counts the express wire time twice, and the express
        start time follows Ga (section 13.4 of the interface specification).
