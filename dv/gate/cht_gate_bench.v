@@ -38,6 +38,12 @@ module cht_gate_bench;
   wire [                     P-1:0] s_axis_tlast;
   wire [                     P-1:0] s_axis_tuser;
   wire [                     P-1:0] m_axis_tready;
+  wire [                     P-1:0] s_axis_pre_tvalid;
+  wire [P*`CHT_GATE_W_data-1:0]     s_axis_pre_tdata;
+  wire [P*`CHT_GATE_W_keep-1:0]     s_axis_pre_tkeep;
+  wire [                     P-1:0] s_axis_pre_tlast;
+  wire [                     P-1:0] s_axis_pre_tuser;
+  wire [                     P-1:0] m_axis_pre_tready;
   wire [     `CHT_GATE_W_sync-1:0] sync_time;
   wire                              sync_time_valid;
   wire                              psel;
@@ -59,6 +65,13 @@ module cht_gate_bench;
   wire [P*`CHT_GATE_W_keep-1:0]     m_axis_tkeep;
   wire [                     P-1:0] m_axis_tlast;
   wire [                     P-1:0] m_axis_tuser;
+  wire [                     P-1:0] s_axis_pre_tready;
+  wire [                     P-1:0] m_axis_pre_tvalid;
+  wire [P*`CHT_GATE_W_data-1:0]     m_axis_pre_tdata;
+  wire [P*`CHT_GATE_W_keep-1:0]     m_axis_pre_tkeep;
+  wire [                     P-1:0] m_axis_pre_tlast;
+  wire [                     P-1:0] m_axis_pre_tuser;
+  wire [                     P-1:0] hold_request;
   wire [     `CHT_GATE_W_time-1:0] local_time;
   wire [    `CHT_GATE_W_pdata-1:0] prdata;
   wire                              pready;
@@ -68,45 +81,58 @@ module cht_gate_bench;
   assign `CHT_GATE_INPUTS = applied;
 
   cht_tm u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (desc),
-      .rdreq_valid    (rdreq_valid),
-      .rdreq_ready    (rdreq_ready),
-      .rdreq          (rdreq),
-      .discard_valid  (discard_valid),
-      .discard_ready  (discard_ready),
-      .discard        (discard),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tkeep   (s_axis_tkeep),
-      .s_axis_tlast   (s_axis_tlast),
-      .s_axis_tuser   (s_axis_tuser),
-      .m_axis_tvalid  (m_axis_tvalid),
-      .m_axis_tready  (m_axis_tready),
-      .m_axis_tdata   (m_axis_tdata),
-      .m_axis_tkeep   (m_axis_tkeep),
-      .m_axis_tlast   (m_axis_tlast),
-      .m_axis_tuser   (m_axis_tuser),
-      .local_time     (local_time),
-      .sync_time      (sync_time),
-      .sync_time_valid(sync_time_valid),
-      .pclk           (pclk),
-      .presetn        (presetn),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .irq            (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (desc),
+      .rdreq_valid      (rdreq_valid),
+      .rdreq_ready      (rdreq_ready),
+      .rdreq            (rdreq),
+      .discard_valid    (discard_valid),
+      .discard_ready    (discard_ready),
+      .discard          (discard),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tkeep     (s_axis_tkeep),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tuser     (s_axis_tuser),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tkeep     (m_axis_tkeep),
+      .m_axis_tlast     (m_axis_tlast),
+      .m_axis_tuser     (m_axis_tuser),
+      .s_axis_pre_tvalid(s_axis_pre_tvalid),
+      .s_axis_pre_tready(s_axis_pre_tready),
+      .s_axis_pre_tdata (s_axis_pre_tdata),
+      .s_axis_pre_tkeep (s_axis_pre_tkeep),
+      .s_axis_pre_tlast (s_axis_pre_tlast),
+      .s_axis_pre_tuser (s_axis_pre_tuser),
+      .m_axis_pre_tvalid(m_axis_pre_tvalid),
+      .m_axis_pre_tready(m_axis_pre_tready),
+      .m_axis_pre_tdata (m_axis_pre_tdata),
+      .m_axis_pre_tkeep (m_axis_pre_tkeep),
+      .m_axis_pre_tlast (m_axis_pre_tlast),
+      .m_axis_pre_tuser (m_axis_pre_tuser),
+      .hold_request     (hold_request),
+      .local_time       (local_time),
+      .sync_time        (sync_time),
+      .sync_time_valid  (sync_time_valid),
+      .pclk             (pclk),
+      .presetn          (presetn),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq)
   );
 
   // ===========================================================================
@@ -198,6 +224,9 @@ module cht_gate_bench;
         if (unknown(discard_valid)) report_unknown("discard_valid");
         if (unknown(s_axis_tready)) report_unknown("s_axis_tready");
         if (unknown(m_axis_tvalid)) report_unknown("m_axis_tvalid");
+        if (unknown(s_axis_pre_tready)) report_unknown("s_axis_pre_tready");
+        if (unknown(m_axis_pre_tvalid)) report_unknown("m_axis_pre_tvalid");
+        if (unknown(hold_request)) report_unknown("hold_request");
         if (unknown({pready, pslverr, irq})) report_unknown("pready, pslverr or irq");
       end
       if (unknown({init_done, release_valid, release_ready, dequeue_valid, dequeue_ready,
@@ -219,6 +248,11 @@ module cht_gate_bench;
           if (m_axis_tvalid[p] === 1'b1 &&
               unknown({data, keep, m_axis_tlast[p], m_axis_tuser[p]}))
             report_unknown("m_axis beat");
+          data = m_axis_pre_tdata >> (p * `CHT_GATE_W_data);
+          keep = m_axis_pre_tkeep >> (p * `CHT_GATE_W_keep);
+          if (m_axis_pre_tvalid[p] === 1'b1 &&
+              unknown({data, keep, m_axis_pre_tlast[p], m_axis_pre_tuser[p]}))
+            report_unknown("m_axis_pre beat");
         end
       end
       if (pclk_rise && psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin

@@ -43,6 +43,22 @@ module cht_gate_replay
     output logic [CFG.ports-1:0]                  m_axis_tlast,
     output logic [CFG.ports-1:0]                  m_axis_tuser,
 
+    input  logic [CFG.ports-1:0]                  s_axis_pre_tvalid,
+    output logic [CFG.ports-1:0]                  s_axis_pre_tready,
+    input  logic [CFG.ports-1:0][AXIS_DATA_W-1:0] s_axis_pre_tdata,
+    input  logic [CFG.ports-1:0][AXIS_KEEP_W-1:0] s_axis_pre_tkeep,
+    input  logic [CFG.ports-1:0]                  s_axis_pre_tlast,
+    input  logic [CFG.ports-1:0]                  s_axis_pre_tuser,
+
+    output logic [CFG.ports-1:0]                  m_axis_pre_tvalid,
+    input  logic [CFG.ports-1:0]                  m_axis_pre_tready,
+    output logic [CFG.ports-1:0][AXIS_DATA_W-1:0] m_axis_pre_tdata,
+    output logic [CFG.ports-1:0][AXIS_KEEP_W-1:0] m_axis_pre_tkeep,
+    output logic [CFG.ports-1:0]                  m_axis_pre_tlast,
+    output logic [CFG.ports-1:0]                  m_axis_pre_tuser,
+
+    output logic [CFG.ports-1:0] hold_request,
+
     output logic [TIME_W-1:0] local_time,
     input  logic [SYNC_W-1:0] sync_time,
     input  logic              sync_time_valid,

@@ -27,6 +27,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   localparam int GATE_REGULATED = 2;
   localparam int GATE_REGULATOR = 3;
   localparam int GATE_METER = 5;
+  localparam int GATE_PREEMPT_PORTS = 4;
+  localparam int GATE_PREEMPTABLE = 8'h11;
 
   int unsigned metered_accepted;
   int unsigned regulated_accepted;
@@ -78,6 +80,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   // ===========================================================================
   // One bank holds the streams, a regulated and damped stream, a metered
   // stream and its meter program, and the bring-up's swap makes it active.
+  // Ports 0 to 3 send unshaped class 0 and shaped class 4 on the preemptable
+  // channel. No gate list runs, so hold_request stays low.
 
   task test_gate_smoke();
     stream_cfg.delete();
@@ -87,6 +91,7 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
     for (int p = 0; p < P; p++) set_delta(p, GATE_REGULATED % 4, 200);
     stream_cfg[GATE_METERED].meter_valid = 1;
     stream_cfg[GATE_METERED].meter       = GATE_METER;
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++) preemptable_cfg[p] = GATE_PREEMPTABLE;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
 
@@ -99,6 +104,13 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
         regulated_accepted);
     check(metered_accepted != 0 && regulated_accepted != 0,
           "no frame of the metered or the regulated stream was accepted");
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++)
+      check(mac.frames[p][0] != 0 && mac.frames[p][1] != 0, $sformatf(
+            "port %0d sent %0d express and %0d preemptable frames",
+            p,
+            mac.frames[p][0],
+            mac.frames[p][1]
+            ));
     report_regulation();
   endtask
 

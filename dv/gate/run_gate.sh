@@ -249,42 +249,85 @@ replay() {
     "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
 }
 
-# The RTL trace with one data bit of port 0 flipped for 20 ns of beats must
-# fail the replay, or the replay could not tell a wrong netlist from a right one
-replay_corrupt() {
-  local outputs=$GATE_DIR/rtl/outputs.txt corrupt=$GATE_DIR/rtl/corrupt.txt
-  [[ -s $outputs ]] || fail "no output trace $outputs"
-  python3 - "$GATE_DIR/cht_gate_widths.vh" "$outputs" "$corrupt" <<'PYTHON'
+# The RTL trace with one data bit flipped for 20 ns of beats of one stream
+# must fail the replay, or the replay could not tell a wrong netlist from a
+# right one. Both channels are corrupted in turn, each on the lowest port with
+# beats in the second half of the trace.
+corrupt_trace() {
+  local data=$1 valid=$2 corrupt=$3
+  python3 - "$GATE_DIR/cht_gate_widths.vh" dv/gate/cht_gate_ports.svh \
+    "$GATE_DIR/rtl/outputs.txt" "$corrupt" "$data" "$valid" <<'PYTHON'
 import re, sys
-widths = dict(re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(sys.argv[1]).read()))
-width = {name: int(value) for name, value in widths.items()}
+widths_path, ports_path, outputs_path, corrupt_path, data_name, valid_name = sys.argv[1:]
+width = {name: int(value)
+         for name, value in re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(widths_path).read())}
 ports = width["PORTS"]
-data_bit = width["PROBES"] + 3 + width["pdata"] + width["time"] + 2 * ports + ports * width["keep"]
-valid_bit = data_bit + ports * width["data"]
-lines = open(sys.argv[2]).read().splitlines()
-beats = [number for number, line in enumerate(lines)
-         if re.fullmatch(r"\d+ [0-9a-f]+", line) and int(line.split()[1], 16) >> valid_bit & 1]
+
+# Field widths of the output list, which runs from the most significant bit
+per_port = {"tvalid": 1, "tready": 1, "tlast": 1, "tuser": 1,
+            "tdata": width["data"], "tkeep": width["keep"]}
+def field_width(name):
+    if re.fullmatch(r"[ms]_axis(_pre)?_t\w+", name):
+        return ports * per_port[name.rsplit("_", 1)[1]]
+    fixed = {"hold_request": ports, "local_time": width["time"], "prdata": width["pdata"],
+             "rdreq": width["rdreq"], "discard": width["discard"]}
+    if name in fixed:
+        return fixed[name]
+    if re.fullmatch(r"\w+_(valid|ready)|pslverr|irq", name):
+        return 1
+    sys.exit(f"no width known for output {name}")
+
+text = open(ports_path).read().replace("\\\n", " ")
+names = re.search(r"`define CHT_GATE_OUTPUTS\s*\{([^}]*)\}", text).group(1).split(",")
+names = [name.strip() for name in names]
+offset, bit = width["PROBES"], {}
+for name in reversed(names):
+    bit[name] = offset
+    offset += field_width(name)
+if offset != width["PROBES"] + width["OUTPUTS"]:
+    sys.exit(f"output fields add up to {offset - width['PROBES']} bits, not {width['OUTPUTS']}")
+
+lines = open(outputs_path).read().splitlines()
+samples = [(number, int(line.split()[0]), int(line.split()[1], 16))
+           for number, line in enumerate(lines) if re.fullmatch(r"\d+ [0-9a-f]+", line)]
+later = samples[len(samples) // 2:]
+busy = [port for port in range(ports)
+        if any(value >> (bit[valid_name] + port) & 1 for _, _, value in later)]
+if not busy:
+    sys.exit(f"no beat on {valid_name} in the second half of the trace")
+port = busy[0]
+flip = 1 << (bit[data_name] + port * width["data"] + 8)
 start, flipped = None, 0
-for number in beats[len(beats) // 2:]:
-    at, digits = lines[number].split()
-    start = int(at) if start is None else start
-    if int(at) > start + 20000:
+for number, at, value in later:
+    if not value >> (bit[valid_name] + port) & 1:
+        continue
+    start = at if start is None else start
+    if at > start + 20000:
         break
-    lines[number] = f"{at} {int(digits, 16) ^ (1 << (data_bit + 8)):0{len(digits)}x}"
+    digits = lines[number].split()[1]
+    lines[number] = f"{at} {value ^ flip:0{len(digits)}x}"
     flipped += 1
-if flipped == 0:
-    sys.exit("no beat of port 0 in the trace")
-open(sys.argv[3], "w").write("\n".join(lines) + "\n")
-print(f"flipped bit 8 of port 0 data in {flipped} lines from {start} ps")
+open(corrupt_path, "w").write("\n".join(lines) + "\n")
+print(f"flipped bit 8 of {data_name} of port {port} in {flipped} lines from {start} ps")
 PYTHON
-  local log=$GATE_DIR/rtl/corrupt_replay.log status=0
-  "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
-    "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
-  grep -m 1 "TEST FAILED" "$log" || true
-  if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
-    fail "the replay passes a corrupted trace, see $log"
-  fi
-  echo "the corrupted trace fails the replay as it must"
+}
+
+replay_corrupt() {
+  local outputs=$GATE_DIR/rtl/outputs.txt
+  [[ -s $outputs ]] || fail "no output trace $outputs"
+  local stream
+  for stream in m_axis m_axis_pre; do
+    local corrupt=$GATE_DIR/rtl/corrupt_$stream.txt log=$GATE_DIR/rtl/corrupt_${stream}_replay.log
+    local status=0
+    corrupt_trace ${stream}_tdata ${stream}_tvalid "$corrupt" || fail "no corrupted trace of $stream"
+    "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
+      "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
+    grep -m 1 "TEST FAILED" "$log" || true
+    if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
+      fail "the replay passes a corrupted trace of $stream, see $log"
+    fi
+    echo "the corrupted trace of $stream fails the replay as it must"
+  done
 }
 
 case ${1:-} in
