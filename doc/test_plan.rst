@@ -1389,7 +1389,10 @@ streams, a regulator and damper on one shaped stream and a meter on another,
 all written to the shadow bank and made active by one swap. It then sends
 256 frames of at most 256 bytes, shaped, unshaped and best-effort in turn,
 from two ingress ports to all eight egress ports, which run the three edit
-modes. The two ingress ports and the few streams keep the bring-up and the
+modes. On ports 0 to 3 classes 0 and 4 are preemptable, so those ports send
+unshaped and shaped frames on both channels, and the test fails unless each
+of them delivers frames on both. No gate list runs, so ``hold_request`` stays
+low. The two ingress ports and the few streams keep the bring-up and the
 statistics read at the end short, because every cycle costs time in Icarus.
 
 The bench checks the following values for unknown or floating bits before
@@ -1400,8 +1403,9 @@ every point at which the testbench samples.
 | Value                                          | Checked                          |
 +================================================+==================================+
 | desc_ready, rdreq_valid, discard_valid,        | Always                           |
-| s_axis_tready, m_axis_tvalid, pready, pslverr, |                                  |
-| irq, local_time                                |                                  |
+| s_axis_tready, m_axis_tvalid,                  |                                  |
+| s_axis_pre_tready, m_axis_pre_tvalid,          |                                  |
+| hold_request, pready, pslverr, irq, local_time |                                  |
 +------------------------------------------------+----------------------------------+
 | Valid and ready of every probed net,           | Always                           |
 | init_done, tq_nonempty                         |                                  |
@@ -1409,8 +1413,8 @@ every point at which the testbench samples.
 | rdreq, discard, release entry, dequeue, head   | While the valid is high, at a    |
 | check request and response                     | clk edge                         |
 +------------------------------------------------+----------------------------------+
-| m_axis_tdata, tkeep, tlast and tuser of a port | While the port's tvalid is high, |
-|                                                | at a clk edge                    |
+| m_axis_tdata, tkeep, tlast and tuser of a      | While the port's tvalid on that  |
+| port, and the same of m_axis_pre               | channel is high, at a clk edge   |
 +------------------------------------------------+----------------------------------+
 | prdata, pslverr                                | In an access phase with pready   |
 |                                                | high, at a pclk edge             |
@@ -1498,9 +1502,9 @@ Target                            Action
 ``make -C syn gate-verilator``    Record, replay on the netlist in Verilator,
                                   replay into the testbench
 ``make -C syn gate-rtl``          The same flow with the RTL in place of the
-                                  netlist (built by Verilator), then a replay
-                                  of a trace with flipped data bits, which
-                                  must fail
+                                  netlist (built by Verilator), then replays
+                                  of three traces, each with one output bit
+                                  flipped, which must all fail
 ``GATE_NETLIST=file``             Netlist to simulate, by default
                                   ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
                                   (``1_synth.v`` where the flow writes one)

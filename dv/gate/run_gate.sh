@@ -249,16 +249,18 @@ replay() {
     "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
 }
 
-# The RTL trace with one data bit flipped for 20 ns of beats of one stream
-# must fail the replay, or the replay could not tell a wrong netlist from a
-# right one. Both channels are corrupted in turn, each on the lowest port with
-# beats in the second half of the trace.
+# The RTL trace with one bit of an output flipped for 20 ns must fail the
+# replay, or the replay could not tell a wrong netlist from a right one. Data
+# bit 8 of each channel and the channel bit of the read request are flipped
+# in turn, each in the samples where the lowest port with a valid in the
+# second half of the trace has it high. The channel bit is the top bit of
+# cht_rdreq_t, given as bit -1.
 corrupt_trace() {
-  local data=$1 valid=$2 corrupt=$3
+  local field=$1 valid=$2 bit=$3 corrupt=$4
   python3 - "$GATE_DIR/cht_gate_widths.vh" dv/gate/cht_gate_ports.svh \
-    "$GATE_DIR/rtl/outputs.txt" "$corrupt" "$data" "$valid" <<'PYTHON'
+    "$GATE_DIR/rtl/outputs.txt" "$corrupt" "$field" "$valid" "$bit" <<'PYTHON'
 import re, sys
-widths_path, ports_path, outputs_path, corrupt_path, data_name, valid_name = sys.argv[1:]
+widths_path, ports_path, outputs_path, corrupt_path, field, valid, flip_bit = sys.argv[1:]
 width = {name: int(value)
          for name, value in re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(widths_path).read())}
 ports = width["PORTS"]
@@ -280,26 +282,29 @@ def field_width(name):
 text = open(ports_path).read().replace("\\\n", " ")
 names = re.search(r"`define CHT_GATE_OUTPUTS\s*\{([^}]*)\}", text).group(1).split(",")
 names = [name.strip() for name in names]
-offset, bit = width["PROBES"], {}
+offset, low = width["PROBES"], {}
 for name in reversed(names):
-    bit[name] = offset
+    low[name] = offset
     offset += field_width(name)
 if offset != width["PROBES"] + width["OUTPUTS"]:
     sys.exit(f"output fields add up to {offset - width['PROBES']} bits, not {width['OUTPUTS']}")
+lanes = field_width(valid)
+lane_width = field_width(field) // lanes
 
 lines = open(outputs_path).read().splitlines()
 samples = [(number, int(line.split()[0]), int(line.split()[1], 16))
            for number, line in enumerate(lines) if re.fullmatch(r"\d+ [0-9a-f]+", line)]
 later = samples[len(samples) // 2:]
-busy = [port for port in range(ports)
-        if any(value >> (bit[valid_name] + port) & 1 for _, _, value in later)]
+busy = [lane for lane in range(lanes)
+        if any(value >> (low[valid] + lane) & 1 for _, _, value in later)]
 if not busy:
-    sys.exit(f"no beat on {valid_name} in the second half of the trace")
-port = busy[0]
-flip = 1 << (bit[data_name] + port * width["data"] + 8)
+    sys.exit(f"no {valid} in the second half of the trace")
+lane = busy[0]
+lane_bit = int(flip_bit) % lane_width
+flip = 1 << (low[field] + lane * lane_width + lane_bit)
 start, flipped = None, 0
 for number, at, value in later:
-    if not value >> (bit[valid_name] + port) & 1:
+    if not value >> (low[valid] + lane) & 1:
         continue
     start = at if start is None else start
     if at > start + 20000:
@@ -308,25 +313,27 @@ for number, at, value in later:
     lines[number] = f"{at} {value ^ flip:0{len(digits)}x}"
     flipped += 1
 open(corrupt_path, "w").write("\n".join(lines) + "\n")
-print(f"flipped bit 8 of {data_name} of port {port} in {flipped} lines from {start} ps")
+print(f"flipped bit {lane_bit} of {field} lane {lane} in {flipped} lines from {start} ps")
 PYTHON
 }
 
 replay_corrupt() {
   local outputs=$GATE_DIR/rtl/outputs.txt
   [[ -s $outputs ]] || fail "no output trace $outputs"
-  local stream
-  for stream in m_axis m_axis_pre; do
-    local corrupt=$GATE_DIR/rtl/corrupt_$stream.txt log=$GATE_DIR/rtl/corrupt_${stream}_replay.log
+  local corruption
+  for corruption in "m_axis_tdata m_axis_tvalid 8" "m_axis_pre_tdata m_axis_pre_tvalid 8" \
+                    "rdreq rdreq_valid -1"; do
+    local words=($corruption)
+    local corrupt=$GATE_DIR/rtl/corrupt_${words[0]}.txt log=$GATE_DIR/rtl/corrupt_${words[0]}_replay.log
     local status=0
-    corrupt_trace ${stream}_tdata ${stream}_tvalid "$corrupt" || fail "no corrupted trace of $stream"
+    corrupt_trace "${words[@]}" "$corrupt" || fail "no corrupted trace of ${words[0]}"
     "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
       "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
     grep -m 1 "TEST FAILED" "$log" || true
     if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
-      fail "the replay passes a corrupted trace of $stream, see $log"
+      fail "the replay passes a trace with ${words[0]} corrupted, see $log"
     fi
-    echo "the corrupted trace of $stream fails the replay as it must"
+    echo "the trace with ${words[0]} corrupted fails the replay as it must"
   done
 }
 
