@@ -299,10 +299,10 @@ equiv-tx-select-deficit:
 # Verilator from random state, and gate-netlist is the Icarus step alone, which
 # checks that no output is unknown after reset. gate-rtl runs the same flow
 # with the RTL standing in for the netlist, then checks that traces with a
-# flipped output bit fail. GATE_NETLIST points at another netlist, GATE_CYCLES cuts the netlist
-# run short to measure its speed, GATE_FLOPS=behavioral takes generated
-# flip-flop models instead of the PDK's in Icarus, and GATE_MEMORY_GB caps
-# each Yosys, Verilator and compiler process.
+# flipped output bit fail. GATE_NETLIST points at another netlist, GATE_CYCLES
+# cuts the netlist run short to measure its speed, GATE_FLOPS=behavioral takes
+# generated flip-flop models instead of the PDK's in Icarus, and
+# GATE_MEMORY_GB caps each Yosys, Verilator and compiler process.
 #
 # In Verilator the logic cells become assignments of their Liberty functions
 # and the flip-flops processes, because Verilator inlines the PDK's cell models
