@@ -29,6 +29,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   localparam int GATE_METER = 5;
   localparam int GATE_PREEMPT_PORTS = 4;
   localparam int GATE_PREEMPTABLE = 8'h11;
+  localparam int GATE_PREEMPT_LENGTH_MIN = 1000;
+  localparam int GATE_PREEMPT_LENGTH_MAX = 1514;
 
   int unsigned metered_accepted;
   int unsigned regulated_accepted;
@@ -42,7 +44,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   endtask
 
   // Shaped, unshaped and best-effort frames in turn, half of the shaped ones
-  // on the metered and the regulated stream
+  // on the metered and the regulated stream. Unshaped class 0 frames to the
+  // preemptable ports are long, so short express frames can interrupt them.
   function void queue_gate(int unsigned count);
     for (int i = 0; i < count; i++) begin
       route_e route = route_e'((i + 2) % 3);
@@ -60,8 +63,15 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
         default: ;
       endcase
       spec.length_max = GATE_LENGTH_MAX;
-      spec.gap        = $urandom_range(8);
-      frame           = make_frame(spec);
+      if (route != ROUTE_SHAPED) begin
+        spec.pcp = $urandom_range(7);
+        if (spec.egress < GATE_PREEMPT_PORTS && spec.pcp < 2) begin
+          spec.length_min = GATE_PREEMPT_LENGTH_MIN;
+          spec.length_max = GATE_PREEMPT_LENGTH_MAX;
+        end
+      end
+      spec.gap = $urandom_range(8);
+      frame    = make_frame(spec);
       made.push_back(frame);
       queue_frame(frame);
     end
@@ -84,6 +94,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   // channel. No gate list runs, so hold_request stays low.
 
   task test_gate_smoke();
+    longint unsigned pauses = 0;
+
     stream_cfg.delete();
     for (int s = 0; s < GATE_SHAPED; s++) stream_cfg[s] = stream_plain(1, s % 4);
     for (int s = 0; s < GATE_UNSHAPED; s++) stream_cfg[SHAPED_STREAMS+s] = stream_plain(0, 0);
@@ -111,6 +123,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
             mac.frames[p][0],
             mac.frames[p][1]
             ));
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++) pauses += mac.pauses[p];
+    check(pauses != 0, "no preemptable frame was paused");
     report_regulation();
   endtask
 

@@ -294,33 +294,36 @@ lane_width = field_width(field) // lanes
 lines = open(outputs_path).read().splitlines()
 samples = [(number, int(line.split()[0]), int(line.split()[1], 16))
            for number, line in enumerate(lines) if re.fullmatch(r"\d+ [0-9a-f]+", line)]
-later = samples[len(samples) // 2 - 1:]
 
 # A fresh word is one that the valid newly qualifies. The flips start at the
-# first fresh word of the lowest busy lane and last until the next fresh word
+# middle fresh word of the lowest busy lane and last until the next fresh word
 # has replaced it, so at least one corrupted word is accepted even where the
 # receiver stalls for longer than the 20 ns window.
 def lane_state(value, lane):
     return (value >> (low[valid] + lane) & 1,
             value >> (low[field] + lane * lane_width) & ((1 << lane_width) - 1))
 def fresh(before, value, lane):
-    (valid_before, word_before), (valid_now, word_now) = lane_state(before, lane), lane_state(value, lane)
+    valid_before, word_before = lane_state(before, lane)
+    valid_now, word_now = lane_state(value, lane)
     return valid_now == 1 and (valid_before == 0 or word_now != word_before)
-busy = [lane for lane in range(lanes)
-        if any(fresh(before[2], sample[2], lane) for before, sample in zip(later, later[1:]))]
-if not busy:
-    sys.exit(f"no {valid} in the second half of the trace")
-lane = busy[0]
+pairs = list(zip(samples, samples[1:]))
+for lane in range(lanes):
+    fresh_words = [index for index, (before, sample) in enumerate(pairs)
+                   if fresh(before[2], sample[2], lane)]
+    if fresh_words:
+        break
+else:
+    sys.exit(f"no {valid} in the trace")
 lane_bit = int(flip_bit) % lane_width
 flip = 1 << (low[field] + lane * lane_width + lane_bit)
-start, words, flipped = None, 0, 0
-for before, (number, at, value) in zip(later, later[1:]):
+start, seen, flipped = None, 0, 0
+for before, (number, at, value) in pairs[fresh_words[len(fresh_words) // 2]:]:
     if fresh(before[2], value, lane):
-        words += 1
+        seen += 1
         start = at if start is None else start
-    if start is None or not lane_state(value, lane)[0]:
+    if not lane_state(value, lane)[0]:
         continue
-    if at > start + 20000 and words > 1:
+    if at > start + 20000 and seen > 1:
         break
     digits = lines[number].split()[1]
     lines[number] = f"{at} {value ^ flip:0{len(digits)}x}"
