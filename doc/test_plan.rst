@@ -1386,14 +1386,17 @@ recorded on the RTL and replayed on the netlist in three steps:
 
 The test brings the block up over APB with four shaped and two unshaped
 streams, a regulator and damper on one shaped stream and a meter on another,
-all written to the shadow bank and made active by one swap. It then sends
-256 frames of at most 256 bytes, shaped, unshaped and best-effort in turn,
-from two ingress ports to all eight egress ports, which run the three edit
-modes. On ports 0 to 3 classes 0 and 4 are preemptable, so those ports send
-unshaped and shaped frames on both channels, and the test fails unless each
-of them delivers frames on both. No gate list runs, so ``hold_request`` stays
-low. The two ingress ports and the few streams keep the bring-up and the
-statistics read at the end short, because every cycle costs time in Icarus.
+all written to the shadow bank and made active by one swap. Classes 0 and 4
+of ports 0 to 3 are made preemptable by the same swap. The test then sends
+256 frames, shaped, unshaped and best-effort in turn, from two ingress ports
+to all eight egress ports, which run the three edit modes. Unshaped and
+best-effort frames of class 0 to ports 0 to 3 are 1,000 to 1,514 bytes long
+and every other frame is at most 256 bytes, so short express frames can
+interrupt the long preemptable ones. The test fails unless each of ports 0
+to 3 delivers frames on both channels and at least one preemptable frame is
+paused. No gate list runs, so ``hold_request`` stays low. The two ingress
+ports and the few streams keep the bring-up and the statistics read at the
+end short, because every cycle costs time in Icarus.
 
 The bench checks the following values for unknown or floating bits before
 every recorded event once both resets have been released, which covers
@@ -1531,23 +1534,32 @@ in the timing of a reset or clock-domain crossing. Zero-delay simulation
 finds no timing fault, and the probed nets are found by their RTL names,
 which the netlist keeps because its hierarchy is kept.
 
-The runs made so far are listed in the following table. The netlist is
-that of ``make -C syn synth-small`` on this release, with 765,286 cell
-instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
-The Verilator run used a new synthesis of the same release, with 765,887 cell
-instances and the same flip-flops.
+The runs made so far are listed in the following table. Only the gate-rtl
+run was made on the RTL with the preemptable channel. The netlist runs were
+made on the RTL before it, with a ``gate_smoke`` that had no preemptable
+class, and no netlist stage (gate, gate-netlist, gate-verilator) has been
+run on the RTL with both channels. The netlist is that of ``make -C syn
+synth-small`` on that RTL, with 765,286 cell instances, of which 76,376 are
+DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops. The Verilator run used a new
+synthesis of the same release, with 765,887 cell instances and the same
+flip-flops.
 
 +-----------------------------------------------+---------------------------------+
 | Run                                           | Result                          |
 +===============================================+=================================+
-| ``make -C syn gate-rtl`` (RTL in place of the | Passed. 38,434 clk and 8,027    |
+| ``make -C syn gate-rtl`` (RTL in place of the | Passed. 66,805 clk and 13,952   |
 | netlist)                                      | pclk edges matched the          |
 |                                               | recording, 256 frames accepted, |
-|                                               | 248 delivered, 8 dropped by the |
-|                                               | meter, 13,234 checks, as in the |
-|                                               | recording run. The corrupted    |
-|                                               | trace failed on a scoreboard    |
-|                                               | mismatch. 4 min 20 s.           |
+|                                               | 242 delivered, 26 of them on    |
+|                                               | the preemptable channel with    |
+|                                               | one pause, 14 dropped by the    |
+|                                               | meter, 622,309 checks, as in    |
+|                                               | the recording run. The traces   |
+|                                               | with a flipped bit of           |
+|                                               | m_axis_tdata, m_axis_pre_tdata  |
+|                                               | and rdreq.channel each failed   |
+|                                               | on a scoreboard mismatch. 2 min |
+|                                               | 47 s.                           |
 +-----------------------------------------------+---------------------------------+
 | ``make -C syn gate-netlist``                  | Not finished. Icarus was still  |
 | ``GATE_FLOPS=behavioral``                     | compiling after 25 min, in its  |
