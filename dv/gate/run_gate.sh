@@ -249,12 +249,11 @@ replay() {
     "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
 }
 
-# The RTL trace with one bit of an output flipped for 20 ns must fail the
+# The RTL trace with one output bit flipped for about 20 ns must fail the
 # replay, or the replay could not tell a wrong netlist from a right one. Data
-# bit 8 of each channel and the channel bit of the read request are flipped
-# in turn, each in the samples where the lowest port with a valid in the
-# second half of the trace has it high. The channel bit is the top bit of
-# cht_rdreq_t, given as bit -1.
+# bit 8 of each channel and the channel bit of the read request (the top bit
+# of cht_rdreq_t, given as bit -1) are flipped in turn, on the lowest port
+# that uses the output.
 corrupt_trace() {
   local field=$1 valid=$2 bit=$3 corrupt=$4
   python3 - "$GATE_DIR/cht_gate_widths.vh" dv/gate/cht_gate_ports.svh \
