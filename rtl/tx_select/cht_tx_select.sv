@@ -53,10 +53,6 @@ module cht_tx_select
   localparam int OUTSTANDING_W = LIMIT_W + 1;
   localparam int WIRE_W = LEN_W + 1;
   localparam int FRACTION_W = 16;
-  localparam int RATE_HALF_W = RATE_W / 2;
-  localparam int PARTIAL_W = WIRE_W + RATE_HALF_W;
-  localparam int PRODUCT_W = WIRE_W + RATE_W;
-  localparam int WHOLE_W = PRODUCT_W - FRACTION_W;
   localparam int NS_HALF_W = NS_PER_BYTE_W / 2;
   localparam int QUEUE_INDEX_W = $clog2(NUM_TQ);
   localparam int LIST_ADDR_W = $clog2(PORTS * 2 * GATE_ENTRIES);
@@ -154,8 +150,6 @@ module cht_tx_select
   time_t          [        PORTS-1:0][  CHANNELS-1:0] start_view;
   logic           [        PORTS-1:0]                 view_running;
   outstanding_t   [        PORTS-1:0][  CHANNELS-1:0] outstanding;
-  time_t          [        PORTS-1:0]                 free_time;
-  logic           [        PORTS-1:0][FRACTION_W-1:0] free_fraction;
   time_t          [        PORTS-1:0]                 projected_express;
   logic           [        PORTS-1:0][FRACTION_W-1:0] express_slack;
   time_t          [        PORTS-1:0]                 projected_all;
@@ -432,16 +426,13 @@ module cht_tx_select
   // Projected wire-free times
   // ===========================================================================
   // The wire duration multiply is split into two half-rate products so that
-  // each stage holds one narrow multiply or one add. The nanosecond multiply
-  // also takes the rebase of Xa(p) during a sweep, when no dequeue is in the
-  // pipeline.
+  // each stage holds one narrow multiply or one add. The multiply also takes
+  // the rebase of Xa(p) during a sweep, when no dequeue is in the pipeline.
 
   typedef struct packed {
     port_index_t             port;
     logic                    channel;
     logic                    rebase;
-    logic [PARTIAL_W-1:0]    low;
-    logic [PARTIAL_W-1:0]    high;
     logic [NS_PARTIAL_W-1:0] ns_low;
     logic [NS_PARTIAL_W-1:0] ns_high;
     time_t                   start;
@@ -451,7 +442,6 @@ module cht_tx_select
     port_index_t           port;
     logic                  channel;
     logic                  rebase;
-    logic [PRODUCT_W-1:0]  scaled;
     time_t                 nanoseconds;
     logic [FRACTION_W-1:0] ns_fraction;
     time_t                 start;
@@ -461,9 +451,6 @@ module cht_tx_select
     port_index_t           port;
     logic                  channel;
     logic                  rebase;
-    time_t                 base;
-    logic [WHOLE_W-1:0]    whole;
-    fraction_sum_t         fraction;
     time_t                 nanoseconds;
     time_t                 express_base;
     logic                  express_round;
@@ -487,8 +474,6 @@ module cht_tx_select
   duration_t                         duration;
   logic                              based_valid;
   based_t                            based;
-  logic          [       RATE_W-1:0] rate;
-  logic                              base_stale;
 
   logic                              pick_valid;
   rebase_pick_t                      pick;
@@ -501,8 +486,6 @@ module cht_tx_select
   fraction_sum_t                     express_excess;
   fraction_sum_t                     all_excess;
 
-  assign rate = csr.port[sized.port].ticks_per_byte;
-  assign base_stale = time_stale(free_time[duration.port], now);
   assign ns_rate = pick_valid ? pick.rate : timing[gate_bank[sized.port]][sized.port].ns_per_byte;
   assign ns_bytes = pick_valid ? NS_BYTES_W'(pick.all_bytes) : NS_BYTES_W'(sized.wire_bytes);
 
@@ -542,8 +525,6 @@ module cht_tx_select
       partial.port <= pick_valid ? pick.port : sized.port;
       partial.channel <= sized.channel;
       partial.rebase <= pick_valid;
-      partial.low <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_HALF_W-1:0]);
-      partial.high <= PARTIAL_W'(sized.wire_bytes) * PARTIAL_W'(rate[RATE_W-1:RATE_HALF_W]);
       partial.ns_low <= NS_PARTIAL_W'(ns_bytes) * NS_PARTIAL_W'(ns_rate[NS_HALF_W-1:0]);
       partial.ns_high <= NS_PARTIAL_W'(ns_bytes)
                          * NS_PARTIAL_W'(ns_rate[NS_PER_BYTE_W-1:NS_HALF_W]);
@@ -553,7 +534,6 @@ module cht_tx_select
       duration.port        <= partial.port;
       duration.channel     <= partial.channel;
       duration.rebase      <= partial.rebase;
-      duration.scaled      <= PRODUCT_W'(partial.low) + (PRODUCT_W'(partial.high) << RATE_HALF_W);
       duration.nanoseconds <= time_t'(ns_scaled[NS_PRODUCT_W-1:FRACTION_W]);
       duration.ns_fraction <= ns_scaled[FRACTION_W-1:0];
       duration.start       <= partial.start;
@@ -570,24 +550,14 @@ module cht_tx_select
       based.all_base <= all_from_projected ? projected_all[duration.port] : duration.start;
       based.all_round <= !all_excess[FRACTION_W] && all_excess[FRACTION_W-1:0] != '0;
       based.all_slack <= -all_excess[FRACTION_W-1:0];
-      based.base <= base_stale ? now : free_time[duration.port];
-      based.whole <= duration.scaled[PRODUCT_W-1:FRACTION_W];
-      based.fraction <= fraction_sum_t'(duration.scaled[FRACTION_W-1:0])
-                        + (base_stale ? '0 : fraction_sum_t'(free_fraction[duration.port]));
     end
   end
 
   time_t update_express;
   time_t update_all;
-  time_t update_free;
 
-  // A stored time behind local time, or 2^30 ticks or more ahead of it, is
-  // replaced by local time in the port. The second case only arises after
-  // reset or a time load, because the byte limit keeps a real projection far
-  // closer.
   assign update_express = based.express_base + based.nanoseconds + time_t'(based.express_round);
   assign update_all = based.all_base + based.nanoseconds + time_t'(based.all_round);
-  assign update_free = based.base + time_t'(based.whole) + time_t'(based.fraction[FRACTION_W]);
 
   // ===========================================================================
   // Rebase after a step of synchronized time
@@ -754,7 +724,6 @@ module cht_tx_select
     cht_tx_select_port u_port (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .now                 (now),
         .advance             (advance),
         .active_bank         (active_bank),
         .sync_time           (sync_q),
@@ -781,9 +750,6 @@ module cht_tx_select
         .charge_bytes        (sized.wire_bytes),
         .edited_bytes        (sized.edited_bytes),
         .mac_bytes           (mac_bytes[port]),
-        .update_valid        (port_based && !based.rebase),
-        .update_free         (update_free),
-        .update_free_fraction(based.fraction[FRACTION_W-1:0]),
         .update_express_valid(port_based && !based.rebase && !resync && based.channel == 1'b0),
         .update_express      (update_express),
         .update_express_slack(based.express_slack),
@@ -811,8 +777,6 @@ module cht_tx_select
         .gate_bank           (gate_bank[port]),
         .hold_request        (hold_request[port]),
         .outstanding         (outstanding[port]),
-        .free_time           (free_time[port]),
-        .free_fraction       (free_fraction[port]),
         .projected_express   (projected_express[port]),
         .express_slack       (express_slack[port]),
         .projected_all       (projected_all[port]),

@@ -13,8 +13,7 @@ module cht_tx_select_port
     input logic clk,
     input logic rst_n,
 
-    // Times, registered bank and time advance
-    input time_t              now,
+    // Registered bank, time advance and synchronized time
     input logic               advance,
     input logic               active_bank,
     input logic  [SYNC_W-1:0] sync_time,
@@ -51,9 +50,6 @@ module cht_tx_select_port
     input logic [CHANNELS-1:0][        3:0] mac_bytes,
 
     // Projection updates
-    input logic                   update_valid,
-    input time_t                  update_free,
-    input logic  [FRACTION_W-1:0] update_free_fraction,
     input logic                   update_express_valid,
     input time_t                  update_express,
     input logic  [FRACTION_W-1:0] update_express_slack,
@@ -86,13 +82,11 @@ module cht_tx_select_port
     output logic                 hold_request,
 
     // Kept state
-    output logic  [CHANNELS-1:0][OUTSTANDING_W-1:0] outstanding,
-    output time_t                                   free_time,
-    output logic  [  FRACTION_W-1:0]                free_fraction,
-    output time_t                                   projected_express,
-    output logic  [  FRACTION_W-1:0]                express_slack,
-    output time_t                                   projected_all,
-    output logic  [  FRACTION_W-1:0]                all_slack
+    output logic  [  CHANNELS-1:0][OUTSTANDING_W-1:0] outstanding,
+    output time_t                                     projected_express,
+    output logic  [FRACTION_W-1:0]                    express_slack,
+    output time_t                                     projected_all,
+    output logic  [FRACTION_W-1:0]                    all_slack
 );
 
   localparam int GATED_HOLD = 8;
@@ -367,8 +361,6 @@ module cht_tx_select_port
       express_slack     <= '0;
       projected_all     <= '0;
       all_slack         <= '0;
-      free_time         <= '0;
-      free_fraction     <= '0;
       hold_previous     <= 1'b0;
     end else begin
       hold_previous <= hold_request;
@@ -392,14 +384,6 @@ module cht_tx_select_port
       end else if (time_stale(projected_all, sync_now)) begin
         projected_all <= sync_now;
         all_slack     <= '0;
-      end
-
-      if (update_valid) begin
-        free_time     <= update_free;
-        free_fraction <= update_free_fraction;
-      end else if (time_stale(free_time, now)) begin
-        free_time     <= now;
-        free_fraction <= '0;
       end
     end
   end

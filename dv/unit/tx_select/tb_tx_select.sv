@@ -102,17 +102,10 @@ module tb_tx_select;
   int              last_winner;
   logic            port_open_model  [ PORTS];
 
-  // Wire-free time in units of 2^-16 tick, integer part wraps at 2^32
-  longint unsigned free_model       [ PORTS];
-
   typedef struct {
-    int              port;
-    int              accept_cycle;
-    int              edited;
-    int              wire_bytes;
-    longint unsigned rate;
-    longint unsigned base;
-    logic            based;
+    int port;
+    int accept_cycle;
+    int edited;
   } flight_t;
 
   flight_t     flights             [$];
@@ -165,14 +158,6 @@ module tb_tx_select;
     endcase
   endfunction
 
-  // Behind local time, or 2^30 ticks or more ahead of it
-  function automatic logic stale_time(input longint unsigned projected,
-                                      input longint unsigned current);
-    longint unsigned ahead;
-    ahead = (projected - current) & 64'hFFFF_FFFF;
-    return ahead >= 64'h4000_0000;
-  endfunction
-
   // ===========================================================================
   // One clock edge
   // ===========================================================================
@@ -186,11 +171,9 @@ module tb_tx_select;
     int              eligible;
     int              queue;
     int              offered_count;
-    longint unsigned now_value;
 
     cycle++;
     if (cycle > WATCHDOG) fail("cycle watchdog expired");
-    now_value = longint'(now);
 
     // Request of this cycle against the model
     if (dequeue_valid !== (pending_model && enabled_model)) begin
@@ -274,10 +257,6 @@ module tb_tx_select;
       flight.accept_cycle = cycle;
       flight.edited       = edited_length(request_model.edit_mode, rec);
       if (csr.port[flight.port].edit_mode != request_model.edit_mode) mode_races++;
-      flight.wire_bytes = flight.edited + 20;
-      flight.rate       = 0;
-      flight.base       = 0;
-      flight.based      = 1'b0;
       flights.push_back(flight);
       last_accept_cycle[flight.port] = cycle;
       in_flight[flight.port]++;
@@ -285,44 +264,20 @@ module tb_tx_select;
                                         cycle + $urandom_range(loop_min, loop_max)});
     end
 
-    // Wire-free time and outstanding count, model of the next cycle
+    // Outstanding count, model of the next cycle
     for (int port = 0; port < PORTS; port++) begin
       port_open_model[port] = outstanding_model[port] < longint'(csr.port[port].byte_limit);
       outstanding_model[port] -= longint'(mac_bytes[port]);
     end
     for (int index = 0; index < flights.size(); index++) begin
-      int age = cycle - flights[index].accept_cycle;
-      int port = flights[index].port;
-      if (age == 2) begin
-        outstanding_model[port] += flights[index].edited;
-        flights[index].rate = longint'(csr.port[port].ticks_per_byte);
-      end
-      if (age == 4) begin
-        if (stale_time(free_model[port] >> 16, now_value)) begin
-          flights[index].base = now_value << 16;
-        end else begin
-          flights[index].base = free_model[port];
-        end
-        flights[index].based = 1'b1;
+      if (cycle - flights[index].accept_cycle == 2) begin
+        outstanding_model[flights[index].port] += flights[index].edited;
       end
     end
     for (int port = 0; port < PORTS; port++) begin
-      logic updated;
-      updated = 1'b0;
-      for (int index = 0; index < flights.size(); index++) begin
-        if (flights[index].port == port && cycle - flights[index].accept_cycle == 5) begin
-          free_model[port] = (flights[index].base
-                              + longint'(flights[index].wire_bytes) * flights[index].rate)
-                             & 48'hFFFF_FFFF_FFFF;
-          updated = 1'b1;
-        end
-      end
-      if (!updated && stale_time(free_model[port] >> 16, now_value)) begin
-        free_model[port] = now_value << 16;
-      end
       if (outstanding_model[port] < 0) fail("MAC model accepted bytes that were not dequeued");
     end
-    while (flights.size() != 0 && cycle - flights[0].accept_cycle >= 5) void'(flights.pop_front());
+    while (flights.size() != 0 && cycle - flights[0].accept_cycle >= 2) void'(flights.pop_front());
 
     // Observed state against the model, after this edge
     if (pending_model && !enabled_model) fail("model kept a request while disabled");
@@ -350,15 +305,6 @@ module tb_tx_select;
         if (dut.outstanding[port][1] != '0) begin
           fail($sformatf("preemptable outstanding of port %0d is %0d", port,
                          dut.outstanding[port][1]));
-        end
-        if ({dut.free_time[port], dut.free_fraction[port]} != free_model[port][47:0]) begin
-          fail($sformatf(
-               "wire-free time of port %0d is %h.%h, model expects %h",
-               port,
-               dut.free_time[port],
-               dut.free_fraction[port],
-               free_model[port]
-               ));
         end
         checks += 2;
       end
@@ -496,9 +442,8 @@ module tb_tx_select;
     loop_max            = 40;
     csr                 = '0;
     for (int port = 0; port < MAX_PORTS; port++) begin
-      csr.port[port].edit_mode      = 2'($urandom_range(3));
-      csr.port[port].byte_limit     = 16'd4000;
-      csr.port[port].ticks_per_byte = RATE_W'($urandom_range(16'h4000, 24'h02_0000));
+      csr.port[port].edit_mode  = 2'($urandom_range(3));
+      csr.port[port].byte_limit = 16'd4000;
     end
     for (int port = 0; port < PORTS; port++) begin
       beat_every[port] = 1;
@@ -547,7 +492,6 @@ module tb_tx_select;
       outstanding_model[port] = 0;
       last_accept_cycle[port] = -100;
       port_open_model[port]   = 1'b0;
-      free_model[port]        = 0;
       allow_hold[port]        = 0;
       allow_random[port]      = 1'b1;
       in_flight[port]         = 0;
