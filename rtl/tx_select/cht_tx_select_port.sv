@@ -225,16 +225,15 @@ module cht_tx_select_port
   // ===========================================================================
   // Class pick
   // ===========================================================================
-  // Each channel picks among its own classes with its own DRR pointer, and
-  // the express channel goes first when both are offered.
+  // The offers give the channel, express first, so one pick with that
+  // channel's DRR pointer serves both channels.
 
   logic [  NUM_TC-1:0] class_eligible;
   logic [  NUM_TC-1:0] drr_class;
+  logic [  NUM_TC-1:0] channel_classes;
   logic [CHANNELS-1:0] channel_has_class;
   logic [CHANNELS-1:0] channel_open;
   logic [CHANNELS-1:0] channel_offer;
-  tc_t  [CHANNELS-1:0] channel_class;
-  logic [CHANNELS-1:0] channel_visit;
 
   always_comb begin
     for (int class_index = 0; class_index < NUM_TC; class_index++) begin
@@ -244,59 +243,61 @@ module cht_tx_select_port
       drr_class[class_index] = shaper[class_index].algorithm == ALG_DRR;
     end
 
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      logic [NUM_TC-1:0] eligible;
-      logic [NUM_TC-1:0] drr_eligible;
-      logic              strict_found;
-      logic              drr_found;
-      tc_t               strict_class;
-      tc_t               drr_pick;
+    channel_has_class[0] = (class_eligible & ~preemptable) != '0;
+    channel_has_class[1] = (class_eligible & preemptable) != '0;
+    channel_offer        = channel_has_class & channel_open & channel_allow;
+    offer                = channel_offer != '0;
+    best_channel         = !channel_offer[0];
+    has_class            = channel_has_class != '0;
+    port_open            = (channel_has_class & channel_open) != '0;
+  end
 
-      eligible = class_eligible & (channel == 0 ? ~preemptable : preemptable);
-      drr_eligible = eligible & drr_class;
-      channel_has_class[channel] = eligible != '0;
+  logic [NUM_TC-1:0] eligible;
+  logic [NUM_TC-1:0] drr_eligible;
+  tc_t               served_pointer;
+  logic              strict_found;
+  tc_t               strict_class;
+  logic              drr_found;
+  tc_t               drr_pick;
 
-      // Strict and CBS classes by priority
-      strict_found = 1'b0;
-      strict_class = '0;
-      for (int class_index = 0; class_index < NUM_TC; class_index++) begin
-        if (eligible[class_index] && !drr_eligible[class_index]) begin
-          strict_found = 1'b1;
-          strict_class = tc_t'(class_index);
-        end
-      end
+  assign channel_classes = best_channel ? preemptable : ~preemptable;
+  assign eligible        = class_eligible & channel_classes;
+  assign drr_eligible    = eligible & drr_class;
+  assign served_pointer  = pointer[best_channel];
 
-      // Round robin from the pointer, the pointer itself last
-      drr_found = 1'b0;
-      drr_pick  = pointer[channel];
-      for (int offset = 1; offset <= NUM_TC; offset++) begin
-        tc_t candidate;
-        candidate = pointer[channel] + tc_t'(offset);
-        if (!drr_found && drr_eligible[candidate]) begin
-          drr_found = 1'b1;
-          drr_pick  = candidate;
-        end
-      end
-
-      if (strict_found) begin
-        channel_class[channel] = strict_class;
-        channel_visit[channel] = 1'b0;
-      end else if (drr_eligible[pointer[channel]] && deficit_ok[pointer[channel]]) begin
-        channel_class[channel] = pointer[channel];
-        channel_visit[channel] = 1'b0;
-      end else begin
-        channel_class[channel] = drr_pick;
-        channel_visit[channel] = 1'b1;
+  always_comb begin
+    // Strict and CBS classes by priority
+    strict_found = 1'b0;
+    strict_class = '0;
+    for (int class_index = 0; class_index < NUM_TC; class_index++) begin
+      if (eligible[class_index] && !drr_eligible[class_index]) begin
+        strict_found = 1'b1;
+        strict_class = tc_t'(class_index);
       end
     end
 
-    channel_offer = channel_has_class & channel_open & channel_allow;
-    offer         = channel_offer != '0;
-    best_channel  = !channel_offer[0];
-    best_class    = channel_class[best_channel];
-    best_visit    = channel_visit[best_channel];
-    has_class     = channel_has_class != '0;
-    port_open     = (channel_has_class & channel_open) != '0;
+    // Round robin from the pointer, the pointer itself last
+    drr_found = 1'b0;
+    drr_pick  = served_pointer;
+    for (int offset = 1; offset <= NUM_TC; offset++) begin
+      tc_t candidate;
+      candidate = served_pointer + tc_t'(offset);
+      if (!drr_found && drr_eligible[candidate]) begin
+        drr_found = 1'b1;
+        drr_pick  = candidate;
+      end
+    end
+
+    if (strict_found) begin
+      best_class = strict_class;
+      best_visit = 1'b0;
+    end else if (drr_eligible[served_pointer] && deficit_ok[served_pointer]) begin
+      best_class = served_pointer;
+      best_visit = 1'b0;
+    end else begin
+      best_class = drr_pick;
+      best_visit = 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -323,12 +324,15 @@ module cht_tx_select_port
   // ===========================================================================
   // The edited length is added in the cycle of the charge
 
+  outstanding_t                charged_outstanding;
   outstanding_t [CHANNELS-1:0] outstanding_added;
+
+  assign charged_outstanding = outstanding[charge_channel] + outstanding_t'(edited_bytes);
 
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
       outstanding_added[channel] = (charge_valid && charge_channel == 1'(channel))
-          ? outstanding[channel] + outstanding_t'(edited_bytes) : outstanding[channel];
+          ? charged_outstanding : outstanding[channel];
     end
   end
 
