@@ -246,6 +246,7 @@ module cht_tx_select_gate
   time_t                                       snap_lead_time;
   time_t                                       snap_holdover_time;
   logic    [BYTES_PER_NS_W-1:0]                snap_rate;
+  logic    [    HOLDOVER_W-1:0]                holdover_q;
 
   view_t                                       remain_view;
   time_t   [      CHANNELS-1:0]                remain_start;
@@ -346,12 +347,16 @@ module cht_tx_select_gate
     start[1] = all_after_lead ? projected_all : lead_time;
   end
 
+  // Holdover is registered ahead of the add to keep the csr input off the
+  // 32-bit adder, so h is one cycle older than lead
   always_ff @(posedge clk) begin
+    holdover_q <= holdover;
+
     // Snapshot of the engine
     snap_current_end   <= current.end_time;
     snap_upcoming_end  <= upcoming.end_time;
     snap_lead_time     <= sync_low + time_t'(timing[bank].lead);
-    snap_holdover_time <= sync_low + time_t'(timing[bank].lead) + time_t'(holdover);
+    snap_holdover_time <= sync_low + time_t'(timing[bank].lead) + time_t'(holdover_q);
     snap_rate          <= timing[bank].bytes_per_ns;
 
     // Start and remaining time
