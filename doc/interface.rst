@@ -3154,9 +3154,9 @@ winner is sent to the queue manager as a dequeue request.
 
 Selection stays close to wire time because a port is offered only while the
 bytes it has dequeued but the MAC has not yet accepted are below its byte
-limit. The unit keeps, per port, projections of the time at which the wire
-will be free, one in local ticks and one in synchronized nanoseconds, and it
-forms the wire length of every frame. The wire length drives the gates'
+limit. The unit keeps, per port, a projection of the time at which the wire
+will be free in synchronized nanoseconds, and it forms the wire length of
+every frame. The wire length drives the gates'
 guard band, the credits and the deficits. Each port has an express and a
 preemptable channel (section 13). This section describes the unit with
 every class express, which is its state after reset, and section 13.4 gives
@@ -3181,7 +3181,7 @@ Port               Dir   Function
 =================  ====  =========================================================
 enable             in    Selection allowed (initialization done)
 csr                in    active_bank and the port registers (edit_mode,
-                         byte_limit, ticks_per_byte, holdover)
+                         byte_limit, holdover)
 now                in    Local time in ticks
 sync_time          in    Synchronized time in nanoseconds, 64 bits
 sync_time_valid    in    Synchronized time is valid
@@ -3288,8 +3288,8 @@ Strip            yes             max(L - 8, 64)
 An edit mode value of 3 is treated as transparent. W = E + 20. For a
 dequeued frame, E and W are formed with ``dequeue.edit_mode`` of the accepted
 request (10.2), and this W is the one charged to credits and deficits and
-added to both projections. The gate check of a waiting head (10.7) forms W
-with ``csr.port[p].edit_mode`` of the cycle in which it checks.
+added to the projection (10.4). The gate check of a waiting head (10.7)
+forms W with ``csr.port[p].edit_mode`` of the cycle in which it checks.
 
 10.4 Outstanding bytes and projected wire-free times
 ----------------------------------------------------
@@ -3312,21 +3312,7 @@ than the limit's transmission time (74 cycles for 192 bytes at 10 Gb/s). With
 value of 192 bytes kept a 10 Gb/s port at full rate with 64-byte frames and a
 packet-buffer latency of 64 cycles (``top_line_rate_latency``, ``make test``).
 
-Each port keeps a projected wire-free time F(p) in ticks, with 32 integer
-bits compared modulo 2^32 and 16 fraction bits. Its value is 0 after reset.
-F(p) is called stale in a cycle when its integer part minus ``now``, taken
-modulo 2^32, is 2^30 or more. This covers a time behind local time and a
-time left far ahead of it by reset or a time load.
-
-The wire duration of a frame in ticks is D = W * ``csr.port[p].ticks_per_byte``,
-an exact product with 16 fraction bits, computed with the rate read in
-cycle H + 2. For a dequeue of port p accepted in cycle H, the base B is F(p)
-as held in cycle H + 4, or ``now`` of cycle H + 4 with a zero fraction when
-F(p) is stale in that cycle. F(p) equals B + D from cycle H + 6. In every
-other cycle k, a stale F(p) is set to ``now`` of cycle k with a zero
-fraction, so F(p) never falls behind local time by more than one cycle.
-
-Each port also keeps a projected wire-free time X(p) in nanoseconds of
+Each port keeps a projected wire-free time X(p) in nanoseconds of
 synchronized time, with 32 integer bits compared modulo 2^32 with the low
 word of ``sync_time`` (s, see above) and 16 fraction bits. Its value is 0
 after reset. The gates use G(p) = ceil(X(p)), the whole nanosecond at or after
@@ -3334,10 +3320,10 @@ it. A frame's nanosecond duration is N = W * ns_per_byte / 2^16, an exact
 product with 16 fraction bits, with ns_per_byte the port's Q8.16 value in the
 gate configuration of the bank the port runs (10.8), read in cycle H + 2.
 For a dequeue accepted in cycle H outside resync (see below), X(p) equals
-B + N from cycle H + 6, where
-A is the start time that the gate check formed for the port in the selection
-that led to the dequeue (10.7). The base B is X(p) as held in cycle H + 4
-when A is at most G(p) of that cycle, compared modulo 2^32, and A otherwise.
+B + N from cycle H + 6. With A the start time that the gate check formed
+for the port in the selection that led to the dequeue (10.7), the base B is
+X(p) as held in cycle H + 4 when A is at most G(p) of that cycle, compared
+modulo 2^32, and A otherwise.
 On a busy line A equals G(p), which is X(p) rounded up, so the base is then
 X(p) itself to avoid adding the rounding once per frame. Because N is not
 rounded either, X(p) gains nothing on a busy line from one frame to the next,
@@ -4266,8 +4252,7 @@ advances by s of cycle k minus s of cycle k - 1 instead of being set to s
 when stale. The bytes held at the MAC therefore stay counted at the release.
 Because Xa(p) also advances over the express frames sent during a hold, it
 can lie after the true end of the wire time owed, which delays preemptable
-frames but never lets one start early. The tick projection F(p) of 10.4
-counts every frame of the port as before.
+frames but never lets one start early.
 
 The gate check of 10.7.1 forms the start time of a channel as follows, with
 h = ``csr.port[p].holdover`` and s and lead as in 10.7.1.
@@ -4279,13 +4264,14 @@ Express    max(Ge(p), s + lead, min(Ga(p), s + lead + h))
 Preempt    max(Ga(p), s + lead)
 =========  ===========================================================
 
-The projections are those of cycle c - 3 and the other values those of
-cycle c - 4, as in 10.7.1. The budget of class t that the check of cycle c
-uses is formed in cycle c - 1 with the start time of P(t) in the active bank
-of cycle c - 1, and the selection records the start time of the channel that
-it offers. The express start time allows for a preemptable frame already on
-the wire, which the MAC finishes or pauses within h. With every class
-express, Xe(p) equals Xa(p) and A is that of 10.7.1.
+The projections are those of cycle c - 3 and s and lead those of cycle
+c - 4, as in 10.7.1, and h is that of cycle c - 5. The budget of class t
+that the check of cycle c uses is formed in cycle c - 1 with the start time
+of P(t) in the active bank of cycle c - 1, and the selection records the
+start time of the channel that it offers. The express start time allows
+for a preemptable frame already on the wire, which the MAC finishes or
+pauses within h. With every class express, Xe(p) equals Xa(p) and A is that
+of 10.7.1.
 
 13.5 Hold and release
 ---------------------
