@@ -332,7 +332,7 @@ parameters. It holds the credits and deficits of the port's eight classes
 and the DRR pointers of its two channels (``cht_tx_select_shaper``), the
 gate engine, guard band budget and hold request (``cht_tx_select_gate``),
 the classes of the frames in flight on each channel, the class pick, the
-hold after a dequeue, the outstanding count of each channel and the three
+hold after a dequeue, the outstanding count of each channel and the two
 projected wire-free times. Hierarchical
 synthesis keeps each instance as a module of its own, so no netlist that the
 mapper takes holds more than one port. The top ``cht_tx_select`` keeps what
@@ -348,9 +348,9 @@ List fetch arbiter             One fetch per free RAM cycle, round robin over
 Port arbiter                   Round robin over the offering ports, request
                                register
 Dequeue pipeline               Frame lengths, backlog, charge and visit strobes
-Projection pipeline            Wire durations in ticks and nanoseconds, one
-                               multiplier set for all ports, and the rebase
-                               of Xa during a sweep
+Projection pipeline            Wire durations in nanoseconds, one multiplier
+                               for all ports, and the rebase of Xa during a
+                               sweep
 =============================  ================================================
 
 A port's state is updated from strobes that the top decodes from the
@@ -374,18 +374,19 @@ following table.
 ====================================  =============================================
 Added logic                           Size per port
 ====================================  =============================================
-Outstanding count and open flag       One more 17-bit count and compare
+Outstanding count and open flag       One more 17-bit count, subtraction and
+                                      compare. The charge adder is shared
 DRR pointer                           One more 3-bit pointer
-Class pick                            A strict and a DRR pick per channel, the
-                                      express channel first
+Class pick                            A multiplexer of the channel's classes and
+                                      pointer ahead of the single pick
 Frames in flight                      Per channel 8 class entries of 3 bits in
                                       dequeue order, per class a 4-bit count and
                                       the channel of its frames
 Projection Xa                         32 + 16 bits, with an add of the step of s
                                       while the hold request was high
 Start times                           Express start from five compares made side
-                                      by side, and a start per channel in the
-                                      view stages
+                                      by side, a start per channel in the view
+                                      stages, and the holdover register
 Guard band budgets                    Four remaining times and four 16 by 16-bit
                                       products, one per channel and close time
 Hold request                          One bit in the view stages and the output
@@ -402,6 +403,19 @@ parallel, so the start time takes one compare and a four-way multiplexer
 before the subtraction of the remaining times, where the single start time
 took one compare and a two-way multiplexer.
 
+The class pick serves one channel per cycle, because a port offers its
+express channel when that is offered and its preemptable channel otherwise.
+The channel is therefore chosen first, from an OR over each channel's
+eligible classes, its open flag and ``port_allow``, and one strict-priority
+pick and one DRR pick then run over the classes of that channel with its
+pointer. A charge also names one channel, so one adder forms the charged
+count and each channel keeps only its own subtraction of ``mac_bytes``.
+
+The holdover is registered before it is added to s + lead, so the add starts
+from flip-flops instead of taking ``csr.holdover`` straight from the register
+file. The start time then uses h of one cycle before s and lead (section
+13.4 of the interface specification).
+
 The rebase after a step of synchronized time must give both projections of
 port p in the same cycle, so that the sweep keeps one port per cycle and the
 timing of section 10.4 of the interface specification. Xe(p) is rebased
@@ -413,10 +427,9 @@ dequeue. The rebase enters the pipeline in the cycle in which the rebase
 pipeline takes its pick, with s + lead as its start and no projection as its
 base, so the dequeue pipeline's rounding gives the value of the rebase
 formula and Xa(p) lands in the same cycle as Xe(p). A flag in the pipeline
-keeps the rebase away from the tick projection, the credits and the
-outstanding counts.
+keeps the rebase away from the credits and the outstanding counts.
 
-At the reduced size of 1 port the unit has 47,756 cells, against 39,996
+At the reduced size of 1 port the unit has 46,988 cells, against 39,996
 before the channels, which is above the 40,000 cells of a unit layout
 (section 3.14 of Chamois-TM synthesis and pre-layout timing).
 

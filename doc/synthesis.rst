@@ -1460,94 +1460,102 @@ the target again proved all 1,847 paired signals.
 
 The two channels of frame preemption (section 13 of the interface
 specification, section 2.14 of the microarchitecture notes) were
-synthesized at the reduced size of section 5.1, which is 1 port. The flattened run
-was made by ``make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced
-TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which runs the synthesis
-step of ``make -C syn pnr-reduced``, and the run that keeps the hierarchy by
-the same target with ``HIER=1``. Both runs were made on the same RTL, the
-two-channel transmission selection of this revision, and their figures are
-given in the following table. Slacks are in picoseconds.
+synthesized at the reduced size of section 5.1, which is 1 port. The
+flattened run was made by ``make -C syn synth-unit UNIT=cht_tx_select
+CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT"``, which runs
+the synthesis step of ``make -C syn pnr-reduced``, and the run that keeps
+the hierarchy by the same target with ``HIER=1``. Both runs were made on
+the RTL of this revision, whose figures are given in the following table.
+Slacks are in picoseconds.
 
 =========================  ==================================  ==================================
 Figure                     Flattened                           ``HIER=1``
 =========================  ==================================  ==================================
-Cells                      47,756                              53,857
-Flip-flops                 5,452                               5,665
-Area (um^2)                6,422.3                             7,086.9
-Worst setup, WC            +10, holdover of port 0 (csr) to    -181, ticks_per_byte of port 0
-                           the gate view's holdover time,      (csr) to the tick duration
-                           23 cells                            products, 27 cells
-Register to register, WC   +384, Xa to the remaining time of   +164, Xa to the remaining time of
-                           the next entry, 32 cells            the current entry, 36 cells
-Register to output, WC     +613, gate_bank                     +675, gate_bank
+Cells                      46,988                              50,068
+Flip-flops                 5,468                               5,468
+Area (um^2)                6,346.6                             6,612.7
+Worst setup, WC            +126, tq_nonempty to the class of   +153, Xa to the remaining time of
+                           the dequeue request, 21 cells       the next entry, 35 cells
+Register to register, WC   +311, Xa to the remaining time of   +153, the same path
+                           the next entry, 35 cells
+Input to register, WC      +126, the path above                +227, edit_mode of port 0 (csr)
+                                                               to the gate check, 19 cells
+Register to output, WC     +598, gate_bank                     +669, gate_bank
 Hold, BC                   -10, the hold_request flip-flop to  -10, the same path
                            its port
-Yosys wall time and peak   1 min 44 s, 302 MB                  3 min 15 s, 254 MB
+Yosys wall time and peak   45 min 55 s, 292 MB                 2 min 0 s, 247 MB
 =========================  ==================================  ==================================
 
-Neither run has a path from an input port to an output port. The tick
-projection F(p) of section 10.4 of the interface specification reaches no
-output of the unit, so the flattened run removes it with its tick duration
-multiply. With the hierarchy kept it crosses the boundary of the port
-module and stays, which is where the worst setup path of that run ends. The
-RAM macros of the unit are unchanged by the wider gate list entry, 1 in the
-small build and 2 in the large build, as counted by ``syn/macros.tcl`` for
-cht_tx_select alone in both builds.
+Neither run has a path from an input port to an output port. The flattened
+run's wall time was spent almost all in the system, while the memory group
+that it shared with other builds was held at its limit. Its processor time
+in user mode was 132 s.
+
+The first two-channel RTL had 47,756 cells flattened and 53,857 with
+``HIER=1``. Three changes were made to it. Apart from the timing of the
+holdover, none of them changes what the unit does at its ports.
+
+* The tick projection of each port, with its tick-duration multiply, drove
+  no output. The flattened run already removed it, but with the hierarchy
+  kept it crossed the boundary of the port module and stayed, and the worst
+  path of that run ended there (-181 ps, ticks_per_byte of port 0 to the
+  tick-duration products). It is no longer formed, so both runs now have the
+  same 5,468 flip-flops.
+* The class pick and the add of a charge to the outstanding counts serve one
+  channel per cycle, so each is built once (section 2.14 of the
+  microarchitecture notes). The pick now follows the choice of channel,
+  which puts it on the flattened run's worst path.
+* The holdover is registered before it is added to s + lead (section 13.4 of
+  the interface specification). Its path from the csr input was the
+  flattened run's worst at +10 ps. The input now goes straight to a
+  flip-flop, with +1,025 ps, and the register reaches the holdover time
+  with +931 ps, both in the run that keeps the hierarchy. In the flattened
+  run neither is among the 300 worst input paths, the last of which has
+  +243 ps.
+
+The modules of the run that keeps the hierarchy are given in the following
+table, with those of the first two-channel RTL.
+
+=================================  =========  ==========
+Module                             Cells      Before
+=================================  =========  ==========
+cht_tx_select (own cells)          10,356     13,067
+cht_tx_select_gate                 12,174     12,227
+cht_tx_select_tables (own cells)   10,362     10,402
+cht_tx_select_shaper               7,707      8,368
+cht_ram_1rw, the gate list RAM     6,988      6,755
+cht_tx_select_port (own cells)     2,481      3,038
+=================================  =========  ==========
+
+The top lost the tick-duration products and their stages, and the port
+module lost the projection's registers, the second class pick and one
+adder. The RTL of the shaper and of the list RAM did not change, so their
+differences of -661 and +233 cells come from the mapping.
 
 At 1 port the unit had 39,996 cells before the channels (section 5.1), so
-the channels added 7,760 cells (19 %) and took the unit above the 40,000
-cells of a unit layout. The modules of the run that keeps the hierarchy are
-given in the following table.
-
-=================================  ======
-Module                             Cells
-=================================  ======
-cht_tx_select (own cells)          13,067
-cht_tx_select_gate                 12,227
-cht_tx_select_tables (own cells)   10,402
-cht_tx_select_shaper               8,368
-cht_ram_1rw, the gate list RAM     6,755
-cht_tx_select_port (own cells)     3,038
-=================================  ======
-
-One instance of section 3.4, measured in the small build at 8 ports on an
-earlier revision, had 7,972 cells in the gate, 7,959 in the shaper and
-1,368 of the port module's own. Most of the growth is in the gate, whose
-guard band now forms four budgets where it formed two, each from a 32-bit
-remaining time and a 16 by 16-bit product, and whose express start time
-takes five compares where the single start time took one. The port module
-adds the second outstanding count, the classes in flight and a class pick
-per channel, and the top forms the updates of both projections.
-
-The added logic was searched for parts that the specification lets the
-channels share or that can be narrowed. Apart from the class pick and the
-add of a charge to the outstanding counts, which serve one channel per
-cycle, each block of section 2.14 of the microarchitecture notes is used by
+the channels still add 6,992 cells flattened and keep the unit above the
+40,000 cells of a unit layout. Apart from the class pick and the charge
+add, each block of section 2.14 of the microarchitecture notes is used by
 both channels in the same cycle. The gate check of every cycle uses the
 budget of each class's own channel (section 13.4 of the interface
 specification), a dequeue of the express channel updates Xe(p) and Xa(p) in
 the same cycle, and the rebase gives both from cycle r + 6 + p (section
-10.4). Sharing the class pick and the charge add saves a priority pick, a
-round-robin pick and a 17-bit adder, and puts port_allow ahead of the pick.
-The budgets could be cut from 16 to 15 bits, because no wire length reaches
-2^15 bytes, but their saturation still needs the whole product. The time
-compares are modulo 2^32 by the specification. These changes were not made,
-because together they are far smaller than the 7,760 cells and the runs
-above would then no longer describe the RTL.
+10.4). The budgets could be cut from 16 to 15 bits, because no wire length
+reaches 2^15 bytes, but their saturation still needs the whole product. The
+time compares are modulo 2^32 by the specification.
 
 Transmission selection therefore cannot be laid out whole at 1 port. It can
 be laid out as two designs, the port module (cht_tx_select_port with its
-shaper and gate, 23,633 cells in the run that keeps the hierarchy) and the
-rest (the top's own logic, the tables and the list RAM, 30,224 cells). The
+shaper and gate, 22,362 cells in the run that keeps the hierarchy) and the
+rest (the top's own logic, the tables and the list RAM, 27,706 cells). The
 rest needs the port module as a black box, which the flow does not offer
 yet, so ``make -C syn pnr-reduced`` still lays out cht_tx_select whole. In
 separate runs the paths between the two get half the period on each side,
 as at every unit boundary (section 2), among them the class pick into the
-port arbiter and the dequeue into the port's counters. F(p) crosses the
-same boundary, so a separate port design keeps it unless the RTL stops
-forming it. Putting the gate list RAM on a macro at 1 port, as both builds
-do, is not enough on its own, because the flattened unit less all 6,755
-cells of the RAM module would still have about 41,000.
+port arbiter and the dequeue into the port's counters. Putting the gate list
+RAM on a macro at 1 port, as both builds do, is not enough on its own,
+because the flattened unit less all 6,988 cells of the RAM module would
+still have about 40,000, with no margin below the limit.
 
 4. Whole-block results
 ======================
@@ -1837,8 +1845,8 @@ cht_tx_select rows were counted by ``make -C syn synth-unit
 CHT_SIZE=reduced`` with the unit's CFG in TOP_PARAMS, which runs the same
 step with the same arguments. The cht_qm row is that of the RTL of this
 release. The cht_tx_select row was measured on the two-channel RTL of frame
-preemption (section 3.14). On the RTL of this release, which the layout of
-section 5.2 used, the unit had 39,996 cells, up from 36,763 with the rebase
+preemption, after the changes of section 3.14. On the RTL of this release,
+which the layout of section 5.2 used, the unit had 39,996 cells, up from 36,763 with the rebase
 of its projections after a step of synchronized time (section 10.4 of the
 interface specification).
 
@@ -1849,7 +1857,7 @@ cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
                scan_lanes 8
 cht_qm         ports 2, streams 8, descriptors 512              39,323   10
 cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          47,756   0
+cht_tx_select  ports 1                                          46,988   0
 cht_meter      None                                             39,402   54
 =============  ===============================================  =======  ======
 
@@ -1882,7 +1890,8 @@ bucket empty times are held in a RAM macro. Transmission selection has no size b
 cells at 2 ports before the per-port module of section 3.4, so it is laid
 out at 1 port. Its row was measured after that change, the
 register on enable (section 3.2), the deficit update of section 3.12 and
-the two channels of section 3.14. The channels take it above 40,000 cells
+the two channels and the later changes of section 3.14. The channels take
+it above 40,000 cells
 at 1 port, so it cannot be laid out whole at this size, and section 3.14
 gives the split into two designs that is proposed instead. The meter keeps the small build's sizes
 and comes under 40,000 cells after the second change of section 3.9
@@ -2061,7 +2070,7 @@ cht_tm             Identical instances share one module only through slang's    
 cht_tx_select      Cell count of the large build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
                    known, the run was stopped after 59 minutes. The small build     ``BUILD=large HIER=1 SYNTH_SLANG_ARGS=``
                    grew from 206,545 to 227,290 cells (section 3.4)                 ``--disable-instance-caching=false``
-cht_tx_select      47,756 cells at 1 port with the two channels, above the 40,000   ``make -C syn synth-unit UNIT=cht_tx_select``
+cht_tx_select      46,988 cells at 1 port with the two channels, above the 40,000   ``make -C syn synth-unit UNIT=cht_tx_select``
                    cells of a unit layout. The reduced layout of section 5.2 is     ``CHT_SIZE=reduced TOP_PARAMS="CFG``
                    of the RTL before the channels, and a split into two designs     ``cht_reduced_pkg::TX_SELECT"``
                    is proposed (section 3.14)
