@@ -1750,8 +1750,8 @@ flip-flops.
 |                                               | with a flipped bit of           |
 |                                               | m_axis_tdata, m_axis_pre_tdata  |
 |                                               | and rdreq.channel each failed   |
-|                                               | on a scoreboard mismatch. 2 min |
-|                                               | 47 s.                           |
+|                                               | on a scoreboard mismatch. 4 min |
+|                                               | 1 s on the shared machine.      |
 +-----------------------------------------------+---------------------------------+
 | ``make -C syn gate-netlist``                  | Not finished. Icarus was still  |
 | ``GATE_FLOPS=behavioral``                     | compiling after 25 min, in its  |
