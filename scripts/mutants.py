@@ -3,7 +3,9 @@
 # mutants.py : draw and run one-line RTL mutants
 # =============================================================================
 """Usage:
-  mutants.py draw UNIT COUNT TEST [--seed NAME]   append COUNT rows for UNIT
+  mutants.py draw UNIT COUNT TEST [--seed NAME] [--since REV]
+                                                  append COUNT rows for UNIT,
+                                                  from lines changed since REV
   mutants.py run [--jobs N] [ID ...]              run the rows of enabled units
   mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
@@ -61,7 +63,19 @@ UNIT_FILES = {
 }
 
 
-def candidate_lines(unit):
+def changed_lines(path, revision):
+    # New-side line numbers of the hunks of git diff against the revision
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(unit, since=None):
     folder, prefix = UNIT_FILES.get(unit, (unit, "cht_"))
     directory = os.path.join(ROOT, "rtl", folder)
     lines = []
@@ -69,6 +83,7 @@ def candidate_lines(unit):
         if not name.endswith(".sv") or not name.startswith(prefix):
             continue
         path = os.path.join("rtl", folder, name)
+        changed = changed_lines(path, since) if since else None
         skipping = False
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
@@ -80,6 +95,8 @@ def candidate_lines(unit):
                     continue
                 code = text.split("//", 1)[0]
                 if SKIP.match(code) or not code.strip():
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 if any(old in mutable(code, old) for old, _ in OPERATORS):
                     lines.append((path, number, text.rstrip("\n")))
@@ -135,10 +152,10 @@ def shuffled(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
-def draw(unit, count, test, seed):
+def draw(unit, count, test, seed, since):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    lines = [line for line in candidate_lines(unit)
+    lines = [line for line in candidate_lines(unit, since)
              if (line[0], str(line[1])) not in taken]
     control = shuffled([line for line in lines if CONTROL.search(line[2])], seed)
     other = shuffled([line for line in lines if not CONTROL.search(line[2])], seed)
@@ -146,6 +163,9 @@ def draw(unit, count, test, seed):
     picks = control[:wanted_control] + other[:count - wanted_control]
     if len(picks) < count:
         picks += control[wanted_control:wanted_control + count - len(picks)]
+    if len(picks) < count:
+        spare = count - wanted_control
+        picks += other[spare:spare + count - len(picks)]
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     for path, number, text in picks:
         new = mutate(text, next_id)
@@ -257,7 +277,8 @@ def relocate():
 def main():
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         seed = sys.argv[sys.argv.index("--seed") + 1] if "--seed" in sys.argv else "chamois"
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed)
+        since = sys.argv[sys.argv.index("--since") + 1] if "--since" in sys.argv else None
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed, since)
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         ids = sys.argv[2:]
