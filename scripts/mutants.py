@@ -9,7 +9,9 @@
   mutants.py run [--jobs N] [ID ...]              run the rows of enabled units
   mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
-a copy of the repository under build/mutants/, never to the product.
+a copy of the repository under build/mutants/, never to the product. A row
+that its test does not kill passes only if dv/mutants/proofs/rowID.eqy proves
+the copy equivalent to the product with eqy, or if the row is waived.
 """
 
 import concurrent.futures
@@ -26,6 +28,7 @@ import run_tests
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled_units")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
 WORK = os.path.join(ROOT, "build", "mutants")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
@@ -211,7 +214,31 @@ def run_one(row):
         return row, "does not build"
     if "wall-clock time-out" in open_logs(copy):
         return row, "time-out (no kill)"
-    return row, "killed" if result.returncode != 0 else "survived"
+    if result.returncode != 0:
+        return row, "killed"
+    return row, prove(row, copy)
+
+
+def prove(row, copy):
+    config = os.path.join(PROOFS, f"row{row['id']}.eqy")
+    if not os.path.exists(config):
+        return "survived"
+    if not shutil.which("eqy"):
+        return "survived, eqy missing"
+
+    # The proof reads the product under gold/ and the copy under gate/
+    folder = os.path.join(copy, "proof")
+    os.makedirs(folder)
+    os.symlink(os.path.join(ROOT, "rtl"), os.path.join(folder, "gold"))
+    os.symlink(os.path.join(copy, "rtl"), os.path.join(folder, "gate"))
+    try:
+        result = subprocess.run(["eqy", "-j", "1", "-d", "work", config], cwd=folder,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "survived, proof timed out"
+    if result.returncode == 0 and os.path.exists(os.path.join(folder, "work", "PASS")):
+        return "proved equivalent"
+    return "survived, proof failed"
 
 
 def open_logs(copy):
@@ -242,7 +269,7 @@ def run(ids, jobs):
     with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
         for row, outcome in pool.map(run_one, selected):
             waived = outcome == "survived" and bool(row["waiver"])
-            ok = outcome == "killed" or waived
+            ok = outcome in ("killed", "proved equivalent") or waived
             killed += ok
             failed += not ok
             note = f"waived: {row['waiver']}" if waived else outcome
