@@ -1266,27 +1266,81 @@ on every port.
 6. Mutants
 ----------
 
-Thirty-one one-line faults are kept in ``dv/mutants/mutants.tsv``, thirty
-drawn by ``scripts/mutants.py`` across the units and one written by hand. They are deliberate test bugs, each
-applied to a copy of the repository and run against the test named in its
-row. The rows of a unit run in CI (``make mutants``) once the unit's own
-tests pass, and every unit's rows run in CI. The
-damper shares rtl/regulator/ with the regulator, so the script tells the two
-apart by file name. ``mutants.py relocate`` follows a row whose line has
-moved without a change of its text, and a row whose text is gone leaves the
-table. In the first run of the full table, rows 26 (the regulator's table
-read slot) and 28 (the damper's link-delay RAM enable) survived. The cases
-regulator_table_slot and the bank check of the damper tables in every
-regulator unit test were added, and both rows are now killed. Rows 13 and 15
-are waived as equivalent, with the reasons given in the table.
+Thirty-nine one-line faults are kept in ``dv/mutants/mutants.tsv``,
+thirty-eight drawn by ``scripts/mutants.py`` across the units and one written
+by hand. They are deliberate test bugs, each applied to a copy of the
+repository and run against the test named in its row. The rows of a unit run
+in CI (``make mutants``) once the unit's own tests pass, and every unit's rows
+run in CI. The damper shares rtl/regulator/ with the regulator, so the script
+tells the two apart by file name. ``mutants.py relocate`` follows a row whose
+line has moved without a change of its text, and a row whose text is gone
+leaves the table. In the first run of the full table, rows 26 (the
+regulator's table read slot) and 28 (the damper's link-delay RAM enable)
+survived. The cases regulator_table_slot and the bank check of the damper
+tables in every regulator unit test were added, and both rows are now killed.
+Rows 13 and 15 are waived as equivalent, with the reasons given in the table.
+
+A row that its test does not kill can also pass by proof. ``mutants.py run``
+then runs ``dv/mutants/proofs/row<id>.eqy`` with eqy, which reads the product
+as gold and the mutated copy as gate. The row passes only if eqy ends with
+PASS. A missing eqy, a failed proof or a proof longer than 30 minutes leaves
+the row survived.
 
 Row 7 (the check FIFO compare of the calendar's pick condition) left the
 table when that condition was rewritten, and row 32 was drawn in its place.
 Row 20 (the tag stage's output step condition) left the table when strip
 mode was made to take one beat per cycle, and row 34 was drawn in the same
-unit in its place (seed editor-tag-rework). Row 33 was written by hand. It lets a clear of IRQ_STATUS win over an event
-of the same flag in the same cycle, which regs_irq_meet catches through a
-one-cycle drop of ``irq``.
+unit in its place (seed editor-tag-rework). Row 33 was written by hand. It
+lets a clear of IRQ_STATUS win over an event of the same flag in the same
+cycle, which regs_irq_meet catches through a one-cycle drop of ``irq``.
+
+6.1 Frame preemption rows
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 35 to 42 were drawn on the lines that frame preemption changed, with
+seed frame-preemption and the option ``--since main``, which keeps the draw
+to lines that differ from branch main. Five rows fall in transmission
+selection, one in the queue manager and two in the register counters, and
+four of the eight are control lines. The queue manager has four changed lines
+that the script can mutate, all of them data lines. The draw was therefore
+changed to fill a short control share from the data lines. The top level
+changed as well but is not a unit of the table, so no row was drawn there.
+The test of each row was chosen among the preemption cases after the draw,
+as the one that exercises its line.
+
+The five tests passed on the product before the rows were run. The results
+of ``mutants.py run --jobs 2 35 36 37 38 39 40 41 42`` with ``COVERAGE=1``
+are given in the following table.
+
+===  =========  ======================================  ====================================  ==========================================
+Row  Unit       Line                                    Test                                  Result
+===  =========  ======================================  ====================================  ==========================================
+35   tx_select  Drain condition of a rebase sweep       tx_select_preempt_sync_step_small     Killed, ``dequeue_valid`` against the
+                                                                                              reference
+36   tx_select  Enable of the all-frames projection     tx_select_preempt_sync_step_small     Killed, ``dequeue_valid`` against the
+                                                                                              reference
+37   tx_select  Port match of a projection update       tx_select_preempt_mixed_random_small  Killed, ``dequeue_valid`` against the
+                                                                                              reference
+38   tx_select  Class frame leaving its channel         tx_select_preempt_swap_small          Killed, ``dequeue_valid`` against the
+                                                                                              reference
+39   tx_select  Tail of the in-flight class FIFO        tx_select_preempt_swap_small          Killed by assertion ``a_sent_in_flight``
+40   regs       Enable of a port's FCS counter          regs_channels_small                   Survived, proved equivalent
+41   regs       FCS events of both channels             regs_channels_small                   Killed, counter read 0xFFFFFFFF, expected 1
+42   qm         Frames in flight per channel            qm_channel_stall_small                Killed, ``port_allow`` low with 4 frames
+                                                                                              in flight
+===  =========  ======================================  ====================================  ==========================================
+
+Row 40 turns the counter's enable ``fcs_events != '0`` into
+``fcs_events != '1``. The events of two channels add up to at most 2 and
+never to all ones, so the counter is enabled in every cycle and adds zero in
+a cycle without an event, which leaves its value unchanged. ``row40.eqy``
+proves this with the eqy ``sat`` strategy (temporal induction of at most 5
+steps on every partition) on ``cht_regs_counters`` with its default
+parameters, those of the large build. The small build has the same per-port
+logic for fewer ports and is not proved on its own. The row survived its
+test in the first run and passed by this proof when it was run again alone,
+in 89 s with its test. The same proof ended in FAIL when it was run by hand
+on the copy of row 41, so it can fail.
 
 7. Proofs
 ---------
