@@ -3,11 +3,15 @@
 # mutants.py : draw and run one-line RTL mutants
 # =============================================================================
 """Usage:
-  mutants.py draw UNIT COUNT TEST [--seed NAME]   append COUNT rows for UNIT
+  mutants.py draw UNIT COUNT TEST [--seed NAME] [--since REV]
+                                                  append COUNT rows for UNIT,
+                                                  from lines changed since REV
   mutants.py run [--jobs N] [ID ...]              run the rows of enabled units
   mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
-a copy of the repository under build/mutants/, never to the product.
+a copy of the repository under build/mutants/, never to the product. A row
+that its test does not kill passes only if dv/mutants/proofs/rowID.eqy proves
+the copy equivalent to the product with eqy, or if the row is waived.
 """
 
 import concurrent.futures
@@ -24,6 +28,7 @@ import run_tests
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled_units")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs")
 WORK = os.path.join(ROOT, "build", "mutants")
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
 
@@ -61,7 +66,19 @@ UNIT_FILES = {
 }
 
 
-def candidate_lines(unit):
+def changed_lines(path, revision):
+    # New-side line numbers of the hunks of git diff against the revision
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(unit, since=None):
     folder, prefix = UNIT_FILES.get(unit, (unit, "cht_"))
     directory = os.path.join(ROOT, "rtl", folder)
     lines = []
@@ -69,6 +86,7 @@ def candidate_lines(unit):
         if not name.endswith(".sv") or not name.startswith(prefix):
             continue
         path = os.path.join("rtl", folder, name)
+        changed = changed_lines(path, since) if since else None
         skipping = False
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
@@ -80,6 +98,8 @@ def candidate_lines(unit):
                     continue
                 code = text.split("//", 1)[0]
                 if SKIP.match(code) or not code.strip():
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 if any(old in mutable(code, old) for old, _ in OPERATORS):
                     lines.append((path, number, text.rstrip("\n")))
@@ -135,10 +155,10 @@ def shuffled(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
-def draw(unit, count, test, seed):
+def draw(unit, count, test, seed, since):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    lines = [line for line in candidate_lines(unit)
+    lines = [line for line in candidate_lines(unit, since)
              if (line[0], str(line[1])) not in taken]
     control = shuffled([line for line in lines if CONTROL.search(line[2])], seed)
     other = shuffled([line for line in lines if not CONTROL.search(line[2])], seed)
@@ -146,6 +166,9 @@ def draw(unit, count, test, seed):
     picks = control[:wanted_control] + other[:count - wanted_control]
     if len(picks) < count:
         picks += control[wanted_control:wanted_control + count - len(picks)]
+    if len(picks) < count:
+        spare = count - wanted_control
+        picks += other[spare:spare + count - len(picks)]
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     for path, number, text in picks:
         new = mutate(text, next_id)
@@ -191,7 +214,31 @@ def run_one(row):
         return row, "does not build"
     if "wall-clock time-out" in open_logs(copy):
         return row, "time-out (no kill)"
-    return row, "killed" if result.returncode != 0 else "survived"
+    if result.returncode != 0:
+        return row, "killed"
+    return row, prove(row, copy)
+
+
+def prove(row, copy):
+    config = os.path.join(PROOFS, f"row{row['id']}.eqy")
+    if not os.path.exists(config):
+        return "survived"
+    if not shutil.which("eqy"):
+        return "survived, eqy missing"
+
+    # The proof reads the product under gold/ and the copy under gate/
+    folder = os.path.join(copy, "proof")
+    os.makedirs(folder)
+    os.symlink(os.path.join(ROOT, "rtl"), os.path.join(folder, "gold"))
+    os.symlink(os.path.join(copy, "rtl"), os.path.join(folder, "gate"))
+    try:
+        result = subprocess.run(["eqy", "-j", "1", "-d", "work", config], cwd=folder,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "survived, proof timed out"
+    if result.returncode == 0 and os.path.exists(os.path.join(folder, "work", "PASS")):
+        return "proved equivalent"
+    return "survived, proof failed"
 
 
 def open_logs(copy):
@@ -222,7 +269,7 @@ def run(ids, jobs):
     with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
         for row, outcome in pool.map(run_one, selected):
             waived = outcome == "survived" and bool(row["waiver"])
-            ok = outcome == "killed" or waived
+            ok = outcome in ("killed", "proved equivalent") or waived
             killed += ok
             failed += not ok
             note = f"waived: {row['waiver']}" if waived else outcome
@@ -257,7 +304,8 @@ def relocate():
 def main():
     if len(sys.argv) >= 5 and sys.argv[1] == "draw":
         seed = sys.argv[sys.argv.index("--seed") + 1] if "--seed" in sys.argv else "chamois"
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed)
+        since = sys.argv[sys.argv.index("--since") + 1] if "--since" in sys.argv else None
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], seed, since)
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         ids = sys.argv[2:]
