@@ -943,15 +943,16 @@ static int restarting(const cht_select_t *select, const segment_t *segments, uns
     return cycle - invalid <= cycles;
 }
 
-/* hold_request of cycle c shows the entry of the gate view of c - 1, the
- * engine state of c - 5, whose entry follows s of that cycle, registered
- * from sync_time one or two cycles earlier */
+/* hold_request of cycle c shows the entry that synchronized time of cycle
+ * c - 7 reached (section 13.5). The latency of the valid bit is not stated,
+ * so a cycle whose views c - 7 and c - 6 differ in it is judged from both. */
 int cht_select_hold_level(const cht_select_t *select, unsigned port, uint64_t cycle)
 {
     segment_t segments[2][SEGMENTS_MAX];
     unsigned  count[2];
     int       result = 2;
     uint64_t  view;
+    uint64_t  view_last;
     int       late;
 
     if (port >= select->build.ports || cycle < 7 || !history_has(select, cycle - 7) ||
@@ -960,7 +961,11 @@ int cht_select_hold_level(const cht_select_t *select, unsigned port, uint64_t cy
     for (late = 0; late < 2; late++)
         count[late] = timeline(select, port, late, segments[late]);
 
-    for (view = cycle - 7; view <= cycle - 6; view++) {
+    view_last = cycle - 7;
+    if (select->history_valid[(cycle - 7) % HISTORY] !=
+        select->history_valid[(cycle - 6) % HISTORY])
+        view_last = cycle - 6;
+    for (view = cycle - 7; view <= view_last; view++) {
         unsigned index = (unsigned)(view % HISTORY);
 
         for (late = 0; late < 2; late++) {
@@ -972,9 +977,7 @@ int cht_select_hold_level(const cht_select_t *select, unsigned port, uint64_t cy
                 if (!piece_at(select, segments[late], count[late], port,
                               select->history_sync[index], &mask, &level, &change))
                     return CHT_HOLD_UNKNOWN;
-                if (level != 0 && restarting(select, segments[late], count[late], port, view))
-                    level = -1;
-                if (level == 0 && restarting(select, segments[late], count[late], port, view))
+                if (restarting(select, segments[late], count[late], port, view))
                     level = -1;
             }
             if (level < 0)
@@ -1090,6 +1093,11 @@ static uint64_t paused_time(const cht_select_t *select, unsigned port,
     return total;
 }
 
+#define FIT_PASSED   1
+#define FIT_REFUSED  0
+#define FIT_NO_OPEN  2
+#define FIT_GAVE_UP  3
+
 /* A preemptable frame passes when an open window of its class that opened
  * by its first beat closes no earlier than its last beat less the time its
  * channel was paused since the window opened, or since the earliest
@@ -1102,6 +1110,7 @@ static int preempt_fits(const cht_select_t *select, unsigned port, unsigned traf
     uint64_t time      = earliest;
     uint64_t open_from = UINT64_MAX;
     unsigned steps     = 0;
+    int      judged    = 0;
 
     if (first > LOOKBACK_NS && time < first - LOOKBACK_NS)
         time = first - LOOKBACK_NS;
@@ -1116,6 +1125,12 @@ static int preempt_fits(const cht_select_t *select, unsigned port, unsigned traf
 
         if (open && open_from == UINT64_MAX && time <= first)
             open_from = time;
+
+        /* A window still open after the last beat closes after the frame
+         * whatever its pauses. Without this a list that keeps the class
+         * open in every entry would be walked to the step limit. */
+        if (open && open_from != UINT64_MAX && (change == UINT64_MAX || change > last))
+            return FIT_PASSED;
         if (!open && open_from != UINT64_MAX) {
             uint64_t close = more ? time : UINT64_MAX;
             uint64_t from  = open_from > earliest ? open_from : earliest;
@@ -1123,16 +1138,17 @@ static int preempt_fits(const cht_select_t *select, unsigned port, unsigned traf
             uint64_t end   = last - (pause < last ? pause : last);
 
             if (close > earliest && end <= close)
-                return 1;
+                return FIT_PASSED;
             *seen_end   = end;
             *seen_close = close;
             open_from   = UINT64_MAX;
+            judged      = 1;
         }
         if (!more || (time > first && open_from == UINT64_MAX))
-            return 0;
+            return judged ? FIT_REFUSED : FIT_NO_OPEN;
         time = change <= time ? UINT64_MAX : change;
     }
-    return 0;
+    return FIT_GAVE_UP;
 }
 
 static uint64_t sync_of_cycle(const cht_select_t *select, uint64_t cycle)
@@ -1151,6 +1167,7 @@ static int gate_preempt(cht_select_t *select, unsigned port, const mac_item_t *i
     uint64_t  seen_end = 0;
     uint64_t  seen_close = 0;
     uint64_t  exempt = exempt_time(select, port);
+    int       fit[2];
     int       late;
 
     /* A step of synchronized time between the selection and the frame
@@ -1167,10 +1184,27 @@ static int gate_preempt(cht_select_t *select, unsigned port, const mac_item_t *i
         if (near_list_start(segments[late], count[late], first, last, exempt))
             return -1;
     }
-    for (late = 0; late < 2; late++)
-        if (preempt_fits(select, port, item->traffic_class, segments, count, late, earliest,
-                         first, last, &seen_end, &seen_close))
+    for (late = 0; late < 2; late++) {
+        fit[late] = preempt_fits(select, port, item->traffic_class, segments, count, late,
+                                 earliest, first, last, &seen_end, &seen_close);
+        if (fit[late] == FIT_PASSED)
             return 0;
+    }
+
+    if (fit[0] == FIT_GAVE_UP || fit[1] == FIT_GAVE_UP) {
+        snprintf(text, size, "port %u class %u preemptable frame of %u bytes on the wire from "
+                 "%llu to %llu ns: gate check stopped after %u entries without a verdict",
+                 port, item->traffic_class, item->length, (unsigned long long)first,
+                 (unsigned long long)last, STEPS_MAX);
+        return 1;
+    }
+    if (fit[0] == FIT_NO_OPEN && fit[1] == FIT_NO_OPEN) {
+        snprintf(text, size, "port %u class %u preemptable frame of %u bytes on the wire from "
+                 "%llu to %llu ns, no window of its class open at its first beat", port,
+                 item->traffic_class, item->length, (unsigned long long)first,
+                 (unsigned long long)last);
+        return 1;
+    }
     snprintf(text, size, "port %u class %u preemptable frame of %u bytes on the wire from %llu "
              "to %llu ns, %llu ns without its pauses, after the close at %llu ns of every window "
              "open by its first beat", port, item->traffic_class, item->length,
