@@ -1681,22 +1681,24 @@ module tb_model_selftest;
   // Synchronized time is 2 ns per cycle. Port 3 runs from 20,000 ns a list
   // of 5,000 ns whose entry 0 (2,000 ns) has the hold bit and entry 1
   // (3,000 ns) has not. hold_request of cycle c follows the synchronized
-  // time of cycle c - 7 or c - 6, so it is high from cycle 10,007 to 11,005
-  // and from 12,507 to 13,505, either in the cycle before and after. The
-  // valid bit is low in cycles 12,600 and 12,601: the view of cycle 12,607
-  // holds only those cycles and gives 0, and the engine then steps again
-  // through 4 entries since the base time, which leaves the level free
-  // while the view lies within (4 + 2) x 38 + 16 = 244 cycles of cycle
+  // time of cycle c - 7, so it is high from cycle 10,007 to 11,006 and from
+  // 12,507 to 13,506. The valid bit is low in cycles 12,600 and 12,601. A
+  // cycle whose views c - 7 and c - 6 differ in the valid bit may take
+  // either level, so 12,606 and 12,608 are free. The view of cycle 12,607
+  // holds only the invalid cycles and gives 0, and the engine then steps
+  // again through 4 entries since the base time, which leaves the level
+  // free while the view lies within (4 + 2) x 38 + 16 = 244 cycles of cycle
   // 12,601, up to cycle 12,852.
-  function automatic bit hold_hand(longint unsigned cycle, int unsigned late);
-    longint unsigned c = cycle - late;
-    return (c >= 10007 && c <= 11005) || (c >= 12507 && c <= 12605) || (c >= 12701 && c <= 13505);
+  function automatic bit hold_hand(longint unsigned cycle, int late);
+    longint c = longint'(cycle) - late;
+    return (c >= 10007 && c <= 11006) || (c >= 12507 && c <= 12605) || (c >= 12701 && c <= 13506);
   endfunction
 
   task automatic test_preempt_hold();
     chandle model;
 
-    for (int planted = 0; planted < 3; planted++) begin
+    for (int planted = 0; planted < 4; planted++) begin
+      int late = planted == 1 ? 2 : planted == 3 ? -1 : 0;
       model = cht_dpi_create(1);
       for (longint unsigned c = 1; c <= 14000; c++) begin
         if (c == 1000) begin
@@ -1706,25 +1708,25 @@ module tb_model_selftest;
         end
         if (c == 2000) cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, c);
         cht_dpi_sync(model, c, 2 * c, !(c == 12600 || c == 12601));
-        cht_dpi_hold_seen(model, c, hold_hand(c, planted == 1 ? 2 : 0) << 3);
+        cht_dpi_hold_seen(model, c, hold_hand(c, late) << 3);
         if (c == 10800) cht_dpi_apb_read(model, HOLD_STATUS, planted == 2 ? 0 : 32'h8, c);
       end
       if (planted == 0) begin
-        check(cht_dpi_hold_expect(model, 3, 10006) == -1 &&
+        check(cht_dpi_hold_expect(model, 3, 10006) == 0 &&
               cht_dpi_hold_expect(model, 3, 10007) == 1 &&
-              cht_dpi_hold_expect(model, 3, 11005) == 1 &&
-              cht_dpi_hold_expect(model, 3, 11006) == -1 &&
+              cht_dpi_hold_expect(model, 3, 11006) == 1 &&
               cht_dpi_hold_expect(model, 3, 11007) == 0 &&
+              cht_dpi_hold_expect(model, 3, 12606) == -1 &&
               cht_dpi_hold_expect(model, 3, 12607) == 0 &&
-              cht_dpi_hold_expect(model, 3, 12700) == -1 &&
+              cht_dpi_hold_expect(model, 3, 12608) == -1 &&
               cht_dpi_hold_expect(model, 3, 12852) == -1 &&
               cht_dpi_hold_expect(model, 3, 12853) == 1 &&
               cht_dpi_hold_expect(model, 2, 10500) == 0, $sformatf(
               "hold levels %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               cht_dpi_hold_expect(model, 3, 10006), cht_dpi_hold_expect(model, 3, 10007),
-              cht_dpi_hold_expect(model, 3, 11005), cht_dpi_hold_expect(model, 3, 11006),
-              cht_dpi_hold_expect(model, 3, 11007), cht_dpi_hold_expect(model, 3, 12607),
-              cht_dpi_hold_expect(model, 3, 12700), cht_dpi_hold_expect(model, 3, 12852),
+              cht_dpi_hold_expect(model, 3, 11006), cht_dpi_hold_expect(model, 3, 11007),
+              cht_dpi_hold_expect(model, 3, 12606), cht_dpi_hold_expect(model, 3, 12607),
+              cht_dpi_hold_expect(model, 3, 12608), cht_dpi_hold_expect(model, 3, 12852),
               cht_dpi_hold_expect(model, 3, 12853), cht_dpi_hold_expect(model, 2, 10500)));
         cht_dpi_final_check(model);
         check(cht_dpi_hold_count(model, 3) == 0 && cht_dpi_hold_count(model, 0) > 13000 * 16,
@@ -1733,8 +1735,64 @@ module tb_model_selftest;
         expect_clean(model, "hold_request from the gate list");
       end else if (planted == 1) begin
         expect_caught(model, "hold_request two cycles late");
-      end else begin
+      end else if (planted == 2) begin
         expect_caught(model, "HOLD_STATUS low while hold_request was high");
+      end else begin
+        expect_caught(model, "hold_request one cycle early");
+      end
+    end
+  endtask
+
+  // The list of the smoke test with holds in the large build. Port 1 runs
+  // from 30,000 ns a cycle of 10,000 ns: entry 0 (7,000 ns) without the
+  // hold bit, entry 1 (3,000 ns) with it, every gate open. Synchronized
+  // time is floor(25c / 12) ns in cycle c. It first reaches 37,000 ns in
+  // cycle 17,760 and 40,000 ns in cycle 19,200, so hold_request is high
+  // from cycle 17,767 to 19,206. The second cycle holds from 22,567 (47,000
+  // ns in 22,560) to 24,006 (50,000 ns in 24,000). Entry 0 starts in cycle
+  // 14,400 and gives 0, as the wait state before it does, and the fetch of
+  // entry 0 is long done, so no cycle is left free. The third run shows
+  // the level low in the first hold entry and high for 4 cycles of entry 0
+  // of the second cycle.
+  function automatic bit hold_smoke_hand(longint unsigned c, int late, bit missing);
+    longint v = longint'(c) - late;
+    if (missing) return v >= 20_000 && v <= 20_003 || v >= 22_567 && v <= 24_006;
+    return v >= 17_767 && v <= 19_206 || v >= 22_567 && v <= 24_006;
+  endfunction
+
+  task automatic test_preempt_hold_smoke();
+    chandle          model;
+    longint unsigned probe[8] = '{14_407, 17_766, 17_767, 19_206, 19_207, 22_566, 22_567, 24_007};
+    int              level[8] = '{0, 0, 1, 1, 0, 0, 1, 0};
+
+    for (int planted = 0; planted < 3; planted++) begin
+      model = cht_dpi_create(1);
+      for (longint unsigned c = 1; c <= 25_000; c++) begin
+        if (c == 1000) begin
+          table_write(model, 4, 32, 8'hFF, 7000, 0, 0, c);
+          table_write(model, 4, 33, 8'hFF | HOLD_BIT, 3000, 0, 0, c);
+          table_write(model, 4, 48, 30_000, 0, 10_000, 32'h11, c);
+        end
+        if (c == 2000) cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, c);
+        cht_dpi_sync(model, c, c * 25 / 12, 1);
+        cht_dpi_hold_seen(model, c, hold_smoke_hand(c, planted == 1 ? -1 : 0, planted == 2) << 1);
+        foreach (probe[i])
+          if (planted == 0 && c == probe[i] + 100)
+            check(cht_dpi_hold_expect(model, 1, probe[i]) == level[i], $sformatf(
+                  "smoke list: level %0d in cycle %0d, %0d by hand",
+                  cht_dpi_hold_expect(model, 1, probe[i]), probe[i], level[i]));
+      end
+      if (planted == 0) begin
+        cht_dpi_final_check(model);
+        check(cht_dpi_hold_count(model, 1) == 0 && cht_dpi_hold_count(model, 3) == 0 &&
+              cht_dpi_hold_count(model, 2) == 1440 * 2, $sformatf(
+              "smoke list: %0d cycles free, %0d high, %0d mismatched", cht_dpi_hold_count(model, 1),
+              cht_dpi_hold_count(model, 2), cht_dpi_hold_count(model, 3)));
+        expect_clean(model, "hold_request of the smoke list");
+      end else if (planted == 1) begin
+        expect_caught(model, "hold_request of the smoke list one cycle early");
+      end else begin
+        expect_caught(model, "hold_request of the smoke list missing its first hold");
       end
     end
   endtask
@@ -1845,6 +1903,58 @@ module tb_model_selftest;
           "no budget after the close");
   endtask
 
+  // Small build, synchronized time 2 ns per cycle. Port 1 runs from 20,000
+  // ns a cycle of 40,000 ns: entry 0 (28,000 ns) opens every gate, entry 1
+  // (12,000 ns) opens every gate and holds. Class 1 is preemptable. A frame
+  // under the hold mask before the list starts (5,000 to 8,000 ns) and a
+  // frame inside entry 0 (33,680 to 46,034 ns) lie in windows that never
+  // close, and both pass. In the planted run entry 1 shuts class 1 and does
+  // not hold, and the second frame runs on to 48,500 ns, 500 ns past the
+  // close of entry 0 with no pause, which is reported.
+  task automatic test_preempt_gate_open();
+    chandle model;
+    int     verdict;
+
+    for (int planted = 0; planted < 2; planted++) begin
+      model = cht_dpi_create(0);
+      for (longint unsigned c = 1; c <= 24_500; c++) begin
+        if (c == 1000) begin
+          table_write(model, 7, 9, PREEMPTABLE, 0, 0, 0, c);
+          table_write(model, 4, 32, 8'hFF, 28_000, 0, 0, c);
+          table_write(model, 4, 33, planted ? 8'hFD : 8'hFF | HOLD_BIT, 12_000, 0, 0, c);
+          table_write(model, 4, 48, 20_000, 0, 40_000, 32'h11, c);
+        end
+        if (c == 2000) cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, c);
+        if (c == 2100) unshaped(model, 1, 2, 1, c);
+        if (c == 2200) read_channel(model, 1, 1, 1, c);
+        if (c == 16_000) unshaped(model, 1, 2, 2, c);
+        if (c == 16_400) read_channel(model, 2, 1, 1, c);
+        cht_dpi_sync(model, c, 2 * c, 1);
+      end
+
+      deliver(model, 1, 1, 1, 2500, 4000);
+      verdict = cht_dpi_gate_frame_channel(model, 1, 1, 5000, 8000);
+      check(verdict == 0, $sformatf("preemptable frame under the hold mask: %0d %s", verdict,
+                                    cht_dpi_gate_text()));
+      deliver(model, 2, 1, 1, 16_840, planted ? 24_250 : 23_017);
+      verdict = cht_dpi_gate_frame_channel(model, 1, 1, 33_680, planted ? 48_500 : 46_034);
+      if (planted) begin
+        check(verdict == 1, "planted fault: preemptable frame past entry 0 not reported");
+        check(cht_dpi_gate_text() == {"port 1 class 1 preemptable frame of 100 bytes on the ",
+                                      "wire from 33680 to 48500 ns, 48500 ns without its ",
+                                      "pauses, after the close at 48000 ns of every window ",
+                                      "open by its first beat"}, $sformatf(
+              "text of the frame past entry 0: %s", cht_dpi_gate_text()));
+        expect_clean(model, "preemptable frame past the close of entry 0");
+      end else begin
+        check(verdict == 0, $sformatf("preemptable frame in a window open in every entry: %0d %s",
+                                      verdict, cht_dpi_gate_text()));
+        check(cht_dpi_channel_count(model, 3) == 2, "both preemptable frames counted as passed");
+        expect_clean(model, "preemptable frames in windows that never close");
+      end
+    end
+  endtask
+
   // A 1,518-byte preemptable frame dequeued at s = 50,000 ns, with lead 0,
   // during a hold that lasts until s = 60,000 ns, s gaining 2 ns per cycle.
   // While held Xa keeps its distance from s, so at the release the frame's
@@ -1896,7 +2006,9 @@ module tb_model_selftest;
     test_preempt_channels();
     test_preempt_registers();
     test_preempt_hold();
+    test_preempt_hold_smoke();
     test_preempt_gate();
+    test_preempt_gate_open();
     test_preempt_start();
     test_preempt_projection();
     if (failures != 0) begin

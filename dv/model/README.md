@@ -259,7 +259,7 @@ the checks of section 2 behave as before.
 | MAC frame | Frames of one channel of a port leave in that channel's read-request order, with bytes, length, abort flag, tag and FCS as in section 2. A frame of a class starts after the last beat of every frame of that class read earlier on the other channel, and no frame of a class reaches the MAC while an earlier frame of that class has not. |
 | Gate, express frame | As in section 4, from the first to the last beat |
 | Gate, preemptable frame | The rule of 5.3 |
-| hold_request (every cycle the test reports) | The level equals the hold bit of the gate list entry that the timeline gives, within the tolerance of 5.2 |
+| hold_request (every cycle the test reports) | The level in cycle c equals the hold bit of the gate list entry that the timeline gives at the synchronized time of cycle c - 7 (section 13.5), except where 5.2 leaves it free |
 | HOLD_STATUS read | Every bit equals a level that its port showed in the APB window before the completion |
 | Strict priority | Only higher classes of the read frame's own channel, in every bank that can have been active, serve as witnesses, because each channel chooses among its own classes and the express channel goes first |
 | Edit mode | The write order of PORT_EDIT_MODE is kept per channel, because frames of the two channels reach the MAC in another order than their selections |
@@ -273,7 +273,7 @@ and nothing outside it.
 | Outcome | Accepted |
 |---|---|
 | Channel of a read whose selection window meets a swap window (the APB window before the swap write's reported completion, plus one cycle) | Either channel, counted as reads open to either channel |
-| `hold_request` of cycle c | The hold bit of the entry at the synchronized time of cycle c - 7 or c - 6, since the flip-flop shows the gate view of c - 1, the engine state of c - 5, whose entry follows s, which is `sync_time` registered once or twice. Where the two differ, either level. |
+| `hold_request` of cycle c when `sync_time_valid` differs between cycles c - 7 and c - 6 | The level of either cycle, because the specification gives the latency of `sync_time` but not that of its valid bit |
 | `hold_request` near a swap | Either level where the timeline with every swap at its earliest time and the one with every swap at its latest time differ |
 | `hold_request` at the start of a list | Either level until one fetch of the list RAM (2P + 6 cycles, with a quarter added and 16 ns) after the engine took its bank, and, for a start time in the past, until one fetch per entry already past and one more |
 | `hold_request` after a cycle with `sync_time_valid` low | 0 while both views of the cycle have the valid bit low, then either level while the engine can still be stepping through the entries since the base time ((entries + 2) x (2P + 6) + 16 cycles) |
@@ -302,6 +302,12 @@ following, with times in synchronized nanoseconds.
   beat, every hold level 1 or either of both gate timelines until 10 cycles
   and 8 byte times after its end, and every cycle in which the test reported
   `hold_request` high.
+
+A window of the class that is still open after the last beat passes the
+frame whatever its pauses, so a list that keeps the class open in every
+entry passes every frame of it. The check walks at most 65,536 entries of
+the timeline from the earliest selection, and a frame that it cannot judge
+within them is reported as a failure of the check, never passed.
 
 Counting a pause before the selection, or a hold during which the MAC was
 still finishing a fragment, can only make the check looser, never fail a
@@ -364,9 +370,15 @@ reported), allow either channel only within a swap window, move a class to
 the preemptable channel and start its frame one cycle before the last
 frame on the old channel ends (reported), read PORT_HOLDOVER after reset
 and a write, follow `hold_request` through two hold entries and a cycle
-with the valid bit low (a level two cycles late and a wrong HOLD_STATUS
-are reported), pass a preemptable frame paused by an express frame and a
-hold and report it without the express frame, and work the P-3 case of the
+with the valid bit low (a level two cycles late, a level one cycle early
+and a wrong HOLD_STATUS are reported), follow it through the list of the
+smoke test with holds (7,000 ns open, 3,000 ns held) in the large build
+with no cycle left free (a level one cycle early and a list whose first
+hold is missed are reported), pass a preemptable frame paused by an
+express frame and a hold and report it without the express frame, pass
+preemptable frames under the hold mask and inside a list that opens their
+class in every entry (small build) and report one that runs 500 ns past
+the close of its window, and work the P-3 case of the
 design review (10 Gb/s, partner without preemption, holdover 1,234 ns, a
 1,518-byte preemptable frame from 18,760 ns, a 1,020-wire-byte express
 frame checked at 18,900 ns against a close at 20,000 ns is refused) and
