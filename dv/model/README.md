@@ -279,6 +279,19 @@ and nothing outside it.
 | `hold_request` after a cycle with `sync_time_valid` low | 0 while both views of the cycle have the valid bit low, then either level while the engine can still be stepping through the entries since the base time ((entries + 2) x (2P + 6) + 16 cycles) |
 | Level of a cycle that the model has not yet judged | `cht_dpi_hold_expect` returns -2 until the views of the cycle are in the history of the last 4,096 cycles; a level is judged 8 cycles plus the APB window after its cycle, when every swap that can have been executed by then has been reported |
 
+A level is judged against the swaps reported by then, each placed at the
+cycle given with its write. A swap reported late, or with an earlier cycle
+than the one in which it completed, is therefore not taken into account for
+the levels already judged, and a list whose start time has passed at the
+real swap is judged as if it had started on time, which leaves no level
+free while it catches up. The scoreboard gives each APB write a cycle
+estimated from the last event that it noted, and before the first
+descriptor of a test that estimate is cycle 0, so the bring-up swap of
+top_preempt_smoke_hold_large is placed at cycle 0 although it completes
+after the start time of its list. The 4 cycles of hold that the list shows
+while it catches up are then reported, and the test is listed as a known
+issue.
+
 ### 5.3 Gate windows of preemptable frames
 
 A preemptable frame is checked by its class's windows, as an express frame
