@@ -410,6 +410,7 @@ class cht_scoreboard;
   // Synchronized time and the hold levels of every cycle after reset
   function void clock(longint unsigned cycle, longint unsigned sync_time, bit sync_valid,
                       int unsigned hold_levels);
+    note_cycle(cycle);
     cht_dpi_sync(model, cycle, sync_time, sync_valid);
     cht_dpi_hold_seen(model, cycle, hold_levels);
     drain();
