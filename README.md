@@ -2,9 +2,10 @@
 
 Chamois-TM is an egress traffic manager for time-sensitive Ethernet bridges.
 It sits between the forwarding pipeline and the MACs, holds descriptors and
-decides when each frame may leave. The large build serves 16 ports at
-10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7,
-with an APB clock of up to 100 MHz.
+decides when each frame may leave. Each port has an express and a
+preemptable channel for a MAC with frame preemption. The large build serves
+16 ports at 10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at
+480 MHz on ASAP7, with an APB clock of up to 100 MHz.
 
 ```
                   +------------------------------------ cht_tm -------------------------------------------+
@@ -14,9 +15,10 @@ with an APB clock of up to 100 MHz.
                   |      |                 +---------------------- calendar (slots, staging) <+           |
                   |      |                                               v                                |
                   |      |                        transmission queues --> transmission selection          |
-                  |      v                                               (SP, CBS, DRR, gates)            |
- discards <-------|  discard mux <-- every stage    read requests <-------+--> jobs                       |
- AXI-S in  ======>|                                              egress editor x P ======================>|==> AXI-S to MAC
+                  |      v                                               (SP, CBS, DRR, gates, hold) ---->|--> hold_request to MAC
+ discards <-------|  discard mux <-- every stage    read requests <-------+--> jobs (port, channel)       |
+ AXI-S in  ======>|                                          express egress editor x P ==================>|==> AXI-S express to MAC
+ AXI-S pre ======>|                                      preemptable egress editor x P ==================>|==> AXI-S preemptable to MAC
  APB4      ------>| registers, shadow banks, swap, statistics     time base --> local time                |
                   +---------------------------------------------------------------------------------------+
 ```
@@ -40,16 +42,38 @@ with an APB clock of up to 100 MHz.
 - Queue manager with a shared descriptor pool, hardware-built free list,
   buffer admission with per-port and per-class minimums, dynamic thresholds
   and per-stream shares, linked shaper and transmission queues, and at most
-  eight frames in flight per port so a stalled MAC holds only its own port.
+  eight frames in flight per port and channel so a stalled MAC holds only
+  its own channel.
 - Eligibility calendar with one slot per shaper queue, a 64-cycle
   look-ahead, a 32-entry staging set and urgency-ranked selection.
 - Transmission selection per port and class by strict priority,
   credit-based shaper or deficit round robin, time-aware gates on
   synchronized time with double-banked lists and a guard band, a limit on
   bytes in flight to the MAC and round robin between ports.
-- Egress editor per port: delay tag insert, update or strip in the edit
-  mode read at each frame's selection, FCS check and regeneration, inverted
-  FCS on bad input.
+- Egress editor per port and channel: delay tag insert, update or strip in
+  the edit mode read at each frame's selection, FCS check and regeneration,
+  inverted FCS on bad input.
+- Frame preemption after IEEE 802.1Q and IEEE 802.3 clause 99, with an
+  express and a preemptable channel per port. Each channel has its own
+  frame streams and editor, so a preemptable frame that the MAC pauses
+  stalls only its own channel. A bit of each class's entry in the banked
+  shaper table puts the class on one channel, and a hold bit in each gate
+  list entry drives hold_request to the MAC merge sublayer, readable in
+  HOLD_STATUS. The request follows the entry current on synchronized time,
+  so a new list, a list start and a start in the past each take the level
+  of their own entries. A class moved to the other channel by a swap waits
+  only for its own frames still in flight there, so its frames keep their
+  order. An express frame is checked against its gate window with room for
+  a preemptable frame already on the wire, given by the port's holdover.
+  PORT_HOLDOVER resets to the wire time of a whole frame, for a link
+  partner without preemption, and can be lowered to the longest
+  non-preemptable fragment when the partner preempts. Ports are served in
+  round robin and the express channel goes first only within a port, so
+  express windows opened together on other ports do not starve a port of
+  preemptable traffic. The bytes held at the MAC during a hold stay counted
+  at the release, so a preemptable frame sent after it cannot run into the
+  next window. The cases behind these rules are findings P-1 to P-5 of the
+  design review.
 - Statistics per stream, shaper queue and transmission queue, one RAM per
   writing path, read through the table window.
 - Time base with prescaler, time load and snapshot capture, and an APB4
@@ -114,8 +138,11 @@ runs in CI as `make test COVERAGE=1`. Synthesis figures are before layout, with 
 wire load, clock uncertainty, load on output ports, or drive or transition
 on input ports. The synthesis and pre-layout timing notes (doc/synthesis.rst,
 cited below as the synthesis notes) give them in full. A section number
-without a document name refers to the interface specification. The results
-are given in the following table.
+without a document name refers to the interface specification. The figures
+of release 1.0 were measured on the RTL without frame preemption and are
+kept unchanged, so its layout and whole-block synthesis figures do not
+include the second channel of a port. The results are given in the
+following table.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
@@ -150,6 +177,12 @@ are given in the following table.
 | One port at 64-byte line rate, packet-buffer latency 64 cycles | full line | 100.00 % | top_line_rate_latency_large |
 | Other ports while port 0's MAC stalls | no loss | 99.74 % of line rate | top_port_stall_large |
 | Head check, acceptance to answer | at most 56 cycles (section 5.9) | at most 48 cycles | meter_unit_random_large |
+| Express 64-byte frames of class 7, eligibility to the first beat at the MAC, beside 1,518-byte frames of preemptable class 0 offered at 103 % of line rate | worst delay within the worst alone plus the MAC's preemption latency (34 cycles) and the dequeue spacing (5 cycles), and above that bound with every class express | 29 cycles alone, 60 beside the preemptable frames (bound 68), 641 with every class express. Longest wait at the MAC 0, 32 and 6 cycles, 50 preemptions | top_preempt_express_latency_large |
+| hold_request across seven gate lists on one port, a swap to a list without hold, a start from wait and in the past, a return to idle and a step of synchronized time | the hold bit of the entry current at sync_time 7 cycles earlier (section 13.5), 0 in idle and wait | 89,189 cycles judged on port 2, 60 edges, the 31 timed from a list's change all at 7 cycles, HOLD_STATUS read 8 times, 0 mismatched hold levels in the scoreboard | top_preempt_hold_timing_small |
+| Preemptable frames dequeued while the MAC holds the channel, then released | every frame of a class once and in order, every preemptable frame inside its window, no express frame waiting for a preemptable one | 20 preemptable frames dequeued during a hold, 11 release windows sent a frame after a held one, every preemptable frame inside its window. 22 express frames sent during holds, none waited for a preemptable frame | top_preempt_hold_release_small |
+| A class moved between the channels by six swaps beside a 64-byte flood of a preemptable class | order kept on the wire. A move to express selected no later than section 10.2 allows from the cycle after the last beat of the class's last preemptable frame, a move to preemptable within that point plus the wire time of the byte limit and one largest frame | 36 frames of class 5 in order. 3 moves to express judged, the slowest selected 1 cycle after frame_sent. 3 moves to preemptable judged, the slowest 130 cycles against a limit of 6,988 | top_preempt_channel_move_small |
+| 1,000-byte express frames of class 6 beside 1,518-byte preemptable frames, ahead of a protected window of class 7 after a held entry | every class 6 frame ends before the window and no preemptable byte falls in it, with a link partner that preempts and one that does not | 32 class 6 frames with each partner, every one ended in its window. With a partner that preempts (holdover 71 ns) 17 preemptions. Without preemption (holdover 1,234 ns, the reset value) 10 frames waited at the MAC for a whole preemptable frame | top_preempt_holdover_large |
+| APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | met. +321 ps register to register (the sized stage of transmission selection to a port's shaper credits, 34 cells), +168 ps input to register, +494 ps register to output, no input-to-output path. release_entry +551 ps, lookahead +1,023 ps, scan phase copies +995 ps, transmission selection ports +505 ps and +997 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 746,138 cells and 246,705 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 14 minutes and 1.1 GB, timing 4 minutes and 4.1 GB | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | met. +67 ps register to register (now of the time base to the calendar's check gate copies, 18 cells), +168 ps input to register, +116 ps register to output, no input-to-output path. release_entry +441 ps, lookahead +932 ps, scan phase copies +987 ps, transmission selection ports +139 ps and +712 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,528,999 cells and 748,565 um^2 with 397 RAM macros. Yosys took 20 minutes and 1.7 GB, timing 9 minutes and 8.1 GB | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
@@ -208,7 +241,7 @@ is measured.
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build | Three of its five fields are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
+| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build of release 1.0 | Four of its six fields, the preemptable bit among them, are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
 | The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
 | The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager is laid out only at its reduced sizes | make -C syn synth-unit UNIT=cht_qm |
 | Identical instances share one module only through slang's instance caching, which is marked experimental upstream | Its netlist check on cht_editor was undecided after 6 cycles. The gate_smoke replay passes on the netlist with shared modules | make -C syn synth-small, make -C syn gate-verilator |
@@ -234,3 +267,14 @@ is measured.
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
 | PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
+| Transmission selection has 46,988 cells at 1 port with the two channels, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
+| Whole-block synthesis of both builds and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL, so the whole-block and netlist rows of section 4 are of release 1.0. Only the replay on the RTL has been run with both channels (test plan, section 8) | Not run on this revision. The netlist stages need a netlist of the small build from make -C syn synth-small | make -C syn synth-small, make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
+| No figure of the CI run, make regress, make test COVERAGE=1 with make coverage, make formal or make mutants has been taken on the two-channel RTL, and the rows of section 4 for these targets are of release 1.0. No hit of the preemption cover points is claimed | The proof of frames in flight in transmission selection and the mutant rows of the feature were run on their own (test plan, sections 6.1 and 7.1) | taskset -c 0,1 bash .ci/run, make coverage, make formal, make mutants |
+| top_preempt_line_rate_large fails and is listed as a known issue in dv/tests.list. In a run of this revision the model found 642 frames outside their windows, the first a 64-byte frame of class 7 on port 14 whose 52 ns on the wire began at the instant its gate closed. The longest time from a dequeue request to the MAC's first beat was 93 cycles on both channels, within the lead of 400 ns | Not yet found (test plan, section 9) | top_preempt_line_rate_large |
+| top_preempt_core_reset_small fails and is listed as a known issue in dv/tests.list. In a run of this revision the priority check stopped it at cycle 63,591, reporting class 0 of port 1 dequeued while class 1 was eligible with a 1,534-byte head | The priority check bounds the start time of a gate check by the projection of section 10.4 and not by the preemptable start time of section 13.4, which counts the bytes held at the MAC (test plan, section 9) | top_preempt_core_reset_small |
+| PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and drives csr.port[p].ticks_per_byte | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
+| The move of a class to the preemptable channel is checked only against a loose limit, the wire time of the byte limit and one largest frame after the bound of section 10.2 | The outstanding count of the preemptable channel is not probed, so the cycle in which the channel is offered again is not known (test plan, section 9) | top_preempt_channel_move |
+| The reference model fails a preemptable frame whose class is open in every entry of the running list | The model reports a close time of 0 ns when its search finds no close. The preemption tests give every list a window that closes the preemptable classes | reference model |
+| hold_request can change several times while a list started in the past catches up, and top_preempt_hold_timing does not judge those cycles | The list steps through the past entries one per fetch. Software that needs a defined level gives those entries the level of the entry that will be current (section 13.5) | top_preempt_hold_timing |
+| The hold bit must be set ahead of each protected express window for at least the MAC's hold advance, and PORT_HOLDOVER must cover the time the MAC needs to finish or pause a preemptable frame on the wire (the longest non-preemptable fragment, or a whole frame when the link partner does not preempt) | These are rules for the user (section 13.6). The block does not check them | top_preempt_holdover with both partners |
+| During a hold the projection of every frame of a port also advances over the express frames sent, so after the release it can lie after the true end of the wire time owed and delay preemptable frames | This keeps the bytes held at the MAC counted at the release, so that no preemptable frame starts early (section 13.4) | top_preempt_hold_release |
