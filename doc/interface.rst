@@ -45,8 +45,10 @@ file with the two-phase shadow swap, stream filter, profile meter engine,
 token-bucket regulators with jitter dampers, queue manager with buffer
 admission, eligibility calendar, transmission selection with strict
 priority, credit-based shapers, deficit round robin and time-aware gates,
-the egress editor and the statistics tables. Frame preemption with an
-express and a preemptable channel per port is described in section 13.
+the egress editor and the statistics tables. Frame preemption, with an
+express and a preemptable channel per port, an egress editor on each
+channel and a hold request to each MAC's merge sublayer, is described in
+section 13.
 
 1.3 Ports
 ---------
@@ -566,8 +568,9 @@ PORT_LC_TC_MAP          [11:0]   lc_tc_map         Class of latency class l
                                                    at bits 3l+2 to 3l
 PORT_TC_SHAPED          [7:0]    tc_shaped         Bit c set: class c takes
                                                    released frames
-PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes not yet
-                                                   accepted by the MAC
+PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes of a
+                                                   channel not yet accepted
+                                                   by the MAC (10.4, 13.4)
 PORT_TICKS_PER_BYTE     [23:0]   ticks_per_byte    Unsigned Q8.16
 PORT_HOLDOVER           [15:0]   holdover          Nanoseconds (13.4)
 ======================  =======  ================  ==========================
