@@ -241,12 +241,13 @@ that holds ``tbl_req.bank`` in the cycle of the read. The timing of section
 take effect in the cycle after they are seen.
 
 The shadow copy stays in flip-flops rather than in a RAM behind
-``cht_ram_1rw``. Three fields of every class are read in every cycle: the
-algorithm by the class pick and the credit and deficit rules, idle_slope by
-the accrual of every backlogged CBS class, and hi_credit by the ceiling
+``cht_ram_1rw``. Four fields of every class are read in every cycle: the
+algorithm by the class pick and the credit and deficit rules, the
+preemptable bit by the choice of channel and the gate budgets, idle_slope
+by the accrual of every backlogged CBS class, and hi_credit by the ceiling
 compare. Section 10.9 of the interface specification has these reads take
 the new bank from the cycle after ``csr.active_bank`` changes, so both banks
-of these 42 bits per class must be held where every entry can be read at
+of these 43 bits per class must be held where every entry can be read at
 once, which a RAM cannot do. A single-port RAM could hand a shadow copy over
 only one entry per cycle (64 cycles in the small build and 128 in the large
 one), and a TBL_SHAPER read that met the copy would answer later than the 3
