@@ -9,7 +9,7 @@ module tb_tx_select_preempt;
   localparam int NUM_TQ = tx_queues(CFG);
   localparam int PORTS = CFG.ports;
   localparam logic FAST_LINE = CFG.line_rate_mbps >= 10000;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 500000;
   localparam int HISTORY = 16;
   localparam int NS_PER_CYCLE = 2;
   localparam int FETCH_BOUND = 2 * PORTS + 6;
@@ -330,6 +330,9 @@ module tb_tx_select_preempt;
   // 4 Ga of a preemptable class, 5 s + lead of a preemptable class
   int          term_admitted    [6];
   int          term_refused     [6];
+  // Express gate checks that the holdover of c - 4 would have decided the
+  // other way
+  int          holdover_decisive;
 
   function automatic void show_coverage();
     $display("coverage: selections %0d, express %0d, preemptable %0d, express first %0d",
@@ -707,8 +710,10 @@ module tb_tx_select_preempt;
   // Selection model
   // ===========================================================================
 
-  // Start time of a channel's gate check in cycle c (section 13.4)
-  function automatic longint start_time(input int port, input int channel, input int at);
+  // Start time of a channel's gate check in cycle c (section 13.4), with a
+  // given holdover
+  function automatic longint start_with(input int port, input int channel, input int at,
+                                        input longint holdover);
     longint express_whole;
     longint all_whole;
     longint base;
@@ -717,8 +722,13 @@ module tb_tx_select_preempt;
     all_whole     = ceiling(ring_all[ring(at-3)][port]);
     base          = (ring_s[ring(at-4)] + ring_lead[ring(at-4)][port]) & MASK_32;
     if (channel == 1) return later(all_whole, base);
-    limit = (base + longint'(ring_holdover[ring(at-4)][port])) & MASK_32;
+    limit = (base + holdover) & MASK_32;
     return later(express_whole, later(base, earlier(all_whole, limit)));
+  endfunction
+
+  // The holdover is one cycle older than s and lead
+  function automatic longint start_time(input int port, input int channel, input int at);
+    return start_with(port, channel, at, longint'(ring_holdover[ring(at-5)][port]));
   endfunction
 
   function automatic int start_term(input int port, input int channel, input int at);
@@ -730,7 +740,7 @@ module tb_tx_select_preempt;
     all_whole     = ceiling(ring_all[ring(at-3)][port]);
     base          = (ring_s[ring(at-4)] + ring_lead[ring(at-4)][port]) & MASK_32;
     if (channel == 1) return not_after(all_whole, base) ? 5 : 4;
-    limit = (base + longint'(ring_holdover[ring(at-4)][port])) & MASK_32;
+    limit = (base + longint'(ring_holdover[ring(at-5)][port])) & MASK_32;
     if (!not_after(express_whole, later(base, earlier(all_whole, limit)))) return 0;
     if (not_after(earlier(all_whole, limit), base)) return 1;
     return not_after(all_whole, limit) ? 2 : 3;
@@ -774,6 +784,8 @@ module tb_tx_select_preempt;
     int term;
     int wire_bytes;
     int channel;
+    logic admitted;
+    longint younger_start;
     view = ring(at - 4);
     for (int port = 0; port < port_count; port++) begin
       if (ring_uncertain[view][port] || ring_state[view][port] != RUN) continue;
@@ -783,11 +795,17 @@ module tb_tx_select_preempt;
         channel = int'(shaper_preempt[ring_active[ring(at-1)]][queue]);
         term = start_term(port, channel, at);
         wire_bytes = ring_wire[ring(at-1)][queue];
-        if (longint'(wire_bytes) <= budget(ring_end[view][port], start_time(port, channel, at),
-                                           ring_bpn[view][port])) begin
-          term_admitted[term]++;
-        end else begin
-          term_refused[term]++;
+        admitted = longint'(wire_bytes) <=
+            budget(ring_end[view][port], start_time(port, channel, at), ring_bpn[view][port]);
+        if (admitted) term_admitted[term]++;
+        else term_refused[term]++;
+        if (channel == 0) begin
+          younger_start = start_with(port, channel, at, longint'(ring_holdover[ring(at-4)][port]));
+          if (admitted != (longint'(wire_bytes) <= budget(
+                  ring_end[view][port], younger_start, ring_bpn[view][port]
+              ))) begin
+            holdover_decisive++;
+          end
         end
       end
     end
@@ -1859,13 +1877,24 @@ module tb_tx_select_preempt;
     check(prompt >= 3, "the class was seldom held by its own frames alone");
   endtask
 
+  // Holdover of port 0 alternating between a whole frame and a fragment
+  task automatic toggle_holdover_until(input longint sync_ns);
+    while (longint'(sync_time) < sync_ns) begin
+      @(negedge clk);
+      csr.port[0].holdover = cycle % 2 == 0 ? 16'(RESET_HOLDOVER) : 16'(150 * SCALE);
+    end
+  endtask
+
   // Class 1 (preemptable, 1,500-byte frames) and class 6 (express, 64-byte
   // frames) share a window that closes for 2,000 ns of every 8,000 ns. An
   // express head near the close fits only when its start time allows for
-  // the preemptable frame on the wire through the holdover term. Both a
-  // holdover of a whole frame and a short fragment are run.
+  // the preemptable frame on the wire through the holdover term. A holdover
+  // of a whole frame, a short fragment and one that changes every cycle are
+  // run.
   task automatic case_holdover();
     longint base;
+    longint close;
+    longint express_ns;
     int     window;
     int     closed;
     window                 = 6000 * SCALE;
@@ -1900,6 +1929,29 @@ module tb_tx_select_preempt;
              term_refused[0], term_refused[1], term_refused[2], term_refused[3]);
     check(term_admitted[3] > 0, "no express head admitted ahead of a preemptable frame");
     check(term_refused[3] > 0, "no express head refused near the close with the short holdover");
+
+    // Holdover toggled every cycle, and one 1,500-byte express head offered
+    // in each window where only the short holdover lets it in before the
+    // close, so that the checks tell h of cycle c - 5 from h of c - 4
+    term_admitted     = '{0, 0, 0, 0, 0, 0};
+    term_refused      = '{0, 0, 0, 0, 0, 0};
+    holdover_decisive = 0;
+    express_ns        = (1520 * RESET_NS_PER_BYTE) >> 16;
+    queue_depth[6]    = 1;
+    traffic(0, 6, 0, 1500, 1500);
+    for (int period = 24; period < 28; period++) begin
+      close = base + period * (window + closed) + window;
+      toggle_holdover_until(close - 100 - express_ns - (RESET_HOLDOVER + 150 * SCALE) / 2);
+      arrival_per_mille[6] = 1000;
+      toggle_holdover_until(longint'(sync_time) + 2 * NS_PER_CYCLE);
+      arrival_per_mille[6] = 0;
+      toggle_holdover_until(close + closed);
+    end
+    $display(
+        "holdover: toggled, terms admitted %0d %0d %0d %0d refused %0d %0d %0d %0d, %0d decided by the holdover of c - 5 alone",
+        term_admitted[0], term_admitted[1], term_admitted[2], term_admitted[3], term_refused[0],
+        term_refused[1], term_refused[2], term_refused[3], holdover_decisive);
+    check(holdover_decisive >= 2, "too few express checks decided by the age of the holdover");
   endtask
 
   // Entry 0 holds the preemptable MAC and opens class 1 (preemptable), so
@@ -2179,6 +2231,7 @@ module tb_tx_select_preempt;
     uncertain_hold_cycles = 0;
     term_admitted        = '{0, 0, 0, 0, 0, 0};
     term_refused         = '{0, 0, 0, 0, 0, 0};
+    holdover_decisive    = 0;
 
     csr = '0;
     for (int port = 0; port < max_port_count; port++) begin
