@@ -92,8 +92,9 @@ module cht_tx_select_flight_props
   // ===========================================================================
   // Design under proof
   // ===========================================================================
-  // Gates and shapers are free (cht_tx_select_free.sv). No bytes are charged
-  // or reported, so each channel is open by the byte limit alone.
+  // The sby script cuts out the gates and shapers, so their outputs are free.
+  // No bytes are charged or reported, so each channel is open by the byte
+  // limit alone.
 
   shaper_entry_t [NUM_TC-1:0] shaper;
 
@@ -117,8 +118,6 @@ module cht_tx_select_flight_props
   logic                                             fetch_bank;
   logic          [GATE_INDEX_W-1:0]                 fetch_index;
   logic          [    CHANNELS-1:0][LIMIT_W:0]      outstanding;
-  time_t                                            free_time;
-  logic          [            15:0]                 free_fraction;
   time_t                                            projected_express;
   logic          [            15:0]                 express_slack;
   time_t                                            projected_all;
@@ -127,7 +126,6 @@ module cht_tx_select_flight_props
   cht_tx_select_port u_port (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .now                 ('0),
       .advance             (1'b0),
       .active_bank         (1'b0),
       .sync_time           ('0),
@@ -154,9 +152,6 @@ module cht_tx_select_flight_props
       .charge_bytes        ('0),
       .edited_bytes        ('0),
       .mac_bytes           ('0),
-      .update_valid        (1'b0),
-      .update_free         ('0),
-      .update_free_fraction('0),
       .update_express_valid(1'b0),
       .update_express      ('0),
       .update_express_slack('0),
@@ -184,8 +179,6 @@ module cht_tx_select_flight_props
       .gate_bank           (gate_bank),
       .hold_request        (hold_request),
       .outstanding         (outstanding),
-      .free_time           (free_time),
-      .free_fraction       (free_fraction),
       .projected_express   (projected_express),
       .express_slack       (express_slack),
       .projected_all       (projected_all),

@@ -73,8 +73,8 @@ The tasks are listed in the following table, with the run times of one
 
 | Task      | Engine                    | Depth      | Run time |
 |-----------|---------------------------|------------|----------|
-| induction | smtbmc yices, k-induction | full, k = 1 | 8 s |
-| reach     | smtbmc yices              | cover, 24  | 2 s |
+| induction | smtbmc yices, k-induction | full, k = 1 | 6 s |
+| reach     | smtbmc yices              | cover, 24  | 1 s |
 
 The assertions together are inductive at k = 1, so the induction task is a
 full proof. abc pdr did not finish within 5 minutes, neither on this harness
@@ -136,7 +136,7 @@ table lists the results.
 | Class held back while the other channel holds any frame (design review finding P-2) | kept | Held back fails at step 4 |
 | The same | left out | Free after the last frame fails at step 6 |
 | Tail of every channel advanced by each dequeue | kept | Order bounds fail at step 4 |
-| Class written one place after the tail | kept | Order kept and count fail at step 4 |
+| Class written one place after the tail | kept | Order kept and oldest sent fail at step 4 |
 | `frame_sent` names the newest frame instead of the oldest | kept | Oldest sent fails at step 6 |
 
 The request assertions were not seen to fail in a control. They follow from
