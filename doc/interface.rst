@@ -577,7 +577,8 @@ and 5 to class 2 and PCP 6 and 7 to class 3, and latency class l to traffic
 class 7 - l. Classes 4 to 7 are shaped at reset. The reset ticks_per_byte is
 the line rate at one tick per 480 MHz cycle, rounded to the nearest Q8.16
 value. It is 0x00_624E (0.384) in the large build and 0x01_8937 (1.536) in
-the small build.
+the small build. No unit of this release reads ticks_per_byte. The register
+keeps its written value, or its reset value, for software.
 
 A shaped frame keeps the traffic class that lc_tc_map gave it in the stream
 filter (4.2). PORT_LC_TC_MAP must therefore change the class of a latency

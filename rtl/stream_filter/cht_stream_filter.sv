@@ -109,7 +109,8 @@ module cht_stream_filter
 
   // Descriptor checks that need no stream entry
   port_t         egress_port;
-  // byte_limit and ticks_per_byte are read by transmission selection
+  // byte_limit and holdover are read by transmission selection, and no unit
+  // reads ticks_per_byte
   /* verilator lint_off UNUSEDSIGNAL */
   cht_port_csr_t port_csr;
   /* verilator lint_on UNUSEDSIGNAL */
