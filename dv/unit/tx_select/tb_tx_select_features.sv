@@ -103,6 +103,7 @@ module tb_tx_select_features;
   logic        one_channel;
   longint      sync_seen   [int];
   logic        hold_seen   [int];
+  int          hold_port;
   time_t       all_seen    [int];
   logic [MASK_W_TB-1:0] mask_seen [int];
   record_t     records     [     $];
@@ -258,7 +259,7 @@ module tb_tx_select_features;
       if (dequeue_valid && dequeue.channel !== 1'b0) fail("dequeue on the preemptable channel");
     end
     sync_seen[cycle] = longint'(sync_time);
-    hold_seen[cycle] = hold_request[0];
+    hold_seen[cycle] = hold_request[hold_port];
     all_seen[cycle]  = dut.projected_all[0];
     mask_seen[cycle] = dut.g_port[0].u_port.u_gate.final_view.mask;
 
@@ -2068,6 +2069,50 @@ module tb_tx_select_features;
     $display("hold_level: Xa advanced in %0d held cycles, %0d ahead of s", advanced, ahead);
   endtask
 
+  // Port 1 starts a list 2,500 ns in the past, with entry 0 (hold 0) and
+  // entry 1 (hold 1) of 1,000 ns each in a 2,000 ns cycle. The engine steps
+  // through both entries of the first cycle to entry 0 of the second, so the
+  // request must pulse once, for at most one fetch, and then follow each
+  // entry start 7 cycles after the cycle in which sync_time reaches it.
+  task automatic case_hold_past();
+    int     fetch_cycles;
+    longint t0;
+    int     written;
+    int     rise;
+    int     fall;
+    int     reach;
+    int     change;
+    one_channel  = 1'b0;
+    hold_port    = 1;
+    fetch_cycles = 2 * PORTS + 6;
+    while (longint'(sync_time) < 6000) run_cycles(1);
+    t0 = longint'(sync_time) - 2500;
+    table_write(TBL_GATE, 1'b0, 32, entry_word(8'hFF, 1000));
+    table_write(TBL_GATE, 1'b0, 32 + 1, entry_word(8'h0F, 1000) | (TBL_DATA_W'(1) << 8));
+    table_write(TBL_GATE, 1'b0, 32 + 17, timing_word(8'hFF, 0));
+    table_write(TBL_GATE, 1'b0, 32 + 16, schedule_word(t0, 2000, 1, 1'b1));
+    written = cycle;
+    check(longint'(sync_time) + 4 * fetch_cycles * NS_PER_CYCLE < t0 + 3000,
+          "the list did not start early enough in entry 0 of the second cycle");
+    while (longint'(sync_time) < t0 + 5000) run_cycles(1);
+
+    rise  = request_cycle(written, 1);
+    fall  = request_cycle(rise, 0);
+    reach = reach_cycle(t0 + 3000);
+    check(rise > written && fall > rise && fall - rise <= fetch_cycles && fall < reach, $sformatf(
+          "catch-up pulse from cycle %0d to %0d, list written in %0d, entry 1 starts in %0d",
+          rise, fall, written, reach));
+    check(request_cycle(fall, 1) == reach + 7, $sformatf(
+          "hold_request rose in cycle %0d after the catch-up, expected %0d",
+          request_cycle(fall, 1), reach + 7));
+    reach  = reach_cycle(t0 + 4000);
+    change = request_cycle(reach, 0);
+    check(change == reach + 7, $sformatf(
+          "hold_request fell in cycle %0d, %0d cycles after sync_time reached %0d",
+          change, change - reach, t0 + 4000));
+    $display("hold_past: catch-up pulse of %0d cycles", fall - rise);
+  endtask
+
   // Class 2 is express and class 5 preemptable in bank 0, and both become
   // backlogged together: the express class goes first although class 5 has
   // the higher priority. With the preemptable MAC stopped, a swap to bank 1
@@ -2158,6 +2203,7 @@ module tb_tx_select_features;
     mac.clear();
     pre_mac_run     = 1'b1;
     one_channel     = 1'b1;
+    hold_port       = 0;
     mac_line_rate   = $test$plusargs("line_rate_mac");
     sync_jump       = 0;
     sync_drop       = 0;
@@ -2207,6 +2253,7 @@ module tb_tx_select_features;
       "sync_step_forward": case_sync_step_forward();
       "sync_step_backward": case_sync_step_backward();
       "hold_level":        case_hold_level();
+      "hold_past":         case_hold_past();
       "channels":          case_channels();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
