@@ -49,7 +49,8 @@
   // every frame follows from its class. With +smoke_hold every gate of
   // port 1 stays open and its list holds the preemptable MAC for the last
   // 3 us of each 10 us (12 us of 40 us in the small build), and traffic
-  // starts once the list runs.
+  // starts once the list runs. The start lies past the bring-up swap (about
+  // 33 us after the schedule write), so the first cycle runs on time.
 
   localparam int SMOKE_PORTS = 3;
   localparam int SMOKE_HOLD_PORT = 1;
@@ -58,7 +59,7 @@
 
   task program_preempt_smoke();
     int unsigned     scale = P == 16 ? 1 : 4;
-    longint unsigned base = vif.sync_time + 20_000;
+    longint unsigned base = vif.sync_time + 60_000;
     if (!$test$plusargs("smoke_hold")) return;
     smoke_list_base = base;
     $display("port %0d: list from %0d ns, cycle %0d ns", SMOKE_HOLD_PORT, base, 10_000 * scale);
