@@ -174,10 +174,14 @@ class cht_tb_env;
   // ===========================================================================
 
   function void priority_new();
-    int unsigned mode_address[MAX_PORTS];
+    int unsigned mode_address    [MAX_PORTS];
+    int unsigned holdover_address[MAX_PORTS];
     foreach (mode_address[p]) mode_address[p] = p < P ? cht_tb_reg("PORT_EDIT_MODE", p) : 0;
+    foreach (holdover_address[p])
+      holdover_address[p] = p < P ? cht_tb_reg("PORT_HOLDOVER", p) : 0;
     priority_check = new(vif, sb.model, P, cht_tb_reg("COMMAND", 0),
-                         cht_tb_const("COMMAND_SWAP"), mode_address);
+                         cht_tb_const("COMMAND_SWAP"), mode_address, holdover_address,
+                         cht_tb_const(P == 16 ? "HOLDOVER_LARGE_RESET" : "HOLDOVER_SMALL_RESET"));
   endfunction
 
   function void priority_step();

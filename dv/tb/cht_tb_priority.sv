@@ -69,6 +69,8 @@ class cht_tb_priority;
   int unsigned      command_address;
   int unsigned      command_swap;
   int unsigned      mode_address    [MAX_PORTS];
+  int unsigned      holdover_address[MAX_PORTS];
+  int unsigned      holdover_reset;
 
   // ===========================================================================
   // Cycle history
@@ -147,8 +149,19 @@ class cht_tb_priority;
   answer_e         wait_backlog  [        $];
   bit              wait_charge   [        $];
 
-  // Upper bound of each port's projected wire-free time X(p), in ns
-  real             wire_free_high[MAX_PORTS];
+  // ===========================================================================
+  // Upper bounds of the projections Xe(p) and Xa(p), in ns
+  // ===========================================================================
+  // Xe counts the express frames and Xa every frame, and Xa also advances
+  // with s while hold_request is high (interface specification, section
+  // 13.4). Until a port sends a preemptable frame or is held, the two are
+  // equal and the bounds follow the single projection of section 10.4.
+
+  real             express_free_high[MAX_PORTS];
+  real             all_free_high    [MAX_PORTS];
+  bit              channels_apart   [MAX_PORTS];
+  bit              held_before      [MAX_PORTS];
+  int unsigned     holdover_most    [MAX_PORTS];
 
   // ===========================================================================
   // Counts
@@ -163,13 +176,16 @@ class cht_tb_priority;
   longint unsigned skipped_by    [        4];
 
   function new(virtual cht_tb_if vif, chandle model, int P, int unsigned command_address,
-               int unsigned command_swap, int unsigned mode_address[MAX_PORTS]);
-    this.vif             = vif;
-    this.model           = model;
-    this.P               = P;
-    this.command_address = command_address;
-    this.command_swap    = command_swap;
-    this.mode_address    = mode_address;
+               int unsigned command_swap, int unsigned mode_address[MAX_PORTS],
+               int unsigned holdover_address[MAX_PORTS], int unsigned holdover_reset);
+    this.vif              = vif;
+    this.model            = model;
+    this.P                = P;
+    this.command_address  = command_address;
+    this.command_swap     = command_swap;
+    this.mode_address     = mode_address;
+    this.holdover_address = holdover_address;
+    this.holdover_reset   = holdover_reset;
     dut_path             = "tb_cht_tm.u_dut";
     enabled              = 1;
     waiver               = "";
@@ -202,9 +218,13 @@ class cht_tb_priority;
     for (int p = 0; p < MAX_PORTS; p++) begin
       mode_settled[p] = 1;
       mode_changes[p].delete();
-      wire_free_high[p] = 0.0;
-      lead_most[p]      = 0;
-      rate_most[p]      = 0;
+      express_free_high[p] = 0.0;
+      all_free_high[p]     = 0.0;
+      channels_apart[p]    = 0;
+      held_before[p]       = 0;
+      holdover_most[p]     = holdover_reset;
+      lead_most[p]         = 0;
+      rate_most[p]         = 0;
     end
     swap_start.delete();
     swap_end.delete();
@@ -296,6 +316,14 @@ class cht_tb_priority;
     for (int p = 0; p < P; p++)
     if (address == mode_address[p] && strobe[0])
       mode_changes[p].push_back('{now_cycle - 1, 0, 1, 0, data & 3});
+
+    // A larger holdover only delays the express start time, so the largest
+    // value ever written bounds it. A partial write may leave any value.
+    for (int p = 0; p < P; p++)
+    if (address == holdover_address[p] && strobe[1:0] != 2'b00) begin
+      int unsigned value = strobe[1:0] == 2'b11 ? data & 16'hFFFF : 16'hFFFF;
+      if (value > holdover_most[p]) holdover_most[p] = value;
+    end
   endfunction
 
   function void apb_end(int unsigned address, bit error, bit aborted, longint unsigned now_cycle);
@@ -510,8 +538,8 @@ class cht_tb_priority;
   // ===========================================================================
 
   function answer_e eligible(int unsigned port, int unsigned traffic_class, longint unsigned c,
-                             int first, int last, output cause_e cause, output bit present,
-                             output string text);
+                             int first, int last, real free_high, output cause_e cause,
+                             output bit present, output string text);
     int unsigned q = port * NUM_TC + traffic_class;
     answer_e     queued = nonempty(q, c);
     answer_e     credit = ANSWER_YES;
@@ -519,7 +547,6 @@ class cht_tb_priority;
     int unsigned wire_low;
     int unsigned wire_high;
     int          verdict;
-    real         free_high;
 
     present = queue[q].size() != 0 && queue[q][0].cycle + 1 <= c;
     cause   = CAUSE_QUEUE;
@@ -546,19 +573,17 @@ class cht_tb_priority;
     end
     if (credit == ANSWER_NO) return ANSWER_NO;
 
-    // Gate view of c: engine state and s of cycle c - 4, G(p) of c - 3, head
-    // W formed with the edit mode of c - 1
+    // Gate view of c: engine state and s of cycle c - 4, projections of
+    // c - 3, head W formed with the edit mode of c - 1
     wire_range(queue[q][0].length, queue[q][0].tag_present, modes_at(port, c - 1), wire_low,
                wire_high);
-    free_high = wire_free_high[port] > real'(sync_ring[(c-3)%RING]) ?
-        wire_free_high[port] : real'(sync_ring[(c-3)%RING]);
     verdict = cht_dpi_gate_verdict(
         model,
         port,
         traffic_class,
         sync_ring[(c-5)%RING],
         GATE_SLACK_NS,
-        free_high + 1.0,
+        free_high,
         wire_low,
         wire_high
     );
@@ -614,6 +639,28 @@ class cht_tb_priority;
     return allowed[channel] ? ANSWER_MAYBE : ANSWER_NO;
   endfunction
 
+  function real larger(real a, real b);
+    return a > b ? a : b;
+  endfunction
+
+  function real smaller(real a, real b);
+    return a < b ? a : b;
+  endfunction
+
+  // Bound of the start time of the gate check of cycle c without s + lead,
+  // which the model adds (interface specification, section 13.4). Express
+  // is max(Ge, s + lead, min(Ga, s + lead + h)) and preempt max(Ga, s + lead),
+  // and 1 ns covers the rounding up of G.
+  function real start_bound(int unsigned port, int unsigned channel, longint unsigned c);
+    real now = real'(sync_ring[(c-3)%RING]);
+    real express = larger(express_free_high[port], now) + 1.0;
+    real all = larger(all_free_high[port], now) + 1.0;
+    real held = real'(sync_ring[(c-5)%RING] + GATE_SLACK_NS) + real'(lead_most[port]) +
+        real'(holdover_most[port]);
+    if (channel == 1) return all;
+    return larger(express, smaller(all, held));
+  endfunction
+
   function void judge(int unsigned port, int unsigned t, int unsigned channel, longint unsigned c,
                       output string problem);
     int first;
@@ -624,6 +671,8 @@ class cht_tb_priority;
     bit waited = 0;
     longint unsigned appended = queue[port*NUM_TC+t][0].cycle;
     cause_e reason = CAUSE_QUEUE;
+    real free_express = start_bound(port, 0, c);
+    real free_preempt = start_bound(port, 1, c);
 
     problem = "";
     dequeues++;
@@ -647,7 +696,14 @@ class cht_tb_priority;
       else if (sharing == ANSWER_MAYBE && rank == ANSWER_YES) rank = ANSWER_MAYBE;
       if (rank == ANSWER_NO) continue;
       opposed = 1;
-      ready   = eligible(port, u, c, first, last, cause, present, text);
+
+      // A class that may be on either channel takes the later bound, which
+      // can only turn a yes into undecided
+      begin
+        real free_high = channel == 1 ? free_preempt : free_express;
+        if (sharing == ANSWER_MAYBE) free_high = larger(free_express, free_preempt);
+        ready = eligible(port, u, c, first, last, free_high, cause, present, text);
+      end
       if (present) busy = 1;
       if (dequeued[port*NUM_TC+u] && dequeue_cycle[port*NUM_TC+u] > appended) waited = 1;
       if (rank == ANSWER_YES && ready == ANSWER_YES) begin
@@ -688,6 +744,43 @@ class cht_tb_priority;
   // Every core cycle, with the values of the ending cycle
   // ===========================================================================
 
+  // Xa of cycle k + 1 gains s(k + 1) - s(k) when hold_request was high in
+  // cycle k. The previous cycle's level is taken as well, so a sampling
+  // offset of one cycle can only raise the bound.
+  function void hold_advance();
+    longint unsigned now = sync_ring[cycle%RING];
+    longint unsigned before = sync_ring[(cycle-1)%RING];
+    for (int p = 0; p < P; p++) begin
+      bit held = vif.hold_request[p] === 1'b1;
+      if ((held || held_before[p]) && now > before) begin
+        all_free_high[p] += real'(now - before);
+        channels_apart[p] = 1;
+      end
+      held_before[p] = held;
+    end
+  endfunction
+
+  // A dequeue of channel ch accepted now. Its base is the projection, or the
+  // start time A when A lies after the projection's whole nanosecond.
+  function void project(int unsigned port, int unsigned channel, int unsigned wire_high);
+    real duration = real'(wire_high) * real'(rate_most[port]) / 65536.0;
+    real start = real'(vif.sync_time) + real'(lead_most[port]);
+    real held = start + real'(holdover_most[port]);
+    real express_base = larger(express_free_high[port], start);
+    real all_base = larger(all_free_high[port], start);
+    if (channel == 1) begin
+      all_free_high[port] = all_base + duration;
+      channels_apart[port] = 1;
+      return;
+    end
+    if (channels_apart[port]) begin
+      express_base = larger(express_base, smaller($ceil(all_free_high[port]), held));
+      all_base = larger(all_base, $ceil(express_free_high[port]));
+    end
+    express_free_high[port] = express_base + duration;
+    all_free_high[port] = all_base + duration;
+  endfunction
+
   function void step(longint unsigned now_cycle, output string problem);
     cycle                  = now_cycle;
     time_ring[cycle%RING]  = $time;
@@ -695,6 +788,8 @@ class cht_tb_priority;
     local_ring[cycle%RING] = vif.local_time;
     problem                = "";
     if (!enabled) return;
+
+    hold_advance();
 
     settle_modes();
     take_notes(problem);
@@ -734,10 +829,7 @@ class cht_tb_priority;
       dequeue_cycle[q] = cycle;
       charge_low[q] = wire_low;
       charge_high[q] = wire_high;
-      wire_free_high[port] =
-          (wire_free_high[port] > real'(vif.sync_time) + real'(lead_most[port]) ?
-           wire_free_high[port] : real'(vif.sync_time) + real'(lead_most[port])) +
-          real'(wire_high) * real'(rate_most[port]) / 65536.0;
+      project(port, 32'(vif.dequeue.channel), wire_high);
     end
     accepted_before = vif.dequeue_valid && vif.dequeue_ready;
     valid_before    = vif.dequeue_valid;
