@@ -749,11 +749,11 @@ class cht_tb_priority;
   // offset of one cycle can only raise the bound.
   function void hold_advance();
     longint unsigned now = sync_ring[cycle%RING];
-    longint unsigned before = sync_ring[(cycle-1)%RING];
+    longint unsigned previous = sync_ring[(cycle-1)%RING];
     for (int p = 0; p < P; p++) begin
       bit held = vif.hold_request[p] === 1'b1;
-      if ((held || held_before[p]) && now > before) begin
-        all_free_high[p] += real'(now - before);
+      if ((held || held_before[p]) && now > previous) begin
+        all_free_high[p] += real'(now - previous);
         channels_apart[p] = 1;
       end
       held_before[p] = held;
