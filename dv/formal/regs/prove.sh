@@ -31,7 +31,8 @@ for job in "cht_regs_swap.sby pdr" "cht_regs_swap.sby reach" \
   "cht_regs_swap_bound.sby drain_pdr" "cht_regs_swap_bound.sby drain_reach" \
   "cht_regs_swap_bound.sby stuck_reach" \
   "cht_regs_bank.sby pdr" "cht_regs_bank.sby reach" \
-  "cht_regs_bank.sby across_swaps"; do
+  "cht_regs_bank.sby across_swaps" \
+  "cht_regs_counters.sby prove" "cht_regs_counters.sby reach"; do
   set -- $job
   start=$SECONDS
   log="$out/${1%.sby}_$2.log"

@@ -87,6 +87,30 @@ was pending (step 10 of the trace). The third task found this. With the
 wait in the RTL it is a full proof, and a copy without the wait still fails
 it.
 
+The counter proof (`cht_regs_counters_props.sv`) runs `cht_regs_counters`
+with free status events and no register load. The harness keeps the number
+of error events of each port and kind since reset, counting both channels,
+so a cycle with an event on each channel adds 2. The following table lists
+its assertions.
+
+| Property | Meaning |
+|----------|---------|
+| Event bound | FCS_ERROR_COUNT, READ_ERROR_COUNT and LENGTH_ERROR_COUNT of every port hold at least the events up to two cycles before and at most those up to the current cycle, compared modulo 2^32. |
+| Two-cycle count | Each of those counters equals the events up to two cycles before. |
+
+The event bound is what the specification requires (Register file,
+section 3.4, with the read of a counter taken in the cycle of the counter
+value). It is not inductive alone, because a counter that lags by one event
+meets it for as long as events keep coming, and abc pdr did not finish it
+within 10 minutes with two ports. The two-cycle count is the design's own
+latency, which the bound allows, and with it k-induction proves both at
+depth 4. A design with another latency within the bound needs a new helper.
+The covers show a step of 2 on three counters of different ports.
+
+Loads are left out, because the counter that a load picks is coded inside
+the register file. A write in the cycle of an event is covered by the
+register file unit testbench. DROP_COUNT is not part of the proof.
+
 ## 3. Sizes and tasks
 
 The proof uses four stages (as at the top level), two ports and a 2-bit
@@ -105,9 +129,13 @@ listed in the following table, with the run times of one `make formal`.
 | No banked request, thresholds | pdr          | abc pdr      | full      | 24 s |
 | No banked request, thresholds | reach        | smtbmc yices | cover, 24 | 3 s |
 | Shadow bank named             | across_swaps | abc pdr      | full      | 24 s |
+| Event bound, two-cycle count  | prove        | smtbmc yices | k = 4     | 3 s |
+| Event bound, two-cycle count  | reach        | smtbmc yices | cover, 8  | 1 s |
 
-The completion tasks are in `cht_regs_swap_bound.sby` and the bank tasks in
-`cht_regs_bank.sby`. The bank proof uses the small build configuration.
+The completion tasks are in `cht_regs_swap_bound.sby`, the bank tasks in
+`cht_regs_bank.sby` and the counter tasks in `cht_regs_counters.sby`. The
+bank and counter proofs use the small build configuration. The counter
+proof also passed by hand with the large build configuration (16 ports).
 The reach tasks show that no proof is vacuous. The clear cover holds a swap
 pending 4 cycles after the drain event and completes a swap while the first
 and last stages hold records. The bound cover holds a swap pending 12 cycles
@@ -138,7 +166,12 @@ ends in a counterexample and `FAIL` otherwise. None is listed now.
 
 ## 6. Results
 
-Every task printed PASS with `dv/formal/regs/prove.sh` (Yosys 0.69 with sby). Every `regs_*`
+Every task printed PASS with `dv/formal/regs/prove.sh` (Yosys 0.69 with sby),
+with the status fields of two channels and PORT_HOLDOVER in the register
+file. As a control of the counter proof, a copy of its harness that counts
+one event for a cycle with an event on both channels fails the two-cycle
+count at step 3, and with that assertion removed it fails the event bound
+at step 3. Every `regs_*`
 test passed with the assertions bound (`make test TESTS='regs_*'`, 21 tests).
 As a control, a copy of `cht_regs_swap.sv` in which an empty stage counts as
 drained without waiting for the stages ahead of it fails the pdr task at step
