@@ -228,9 +228,13 @@ each condition is listed in the following table.
        synchronized time, built once with every swap at its earliest and
        once at its latest time. In the run state the guard band is judged
        from bounds of the budget. The start time A lies between s + lead
-       and a bound of G(p) that follows the projection rule of section 10.4
-       with the largest lead and ns_per_byte of any bank, and the close time
-       between the ends of the current and the following entry
+       and a bound formed by the rule of the channel of the class (section
+       13.4), from bounds of Ge(p) and Ga(p) that follow the projection rule
+       of section 10.4 with the largest lead and ns_per_byte of any bank.
+       The bound of Ga(p) also advances with s in every cycle in which
+       ``hold_request`` of the port is high, and h is the largest holdover
+       written since the last core reset. The close time lies between the
+       ends of the current and the following entry
    * - The credit is 0 or more
      - A lower and an upper bound of every CBS credit, run through the four
        rules of section 10.5 in every cycle, with the advance of
@@ -346,6 +350,17 @@ Every large-build top-level test also ran with the check in ``make
 regress``, and all passed. top_egress_strict_large judged 854 of its 960
 dequeues, 709 of them after waiting while a higher class was dequeued, and
 skipped none.
+
+Once the check formed the start time of each channel (section 13.4), the
+first deliberate test bug of the table was made again in a copy, on line 273
+of the same file after its rewrite, and run with ``make test
+TESTS='top_preempt_core_reset_small top_egress_strict_small
+top_preempt_smoke_small top_preempt_hold_release_small' JOBS=2``. The
+priority check failed all four. In top_preempt_hold_release_small it took
+class 0 of the preemptable channel of the held port 1 while class 1 of the
+same channel was eligible in a running list. With the check of this revision
+and the unchanged design, top_egress_strict_small and top_gates_small judge
+and skip the same dequeues as in the table above.
 
 3. Targets
 ----------
@@ -1333,7 +1348,7 @@ top_preempt_holdover            large  32 class 6 frames in each half, 17 preemp
                                        preempting partner, 10 frames that waited for a whole
                                        preemptable frame without it
 top_preempt_line_rate           large  Fails, listed as a known issue (section 9)
-top_preempt_core_reset          small  Fails, listed as a known issue (section 9)
+top_preempt_core_reset          small  Passes, 387 dequeues, 304 judged, 1 skipped (gate)
 top_preempt_apb_reset           small  Passes
 ==============================  =====  =========================================================
 
@@ -1983,14 +1998,14 @@ table, with the test or make target in which each is seen.
      - Not yet found. The case is reported to the owners of transmission
        selection and of the model.
      - top_preempt_line_rate_large
-   * - top_preempt_core_reset_small fails before its reset. The priority
-       check takes preemptable class 1 of port 1, whose list holds in its
-       express window, as eligible with a 1,534-byte head while the design
-       dequeues class 0 of the same channel.
-     - The check bounds the start time of a gate check by the projection of
-       section 10.4 and not by the preemptable start time of section 13.4,
-       which counts the bytes held at the MAC.
-     - top_preempt_core_reset_small
+   * - The priority check does not follow the rebase of the projections
+       after a step of synchronized time. Its bound of G(p) then lies up to
+       the wire time of the outstanding bytes before the rebased value, so a
+       head that the design refuses by its guard band can be taken as
+       eligible and fail the test.
+     - The outstanding counts are not probed. No listed test has failed on
+       it.
+     - top_sync_step_*
    * - The move of a class to the preemptable channel is held only to a
        loose limit, the byte limit's wire time and one largest frame after
        the bound of section 10.2.
