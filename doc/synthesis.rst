@@ -214,8 +214,8 @@ The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
 ``make -C syn synth-unit UNIT=<unit>``. Apart from cht_editor, cht_calendar,
-cht_meter and cht_stats, the rows were measured on earlier revisions of the
-units, as noted under the table. No other row was re-measured after the
+cht_meter, cht_regs and cht_stats, the rows were measured on earlier
+revisions of the units, as noted under the table. No other row was re-measured after the
 frames-in-flight count was added to cht_qm.
 
 =================  =======  ======  ===========  ========  ===================  =======
@@ -225,7 +225,7 @@ cht_time_base      1,120    0       156.8        501       1,296                
 cht_editor         10,171   0       1,446.4      301       1,060                -12
 cht_tx_select      390,906  2       51,503       -526      127                  -6
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
-cht_regs           36,593   0       4,682.2      451       1,335                -12
+cht_regs           36,690   0       4,707.9      396       1,320                -12
 cht_qm             159,578  120     299,958      112       521                  -12
 cht_calendar       438,678  16      59,972.9     -419      320                  14
 cht_meter          105,499  52      119,244.7    426       976                  -0.06
@@ -234,10 +234,11 @@ cht_stats          28,981   32      106,136.5    564       762                  
 =================  =======  ======  ===========  ========  ===================  =======
 
 The cht_editor row was measured at the large build's sizes with mac_bytes
-driven from a flip-flop (section 3.2). The cht_regulator, cht_regs and
-cht_tx_select rows were measured on the revisions of those units in this
-release, before the last change to the regulator's eligibility of damped
-frames. The cht_stats row was measured
+driven from a flip-flop (section 3.2). The cht_regs row was measured on the
+RTL of this release, with the clock crossing bounds of section 2.1. The
+cht_regulator and cht_tx_select rows were measured on earlier revisions of
+those units in this release, before the last change to the regulator's
+eligibility of damped frames. The cht_stats row was measured
 after its counters moved to one-port RAMs (section 3.6). Before that change
 the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
 and +774 ps register to register. The cht_tx_select miss of 526 ps runs
