@@ -101,11 +101,12 @@ PNR_MEMORY_GB ?= 12
 export DRT_THREADS ?=
 
 # Units at the large build's sizes, all under 40,000 cells
-PNR_UNITS     := cht_time_base cht_editor cht_stream_filter cht_stats cht_regs
+PNR_UNITS     := cht_time_base cht_editor cht_stream_filter cht_regs
 
-# Units past 40,000 cells at the large build's sizes are laid out with the
+# Units past 40,000 cells at the large build's sizes, and the statistics
+# unit, whose RAM macros are past the router's memory, are laid out with the
 # reduced configurations of cht_reduced_pkg.sv, whose names follow the units
-PNR_REDUCED   := cht_calendar cht_qm cht_regulator cht_tx_select cht_meter
+PNR_REDUCED   := cht_stats cht_calendar cht_qm cht_regulator cht_tx_select cht_meter
 
 reduced_cfg    = CFG cht_reduced_pkg::$(shell echo $(patsubst cht_%,%,$(1)) | tr a-z A-Z)
 

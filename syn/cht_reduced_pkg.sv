@@ -61,6 +61,11 @@ package cht_reduced_pkg;
       scan_lanes: 8
   };
 
+  // The statistics unit keeps the small build. At the large build's sizes
+  // its 29 deep counter RAMs need a core of 255,000 um^2, whose power grid
+  // took the detailed router past 18 GB in its first iteration.
+  localparam cht_cfg_t STATS = CHT_SMALL;
+
   // The port count is the only size of transmission selection
   localparam cht_cfg_t TX_SELECT = '{
       ports: 1,
