@@ -1802,6 +1802,7 @@ cht_regulator reduced  35,003  3       29,441       31 %         +103      0    
 cht_tx_select reduced  39,996  0       18,014       31 %         +18       0         +17      0        0         0    68          12.9
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
 cht_qm reduced         39,323  10      27,420       52 %         +78       0         +14      0        0         0    107         14.8
+cht_regs               36,690  0       15,654       34 %         +81       0         +7       0        0         0    110         13.4
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
 Every design in the table meets the sign-off
@@ -1858,10 +1859,27 @@ router left 12,630 violations after its first iteration and 1,879, 1,443,
 83, 15, 10, 10 and 0 after the next ones, at a peak of 14.8 GiB. The unit
 has +62 ps of hold slack at WC and +528 ps of setup slack at BC.
 
+The register file meets sign-off on the RTL of this release, in its first
+run in the 20 GiB group. Its flow ran to global routing in 27 minutes in a
+memory group of 2 GiB, and then through detailed routing and timing by
+``make -C syn pnr-units PNR_UNITS=cht_regs`` in 83 minutes on four cores
+with two router threads, which the table's wall time adds. Clock tree
+synthesis found no hold violation. The router left 9,127 violations after
+its first iteration and 1,322, 759, 29, 2, 2 and 0 after the next ones, at
+a peak of 13.4 GiB. The unit has +22 ps of hold slack at WC and +579 ps of
+setup slack at BC. Its global routing had found no overflow on any layer,
+using 18.7 % of the routing resources, and with the layer adjustment raised
+from the platform's 0.25 to 0.65 only two gcells overflowed by one track.
+The earlier runs, on cores of 30 % utilization under caps of 11 GiB and
+14 GiB beside synthesis runs, had therefore run out of memory on the unit's
+size and not on congestion, so its RTL was not changed. A split of the read
+multiplexer into four registered groups, which removed those two overflows
+for 273 more cells, is not part of this release.
+
 5.3 Runs that did not end
 -------------------------
 
-The earlier runs of the statistics unit and the register file were made one
+The earlier runs of the statistics unit were made one
 at a time in the same way, with the unit named in PNR_UNITS, capped at
 11 GiB or 14 GiB of address space, on the cores of 30 % utilization. They
 are listed in the following table with the stage they reached, together
@@ -1876,9 +1894,6 @@ Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold
 =====================  ======  ======  ===========  ============  ========  =======  =====================================
 cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
                                                                                      machine's memory after 84 min
-cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
-                                                                                     the 14 GiB cap in its second
-                                                                                     iteration (third attempt)
 cht_calendar reduced   40,905  2       14,261       0             -1        --       Detailed routing, stopped after its
                                                                                      first iteration (10,715 violations,
                                                                                      25 min, 12.1 GB) to free the machine
@@ -1895,31 +1910,7 @@ brought both to the end (section 5.2). The statistics run was at 8.8 GB
 when the kernel stopped it, while a synthesis timing run of the large build
 held another 7.7 GB. The statistics
 unit's worst hold misses after the clock tree, up to 232 ps, were on the
-data inputs of its RAM macros. The register file's first iteration ended
-with 8,318 violations at a peak of 13.2 GB on three threads, and its third
-attempt stopped in the second. Its cell count in the table is that of
-synthesis, and its floorplan held about 43,000 instances with the tap
-cells.
-
-The register file's global routing was run again alone on the RTL of this
-release, by the flow's ``grt`` target with the unit's arguments, in about
-20 minutes at 1.4 GB. It found no overflow on any layer and used 18.7 % of
-the routing resources (32.9 % of M2 and 33.0 % of M3), so the flow wrote
-no congestion report. With the layer adjustment raised from the platform's
-0.25 to 0.65, two gcells overflowed by one track each, at the die's right
-edge on csr flip-flops that drive both an output port and the read
-multiplexer, and near the centre on nets of the event counters and the read
-multiplexer. The read multiplexer is the largest single cone (7,092 cells,
-about 18 % of the wire), and the 60 event counters are the largest group
-(about 14,500 cells). The earlier runs therefore ran out of memory because
-of the unit's size, 36,593 cells with about 4,870 tie cells and 3,300 port
-buffers that the flow adds, and not because of congestion. Their 13.2 GB on
-three threads is close to the 12.0 GiB in which transmission selection
-routed at 36,763 cells. A split of the read multiplexer into four
-registered groups was built and tested. It removed the two overflows of the
-tightened run and shortened the wire by 2.6 % for 273 more cells. It is not
-part of this release, because no congestion was found at the flow's
-settings. The register file has not been routed in the 20 GiB group.
+data inputs of its RAM macros.
 
 The statistics unit's first run with the core of section 5 passed macro
 placement and stopped in global routing at the 2 GiB cap of the steps run
@@ -1939,8 +1930,8 @@ table.
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
-                   cht_stream_filter and the reduced cht_regulator, cht_tx_select
-                   and cht_qm (sections 5.2 and 5.3)
+                   cht_stream_filter, cht_regs and the reduced cht_regulator,
+                   cht_tx_select and cht_qm (sections 5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``

@@ -158,6 +158,7 @@ are given in the following table.
 | Layout of transmission selection at reduced sizes (1 port), with the rebase of its projections after a step of synchronized time | as above | 39,996 cells, 18,014 um^2 core, setup +18 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 68 minutes (9 to global routing, 59 for detailed routing and timing), 12.9 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
+| Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 36,690 cells, 15,654 um^2 core, setup +81 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 110 minutes (27 to global routing, 83 for detailed routing and timing), 13.4 GiB. The earlier attempts, on a core of 30 % utilization under caps of 11 to 14 GiB, ran out of memory | make -C syn pnr-units PNR_UNITS=cht_regs |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (746,138 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 32 minutes on one job (19 to translate, 9 to compile, 3 to run), 3.2 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
