@@ -175,6 +175,7 @@ are given in the following table.
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
+| Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 402 runs. 394 passed and 8 failed in 2,857 s with three jobs, on a machine that also ran layouts. The 8 were the tests with the scapy tag check (top_damper_tags, top_edit_mode_change, top_three_hop and their variants), which failed because the checkout had no scapy environment (CI makes one). With it they passed when run again, in 120 s | make regress |
 | CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,122 s (35 min) on cores 0 and 1 of a machine that also ran whole-block synthesis, the netlist replay and the regression runs on its other cores, 265 passed, 0 failed: 229 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
@@ -203,7 +204,7 @@ is measured.
 | Issue | Reason | Measured by |
 |---|---|---|
 | CI on two cores took 2,122 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with synthesis, the netlist replay and regression runs. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
-| CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. The 173 runs of dv/regress.list were run without coverage on the RTL of this revision, 173 passed, 0 failed, in 847 s with four and five jobs on a machine that also ran the CI run and synthesis. make regress itself, with coverage, was not run on this revision | python3 scripts/run_tests.py --list dv/regress.list |
+| CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator, cht_tx_select and cht_qm are laid out to sign-off. cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run (synthesis notes, section 5.3) | make -C syn pnr |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
