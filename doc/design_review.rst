@@ -642,7 +642,11 @@ The findings and their coverage are listed in the following table.
        the cells, and were lowered to 45 %, 42 % and 35 %. The register
        file's global routing has no overflow at the flow's settings, so its
        runs failed on size and not on congestion, and its RTL was not
-       changed.
+       changed. It meets sign-off on a 15,654 um^2 core at a peak of
+       13.4 GiB (+81 ps setup at WC, +7 ps hold at BC). The statistics
+       unit's 255,006 um^2 core at 42 % still held 18.5 GB at 10 % of the
+       first iteration, so the unit is laid out at the small build's sizes
+       (91,478 um^2).
      - ``make -C syn pnr-units PNR_UNITS=cht_stream_filter`` and the runs
        of section 5.3 of the synthesis and pre-layout timing notes
    * - D-29
@@ -722,5 +726,9 @@ The findings and their coverage are listed in the following table.
      - medium
      - The queue manager's hold repair aims 20 ps above 0
        (HOLD_SLACK_MARGIN in syn/config.mk). The reduced queue manager then
-       meets sign-off with +14 ps of hold slack at BC.
-     - ``make -C syn pnr-reduced PNR_REDUCED=cht_qm``
+       meets sign-off with +14 ps of hold slack at BC. The reduced calendar
+       missed hold at BC by 0.6 ps in the same way, into a record RAM, and
+       its repair now aims 20 ps above 0 too. Its run with the margin has
+       not been made.
+     - ``make -C syn pnr-reduced PNR_REDUCED=cht_qm``,
+       ``make -C syn pnr-reduced PNR_REDUCED=cht_calendar``

@@ -1679,13 +1679,14 @@ Unit               Utilization  Aspect ratio  Reason
 =================  ===========  ============  ==================================
 cht_stream_filter  45 %         0.8           Eight fakeram7_2048x39 macros,
                                               166.6 um tall, placed in one row
-cht_stats          42 %         1             29 fakeram7_2048x39 and 3
-                                              fakeram_256x128 macros
+cht_stats          42 %         1             25 macros of four kinds at the
+                                              small build's sizes (5.1)
 cht_meter          35 %         1             54 macros, 44 of them register
                                               files of 8.4 by 33.6 um
 cht_qm             50 %         1             10 macros, core three times its
                                               cells' area at 30 %
-cht_calendar       40 %         1             2 macros, mostly flip-flops
+cht_calendar       40 %         1             2 macros, mostly flip-flops,
+                                              hold repair aimed 20 ps above 0
 =================  ===========  ============  ==================================
 
 At 55 % the stream filter's macros took 85 % of its core with their halos,
@@ -1748,7 +1749,16 @@ cht_qm         ports 2, streams 8, descriptors 512              39,323   10
 cht_regulator  ports 2, streams 256                             35,656   3
 cht_tx_select  ports 1                                          39,996   0
 cht_meter      None                                             39,402   54
+cht_stats      None                                             28,898   25
 =============  ===============================================  =======  ======
+
+The statistics unit has 28,981 cells at the large build's sizes, but its
+29 fakeram7_2048x39 macros need a core of 255,006 um^2 at 42 %, and the
+detailed router held 18.5 GB at 10 % of its first iteration there on two
+threads (section 5.3). At the small build's sizes it keeps every RAM kind,
+with 3 fakeram7_2048x39, 8 fakeram_256x128, 11 fakeram_256x64 and 3
+fakeram7_64x256, on a core of 91,478 um^2. Its row was counted by the
+flow's synthesis step with the arguments of ``make -C syn pnr-reduced``.
 
 The calendar cannot go below 64 slots, because its selector is built from
 groups of 32. With 8 staging entries it had 40,454 cells. The run that keeps
@@ -1876,49 +1886,54 @@ size and not on congestion, so its RTL was not changed. A split of the read
 multiplexer into four registered groups, which removed those two overflows
 for 273 more cells, is not part of this release.
 
-5.3 Runs that did not end
--------------------------
+5.3 Runs that did not meet sign-off
+-----------------------------------
 
-The earlier runs of the statistics unit were made one
-at a time in the same way, with the unit named in PNR_UNITS, capped at
-11 GiB or 14 GiB of address space, on the cores of 30 % utilization. They
-are listed in the following table with the stage they reached, together
-with the first attempt of the reduced calendar, which was made like the
-runs of section 5.2 and stopped by hand after its first iteration to free
-the machine for the full regression and the CI run. The cells are those of the floorplan, before buffering, and the
-slacks are the flow's estimates after global routing. A dash marks a figure
-that the run's logs do not give.
+The runs of this release that did not meet sign-off are listed in the
+following table, with the stage they reached. They were made like the runs
+of section 5.2, with the steps up to global routing run ahead in a memory
+group of 2 GiB and detailed routing and timing by the make target in the
+20 GiB group, on four cores with two router threads.
 
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
-Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold BC  End
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
-cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
-                                                                                     machine's memory after 84 min
-cht_calendar reduced   40,905  2       14,261       0             -1        --       Detailed routing, stopped after its
-                                                                                     first iteration (10,715 violations,
-                                                                                     25 min, 12.1 GB) to free the machine
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
+=====================  ======  ======  ===========  ========  =======  =====================================
+Design                 Cells   Macros  Core (um^2)  Setup WC  Hold BC  End
+=====================  ======  ======  ===========  ========  =======  =====================================
+cht_calendar reduced   40,234  2       14,261       +3        -0.6     Routed, 0 DRC, 0 unrouted nets,
+                                                                       hold missed at BC (TNS -0.7 ps)
+cht_stats              28,981  32      255,006      --        --       Detailed routing, stopped by hand at
+                                                                       18.5 GB in its first iteration
+=====================  ======  ======  ===========  ========  =======  =====================================
 
-Each run passed floorplan, power grid, placement, clock tree synthesis and
-global routing, and stopped in detailed routing. The router's memory grows
-during its first iteration, and its shape count grows with the die area,
-which the 30 % core utilization set from the macros' area as well as the
-cells'. The queue manager's first attempt (45,670 um^2) reached 15.7 GB at
-40 % of its first iteration, and the stream filter's first two (95,274
-um^2, 6.4 million V1 shapes) 5.9 GB at 10 %, before the cores of section 5
-brought both to the end (section 5.2). The statistics run was at 8.8 GB
-when the kernel stopped it, while a synthesis timing run of the large build
-held another 7.7 GB. The statistics
-unit's worst hold misses after the clock tree, up to 232 ps, were on the
-data inputs of its RAM macros.
+The reduced calendar, in its second attempt and the first to reach the end,
+was routed by ``make -C syn pnr-reduced PNR_REDUCED=cht_calendar`` in 79
+minutes after 31 minutes to global routing, at a peak of 12.2 GiB. The
+router left 10,715 violations after its first iteration and 2,164, 1,526,
+29, 4, 4 and 0 after the next ones. Clock tree synthesis found no hold
+violation, and setup is met by 3 ps at WC with +24.7 ps of hold slack at WC
+and +545 ps of setup slack at BC. Two paths miss hold at BC, from the
+update_q flip-flops to the data pins of a record RAM tile, by 0.59 ps and
+0.10 ps on extracted wires. This is the miss that the queue manager showed
+with the repair aimed at 0 (section 5.2), and syn/config.mk now aims the
+calendar's repair 20 ps above 0 as well. That run has not been made.
 
-The statistics unit's first run with the core of section 5 passed macro
-placement and stopped in global routing at the 2 GiB cap of the steps run
-ahead (2.1 GB, after 11 minutes), and it was not run again in the 20 GiB
-group. The reduced cht_meter stopped in macro placement at 50 % (section 5)
-and was not run again at 35 %. It did not reach detailed routing, and neither did the whole small build (``make -C syn
-pnr-small``), because the machine runs one detailed routing at a time and
-the runs above took its time.
+The statistics unit at the large build's sizes passed every step to global
+routing in 34 minutes (1,811 hold buffers in clock tree synthesis), and its
+detailed routing held 13.3 GB after 6 minutes and 18.5 GB after 16
+minutes, at 10 % of its first iteration. It was stopped by hand before the
+20 GiB cap, and the unit is laid out at the small build's sizes instead
+(section 5.1). The earlier runs on a core of 30 % (357,115 um^2) stopped in
+detailed routing on the machine's memory. The router's memory grows with
+the die, because the power grid's rails and vias count as shapes on every
+row, and this die is mostly RAM macros.
+
+The reduced statistics unit and the reduced meter had not finished when
+this release was stated. The reduced statistics unit passed global routing
+in 24 minutes (3,533 hold buffers in clock tree synthesis) and was in
+detailed routing. The meter's global routing needs more than the 2 GiB
+allowed beside a routing run (it was stopped at 2.1 GB after 17 minutes,
+with its overflow removed), so its whole flow runs in the 20 GiB group
+after the statistics unit. The whole small build (``make -C syn
+pnr-small``) was not started.
 
 6. Known issues
 ===============
@@ -1931,7 +1946,9 @@ Design             Issue                                                        
 =================  ===============================================================  =========================================
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
                    cht_stream_filter, cht_regs and the reduced cht_regulator,
-                   cht_tx_select and cht_qm (sections 5.2 and 5.3)
+                   cht_tx_select and cht_qm. The reduced cht_calendar misses
+                   hold at BC by 0.6 ps, and the reduced cht_stats and
+                   cht_meter had not finished (sections 5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``

@@ -123,6 +123,9 @@ else ifeq ($(DESIGN_NAME),cht_qm)
   export HOLD_SLACK_MARGIN = 20
 else ifeq ($(DESIGN_NAME),cht_calendar)
   CORE_UTILIZATION        = 40
+  # Its routed run missed hold at BC by 0.6 ps into a record RAM, as the
+  # queue manager's did, so the repair aims 20 ps above 0 here too
+  export HOLD_SLACK_MARGIN = 20
 endif
 export PLACE_DENSITY      = 0.55
 # A halo of 2 um left channels between the statistics RAMs too narrow for the

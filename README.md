@@ -6,6 +6,10 @@ decides when each frame may leave. The large build serves 16 ports at
 10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at 480 MHz on ASAP7,
 with an APB clock of up to 100 MHz.
 
+This is release 1.0. Section 4 gives its measured results, each with the
+test or make target that measured it, and section 5 lists what it does not
+meet and what was not run.
+
 ```
                   +------------------------------------ cht_tm -------------------------------------------+
  descriptors ---->| stream filter --> meter engine --> regulators and --> queue manager ==> shaper queues |
@@ -159,12 +163,13 @@ are given in the following table.
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 36,690 cells, 15,654 um^2 core, setup +81 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 110 minutes (27 to global routing, 83 for detailed routing and timing), 13.4 GiB. The earlier attempts, on a core of 30 % utilization under caps of 11 to 14 GiB, ran out of memory | make -C syn pnr-units PNR_UNITS=cht_regs |
+| Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (746,138 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 32 minutes on one job (19 to translate, 9 to compile, 3 to run), 3.2 GB peak | make -C syn gate-verilator |
 | Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
 | Same, netlist of an earlier make -C syn synth-small run of this release with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, and make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced PNR_REDUCED=cht_stats for the statistics unit |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (878 of 881), 99.3 % of branches (1,036 of 1,043) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
 | Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage, in the same CI run |
@@ -182,13 +187,16 @@ are given in the following table.
 smallest first, with every run capped in memory. Units under 40,000 cells at
 the large build's sizes are laid out at those sizes, and the larger ones at
 the reduced sizes of syn/cht_reduced_pkg.sv (synthesis notes, section 5.1).
+The statistics unit is also laid out at reduced sizes, the small build's,
+because its large-build RAM macros need a die past the router's memory.
 The small build whole is also past 40,000 cells, so it is laid out unit by
 unit too, at the small build's sizes where a unit is under 40,000 cells
-there. Of those runs only the meter's is in the flow, because its reduced
-size is the small build's own. The time base, the egress editor, the
-stream filter, the regulator stage, the queue manager and transmission
-selection meet sign-off. The other units have not been laid out to the end
-(see the known issues).
+there. Of those runs only the meter's and the statistics unit's are in the
+flow, because their reduced sizes are the small build's own. The time base,
+the egress editor, the stream filter, the register file, the regulator
+stage, the queue manager and transmission selection meet sign-off. The
+reduced calendar is routed with no DRC and misses hold at BC by 0.6 ps, and
+the statistics unit and the meter had not finished (see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
@@ -206,7 +214,8 @@ is measured.
 | CI on two cores took 2,122 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with synthesis, the netlist replay and regression runs. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| Only cht_time_base, cht_editor, cht_stream_filter and the reduced cht_regulator, cht_tx_select and cht_qm are laid out to sign-off. cht_stats and cht_regs (two or more attempts each, all out of memory in detailed routing on the old cores) and the reduced cht_meter have not been routed with the cores sized for their macros and the 20 GiB memory group. The reduced cht_calendar's first attempt was stopped by hand after its first detailed routing iteration (10,715 violations, 12.1 GB) | Detailed routing takes one to two hours a design, and the machine runs one at a time. cht_stats' steps up to global routing need more than the 2 GiB allowed beside a routing run (synthesis notes, section 5.3) | make -C syn pnr |
+| The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. Its repair now aims 20 ps above 0, as the queue manager's does, and that run has not been made | Its second attempt was the first to reach the end. The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
+| The statistics unit at the large build's sizes does not fit the router's memory (18.5 GB at 10 % of its first detailed routing iteration on a 255,006 um^2 core), so it is laid out at the small build's sizes. That run and the reduced meter's had not finished when this release was stated | The die is mostly RAM macros, and the router's memory grows with the die. The meter's global routing needs more than the 2 GiB allowed beside a routing run, so its whole flow runs after the statistics unit (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_stats, make -C syn pnr-reduced PNR_REDUCED=cht_meter |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
