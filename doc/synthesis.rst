@@ -214,8 +214,8 @@ The cell count, area including RAM macros and worst slacks of each unit run
 are given in the following table. Slacks are in picoseconds, and negative
 values are misses. Each row was measured by
 ``make -C syn synth-unit UNIT=<unit>``. Apart from cht_editor, cht_calendar,
-cht_meter and cht_stats, the rows were measured on earlier revisions of the
-units, as noted under the table. No other row was re-measured after the
+cht_meter, cht_regs and cht_stats, the rows were measured on earlier
+revisions of the units, as noted under the table. No other row was re-measured after the
 frames-in-flight count was added to cht_qm.
 
 =================  =======  ======  ===========  ========  ===================  =======
@@ -225,7 +225,7 @@ cht_time_base      1,120    0       156.8        501       1,296                
 cht_editor         10,171   0       1,446.4      301       1,060                -12
 cht_tx_select      390,906  2       51,503       -526      127                  -6
 cht_stream_filter  11,324   8       28,335.4     -28       1,352                -12
-cht_regs           36,593   0       4,682.2      451       1,335                -12
+cht_regs           36,690   0       4,707.9      396       1,320                -12
 cht_qm             159,578  120     299,958      112       521                  -12
 cht_calendar       438,678  16      59,972.9     -419      320                  14
 cht_meter          105,499  52      119,244.7    426       976                  -0.06
@@ -234,12 +234,13 @@ cht_stats          28,981   32      106,136.5    564       762                  
 =================  =======  ======  ===========  ========  ===================  =======
 
 The cht_editor row was measured at the large build's sizes with mac_bytes
-driven from a flip-flop (section 3.2). The cht_regulator, cht_regs and
-cht_tx_select rows were measured on the revisions of those units in this
-release, before the last change to the regulator's eligibility of damped
-frames. The cht_tx_select row also predates the two channels of frame
-preemption, which were measured at the reduced size only (section 3.14).
-The cht_stats row was measured
+driven from a flip-flop (section 3.2). The cht_regs row was measured on the
+RTL of release 1.0, with the clock crossing bounds of section 2.1. The
+cht_regulator and cht_tx_select rows were measured on earlier revisions of
+those units in that release, before the last change to the regulator's
+eligibility of damped frames. The cht_tx_select row also predates the two
+channels of frame preemption, which were measured at the reduced size only
+(section 3.14). The cht_stats row was measured
 after its counters moved to one-port RAMs (section 3.6). Before that change
 the unit had 34,805 cells, 188 macros, 56,340.1 um^2, +685 ps of setup slack
 and +774 ps register to register. The cht_tx_select miss of 526 ps runs
@@ -1788,13 +1789,14 @@ Unit               Utilization  Aspect ratio  Reason
 =================  ===========  ============  ==================================
 cht_stream_filter  45 %         0.8           Eight fakeram7_2048x39 macros,
                                               166.6 um tall, placed in one row
-cht_stats          42 %         1             29 fakeram7_2048x39 and 3
-                                              fakeram_256x128 macros
+cht_stats          42 %         1             25 macros of four kinds at the
+                                              small build's sizes (5.1)
 cht_meter          35 %         1             54 macros, 44 of them register
                                               files of 8.4 by 33.6 um
 cht_qm             50 %         1             10 macros, core three times its
                                               cells' area at 30 %
-cht_calendar       40 %         1             2 macros, mostly flip-flops
+cht_calendar       40 %         1             2 macros, mostly flip-flops,
+                                              hold repair aimed 20 ps above 0
 =================  ===========  ============  ==================================
 
 At 55 % the stream filter's macros took 85 % of its core with their halos,
@@ -1859,7 +1861,16 @@ cht_qm         ports 2, streams 8, descriptors 512              39,323   10
 cht_regulator  ports 2, streams 256                             35,656   3
 cht_tx_select  ports 1                                          46,988   0
 cht_meter      None                                             39,402   54
+cht_stats      None                                             28,898   25
 =============  ===============================================  =======  ======
+
+The statistics unit has 28,981 cells at the large build's sizes, but its
+29 fakeram7_2048x39 macros need a core of 255,006 um^2 at 42 %, and the
+detailed router held 18.5 GB at 10 % of its first iteration there on two
+threads (section 5.3). At the small build's sizes it keeps every RAM kind,
+with 3 fakeram7_2048x39, 8 fakeram_256x128, 11 fakeram_256x64 and 3
+fakeram7_64x256, on a core of 91,478 um^2. Its row was counted by the
+flow's synthesis step with the arguments of ``make -C syn pnr-reduced``.
 
 The calendar cannot go below 64 slots, because its selector is built from
 groups of 32. With 8 staging entries it had 40,454 cells. The run that keeps
@@ -1917,6 +1928,7 @@ cht_regulator reduced  35,003  3       29,441       31 %         +103      0    
 cht_tx_select reduced  39,996  0       18,014       31 %         +18       0         +17      0        0         0    68          12.9
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
 cht_qm reduced         39,323  10      27,420       52 %         +78       0         +14      0        0         0    107         14.8
+cht_regs               36,690  0       15,654       34 %         +81       0         +7       0        0         0    110         13.4
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
 Every design in the table meets the sign-off
@@ -1973,76 +1985,71 @@ router left 12,630 violations after its first iteration and 1,879, 1,443,
 83, 15, 10, 10 and 0 after the next ones, at a peak of 14.8 GiB. The unit
 has +62 ps of hold slack at WC and +528 ps of setup slack at BC.
 
-5.3 Runs that did not end
--------------------------
+The register file meets sign-off on the RTL of this release, in its first
+run in the 20 GiB group. Its flow ran to global routing in 27 minutes in a
+memory group of 2 GiB, and then through detailed routing and timing by
+``make -C syn pnr-units PNR_UNITS=cht_regs`` in 83 minutes on four cores
+with two router threads, which the table's wall time adds. Clock tree
+synthesis found no hold violation. The router left 9,127 violations after
+its first iteration and 1,322, 759, 29, 2, 2 and 0 after the next ones, at
+a peak of 13.4 GiB. The unit has +22 ps of hold slack at WC and +579 ps of
+setup slack at BC. Its global routing had found no overflow on any layer,
+using 18.7 % of the routing resources, and with the layer adjustment raised
+from the platform's 0.25 to 0.65 only two gcells overflowed by one track.
+The earlier runs, on cores of 30 % utilization under caps of 11 GiB and
+14 GiB beside synthesis runs, had therefore run out of memory on the unit's
+size and not on congestion, so its RTL was not changed. A split of the read
+multiplexer into four registered groups, which removed those two overflows
+for 273 more cells, is not part of this release.
 
-The earlier runs of the statistics unit and the register file were made one
-at a time in the same way, with the unit named in PNR_UNITS, capped at
-11 GiB or 14 GiB of address space, on the cores of 30 % utilization. They
-are listed in the following table with the stage they reached, together
-with the first attempt of the reduced calendar, which was made like the
-runs of section 5.2 and stopped by hand after its first iteration to free
-the machine for the full regression and the CI run. The cells are those of the floorplan, before buffering, and the
-slacks are the flow's estimates after global routing. A dash marks a figure
-that the run's logs do not give.
+5.3 Runs that did not meet sign-off
+-----------------------------------
 
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
-Design                 Cells   Macros  Core (um^2)  Hold buffers  Setup WC  Hold BC  End
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
-cht_stats              29,733  32      357,115      2,776         +51       +6       Detailed routing, stopped by the
-                                                                                     machine's memory after 84 min
-cht_regs               36,593  0       15,715       0             --        --       Detailed routing, out of memory at
-                                                                                     the 14 GiB cap in its second
-                                                                                     iteration (third attempt)
-cht_calendar reduced   40,905  2       14,261       0             -1        --       Detailed routing, stopped after its
-                                                                                     first iteration (10,715 violations,
-                                                                                     25 min, 12.1 GB) to free the machine
-=====================  ======  ======  ===========  ============  ========  =======  =====================================
+The runs of this release that did not meet sign-off are listed in the
+following table, with the stage they reached. They were made like the runs
+of section 5.2, with the steps up to global routing run ahead in a memory
+group of 2 GiB and detailed routing and timing by the make target in the
+20 GiB group, on four cores with two router threads.
 
-Each run passed floorplan, power grid, placement, clock tree synthesis and
-global routing, and stopped in detailed routing. The router's memory grows
-during its first iteration, and its shape count grows with the die area,
-which the 30 % core utilization set from the macros' area as well as the
-cells'. The queue manager's first attempt (45,670 um^2) reached 15.7 GB at
-40 % of its first iteration, and the stream filter's first two (95,274
-um^2, 6.4 million V1 shapes) 5.9 GB at 10 %, before the cores of section 5
-brought both to the end (section 5.2). The statistics run was at 8.8 GB
-when the kernel stopped it, while a synthesis timing run of the large build
-held another 7.7 GB. The statistics
-unit's worst hold misses after the clock tree, up to 232 ps, were on the
-data inputs of its RAM macros. The register file's first iteration ended
-with 8,318 violations at a peak of 13.2 GB on three threads, and its third
-attempt stopped in the second. Its cell count in the table is that of
-synthesis, and its floorplan held about 43,000 instances with the tap
-cells.
+=====================  ======  ======  ===========  ========  =======  =====================================
+Design                 Cells   Macros  Core (um^2)  Setup WC  Hold BC  End
+=====================  ======  ======  ===========  ========  =======  =====================================
+cht_calendar reduced   40,234  2       14,261       +3        -0.6     Routed, 0 DRC, 0 unrouted nets,
+                                                                       hold missed at BC (TNS -0.7 ps)
+cht_stats              28,981  32      255,006      --        --       Detailed routing, stopped by hand at
+                                                                       18.5 GB in its first iteration
+=====================  ======  ======  ===========  ========  =======  =====================================
 
-The register file's global routing was run again alone on the RTL of this
-release, by the flow's ``grt`` target with the unit's arguments, in about
-20 minutes at 1.4 GB. It found no overflow on any layer and used 18.7 % of
-the routing resources (32.9 % of M2 and 33.0 % of M3), so the flow wrote
-no congestion report. With the layer adjustment raised from the platform's
-0.25 to 0.65, two gcells overflowed by one track each, at the die's right
-edge on csr flip-flops that drive both an output port and the read
-multiplexer, and near the centre on nets of the event counters and the read
-multiplexer. The read multiplexer is the largest single cone (7,092 cells,
-about 18 % of the wire), and the 60 event counters are the largest group
-(about 14,500 cells). The earlier runs therefore ran out of memory because
-of the unit's size, 36,593 cells with about 4,870 tie cells and 3,300 port
-buffers that the flow adds, and not because of congestion. Their 13.2 GB on
-three threads is close to the 12.0 GiB in which transmission selection
-routed at 36,763 cells. A split of the read multiplexer into four
-registered groups was built and tested. It removed the two overflows of the
-tightened run and shortened the wire by 2.6 % for 273 more cells. It is not
-part of this release, because no congestion was found at the flow's
-settings. The register file has not been routed in the 20 GiB group.
+The reduced calendar, in its second attempt and the first to reach the end,
+was routed by ``make -C syn pnr-reduced PNR_REDUCED=cht_calendar`` in 79
+minutes after 31 minutes to global routing, at a peak of 12.2 GiB. The
+router left 10,715 violations after its first iteration and 2,164, 1,526,
+29, 4, 4 and 0 after the next ones. Clock tree synthesis found no hold
+violation, and setup is met by 3 ps at WC with +24.7 ps of hold slack at WC
+and +545 ps of setup slack at BC. Two paths miss hold at BC, from the
+update_q flip-flops to the data pins of a record RAM tile, by 0.59 ps and
+0.10 ps on extracted wires. This is the miss that the queue manager showed
+with the repair aimed at 0 (section 5.2), and syn/config.mk now aims the
+calendar's repair 20 ps above 0 as well. That run has not been made.
 
-The statistics unit's first run with the core of section 5 passed macro
-placement and stopped in global routing at the 2 GiB cap of the steps run
-ahead (2.1 GB, after 11 minutes), and it was not run again in the 20 GiB
-group. The reduced cht_meter stopped in macro placement at 50 % (section 5)
-and was not run again at 35 %. It did not reach detailed routing, and neither did the whole small build (``make -C syn
-pnr-small``), because the machine runs one detailed routing at a time and
-the runs above took its time.
+The statistics unit at the large build's sizes passed every step to global
+routing in 34 minutes (1,811 hold buffers in clock tree synthesis), and its
+detailed routing held 13.3 GB after 6 minutes and 18.5 GB after 16
+minutes, at 10 % of its first iteration. It was stopped by hand before the
+20 GiB cap, and the unit is laid out at the small build's sizes instead
+(section 5.1). The earlier runs on a core of 30 % (357,115 um^2) stopped in
+detailed routing on the machine's memory. The router's memory grows with
+the die, because the power grid's rails and vias count as shapes on every
+row, and this die is mostly RAM macros.
+
+The reduced statistics unit and the reduced meter had not finished when
+this release was stated. The reduced statistics unit passed global routing
+in 24 minutes (3,533 hold buffers in clock tree synthesis) and was in
+detailed routing. The meter's global routing needs more than the 2 GiB
+allowed beside a routing run (it was stopped at 2.1 GB after 17 minutes,
+with its overflow removed), so its whole flow runs in the 20 GiB group
+after the statistics unit. The whole small build (``make -C syn
+pnr-small``) was not started.
 
 6. Known issues
 ===============
@@ -2054,8 +2061,10 @@ table.
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
-                   cht_stream_filter and the reduced cht_regulator, cht_tx_select
-                   and cht_qm (sections 5.2 and 5.3)
+                   cht_stream_filter, cht_regs and the reduced cht_regulator,
+                   cht_tx_select and cht_qm. The reduced cht_calendar misses
+                   hold at BC by 0.6 ps, and the reduced cht_stats and
+                   cht_meter had not finished (sections 5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``
