@@ -228,9 +228,13 @@ each condition is listed in the following table.
        synchronized time, built once with every swap at its earliest and
        once at its latest time. In the run state the guard band is judged
        from bounds of the budget. The start time A lies between s + lead
-       and a bound of G(p) that follows the projection rule of section 10.4
-       with the largest lead and ns_per_byte of any bank, and the close time
-       between the ends of the current and the following entry
+       and a bound formed by the rule of the channel of the class (section
+       13.4), from bounds of Ge(p) and Ga(p) that follow the projection rule
+       of section 10.4 with the largest lead and ns_per_byte of any bank.
+       The bound of Ga(p) also advances with s in every cycle in which
+       ``hold_request`` of the port is high, and h is the largest holdover
+       written since the last core reset. The close time lies between the
+       ends of the current and the following entry
    * - The credit is 0 or more
      - A lower and an upper bound of every CBS credit, run through the four
        rules of section 10.5 in every cycle, with the advance of
@@ -346,6 +350,17 @@ Every large-build top-level test also ran with the check in ``make
 regress``, and all passed. top_egress_strict_large judged 854 of its 960
 dequeues, 709 of them after waiting while a higher class was dequeued, and
 skipped none.
+
+Once the check formed the start time of each channel (section 13.4), the
+first deliberate test bug of the table was made again in a copy, on line 273
+of the same file after its rewrite, and run with ``make test
+TESTS='top_preempt_core_reset_small top_egress_strict_small
+top_preempt_smoke_small top_preempt_hold_release_small' JOBS=2``. The
+priority check failed all four. In top_preempt_hold_release_small it took
+class 0 of the preemptable channel of the held port 1 while class 1 of the
+same channel was eligible in a running list. With the check of this revision
+and the unchanged design, top_egress_strict_small and top_gates_small judge
+and skip the same dequeues as in the table above.
 
 3. Targets
 ----------
@@ -1339,7 +1354,7 @@ top_preempt_line_rate           large  9,599 descriptors in 19,352 cycles (0.496
                                        outside its window among 9,539 judged (61 exempt near
                                        the list start). Longest loop from request to the MAC's
                                        first beat 93 cycles on both channels
-top_preempt_core_reset          small  Fails, listed as a known issue (section 9)
+top_preempt_core_reset          small  Passes, 387 dequeues, 304 judged, 1 skipped (gate)
 top_preempt_apb_reset           small  Passes
 ==============================  =====  =========================================================
 
@@ -1427,27 +1442,81 @@ on every port.
 6. Mutants
 ----------
 
-Thirty-one one-line faults are kept in ``dv/mutants/mutants.tsv``, thirty
-drawn by ``scripts/mutants.py`` across the units and one written by hand. They are deliberate test bugs, each
-applied to a copy of the repository and run against the test named in its
-row. The rows of a unit run in CI (``make mutants``) once the unit's own
-tests pass, and every unit's rows run in CI. The
-damper shares rtl/regulator/ with the regulator, so the script tells the two
-apart by file name. ``mutants.py relocate`` follows a row whose line has
-moved without a change of its text, and a row whose text is gone leaves the
-table. In the first run of the full table, rows 26 (the regulator's table
-read slot) and 28 (the damper's link-delay RAM enable) survived. The cases
-regulator_table_slot and the bank check of the damper tables in every
-regulator unit test were added, and both rows are now killed. Rows 13 and 15
-are waived as equivalent, with the reasons given in the table.
+Thirty-nine one-line faults are kept in ``dv/mutants/mutants.tsv``,
+thirty-eight drawn by ``scripts/mutants.py`` across the units and one written
+by hand. They are deliberate test bugs, each applied to a copy of the
+repository and run against the test named in its row. The rows of a unit run
+in CI (``make mutants``) once the unit's own tests pass, and every unit's rows
+run in CI. The damper shares rtl/regulator/ with the regulator, so the script
+tells the two apart by file name. ``mutants.py relocate`` follows a row whose
+line has moved without a change of its text, and a row whose text is gone
+leaves the table. In the first run of the full table, rows 26 (the
+regulator's table read slot) and 28 (the damper's link-delay RAM enable)
+survived. The cases regulator_table_slot and the bank check of the damper
+tables in every regulator unit test were added, and both rows are now killed.
+Rows 13 and 15 are waived as equivalent, with the reasons given in the table.
+
+A row that its test does not kill can also pass by proof. ``mutants.py run``
+then runs ``dv/mutants/proofs/row<id>.eqy`` with eqy, which reads the product
+as gold and the mutated copy as gate. The row passes only if eqy ends with
+PASS. A missing eqy, a failed proof or a proof longer than 30 minutes leaves
+the row survived.
 
 Row 7 (the check FIFO compare of the calendar's pick condition) left the
 table when that condition was rewritten, and row 32 was drawn in its place.
 Row 20 (the tag stage's output step condition) left the table when strip
 mode was made to take one beat per cycle, and row 34 was drawn in the same
-unit in its place (seed editor-tag-rework). Row 33 was written by hand. It lets a clear of IRQ_STATUS win over an event
-of the same flag in the same cycle, which regs_irq_meet catches through a
-one-cycle drop of ``irq``.
+unit in its place (seed editor-tag-rework). Row 33 was written by hand. It
+lets a clear of IRQ_STATUS win over an event of the same flag in the same
+cycle, which regs_irq_meet catches through a one-cycle drop of ``irq``.
+
+6.1 Frame preemption rows
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 35 to 42 were drawn on the lines that frame preemption changed, with
+seed frame-preemption and the option ``--since main``, which keeps the draw
+to lines that differ from branch main. Five rows fall in transmission
+selection, one in the queue manager and two in the register counters, and
+four of the eight are control lines. The queue manager has four changed lines
+that the script can mutate, all of them data lines. The draw was therefore
+changed to fill a short control share from the data lines. The top level
+changed as well but is not a unit of the table, so no row was drawn there.
+The test of each row was chosen among the preemption cases after the draw,
+as the one that exercises its line.
+
+The five tests passed on the product before the rows were run. The results
+of ``mutants.py run --jobs 2 35 36 37 38 39 40 41 42`` with ``COVERAGE=1``
+are given in the following table.
+
+===  =========  ======================================  ====================================  ==========================================
+Row  Unit       Line                                    Test                                  Result
+===  =========  ======================================  ====================================  ==========================================
+35   tx_select  Drain condition of a rebase sweep       tx_select_preempt_sync_step_small     Killed, ``dequeue_valid`` against the
+                                                                                              reference
+36   tx_select  Enable of the all-frames projection     tx_select_preempt_sync_step_small     Killed, ``dequeue_valid`` against the
+                                                                                              reference
+37   tx_select  Port match of a projection update       tx_select_preempt_mixed_random_small  Killed, ``dequeue_valid`` against the
+                                                                                              reference
+38   tx_select  Class frame leaving its channel         tx_select_preempt_swap_small          Killed, ``dequeue_valid`` against the
+                                                                                              reference
+39   tx_select  Tail of the in-flight class FIFO        tx_select_preempt_swap_small          Killed by assertion ``a_sent_in_flight``
+40   regs       Enable of a port's FCS counter          regs_channels_small                   Survived, proved equivalent
+41   regs       FCS events of both channels             regs_channels_small                   Killed, counter read 0xFFFFFFFF, expected 1
+42   qm         Frames in flight per channel            qm_channel_stall_small                Killed, ``port_allow`` low with 4 frames
+                                                                                              in flight
+===  =========  ======================================  ====================================  ==========================================
+
+Row 40 turns the counter's enable ``fcs_events != '0`` into
+``fcs_events != '1``. The events of two channels add up to at most 2 and
+never to all ones, so the counter is enabled in every cycle and adds zero in
+a cycle without an event, which leaves its value unchanged. ``row40.eqy``
+proves this with the eqy ``sat`` strategy (temporal induction of at most 5
+steps on every partition) on ``cht_regs_counters`` with its default
+parameters, those of the large build. The small build has the same per-port
+logic for fewer ports and is not proved on its own. The row survived its
+test in the first run and passed by this proof when it was run again alone,
+in 89 s with its test. The same proof ended in FAIL when it was run by hand
+on the copy of row 41, so it can fail.
 
 7. Proofs
 ---------
@@ -1584,11 +1653,17 @@ recorded on the RTL and replayed on the netlist in three steps:
 
 The test brings the block up over APB with four shaped and two unshaped
 streams, a regulator and damper on one shaped stream and a meter on another,
-all written to the shadow bank and made active by one swap. It then sends
-256 frames of at most 256 bytes, shaped, unshaped and best-effort in turn,
-from two ingress ports to all eight egress ports, which run the three edit
-modes. The two ingress ports and the few streams keep the bring-up and the
-statistics read at the end short, because every cycle costs time in Icarus.
+all written to the shadow bank and made active by one swap. Classes 0 and 4
+of ports 0 to 3 are made preemptable by the same swap. The test then sends
+256 frames, shaped, unshaped and best-effort in turn, from two ingress ports
+to all eight egress ports, which run the three edit modes. Unshaped and
+best-effort frames of class 0 to ports 0 to 3 are 1,000 to 1,514 bytes long
+and every other frame is at most 256 bytes, so short express frames can
+interrupt the long preemptable ones. The test fails unless each of ports 0
+to 3 delivers frames on both channels and at least one preemptable frame is
+paused. No gate list runs, so ``hold_request`` stays low. The two ingress
+ports and the few streams keep the bring-up and the statistics read at the
+end short, because every cycle costs time in Icarus.
 
 The bench checks the following values for unknown or floating bits before
 every recorded event once both resets have been released, which covers
@@ -1598,8 +1673,9 @@ every point at which the testbench samples.
 | Value                                          | Checked                          |
 +================================================+==================================+
 | desc_ready, rdreq_valid, discard_valid,        | Always                           |
-| s_axis_tready, m_axis_tvalid, pready, pslverr, |                                  |
-| irq, local_time                                |                                  |
+| s_axis_tready, m_axis_tvalid,                  |                                  |
+| s_axis_pre_tready, m_axis_pre_tvalid,          |                                  |
+| hold_request, pready, pslverr, irq, local_time |                                  |
 +------------------------------------------------+----------------------------------+
 | Valid and ready of every probed net,           | Always                           |
 | init_done, tq_nonempty                         |                                  |
@@ -1607,8 +1683,8 @@ every point at which the testbench samples.
 | rdreq, discard, release entry, dequeue, head   | While the valid is high, at a    |
 | check request and response                     | clk edge                         |
 +------------------------------------------------+----------------------------------+
-| m_axis_tdata, tkeep, tlast and tuser of a port | While the port's tvalid is high, |
-|                                                | at a clk edge                    |
+| m_axis_tdata, tkeep, tlast and tuser of a      | While the port's tvalid on that  |
+| port, and the same of m_axis_pre               | channel is high, at a clk edge   |
 +------------------------------------------------+----------------------------------+
 | prdata, pslverr                                | In an access phase with pready   |
 |                                                | high, at a pclk edge             |
@@ -1696,9 +1772,9 @@ Target                            Action
 ``make -C syn gate-verilator``    Record, replay on the netlist in Verilator,
                                   replay into the testbench
 ``make -C syn gate-rtl``          The same flow with the RTL in place of the
-                                  netlist (built by Verilator), then a replay
-                                  of a trace with flipped data bits, which
-                                  must fail
+                                  netlist (built by Verilator), then replays
+                                  of three traces, each with one output bit
+                                  flipped, which must all fail
 ``GATE_NETLIST=file``             Netlist to simulate, by default
                                   ``build/syn/results/asap7/cht_tm_small/base/1_2_yosys.v``
                                   (``1_synth.v`` where the flow writes one)
@@ -1725,23 +1801,32 @@ in the timing of a reset or clock-domain crossing. Zero-delay simulation
 finds no timing fault, and the probed nets are found by their RTL names,
 which the netlist keeps because its hierarchy is kept.
 
-The runs made so far are listed in the following table. The netlist is
-that of ``make -C syn synth-small`` on this release, with 765,286 cell
-instances, of which 76,376 are DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops.
-The Verilator run used a new synthesis of the same release, with 765,887 cell
-instances and the same flip-flops.
+The runs made so far are listed in the following table. Only the gate-rtl
+run was made on the RTL with the preemptable channel. The netlist runs were
+made on the RTL before it, with a ``gate_smoke`` that had no preemptable
+class, and no netlist stage (gate, gate-netlist, gate-verilator) has been
+run on the RTL with both channels. The netlist is that of ``make -C syn
+synth-small`` on that RTL, with 765,286 cell instances, of which 76,376 are
+DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops. The Verilator run used a new
+synthesis of the same release, with 765,887 cell instances and the same
+flip-flops.
 
 +-----------------------------------------------+---------------------------------+
 | Run                                           | Result                          |
 +===============================================+=================================+
-| ``make -C syn gate-rtl`` (RTL in place of the | Passed. 38,434 clk and 8,027    |
+| ``make -C syn gate-rtl`` (RTL in place of the | Passed. 66,805 clk and 13,952   |
 | netlist)                                      | pclk edges matched the          |
 |                                               | recording, 256 frames accepted, |
-|                                               | 248 delivered, 8 dropped by the |
-|                                               | meter, 13,234 checks, as in the |
-|                                               | recording run. The corrupted    |
-|                                               | trace failed on a scoreboard    |
-|                                               | mismatch. 4 min 20 s.           |
+|                                               | 242 delivered, 26 of them on    |
+|                                               | the preemptable channel with    |
+|                                               | one pause, 14 dropped by the    |
+|                                               | meter, 622,309 checks, as in    |
+|                                               | the recording run. The traces   |
+|                                               | with a flipped bit of           |
+|                                               | m_axis_tdata, m_axis_pre_tdata  |
+|                                               | and rdreq.channel each failed   |
+|                                               | on a scoreboard mismatch. 4 min |
+|                                               | 1 s on the shared machine.      |
 +-----------------------------------------------+---------------------------------+
 | ``make -C syn gate-netlist``                  | Not finished. Icarus was still  |
 | ``GATE_FLOPS=behavioral``                     | compiling after 25 min, in its  |
@@ -2004,14 +2089,14 @@ table, with the test or make target in which each is seen.
        start time follows Ga (section 13.4 of the interface specification).
        No frame ends outside its window, so the test does not fail on it.
      - top_preempt_line_rate_large
-   * - top_preempt_core_reset_small fails before its reset. The priority
-       check takes preemptable class 1 of port 1, whose list holds in its
-       express window, as eligible with a 1,534-byte head while the design
-       dequeues class 0 of the same channel.
-     - The check bounds the start time of a gate check by the projection of
-       section 10.4 and not by the preemptable start time of section 13.4,
-       which counts the bytes held at the MAC.
-     - top_preempt_core_reset_small
+   * - The priority check does not follow the rebase of the projections
+       after a step of synchronized time. Its bound of G(p) then lies up to
+       the wire time of the outstanding bytes before the rebased value, so a
+       head that the design refuses by its guard band can be taken as
+       eligible and fail the test.
+     - The outstanding counts are not probed. No listed test has failed on
+       it.
+     - top_sync_step_*
    * - The move of a class to the preemptable channel is held only to a
        loose limit, the byte limit's wire time and one largest frame after
        the bound of section 10.2.

@@ -27,6 +27,10 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   localparam int GATE_REGULATED = 2;
   localparam int GATE_REGULATOR = 3;
   localparam int GATE_METER = 5;
+  localparam int GATE_PREEMPT_PORTS = 4;
+  localparam int GATE_PREEMPTABLE = 8'h11;
+  localparam int GATE_PREEMPT_LENGTH_MIN = 1000;
+  localparam int GATE_PREEMPT_LENGTH_MAX = 1514;
 
   int unsigned metered_accepted;
   int unsigned regulated_accepted;
@@ -40,7 +44,8 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   endtask
 
   // Shaped, unshaped and best-effort frames in turn, half of the shaped ones
-  // on the metered and the regulated stream
+  // on the metered and the regulated stream. Unshaped class 0 frames to the
+  // preemptable ports are long, so short express frames can interrupt them.
   function void queue_gate(int unsigned count);
     for (int i = 0; i < count; i++) begin
       route_e route = route_e'((i + 2) % 3);
@@ -58,8 +63,15 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
         default: ;
       endcase
       spec.length_max = GATE_LENGTH_MAX;
-      spec.gap        = $urandom_range(8);
-      frame           = make_frame(spec);
+      if (route != ROUTE_SHAPED) begin
+        spec.pcp = $urandom_range(7);
+        if (spec.egress < GATE_PREEMPT_PORTS && spec.pcp < 2) begin
+          spec.length_min = GATE_PREEMPT_LENGTH_MIN;
+          spec.length_max = GATE_PREEMPT_LENGTH_MAX;
+        end
+      end
+      spec.gap = $urandom_range(8);
+      frame    = make_frame(spec);
       made.push_back(frame);
       queue_frame(frame);
     end
@@ -78,8 +90,12 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
   // ===========================================================================
   // One bank holds the streams, a regulated and damped stream, a metered
   // stream and its meter program, and the bring-up's swap makes it active.
+  // Ports 0 to 3 send unshaped class 0 and shaped class 4 on the preemptable
+  // channel. No gate list runs, so hold_request stays low.
 
   task test_gate_smoke();
+    longint unsigned pauses = 0;
+
     stream_cfg.delete();
     for (int s = 0; s < GATE_SHAPED; s++) stream_cfg[s] = stream_plain(1, s % 4);
     for (int s = 0; s < GATE_UNSHAPED; s++) stream_cfg[SHAPED_STREAMS+s] = stream_plain(0, 0);
@@ -87,6 +103,7 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
     for (int p = 0; p < P; p++) set_delta(p, GATE_REGULATED % 4, 200);
     stream_cfg[GATE_METERED].meter_valid = 1;
     stream_cfg[GATE_METERED].meter       = GATE_METER;
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++) preemptable_cfg[p] = GATE_PREEMPTABLE;
     bring_up();
     for (int p = 0; p < P; p++) set_edit_mode(p, p % 3);
 
@@ -99,6 +116,15 @@ class cht_tb_tests_gate extends cht_tb_tests_meet;
         regulated_accepted);
     check(metered_accepted != 0 && regulated_accepted != 0,
           "no frame of the metered or the regulated stream was accepted");
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++)
+      check(mac.frames[p][0] != 0 && mac.frames[p][1] != 0, $sformatf(
+            "port %0d sent %0d express and %0d preemptable frames",
+            p,
+            mac.frames[p][0],
+            mac.frames[p][1]
+            ));
+    for (int p = 0; p < GATE_PREEMPT_PORTS; p++) pauses += mac.pauses[p];
+    check(pauses != 0, "no preemptable frame was paused");
     report_regulation();
   endtask
 

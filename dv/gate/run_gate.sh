@@ -249,42 +249,107 @@ replay() {
     "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$outputs"
 }
 
-# The RTL trace with one data bit of port 0 flipped for 20 ns of beats must
-# fail the replay, or the replay could not tell a wrong netlist from a right one
-replay_corrupt() {
-  local outputs=$GATE_DIR/rtl/outputs.txt corrupt=$GATE_DIR/rtl/corrupt.txt
-  [[ -s $outputs ]] || fail "no output trace $outputs"
-  python3 - "$GATE_DIR/cht_gate_widths.vh" "$outputs" "$corrupt" <<'PYTHON'
+# The RTL trace with one output bit flipped for about 20 ns must fail the
+# replay, or the replay could not tell a wrong netlist from a right one. Data
+# bit 8 of each channel and the channel bit of the read request (the top bit
+# of cht_rdreq_t, given as bit -1) are flipped in turn, on the lowest port
+# that uses the output.
+corrupt_trace() {
+  local field=$1 valid=$2 bit=$3 corrupt=$4
+  python3 - "$GATE_DIR/cht_gate_widths.vh" dv/gate/cht_gate_ports.svh \
+    "$GATE_DIR/rtl/outputs.txt" "$corrupt" "$field" "$valid" "$bit" <<'PYTHON'
 import re, sys
-widths = dict(re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(sys.argv[1]).read()))
-width = {name: int(value) for name, value in widths.items()}
+widths_path, ports_path, outputs_path, corrupt_path, field, valid, flip_bit = sys.argv[1:]
+width = {name: int(value)
+         for name, value in re.findall(r"CHT_GATE_W_(\w+) (\d+)", open(widths_path).read())}
 ports = width["PORTS"]
-data_bit = width["PROBES"] + 3 + width["pdata"] + width["time"] + 2 * ports + ports * width["keep"]
-valid_bit = data_bit + ports * width["data"]
-lines = open(sys.argv[2]).read().splitlines()
-beats = [number for number, line in enumerate(lines)
-         if re.fullmatch(r"\d+ [0-9a-f]+", line) and int(line.split()[1], 16) >> valid_bit & 1]
-start, flipped = None, 0
-for number in beats[len(beats) // 2:]:
-    at, digits = lines[number].split()
-    start = int(at) if start is None else start
-    if int(at) > start + 20000:
+
+# Field widths of the output list, which runs from the most significant bit
+per_port = {"tvalid": 1, "tready": 1, "tlast": 1, "tuser": 1,
+            "tdata": width["data"], "tkeep": width["keep"]}
+def field_width(name):
+    if re.fullmatch(r"[ms]_axis(_pre)?_t\w+", name):
+        return ports * per_port[name.rsplit("_", 1)[1]]
+    fixed = {"hold_request": ports, "local_time": width["time"], "prdata": width["pdata"],
+             "rdreq": width["rdreq"], "discard": width["discard"]}
+    if name in fixed:
+        return fixed[name]
+    if re.fullmatch(r"\w+_(valid|ready)|pready|pslverr|irq", name):
+        return 1
+    sys.exit(f"no width known for output {name}")
+
+text = open(ports_path).read().replace("\\\n", " ")
+names = re.search(r"`define CHT_GATE_OUTPUTS\s*\{([^}]*)\}", text).group(1).split(",")
+names = [name.strip() for name in names]
+offset, low = width["PROBES"], {}
+for name in reversed(names):
+    low[name] = offset
+    offset += field_width(name)
+if offset != width["PROBES"] + width["OUTPUTS"]:
+    sys.exit(f"output fields add up to {offset - width['PROBES']} bits, not {width['OUTPUTS']}")
+lanes = field_width(valid)
+lane_width = field_width(field) // lanes
+
+lines = open(outputs_path).read().splitlines()
+samples = [(number, int(line.split()[0]), int(line.split()[1], 16))
+           for number, line in enumerate(lines) if re.fullmatch(r"\d+ [0-9a-f]+", line)]
+
+# A fresh word is one that the valid newly qualifies. The flips start at the
+# middle fresh word of the lowest busy lane and last until the next fresh word
+# has replaced it, so at least one corrupted word is accepted even where the
+# receiver stalls for longer than the 20 ns window.
+def lane_state(value, lane):
+    return (value >> (low[valid] + lane) & 1,
+            value >> (low[field] + lane * lane_width) & ((1 << lane_width) - 1))
+def fresh(before, value, lane):
+    valid_before, word_before = lane_state(before, lane)
+    valid_now, word_now = lane_state(value, lane)
+    return valid_now == 1 and (valid_before == 0 or word_now != word_before)
+pairs = list(zip(samples, samples[1:]))
+for lane in range(lanes):
+    fresh_words = [index for index, (before, sample) in enumerate(pairs)
+                   if fresh(before[2], sample[2], lane)]
+    if fresh_words:
         break
-    lines[number] = f"{at} {int(digits, 16) ^ (1 << (data_bit + 8)):0{len(digits)}x}"
+else:
+    sys.exit(f"no {valid} in the trace")
+lane_bit = int(flip_bit) % lane_width
+flip = 1 << (low[field] + lane * lane_width + lane_bit)
+start, seen, flipped = None, 0, 0
+for before, (number, at, value) in pairs[fresh_words[len(fresh_words) // 2]:]:
+    if fresh(before[2], value, lane):
+        seen += 1
+        start = at if start is None else start
+    if not lane_state(value, lane)[0]:
+        continue
+    if at > start + 20000 and seen > 1:
+        break
+    digits = lines[number].split()[1]
+    lines[number] = f"{at} {value ^ flip:0{len(digits)}x}"
     flipped += 1
-if flipped == 0:
-    sys.exit("no beat of port 0 in the trace")
-open(sys.argv[3], "w").write("\n".join(lines) + "\n")
-print(f"flipped bit 8 of port 0 data in {flipped} lines from {start} ps")
+open(corrupt_path, "w").write("\n".join(lines) + "\n")
+print(f"flipped bit {lane_bit} of {field} lane {lane} in {flipped} lines from {start} ps")
 PYTHON
-  local log=$GATE_DIR/rtl/corrupt_replay.log status=0
-  "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
-    "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
-  grep -m 1 "TEST FAILED" "$log" || true
-  if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
-    fail "the replay passes a corrupted trace, see $log"
-  fi
-  echo "the corrupted trace fails the replay as it must"
+}
+
+replay_corrupt() {
+  local outputs=$GATE_DIR/rtl/outputs.txt
+  [[ -s $outputs ]] || fail "no output trace $outputs"
+  local corruption
+  for corruption in "m_axis_tdata m_axis_tvalid 8" "m_axis_pre_tdata m_axis_pre_tvalid 8" \
+                    "rdreq rdreq_valid -1"; do
+    local words=($corruption)
+    local corrupt=$GATE_DIR/rtl/corrupt_${words[0]}.txt log=$GATE_DIR/rtl/corrupt_${words[0]}_replay.log
+    local status=0
+    corrupt_trace "${words[@]}" "$corrupt" || fail "no corrupted trace of ${words[0]}"
+    "$GATE_DIR/replay/sim" +verilator+rand+reset+2 "${TEST_ARGS[@]}" \
+      "+gate_stimulus=$GATE_DIR/stimulus.txt" "+gate_outputs=$corrupt" > "$log" 2>&1 || status=$?
+    grep -m 1 "TEST FAILED" "$log" || true
+    if [[ $status -eq 0 ]] && grep -qE "^TEST PASSED" "$log"; then
+      fail "the replay passes a trace with ${words[0]} corrupted, see $log"
+    fi
+    echo "the trace with ${words[0]} corrupted fails the replay as it must"
+  done
 }
 
 case ${1:-} in
