@@ -1354,7 +1354,7 @@ top_preempt_line_rate           large  9,599 descriptors in 19,352 cycles (0.496
                                        outside its window among 9,539 judged (61 exempt near
                                        the list start). Longest loop from request to the MAC's
                                        first beat 93 cycles on both channels
-top_preempt_core_reset          small  Passes, 387 dequeues, 304 judged, 1 skipped (gate)
+top_preempt_core_reset          small  Passes, 390 dequeues, 298 judged, none skipped
 top_preempt_apb_reset           small  Passes
 ==============================  =====  =========================================================
 
@@ -2071,13 +2071,9 @@ table, with the test or make target in which each is seen.
        design compares them modulo 2^32, so the two disagree on every window
        and the fault shows only as frames outside their windows.
      - No check of the start time against the swap that enables the list
-       has been written. top_preempt_core_reset_* and top_preempt_apb_reset_*
-       still take the base of their first list before synchronized time runs,
-       so that list starts 2^44 ns in the past. With a base from running time
-       top_preempt_core_reset_small passes and top_preempt_core_reset_large
-       fails with the priority check error described below for the small
-       build, so the base is kept until that check is corrected.
-     - Reference model, top_preempt_core_reset_*, top_preempt_apb_reset_*
+       has been written. The preemption tests take each base from running
+       synchronized time and check that the list is made active before it.
+     - Reference model
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
        traced by hand) the held windows of 1,000 ns that sent express frames

@@ -20,6 +20,8 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   localparam int PCP_IDENTITY = 24'hFA_C688;
   localparam int PRE_LEAD_NS = 400;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam int BRING_UP_LARGE_NS = 250_000;
+  localparam int BRING_UP_SMALL_NS = 60_000;
 
   typedef int int_pair_t[2];
 
@@ -74,6 +76,20 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     end
     return 0;
   endfunction
+
+  // A list made active by the bring-up swap starts after the bring-up. Its
+  // base is taken only once synchronized time runs, because it reads 0
+  // before the first clock edge and a base from it would lie 2^44 ns in the
+  // past, far beyond the 2^30 ns a list may start behind.
+  task bring_up_base(output longint unsigned base);
+    while (vif.sync_time_valid !== 1'b1) @(posedge vif.clk);
+    base = vif.sync_time + (P == 16 ? BRING_UP_LARGE_NS : BRING_UP_SMALL_NS);
+  endtask
+
+  task check_list_ahead(longint unsigned base);
+    check(vif.sync_time < base, $sformatf(
+          "a gate list was made active %0d ns after its start time", vif.sync_time - base));
+  endtask
 
   function void use_port(int unsigned port, int unsigned preemptable);
     pre_mask[port]     = preemptable;
@@ -1207,7 +1223,6 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // the round robin gives port 0.
 
   localparam int LINE_WINDOW_NS = 1_000;
-  localparam int LINE_START_NS = 250_000;
 
   // Frames of one port and channel are read in dequeue order, so the k-th
   // read of a channel is its k-th dequeue
@@ -1261,16 +1276,10 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
 
     list = make_list('{8'hF0, 8'h0F}, '{1, 0}, '{LINE_WINDOW_NS, LINE_WINDOW_NS});
     for (int p = 0; p < P; p++) use_port(p, 8'h0F);
-    // Take the base only once synchronized time runs, because it reads 0
-    // before the first clock edge and a base from it would lie 2^44 ns in
-    // the past, far beyond the 2^30 ns a list may start behind.
-    while (vif.sync_time_valid !== 1'b1) @(posedge vif.clk);
-    list.base = vif.sync_time + LINE_START_NS;
+    bring_up_base(list.base);
     for (int p = 1; p < P; p++) use_list(p, list);
     bring_up();
-    check(vif.sync_time < list.base, $sformatf(
-          "the gate lists were made active %0d ns after their start time",
-          vif.sync_time - list.base));
+    check_list_ahead(list.base);
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
     measure_entry = 1;
     gate_defer    = 1;
@@ -1408,13 +1417,13 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     end
   endtask
 
-  function void reset_setup();
+  task reset_setup();
     int unsigned scale = P == 16 ? 1 : 4;
     pre_list_t   list = make_list('{8'hFC, 8'hFF}, '{1, 0}, '{2_000 * scale, 3_000 * scale});
     for (int p = 0; p < RESET_PORTS; p++) use_port(p, 8'h03);
-    list.base = vif.sync_time + (P == 16 ? 150_000 : 60_000);
+    bring_up_base(list.base);
     use_list(RESET_HOLD_PORT, list);
-  endfunction
+  endtask
 
   task wait_paused(longint unsigned accepted_least);
     for (int i = 0; i < 800_000; i++) begin
@@ -1433,6 +1442,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
 
     reset_setup();
     bring_up();
+    check_list_ahead(pre_list[RESET_HOLD_PORT].base);
     for (int p = 0; p < RESET_PORTS; p++) set_edit_mode(p, $urandom_range(2));
     reset_traffic(P == 16 ? 1_200 : 600);
     wait_paused(send_queue.size() / 4);
@@ -1483,6 +1493,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
 
     reset_setup();
     bring_up();
+    check_list_ahead(pre_list[RESET_HOLD_PORT].base);
     for (int p = 0; p < RESET_PORTS; p++) set_edit_mode(p, $urandom_range(2));
     for (int p = 0; p < RESET_PORTS; p++) set_holdover(p, RESET_HOLDOVER + p);
     reset_traffic(P == 16 ? 1_200 : 600);
