@@ -2072,7 +2072,7 @@ table, with the test or make target in which each is seen.
        and the fault shows only as frames outside their windows.
      - No check of the start time against the swap that enables the list
        has been written. The preemption tests take each base from running
-       synchronized time and check that the list is made active before it.
+       synchronized time.
      - Reference model
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
