@@ -4277,6 +4277,16 @@ for a preemptable frame already on the wire, which the MAC finishes or
 pauses within h. With every class express, Xe(p) equals Xa(p) and A is that
 of 10.7.1.
 
+While the port holds the preemptable MAC, no preemptable frame is on the
+wire once the MAC has had h to finish or pause it, so the express start
+time then leaves Ga(p) out. Let R(p) be s of the cycle in which
+``hold_request[p]`` last rose. The express start time of the check of cycle
+c is max(Ge(p), s + lead) when ``hold_request[p]`` has been high from that
+rise through cycle c - 4 and s - R(p) is at least h, with s of cycle c - 4
+and h of cycle c - 5. Otherwise it is the value of the table above. Without
+this rule an express class would be held back by up to h in every protected
+window, because Xa(p) advances with time during the hold.
+
 13.5 Hold and release
 ---------------------
 
