@@ -3651,6 +3651,9 @@ The following rules must hold.
   while ``sync_time_valid`` is asserted. A step is made with
   ``sync_time_valid`` low for at least one cycle, which restarts every list
   at its base time and rebases every projection (10.4).
+* A list's base_time lies less than 2^30 ns before the time at which the
+  list leaves idle (10.7), because list times are compared on their low
+  32 bits once the list runs.
 * cycle_time is below 2^30 ns. Every interval, and the last entry's share of
   the cycle, is at least 128 ns, so the following entry is known before the
   current one ends. The intervals of entries 0 to n - 2 add up to less than
