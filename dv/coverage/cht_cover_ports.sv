@@ -33,12 +33,13 @@ module cht_cover_tx_select #(
 
   logic             bank_q = 1'b0;
   logic [PORTS-1:0] express_allow;
+  logic [PORTS-1:0] preempt_allow;
 
-  // Express channel allow, which is the port_allow of a port without
-  // preemptable classes
+  // Allow of each channel
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       express_allow[port] = port_allow[port*CHANNELS];
+      preempt_allow[port] = port_allow[port*CHANNELS+CHANNELS-1];
     end
   end
 
@@ -66,6 +67,19 @@ module cht_cover_tx_select #(
       end
       c_tx_select_port_stalled : cover ((port_traffic & ~express_allow) != '0);
     end
+
+    // Preemptable class waiting on a channel without room
+    if (rst_n && enable && !(&preempt_allow)) begin : preemptable_blocked
+      logic preempt_traffic;
+      preempt_traffic = 1'b0;
+      for (int queue = 0; queue < PORTS * 8; queue++) begin
+        if (!preempt_allow[queue/8] && tq_nonempty[queue] && shaper[queue*ENTRY_W+ENTRY_W-3]) begin
+          preempt_traffic = 1'b1;
+        end
+      end
+      c_tx_select_preemptable_stalled : cover (preempt_traffic);
+    end
+
     if (rst_n && dequeue_valid) begin
       c_tx_select_request_waits : cover (!dequeue_ready);
     end
@@ -152,6 +166,8 @@ module cht_cover_tx_shaper #(
       int pointer_index;
       pointer_index = 32'(visit_queue >> 3) * CHANNELS + 32'(visit_channel);
       c_tx_select_drr_pointer_wrap : cover (visit_queue[2:0] <= pointer[pointer_index*3+:3]);
+      c_tx_select_drr_pointer_wrap_preemptable : cover (
+          visit_channel && visit_queue[2:0] <= pointer[pointer_index*3+:3]);
     end
   end
 

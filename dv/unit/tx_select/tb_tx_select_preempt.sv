@@ -318,6 +318,7 @@ module tb_tx_select_preempt;
   int          limit_blocks     [CHANNELS];
   int          allow_blocks     [CHANNELS];
   int          drr_visits       [CHANNELS];
+  int          drr_wraps        [CHANNELS];
   int          ambiguous_selections;
   int          crowded_selections;
   int          withdrawals;
@@ -337,6 +338,7 @@ module tb_tx_select_preempt;
     $display("coverage: limit blocks %0d %0d, allow blocks %0d %0d, DRR visits %0d %0d",
              limit_blocks[0], limit_blocks[1], allow_blocks[0], allow_blocks[1], drr_visits[0],
              drr_visits[1]);
+    $display("coverage: DRR visits past class 7 %0d %0d", drr_wraps[0], drr_wraps[1]);
     $display("coverage: undecided selections %0d, crowded %0d, withdrawals %0d, held cycles %0d",
              ambiguous_selections, crowded_selections, withdrawals, hold_cycles);
     $display("coverage: guard band terms admitted %0d %0d %0d %0d %0d %0d refused %0d %0d %0d %0d %0d %0d",
@@ -954,6 +956,9 @@ module tb_tx_select_preempt;
     selections++;
     channel_selections[outcome.channel]++;
     if (outcome.visit) drr_visits[outcome.channel]++;
+    if (outcome.visit && outcome.traffic_class <= pointer[outcome.port][outcome.channel]) begin
+      drr_wraps[outcome.channel]++;
+    end
     if (outcome.channel == 0) begin
       for (int traffic_class = 0; traffic_class < class_count; traffic_class++) begin
         if (eligible_state[outcome.port][traffic_class] == YES
@@ -1736,6 +1741,7 @@ module tb_tx_select_preempt;
     check(limit_blocks[0] > 100 && limit_blocks[1] > 100, "byte limit held back too few channels");
     check(allow_blocks[0] > 100 && allow_blocks[1] > 100, "port_allow held back too few channels");
     check(drr_visits[0] > 20 && drr_visits[1] > 20, "too few DRR visits on a channel");
+    check(drr_wraps[0] > 0 && drr_wraps[1] > 0, "no DRR visit past class 7 on a channel");
   endtask
 
   // One port with preemptable traffic only, three ports with express
@@ -2170,6 +2176,7 @@ module tb_tx_select_preempt;
     limit_blocks         = '{0, 0};
     allow_blocks         = '{0, 0};
     drr_visits           = '{0, 0};
+    drr_wraps            = '{0, 0};
     ambiguous_selections = 0;
     crowded_selections   = 0;
     withdrawals          = 0;
