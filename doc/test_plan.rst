@@ -1157,93 +1157,98 @@ in the following table, with a test that hits each of them. A point that no
 test can hit is listed with its reason in
 ``dv/coverage/functional_waivers_ports.txt``.
 
-==============================  ==============================================  ================================
-Cover point                     Event                                           Test
-==============================  ==============================================  ================================
-c_tx_select_strict_dequeue      A dequeue of a strict-priority class            tx_select_priority_*
-c_tx_select_cbs_dequeue         A dequeue of a CBS class                        tx_select_cbs_insert_*
-c_tx_select_drr_dequeue         A dequeue of a DRR class                        tx_select_drr_*
-c_tx_select_cbs_hi_credit       A backlogged CBS credit held at hi_credit       tx_select_cbs_ceiling_*
-c_tx_select_cbs_lo_credit       A CBS charge cut at -lo_credit                  tx_select_cbs_floor_*
-c_tx_select_drr_pointer_wrap    A DRR visit that wraps the class pointer        tx_select_drr_*
-c_tx_select_gate_open           A running gate admits a class whose frame fits  tx_select_gate_guard_*
-                                the guard band
-c_tx_select_gate_closed         The mask of a running gate holds a waiting      tx_select_gate_guard_*
-                                class
-c_tx_select_guard_band          An open gate holds a class whose frame does     tx_select_gate_guard_*
-                                not fit before the close time
-c_tx_select_hold_closed         The hold mask of an idle or waiting list holds  tx_select_gate_list_disable_*
-                                a waiting class
-c_tx_select_byte_limit          A port with an eligible class held by its byte  tx_select_byte_limit_*
-                                limit
-c_tx_select_port_stalled        port_allow low while the port has frames        tx_select_port_allow_*
-                                waiting
-c_tx_select_request_waits       A dequeue request not accepted in its first     tx_select_random_*
-                                cycle
-c_tx_select_table_meets_swap    A shaper or gate table request in progress      tx_select_gate_swap_stop_*
-                                when the active bank flips
-c_editor_transparent            A transparent job                               editor_transparent_*
-c_editor_mode_three             A job with edit mode 3, which acts as           editor_random_*
-                                transparent
-c_editor_insert_untagged        An insert job for an untagged frame             editor_insert_*
-c_editor_update_tagged          An insert job for a tagged frame, which         editor_insert_*
-                                updates the tag
-c_editor_strip_tagged           A strip job for a tagged frame                  editor_strip_*
-c_editor_strip_untagged         A strip job for an untagged frame               editor_strip_*
-c_editor_fcs_error              fcs_error pulse                                 editor_random_*
-c_editor_read_error             read_error pulse                                editor_random_*
-c_editor_length_error           length_error pulse                              editor_random_*
-c_editor_abort                  A frame aborted with m_axis_tuser               editor_random_*
-c_editor_back_to_back_input     An input frame starts in the cycle after the    editor_b2b_*
-                                last beat of the one before
-c_editor_back_to_back_output    An output frame starts in the cycle after the   editor_b2b_*
-                                last beat of the one before
-c_regs_error_core_down          PSLVERR for a transfer that met a core reset    regs_core_reset_*
-                                or init_done low
-c_regs_error_misaligned         PSLVERR for paddr[1:0] not zero                 regs_errors_*
-c_regs_error_unmapped           PSLVERR for an address outside the map          regs_errors_*
-c_regs_error_partial_write      PSLVERR for a write with pstrb not 4'hF         regs_errors_*
-c_regs_error_read_only          PSLVERR for a write of a read-only register     regs_errors_*
-c_regs_error_bad_value          PSLVERR for a field value that is not allowed   regs_errors_*
-c_regs_error_not_idle           PSLVERR for a time load while the block is not  regs_errors_*
-                                idle
-c_regs_error_swap_command       PSLVERR for a swap while a swap is pending      regs_swap_*
-c_regs_error_swap_threshold     PSLVERR for a buffer threshold access while a   regs_swap_*
-                                swap is pending
-c_regs_error_swap_table         PSLVERR for a banked table command while a      regs_swap_*
-                                swap is pending
-c_regs_access_after_core_reset  An access phase starts in the first pclk        regs_core_reset_*
-                                cycles after rst_n rises
-c_regs_access_after_apb_reset   An access phase starts in the first pclk        regs_apb_reset_*
-                                cycles after presetn rises
-c_regs_core_reset_in_transfer   rst_n falls during a transfer while presetn     regs_core_reset_*
-                                stays high
-c_regs_apb_reset_in_transfer    presetn falls during a transfer while rst_n     regs_apb_reset_*
-                                stays high
-c_regs_swap_flip                ctl.swap is issued                              regs_swap_*
-c_regs_swap_done                swap_pending clears                             regs_swap_*
-c_regs_swap_waits_table         A swap write waits for a table operation        regs_table_*
-c_regs_table_in_swap            A table operation on a table without banks      regs_swap_*
-                                while a swap is pending
-c_stats_admitted                Admitted frame and byte counters updated        stats_line_rate_*
-c_stats_marked                  Marked frame counter updated                    stats_line_rate_*
-c_stats_dropped                 Dropped frame counter updated                   stats_line_rate_*
-c_stats_enqueued                Enqueued counter updated                        stats_line_rate_*
-c_stats_released                Released counter updated                        stats_line_rate_*
-c_stats_late                    Late tag counter updated                        stats_line_rate_*
-c_stats_recheck                 Hold re-check counter updated                   stats_line_rate_*
-c_stats_dequeued                Dequeued frame and byte counters updated        stats_line_rate_*
-c_stats_read_meets_admit        A TBL_STAT_ADMIT read meets an event of its     stats_meet_*
-                                entry
-c_stats_read_meets_sq           A TBL_STAT_SQ read meets an event of its entry  stats_meet_*
-c_stats_read_meets_tq           A TBL_STAT_TQ read meets an event of its entry  stats_meet_*
-c_top_swap_flip_queued          A swap while frames wait for transmission       top_swap_traffic_small
-c_top_swap_pending_intake       A descriptor taken while the swap is pending    top_swap_stall_descriptors_small
-c_top_swap_done_queued          The swap ends while frames wait for             top_swap_traffic_small
-                                transmission
-c_top_core_reset_alone          Core reset alone with frames queued             top_core_reset_small
-c_top_apb_reset_alone           APB reset alone with frames queued              top_apb_reset_small
-==============================  ==============================================  ================================
+==========================================  ==============================================  ================================
+Cover point                                 Event                                           Test
+==========================================  ==============================================  ================================
+c_tx_select_strict_dequeue                  A dequeue of a strict-priority class            tx_select_priority_*
+c_tx_select_cbs_dequeue                     A dequeue of a CBS class                        tx_select_cbs_insert_*
+c_tx_select_drr_dequeue                     A dequeue of a DRR class                        tx_select_drr_*
+c_tx_select_cbs_hi_credit                   A backlogged CBS credit held at hi_credit       tx_select_cbs_ceiling_*
+c_tx_select_cbs_lo_credit                   A CBS charge cut at -lo_credit                  tx_select_cbs_floor_*
+c_tx_select_drr_pointer_wrap                A DRR visit that wraps the class pointer        tx_select_drr_*
+c_tx_select_drr_pointer_wrap_preemptable    A DRR visit that wraps the pointer of the       tx_select_preempt_channels_*
+                                            preemptable channel
+c_tx_select_gate_open                       A running gate admits a class whose frame fits  tx_select_gate_guard_*
+                                            the guard band
+c_tx_select_gate_closed                     The mask of a running gate holds a waiting      tx_select_gate_guard_*
+                                            class
+c_tx_select_guard_band                      An open gate holds a class whose frame does     tx_select_gate_guard_*
+                                            not fit before the close time
+c_tx_select_hold_closed                     The hold mask of an idle or waiting list holds  tx_select_gate_list_disable_*
+                                            a waiting class
+c_tx_select_byte_limit                      A port with an eligible class held by its byte  tx_select_byte_limit_*
+                                            limit
+c_tx_select_port_stalled                    port_allow of the express channel low while     tx_select_port_allow_*
+                                            the port has frames waiting
+c_tx_select_preemptable_stalled             port_allow of the preemptable channel low       tx_select_preempt_channels_*
+                                            while a preemptable class of the port has a
+                                            frame waiting
+c_tx_select_request_waits                   A dequeue request not accepted in its first     tx_select_random_*
+                                            cycle
+c_tx_select_table_meets_swap                A shaper or gate table request in progress      tx_select_gate_swap_stop_*
+                                            when the active bank flips
+c_editor_transparent                        A transparent job                               editor_transparent_*
+c_editor_mode_three                         A job with edit mode 3, which acts as           editor_random_*
+                                            transparent
+c_editor_insert_untagged                    An insert job for an untagged frame             editor_insert_*
+c_editor_update_tagged                      An insert job for a tagged frame, which         editor_insert_*
+                                            updates the tag
+c_editor_strip_tagged                       A strip job for a tagged frame                  editor_strip_*
+c_editor_strip_untagged                     A strip job for an untagged frame               editor_strip_*
+c_editor_fcs_error                          fcs_error pulse                                 editor_random_*
+c_editor_read_error                         read_error pulse                                editor_random_*
+c_editor_length_error                       length_error pulse                              editor_random_*
+c_editor_abort                              A frame aborted with m_axis_tuser               editor_random_*
+c_editor_back_to_back_input                 An input frame starts in the cycle after the    editor_b2b_*
+                                            last beat of the one before
+c_editor_back_to_back_output                An output frame starts in the cycle after the   editor_b2b_*
+                                            last beat of the one before
+c_regs_error_core_down                      PSLVERR for a transfer that met a core reset    regs_core_reset_*
+                                            or init_done low
+c_regs_error_misaligned                     PSLVERR for paddr[1:0] not zero                 regs_errors_*
+c_regs_error_unmapped                       PSLVERR for an address outside the map          regs_errors_*
+c_regs_error_partial_write                  PSLVERR for a write with pstrb not 4'hF         regs_errors_*
+c_regs_error_read_only                      PSLVERR for a write of a read-only register     regs_errors_*
+c_regs_error_bad_value                      PSLVERR for a field value that is not allowed   regs_errors_*
+c_regs_error_not_idle                       PSLVERR for a time load while the block is not  regs_errors_*
+                                            idle
+c_regs_error_swap_command                   PSLVERR for a swap while a swap is pending      regs_swap_*
+c_regs_error_swap_threshold                 PSLVERR for a buffer threshold access while a   regs_swap_*
+                                            swap is pending
+c_regs_error_swap_table                     PSLVERR for a banked table command while a      regs_swap_*
+                                            swap is pending
+c_regs_access_after_core_reset              An access phase starts in the first pclk        regs_core_reset_*
+                                            cycles after rst_n rises
+c_regs_access_after_apb_reset               An access phase starts in the first pclk        regs_apb_reset_*
+                                            cycles after presetn rises
+c_regs_core_reset_in_transfer               rst_n falls during a transfer while presetn     regs_core_reset_*
+                                            stays high
+c_regs_apb_reset_in_transfer                presetn falls during a transfer while rst_n     regs_apb_reset_*
+                                            stays high
+c_regs_swap_flip                            ctl.swap is issued                              regs_swap_*
+c_regs_swap_done                            swap_pending clears                             regs_swap_*
+c_regs_swap_waits_table                     A swap write waits for a table operation        regs_table_*
+c_regs_table_in_swap                        A table operation on a table without banks      regs_swap_*
+                                            while a swap is pending
+c_stats_admitted                            Admitted frame and byte counters updated        stats_line_rate_*
+c_stats_marked                              Marked frame counter updated                    stats_line_rate_*
+c_stats_dropped                             Dropped frame counter updated                   stats_line_rate_*
+c_stats_enqueued                            Enqueued counter updated                        stats_line_rate_*
+c_stats_released                            Released counter updated                        stats_line_rate_*
+c_stats_late                                Late tag counter updated                        stats_line_rate_*
+c_stats_recheck                             Hold re-check counter updated                   stats_line_rate_*
+c_stats_dequeued                            Dequeued frame and byte counters updated        stats_line_rate_*
+c_stats_read_meets_admit                    A TBL_STAT_ADMIT read meets an event of its     stats_meet_*
+                                            entry
+c_stats_read_meets_sq                       A TBL_STAT_SQ read meets an event of its entry  stats_meet_*
+c_stats_read_meets_tq                       A TBL_STAT_TQ read meets an event of its entry  stats_meet_*
+c_top_swap_flip_queued                      A swap while frames wait for transmission       top_swap_traffic_small
+c_top_swap_pending_intake                   A descriptor taken while the swap is pending    top_swap_stall_descriptors_small
+c_top_swap_done_queued                      The swap ends while frames wait for             top_swap_traffic_small
+                                            transmission
+c_top_core_reset_alone                      Core reset alone with frames queued             top_core_reset_small
+c_top_apb_reset_alone                       APB reset alone with frames queued              top_apb_reset_small
+==========================================  ==============================================  ================================
 
 4.3 Frame preemption
 ~~~~~~~~~~~~~~~~~~~~
@@ -1340,9 +1345,11 @@ top_preempt_apb_reset           small  Passes
 The cover points of the feature are kept in
 ``dv/coverage/cht_cover_preempt.sv``, bound into ``cht_tm``, and sample its
 ports and the dequeue request between transmission selection and the queue
-manager. They are listed in the following table, each with the test that is
-meant to hit it. ``make test COVERAGE=1`` and ``make coverage`` were not run
-on them in this revision, so no hit is claimed yet.
+manager. They are listed in the following table, each with a test of the CI
+set that hits it in ``make test COVERAGE=1``. c_top_preempt_held_dequeue,
+c_top_preempt_class_to_preemptable and c_top_preempt_apb_reset_open are hit
+by the listed test alone, so a change of its stimulus can drop them, and
+``make coverage`` then fails.
 
 ===================================  ==============================================  =================================
 Cover point                          Event                                           Test
