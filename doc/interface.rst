@@ -45,8 +45,10 @@ file with the two-phase shadow swap, stream filter, profile meter engine,
 token-bucket regulators with jitter dampers, queue manager with buffer
 admission, eligibility calendar, transmission selection with strict
 priority, credit-based shapers, deficit round robin and time-aware gates,
-the egress editor and the statistics tables. Frame preemption with an
-express and a preemptable channel per port is described in section 13.
+the egress editor and the statistics tables. Frame preemption, with an
+express and a preemptable channel per port, an egress editor on each
+channel and a hold request to each MAC's merge sublayer, is described in
+section 13.
 
 1.3 Ports
 ---------
@@ -566,8 +568,9 @@ PORT_LC_TC_MAP          [11:0]   lc_tc_map         Class of latency class l
                                                    at bits 3l+2 to 3l
 PORT_TC_SHAPED          [7:0]    tc_shaped         Bit c set: class c takes
                                                    released frames
-PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes not yet
-                                                   accepted by the MAC
+PORT_BYTE_LIMIT         [15:0]   byte_limit        Dequeued bytes of a
+                                                   channel not yet accepted
+                                                   by the MAC (10.4, 13.4)
 PORT_TICKS_PER_BYTE     [23:0]   ticks_per_byte    Unsigned Q8.16
 PORT_HOLDOVER           [15:0]   holdover          Nanoseconds (13.4)
 ======================  =======  ================  ==========================
@@ -577,7 +580,8 @@ and 5 to class 2 and PCP 6 and 7 to class 3, and latency class l to traffic
 class 7 - l. Classes 4 to 7 are shaped at reset. The reset ticks_per_byte is
 the line rate at one tick per 480 MHz cycle, rounded to the nearest Q8.16
 value. It is 0x00_624E (0.384) in the large build and 0x01_8937 (1.536) in
-the small build.
+the small build. No unit of this release reads ticks_per_byte. The register
+keeps its written value, or its reset value, for software.
 
 A shaped frame keeps the traffic class that lc_tc_map gave it in the stream
 filter (4.2). PORT_LC_TC_MAP must therefore change the class of a latency
