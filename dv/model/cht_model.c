@@ -37,6 +37,7 @@
 
 #define HANDLES              65536u
 #define MESSAGES_MAX         256
+#define PAST_START_LIMIT     (UINT64_C(1) << 30)
 
 enum outcome { OUT_PENDING, OUT_DISCARD, OUT_READ };
 
@@ -622,9 +623,32 @@ void cht_model_core_reset(cht_model_t *model)
 static void settle_upto(cht_model_t *model, size_t end, int force);
 static void regulate_upto(cht_model_t *model, const record_t *record);
 
+/* A list must leave idle less than 2^30 ns after its base_time, because the
+ * engine compares list times on their low 32 bits once the list runs. The
+ * swap is dated at its earliest execution, so a report is certain, and a
+ * base within the APB window of the limit passes. */
+static void past_start_check(cht_model_t *model)
+{
+    unsigned port;
+
+    for (port = 0; port < model->build.ports; port++) {
+        uint64_t base;
+        uint64_t leave;
+
+        if (!cht_select_list_start(model->select, port, &base, &leave))
+            continue;
+        CHECK(model, base >= leave || leave - base < PAST_START_LIMIT,
+              "testbench broke a rule for the user: the gate list of port %u leaves idle at "
+              "%llu ns, %llu ns after its base_time %llu ns, and must do so less than 2^30 ns "
+              "after it", port, (unsigned long long)leave, (unsigned long long)(leave - base),
+              (unsigned long long)base);
+    }
+}
+
 void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, uint64_t cycle)
 {
     unsigned index;
+    unsigned swaps;
 
     advance(model, cycle);
     if (addr == 0x0030u && (data & 1u)) {
@@ -659,11 +683,14 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
         if (addr >= 0x0200u + 16 * index && addr < 0x020Cu + 16 * index)
             event_load(&model->error_log[(addr - 0x0200u - 16 * index) / 4][index], data);
     cht_config_write(&model->config, &model->build, addr, data, cycle);
+    swaps = cht_select_swap_total(model->select);
     cht_select_apb_write(model->select, addr, data, cycle,
                          cht_config_csr(&model->config, cht_config_latest(&model->config))
                              ->active_bank,
                          model->config.table_select, model->config.table_index,
                          model->config.table_data);
+    if (cht_select_swap_total(model->select) != swaps)
+        past_start_check(model);
 }
 
 /* ==========================================================================

@@ -734,6 +734,29 @@ uint64_t cht_select_new_cycle_start(const cht_select_t *select, unsigned port, i
     return 0;
 }
 
+/* Time at which the newest swap takes the port's engine out of idle, dated
+ * at the swap's earliest execution, and the base_time of the list it starts */
+int cht_select_list_start(const cht_select_t *select, unsigned port, uint64_t *base_time,
+                          uint64_t *leave)
+{
+    segment_t     segments[SEGMENTS_MAX];
+    const bank_t *newest = &select->swaps[select->swap_count - 1].contents;
+    unsigned      count;
+    unsigned      s;
+
+    if (port >= select->build.ports)
+        return 0;
+    count = timeline(select, port, 0, segments);
+    for (s = 1; s < count; s++) {
+        if (segments[s].run && !segments[s - 1].run && segments[s - 1].bank == newest) {
+            *base_time = segments[s].bank->gate[port].base_time;
+            *leave     = segments[s - 1].from;
+            return 1;
+        }
+    }
+    return 0;
+}
+
 void cht_select_mac_frame(cht_select_t *select, unsigned port, unsigned traffic_class,
                           unsigned length)
 {

@@ -104,6 +104,8 @@ unsigned cht_stats_used(const cht_select_t *select, unsigned table, unsigned *in
 int      cht_select_gate_frame(cht_select_t *select, unsigned port, uint64_t first,
                                uint64_t last, char *text, unsigned size);
 uint64_t cht_select_new_cycle_start(const cht_select_t *select, unsigned port, int late);
+int      cht_select_list_start(const cht_select_t *select, unsigned port,
+                               uint64_t *base_time, uint64_t *leave);
 double   cht_select_expected_share(const cht_select_t *select, unsigned port,
                                    unsigned traffic_class, unsigned backlogged,
                                    uint32_t ticks_per_byte);

@@ -1423,6 +1423,64 @@ module tb_model_selftest;
     cht_dpi_destroy(model);
   endtask
 
+  // Port 1 list of two entries swapped in at cycle 2000, with synchronized
+  // time at 2.5 ns per cycle from 2,000,000,000 ns at cycle 1000. The swap
+  // is dated at 2,000,002,500 ns and at the earliest 164 ns before, so a
+  // base 2^30 ns before 2,000,002,336 breaks the start rule for certain and
+  // one 2^30 - 1 ns before 2,000,002,500 keeps it for certain.
+  localparam longint unsigned PAST_LIMIT = 64'd1 << 30;
+  localparam longint unsigned PAST_SWAP_EARLIEST = 2_000_002_336;
+  localparam longint unsigned PAST_SWAP_LATEST = 2_000_002_500;
+
+  function automatic chandle past_list(longint unsigned now, longint unsigned base);
+    chandle model = cht_dpi_create(1);
+    cht_dpi_select_clock(model, 1000, now);
+    cht_dpi_select_clock(model, 101_000, now + 250_000);
+    table_write(model, 4, 32, 8'h01, 400, 0, 0, 1500);
+    table_write(model, 4, 33, 8'h02, 600, 0, 0, 1500);
+    table_write(model, 4, 48, base[31:0], base[63:32], 1000, 32'h11, 1500);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 2000);
+    return model;
+  endfunction
+
+  task automatic test_select_past_limit();
+    chandle model;
+    string  text;
+    string  expected;
+
+    model = past_list(2_000_000_000, PAST_SWAP_LATEST - PAST_LIMIT + 1);
+    expect_clean(model, "list started 2^30 - 1 ns after its base at the latest");
+
+    // Within the APB window of the limit the rule may hold, so it passes
+    model = past_list(2_000_000_000, PAST_SWAP_LATEST - PAST_LIMIT);
+    expect_clean(model, "list started 2^30 ns after its base at the latest");
+
+    model    = past_list(2_000_000_000, PAST_SWAP_EARLIEST - PAST_LIMIT);
+    expected = {
+      "ERROR testbench broke a rule for the user: the gate list of port 1 leaves idle ",
+      $sformatf("at %0d ns, %0d ns after its base_time %0d ns, ", PAST_SWAP_EARLIEST, PAST_LIMIT,
+                PAST_SWAP_EARLIEST - PAST_LIMIT),
+      "and must do so less than 2^30 ns after it"
+    };
+    text = cht_dpi_next_message(model);
+    $display("selftest:   model says: %s", text);
+    check(text == expected, $sformatf("text of the list started 2^30 ns late: %s", text));
+    expect_caught(model, "list started 2^30 ns after its base at the earliest");
+
+    // Base taken while synchronized time still read 0, with the list made
+    // active at 2^44 ns
+    model = past_list(64'd1 << 44, 0);
+    expect_caught(model, "list started 2^44 ns after a base of 0");
+
+    // A swap under a running list starts the new list at a cycle boundary
+    // and leaves its base_time unused, so a base of 0 breaks no rule
+    model = past_list(2_000_000_000, 2_000_001_000);
+    table_write(model, 4, 32, 8'h04, 1000, 0, 0, 2500);
+    table_write(model, 4, 48, 0, 0, 1000, 32'h10, 2500);
+    cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, 3000);
+    expect_clean(model, "running list swapped to a bank with a base of 0");
+  endtask
+
   // Three frames of stream 5 read and two refused, as in test_share. Stream
   // 5 is shaped from port 1 to port 2 in latency class 0, so shaper queue
   // (2 * 16 + 1) * 4 = 132 and transmission queue 2 * 8 + 7 = 23.
@@ -2000,6 +2058,7 @@ module tb_model_selftest;
     test_select_algorithms();
     test_select_tables();
     test_select_past_start();
+    test_select_past_limit();
     test_select_statistics();
     test_byte_limit();
     test_time_base();

@@ -54,6 +54,7 @@ printed and the test fails at `final_check`.
 | APB read (optional) | Identification, configuration, shadow-bank and table-window registers equal the model, and the drop and frame-error counters lie between the events certainly and possibly counted by then |
 | End of test | Every descriptor ended in exactly one read request or one discard, and every read frame reached the MAC |
 | Gate (every MAC frame) | The frame lies, from its first to its last beat in synchronized time, inside an open window of its class in the gate timeline of its port (section 4) |
+| Swap that takes a port's gate engine out of idle | The base_time of the list that starts lies less than 2^30 ns before the earliest time at which the swap can have been executed (section 10.11 of the specification). A report names the port, the base and that time, and is an error of the testbench, not of the design. |
 | Local time (when a test samples it) | Every step of local time is a tick that the prescaler rule of sections 2.2 and 2.3 schedules, with each PRESCALE write taking effect in one cycle of its APB transfer (see 6 Time base below) |
 | Statistics (end of test) | Every entry of TBL_STAT_ADMIT, TBL_STAT_SQ and TBL_STAT_TQ that the traffic touched, and index 0 and the last index of each, reads through the table window exactly what the model counted |
 
@@ -230,8 +231,25 @@ The following rules are not modelled: the time a list whose start time lies
 in the past takes to catch up, so a swap made before it has caught up is
 placed as if every past entry had been entered at its own time, entries
 shorter than the fetch time (section 10.7), and a second swap before the
-first has cleared (the register file refuses it). A start time more than
-2^30 ns in the past lies outside section 10.7 and is given the same phase.
+first has cleared (the register file refuses it).
+
+A list must leave idle less than 2^30 ns after its base_time, because the
+design compares list times on their low 32 bits once the list runs and the
+model keeps them in 64 bits. A test that breaks this rule sees only frames
+judged outside their windows, so the model checks it on its own. Every swap
+is checked when it is reported, against the time at which the timeline with
+every swap at its earliest time leaves idle. That time is the swap's own, or
+the end of the last cycle of a list that an earlier swap disabled and that
+was still running at the swap. A report is therefore certain, and a base
+that lies within the APB window of the limit (137 ns at 480 MHz) passes. A
+swap that changes the bank of a running list does not use base_time and is
+not checked. A list that starts again after a cycle with `sync_time_valid`
+low also leaves idle, at the first synchronized time after the step, and
+that start is not checked. The swap history holds 64 swaps after each reset,
+and a later swap is neither placed in the timeline nor checked. A swap is
+dated from synchronized time extrapolated over up to 1,000 cycles, so one
+made within 1,000 cycles after a step of synchronized time is dated from
+the time before the step.
 
 ## 5 Frame preemption
 
@@ -376,8 +394,14 @@ bucket, give damper times for tags of 0, delta - 1, delta, 2^31 + 1 and all
 ones, test the nonconforming rule at t7 + 2 and t7 + 3, and find a full
 bucket after a time load, CBS credits and shares, DRR rounds, gate windows, the bank change
 of a running list after a swap, the phase of a list whose start time has
-passed at the swap, and statistics entries. The preemption examples send a frame on each channel, with the express
-frame passing the preemptable one, read a preemptable class on the express
+passed at the swap, and statistics entries. Five examples of the start rule
+of a list swap a list in at 2,000,002,500 ns (at the earliest 164 ns
+before): a base 2^30 - 1 ns and one 2^30 ns before the later time pass, a
+base 2^30 ns before the earlier time and a base of 0 with the swap at 2^44
+ns are reported (the first with its exact text), and a swap to a bank with a
+base of 0 under a running list passes. The preemption examples send a frame
+on each channel, with the express frame passing the preemptable one, read a
+preemptable class on the express
 channel and send a preemptable frame on the express stream (both
 reported), allow either channel only within a swap window, move a class to
 the preemptable channel and start its frame one cycle before the last
