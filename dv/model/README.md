@@ -251,6 +251,16 @@ dated from synchronized time extrapolated over up to 1,000 cycles, so one
 made within 1,000 cycles after a step of synchronized time is dated from
 the time before the step.
 
+The following table lists deliberate test bugs that were applied to a copy
+of the model or the testbench, never to this one, to see whether the check
+and its self-test catch them.
+
+| Deliberate test bug | Copy of | Result |
+|---|---|---|
+| A base exactly 2^30 ns before the swap passes | Model | model_selftest_small fails, the example at the limit is not reported |
+| The swap is dated at its latest execution | Model | model_selftest_small fails, the base 2^30 ns before the later time is reported |
+| The list base of the reset tests is taken before synchronized time runs | Testbench | top_preempt_core_reset_small fails at the bring-up swap, 17,592,186,019,222 ns after a base of 60,000 ns |
+
 ## 5 Frame preemption
 
 Every port has an express channel (0) and a preemptable channel (1), each
