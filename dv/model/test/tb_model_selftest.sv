@@ -1455,11 +1455,15 @@ module tb_model_selftest;
     model = past_list(2_000_000_000, PAST_SWAP_LATEST - PAST_LIMIT);
     expect_clean(model, "list started 2^30 ns after its base at the latest");
 
-    model    = past_list(2_000_000_000, PAST_SWAP_EARLIEST - PAST_LIMIT);
+    model = past_list(2_000_000_000, PAST_SWAP_EARLIEST - PAST_LIMIT);
     expected = {
       "ERROR testbench broke a rule for the user: the gate list of port 1 leaves idle ",
-      $sformatf("at %0d ns, %0d ns after its base_time %0d ns, ", PAST_SWAP_EARLIEST, PAST_LIMIT,
-                PAST_SWAP_EARLIEST - PAST_LIMIT),
+      $sformatf(
+          "at %0d ns, %0d ns after its base_time %0d ns, ",
+          PAST_SWAP_EARLIEST,
+          PAST_LIMIT,
+          PAST_SWAP_EARLIEST - PAST_LIMIT
+      ),
       "and must do so less than 2^30 ns after it"
     };
     text = cht_dpi_next_message(model);
