@@ -2071,15 +2071,13 @@ table, with the test or make target in which each is seen.
      - Icarus runs the netlist at about 1.6 clk cycles per second, so its full
        run would take about 7 hours (section 8).
      - ``make -C syn gate-netlist``, ``make -C syn gate-verilator``
-   * - Neither the model nor the testbench reports a gate list whose
-       base_time lies more than 2^30 ns before the cycle in which it starts,
-       which section 10.7 of the interface specification does not allow.
-       The model places such a list's entries in 64-bit time while the
-       design compares them modulo 2^32, so the two disagree on every window
-       and the fault shows only as frames outside their windows.
-     - No check of the start time against the swap that enables the list
-       has been written. The preemption tests take each base from running
-       synchronized time.
+   * - The model checks the 2^30 ns limit of a list's base_time (section
+       10.11 of the interface specification) only when a swap takes the list
+       out of idle, not when a list restarts after sync_time_valid was low.
+       It keeps 64 swaps after each reset and does not see later ones.
+     - A restart after a step is dated from synchronized time that the
+       model does not hold at that moment. No test makes more than 64
+       swaps.
      - Reference model
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
