@@ -2076,8 +2076,8 @@ table, with the test or make target in which each is seen.
        out of idle, not when a list restarts after sync_time_valid was low.
        It keeps 64 swaps after each reset and does not see later ones.
      - A restart after a step is dated from synchronized time that the
-       model does not hold at that moment. No test makes more than 64
-       swaps.
+       model does not hold at that moment. The swap limit is a fixed array
+       size of the model, and a later swap is dropped without a report.
      - Reference model
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
