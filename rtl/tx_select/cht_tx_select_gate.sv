@@ -40,7 +40,8 @@ module cht_tx_select_gate
     output logic                 view_running,
     output time_t [CHANNELS-1:0] start_view,
     output logic                 gate_bank,
-    output logic                 hold_request
+    output logic                 hold_request,
+    output logic                 hold_previous
 );
 
   localparam int PRODUCT_W = BUDGET_W + BYTES_PER_NS_W;
@@ -264,6 +265,13 @@ module cht_tx_select_gate
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [        NUM_TC-1:0]                fits;
 
+  // Hold in force for the holdover
+  time_t                                       hold_rise_time;
+  time_t                                       held_time;
+  logic                                        hold_settled;
+
+  assign held_time = sync_low - hold_rise_time;
+
   function automatic budget_t clamp_remaining(time_t remaining);
     if (remaining[TIME_W-1]) return '0;
     if (remaining[TIME_W-2:BUDGET_W] != '0) return '1;
@@ -289,12 +297,14 @@ module cht_tx_select_gate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_view    <= VIEW_RESET;
-      remain_view  <= VIEW_RESET;
-      budget_view  <= VIEW_RESET;
-      final_view   <= VIEW_RESET;
-      fits         <= '0;
-      hold_request <= 1'b0;
+      snap_view     <= VIEW_RESET;
+      remain_view   <= VIEW_RESET;
+      budget_view   <= VIEW_RESET;
+      final_view    <= VIEW_RESET;
+      fits          <= '0;
+      hold_request  <= 1'b0;
+      hold_previous <= 1'b0;
+      hold_settled  <= 1'b0;
     end else begin
       snap_view.running <= state == GATE_RUN;
       snap_view.mask <= current.mask;
@@ -305,6 +315,9 @@ module cht_tx_select_gate
       budget_view <= remain_view;
       final_view <= budget_view;
       hold_request <= final_view.running && final_view.hold_level;
+      hold_previous <= hold_request;
+      hold_settled <= hold_request && (hold_previous ? held_time >= time_t'(holdover_q)
+                                                     : holdover_q == '0);
       for (int class_index = 0; class_index < NUM_TC; class_index++) begin
         budget_t budget;
         budget = budget_view.extend[class_index] ? budget_upcoming[preemptable[class_index]]
@@ -318,7 +331,9 @@ module cht_tx_select_gate
 
   // Start times of the two channels
   // The express start max(Ge, L, min(Ga, L + h)) is formed from compares made
-  // side by side, so that no compare waits for the result of another.
+  // side by side, so that no compare waits for the result of another. Ga is
+  // left out once a hold has lasted h, since no preemptable frame can then be
+  // on the wire.
   time_t                    lead_time;
   time_t                    holdover_time;
   logic                     all_after_lead;
@@ -333,7 +348,7 @@ module cht_tx_select_gate
   assign all_before_holdover = time_before(projected_all, holdover_time);
 
   always_comb begin
-    if (!all_after_lead) begin
+    if (!all_after_lead || hold_settled) begin
       bounded_all   = lead_time;
       express_after = time_before(lead_time, projected_express);
     end else if (all_before_holdover) begin
@@ -351,6 +366,9 @@ module cht_tx_select_gate
   // 32-bit adder, so h is one cycle older than lead
   always_ff @(posedge clk) begin
     holdover_q <= holdover;
+
+    // Time of the last hold rise
+    if (hold_request && !hold_previous) hold_rise_time <= sync_low;
 
     // Snapshot of the engine
     snap_current_end   <= current.end_time;

@@ -114,6 +114,7 @@ module cht_tx_select_port
   logic [  NUM_TC-1:0] deficit_ok;
   tc_t  [CHANNELS-1:0] pointer;
   logic [  NUM_TC-1:0] gate_open;
+  logic                hold_previous;
 
   cht_tx_select_shaper u_shaper (
       .clk          (clk),
@@ -157,7 +158,8 @@ module cht_tx_select_port
       .view_running     (view_running),
       .start_view       (start_view),
       .gate_bank        (gate_bank),
-      .hold_request     (hold_request)
+      .hold_request     (hold_request),
+      .hold_previous    (hold_previous)
   );
 
   // ===========================================================================
@@ -355,7 +357,6 @@ module cht_tx_select_port
   // still owed, so Xa moves with synchronized time instead of falling stale.
 
   time_t sync_now;
-  logic  hold_previous;
 
   assign sync_now = sync_time[TIME_W-1:0];
 
@@ -365,10 +366,7 @@ module cht_tx_select_port
       express_slack     <= '0;
       projected_all     <= '0;
       all_slack         <= '0;
-      hold_previous     <= 1'b0;
     end else begin
-      hold_previous <= hold_request;
-
       if (rebase_valid) begin
         projected_express <= rebase_projected;
         express_slack     <= rebase_slack;
