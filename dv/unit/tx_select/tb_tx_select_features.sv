@@ -2113,6 +2113,68 @@ module tb_tx_select_features;
     $display("hold_past: catch-up pulse of %0d cycles", fall - rise);
   endtask
 
+  // Port 0 runs entry 0 (nothing open, hold 0, 1,000 ns), entry 1 (class 3,
+  // hold 1, N + 400 ns) and entry 2 (class 0, hold 1, M + 100 ns), with
+  // lead 0 and h = 200 ns. Class 3 is preemptable and sends one 500-byte
+  // frame (N = 416 ns at 0.8 ns per byte, 1,664 ns at 3.2) at the start of
+  // entry 1, so Xa(p) leads s by close to N for the rest of the hold, and
+  // Ga(p) > s + h. The hold has lasted far more than h when entry 2 opens,
+  // so the express start is s and a 200-byte class 0 frame (M = 176 ns at
+  // 0.8, 704 ns at 3.2) fits the window with about 100 ns to spare. Were
+  // the start held at s + h, the frame would need 100 ns more than the
+  // window has, and class 0 would not be sent at all.
+  task automatic case_hold_window();
+    localparam int HOLDOVER = 200;
+    longint t0;
+    int     preempt_ns;
+    int     express_ns;
+    int     advance;
+    int     window;
+    longint open_ns;
+    int     reach;
+    int     express_index;
+    one_channel = 1'b0;
+    pre_mac_run = 1'b0;
+    preempt_ns  = wire_ns(520);
+    express_ns  = wire_ns(220);
+    advance     = preempt_ns + 400;
+    window      = express_ns + 100;
+    t0          = ((longint'(sync_time) + 3000) / 2) * 2;
+    open_ns     = t0 + 1000 + advance;
+    csr.port[0].edit_mode = EDIT_TRANSPARENT;
+    csr.port[0].holdover  = HOLDOVER_W'(HOLDOVER);
+    table_write(TBL_SHAPER, 1'b0, 3, shaper_word(0, 0, 0, 0, 0) | (TBL_DATA_W'(1) << 2));
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h00, 1000));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h08, advance) | (TBL_DATA_W'(1) << 8));
+    table_write(TBL_GATE, 1'b0, 2, entry_word(8'h01, window) | (TBL_DATA_W'(1) << 8));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, 0));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(t0, 1000 + advance + window, 2, 1'b1));
+    frame_length[0] = 200;
+    frame_length[3] = 500;
+    frame_tagged[0] = 1'b0;
+    frame_tagged[3] = 1'b0;
+    backlog[0]      = 1;
+    backlog[3]      = 1;
+    while (longint'(sync_time) < open_ns + window + 1000) run_cycles(1);
+
+    check(count_records(0, 3, 0, cycle) == 1, "class 3 was not dequeued once");
+    reach = reach_cycle(open_ns);
+    check(time_t'(all_seen[reach] - time_t'(sync_seen[reach])) > time_t'(HOLDOVER), $sformatf(
+          "Xa leads s by %0d ns when the window opens, not more than h",
+          all_seen[reach] - time_t'(sync_seen[reach])));
+    express_index = -1;
+    foreach (records[index]) begin
+      if (records[index].traffic_class == 0) express_index = index;
+    end
+    check(count_records(0, 0, 0, cycle) == 1 && express_index >= 0,
+          "the express frame was not sent in the protected window");
+    check(hold_seen[records[express_index].cycle] == 1'b1,
+          "the express frame was dequeued with hold_request low");
+    check_in_window(express_index, open_ns, open_ns + window);
+    $display("hold_window: express frame dequeued at %0d ns, window from %0d ns",
+             records[express_index].sync_ns, open_ns);
+  endtask
+
   // Class 2 is express and class 5 preemptable in bank 0, and both become
   // backlogged together: the express class goes first although class 5 has
   // the higher priority. With the preemptable MAC stopped, a swap to bank 1
@@ -2255,6 +2317,7 @@ module tb_tx_select_features;
       "hold_level":        case_hold_level();
       "hold_past":         case_hold_past();
       "channels":          case_channels();
+      "hold_window":       case_hold_window();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
