@@ -4274,18 +4274,21 @@ that the check of cycle c uses is formed in cycle c - 1 with the start time
 of P(t) in the active bank of cycle c - 1, and the selection records the
 start time of the channel that it offers. The express start time allows
 for a preemptable frame already on the wire, which the MAC finishes or
-pauses within h. With every class express, Xe(p) equals Xa(p) and A is that
-of 10.7.1.
+pauses within h. With every class express and no hold bit set, Xe(p) equals
+Xa(p) and A is that of 10.7.1.
 
 While the port holds the preemptable MAC, no preemptable frame is on the
 wire once the MAC has had h to finish or pause it, so the express start
-time then leaves Ga(p) out. Let R(p) be s of the cycle in which
-``hold_request[p]`` last rose. The express start time of the check of cycle
-c is max(Ge(p), s + lead) when ``hold_request[p]`` has been high from that
-rise through cycle c - 4 and s - R(p) is at least h, with s of cycle c - 4
-and h of cycle c - 5. Otherwise it is the value of the table above. Without
-this rule an express class would be held back by up to h in every protected
-window, because Xa(p) advances with time during the hold.
+time then leaves Ga(p) out. The request rises in cycle k when it is high in
+k and was low in k - 1, and R(p) is s of the cycle of its last rise at or
+before cycle c - 4. The express start time of the check of cycle c is
+max(Ge(p), s + lead) when ``hold_request[p]`` has been high from that rise
+through cycle c - 4 and s - R(p), modulo 2^32, is at least h, with s of
+cycle c - 4 and h of cycle c - 5. Otherwise it is the value of the table
+above. A rise in cycle c - 4 itself gives s - R(p) = 0, and a hold longer
+than 2^32 ns takes the value of the table again for h in every 2^32 ns.
+Without this rule an express class would be held back by up to h in every
+protected window, because Xa(p) advances with time during the hold.
 
 13.5 Hold and release
 ---------------------

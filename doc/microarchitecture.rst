@@ -388,10 +388,12 @@ Projection Xa                         32 + 16 bits, with an add of the step of s
 Start times                           Express start from five compares made side
                                       by side, a start per channel in the view
                                       stages, and the holdover register
+Hold settle                           32-bit time of the last hold rise, one
+                                      subtraction and compare with h, and a flag
 Guard band budgets                    Four remaining times and four 16 by 16-bit
                                       products, one per channel and close time
-Hold request                          One bit in the view stages and the output
-                                      flip-flop
+Hold request                          One bit in the view stages, the output
+                                      flip-flop and its copy of one cycle later
 ====================================  =============================================
 
 A class's budget is picked by its channel and by whether its window
@@ -417,6 +419,18 @@ from flip-flops instead of taking ``csr.holdover`` straight from the register
 file. The start time then uses h of one cycle before s and lead (section
 13.4 of the interface specification).
 
+The express start time leaves Ga out once the hold request has been high
+for h (section 13.4 of the interface specification). The gate module stores
+s in the cycle in which the request rises, which it finds from the request
+and its copy of one cycle later. That copy also lets Xa advance with s. In
+the cycle of the snapshot of s and lead, s minus the stored time is compared
+with the registered h, and the result is registered as the settle flag. The
+flag is therefore ready when the start time is formed, and it only forces
+the first arm of the express start multiplexer, which adds one OR gate to
+that select. A rise in the snapshot cycle itself finds the stored time not
+yet written, so the flag is then set only when h is 0, which is what the
+compare would give.
+
 The rebase after a step of synchronized time must give both projections of
 port p in the same cycle, so that the sweep keeps one port per cycle and the
 timing of section 10.4 of the interface specification. Xe(p) is rebased
@@ -430,9 +444,10 @@ base, so the dequeue pipeline's rounding gives the value of the rebase
 formula and Xa(p) lands in the same cycle as Xe(p). A flag in the pipeline
 keeps the rebase away from the credits and the outstanding counts.
 
-At the reduced size of 1 port the unit has 46,988 cells, against 39,996
-before the channels, which is above the 40,000 cells of a unit layout
-(section 3.14 of Chamois-TM synthesis and pre-layout timing).
+At the reduced size of 1 port the unit had 46,988 cells before the hold
+settle logic was added, against 39,996 before the channels, which is above
+the 40,000 cells of a unit layout (section 3.14 of Chamois-TM synthesis and
+pre-layout timing). The hold settle logic has not been synthesized.
 
 3. Calendar modules
 -------------------
