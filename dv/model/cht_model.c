@@ -649,6 +649,7 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
 {
     unsigned index;
     unsigned swaps;
+    int      kept;
 
     advance(model, cycle);
     if (addr == 0x0030u && (data & 1u)) {
@@ -684,11 +685,15 @@ void cht_model_apb_write_at(cht_model_t *model, uint32_t addr, uint32_t data, ui
             event_load(&model->error_log[(addr - 0x0200u - 16 * index) / 4][index], data);
     cht_config_write(&model->config, &model->build, addr, data, cycle);
     swaps = cht_select_swap_total(model->select);
-    cht_select_apb_write(model->select, addr, data, cycle,
-                         cht_config_csr(&model->config, cht_config_latest(&model->config))
-                             ->active_bank,
-                         model->config.table_select, model->config.table_index,
-                         model->config.table_data);
+    kept  = cht_select_apb_write(model->select, addr, data, cycle,
+                                 cht_config_csr(&model->config, cht_config_latest(&model->config))
+                                     ->active_bank,
+                                 model->config.table_select, model->config.table_index,
+                                 model->config.table_data);
+    if (addr == 0x0030u && (data & 4u))
+        CHECK(model, kept, "swap %u since the last core reset exceeds the %u swaps that the "
+              "model keeps, so the gate, hold_request and bank checks cannot follow it or any "
+              "later swap", cht_select_swap_writes(model->select), CHT_SELECT_SWAPS);
     if (cht_select_swap_total(model->select) != swaps)
         past_start_check(model);
 }
@@ -2996,6 +3001,9 @@ void cht_model_summary(const cht_model_t *model, char *text, unsigned size)
             (unsigned long long)model->window_counts[CHT_WINDOW_ORDERED],
             (unsigned long long)model->window_counts[CHT_WINDOW_ASSUMED],
             (unsigned long long)model->window_counts[CHT_WINDOW_SAME]);
+    if (used < size && cht_select_swap_most(model->select))
+        used += (unsigned)snprintf(text + used, size - used, " swaps-per-reset %u",
+                                   cht_select_swap_most(model->select));
     if (used < size)
         snprintf(text + used, size - used, " config-window %llu two-outcome %llu "
                  "priority-contested %llu lost-at-reset %llu checks %llu errors %llu",

@@ -289,7 +289,7 @@ cht_select_t *cht_select_create(const cht_build_t *build)
     cht_select_t *select = (cht_select_t *)calloc(1, sizeof(cht_select_t));
 
     select->build        = *build;
-    select->swaps        = (swap_t *)calloc(SWAPS_MAX, sizeof(swap_t));
+    select->swaps        = (swap_t *)calloc(SWAPS_MAX + 1, sizeof(swap_t));
     select->stream       = (stream_stats_t *)calloc(build->streams, sizeof(stream_stats_t));
     select->sq           = (sq_stats_t *)calloc(sq_count(build), sizeof(sq_stats_t));
     select->tq           = (tq_stats_t *)calloc(build->ports * CHT_NUM_TC, sizeof(tq_stats_t));
@@ -331,6 +331,7 @@ void cht_select_reset(cht_select_t *select)
     }
     select->active_bank             = 0;
     select->swap_count              = 1;
+    select->swap_writes             = 0;
     select->swaps[0].earliest       = 0;
     select->swaps[0].latest         = 0;
     select->swaps[0].cycle_earliest = 0;
@@ -439,28 +440,37 @@ static void stats_write(cht_select_t *select, unsigned table, unsigned index,
 }
 
 /* Called for every APB write that completed without PSLVERR, after the
- * register model has taken it */
-void cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data, uint64_t cycle,
-                          unsigned active_bank, unsigned table_select, unsigned table_index,
-                          const uint32_t table_data[4])
+ * register model has taken it. Returns 0 for a swap that found no room in
+ * the history, which the caller must report. */
+int cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data, uint64_t cycle,
+                         unsigned active_bank, unsigned table_select, unsigned table_index,
+                         const uint32_t table_data[4])
 {
     if (addr == ADDR_TBL_COMMAND && (data & 1u)) {
         table_write(select, active_bank ^ 1u, table_select, table_index, table_data);
         stats_write(select, table_select, table_index, table_data);
     }
-    if (addr == ADDR_COMMAND && (data & COMMAND_SWAP) && select->swap_count < SWAPS_MAX) {
-        swap_t  *swap   = &select->swaps[select->swap_count++];
+    if (addr == ADDR_COMMAND && (data & COMMAND_SWAP)) {
         uint64_t window = (uint64_t)(select->apb_window * select->ns_per_cycle) + 4;
         uint64_t done   = sync_at(select, cycle);
+        swap_t  *swap;
 
-        swap->latest   = done;
-        swap->earliest = done > window ? done - window : 0;
+        select->active_bank = active_bank;
+        select->swap_writes++;
+        if (select->swap_writes > select->swap_most)
+            select->swap_most = select->swap_writes;
+        if (select->swap_count > SWAPS_MAX)
+            return 0;
+
+        swap                 = &select->swaps[select->swap_count++];
+        swap->latest         = done;
+        swap->earliest       = done > window ? done - window : 0;
         swap->cycle_latest   = cycle;
         swap->cycle_earliest = cycle > select->apb_window ? cycle - select->apb_window : 0;
-        swap->bank     = active_bank;
-        swap->contents = select->bank[active_bank];
-        select->active_bank = active_bank;
+        swap->bank           = active_bank;
+        swap->contents       = select->bank[active_bank];
     }
+    return 1;
 }
 
 void cht_select_set_apb_window(cht_select_t *select, unsigned cycles)
@@ -479,7 +489,7 @@ void cht_select_set_apb_window(cht_select_t *select, unsigned cycles)
  * timeline is built once with every swap at its earliest time and once at
  * its latest. */
 
-#define SEGMENTS_MAX (SWAPS_MAX * 2 + 4)
+#define SEGMENTS_MAX ((SWAPS_MAX + 1) * 2 + 4)
 
 typedef struct {
     uint64_t           from;
@@ -1264,6 +1274,18 @@ int cht_select_gate_frame_channel(cht_select_t *select, unsigned port, unsigned 
 unsigned cht_select_swap_total(const cht_select_t *select)
 {
     return select->swap_count;
+}
+
+/* Swap writes since the last reset, kept or not */
+unsigned cht_select_swap_writes(const cht_select_t *select)
+{
+    return select->swap_writes;
+}
+
+/* Most swap writes after one reset */
+unsigned cht_select_swap_most(const cht_select_t *select)
+{
+    return select->swap_most;
 }
 
 /* Shaper entry of the bank that swap number swap made active, 0 for none */

@@ -18,6 +18,7 @@ extern "C" {
  * ========================================================================== */
 
 #define CHT_GATE_ENTRIES_MAX 64
+#define CHT_SELECT_SWAPS     64u
 
 enum cht_class_kind {
     CHT_KIND_STRICT = 0,
@@ -80,7 +81,7 @@ typedef struct {
 cht_select_t *cht_select_create(const cht_build_t *build);
 void          cht_select_destroy(cht_select_t *select);
 void          cht_select_reset(cht_select_t *select);
-void          cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data,
+int           cht_select_apb_write(cht_select_t *select, uint32_t addr, uint32_t data,
                                    uint64_t cycle, unsigned active_bank, unsigned table_select,
                                    unsigned table_index, const uint32_t table_data[4]);
 void          cht_select_fate(cht_select_t *select, const cht_fate_t *fate);
@@ -116,6 +117,8 @@ void     cht_select_shaper(const cht_select_t *select, unsigned port, unsigned t
 /* Bank contents by swap number and the gate view of one selection, for the
  * strict-priority check of the top-level testbench */
 unsigned cht_select_swap_total(const cht_select_t *select);
+unsigned cht_select_swap_writes(const cht_select_t *select);
+unsigned cht_select_swap_most(const cht_select_t *select);
 int      cht_select_bank_shaper(const cht_select_t *select, unsigned swap, unsigned port,
                                 unsigned traffic_class, unsigned *algorithm,
                                 uint32_t *idle_slope, unsigned *hi_credit, unsigned *lo_credit);

@@ -18,7 +18,7 @@
 #define GATE_TIMING       17u
 #define GATE_STRIDE       32u
 #define LIST_ENTRIES      16u
-#define SWAPS_MAX         64u
+#define SWAPS_MAX         CHT_SELECT_SWAPS
 #define MAC_QUEUE_MAX     4096u
 #define HISTORY           4096u
 #define EXPRESS_SPANS     64u
@@ -106,8 +106,11 @@ struct cht_select {
     bank_t      bank[2];
     unsigned    active_bank;
 
+    /* Entry 0 holds the banks at reset, so SWAPS_MAX + 1 entries */
     swap_t  *swaps;
     unsigned swap_count;
+    unsigned swap_writes;
+    unsigned swap_most;
     uint64_t sync_cycle;
     uint64_t sync_time;
     double   ns_per_cycle;

@@ -307,6 +307,8 @@ module tb_model_selftest;
     chandle model,
     int unsigned which
   );
+  import "DPI-C" function void cht_dpi_core_reset(chandle model);
+  import "DPI-C" function int unsigned cht_dpi_swap_total(chandle model);
   import "DPI-C" function int unsigned cht_dpi_start_time(
     int unsigned channel,
     int unsigned s,
@@ -1485,6 +1487,45 @@ module tb_model_selftest;
     expect_clean(model, "running list swapped to a bank with a base of 0");
   endtask
 
+  // The model keeps 64 swaps after each core reset. Its history also holds
+  // the banks at reset, so 64 swaps give a total of 65. Swap 65 cannot be
+  // placed in the gate timeline and must be reported, and a core reset
+  // makes room for 64 more.
+  localparam int unsigned SWAPS_KEPT = 64;
+
+  function automatic void swap_run(chandle model, int unsigned count, longint unsigned first);
+    for (int unsigned i = 0; i < count; i++)
+      cht_dpi_apb_write(model, COMMAND, COMMAND_SWAP, first + 1000 * i);
+  endfunction
+
+  task automatic test_select_swap_limit();
+    chandle model;
+    string  text;
+    string  expected;
+
+    model = cht_dpi_create(1);
+    swap_run(model, SWAPS_KEPT, 2000);
+    check(cht_dpi_swap_total(model) == SWAPS_KEPT + 1, $sformatf(
+          "64 swaps after the reset, history holds %0d", cht_dpi_swap_total(model)));
+    cht_dpi_core_reset(model);
+    check(cht_dpi_swap_total(model) == 1, "history not cleared by the core reset");
+    swap_run(model, SWAPS_KEPT, 200_000);
+    check(cht_dpi_swap_total(model) == SWAPS_KEPT + 1, $sformatf(
+          "64 swaps after a core reset, history holds %0d", cht_dpi_swap_total(model)));
+    expect_clean(model, "64 swaps before and 64 after a core reset");
+
+    model = cht_dpi_create(1);
+    swap_run(model, SWAPS_KEPT + 1, 2000);
+    expected = {
+      "ERROR swap 65 since the last core reset exceeds the 64 swaps that the model keeps, ",
+      "so the gate, hold_request and bank checks cannot follow it or any later swap"
+    };
+    text = cht_dpi_next_message(model);
+    $display("selftest:   model says: %s", text);
+    check(text == expected, $sformatf("text of swap 65 after a reset: %s", text));
+    expect_caught(model, "swap 65 after a reset");
+  endtask
+
   // Three frames of stream 5 read and two refused, as in test_share. Stream
   // 5 is shaped from port 1 to port 2 in latency class 0, so shaper queue
   // (2 * 16 + 1) * 4 = 132 and transmission queue 2 * 8 + 7 = 23.
@@ -2063,6 +2104,7 @@ module tb_model_selftest;
     test_select_tables();
     test_select_past_start();
     test_select_past_limit();
+    test_select_swap_limit();
     test_select_statistics();
     test_byte_limit();
     test_time_base();
