@@ -2074,11 +2074,13 @@ table, with the test or make target in which each is seen.
    * - The model checks the 2^30 ns limit of a list's base_time (section
        10.11 of the interface specification) only when a swap takes the list
        out of idle, not when a list restarts after sync_time_valid was low.
-       It keeps 64 swaps after each reset and does not see later ones.
+       It keeps 64 swaps after each reset, and the 65th swap after a reset
+       is reported as a model error, which fails the test.
      - A restart after a step is dated from synchronized time that the
        model does not hold at that moment. The swap limit is a fixed array
-       size of the model, and a later swap is dropped without a report.
-     - Reference model
+       size of the model. The summary line of the scoreboard gives the most
+       swaps made after one reset as ``swaps-per-reset``.
+     - Reference model, model_selftest_*
    * - A held express window passes fewer express frames than its guard
        band allows. In top_preempt_line_rate_large (``make test``, port 8
        traced by hand) the held windows of 1,000 ns that sent express frames

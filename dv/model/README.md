@@ -245,21 +245,26 @@ that lies within the APB window of the limit (137 ns at 480 MHz) passes. A
 swap that changes the bank of a running list does not use base_time and is
 not checked. A list that starts again after a cycle with `sync_time_valid`
 low also leaves idle, at the first synchronized time after the step, and
-that start is not checked. The swap history holds 64 swaps after each reset,
-and a later swap is neither placed in the timeline nor checked. A swap is
+that start is not checked. The swap history holds 64 swaps after each reset.
+The 65th swap after a reset cannot be placed in the timeline, so it is
+reported as a model error, which fails the test. The summary line gives the
+most swaps made after one reset as `swaps-per-reset`. A swap is
 dated from synchronized time extrapolated over up to 1,000 cycles, so one
 made within 1,000 cycles after a step of synchronized time is dated from
 the time before the step.
 
 The following table lists deliberate test bugs that were applied to a copy
-of the model or the testbench, never to this one, to see whether the check
-and its self-test catch them.
+of the model or the testbench, never to this one, to see whether the start
+rule check, the swap limit and their self-test examples catch them.
 
 | Deliberate test bug | Copy of | Result |
 |---|---|---|
 | A base exactly 2^30 ns before the swap passes | Model | model_selftest_small fails, the example at the limit is not reported |
 | The swap is dated at its latest execution | Model | model_selftest_small fails, the base 2^30 ns before the later time is reported |
 | The list base of the reset tests is taken before synchronized time runs | Testbench | top_preempt_core_reset_small fails at the bring-up swap, 17,592,186,019,222 ns after a base of 60,000 ns |
+| The swap past the history is not reported | Model | model_selftest_small fails, the 65th swap after a reset is not reported |
+| The history holds 63 swaps after a reset | Model | model_selftest_small fails, the 64th swap after a reset is reported and the history holds 64 entries in place of 65 |
+| The core reset does not clear the history | Model | model_selftest_small fails, the history is not cleared and the 64 swaps after the core reset are reported |
 
 ## 5 Frame preemption
 
@@ -409,8 +414,9 @@ of a list swap a list in at 2,000,002,500 ns (at the earliest 164 ns
 before): a base 2^30 - 1 ns and one 2^30 ns before the later time pass, a
 base 2^30 ns before the earlier time and a base of 0 with the swap at 2^44
 ns are reported (the first with its exact text), and a swap to a bank with a
-base of 0 under a running list passes. The preemption examples send a frame
-on each channel, with the express frame passing the preemptable one, read a
+base of 0 under a running list passes. A run of 64 swaps before and 64
+after a core reset passes, and a 65th swap after a reset is reported with
+its exact text. The preemption examples send a frame on each channel, with the express frame passing the preemptable one, read a
 preemptable class on the express
 channel and send a preemptable frame on the express stream (both
 reported), allow either channel only within a swap window, move a class to
