@@ -2106,16 +2106,11 @@ table, with the test or make target in which each is seen.
      - The outstanding count of the preemptable channel is not probed, so
        the cycle in which the channel is offered again is not known.
      - top_preempt_channel_move_*
-   * - The frame_sent pulse is taken in the cycle in which the MAC accepts a
-       frame's last beat.
-     - Section 13.3 names the acceptance of the last beat but does not say
-       whether the pulse is in that cycle or the next.
-     - top_preempt_channel_move_*
-   * - The reference model fails a preemptable frame whose class is open in
-       every entry of the running list, with a close time of 0 ns.
-     - A close time of 0 ns is what the model reports when its search finds
-       no close. The preemption tests therefore give each list a window that
-       closes the preemptable classes.
+   * - The model keeps the last 64 express frames of each port for the pause
+       rule of preemptable frames.
+     - Losing an older express frame can only make the check stricter, so it
+       could give a false failure but never pass a frame that breaks the
+       rule.
      - Reference model
    * - The replay needs the netlist to match the RTL cycle for cycle, and the
        Icarus bench checks data only while its valid is high.
