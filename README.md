@@ -282,11 +282,8 @@ is measured.
 | Transmission selection has 46,988 cells at 1 port with the two channels, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
 | Whole-block synthesis of both builds and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL, so the whole-block and netlist rows of section 4 are of release 1.0. Only the replay on the RTL has been run with both channels (test plan, section 8) | Not run on this revision. The netlist stages need a netlist of the small build from make -C syn synth-small | make -C syn synth-small, make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
 | No figure of the CI run, make regress, make test COVERAGE=1 with make coverage, make formal or make mutants has been taken on the two-channel RTL, and the rows of section 4 for these targets are of release 1.0. No hit of the preemption cover points is claimed | The proof of frames in flight in transmission selection and the mutant rows of the feature were run on their own (test plan, sections 6.1 and 7.1) | taskset -c 0,1 bash .ci/run, make coverage, make formal, make mutants |
-| top_preempt_line_rate_large fails and is listed as a known issue in dv/tests.list. In a run of this revision the model found 642 frames outside their windows, the first a 64-byte frame of class 7 on port 14 whose 52 ns on the wire began at the instant its gate closed. The longest time from a dequeue request to the MAC's first beat was 93 cycles on both channels, within the lead of 400 ns | Not yet found (test plan, section 9) | top_preempt_line_rate_large |
-| top_preempt_core_reset_small fails and is listed as a known issue in dv/tests.list. In a run of this revision the priority check stopped it at cycle 63,591, reporting class 0 of port 1 dequeued while class 1 was eligible with a 1,534-byte head | The priority check bounds the start time of a gate check by the projection of section 10.4 and not by the preemptable start time of section 13.4, which counts the bytes held at the MAC (test plan, section 9) | top_preempt_core_reset_small |
 | PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
 | The move of a class to the preemptable channel is checked only against a loose limit, the wire time of the byte limit and one largest frame after the bound of section 10.2 | The outstanding count of the preemptable channel is not probed, so the cycle in which the channel is offered again is not known (test plan, section 9) | top_preempt_channel_move |
-| The reference model fails a preemptable frame whose class is open in every entry of the running list | The model reports a close time of 0 ns when its search finds no close. The preemption tests give every list a window that closes the preemptable classes | reference model |
 | hold_request can change several times while a list started in the past catches up, and top_preempt_hold_timing does not judge those cycles | The list steps through the past entries one per fetch. Software that needs a defined level gives those entries the level of the entry that will be current (section 13.5) | top_preempt_hold_timing |
 | The hold bit must be set ahead of each protected express window for at least the MAC's hold advance, and PORT_HOLDOVER must cover the time the MAC needs to finish or pause a preemptable frame on the wire (the longest non-preemptable fragment, or a whole frame when the link partner does not preempt) | These are rules for the user (section 13.6). The block does not check them | top_preempt_holdover with both partners |
 | During a hold the projection of every frame of a port also advances over the express frames sent, so after the release it can lie after the true end of the wire time owed and delay preemptable frames | This keeps the bytes held at the MAC counted at the release, so that no preemptable frame starts early (section 13.4) | top_preempt_hold_release |
