@@ -187,6 +187,7 @@ module tb_tx_select_preempt;
   longint      now_before;
   longint      now_before_2;
   logic        [PORTS-1:0] hold_before;
+  longint      hold_rise        [PORTS];
 
   // Gate engines
   int          engine_state     [PORTS];
@@ -280,6 +281,8 @@ module tb_tx_select_preempt;
   int          ring_wire        [HISTORY][NUM_TQ];
   longint      ring_s           [HISTORY];
   int          ring_active      [HISTORY];
+  bit          ring_held        [HISTORY][PORTS];
+  longint      ring_rise        [HISTORY][PORTS];
 
   // Per-cycle view of the selection
   int          eligible_state   [PORTS][NUM_TC];
@@ -333,6 +336,11 @@ module tb_tx_select_preempt;
   // Express gate checks that the holdover of c - 4 would have decided the
   // other way
   int          holdover_decisive;
+  // Express gate checks while held, those after the hold has lasted the
+  // holdover, and those that only leaving Ga out admitted
+  int          held_checks;
+  int          settled_checks;
+  int          settled_decisive;
 
   function automatic void show_coverage();
     $display("coverage: selections %0d, express %0d, preemptable %0d, express first %0d",
@@ -346,6 +354,8 @@ module tb_tx_select_preempt;
              term_admitted[0], term_admitted[1], term_admitted[2], term_admitted[3],
              term_admitted[4], term_admitted[5], term_refused[0], term_refused[1],
              term_refused[2], term_refused[3], term_refused[4], term_refused[5]);
+    $display("coverage: express checks while held %0d, after the holdover %0d, admitted only without Ga %0d",
+             held_checks, settled_checks, settled_decisive);
   endfunction
 
   function automatic void fail(input string message);
@@ -710,10 +720,22 @@ module tb_tx_select_preempt;
   // Selection model
   // ===========================================================================
 
+  // Hold in force for at least the holdover by the check of cycle c, which
+  // then leaves Ga out of the express start time (section 13.4). The time
+  // held is taken modulo 2^32, so a backward step of synchronized time
+  // during a hold counts as a long hold.
+  function automatic logic hold_settled(input int port, input int at, input longint holdover);
+    longint held_for;
+    if (!ring_held[ring(at-4)][port]) return 1'b0;
+    held_for = (ring_s[ring(at-4)] - ring_rise[ring(at-4)][port]) & MASK_32;
+    return held_for >= holdover;
+  endfunction
+
   // Start time of a channel's gate check in cycle c (section 13.4), with a
-  // given holdover
+  // given holdover, and for express with the value of the table or that of
+  // a settled hold
   function automatic longint start_with(input int port, input int channel, input int at,
-                                        input longint holdover);
+                                        input longint holdover, input logic settled);
     longint express_whole;
     longint all_whole;
     longint base;
@@ -722,13 +744,16 @@ module tb_tx_select_preempt;
     all_whole     = ceiling(ring_all[ring(at-3)][port]);
     base          = (ring_s[ring(at-4)] + ring_lead[ring(at-4)][port]) & MASK_32;
     if (channel == 1) return later(all_whole, base);
+    if (settled) return later(express_whole, base);
     limit = (base + holdover) & MASK_32;
     return later(express_whole, later(base, earlier(all_whole, limit)));
   endfunction
 
   // The holdover is one cycle older than s and lead
   function automatic longint start_time(input int port, input int channel, input int at);
-    return start_with(port, channel, at, longint'(ring_holdover[ring(at-5)][port]));
+    longint holdover;
+    holdover = longint'(ring_holdover[ring(at-5)][port]);
+    return start_with(port, channel, at, holdover, hold_settled(port, at, holdover));
   endfunction
 
   function automatic int start_term(input int port, input int channel, input int at);
@@ -736,11 +761,14 @@ module tb_tx_select_preempt;
     longint all_whole;
     longint base;
     longint limit;
+    longint holdover;
     express_whole = ceiling(ring_express[ring(at-3)][port]);
     all_whole     = ceiling(ring_all[ring(at-3)][port]);
     base          = (ring_s[ring(at-4)] + ring_lead[ring(at-4)][port]) & MASK_32;
+    holdover      = longint'(ring_holdover[ring(at-5)][port]);
     if (channel == 1) return not_after(all_whole, base) ? 5 : 4;
-    limit = (base + longint'(ring_holdover[ring(at-5)][port])) & MASK_32;
+    if (hold_settled(port, at, holdover)) return not_after(express_whole, base) ? 1 : 0;
+    limit = (base + holdover) & MASK_32;
     if (!not_after(express_whole, later(base, earlier(all_whole, limit)))) return 0;
     if (not_after(earlier(all_whole, limit), base)) return 1;
     return not_after(all_whole, limit) ? 2 : 3;
@@ -785,7 +813,10 @@ module tb_tx_select_preempt;
     int wire_bytes;
     int channel;
     logic admitted;
+    longint holdover;
+    longint younger;
     longint younger_start;
+    longint table_start;
     view = ring(at - 4);
     for (int port = 0; port < port_count; port++) begin
       if (ring_uncertain[view][port] || ring_state[view][port] != RUN) continue;
@@ -800,11 +831,25 @@ module tb_tx_select_preempt;
         if (admitted) term_admitted[term]++;
         else term_refused[term]++;
         if (channel == 0) begin
-          younger_start = start_with(port, channel, at, longint'(ring_holdover[ring(at-4)][port]));
+          younger       = longint'(ring_holdover[ring(at-4)][port]);
+          younger_start = start_with(port, channel, at, younger, hold_settled(port, at, younger));
           if (admitted != (longint'(wire_bytes) <= budget(
                   ring_end[view][port], younger_start, ring_bpn[view][port]
               ))) begin
             holdover_decisive++;
+          end
+
+          // Settled hold against the value of the table
+          holdover = longint'(ring_holdover[ring(at-5)][port]);
+          if (ring_held[ring(at-4)][port]) held_checks++;
+          if (hold_settled(port, at, holdover)) begin
+            settled_checks++;
+            table_start = start_with(port, channel, at, holdover, 1'b0);
+            if (admitted && longint'(wire_bytes) > budget(
+                    ring_end[view][port], table_start, ring_bpn[view][port]
+                )) begin
+              settled_decisive++;
+            end
           end
         end
       end
@@ -1069,6 +1114,12 @@ module tb_tx_select_preempt;
     ring_s[slot]      = sync_held & MASK_32;
     ring_active[slot] = int'(bank_held);
     for (int port = 0; port < port_count; port++) begin
+      // The level shown is taken, because check_outputs holds it to the
+      // gate engine and the specification leaves it open while a list
+      // catches up
+      if (hold_request[port] && !hold_before[port]) hold_rise[port] = sync_held & MASK_32;
+      ring_held[slot][port] = hold_request[port];
+      ring_rise[slot][port] = hold_rise[port];
       next_entry(port, mask, end_time, idle);
       ring_state[slot][port]     = engine_state[port];
       ring_uncertain[slot][port] = engine_catching[port];
@@ -1956,8 +2007,10 @@ module tb_tx_select_preempt;
 
   // Entry 0 holds the preemptable MAC and opens class 1 (preemptable), so
   // its frames wait at the MAC up to the byte limit while Xa moves on with
-  // time. Entry 1 opens class 6 (express) after the release, and entry 2
-  // class 1 again, whose frames fit only behind the bytes still owed.
+  // time. Entry 1 keeps the hold and opens class 6 (express), whose sparse
+  // heads near the close fit only because the start time leaves Ga out once
+  // the hold has lasted the holdover. Entry 2 opens class 1 again after the
+  // release, and its frames fit only behind the bytes still owed.
   task automatic case_hold_advance();
     longint base;
     int     lengths[4];
@@ -1972,20 +2025,24 @@ module tb_tx_select_preempt;
     shaper_both(0, 1, shaper_word(0, 1'b1, 0, 0, 0, 0));
     shaper_both(0, 6, shaper_word(0, 1'b0, 0, 0, 0, 0));
     table_write(TBL_GATE, 1'b0, 0, entry_word(8'h02, 1'b1, lengths[0]));
-    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h40, 1'b0, lengths[1]));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h40, 1'b1, lengths[1]));
     table_write(TBL_GATE, 1'b0, 2, entry_word(8'h02, 1'b0, lengths[2]));
     table_write(TBL_GATE, 1'b0, 3, entry_word(8'h00, 1'b0, lengths[3]));
     table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, 100));
     table_write(TBL_GATE, 1'b0, 16, schedule_word(base, total, 3, 1'b1));
     traffic(0, 1, 300, 200, 600);
-    traffic(0, 6, 100, 64, 64);
+    traffic(0, 6, 10 / SCALE, 64, 64);
+    queue_depth[6] = 2;
     @(negedge clk);
     enable = 1'b1;
     run_until(base + 12 * total);
     $display("hold_advance: %0d held cycles, %0d with Xa ahead, preemptable terms admitted %0d %0d refused %0d %0d",
              hold_cycles, hold_advances, term_admitted[4], term_admitted[5], term_refused[4],
              term_refused[5]);
+    $display("hold_advance: express checks while held %0d, after the holdover %0d, admitted only without Ga %0d",
+             held_checks, settled_checks, settled_decisive);
     check(hold_advances > 1000, "Xa was never ahead while held");
+    check(settled_decisive > 0, "no express head admitted only by leaving Ga out");
     check(term_refused[4] > 0, "no preemptable head refused behind the bytes owed");
     check(count_records(0, 1, 1, 0) > 20, "too few preemptable frames");
   endtask
@@ -2232,6 +2289,9 @@ module tb_tx_select_preempt;
     term_admitted        = '{0, 0, 0, 0, 0, 0};
     term_refused         = '{0, 0, 0, 0, 0, 0};
     holdover_decisive    = 0;
+    held_checks          = 0;
+    settled_checks       = 0;
+    settled_decisive     = 0;
 
     csr = '0;
     for (int port = 0; port < max_port_count; port++) begin
@@ -2271,6 +2331,7 @@ module tb_tx_select_preempt;
       engine_settled[port]   = 0;
       express_free[port]     = 0;
       all_free[port]         = 0;
+      hold_rise[port]        = 0;
       last_accept_port[port] = -100;
       for (int channel = 0; channel < channel_count; channel++) begin
         outstanding[port][channel] = 0;
@@ -2292,6 +2353,8 @@ module tb_tx_select_preempt;
         ring_all[slot][port]       = 0;
         ring_limit[slot][port]     = 4000;
         ring_holdover[slot][port]  = RESET_HOLDOVER;
+        ring_held[slot][port]      = 1'b0;
+        ring_rise[slot][port]      = 0;
         ring_outstanding[slot][port] = '{0, 0};
       end
       for (int queue = 0; queue < queue_count; queue++) begin
