@@ -163,6 +163,20 @@ class cht_tb_priority;
   bit              held_before      [MAX_PORTS];
   int unsigned     holdover_most    [MAX_PORTS];
 
+  // PORT_HOLDOVER as last written, in force from holdover_after on unless a
+  // write is open
+  int unsigned     holdover_last    [MAX_PORTS];
+  int unsigned     holdover_written [MAX_PORTS];
+  bit              holdover_open    [MAX_PORTS];
+  longint unsigned holdover_after   [MAX_PORTS];
+
+  // Last rise and fall of hold_request as sampled, with synchronized time
+  // and its sum of steps at the rise
+  longint unsigned rise_cycle       [MAX_PORTS];
+  longint unsigned fall_cycle       [MAX_PORTS];
+  longint unsigned rise_sync        [MAX_PORTS];
+  longint          rise_shift       [MAX_PORTS];
+
   // ===========================================================================
   // Counts
   // ===========================================================================
@@ -174,6 +188,7 @@ class cht_tb_priority;
   longint unsigned skipped;
   longint unsigned unopposed;
   longint unsigned skipped_by    [        4];
+  longint unsigned settled_bounds;
 
   function new(virtual cht_tb_if vif, chandle model, int P, int unsigned command_address,
                int unsigned command_swap, int unsigned mode_address[MAX_PORTS],
@@ -223,6 +238,14 @@ class cht_tb_priority;
       channels_apart[p]    = 0;
       held_before[p]       = 0;
       holdover_most[p]     = holdover_reset;
+      holdover_last[p]     = holdover_reset;
+      holdover_written[p]  = holdover_reset;
+      holdover_open[p]     = 0;
+      holdover_after[p]    = 0;
+      rise_cycle[p]        = 0;
+      fall_cycle[p]        = 0;
+      rise_sync[p]         = 0;
+      rise_shift[p]        = 0;
       lead_most[p]         = 0;
       rate_most[p]         = 0;
     end
@@ -317,16 +340,27 @@ class cht_tb_priority;
     if (address == mode_address[p] && strobe[0])
       mode_changes[p].push_back('{now_cycle - 1, 0, 1, 0, data & 3});
 
-    // A larger holdover only delays the express start time, so the largest
-    // value ever written bounds it. A partial write may leave any value.
+    // Outside a hold that has lasted it, a larger holdover only delays the
+    // express start time, so the largest value ever written bounds it. A
+    // partial write may leave any value.
     for (int p = 0; p < P; p++)
     if (address == holdover_address[p] && strobe[1:0] != 2'b00) begin
       int unsigned value = strobe[1:0] == 2'b11 ? data & 16'hFFFF : 16'hFFFF;
       if (value > holdover_most[p]) holdover_most[p] = value;
+      holdover_written[p] = value;
+      holdover_open[p]    = 1;
     end
   endfunction
 
   function void apb_end(int unsigned address, bit error, bit aborted, longint unsigned now_cycle);
+    for (int p = 0; p < P; p++)
+    if (address == holdover_address[p] && holdover_open[p]) begin
+      holdover_open[p] = 0;
+      if (aborted) begin
+        if (holdover_written[p] > holdover_last[p]) holdover_last[p] = holdover_written[p];
+      end else if (!error) holdover_last[p] = holdover_written[p];
+      holdover_after[p] = now_cycle + SETTLE_CYCLES;
+    end
     if (address == command_address && swap_open) begin
       swap_open = 0;
       if (aborted) banks_lost = 1;
@@ -647,10 +681,29 @@ class cht_tb_priority;
     return a < b ? a : b;
   endfunction
 
+  // Whether the express start time of the check of cycle c certainly leaves
+  // Ga out, because hold_request has been high from its last rise through
+  // cycle c - 4 and s of c - 4 lies at least h after s of the rise
+  // (interface specification, section 13.4). The level is sampled within a
+  // cycle either side and s within GATE_SLACK_NS, so the samples must hold
+  // from the rise through c - 3 with the rise by c - 5, and a step of
+  // synchronized time since the rise leaves the answer open.
+  function bit hold_settled(int unsigned port, longint unsigned c);
+    longint      held_for;
+    int unsigned holdover = holdover_last[port];
+    if (c < 6 || !held_before[port] && fall_cycle[port] <= c - 3) return 0;
+    if (rise_cycle[port] > c - 5 || rise_shift[port] != vif.sync_shift) return 0;
+    if (holdover_open[port] || c - 5 <= holdover_after[port]) holdover = holdover_most[port];
+    held_for = longint'(sync_ring[(c-5)%RING] - rise_sync[port]) - 2 * longint'(GATE_SLACK_NS);
+    return held_for >= longint'(holdover);
+  endfunction
+
   // Bound of the start time of the gate check of cycle c without s + lead,
   // which the model adds (interface specification, section 13.4). Express
-  // is max(Ge, s + lead, min(Ga, s + lead + h)) and preempt max(Ga, s + lead),
-  // and 1 ns covers the rounding up of G.
+  // is max(Ge, s + lead, min(Ga, s + lead + h)), or max(Ge, s + lead) once
+  // a hold has lasted h, and preempt max(Ga, s + lead), and 1 ns covers the
+  // rounding up of G. The table's value is never earlier than that of a
+  // settled hold, so it bounds the start time whenever the rule is unsure.
   function real start_bound(int unsigned port, int unsigned channel, longint unsigned c);
     real now = real'(sync_ring[(c-3)%RING]);
     real express = larger(express_free_high[port], now) + 1.0;
@@ -658,6 +711,7 @@ class cht_tb_priority;
     real held = real'(sync_ring[(c-5)%RING] + GATE_SLACK_NS) + real'(lead_most[port]) +
         real'(holdover_most[port]);
     if (channel == 1) return all;
+    if (hold_settled(port, c)) return express;
     return larger(express, smaller(all, held));
   endfunction
 
@@ -676,6 +730,7 @@ class cht_tb_priority;
 
     problem = "";
     dequeues++;
+    if (hold_settled(port, c)) settled_bounds++;
     banks_at(c, first, last);
     if (last < 0) begin
       skipped++;
@@ -756,13 +811,23 @@ class cht_tb_priority;
         all_free_high[p] += real'(now - previous);
         channels_apart[p] = 1;
       end
+
+      // Edges of the level
+      if (held && !held_before[p]) begin
+        rise_cycle[p] = cycle;
+        rise_sync[p]  = now;
+        rise_shift[p] = vif.sync_shift;
+      end
+      if (!held && held_before[p]) fall_cycle[p] = cycle;
       held_before[p] = held;
     end
   endfunction
 
-  // A dequeue of channel ch accepted now. Its base is the projection, or the
-  // start time A when A lies after the projection's whole nanosecond.
-  function void project(int unsigned port, int unsigned channel, int unsigned wire_high);
+  // A dequeue of channel ch accepted now and selected in cycle c. Its base
+  // is the projection, or the start time A when A lies after the
+  // projection's whole nanosecond.
+  function void project(int unsigned port, int unsigned channel, int unsigned wire_high,
+                        longint unsigned c);
     real duration = real'(wire_high) * real'(rate_most[port]) / 65536.0;
     real start = real'(vif.sync_time) + real'(lead_most[port]);
     real held = start + real'(holdover_most[port]);
@@ -773,7 +838,7 @@ class cht_tb_priority;
       channels_apart[port] = 1;
       return;
     end
-    if (channels_apart[port]) begin
+    if (channels_apart[port] && !hold_settled(port, c)) begin
       express_base = larger(express_base, smaller($ceil(all_free_high[port]), held));
       all_base = larger(all_base, $ceil(express_free_high[port]));
     end
@@ -829,7 +894,7 @@ class cht_tb_priority;
       dequeue_cycle[q] = cycle;
       charge_low[q] = wire_low;
       charge_high[q] = wire_high;
-      project(port, 32'(vif.dequeue.channel), wire_high);
+      project(port, 32'(vif.dequeue.channel), wire_high, c);
     end
     accepted_before = vif.dequeue_valid && vif.dequeue_ready;
     valid_before    = vif.dequeue_valid;
@@ -837,7 +902,7 @@ class cht_tb_priority;
 
   function string summary();
     return $sformatf(
-        "%0d dequeues, %0d judged (%0d of frames that waited while a higher class was dequeued, %0d with a higher class holding frames), %0d skipped as ambiguous (queue %0d, gate %0d, credit %0d, bank %0d), %0d without a higher class, %0d appends",
+        "%0d dequeues, %0d judged (%0d of frames that waited while a higher class was dequeued, %0d with a higher class holding frames), %0d skipped as ambiguous (queue %0d, gate %0d, credit %0d, bank %0d), %0d without a higher class, %0d appends, %0d dequeues of a port whose hold had lasted the holdover",
         dequeues,
         judged,
         judged_waited,
@@ -848,7 +913,8 @@ class cht_tb_priority;
         skipped_by[CAUSE_CREDIT],
         skipped_by[CAUSE_BANK],
         unopposed,
-        appends
+        appends,
+        settled_bounds
     );
   endfunction
 
