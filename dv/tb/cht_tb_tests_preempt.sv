@@ -278,6 +278,7 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     end
     if (pre_watch) watch_dequeues();
     if (hold_watch) watch_hold();
+    if (line_watch) watch_windows();
   endfunction
 
   function void watch_dequeues();
@@ -1217,12 +1218,85 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
   // maps). Port 0 carries best-effort frames alone. Ports 1 to P - 1 run one
   // list with one start time, an express window with the hold bit set and a
   // window of the preemptable classes, so their express backlogs meet at
-  // every window start. Descriptors are offered at the 64-byte line rate of
-  // all ports, as in top_throughput with +entry, and port 0's backlog must
-  // stay bounded, because express requests of other ports win no slot that
-  // the round robin gives port 0.
+  // every window start. The last part of the preemptable window closes
+  // every gate and holds the preemptable MAC for the holdover and 100 ns
+  // more, so that the express window opens on a hold that has lasted the
+  // holdover. PORT_HOLDOVER of these ports is the MAC model's preemption
+  // time, which is longer than the wire time of the test's 64-byte frames.
+  // Descriptors are offered at the 64-byte line rate of all ports, as in
+  // top_throughput with +entry, and port 0's backlog must stay bounded,
+  // because express requests of other ports win no slot that the round
+  // robin gives port 0.
 
   localparam int LINE_WINDOW_NS = 1_000;
+  localparam int LINE_ADVANCE_MARGIN_NS = 100;
+
+  // Per held window, the ports whose express backlog ran dry in some cycle
+  // of it, as the priority check's copy of the transmission queues shows
+  bit                    line_watch;
+  pre_list_t             line_list;
+  logic [MAX_PORTS-1:0]  line_dry [$];
+
+  function void watch_windows();
+    longint unsigned offset;
+    int unsigned     index;
+    if (vif.sync_time < line_list.base) return;
+    offset = vif.sync_time - line_list.base;
+    if (offset % line_list.cycle_ns >= LINE_WINDOW_NS) return;
+    index = int'(offset / line_list.cycle_ns);
+    while (line_dry.size() <= index) line_dry.push_back('0);
+    for (int p = 1; p < P; p++) begin
+      bit waiting = 0;
+      for (int c = 0; c < NUM_TC; c++) begin
+        int unsigned q = p * NUM_TC + c;
+        if ((pre_mask[p] >> c) & 1) continue;
+        if (priority_check.queue[q].size() != 0 && priority_check.queue[q][0].cycle < cycle)
+          waiting = 1;
+      end
+      if (!waiting) line_dry[index][p] = 1;
+    end
+  endfunction
+
+  // Express frames that a held window carries while the port keeps an
+  // express backlog, at least (interface specification). The hold has lasted
+  // the holdover when the window opens, so the express start time is
+  // max(Ge, s + lead) (13.4). The gates take the window's mask in the check
+  // of cycle j + 6, j being the cycle in which synchronized time reaches the
+  // window (13.5), whose s is that of j + 2. The round robin, at one dequeue
+  // per two cycles, comes to the port within 2P cycles (13.4), so the first
+  // start time lies at most lead + (2P + 3) cycles after the opening. Later
+  // turns also come within 2P cycles, so each frame starts where Ge places
+  // it, directly after the one before or 2P cycles later when the frame is
+  // shorter. A frame is admitted while its W bytes fit before the close
+  // (10.7.1).
+  function int unsigned held_window_least();
+    real cycle_ns = real'(CLK_PS) / 1000.0;
+    real frame_ns = real'(MIN_FRAME + WIRE_OVERHEAD) * 8000.0 / real'(cfg.line_rate_mbps);
+    real turn_ns = 2.0 * real'(P) * cycle_ns;
+    real step_ns = frame_ns > turn_ns ? frame_ns : turn_ns;
+    real room = real'(LINE_WINDOW_NS - PRE_LEAD_NS) - real'(2 * P + 3) * cycle_ns -
+        $ceil(frame_ns);
+    return room < 0.0 ? 0 : 1 + int'($floor(room / step_ns));
+  endfunction
+
+  // Express frames on the wire in each held window of ports 1 to P - 1 whose
+  // backlog lasted the whole window, after the first window of the list,
+  // which no hold precedes
+  function void held_window_counts(cht_tb_frame frames[$], ref int unsigned counts[$]);
+    counts.delete();
+    for (int p = 1; p < P; p++)
+    for (int k = 1; k < line_dry.size(); k++) begin
+      longint unsigned open = line_list.base + longint'(k) * line_list.cycle_ns;
+      int unsigned     count = 0;
+      if (line_dry[k][p]) continue;
+      foreach (frames[i])
+      if (frames[i].desc.egress_port == p && frames[i].channel == 0 &&
+          frames[i].state == FRAME_DELIVERED && frames[i].on_wire.first.sync >= open &&
+          frames[i].on_wire.first.sync < open + LINE_WINDOW_NS)
+        count++;
+      counts.push_back(count);
+    end
+  endfunction
 
   // Frames of one port and channel are read in dequeue order, so the k-th
   // read of a channel is its k-th dequeue
@@ -1273,17 +1347,29 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     int unsigned     backlog_worst = 0;
     int unsigned     loop_worst    [2];
     pre_list_t       list;
+    int unsigned     holdover = int'(wire_ns(mac_preemption_bytes()));
+    int unsigned     advance = holdover + LINE_ADVANCE_MARGIN_NS;
+    int unsigned     counts [$];
+    int unsigned     least = held_window_least();
+    int unsigned     fewest = 0;
+    int unsigned     most = 0;
+    real             mean = 0.0;
 
-    list = make_list('{8'hF0, 8'h0F}, '{1, 0}, '{LINE_WINDOW_NS, LINE_WINDOW_NS});
+    list = make_list('{8'hF0, 8'h0F, 8'h00}, '{1, 0, 1},
+                     '{LINE_WINDOW_NS, LINE_WINDOW_NS - advance, advance});
     for (int p = 0; p < P; p++) use_port(p, 8'h0F);
     bring_up_base(list.base);
     for (int p = 1; p < P; p++) use_list(p, list);
     bring_up();
     check_list_ahead(list.base);
     for (int p = 0; p < P; p++) set_edit_mode(p, EDIT_TRANSPARENT);
+    for (int p = 1; p < P; p++) set_holdover(p, holdover);
     measure_entry = 1;
     gate_defer    = 1;
     pre_watch     = 1;
+    line_list     = list;
+    line_dry.delete();
+    line_watch    = 1;
     wait_sync(list.base + 1_000);
 
     interval = real'(MIN_FRAME + WIRE_OVERHEAD) * real'(cht_tb_mac::BYTE_COST) /
@@ -1329,11 +1415,30 @@ class cht_tb_tests_preempt extends cht_tb_tests_step;
     enqueues = accepted_count - enqueues;
     releases = release_count - releases;
     drain(400_000);
+    line_watch = 0;
     foreach (port0[i])
     check(port0[i].channel == 1, $sformatf("port 0 handle 0x%04h left on channel %0d",
                                            port0[i].handle, port0[i].channel));
     measure_entry = 0;
     loop_worst    = selection_to_mac(sent);
+
+    // Held windows with an express backlog throughout
+    held_window_counts(sent, counts);
+    foreach (counts[i]) begin
+      if (i == 0 || counts[i] < fewest) fewest = counts[i];
+      if (counts[i] > most) most = counts[i];
+      mean += real'(counts[i]) / real'(counts.size());
+    end
+    $display(
+        "MEASURED express 64-byte frames per held window of %0d ns with an express backlog throughout, ports 1 to %0d, lead %0d ns, holdover %0d ns after a hold of %0d ns: %0d windows, fewest %0d, mean %.2f, most %0d (least by the specification %0d, window less lead at line rate %0d) [make test, top_preempt_line_rate_%s]",
+        LINE_WINDOW_NS, P - 1, PRE_LEAD_NS, holdover, advance, counts.size(), fewest, mean, most,
+        least, int'((LINE_WINDOW_NS - PRE_LEAD_NS) * cfg.line_rate_mbps /
+                    ((MIN_FRAME + WIRE_OVERHEAD) * 8000)), build);
+    check(counts.size() >= 10 * (P - 1), $sformatf(
+          "only %0d held windows with an express backlog throughout", counts.size()));
+    check(fewest >= least, $sformatf(
+          "a held window with an express backlog carried %0d express frames, the specification allows no fewer than %0d",
+          fewest, least));
     $display(
         "MEASURED longest time from the first show of a dequeue request to the MAC's first beat: express %0d cycles, preemptable %0d cycles, lead %0d ns [make test, top_preempt_line_rate_%s]",
         loop_worst[0], loop_worst[1], PRE_LEAD_NS, build);
