@@ -1318,9 +1318,13 @@ top_preempt_holdover_*          Class 6 express frames of 1,000 bytes beside 1,5
 top_preempt_line_rate_large     top_throughput with +entry at 600 rounds, classes 0 to 3 of
                                 every port preemptable, port 0 with preemptable frames
                                 alone, and ports 1 to 15 on one list of an express window
-                                with the hold bit and a preemptable window, 1,000 ns each
-                                (review P-4). The targets of top_throughput apply, and port
-                                0 may hold at most 12 frames accepted and not sent.
+                                with the hold bit and a preemptable window, 1,000 ns each,
+                                the preemptable window ending in a held entry with every
+                                gate closed, and a holdover of 71 ns (review P-4). The
+                                targets of top_throughput apply, port 0 may hold at most 12
+                                frames accepted and not sent, and every held window with an
+                                express backlog must carry at least the 7 express frames
+                                that section 13.4 allows.
 top_preempt_core_reset_small    A core reset while a preemptable frame is paused, an APB
                                 write in the first pclk cycle after it (PSLVERR), then
                                 HOLD_STATUS 0, the reset holdover, every class express and
@@ -1353,11 +1357,12 @@ top_preempt_holdover            large  32 class 6 frames in each half, 17 preemp
                                        preempting partner, 10 frames that waited for a whole
                                        preemptable frame without it
 top_preempt_line_rate           large  9,599 descriptors in 19,352 cycles (0.496 per cycle
-                                       offered 0.496), largest lag 0 cycles, port 0 backlog at
-                                       most 4 frames, entry worst 1 cycle in 316 samples, burst
-                                       1.999 cycles per enqueue and 1.977 per release. No frame
-                                       outside its window among 9,539 judged (61 exempt near
-                                       the list start). Longest loop from request to the MAC's
+                                       offered 0.496), largest lag 0 cycles, 0 discards, port 0
+                                       backlog at most 5 frames, entry worst 1 cycle in 700
+                                       samples, burst 1.999 cycles per enqueue and 1.973 per
+                                       release. Express frames per held window of 1,000 ns with
+                                       a backlog: 557 windows, fewest 7, mean 7.99 (least by the
+                                       specification 7). Longest loop from request to the MAC's
                                        first beat 93 cycles on both channels
 top_preempt_core_reset          small  Passes, 390 dequeues, 298 judged, none skipped
 top_preempt_apb_reset           small  Passes
@@ -2081,17 +2086,6 @@ table, with the test or make target in which each is seen.
        size of the model. The summary line of the scoreboard gives the most
        swaps made after one reset as ``swaps-per-reset``.
      - Reference model, model_selftest_*
-   * - A held express window passes fewer express frames than its guard
-       band allows. In top_preempt_line_rate_large (``make test``, port 8
-       traced by hand) the held windows of 1,000 ns that sent express frames
-       sent 3 to 5 of 64 bytes (4 or 5 in 88 of 91), also after the
-       preemptable traffic had ended, where starts from Ge and s + lead alone
-       would admit 8.
-     - During a hold Xa advances with s and also by every express frame
-       dequeued, so it counts the express wire time twice, and the express
-       start time follows Ga (section 13.4 of the interface specification).
-       No frame ends outside its window, so the test does not fail on it.
-     - top_preempt_line_rate_large
    * - The priority check does not follow the rebase of the projections
        after a step of synchronized time. Its bound of G(p) then lies up to
        the wire time of the outstanding bytes before the rebased value, so a

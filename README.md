@@ -158,6 +158,7 @@ following table.
 | Entry after eligibility into an empty transmission queue | never early, at most 6 cycles | never early, worst 4 cycles in 600 samples | top_release_latency_large |
 | Same, releases and unshaped appends both at line rate | at most 6 cycles | worst 1 cycle in 2,139 entries, 0 early of 4,762 releases | top_release_flood_large |
 | Same, random 64-byte line-rate traffic | at most 6 cycles | worst 1 cycle in 7,876 entries | top_throughput_entry_large |
+| Sustained 64-byte line rate with half of every port's classes preemptable and aligned express windows with holds on ports 1 to 15 | one enqueue and one release per 2 cycles, no drops, entry within 6 cycles | 0.496 descriptors per cycle offered and accepted, lag 0, 0 discards, entry worst 1 cycle in 700 samples. A burst of 2,000 took 1.999 cycles per enqueue and 1.973 per release. Every held window of 1,000 ns with an express backlog carried 7 to 8 express frames (mean 7.99 in 557), against at least 7 by section 13.4 | top_preempt_line_rate_large |
 | Isolation: one stream at ten times its contract beside a best-effort flood, no meter on it | conforming streams see no drops and a delay within delta | no drops, worst delay 5,152 ticks against a delta of 5,152 in class 0 and 8,645 against 8,645 in class 1 | top_isolation_small |
 | Same, misbehaving stream policed by its meter in drop mode | as above | 362 of its 400 frames dropped by the meter. Conforming streams had no drops and a worst delay of 5,152 against 5,152 and 8,645 against 8,645 | top_isolation_metered_small |
 | Conforming queue-mate behind a stream within the 2-tick rounding allowance | delay within delta | 1,000 ticks against a delta of 1,000 | top_isolation_allowance_small |
