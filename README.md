@@ -280,7 +280,7 @@ is measured.
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
 | PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
-| Transmission selection has 46,988 cells at 1 port with the two channels, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
+| Transmission selection had 46,988 cells at 1 port with the two channels, before the register of the hold's rise time was added, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
 | Whole-block synthesis of both builds and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL, so the whole-block and netlist rows of section 4 are of release 1.0. Only the replay on the RTL has been run with both channels (test plan, section 8) | Not run on this revision. The netlist stages need a netlist of the small build from make -C syn synth-small | make -C syn synth-small, make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
 | No figure of the CI run, make regress, make test COVERAGE=1 with make coverage, make formal or make mutants has been taken on the two-channel RTL, and the rows of section 4 for these targets are of release 1.0. No hit of the preemption cover points is claimed | The proof of frames in flight in transmission selection and the mutant rows of the feature were run on their own (test plan, sections 6.1 and 7.1) | taskset -c 0,1 bash .ci/run, make coverage, make formal, make mutants |
 | PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
