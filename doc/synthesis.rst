@@ -1679,7 +1679,7 @@ Unit               Utilization  Aspect ratio  Reason
 =================  ===========  ============  ==================================
 cht_stream_filter  45 %         0.8           Eight fakeram7_2048x39 macros,
                                               166.6 um tall, placed in one row
-cht_stats          60 %         1             25 macros of four kinds at the
+cht_stats          52 %         1             25 macros of four kinds at the
                                               small build's sizes (5.1)
 cht_meter          35 %         1             54 macros, 44 of them register
                                               files of 8.4 by 33.6 um
@@ -1931,7 +1931,8 @@ release 1.0 was stated. The reduced statistics unit's first run, on a core
 of 91,478 um^2 at 42 %, passed global routing in 24 minutes (3,533 hold
 buffers in clock tree synthesis), and its detailed routing held 17.0 GB at
 half of its first iteration. It was stopped by hand before the 20 GiB cap,
-and the unit is run again at 60 %. The meter's global routing needs more than the 2 GiB
+and the unit is run again at 52 % (73,851 um^2), because at 60 % the macro
+placer found no legal tiling (MPL-0003). The meter's global routing needs more than the 2 GiB
 allowed beside a routing run (it was stopped at 2.1 GB after 17 minutes,
 with its overflow removed), so its whole flow runs in the 20 GiB group
 after the statistics unit. The whole small build (``make -C syn

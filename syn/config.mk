@@ -107,10 +107,9 @@ export CORE_UTILIZATION   = 30
 # The queue manager's core was three times its cells' area at 30 %. The
 # calendar has two macros, so 40 % shrinks its die without crowding them.
 ifeq ($(DESIGN_NAME),cht_stats)
-  # At the large build's sizes 60 % left no legal tiling of its 29 tall RAMs
-  # with their halos. The reduced size has three of them, and its 91,478
-  # um^2 core at 42 % took the detailed router past 17 GB.
-  CORE_UTILIZATION        = 60
+  # Laid out at reduced sizes. At 42 % its router passed 17 GB, and at 60 %
+  # the macro placer found no legal tiling.
+  CORE_UTILIZATION        = 52
 else ifeq ($(DESIGN_NAME),cht_stream_filter)
   # Eight 166.6 um tall RAMs placed in one row need a die wider than tall
   CORE_UTILIZATION        = 45
