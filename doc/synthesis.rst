@@ -1902,6 +1902,8 @@ cht_calendar reduced   40,234  2       14,261       +3        -0.6     Routed, 0
                                                                        hold missed at BC (TNS -0.7 ps)
 cht_stats              28,981  32      255,006      --        --       Detailed routing, stopped by hand at
                                                                        18.5 GB in its first iteration
+cht_meter reduced      39,021  54      80,280       --        --       Detailed routing, out of memory at
+                                                                       the 20 GiB cap in its first iteration
 =====================  ======  ======  ===========  ========  =======  =====================================
 
 The reduced calendar, in its second attempt and the first to reach the end,
@@ -1926,17 +1928,25 @@ detailed routing on the machine's memory. The router's memory grows with
 the die, because the power grid's rails and vias count as shapes on every
 row, and this die is mostly RAM macros.
 
-The reduced statistics unit and the reduced meter had not finished when
-release 1.0 was stated. The reduced statistics unit's first run, on a core
-of 91,478 um^2 at 42 %, passed global routing in 24 minutes (3,533 hold
-buffers in clock tree synthesis), and its detailed routing held 17.0 GB at
-half of its first iteration. It was stopped by hand before the 20 GiB cap,
-and the unit is run again at 52 % (73,851 um^2), because at 60 % the macro
-placer found no legal tiling (MPL-0003). The meter's global routing needs more than the 2 GiB
-allowed beside a routing run (it was stopped at 2.1 GB after 17 minutes,
-with its overflow removed), so its whole flow runs in the 20 GiB group
-after the statistics unit. The whole small build (``make -C syn
-pnr-small``) was not started.
+The reduced meter, in its second attempt and the first past macro
+placement, reached detailed routing on a core of 80,280 um^2 at 35 %, with
+1,269 hold buffers from clock tree synthesis. Its global routing needed
+more than the 2 GiB allowed beside a routing run (it was stopped at 2.1 GB
+after 17 minutes, with its overflow removed), so it was redone in the
+20 GiB group in 9 minutes. The router held 11.3 GB at 10 % of its first
+iteration after 3.5 minutes, with no violation so far, and the kernel
+stopped it at the 20 GiB cap (20.9 GB resident) after 18 minutes. Its die
+is set by the halos of its 54 macros, which left the cells no room at
+50 %. A smaller halo for the meter's register files, or a split of the
+unit, has not been tried.
+
+The reduced statistics unit's first run, on a core of 91,478 um^2 at 42 %,
+passed global routing in 24 minutes (3,533 hold buffers in clock tree
+synthesis), and its detailed routing held 17.0 GB at half of its first
+iteration. It was stopped by hand before the 20 GiB cap, and the unit is
+run again at 52 % (73,851 um^2), because at 60 % the macro placer found no
+legal tiling (MPL-0003). The whole small build (``make -C syn pnr-small``)
+was not started.
 
 6. Known issues
 ===============
@@ -1950,8 +1960,9 @@ Design             Issue                                                        
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
                    cht_stream_filter, cht_regs and the reduced cht_regulator,
                    cht_tx_select and cht_qm. The reduced cht_calendar misses
-                   hold at BC by 0.6 ps, and the reduced cht_stats and
-                   cht_meter had not finished (sections 5.2 and 5.3)
+                   hold at BC by 0.6 ps, the reduced cht_meter ran out of
+                   memory in detailed routing, and the reduced cht_stats had
+                   not finished (sections 5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``

@@ -195,8 +195,9 @@ there. Of those runs only the meter's and the statistics unit's are in the
 flow, because their reduced sizes are the small build's own. The time base,
 the egress editor, the stream filter, the register file, the regulator
 stage, the queue manager and transmission selection meet sign-off. The
-reduced calendar is routed with no DRC and misses hold at BC by 0.6 ps, and
-the statistics unit and the meter had not finished (see the known issues).
+reduced calendar is routed with no DRC and misses hold at BC by 0.6 ps, the
+meter ran out of memory in detailed routing, and the statistics unit had not
+finished (see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
@@ -215,7 +216,8 @@ is measured.
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. Its repair now aims 20 ps above 0, as the queue manager's does, and that run has not been made | Its second attempt was the first to reach the end. The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| The statistics unit at the large build's sizes does not fit the router's memory (18.5 GB at 10 % of its first detailed routing iteration on a 255,006 um^2 core), so it is laid out at the small build's sizes. That run and the reduced meter's had not finished when this release was stated | The die is mostly RAM macros, and the router's memory grows with the die. The meter's global routing needs more than the 2 GiB allowed beside a routing run, so its whole flow runs after the statistics unit (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_stats, make -C syn pnr-reduced PNR_REDUCED=cht_meter |
+| The statistics unit at the large build's sizes does not fit the router's memory (18.5 GB at 10 % of its first detailed routing iteration on a 255,006 um^2 core), so it is laid out at the small build's sizes. That run had not finished when release 1.0 was stated | The die is mostly RAM macros, and the router's memory grows with the die (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
+| The reduced meter is not laid out. Its second attempt, the first past macro placement, ran out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
