@@ -645,8 +645,10 @@ The findings and their coverage are listed in the following table.
        changed. It meets sign-off on a 15,654 um^2 core at a peak of
        13.4 GiB (+81 ps setup at WC, +7 ps hold at BC). The statistics
        unit's 255,006 um^2 core at 42 % still held 18.5 GB at 10 % of the
-       first iteration, so the unit is laid out at the small build's sizes
-       (91,478 um^2).
+       first iteration, so the unit is laid out at the small build's sizes.
+       The reduced meter's core of 80,280 um^2, set by its macro halos,
+       ran out of memory at the 20 GiB cap in its first iteration and is
+       not laid out.
      - ``make -C syn pnr-units PNR_UNITS=cht_stream_filter`` and the runs
        of section 5.3 of the synthesis and pre-layout timing notes
    * - D-29
