@@ -197,6 +197,7 @@ class cht_tb_env;
       return;
     end
     $display("priority check: %s", priority_check.summary());
+    $display("priority check: %s", priority_check.step_summary());
     if (priority_check.judged == 0 && priority_check.nothing_reason != "")
       $display("priority check: nothing to judge, %s", priority_check.nothing_reason);
     else check(priority_check.judged != 0, "priority check: no dequeue was judged");

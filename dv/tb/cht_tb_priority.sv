@@ -82,6 +82,36 @@ class cht_tb_priority;
   int unsigned      local_ring      [     RING];
 
   // ===========================================================================
+  // Outstanding bytes, steps of synchronized time and rebases
+  // ===========================================================================
+  // Each frame in flight on a channel holds the upper bound of its charge E
+  // and the bytes that the editor has certainly reported, so the sum of what
+  // remains bounds O(p, ch) from above
+
+  typedef struct {
+    int unsigned charge;
+    int unsigned counted;
+    bit          ended;
+  } flight_t;
+
+  flight_t         flight        [MAX_PORTS] [CHANNELS] [$];
+  int unsigned     beat_ring     [MAX_PORTS] [CHANNELS] [RING];
+  bit              last_ring     [MAX_PORTS] [CHANNELS] [RING];
+  longint unsigned owed_ring     [MAX_PORTS] [CHANNELS] [RING];
+  bit              valid_ring    [     RING];
+  bit              accept_ring   [     RING];
+
+  bit              resync;
+  bit              rebase_found;
+  longint unsigned rebase_cycle;
+  bit              invalid_seen;
+  longint unsigned invalid_cycle;
+  longint unsigned sync_peak;
+  bit              stepped_back;
+  longint unsigned rebases;
+  longint unsigned skipped_by_step;
+
+  // ===========================================================================
   // Transmission queues as appended and dequeued
   // ===========================================================================
 
@@ -245,6 +275,26 @@ class cht_tb_priority;
     if (cht_tb_txq_probe_pkg::append_notes.exists(dut_path))
       cht_tb_txq_probe_pkg::append_notes[dut_path].delete();
     load_bank(0);
+    clear_flight();
+  endfunction
+
+  // The unit leaves reset in resync and rebases every projection
+  function void clear_flight();
+    for (int p = 0; p < MAX_PORTS; p++)
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      flight[p][ch].delete();
+      for (int r = 0; r < RING; r++) begin
+        beat_ring[p][ch][r] = 0;
+        last_ring[p][ch][r] = 0;
+        owed_ring[p][ch][r] = 0;
+      end
+    end
+    for (int r = 0; r < RING; r++) begin
+      valid_ring[r]  = 1;
+      accept_ring[r] = 0;
+    end
+    resync       = 1;
+    rebase_found = 0;
   endfunction
 
   // ===========================================================================
@@ -593,6 +643,7 @@ class cht_tb_priority;
       2:       gate = nonempty(q, c - 1);
       default: gate = ANSWER_MAYBE;
     endcase
+    if (step_unsure(port, c)) gate = ANSWER_MAYBE;
     if (gate == ANSWER_NO) return ANSWER_NO;
     begin
       string credit_text = text;
@@ -733,11 +784,142 @@ class cht_tb_priority;
     else if (open) begin
       skipped++;
       skipped_by[reason]++;
+      if (reason == CAUSE_GATE && step_unsure(port, c)) skipped_by_step++;
     end else begin
       judged++;
       if (busy) judged_busy++;
       if (waited) judged_waited++;
     end
+  endfunction
+
+  // ===========================================================================
+  // Steps of synchronized time (interface specification, sections 10.4 and
+  // 10.11)
+  // ===========================================================================
+
+  // Whether the gate verdict of the selection of cycle c is left open. After
+  // a cycle whose valid bit is low the engine goes back to idle, waits for a
+  // fetch in flight and fetches entry 0 again, which the model does not
+  // time. A backward step can also take s to before the place of the newest
+  // swap in the model's timeline, which dates swaps by synchronized time.
+  function bit step_unsure(int unsigned port, longint unsigned c);
+    longint unsigned first = sync_ring[(c-5)%RING] - GATE_SLACK_NS;
+    if (invalid_seen && c <= invalid_cycle + 4 * P + 24) return 1;
+    return stepped_back && first < cht_dpi_new_cycle_start(model, port, 1);
+  endfunction
+
+  // Wire time in ns that the rebase adds for O bytes outstanding
+  function real rebase_span(int unsigned port, longint unsigned bytes);
+    return real'(bytes + 20 * (bytes / 64) + 20) * real'(rate_most[port]) / 65536.0;
+  endfunction
+
+  function longint unsigned owed(int unsigned port, int unsigned channel);
+    longint unsigned total = 0;
+    foreach (flight[port][channel][i])
+    if (flight[port][channel][i].counted < flight[port][channel][i].charge)
+      total += flight[port][channel][i].charge - flight[port][channel][i].counted;
+    return total;
+  endfunction
+
+  // Reports of the beats accepted in cycle k - 3, which O(p, ch) of cycle k
+  // no longer holds. A frame that ends short of its charge is reported 8
+  // bytes a cycle after its last beat (section 11.7). Counting whole beats
+  // and whole shortfall cycles against the charge's upper bound keeps the
+  // remainder at or above the true one.
+  function void count_reports(int unsigned port, int unsigned channel);
+    int unsigned slot = (cycle - 3) % RING;
+    bit          taken = beat_ring[port][channel][slot] != 0;
+
+    foreach (flight[port][channel][i]) begin
+      if (flight[port][channel][i].ended) begin
+        flight[port][channel][i].counted += 8;
+      end else if (taken) begin
+        flight[port][channel][i].counted += beat_ring[port][channel][slot];
+        flight[port][channel][i].ended = last_ring[port][channel][slot];
+        taken = 0;
+      end
+    end
+
+    while (flight[port][channel].size() != 0 && flight[port][channel][0].ended &&
+           flight[port][channel][0].counted >= flight[port][channel][0].charge)
+      void'(flight[port][channel].pop_front());
+  endfunction
+
+  // Port p holds s + lead + (O + 20 * floor(O / 64) + 20) * ns_per_byte /
+  // 2^16 from cycle r + 6 + p, with the values of r + 1 + p, and is held
+  // until resync ends, so the bounds are replaced in r + 3 + p. The bounds
+  // of O are taken from r - 1 + p to r + 3 + p and s from r + 3 + p, which
+  // leaves two cycles for the placement of r.
+  function void rebase_port(int unsigned port);
+    longint unsigned express = 0;
+    longint unsigned all = 0;
+    real             start = real'(sync_ring[cycle%RING]) + real'(lead_most[port]);
+
+    for (int back = 0; back <= 4; back++) begin
+      int unsigned     slot = (cycle - back) % RING;
+      longint unsigned both = owed_ring[port][0][slot] + owed_ring[port][1][slot];
+      if (owed_ring[port][0][slot] > express) express = owed_ring[port][0][slot];
+      if (both > all) all = both;
+    end
+    express_free_high[port] = start + rebase_span(port, express);
+    all_free_high[port]     = start + rebase_span(port, all);
+    if (all > express) channels_apart[port] = 1;
+    rebases++;
+  endfunction
+
+  // Byte reports, resync and the rebase cycle r: the first cycle in resync
+  // whose valid bit is high, with no request shown and no dequeue accepted
+  // in the five cycles before
+  function void follow_steps();
+    bit valid = vif.sync_time_valid === 1'b1;
+    bit shown = vif.dequeue_valid === 1'b1;
+    bit accepted = shown && vif.dequeue_ready === 1'b1;
+    bit unit_valid = valid_ring[(cycle-1)%RING];
+    bit quiet = !shown;
+
+    for (int p = 0; p < P; p++)
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      logic [AXIS_KEEP_W-1:0] keep = ch == 0 ? vif.m_axis_tkeep[p] : vif.m_axis_pre_tkeep[p];
+      bit taken = (ch == 0 ? vif.m_axis_tvalid[p] && vif.m_axis_tready[p] :
+          vif.m_axis_pre_tvalid[p] && vif.m_axis_pre_tready[p]) === 1'b1;
+      bit last = (ch == 0 ? vif.m_axis_tlast[p] : vif.m_axis_pre_tlast[p]) === 1'b1;
+      beat_ring[p][ch][cycle%RING] = taken ? $countones(keep) : 0;
+      last_ring[p][ch][cycle%RING] = taken && last;
+      count_reports(p, ch);
+      owed_ring[p][ch][cycle%RING] = owed(p, ch);
+    end
+
+    if (vif.sync_time < sync_peak) stepped_back = 1;
+    else sync_peak = vif.sync_time;
+
+    for (int back = 1; back <= 5; back++) if (accept_ring[(cycle-back)%RING]) quiet = 0;
+    if (resync && !rebase_found && unit_valid && quiet) begin
+      rebase_found = 1;
+      rebase_cycle = cycle;
+    end
+    if (rebase_found) begin
+      for (int p = 0; p < P; p++) if (cycle == rebase_cycle + 3 + p) rebase_port(p);
+      if (cycle >= rebase_cycle + P + 8) begin
+        resync       = 0;
+        rebase_found = 0;
+      end
+    end
+    if (!unit_valid) begin
+      resync        = 1;
+      rebase_found  = 0;
+      invalid_seen  = 1;
+      invalid_cycle = cycle;
+    end
+    valid_ring[cycle%RING]  = valid;
+    accept_ring[cycle%RING] = accepted;
+  endfunction
+
+  function string step_summary();
+    return $sformatf(
+        "%0d port rebases followed, %0d skipped as ambiguous for a gate view in the restart of a list or before the newest swap after a step of synchronized time",
+        rebases,
+        skipped_by_step
+    );
   endfunction
 
   // ===========================================================================
@@ -790,6 +972,7 @@ class cht_tb_priority;
     if (!enabled) return;
 
     hold_advance();
+    follow_steps();
 
     settle_modes();
     take_notes(problem);
@@ -824,6 +1007,7 @@ class cht_tb_priority;
 
       // The frame leaves its queue, and its charge and projection follow
       wire_range(queue[q][0].length, queue[q][0].tag_present, modes, wire_low, wire_high);
+      flight[port][32'(vif.dequeue.channel)].push_back('{wire_high - WIRE_OVERHEAD, 0, 0});
       void'(queue[q].pop_front());
       dequeued[q] = 1;
       dequeue_cycle[q] = cycle;
