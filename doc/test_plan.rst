@@ -233,8 +233,17 @@ each condition is listed in the following table.
        of section 10.4 with the largest lead and ns_per_byte of any bank.
        The bound of Ga(p) also advances with s in every cycle in which
        ``hold_request`` of the port is high, and h is the largest holdover
-       written since the last core reset. The close time lies between the
-       ends of the current and the following entry
+       written since the last core reset. After every rebase (section 10.4)
+       both bounds start again from s + lead and the rebase's wire time of
+       an upper bound of O(p, 0), and of O(p, 0) + O(p, 1) for Ga(p). That
+       bound keeps, per channel and in dequeue order, the largest charge E
+       of every frame dequeued, less the bytes of the beats that the MAC
+       accepted 3 or more cycles before and 8 bytes for every later cycle
+       after a frame's last beat (section 11.7). The rebase cycle r is
+       found from ``sync_time_valid``, ``dequeue_valid`` and the dequeue
+       handshakes by the rule of section 10.4, and O(p) is taken from
+       cycles r - 1 + p to r + 3 + p. The close time lies between the ends
+       of the current and the following entry
    * - The credit is 0 or more
      - A lower and an upper bound of every CBS credit, run through the four
        rules of section 10.5 in every cycle, with the advance of
@@ -261,6 +270,14 @@ condition is undecided in the following cases.
   change of gate segment or list entry, the two timelines differ, a list
   whose start time had passed may still be catching up, or the budget lies
   between its bounds.
+* The gate view lies within 4P + 20 cycles after a cycle whose valid bit was
+  low, where P is the number of ports. In that time the engine may still be
+  in idle or wait, or fetching entry 0 again (section 10.7), which the model
+  does not time.
+* A backward step of synchronized time has been made, and the gate view
+  lies before the start of the newest bank in the model's late timeline.
+  The model dates every swap by synchronized time, so after such a step it
+  can place the gate view before a swap that the design has already made.
 * The bounds of a credit enclose 0.
 * The cycle lies within the window of a swap, or of an edit mode write,
   whose values differ for the classes concerned.
@@ -2092,14 +2109,14 @@ table, with the test or make target in which each is seen.
        start time follows Ga (section 13.4 of the interface specification).
        No frame ends outside its window, so the test does not fail on it.
      - top_preempt_line_rate_large
-   * - The priority check does not follow the rebase of the projections
-       after a step of synchronized time. Its bound of G(p) then lies up to
-       the wire time of the outstanding bytes before the rebased value, so a
-       head that the design refuses by its guard band can be taken as
-       eligible and fail the test.
-     - The outstanding counts are not probed. No listed test has failed on
-       it.
-     - top_sync_step_*
+   * - After a step of synchronized time the priority check takes the gate
+       list of the newest bank in the phase of the model's timeline. The
+       design restarts it at its base_time, so the two differ when a swap
+       has made the newest list take over from a running list whose cycles
+       have another phase.
+     - The model does not restart its timeline at a step. No listed test
+       swaps to a list of another phase before a step.
+     - Reference model, top_sync_step_*
    * - The move of a class to the preemptable channel is held only to a
        loose limit, the byte limit's wire time and one largest frame after
        the bound of section 10.2.

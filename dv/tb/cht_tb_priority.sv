@@ -94,12 +94,12 @@ class cht_tb_priority;
     bit          ended;
   } flight_t;
 
-  flight_t         flight        [MAX_PORTS] [CHANNELS] [$];
-  int unsigned     beat_ring     [MAX_PORTS] [CHANNELS] [RING];
-  bit              last_ring     [MAX_PORTS] [CHANNELS] [RING];
-  longint unsigned owed_ring     [MAX_PORTS] [CHANNELS] [RING];
-  bit              valid_ring    [     RING];
-  bit              accept_ring   [     RING];
+  flight_t         flight          [MAX_PORTS] [CHANNELS][   $];
+  int unsigned     beat_ring       [MAX_PORTS] [CHANNELS][RING];
+  bit              last_ring       [MAX_PORTS] [CHANNELS][RING];
+  longint unsigned owed_ring       [MAX_PORTS] [CHANNELS][RING];
+  bit              valid_ring      [     RING];
+  bit              accept_ring     [     RING];
 
   bit              resync;
   bit              rebase_found;
@@ -799,8 +799,9 @@ class cht_tb_priority;
 
   // Whether the gate verdict of the selection of cycle c is left open. After
   // a cycle whose valid bit is low the engine goes back to idle, waits for a
-  // fetch in flight and fetches entry 0 again, which the model does not
-  // time. A backward step can also take s to before the place of the newest
+  // fetch in flight and fetches entry 0 again, two fetches of 2P + 6 cycles
+  // that the model does not time, so views up to 4P + 20 cycles later are
+  // open. A backward step can also take s to before the place of the newest
   // swap in the model's timeline, which dates swaps by synchronized time.
   function bit step_unsure(int unsigned port, longint unsigned c);
     longint unsigned first = sync_ring[(c-5)%RING] - GATE_SLACK_NS;
@@ -842,7 +843,7 @@ class cht_tb_priority;
 
     while (flight[port][channel].size() != 0 && flight[port][channel][0].ended &&
            flight[port][channel][0].counted >= flight[port][channel][0].charge)
-      void'(flight[port][channel].pop_front());
+    void'(flight[port][channel].pop_front());
   endfunction
 
   // Port p holds s + lead + (O + 20 * floor(O / 64) + 20) * ns_per_byte /
