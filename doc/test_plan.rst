@@ -326,7 +326,18 @@ top_egress_cbs_swap_small       40         38       0         0         2 (bank)
 top_egress_gate_past_small      110        110      0         0         0           0
 top_swap_traffic_small          3,000      2,747    1,026     0         1 (bank)    252
 top_swap_intake_small           600        341      84        0         132 (bank)  127
+top_sync_step_forward_small     103        10       10        0         53 (gate)   40
+top_sync_step_backward_small    129        50       18        39        74 (gate)   5
+top_sync_step_random_small      165        27       24        16        67 (gate)   71
 ==============================  =========  =======  ========  ========  ==========  ========
+
+Of the skipped selections of the step tests, 19 of top_sync_step_backward_small
+and 1 of top_sync_step_random_small were left open by a step (the last two
+cases of the list above). The others lie within the bounds of the guard band.
+The large-build step tests, run with ``python3 scripts/run_tests.py --regress
+--jobs 2`` and the test's name, judged 23 of 134 dequeues (forward), 111 of
+213 (backward) and 67 of 224 (random), and skipped 56, 93 and 73, of which
+one each in the backward and random tests was left open by a step.
 
 The check was run against the deliberate test bugs of the following table,
 each a one-line change of line 160 of ``rtl/tx_select/cht_tx_select_port.sv``
@@ -378,6 +389,17 @@ class 0 of the preemptable channel of the held port 1 while class 1 of the
 same channel was eligible in a running list. With the check of this revision
 and the unchanged design, top_egress_strict_small and top_gates_small judge
 and skip the same dequeues as in the table above.
+
+Once the check followed the rebase, the same deliberate test bug was made
+again in a copy and run with ``python3 scripts/run_tests.py --jobs 2
+top_sync_step_backward_small top_sync_step_forward_small
+top_sync_step_random_small top_egress_strict_small
+top_preempt_core_reset_small top_gates_small``. All six failed. In
+top_sync_step_backward_small the priority check failed at cycle 47,169, about
+31,800 cycles after the step, where class 0 of port 1 was taken while class
+3 was eligible in the running list. top_sync_step_forward_small failed only
+because the check judged no dequeue, and the other four failed on the
+priority check, top_sync_step_random_small before its first step.
 
 3. Targets
 ----------
@@ -2011,13 +2033,14 @@ table, with the test or make target in which each is seen.
      - Reason
      - Seen in
    * - The priority check skips the selections that it cannot decide, 71 of
-       958 dequeues of top_gates_small and 132 of 600 of top_swap_intake_small,
-       and it is off in the gate-level test.
-     - The guard band, a credit near 0, the bank around a swap and a head
-       appended just after its queue emptied are known to the testbench only
-       within bounds (section 2.1). The replayed netlist has no transmission
-       queue to probe.
-     - top_gates_*, top_swap_intake_*, gate_smoke
+       958 dequeues of top_gates_small, 132 of 600 of top_swap_intake_small
+       and 53 of 103 of top_sync_step_forward_small, and it is off in the
+       gate-level test.
+     - The guard band, a credit near 0, the bank around a swap, a head
+       appended just after its queue emptied and the gate after a step are
+       known to the testbench only within bounds (section 2.1). The replayed
+       netlist has no transmission queue to probe.
+     - top_gates_*, top_swap_intake_*, top_sync_step_*, gate_smoke
    * - The scapy tag check masks the marked flag.
      - Only the model predicts the meter's verdict, and it checks the bit in
        its match of the whole frame.
