@@ -842,8 +842,9 @@ class cht_tb_priority;
     end
 
     while (flight[port][channel].size() != 0 && flight[port][channel][0].ended &&
-           flight[port][channel][0].counted >= flight[port][channel][0].charge)
-    void'(flight[port][channel].pop_front());
+           flight[port][channel][0].counted >= flight[port][channel][0].charge) begin
+      void'(flight[port][channel].pop_front());
+    end
   endfunction
 
   // Port p holds s + lead + (O + 20 * floor(O / 64) + 20) * ns_per_byte /
