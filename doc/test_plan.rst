@@ -233,8 +233,17 @@ each condition is listed in the following table.
        of section 10.4 with the largest lead and ns_per_byte of any bank.
        The bound of Ga(p) also advances with s in every cycle in which
        ``hold_request`` of the port is high, and h is the largest holdover
-       written since the last core reset. The close time lies between the
-       ends of the current and the following entry
+       written since the last core reset. After every rebase (section 10.4)
+       both bounds start again from s + lead and the rebase's wire time of
+       an upper bound of O(p, 0), and of O(p, 0) + O(p, 1) for Ga(p). That
+       bound keeps, per channel and in dequeue order, the largest charge E
+       of every frame dequeued, less the bytes of the beats that the MAC
+       accepted 3 or more cycles before and 8 bytes for every later cycle
+       after a frame's last beat (section 11.7). The rebase cycle r is
+       found from ``sync_time_valid``, ``dequeue_valid`` and the dequeue
+       handshakes by the rule of section 10.4, and O(p) is taken from
+       cycles r - 1 + p to r + 3 + p. The close time lies between the ends
+       of the current and the following entry
    * - The credit is 0 or more
      - A lower and an upper bound of every CBS credit, run through the four
        rules of section 10.5 in every cycle, with the advance of
@@ -261,6 +270,14 @@ condition is undecided in the following cases.
   change of gate segment or list entry, the two timelines differ, a list
   whose start time had passed may still be catching up, or the budget lies
   between its bounds.
+* The gate view lies within 4P + 20 cycles after a cycle whose valid bit was
+  low, where P is the number of ports. In that time the engine may still be
+  in idle or wait, or fetching entry 0 again (section 10.7), which the model
+  does not time.
+* A backward step of synchronized time has been made, and the gate view
+  lies before the start of the newest bank in the model's late timeline.
+  The model dates every swap by synchronized time, so after such a step it
+  can place the gate view before a swap that the design has already made.
 * The bounds of a credit enclose 0.
 * The cycle lies within the window of a swap, or of an edit mode write,
   whose values differ for the classes concerned.
@@ -309,7 +326,18 @@ top_egress_cbs_swap_small       40         38       0         0         2 (bank)
 top_egress_gate_past_small      110        110      0         0         0           0
 top_swap_traffic_small          3,000      2,747    1,026     0         1 (bank)    252
 top_swap_intake_small           600        341      84        0         132 (bank)  127
+top_sync_step_forward_small     103        10       10        0         53 (gate)   40
+top_sync_step_backward_small    129        50       18        39        74 (gate)   5
+top_sync_step_random_small      165        27       24        16        67 (gate)   71
 ==============================  =========  =======  ========  ========  ==========  ========
+
+Of the skipped selections of the step tests, 19 of top_sync_step_backward_small
+and 1 of top_sync_step_random_small were left open by a step (the last two
+cases of the list above). The others lie within the bounds of the guard band.
+The large-build step tests, run with ``python3 scripts/run_tests.py --regress
+--jobs 2`` and the test's name, judged 23 of 134 dequeues (forward), 111 of
+213 (backward) and 67 of 224 (random), and skipped 56, 93 and 73, of which
+one each in the backward and random tests was left open by a step.
 
 The check was run against the deliberate test bugs of the following table,
 each a one-line change of line 160 of ``rtl/tx_select/cht_tx_select_port.sv``
@@ -361,6 +389,17 @@ class 0 of the preemptable channel of the held port 1 while class 1 of the
 same channel was eligible in a running list. With the check of this revision
 and the unchanged design, top_egress_strict_small and top_gates_small judge
 and skip the same dequeues as in the table above.
+
+Once the check followed the rebase, the same deliberate test bug was made
+again in a copy and run with ``python3 scripts/run_tests.py --jobs 2
+top_sync_step_backward_small top_sync_step_forward_small
+top_sync_step_random_small top_egress_strict_small
+top_preempt_core_reset_small top_gates_small``. All six failed. In
+top_sync_step_backward_small the priority check failed at cycle 47,169, about
+31,800 cycles after the step, where class 0 of port 1 was taken while class
+3 was eligible in the running list. top_sync_step_forward_small failed only
+because the check judged no dequeue, and the other four failed on the
+priority check, top_sync_step_random_small before its first step.
 
 3. Targets
 ----------
@@ -1999,13 +2038,14 @@ table, with the test or make target in which each is seen.
      - Reason
      - Seen in
    * - The priority check skips the selections that it cannot decide, 71 of
-       958 dequeues of top_gates_small and 132 of 600 of top_swap_intake_small,
-       and it is off in the gate-level test.
-     - The guard band, a credit near 0, the bank around a swap and a head
-       appended just after its queue emptied are known to the testbench only
-       within bounds (section 2.1). The replayed netlist has no transmission
-       queue to probe.
-     - top_gates_*, top_swap_intake_*, gate_smoke
+       958 dequeues of top_gates_small, 132 of 600 of top_swap_intake_small
+       and 53 of 103 of top_sync_step_forward_small, and it is off in the
+       gate-level test.
+     - The guard band, a credit near 0, the bank around a swap, a head
+       appended just after its queue emptied and the gate after a step are
+       known to the testbench only within bounds (section 2.1). The replayed
+       netlist has no transmission queue to probe.
+     - top_gates_*, top_swap_intake_*, top_sync_step_*, gate_smoke
    * - The scapy tag check masks the marked flag.
      - Only the model predicts the meter's verdict, and it checks the bit in
        its match of the whole frame.
@@ -2086,14 +2126,14 @@ table, with the test or make target in which each is seen.
        size of the model. The summary line of the scoreboard gives the most
        swaps made after one reset as ``swaps-per-reset``.
      - Reference model, model_selftest_*
-   * - The priority check does not follow the rebase of the projections
-       after a step of synchronized time. Its bound of G(p) then lies up to
-       the wire time of the outstanding bytes before the rebased value, so a
-       head that the design refuses by its guard band can be taken as
-       eligible and fail the test.
-     - The outstanding counts are not probed. No listed test has failed on
-       it.
-     - top_sync_step_*
+   * - After a step of synchronized time the priority check takes the gate
+       list of the newest bank in the phase of the model's timeline. The
+       design restarts it at its base_time, so the two differ when a swap
+       has made the newest list take over from a running list whose cycles
+       have another phase.
+     - The model does not restart its timeline at a step. No listed test
+       swaps to a list of another phase before a step.
+     - Reference model, top_sync_step_*
    * - The move of a class to the preemptable channel is held only to a
        loose limit, the byte limit's wire time and one largest frame after
        the bound of section 10.2.
