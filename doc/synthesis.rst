@@ -1813,6 +1813,7 @@ cht_tx_select reduced  39,996  0       18,014       31 %         +18       0    
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
 cht_qm reduced         39,323  10      27,420       52 %         +78       0         +14      0        0         0    107         14.8
 cht_regs               36,690  0       15,654       34 %         +81       0         +7       0        0         0    110         13.4
+cht_stats reduced      28,898  25      73,851       54 %         +134      0         +7       0        0         0    104         19.1
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
 Every design in the table meets the sign-off
@@ -1886,6 +1887,20 @@ size and not on congestion, so its RTL was not changed. A split of the read
 multiplexer into four registered groups, which removed those two overflows
 for 273 more cells, is not part of this release.
 
+The statistics unit meets sign-off at the small build's sizes (section 5.1)
+on a core of 73,851 um^2 at 52 %. Its flow ran to global routing in 19
+minutes in the 2 GiB group, and then through detailed routing and timing by
+``make -C syn pnr-reduced PNR_REDUCED=cht_stats`` in 85 minutes on four
+cores with two router threads. Clock tree synthesis inserted 2,298 hold
+buffers. The router left 5,452 violations after its first iteration and
+895, 456, 24, 4, 1, 1 and 0 after the next ones, at a peak of 19.1 GiB,
+close to the cap. The unit has +37 ps of hold slack at WC and +596 ps of
+setup slack at BC. The first run at these sizes, on a core of 91,478 um^2
+at 42 %, held 17.0 GB at half of its first iteration and was stopped by
+hand before the cap, and at 60 % the macro placer found no legal tiling
+(MPL-0003). At the large build's sizes the unit's 255,006 um^2 core took the
+router to 18.5 GB at 10 % of its first iteration.
+
 5.3 Runs that did not meet sign-off
 -----------------------------------
 
@@ -1900,8 +1915,6 @@ Design                 Cells   Macros  Core (um^2)  Setup WC  Hold BC  End
 =====================  ======  ======  ===========  ========  =======  =====================================
 cht_calendar reduced   40,234  2       14,261       +3        -0.6     Routed, 0 DRC, 0 unrouted nets,
                                                                        hold missed at BC (TNS -0.7 ps)
-cht_stats              28,981  32      255,006      --        --       Detailed routing, stopped by hand at
-                                                                       18.5 GB in its first iteration
 cht_meter reduced      39,021  54      80,280       --        --       Detailed routing, out of memory at
                                                                        the 20 GiB cap in its first iteration
 =====================  ======  ======  ===========  ========  =======  =====================================
@@ -1918,16 +1931,6 @@ update_q flip-flops to the data pins of a record RAM tile, by 0.59 ps and
 with the repair aimed at 0 (section 5.2), and syn/config.mk now aims the
 calendar's repair 20 ps above 0 as well. That run has not been made.
 
-The statistics unit at the large build's sizes passed every step to global
-routing in 34 minutes (1,811 hold buffers in clock tree synthesis), and its
-detailed routing held 13.3 GB after 6 minutes and 18.5 GB after 16
-minutes, at 10 % of its first iteration. It was stopped by hand before the
-20 GiB cap, and the unit is laid out at the small build's sizes instead
-(section 5.1). The earlier runs on a core of 30 % (357,115 um^2) stopped in
-detailed routing on the machine's memory. The router's memory grows with
-the die, because the power grid's rails and vias count as shapes on every
-row, and this die is mostly RAM macros.
-
 The reduced meter, in its second attempt and the first past macro
 placement, reached detailed routing on a core of 80,280 um^2 at 35 %, with
 1,269 hold buffers from clock tree synthesis. Its global routing needed
@@ -1940,13 +1943,7 @@ is set by the halos of its 54 macros, which left the cells no room at
 50 %. A smaller halo for the meter's register files, or a split of the
 unit, has not been tried.
 
-The reduced statistics unit's first run, on a core of 91,478 um^2 at 42 %,
-passed global routing in 24 minutes (3,533 hold buffers in clock tree
-synthesis), and its detailed routing held 17.0 GB at half of its first
-iteration. It was stopped by hand before the 20 GiB cap, and the unit is
-run again at 52 % (73,851 um^2), because at 60 % the macro placer found no
-legal tiling (MPL-0003). The whole small build (``make -C syn pnr-small``)
-was not started.
+The whole small build (``make -C syn pnr-small``) was not started.
 
 6. Known issues
 ===============
@@ -1959,10 +1956,10 @@ Design             Issue                                                        
 =================  ===============================================================  =========================================
 All units          Not laid out to sign-off, except cht_time_base, cht_editor,      ``make -C syn pnr``
                    cht_stream_filter, cht_regs and the reduced cht_regulator,
-                   cht_tx_select and cht_qm. The reduced cht_calendar misses
-                   hold at BC by 0.6 ps, the reduced cht_meter ran out of
-                   memory in detailed routing, and the reduced cht_stats had
-                   not finished (sections 5.2 and 5.3)
+                   cht_tx_select, cht_qm and cht_stats. The reduced
+                   cht_calendar misses hold at BC by 0.6 ps, and the reduced
+                   cht_meter ran out of memory in detailed routing (sections
+                   5.2 and 5.3)
 cht_meter          204 RAM macros in the large build, 176 of them register files    ``make -C syn macros``
                    of the rings, which fill them exactly (sections 3.6 and 3.9)
 cht_calendar       Setup miss of 3 ps at the large build's sizes from the           ``make -C syn synth-unit UNIT=cht_calendar``

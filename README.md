@@ -163,6 +163,7 @@ are given in the following table.
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 36,690 cells, 15,654 um^2 core, setup +81 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 110 minutes (27 to global routing, 83 for detailed routing and timing), 13.4 GiB. The earlier attempts, on a core of 30 % utilization under caps of 11 to 14 GiB, ran out of memory | make -C syn pnr-units PNR_UNITS=cht_regs |
+| Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. At the large build's sizes its 255,006 um^2 core took the router to 18.5 GB at 10 % of its first iteration | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (746,138 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 32 minutes on one job (19 to translate, 9 to compile, 3 to run), 3.2 GB peak | make -C syn gate-verilator |
@@ -194,10 +195,10 @@ unit too, at the small build's sizes where a unit is under 40,000 cells
 there. Of those runs only the meter's and the statistics unit's are in the
 flow, because their reduced sizes are the small build's own. The time base,
 the egress editor, the stream filter, the register file, the regulator
-stage, the queue manager and transmission selection meet sign-off. The
-reduced calendar is routed with no DRC and misses hold at BC by 0.6 ps, the
-meter ran out of memory in detailed routing, and the statistics unit had not
-finished (see the known issues).
+stage, the queue manager, the statistics unit and transmission selection
+meet sign-off. The reduced calendar is routed with no DRC and misses hold at
+BC by 0.6 ps, and the meter ran out of memory in detailed routing (see the
+known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
@@ -216,7 +217,6 @@ is measured.
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. Its repair now aims 20 ps above 0, as the queue manager's does, and that run has not been made | Its second attempt was the first to reach the end. The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| The statistics unit at the large build's sizes does not fit the router's memory (18.5 GB at 10 % of its first detailed routing iteration on a 255,006 um^2 core), so it is laid out at the small build's sizes. That run had not finished when release 1.0 was stated | The die is mostly RAM macros, and the router's memory grows with the die (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | The reduced meter is not laid out. Its second attempt, the first past macro placement, ran out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
 | The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
