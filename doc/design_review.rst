@@ -645,7 +645,8 @@ The findings and their coverage are listed in the following table.
        changed. It meets sign-off on a 15,654 um^2 core at a peak of
        13.4 GiB (+81 ps setup at WC, +7 ps hold at BC). The statistics
        unit's 255,006 um^2 core at 42 % still held 18.5 GB at 10 % of the
-       first iteration, so the unit is laid out at the small build's sizes.
+       first iteration, so the unit is laid out at the small build's sizes,
+       where it meets sign-off on a 73,851 um^2 core at a peak of 19.1 GiB.
        The reduced meter's core of 80,280 um^2, set by its macro halos,
        ran out of memory at the 20 GiB cap in its first iteration and is
        not laid out.
