@@ -1520,6 +1520,11 @@ mode was made to take one beat per cycle, and row 34 was drawn in the same
 unit in its place (seed editor-tag-rework). Row 33 was written by hand. It
 lets a clear of IRQ_STATUS win over an event of the same flag in the same
 cycle, which regs_irq_meet catches through a one-cycle drop of ``irq``.
+Row 11 (the wire length of an untagged frame in strip mode) was caught by
+tx_select_priority_small through the tick projection of its testbench. When
+transmission selection lost that projection, which drove no output, the row
+survived its test in CI and now names tx_select_preempt_express_random_small,
+which stops on a selection that differs from its reference at cycle 1,543.
 
 6.1 Frame preemption rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~
