@@ -1772,6 +1772,49 @@ cht_qm_txq                             2.7             1.9
 The shaper and gate rows predate the per-port module of transmission
 selection (section 3.4), which now holds both.
 
+4.5 Whole block with frame preemption
+-------------------------------------
+
+Sections 4.2 and 4.3 give the RTL of release 1.0. ``make -C syn
+synth-small`` and ``make -C syn synth-large`` were run again on the RTL with
+the two channels per port, side by side in a memory group of 14 to 16 GiB
+beside the two-core CI run. The small build's figures are given in the
+following table.
+
+==========================================  =================================================
+Figure                                      Value
+==========================================  =================================================
+Cells                                       876,967 (746,138 in release 1.0)
+Area                                        264,296.9 um^2 including RAM macros
+RAM macros                                  130, as in release 1.0
+Worst register-to-register setup slack, WC  +186 ps, the sized stage of transmission selection
+                                            to a port's shaper credits, 40 cells
+Worst input-to-register setup slack, WC     +171 ps, m_axis_tready and m_axis_pre_tready to
+                                            the edit-mode FIFO count of their editors
+Worst register-to-output setup slack, WC    +399 ps, local time
+Worst hold slack, BC                        -12 ps on flip-flops that drive output ports
+Crossing paths, pclk to clk                 55, worst +1,838 ps against a bound of 2,083 ps
+Crossing paths, clk to pclk                 35, worst +9,806 ps against a bound of 10,000 ps
+Run                                         17.6 minutes, peak 4.7 GB
+==========================================  =================================================
+
+The second editor of every port and the two channels of transmission
+selection add 130,829 cells. Setup is met at WC with the margin above. The
+hold misses at BC are those of section 4.2, which layout repairs.
+
+The large build has 1,749,507 cells (1,528,999 in release 1.0), 779,482.3
+um^2 and 397 RAM macros, and it misses setup at WC by 343 ps register to
+register. The failing paths run through 38 cells from the registered
+synchronized time of transmission selection (sync_q) to the all-frames
+projection Xa of every port (projected_all), which adds the advance of s
+while the port is held (section 13.4 of the interface specification) in the
+same cycle as the update and rebase choice, with sync_q fanning out to 16
+ports. Input to register it meets setup by 168 ps and register to output by
+44 ps, the crossing paths meet their bounds by 1,838 ps and 9,806 ps as in
+section 4.3, and hold misses by 12 ps at BC on flip-flops that drive output
+ports. The run took 42.5 minutes at a peak of 9.2 GB. The fix, a registered
+advance per port, has not been made.
+
 5. Layout
 =========
 

@@ -191,6 +191,8 @@ following table.
 | APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | met. +321 ps register to register (the sized stage of transmission selection to a port's shaper credits, 34 cells), +168 ps input to register, +494 ps register to output, no input-to-output path. release_entry +551 ps, lookahead +1,023 ps, scan phase copies +995 ps, transmission selection ports +505 ps and +997 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 746,138 cells and 246,705 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 14 minutes and 1.1 GB, timing 4 minutes and 4.1 GB | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | met. +67 ps register to register (now of the time base to the calendar's check gate copies, 18 cells), +168 ps input to register, +116 ps register to output, no input-to-output path. release_entry +441 ps, lookahead +932 ps, scan phase copies +987 ps, transmission selection ports +139 ps and +712 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,528,999 cells and 748,565 um^2 with 397 RAM macros. Yosys took 20 minutes and 1.7 GB, timing 9 minutes and 8.1 GB | make -C syn synth-large |
+| Whole small build with frame preemption, 480 MHz, slow corner | no negative setup slack | met. +186 ps register to register (the sized stage of transmission selection to a port's shaper credits, 40 cells), +171 ps input to register (m_axis_tready and m_axis_pre_tready to their editors' edit-mode FIFO counts), +399 ps register to output. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 876,967 cells and 264,297 um^2 with 130 RAM macros. 17.6 minutes, 4.7 GB (synthesis notes, section 4.5) | make -C syn synth-small |
+| Whole large build with frame preemption, 480 MHz, slow corner | no negative setup slack | missed by 343 ps register to register, from transmission selection's registered synchronized time to every port's all-frames projection through the advance while held (38 cells). +168 ps input to register, +44 ps register to output, crossing paths +1,838 ps and +9,806 ps, hold -12 ps at BC on output flip-flops. 1,749,507 cells and 779,482 um^2 with 397 RAM macros. 42.5 minutes, 9.2 GB (synthesis notes, section 4.5) | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
@@ -283,7 +285,7 @@ is measured.
 | PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
 | Transmission selection had 46,988 cells at 1 port with the two channels, before the register of the hold's rise time was added, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
-| Whole-block synthesis of both builds and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL, so the whole-block and netlist rows of section 4 are of release 1.0. Only the replay on the RTL has been run with both channels (test plan, section 8) | Not run on this revision. The netlist stages need a netlist of the small build from make -C syn synth-small | make -C syn synth-small, make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
+| The large build with frame preemption misses setup by 343 ps at WC on the advance of the all-frames projection while a port is held, and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL. Only the replay on the RTL has been run with both channels (test plan, section 8) | The advance is added in the same cycle as the update and rebase choice, with the registered synchronized time fanning out to 16 ports. A registered advance per port is the fix, not yet made. The netlist stages were not run on this revision (synthesis notes, section 4.5) | make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
 | No figure of the CI run, make regress, make test COVERAGE=1 with make coverage, make formal or make mutants has been taken on the two-channel RTL, and the rows of section 4 for these targets are of release 1.0. No hit of the preemption cover points is claimed | The proof of frames in flight in transmission selection and the mutant rows of the feature were run on their own (test plan, sections 6.1 and 7.1) | taskset -c 0,1 bash .ci/run, make coverage, make formal, make mutants |
 | PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
 | The move of a class to the preemptable channel is checked only against a loose limit, the wire time of the byte limit and one largest frame after the bound of section 10.2 | The outstanding count of the preemptable channel is not probed, so the cycle in which the channel is offered again is not known (test plan, section 9) | top_preempt_channel_move |
