@@ -2126,6 +2126,9 @@ cht_calendar       Setup miss of 3 ps at the large build's sizes from the       
                    unit's input budget, +90 ps in the run before. Register to       ``SYNTH_SLANG_ARGS=``
                    register the unit meets setup by 245 ps since the check gate     ``--disable-instance-caching=false``
                    copies, where it missed by 182 ps (section 3.11)
+cht_tm             The large build with frame preemption misses setup by 343 ps     ``make -C syn synth-large``
+                   at WC from sync_q to projected_all of every port, the advance
+                   of Xa while held (section 4.5)
 cht_tm             Identical instances share one module only through slang's        ``make -C syn synth-small``
                    instance caching, which is marked experimental upstream. Its
                    check, an equivalence proof on cht_editor alone, was

@@ -112,7 +112,7 @@ Verilog 13, Python 3 with scapy, and zlib. The make targets are listed in the fo
 | `make test COVERAGE=1` | The same tests built with line, branch and cover-point coverage |
 | `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
-| `make mutants` | Deliberate one-line test bugs of the units whose tests pass |
+| `make mutants` | Deliberate one-line test bugs, 38 drawn rows across every unit and the changed lines of frame preemption, and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 36 killed, 1 proved equivalent by eqy, 2 waived as equivalent with reasons | make mutants |
 | `make synth` | Whole-block synthesis and pre-layout timing of both builds (`make -C syn synth-small` and `synth-large` run one build) |
 | `make pnr` | Layout of every unit, smallest first, with the results table of the synthesis and pre-layout timing notes, section 5 |
 | `make -C syn synth-violators` | Count of setup violators of a whole-block run and its worst path outside named pins |
@@ -209,9 +209,9 @@ following table.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced PNR_REDUCED=cht_stats for the statistics unit |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (878 of 881), 99.3 % of branches (1,036 of 1,043) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
-| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 165 points, 165 hit, 0 waived | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | 35 of 35 tasks in 291 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles (test plan, section 7) | make formal |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (909 of 912), 99.4 % of branches (1,063 of 1,069), with frame preemption | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 179 points, 179 hit, 0 waived | make coverage, in the same CI run |
+| SymbiYosys proofs at small sizes | every proof passes | 39 of 39 tasks in 269 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles, and the frames in flight of transmission selection and the error counters of both channels are proved by induction (test plan, section 7) | make formal |
 | Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
@@ -219,7 +219,7 @@ following table.
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
 | Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 402 runs. 394 passed and 8 failed in 2,857 s with three jobs, on a machine that also ran layouts. The 8 were the tests with the scapy tag check (top_damper_tags, top_edit_mode_change, top_three_hop and their variants), which failed because the checkout had no scapy environment (CI makes one). With it they passed when run again, in 120 s | make regress |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,122 s (35 min) on cores 0 and 1 of a machine that also ran whole-block synthesis, the netlist replay and the regression runs on its other cores, 265 passed, 0 failed: 229 tests of the CI set, 31 mutant rows, and lint, elaboration, proofs (35 tasks), frame check and coverage check as one result each. The CI set runs each top-level test in one build (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,568 s (43 min) on cores 0 and 1 of a machine that also ran whole-block synthesis of both builds on its other cores, 310 passed, 0 failed: 266 tests of the CI set, 39 mutant rows, and lint, elaboration, proofs (39 tasks), frame check and coverage check as one result each | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
@@ -250,7 +250,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI on two cores took 2,122 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with synthesis, the netlist replay and regression runs. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
+| CI on two cores took 2,568 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with whole-block synthesis of both builds. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. Its repair now aims 20 ps above 0, as the queue manager's does, and that run has not been made | Its second attempt was the first to reach the end. The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
@@ -286,7 +286,7 @@ is measured.
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
 | Transmission selection had 46,988 cells at 1 port with the two channels, before the register of the hold's rise time was added, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
 | The large build with frame preemption misses setup by 343 ps at WC on the advance of the all-frames projection while a port is held, and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL. Only the replay on the RTL has been run with both channels (test plan, section 8) | The advance is added in the same cycle as the update and rebase choice, with the registered synchronized time fanning out to 16 ports. A registered advance per port is the fix, not yet made. The netlist stages were not run on this revision (synthesis notes, section 4.5) | make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
-| No figure of the CI run, make regress, make test COVERAGE=1 with make coverage, make formal or make mutants has been taken on the two-channel RTL, and the rows of section 4 for these targets are of release 1.0. No hit of the preemption cover points is claimed | The proof of frames in flight in transmission selection and the mutant rows of the feature were run on their own (test plan, sections 6.1 and 7.1) | taskset -c 0,1 bash .ci/run, make coverage, make formal, make mutants |
+| make regress has not been run with frame preemption, so its row in section 4 is of release 1.0. Only the large builds of the changed unit tests and of some top-level tests were run on their own | The full regression takes about 50 minutes on three jobs | make regress |
 | PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
 | The move of a class to the preemptable channel is checked only against a loose limit, the wire time of the byte limit and one largest frame after the bound of section 10.2 | The outstanding count of the preemptable channel is not probed, so the cycle in which the channel is offered again is not known (test plan, section 9) | top_preempt_channel_move |
 | hold_request can change several times while a list started in the past catches up, and top_preempt_hold_timing does not judge those cycles | The list steps through the past entries one per fetch. Software that needs a defined level gives those entries the level of the entry that will be current (section 13.5) | top_preempt_hold_timing |
