@@ -156,11 +156,12 @@ module cht_tx_select
   logic           [        PORTS-1:0][FRACTION_W-1:0] all_slack;
 
   logic                                               enabled;
-  time_t                                              sync_previous;
   time_t                                              sync_step;
 
   // Local time advances are seen one cycle late, like the bank. Enable is
   // registered so that no input port reaches dequeue_valid combinationally.
+  // The step of sync_q is formed from the input a cycle ahead, so that the
+  // advance of a held port adds a registered value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled           <= 1'b0;
@@ -170,7 +171,7 @@ module cht_tx_select
       nonempty_previous <= '0;
       sync_q            <= '0;
       sync_valid_q      <= 1'b0;
-      sync_previous     <= '0;
+      sync_step         <= '0;
     end else begin
       enabled           <= enable;
       active_bank       <= csr.active_bank;
@@ -179,11 +180,9 @@ module cht_tx_select
       nonempty_previous <= tq_nonempty;
       sync_q            <= sync_time;
       sync_valid_q      <= sync_time_valid;
-      sync_previous     <= sync_q[TIME_W-1:0];
+      sync_step         <= sync_time[TIME_W-1:0] - sync_q[TIME_W-1:0];
     end
   end
-
-  assign sync_step = sync_q[TIME_W-1:0] - sync_previous;
 
   cht_tx_select_tables #(
       .CFG(CFG)
