@@ -442,7 +442,13 @@ dequeue. The rebase enters the pipeline in the cycle in which the rebase
 pipeline takes its pick, with s + lead as its start and no projection as its
 base, so the dequeue pipeline's rounding gives the value of the rebase
 formula and Xa(p) lands in the same cycle as Xe(p). A flag in the pipeline
-keeps the rebase away from the credits and the outstanding counts.
+keeps the rebase from updating Xe(p) and from choosing a projection as its
+base. The credits and the outstanding counts are charged from the sized
+stage, which a rebase never enters.
+
+The step of s that a held port adds to Xa(p) is registered once in the top,
+loaded with the synchronized time input less its registered copy, so that
+every port adds the step of the current cycle from a flip-flop.
 
 At the reduced size of 1 port the unit had 46,988 cells before the hold
 settle logic was added, against 39,996 before the channels, which is above
