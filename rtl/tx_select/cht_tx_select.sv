@@ -156,12 +156,9 @@ module cht_tx_select
   logic           [        PORTS-1:0][FRACTION_W-1:0] all_slack;
 
   logic                                               enabled;
-  time_t                                              sync_step;
 
   // Local time advances are seen one cycle late, like the bank. Enable is
   // registered so that no input port reaches dequeue_valid combinationally.
-  // The step of sync_q is formed from the input a cycle ahead, so that the
-  // advance of a held port adds a registered value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled           <= 1'b0;
@@ -171,7 +168,6 @@ module cht_tx_select
       nonempty_previous <= '0;
       sync_q            <= '0;
       sync_valid_q      <= 1'b0;
-      sync_step         <= '0;
     end else begin
       enabled           <= enable;
       active_bank       <= csr.active_bank;
@@ -180,7 +176,6 @@ module cht_tx_select
       nonempty_previous <= tq_nonempty;
       sync_q            <= sync_time;
       sync_valid_q      <= sync_time_valid;
-      sync_step         <= sync_time[TIME_W-1:0] - sync_q[TIME_W-1:0];
     end
   end
 
@@ -554,9 +549,14 @@ module cht_tx_select
 
   time_t update_express;
   time_t update_all;
+  time_t update_all_ahead;
 
+  // The update less s is summed in one carry chain, so that a port keeps how
+  // far Xa(p) runs ahead of s without a subtract after this add
   assign update_express = based.express_base + based.nanoseconds + time_t'(based.express_round);
   assign update_all = based.all_base + based.nanoseconds + time_t'(based.all_round);
+  assign update_all_ahead = based.all_base + based.nanoseconds + time_t'(based.all_round)
+      - sync_q[TIME_W-1:0];
 
   // ===========================================================================
   // Rebase after a step of synchronized time
@@ -727,7 +727,6 @@ module cht_tx_select
         .active_bank         (active_bank),
         .sync_time           (sync_q),
         .sync_valid          (sync_valid_q),
-        .sync_step           (sync_step),
         .shaper              (shaper[port*NUM_TC+:NUM_TC]),
         .schedule            (port_schedule),
         .timing              (port_timing),
@@ -755,6 +754,7 @@ module cht_tx_select
         .update_all_valid    (port_based && (based.rebase || !resync)),
         .update_all          (update_all),
         .update_all_slack    (based.all_slack),
+        .update_all_ahead    (update_all_ahead),
         .rebase_valid        (rebase_valid && rebase_port == port_index_t'(port)),
         .rebase_projected    (rebase_projected),
         .rebase_slack        (rebase_slack),

@@ -18,7 +18,6 @@ module cht_tx_select_port
     input logic               active_bank,
     input logic  [SYNC_W-1:0] sync_time,
     input logic               sync_valid,
-    input time_t              sync_step,
 
     // Configuration of the port
     input shaper_entry_t  [    NUM_TC-1:0] shaper,
@@ -56,6 +55,7 @@ module cht_tx_select_port
     input logic                   update_all_valid,
     input time_t                  update_all,
     input logic  [FRACTION_W-1:0] update_all_slack,
+    input time_t                  update_all_ahead,
     input logic                   rebase_valid,
     input time_t                  rebase_projected,
     input logic  [FRACTION_W-1:0] rebase_slack,
@@ -355,10 +355,15 @@ module cht_tx_select_port
   // ===========================================================================
   // While the MAC holds the preemptable channel, the bytes it keeps are
   // still owed, so Xa moves with synchronized time instead of falling stale.
+  // Xa less s of the cycle before is kept beside Xa, so that the advance by
+  // the step of s is one add of s to it.
 
   time_t sync_now;
+  time_t all_ahead;
+  time_t all_over;
 
   assign sync_now = sync_time[TIME_W-1:0];
+  assign all_over = projected_all - sync_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,6 +371,7 @@ module cht_tx_select_port
       express_slack     <= '0;
       projected_all     <= '0;
       all_slack         <= '0;
+      all_ahead         <= '0;
     end else begin
       if (rebase_valid) begin
         projected_express <= rebase_projected;
@@ -381,11 +387,15 @@ module cht_tx_select_port
       if (update_all_valid) begin
         projected_all <= update_all;
         all_slack     <= update_all_slack;
+        all_ahead     <= update_all_ahead;
       end else if (hold_previous) begin
-        projected_all <= projected_all + sync_step;
-      end else if (time_stale(projected_all, sync_now)) begin
+        projected_all <= all_ahead + sync_now;
+      end else if (all_over[TIME_W-1] || all_over[TIME_W-2]) begin
         projected_all <= sync_now;
         all_slack     <= '0;
+        all_ahead     <= '0;
+      end else begin
+        all_ahead <= all_over;
       end
     end
   end
@@ -421,6 +431,16 @@ module cht_tx_select_port
   assert property (@(posedge clk) disable iff (!rst_n)
     accepted && class_flights[dequeue_class] != '0
         |-> class_channel[dequeue_class] == dequeue_channel);
+
+  time_t sync_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sync_before <= '0;
+    else sync_before <= sync_now;
+  end
+
+  a_all_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) all_ahead == projected_all - sync_before);
 `endif
 
 endmodule
