@@ -446,9 +446,14 @@ keeps the rebase from updating Xe(p) and from choosing a projection as its
 base. The credits and the outstanding counts are charged from the sized
 stage, which a rebase never enters.
 
-The step of s that a held port adds to Xa(p) is registered once in the top,
-loaded with the synchronized time input less its registered copy, so that
-every port adds the step of the current cycle from a flip-flop.
+Each port keeps Xa(p) less s of the cycle before in a register beside
+Xa(p). While the port is held, Xa(p) moves with s, so the difference stays
+fixed, and the advance of section 13.4 of the interface specification is one
+add of s to it rather than a subtract of two values of s followed by an add.
+A dequeue update gives the difference from the same sum as the update less
+s, formed in one carry chain in the top, a stale projection gives 0, and in
+every other cycle it is Xa(p) less s, the subtract that the stale rule
+already uses.
 
 At the reduced size of 1 port the unit had 46,988 cells before the hold
 settle logic was added, against 39,996 before the channels, which is above
