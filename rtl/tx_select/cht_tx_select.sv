@@ -122,7 +122,7 @@ module cht_tx_select
 
   logic                                               active_bank;
   time_t                                              now_previous;
-  logic                                               advance;
+  logic                                               now_changed;
   logic           [       NUM_TQ-1:0]                 nonempty_previous;
   logic           [       NUM_TQ-1:0]                 backlogged;
   logic           [       SYNC_W-1:0]                 sync_q;
@@ -157,14 +157,15 @@ module cht_tx_select
 
   logic                                               enabled;
 
-  // Local time advances are seen one cycle late, like the bank. Enable is
-  // registered so that no input port reaches dequeue_valid combinationally.
+  // Local time advances are seen one cycle late, like the bank, and each
+  // port registers the change itself, so that no single flip-flop drives the
+  // credit accrual of every port. Enable is registered so that no input port
+  // reaches dequeue_valid combinationally.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enabled           <= 1'b0;
       active_bank       <= 1'b0;
       now_previous      <= '0;
-      advance           <= 1'b0;
       nonempty_previous <= '0;
       sync_q            <= '0;
       sync_valid_q      <= 1'b0;
@@ -172,12 +173,13 @@ module cht_tx_select
       enabled           <= enable;
       active_bank       <= csr.active_bank;
       now_previous      <= now;
-      advance           <= now != now_previous;
       nonempty_previous <= tq_nonempty;
       sync_q            <= sync_time;
       sync_valid_q      <= sync_time_valid;
     end
   end
+
+  assign now_changed = now != now_previous;
 
   cht_tx_select_tables #(
       .CFG(CFG)
@@ -723,7 +725,7 @@ module cht_tx_select
     cht_tx_select_port u_port (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .advance             (advance),
+        .now_changed         (now_changed),
         .active_bank         (active_bank),
         .sync_time           (sync_q),
         .sync_valid          (sync_valid_q),

@@ -13,8 +13,8 @@ module cht_tx_select_port
     input logic clk,
     input logic rst_n,
 
-    // Registered bank, time advance and synchronized time
-    input logic               advance,
+    // Change of local time, registered bank and synchronized time
+    input logic               now_changed,
     input logic               active_bank,
     input logic  [SYNC_W-1:0] sync_time,
     input logic               sync_valid,
@@ -115,6 +115,12 @@ module cht_tx_select_port
   tc_t  [CHANNELS-1:0] pointer;
   logic [  NUM_TC-1:0] gate_open;
   logic                hold_previous;
+  logic                advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) advance <= 1'b0;
+    else advance <= now_changed;
+  end
 
   cht_tx_select_shaper u_shaper (
       .clk          (clk),
