@@ -131,6 +131,8 @@ module tb_tx_select_preempt;
   int          now_stall_percent;
   longint      sync_jump;
   int          sync_drop;
+  int          sync_extra_percent;
+  int          extra_steps;
 
   // Loop bounds set at run time, so that Verilator does not unroll the
   // loops of step() at every caller
@@ -342,6 +344,21 @@ module tb_tx_select_preempt;
   int          held_checks;
   int          settled_checks;
   int          settled_decisive;
+  // Preemptable gate checks started at Ga on ports with room, those that Ga
+  // one nanosecond earlier or later would have turned, and those of them
+  // whose turn would have changed the selection
+  int          ga_decisions;
+  int          ga_close;
+  int          ga_close_decisive;
+
+  // Heads of classes 1 and 2 of one port loaded by the reference, during a
+  // hold to fill the channel and after it at the budget of their first check
+  logic        tailoring;
+  int          tailored_port;
+  int          fill_heads;
+  int          bracket_heads;
+  int          bracket_low_bytes;
+  int          bracket_high_bytes;
 
   function automatic void show_coverage();
     $display("coverage: selections %0d, express %0d, preemptable %0d, express first %0d",
@@ -358,6 +375,8 @@ module tb_tx_select_preempt;
              term_refused[2], term_refused[3], term_refused[4], term_refused[5]);
     $display("coverage: express checks while held %0d, after the holdover %0d, admitted only without Ga %0d",
              held_checks, settled_checks, settled_decisive);
+    $display("coverage: preemptable checks at Ga %0d, turned by one nanosecond %0d, deciding %0d",
+             ga_decisions, ga_close, ga_close_decisive);
   endfunction
 
   function automatic void fail(input string message);
@@ -377,6 +396,11 @@ module tb_tx_select_preempt;
 
   function automatic int ring(input int at);
     return ((at % HISTORY) + HISTORY) % HISTORY;
+  endfunction
+
+  // Largest advance of synchronized time in one cycle without a step
+  function automatic int fastest_step();
+    return NS_PER_CYCLE + int'(sync_extra_percent > 0);
   endfunction
 
   // a at or before b, modulo 2^32
@@ -690,7 +714,7 @@ module tb_tx_select_preempt;
             past = 0;
             repeat (3) begin
               past = entries_before(port, engine_bank[port], engine_start[port], sync_held
-                                    + longint'(NS_PER_CYCLE * FETCH_BOUND * (past + 3)));
+                                    + longint'(fastest_step() * FETCH_BOUND * (past + 3)));
             end
             engine_catching[port] = 1'b1;
             engine_settled[port]  = cycle + FETCH_BOUND * (past + 3) + 8;
@@ -853,6 +877,83 @@ module tb_tx_select_preempt;
               settled_decisive++;
             end
           end
+        end
+      end
+    end
+  endtask
+
+  // Gate check of a preemptable class in cycle c with Ga moved by shift
+  // nanoseconds. A close time that the fetch of the next entry leaves open
+  // is not judged.
+  function automatic int shifted_admits(input int port, input int traffic_class, input int at,
+                                        input int wire_bytes, input longint shift);
+    int     view;
+    longint all_whole;
+    longint base;
+    longint close_time;
+    view       = ring(at - 4);
+    all_whole  = (ceiling(ring_all[ring(at-3)][port]) + shift) & MASK_32;
+    base       = (ring_s[view] + ring_lead[view][port]) & MASK_32;
+    close_time = ring_end[view][port];
+    if (ring_next_mask[view][port][traffic_class] && !ring_next_idle[view][port]) begin
+      if (ring_age[view][port] < FETCH_BOUND && ring_next_end[view][port] != close_time) begin
+        return MAYBE;
+      end
+      close_time = ring_next_end[view][port];
+    end
+    if (longint'(wire_bytes) <= budget(close_time, later(all_whole, base), ring_bpn[view][port])) begin
+      return YES;
+    end
+    return NO;
+  endfunction
+
+  // Preemptable heads on ports with room whose start time is Ga, and those
+  // that Ga one nanosecond earlier or later turns. Each of those is tried
+  // the other way in the same selection to see whether it decided it.
+  task automatic judge_close(input int at, input outcome_t chosen);
+    int       view;
+    int       queue;
+    int       wire_bytes;
+    int       gate;
+    int       saved;
+    longint   all_whole;
+    longint   base;
+    outcome_t turned;
+    view = ring(at - 4);
+    for (int port = 0; port < port_count; port++) begin
+      if (ring_uncertain[view][port] || ring_state[view][port] != RUN) continue;
+      if (!gap_open[port] || !channel_room[port][1]) continue;
+      all_whole = ceiling(ring_all[ring(at-3)][port]);
+      base      = (ring_s[view] + ring_lead[view][port]) & MASK_32;
+      if (not_after(all_whole, base)) continue;
+      for (int traffic_class = 0; traffic_class < class_count; traffic_class++) begin
+        queue = port * NUM_TC + traffic_class;
+        if (class_channel[port][traffic_class] != 1
+            || !shaper_preempt[ring_active[ring(at-1)]][queue]) continue;
+        if (!ring_mask[view][port][traffic_class] || !ring_nonempty[ring(at-1)][queue]
+            || !tq_nonempty[queue] || in_flight[queue][0] > 0) continue;
+        if (shaper_algorithm[bank_held][queue] == ALGORITHM_CBS && credit[queue] < 0) continue;
+        wire_bytes = ring_wire[ring(at-1)][queue];
+        gate = shifted_admits(port, traffic_class, at, wire_bytes, 0);
+        if (gate == MAYBE) continue;
+        if (gate != eligible_state[port][traffic_class]) begin
+          fail($sformatf("port %0d class %0d: gate check at Ga gives %0d, selection %0d", port,
+                         traffic_class, gate, eligible_state[port][traffic_class]));
+        end
+        ga_decisions++;
+        if (shifted_admits(port, traffic_class, at, wire_bytes, -1) == gate
+            && shifted_admits(port, traffic_class, at, wire_bytes, 1) == gate) begin
+          continue;
+        end
+        ga_close++;
+        saved = eligible_state[port][traffic_class];
+        eligible_state[port][traffic_class] = (gate == YES) ? NO : YES;
+        turned = select_with(0);
+        eligible_state[port][traffic_class] = saved;
+        if (turned.valid != chosen.valid || (chosen.valid && (turned.port != chosen.port
+            || turned.traffic_class != chosen.traffic_class
+            || turned.channel != chosen.channel))) begin
+          ga_close_decisive++;
         end
       end
     end
@@ -1069,6 +1170,7 @@ module tb_tx_select_preempt;
       if (!known) candidates.push_back(outcome);
     end
     if (candidates.size() == 1) begin
+      if (maybe_port.size() == 0) judge_close(at, candidates[0]);
       adopt(candidates[0], at);
       deciding = 1'b0;
     end else begin
@@ -1487,6 +1589,74 @@ module tb_tx_select_preempt;
   // Stimulus of the next cycle
   // ===========================================================================
 
+  // Classes 1 and 2 of the tailored port get a head only when the port can
+  // take it in the check of cycle + 2, whose inputs are all known here.
+  // While the view holds the MAC, one head of random length fills the
+  // channel. After the release, once the hold has been low for 4 cycles,
+  // both get a head: class 2 one byte above the budget of Ga and class 1 at
+  // it, so that Ga one nanosecond later refuses both and one earlier admits
+  // class 2.
+  task automatic tailor_heads();
+    int          port;
+    int          low;
+    int          high;
+    int          at;
+    int          view;
+    longint      all_whole;
+    longint      base;
+    longint      close_time;
+    longint      bytes;
+    cht_tx_rec_t head;
+    port = tailored_port;
+    low  = port * NUM_TC + 1;
+    high = port * NUM_TC + 2;
+    at   = cycle + 2;
+    view = ring(at - 4);
+    if (queue_model[low].size() != 0 || queue_model[high].size() != 0) return;
+    if (pending || deciding || at - last_accept_port[port] <= 8) return;
+    if (outstanding[port][1] >= longint'(csr.port[port].byte_limit)) return;
+    if (ring_state[view][port] != RUN || ring_uncertain[view][port]) return;
+    if (!ring_mask[view][port][1] || !ring_mask[view][port][2]) return;
+    head.marked      = 1'b0;
+    head.tag_present = 1'($urandom_range(1));
+    head.t1          = $urandom;
+
+    // Fill during the hold
+    if (ring_hold[view][port]) begin
+      head.id     = desc_id_t'(next_id);
+      head.length = len_t'($urandom_range(64, 300));
+      next_id++;
+      queue_model[(fill_heads % 2 == 0) ? low : high].push_back(head);
+      fill_heads++;
+      return;
+    end
+
+    // Bracket after the release
+    for (int back = 1; back <= 4; back++) begin
+      if (ring_held[ring(cycle-back)][port]) return;
+    end
+    all_whole = ceiling(ring_all[ring(at-3)][port]);
+    base      = (ring_s[view] + ring_lead[view][port]) & MASK_32;
+    if (!not_after(base, (all_whole - 1) & MASK_32)) return;
+    close_time = ring_end[view][port];
+    if (ring_next_mask[view][port][1] && !ring_next_idle[view][port]) begin
+      if (ring_age[view][port] < FETCH_BOUND && ring_next_end[view][port] != close_time) return;
+      close_time = ring_next_end[view][port];
+    end
+    bytes = budget(close_time, all_whole, ring_bpn[view][port]);
+    if (bytes < 84 || bytes > 1541) return;
+    head.id     = desc_id_t'(next_id);
+    head.length = len_t'(bytes + 1 - 20);
+    queue_model[high].push_back(head);
+    head.id     = desc_id_t'(next_id + 1);
+    head.length = len_t'(bytes - 20);
+    queue_model[low].push_back(head);
+    next_id += 2;
+    bracket_heads++;
+    if (bracket_low_bytes < 0 || bytes < bracket_low_bytes) bracket_low_bytes = int'(bytes);
+    if (bytes > bracket_high_bytes) bracket_high_bytes = int'(bytes);
+  endtask
+
   task automatic drive_next();
     logic        [NUM_TQ-1:0]                    shown;
     cht_tx_rec_t [NUM_TQ-1:0]                    heads;
@@ -1495,6 +1665,7 @@ module tb_tx_select_preempt;
     logic        [ PORTS-1:0][CHANNELS-1:0]      allow;
     logic                                        express_busy;
     int                                          take;
+    int                                          advance;
 
     // Arrivals
     for (int queue = 0; queue < queue_count; queue++) begin
@@ -1510,6 +1681,8 @@ module tb_tx_select_preempt;
         queue_model[queue].push_back(head);
       end
     end
+
+    if (tailoring) tailor_heads();
 
     // Queue manager outputs, assigned as whole vectors
     for (int queue = 0; queue < queue_count; queue++) begin
@@ -1572,7 +1745,14 @@ module tb_tx_select_preempt;
     end
     dequeue_ready <= $urandom_range(99) < ready_percent;
     if ($urandom_range(99) >= now_stall_percent) now <= now + 1'b1;
-    sync_time       <= sync_time + SYNC_W'(NS_PER_CYCLE) + SYNC_W'(sync_jump);
+    advance = NS_PER_CYCLE;
+    if (sync_extra_percent > 0) begin
+      if ($urandom_range(99) < sync_extra_percent) begin
+        advance++;
+        extra_steps++;
+      end
+    end
+    sync_time       <= sync_time + SYNC_W'(advance) + SYNC_W'(sync_jump);
     sync_time_valid <= sync_drop == 0;
     if (sync_drop > 0) sync_drop--;
     sync_jump = 0;
@@ -1665,13 +1845,15 @@ module tb_tx_select_preempt;
     return word;
   endfunction
 
-  function automatic logic [TBL_DATA_W-1:0] timing_word(input int hold_mask, input int lead);
+  function automatic logic [TBL_DATA_W-1:0] timing_word(
+      input int hold_mask, input int lead, input longint ns_per_byte = RESET_NS_PER_BYTE,
+      input longint bytes_per_ns = RESET_BYTES_PER_NS);
     logic [TBL_DATA_W-1:0] word;
     word         = '0;
     word[7:0]    = 8'(hold_mask);
     word[47:32]  = 16'(lead);
-    word[87:64]  = 24'(RESET_NS_PER_BYTE);
-    word[111:96] = 16'(RESET_BYTES_PER_NS);
+    word[87:64]  = 24'(ns_per_byte);
+    word[111:96] = 16'(bytes_per_ns);
     return word;
   endfunction
 
@@ -1696,7 +1878,7 @@ module tb_tx_select_preempt;
       quiet = 1'b1;
       for (int port = 0; port < port_count; port++) begin
         if (engine_state[port] == RUN && (cycle - engine_entered[port] < 3
-            || reached((sync_held & MASK_32) + 5 * NS_PER_CYCLE, engine_end[port]))) begin
+            || reached((sync_held & MASK_32) + 5 * fastest_step(), engine_end[port]))) begin
           quiet = 1'b0;
         end
       end
@@ -2053,6 +2235,52 @@ module tb_tx_select_preempt;
     check(count_records(0, 1, 1, 0) > 20, "too few preemptable frames");
   endtask
 
+  // Classes 1 and 2 of port 0 are preemptable and open in entry 0, which
+  // holds the MAC, and in entry 1, which releases it. The heads loaded
+  // during the hold keep Xa ahead of s, and the pair loaded after the
+  // release meets a check decided by Xa to the nanosecond (tailor_heads).
+  // Synchronized time advances by 2 or 3 ns at random, so the advance of
+  // the cycles next to the hold's ends differs from cycle to cycle. The
+  // port runs at 0.8 ns per byte in both builds.
+  task automatic case_hold_close();
+    localparam int PERIODS = 50;
+    longint base;
+    int     lengths[3];
+    int     total;
+    lengths = '{500, 2000, 700};
+    total   = lengths[0] + lengths[1] + lengths[2];
+    base    = longint'(sync_time) + 3000;
+    csr.port[0].byte_limit = 16'd1200;
+    csr.port[0].edit_mode  = EDIT_TRANSPARENT;
+    beat_percent[0]        = '{100, 100};
+    mac_interleave         = 1'b0;
+    shaper_both(0, 1, shaper_word(0, 1'b1, 0, 0, 0, 0));
+    shaper_both(0, 2, shaper_word(0, 1'b1, 0, 0, 0, 0));
+    table_write(TBL_GATE, 1'b0, 0, entry_word(8'h06, 1'b1, lengths[0]));
+    table_write(TBL_GATE, 1'b0, 1, entry_word(8'h06, 1'b0, lengths[1]));
+    table_write(TBL_GATE, 1'b0, 2, entry_word(8'h00, 1'b0, lengths[2]));
+    table_write(TBL_GATE, 1'b0, 17, timing_word(8'h00, 100, 64'h00_CCCC, 64'h1400));
+    table_write(TBL_GATE, 1'b0, 16, schedule_word(base, total, 2, 1'b1));
+    tailored_port      = 0;
+    tailoring          = 1'b1;
+    sync_extra_percent = 50;
+    @(negedge clk);
+    enable = 1'b1;
+    run_until(base + PERIODS * total);
+    $display("hold_close: %0d periods, %0d heads filled during holds, %0d pairs loaded after releases at budgets of %0d to %0d bytes, %0d cycles of 3 ns",
+             PERIODS, fill_heads, bracket_heads, bracket_low_bytes, bracket_high_bytes,
+             extra_steps);
+    $display("hold_close: %0d preemptable checks started at Ga, %0d turned by Ga one nanosecond off, %0d of them deciding their selection, %0d held cycles with Xa ahead",
+             ga_decisions, ga_close, ga_close_decisive, hold_advances);
+    check(bracket_heads >= PERIODS * 3 / 4, $sformatf("pairs loaded after only %0d of %0d releases",
+                                                    bracket_heads, PERIODS));
+    check(ga_close_decisive >= PERIODS, "too few selections decided by Ga to the nanosecond");
+    check(hold_advances > 100 * PERIODS, "Xa seldom ahead while held");
+    check(extra_steps > 0 && extra_steps < cycle, "synchronized time advanced at one rate");
+    check(count_records(0, 1, 1, 0) >= PERIODS && count_records(0, 1, 2, 0) >= PERIODS,
+          "too few frames of the tailored classes");
+  endtask
+
   // Ports 0 and 1 hold their preemptable MACs in entry 0, so both channels
   // hold bytes when synchronized time steps forward or back. The list is
   // given a new base in the future before each step, and its first window
@@ -2274,6 +2502,17 @@ module tb_tx_select_preempt;
     now_stall_percent   = 0;
     sync_jump           = 0;
     sync_drop           = 0;
+    sync_extra_percent  = 0;
+    extra_steps         = 0;
+    tailoring           = 1'b0;
+    tailored_port       = 0;
+    fill_heads          = 0;
+    bracket_heads       = 0;
+    bracket_low_bytes   = -1;
+    bracket_high_bytes  = 0;
+    ga_decisions        = 0;
+    ga_close            = 0;
+    ga_close_decisive   = 0;
     beats_shown         = '0;
     table_reset();
     table_taken          = -1;
@@ -2418,6 +2657,7 @@ module tb_tx_select_preempt;
       "swap":           case_swap();
       "holdover":       case_holdover();
       "hold_advance":   case_hold_advance();
+      "hold_close":     case_hold_close();
       "sync_step":      case_sync_step();
       "hold_request":   case_hold_request();
       "express_random": case_random(1'b0);
