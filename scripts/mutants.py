@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# mutants.py : draw and run one-line RTL mutants
+# mutants.py : draw and run one-line and patch RTL mutants
 # =============================================================================
 """Usage:
   mutants.py draw UNIT COUNT TEST [--seed NAME] [--since REV]
@@ -10,8 +10,10 @@
   mutants.py relocate                             follow rows whose line moved
 The table dv/mutants/mutants.tsv holds deliberate test bugs. Each is applied to
 a copy of the repository under build/mutants/, never to the product. A row
-that its test does not kill passes only if dv/mutants/proofs/rowID.eqy proves
-the copy equivalent to the product with eqy, or if the row is waived.
+whose file is a patch under dv/mutants/ is applied with git apply, for a bug
+that needs more than one line. A row that its test does not kill passes only
+if dv/mutants/proofs/rowID.eqy proves the copy equivalent to the product with
+eqy, or if the row is waived.
 """
 
 import concurrent.futures
@@ -180,6 +182,16 @@ def draw(unit, count, test, seed, since):
     print(f"drew {len(picks)} rows for {unit}")
 
 
+def apply_patch(row, folder, check=False):
+    # The ceiling keeps git from finding the repository around build/, whose
+    # top it would take the patch's paths from
+    command = ["git", "apply"] + (["--check"] if check else [])
+    environment = dict(os.environ, GIT_CEILING_DIRECTORIES=os.path.dirname(folder))
+    result = subprocess.run(command + [os.path.join(ROOT, row["file"])], cwd=folder,
+                            env=environment, capture_output=True, text=True)
+    return result.returncode == 0
+
+
 def run_one(row):
     copy = os.path.join(WORK, f"m{row['id']}")
     shutil.rmtree(copy, ignore_errors=True)
@@ -187,16 +199,20 @@ def run_one(row):
     for part in ("rtl", "dv", "scripts", "sw"):
         if os.path.isdir(os.path.join(ROOT, part)):
             shutil.copytree(os.path.join(ROOT, part), os.path.join(copy, part))
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+    if row["file"].endswith(".patch"):
+        if not apply_patch(row, copy):
+            return row, "patch does not apply"
+    else:
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            return row, "line gone"
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
 
     # A test listed as a known issue fails anyway, so it cannot kill
     names = [test["name"] for test in run_tests.read_list(run_tests.LIST)
@@ -282,6 +298,10 @@ def run(ids, jobs):
 def relocate():
     rows = read_table()
     for row in rows:
+        if row["file"].endswith(".patch"):
+            if not apply_patch(row, ROOT, check=True):
+                print(f"mutant {row['id']}: patch no longer applies")
+            continue
         with open(os.path.join(ROOT, row["file"])) as handle:
             lines = [line.strip() for line in handle.read().split("\n")]
         index = int(row["line"]) - 1
