@@ -1407,6 +1407,15 @@ top_preempt_core_reset          small  Passes, 390 dequeues, 298 judged, none sk
 top_preempt_apb_reset           small  Passes
 ==============================  =====  =========================================================
 
+The unit case hold_close of ``tb_tx_select_preempt``
+(``tx_select_preempt_hold_close_*``) advances synchronized time by 2 or 3 ns
+at random in every cycle and, after each release of a held entry, loads two
+preemptable heads whose first gate check starts at Ga, one at its budget and
+one a byte above it, so that Xa one nanosecond early or late changes the
+selection. It prints the checks started at Ga and the selections that one
+nanosecond would change, and it requires at least one such selection per list
+cycle (100 in 50 list cycles in each build).
+
 The cover points of the feature are kept in
 ``dv/coverage/cht_cover_preempt.sv``, bound into ``cht_tm``, and sample its
 ports and the dequeue request between transmission selection and the queue
@@ -1493,9 +1502,11 @@ on every port.
 6. Mutants
 ----------
 
-Thirty-nine one-line faults are kept in ``dv/mutants/mutants.tsv``,
-thirty-eight drawn by ``scripts/mutants.py`` across the units and one written
-by hand. They are deliberate test bugs, each applied to a copy of the
+Forty-three faults are kept in ``dv/mutants/mutants.tsv``, thirty-eight
+drawn by ``scripts/mutants.py`` across the units and five written by hand.
+Two of the hand-written rows need a new register, so each names a patch kept
+under ``dv/mutants/``, which the script applies to the copy with
+``git apply``. The others change one line. They are deliberate test bugs, each applied to a copy of the
 repository and run against the test named in its row. The rows of a unit run
 in CI (``make mutants``) once the unit's own tests pass, and every unit's rows
 run in CI. The damper shares rtl/regulator/ with the regulator, so the script
@@ -1573,6 +1584,36 @@ logic for fewer ports and is not proved on its own. The row survived its
 test in the first run and passed by this proof when it was run again alone,
 in 89 s with its test. The same proof ended in FAIL when it was run by hand
 on the copy of row 41, so it can fail.
+
+6.2 Rows of the held advance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows 43 to 46 were written by hand on the advance of Xa while a port holds
+its preemptable MAC (interface specification, section 13.4). Each moves that
+advance by one cycle, either in the hold level that enables it or in the
+step of synchronized time that it adds. Rows 45 and 46 are the patches
+``dv/mutants/late_window.patch`` and ``dv/mutants/late_step.patch``. Before the case hold_close was added, every
+tx_select_preempt and top_preempt test of both lists was run against each
+fault. Only tx_select_preempt_mixed_random_large and its alternate seed
+caught rows 43 and 45, and rows 44 and 46 passed every test, because
+synchronized time advanced by 2 ns in every cycle of those tests.
+
+The four rows are listed in the following table with the results of
+``mutants.py run --jobs 3 43 44 45 46``.
+
+===  =========  ===============================================  ==================================  ==============================
+Row  Unit       Fault                                            Test                                Result
+===  =========  ===============================================  ==================================  ==============================
+43   tx_select  Advance enabled by the hold of cycle k           tx_select_preempt_hold_close_small  Killed, class 2 requested
+                                                                                                     where the reference expects
+                                                                                                     class 1
+44   tx_select  Step s(k + 1) - s(k) added in cycle k            tx_select_preempt_hold_close_small  Killed, ``dequeue_valid``
+                                                                                                     against the reference
+45   tx_select  Advance enabled by the hold of cycle k - 2       tx_select_preempt_hold_close_small  Killed, ``dequeue_valid``
+                                                                                                     against the reference
+46   tx_select  Step s(k - 1) - s(k - 2) added in cycle k        tx_select_preempt_hold_close_small  Killed, ``dequeue_valid``
+                                                                                                     against the reference
+===  =========  ===============================================  ==================================  ==============================
 
 7. Proofs
 ---------
