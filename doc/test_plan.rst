@@ -1591,12 +1591,14 @@ on the copy of row 41, so it can fail.
 Rows 43 to 46 were written by hand on the advance of Xa while a port holds
 its preemptable MAC (interface specification, section 13.4). Each moves that
 advance by one cycle, either in the hold level that enables it or in the
-step of synchronized time that it adds. Rows 45 and 46 are the patches
-``dv/mutants/late_window.patch`` and ``dv/mutants/late_step.patch``. Before the case hold_close was added, every
-tx_select_preempt and top_preempt test of both lists was run against each
-fault. Only tx_select_preempt_mixed_random_large and its alternate seed
-caught rows 43 and 45, and rows 44 and 46 passed every test, because
-synchronized time advanced by 2 ns in every cycle of those tests.
+step of synchronized time that it adds. Rows 44 to 46 are the patches
+``dv/mutants/early_step.patch``, ``dv/mutants/late_window.patch`` and
+``dv/mutants/late_step.patch``. The two step patches also keep the difference
+of Xa and s that the port holds beside Xa, so that its assertion stays quiet
+and only the reference can catch them. The top-level tests advance
+synchronized time by 2 ns in every cycle, so a step taken one cycle early or
+late adds the same value there, and only the unit case hold_close, with its
+steps of 2 and 3 ns, tells them apart.
 
 The four rows are listed in the following table with the results of
 ``mutants.py run --jobs 3 43 44 45 46``.
