@@ -267,10 +267,18 @@ module cht_tx_select_gate
 
   // Hold in force for the holdover
   time_t                                       hold_rise_time;
-  time_t                                       held_time;
+  time_t                                       settle_time;
+  time_t                                       settle_over;
+  logic    [      HOLDOVER_W:0]                settle_low;
+  logic                                        hold_lasted;
   logic                                        hold_settled;
 
-  assign held_time = sync_low - hold_rise_time;
+  // s - R >= h, modulo 2^32, is found from s less R + h, which is registered
+  // ahead, so that only one carry chain follows sync_time. The hold has lasted
+  // h unless adding h back carries out of 32 bits.
+  assign settle_over = sync_low - settle_time;
+  assign settle_low  = {1'b0, settle_over[HOLDOVER_W-1:0]} + {1'b0, holdover_q};
+  assign hold_lasted = !(settle_over[TIME_W-1:HOLDOVER_W] == '1 && settle_low[HOLDOVER_W]);
 
   function automatic budget_t clamp_remaining(time_t remaining);
     if (remaining[TIME_W-1]) return '0;
@@ -316,8 +324,7 @@ module cht_tx_select_gate
       final_view <= budget_view;
       hold_request <= final_view.running && final_view.hold_level;
       hold_previous <= hold_request;
-      hold_settled <= hold_request && (hold_previous ? held_time >= time_t'(holdover_q)
-                                                     : holdover_q == '0);
+      hold_settled <= hold_request && (hold_previous ? hold_lasted : holdover_q == '0);
       for (int class_index = 0; class_index < NUM_TC; class_index++) begin
         budget_t budget;
         budget = budget_view.extend[class_index] ? budget_upcoming[preemptable[class_index]]
@@ -362,13 +369,16 @@ module cht_tx_select_gate
     start[1] = all_after_lead ? projected_all : lead_time;
   end
 
-  // Holdover is registered ahead of the add to keep the csr input off the
-  // 32-bit adder, so h is one cycle older than lead
+  // Holdover is registered ahead of the lead add to keep the csr input off
+  // that three-term adder, so h is one cycle older than lead. R + h is formed
+  // from the input a cycle ahead, so that it holds the registered h.
   always_ff @(posedge clk) begin
     holdover_q <= holdover;
 
     // Time of the last hold rise
     if (hold_request && !hold_previous) hold_rise_time <= sync_low;
+    settle_time <= ((hold_request && !hold_previous) ? sync_low : hold_rise_time)
+        + time_t'(holdover);
 
     // Snapshot of the engine
     snap_current_end   <= current.end_time;
