@@ -7,10 +7,9 @@ preemptable channel for a MAC with frame preemption. The large build serves
 16 ports at 10 Gb/s and the small build 8 ports at 2.5 Gb/s, both at
 480 MHz on ASAP7, with an APB clock of up to 100 MHz.
 
-Release 1.0 holds every unit without frame preemption, which was added
-after it. Section 4 gives the measured results, each with the test or make
-target that measured it, and section 5 lists what is not met and what was
-not run.
+Section 4 gives the measured results, each with the test or make target
+that measured it, and section 5 lists what is not met and what was not
+run.
 
 ```
                   +------------------------------------ cht_tm -------------------------------------------+
@@ -112,7 +111,7 @@ Verilog 13, Python 3 with scapy, and zlib. The make targets are listed in the fo
 | `make test COVERAGE=1` | The same tests built with line, branch and cover-point coverage |
 | `make coverage` | Merges the coverage data of the last `make test COVERAGE=1` and checks 90 % of lines and branches and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs under dv/formal, ends with `N passed, N failed` |
-| `make mutants` | Deliberate one-line test bugs, 38 drawn rows across every unit and the changed lines of frame preemption, and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 36 killed, 1 proved equivalent by eqy, 2 waived as equivalent with reasons | make mutants |
+| `make mutants` | Deliberate one-line test bugs of every unit and of the changed lines of frame preemption, each run against its test on a copy |
 | `make synth` | Whole-block synthesis and pre-layout timing of both builds (`make -C syn synth-small` and `synth-large` run one build) |
 | `make pnr` | Layout of every unit, smallest first, with the results table of the synthesis and pre-layout timing notes, section 5 |
 | `make -C syn synth-violators` | Count of setup violators of a whole-block run and its worst path outside named pins |
@@ -143,11 +142,8 @@ runs in CI as `make test COVERAGE=1`. Synthesis figures are before layout, with 
 wire load, clock uncertainty, load on output ports, or drive or transition
 on input ports. The synthesis and pre-layout timing notes (doc/synthesis.rst,
 cited below as the synthesis notes) give them in full. A section number
-without a document name refers to the interface specification. The figures
-of release 1.0 were measured on the RTL without frame preemption and are
-kept unchanged, so its layout and whole-block synthesis figures do not
-include the second channel of a port. The results are given in the
-following table.
+without a document name refers to the interface specification. The results
+are given in the following table.
 
 | Figure | Target | Measured | Test or target |
 |---|---|---|---|
@@ -189,53 +185,55 @@ following table.
 | A class moved between the channels by six swaps beside a 64-byte flood of a preemptable class | order kept on the wire. A move to express selected no later than section 10.2 allows from the cycle after the last beat of the class's last preemptable frame, a move to preemptable within that point plus the wire time of the byte limit and one largest frame | 36 frames of class 5 in order. 3 moves to express judged, the slowest selected 1 cycle after frame_sent. 3 moves to preemptable judged, the slowest 130 cycles against a limit of 6,988 | top_preempt_channel_move_small |
 | 1,000-byte express frames of class 6 beside 1,518-byte preemptable frames, ahead of a protected window of class 7 after a held entry | every class 6 frame ends before the window and no preemptable byte falls in it, with a link partner that preempts and one that does not | 32 class 6 frames with each partner, every one ended in its window. With a partner that preempts (holdover 71 ns) 17 preemptions. Without preemption (holdover 1,234 ns, the reset value) 10 frames waited at the MAC for a whole preemptable frame | top_preempt_holdover_large |
 | APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | met. +321 ps register to register (the sized stage of transmission selection to a port's shaper credits, 34 cells), +168 ps input to register, +494 ps register to output, no input-to-output path. release_entry +551 ps, lookahead +1,023 ps, scan phase copies +995 ps, transmission selection ports +505 ps and +997 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports, repaired in layout. 746,138 cells and 246,705 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 14 minutes and 1.1 GB, timing 4 minutes and 4.1 GB | make -C syn synth-small |
-| Whole large build, 480 MHz, slow corner | no negative setup slack | met. +67 ps register to register (now of the time base to the calendar's check gate copies, 18 cells), +168 ps input to register, +116 ps register to output, no input-to-output path. release_entry +441 ps, lookahead +932 ps, scan phase copies +987 ps, transmission selection ports +139 ps and +712 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,528,999 cells and 748,565 um^2 with 397 RAM macros. Yosys took 20 minutes and 1.7 GB, timing 9 minutes and 8.1 GB | make -C syn synth-large |
-| Whole small build with frame preemption, 480 MHz, slow corner | no negative setup slack | met. +186 ps register to register (the sized stage of transmission selection to a port's shaper credits, 40 cells), +171 ps input to register (m_axis_tready and m_axis_pre_tready to their editors' edit-mode FIFO counts), +399 ps register to output. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 876,967 cells and 264,297 um^2 with 130 RAM macros. 17.6 minutes, 4.7 GB (synthesis notes, section 4.5) | make -C syn synth-small |
-| Whole large build with frame preemption, 480 MHz, slow corner | no negative setup slack | missed by 343 ps register to register, from transmission selection's registered synchronized time to every port's all-frames projection through the advance while held (38 cells). +168 ps input to register, +44 ps register to output, crossing paths +1,838 ps and +9,806 ps, hold -12 ps at BC on output flip-flops. 1,749,507 cells and 779,482 um^2 with 397 RAM macros. 42.5 minutes, 9.2 GB (synthesis notes, section 4.5) | make -C syn synth-large |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-small) | make -C syn synth-small |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-large) | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
-| Layout of the egress editor at large-build sizes, mac_bytes registered | as above | 10,171 cells, setup +173 ps at WC, hold +4 ps at BC, no hold buffer, 0 DRC, 0 unrouted nets, 66 minutes on two cores, 4.1 GiB. The run before the register missed setup by 135 ps on m_axis_tready to mac_bytes | make -C syn pnr-units PNR_UNITS=cht_editor |
-| Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB. The first attempt ran out of memory at an 11 GiB cap | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
-| Layout of transmission selection at reduced sizes (1 port), with the rebase of its projections after a step of synchronized time | as above | 39,996 cells, 18,014 um^2 core, setup +18 ps at WC, hold +17 ps at BC, 0 DRC, 0 unrouted nets, 68 minutes (9 to global routing, 59 for detailed routing and timing), 12.9 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
-| Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The first two attempts, on a 95,274 um^2 core, ran out of memory at an 11 GiB cap | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
-| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | 39,323 cells, 10 RAM macros, 27,420 um^2 core, setup +78 ps at WC, hold +14 ps at BC, 0 DRC, 0 unrouted nets, 107 minutes on four cores, 14.8 GiB. The attempt before the hold margin missed hold at BC by 1.8 ps on four flip-flop-to-output paths | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
-| Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 36,690 cells, 15,654 um^2 core, setup +81 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 110 minutes (27 to global routing, 83 for detailed routing and timing), 13.4 GiB. The earlier attempts, on a core of 30 % utilization under caps of 11 to 14 GiB, ran out of memory | make -C syn pnr-units PNR_UNITS=cht_regs |
-| Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. At the large build's sizes its 255,006 um^2 core took the router to 18.5 GB at 10 % of its first iteration | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
+| Layout of the egress editor at large-build sizes | as above | PENDING(make -C syn pnr-units PNR_UNITS=cht_editor) | make -C syn pnr-units PNR_UNITS=cht_editor |
+| Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
+| Layout of transmission selection at reduced sizes (1 port), as two designs, the port module and the rest with the port module placed as a macro from its abstract | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
+| Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The run predates only the holdover field of the port configuration input, which the unit does not read | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
+| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
+| Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | PENDING(make -C syn pnr-units PNR_UNITS=cht_regs) | make -C syn pnr-units PNR_UNITS=cht_regs |
+| Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. The run predates only the channel field of the job input, which the unit does not read | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | 38,434 clk and 8,027 pclk edges matched the recording, 256 frames accepted, 248 delivered, 8 meter drops, 13,234 checks | make -C syn gate-rtl |
-| gate_smoke on the synthesized small build (746,138 cells, identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | run to its end with 38,434 clk and 8,027 pclk edges, 256 frames accepted, 248 delivered, 8 meter drops, 13,482 checks and no unknown digit. 32 minutes on one job (19 to translate, 9 to compile, 3 to run), 3.2 GB peak | make -C syn gate-verilator |
-| Synthesized small build from X in Icarus, outputs after reset | every control output known | no unknown value at the 2,424 event points checked up to cycle 1,024, on an earlier netlist of this release without shared modules (765,286 cells). The run was stopped after 1,083 cycles | make -C syn gate-netlist |
-| Same, netlist of an earlier make -C syn synth-small run of this release with identical instances shared (741,617 cells, 130 macros) | every control output known | no unknown or floating value at 674 event points from reset release (cycle 20) to cycle 300. Compile 2 min 25 s in 7.9 GB, run 4 min 20 s | make -C syn gate-netlist GATE_CYCLES=300 |
-| RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 (188 before its counters moved to one-port RAMs) | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | queue manager 39,323 (8 streams), regulator 35,656 (256 streams), transmission selection 39,996 (1 port), calendar 39,382 (64 slots, 6 staging entries), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced PNR_REDUCED=cht_stats for the statistics unit |
-| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,352 ps (stream filter). Several unit rows predate later changes to their units, and transmission selection has no large-build figure since its per-port module (+127 ps before it) | make -C syn synth-unit, with HIER=1 and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines (909 of 912), 99.4 % of branches (1,063 of 1,069), with frame preemption | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
-| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 179 points, 179 hit, 0 waived | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | 39 of 39 tasks in 269 s beside the tests in the two-core CI run. The bounded tasks are the transmission queue at 12 cycles, the shaper queue at 4 descriptors at 13 cycles and the 4 tasks of the statistics path at 22 cycles, and the frames in flight of transmission selection and the error counters of both channels are proved by induction (test plan, section 7) | make formal |
-| Deliberate one-line test bugs, 30 drawn rows across every unit and one written by hand | every one killed or proved equivalent, at most two waived with a reason | 29 killed, 2 waived as equivalent with reasons | make mutants |
-| Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 8 minutes; a copy with a deliberate fault in the group fails | make -C syn equiv-calendar |
-| Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 9 minutes; a copy with a deliberate fault in the port module fails | make -C syn equiv-tx-select |
-| Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
-| Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
-| Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 402 runs. 394 passed and 8 failed in 2,857 s with three jobs, on a machine that also ran layouts. The 8 were the tests with the scapy tag check (top_damper_tags, top_edit_mode_change, top_three_hop and their variants), which failed because the checkout had no scapy environment (CI makes one). With it they passed when run again, in 120 s | make regress |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,568 s (43 min) on cores 0 and 1 of a machine that also ran whole-block synthesis of both builds on its other cores, 310 passed, 0 failed: 266 tests of the CI set, 39 mutant rows, and lint, elaboration, proofs (39 tasks), frame check and coverage check as one result each | taskset -c 0,1 bash .ci/run |
+| Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | PENDING(make -C syn gate-rtl) | make -C syn gate-rtl |
+| gate_smoke on the synthesized small build (identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | PENDING(make -C syn gate-verilator) | make -C syn gate-verilator |
+| Synthesized small build (identical instances shared) from X in Icarus, outputs from reset release to cycle 300 | every control output known | PENDING(make -C syn gate-netlist GATE_CYCLES=300) | make -C syn gate-netlist GATE_CYCLES=300 |
+| RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 | make -C syn macros |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). Queue manager PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) (8 streams), regulator 35,656 (256 streams), transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) (1 port, each of its two designs), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
+| Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,154 ps (time base, to a look-ahead copy). Egress editor +1,060 ps, meter +951 ps, statistics unit +762 ps. The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at these sizes (see the known issues) | make -C syn synth-unit, with HIER=1 for the meter and the calendar and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | PENDING(make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | PENDING(make coverage, in the same CI run) | make coverage, in the same CI run |
+| SymbiYosys proofs at small sizes | every proof passes | PENDING(make formal) | make formal |
+| Deliberate one-line test bugs, 38 drawn rows across every unit and the changed lines of frame preemption, and one written by hand | every one killed or proved equivalent, at most two waived with a reason | PENDING(make mutants) | make mutants |
+| Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 68 s. A copy with a deliberate fault in the group leaves the 64 due flags unproven | make -C syn equiv-calendar |
+| Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 128 s. A copy with a deliberate fault in the port module leaves both ports' port_open flags unproven | make -C syn equiv-tx-select |
+| Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, 66 s. A copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
+| Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 64 s. A copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
+| Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 6 s. Copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
+| Full regression with coverage, both lists, every test in each build it is listed for | every test passes | PENDING(make regress) | make regress |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | PENDING(taskset -c 0,1 bash .ci/run) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
 the large build's sizes are laid out at those sizes, and the larger ones at
 the reduced sizes of syn/cht_reduced_pkg.sv (synthesis notes, section 5.1).
-The statistics unit is also laid out at reduced sizes, the small build's,
-because its large-build RAM macros need a die past the router's memory.
-The small build whole is also past 40,000 cells, so it is laid out unit by
-unit too, at the small build's sizes where a unit is under 40,000 cells
-there. Of those runs only the meter's and the statistics unit's are in the
-flow, because their reduced sizes are the small build's own. The time base,
-the egress editor, the stream filter, the register file, the regulator
-stage, the queue manager, the statistics unit and transmission selection
-meet sign-off. The reduced calendar is routed with no DRC and misses hold at
-BC by 0.6 ps, and the meter ran out of memory in detailed routing (see the
-known issues).
+Transmission selection is laid out at 1 port as two designs, the port
+module and the rest, in which the port module is placed as a macro from its
+abstract. The statistics unit is also laid out at reduced sizes, the small
+build's, because its large-build RAM macros need a die past the router's
+memory. The small build whole is also past 40,000 cells, so it is laid out
+unit by unit too, at the small build's sizes where a unit is under 40,000
+cells there. Of those runs only the meter's and the statistics unit's are in
+the flow, because their reduced sizes are the small build's own. The time
+base, the stream filter, the regulator stage and the statistics unit meet
+sign-off. The reduced calendar is routed with no DRC and misses hold at BC
+by 0.6 ps, and the reduced meter runs out of memory in detailed routing (see
+the known issues). The outcome of the egress editor is
+PENDING(make -C syn pnr-units PNR_UNITS=cht_editor), that of the register
+file PENDING(make -C syn pnr-units PNR_UNITS=cht_regs), that of the queue
+manager PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) and that of
+transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
@@ -250,20 +248,22 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI on two cores took 2,568 s, past the half hour that the requirements aim at. It is within 60 minutes | The run shared the machine with whole-block synthesis of both builds. The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
-| CI runs each top-level test in one build and most unit tests in the small build only. The other 173 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 402 | make regress |
-| The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget (+90 ps in the run before). Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. Its repair now aims 20 ps above 0, as the queue manager's does, and that run has not been made | Its second attempt was the first to reach the end. The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| The reduced meter is not laid out. Its second attempt, the first past macro placement, ran out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
-| The whole small build is not laid out | It has 742,562 cells, and about 60,000 cells take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
+| CI on two cores takes PENDING(taskset -c 0,1 bash .ci/run), against the half hour that the requirements aim at and the 60 minutes allowed on two cores | The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
+| CI runs each top-level test in one build and most unit tests in the small build only. The other 194 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 460 | make regress |
+| The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget. Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
+| The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. syn/config.mk aims its hold repair 20 ps above 0, as the queue manager's, and no layout of the calendar has been made with that margin | The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
+| The reduced meter is not laid out. Its layout runs out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
+| The whole small build is not laid out | Its cell count (section 4) is many times the 60,000 cells or so that take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
+| The reduced calendar has 40,234 cells, 234 above the 40,000 cells of a unit layout, and is laid out at that size | Its 64 slots are the least that its selector allows, its 8 scan lanes follow from the 8-cycle scan, and its staging set is cut to 6 entries. The run routes within the 20 GiB memory group (synthesis notes, section 5.1) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
+| The layout of the time base is of its RTL before the look-ahead copies of the calendar's slot groups (1,236 cells, against 3,206 with them) | The unit was not laid out again after the copies were added (synthesis notes, section 3.10) | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
-| The cell count of transmission selection at the large build's sizes after its per-port module is not known | The run was stopped after 59 minutes while it was still mapping the top. The small build grew from 206,545 to 227,290 cells (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
-| The shadow shaper bank of transmission selection stays in flip-flops, 33,276 cells in the small build of release 1.0 | Four of its six fields, the preemptable bit among them, are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
-| The statistics unit's area doubled (56,340 um^2 to 106,137 um^2 in the large build) when its counters moved to one-port RAMs, and a table read takes 8 cycles, the specification's limit | Deep macros cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
+| The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at the large build's sizes on their RTL, so their timing at those sizes is known only from the whole-block runs | The unit runs were not repeated after the last change to each unit. A run of transmission selection at those sizes with its hierarchy kept was stopped after 59 minutes, still mapping the top (synthesis notes, section 3) | make -C syn synth-unit UNIT=<unit>, with HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false for transmission selection |
+| The shadow shaper bank of transmission selection stays in flip-flops | Four of its six fields, the preemptable bit among them, are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
+| The statistics unit takes 106,137 um^2 in the large build, twice the 56,340 um^2 of the same counters in two-port register files, and a table read takes 8 cycles, the specification's limit | The one-port RAMs are deep macros, which cost more per bit, and a lane of 1,024 entries fills half a fakeram7_2048x39. Packing four counters per word is not done | make -C syn synth-unit UNIT=cht_stats |
 | The queue manager has 480 maximum-slew violations before buffering, 66 of them on the occupancy RAM write nets | The nets are unbuffered before layout, and the queue manager is laid out only at its reduced sizes | make -C syn synth-unit UNIT=cht_qm |
-| Identical instances share one module only through slang's instance caching, which is marked experimental upstream | Its netlist check on cht_editor was undecided after 6 cycles. The gate_smoke replay passes on the netlist with shared modules | make -C syn synth-small, make -C syn gate-verilator |
-| Flip-flops that drive output ports miss hold by up to 12 ps at BC before layout | The layout flow repairs them in the routed units (hold +5 ps and +4 ps at BC) | Each unit's make -C syn synth-unit, make -C syn synth-small and make -C syn synth-large, then make -C syn pnr-units |
-| The netlist replay runs only in zero-delay Verilator. The from-X check in Icarus covers the first 300 cycles of the netlist with shared modules (1,024 cycles of an earlier netlist) | Icarus runs the netlist at about 1.6 clk cycles per second, so its full run would take about 7 hours (test plan, section 8) | make -C syn gate-netlist, make -C syn gate-verilator |
+| Identical instances share one module only through slang's instance caching, which is marked experimental upstream | Its netlist check on cht_editor was undecided after 6 cycles. The gate_smoke replay runs on the netlist with shared modules (section 4) | make -C syn synth-small, make -C syn gate-verilator |
+| Flip-flops that drive output ports miss hold by up to 12 ps at BC before layout | The layout flow repairs them, and no routed unit misses hold on such a path (section 4) | Each unit's make -C syn synth-unit, make -C syn synth-small and make -C syn synth-large, then make -C syn pnr-units |
+| The netlist replay runs only in zero-delay Verilator. The from-X check in Icarus covers the first 300 cycles of the netlist | Icarus runs the netlist at about 1.6 clk cycles per second, so its full run would take about 7 hours (test plan, section 8) | make -C syn gate-netlist, make -C syn gate-verilator |
 | The gate-level replay needs the netlist to match the RTL cycle for cycle, and reads unknown bits of unused data as zero | A legal one-cycle difference would show as a failure. The Icarus bench checks data only while its valid is high (test plan, section 8) | make -C syn gate-verilator, make -C syn gate-netlist |
 | The held-head deadline rule (section 5.5) is checked by assertions and tests only, not proved | The calendar proofs cover the selector (test plan, section 7) | top_meter_hold_expiry, top_meter_hold_deadline, calendar unit tests |
 | The model accepts, for the first head check of a head, any check time from local time at the descriptor's acceptance, which is looser than section 5.5 | The update that makes a frame the head is not probed | top_meter_hold tests |
@@ -284,10 +284,7 @@ is measured.
 | tc_shaped of a class may change only while its queues are empty | One queue fed by both kinds is not supported, and an assertion of the transmission queues reports it (section 8.8) | transmission queue assertions in every test |
 | PORT_LC_TC_MAP may change the class of a latency class only while no frame of that latency class waits at the port | A queued frame keeps the class given at filtering, so one shaper queue would release into two transmission queues and its read requests would leave out of order. The block does not check the rule (section 3.3.5) | not tested |
 | rst_n must stay low for 4 pclk cycles and presetn for 4 clk cycles | The reset crossing needs both sides to see it | top_core_reset_minimum, top_apb_reset_minimum (exactly these lengths) |
-| Transmission selection had 46,988 cells at 1 port with the two channels, before the register of the hold's rise time was added, past the 40,000 cells of a unit layout, so it has not been laid out on the two-channel RTL. Its layout row in section 4 is of the RTL before the channels. The editor's RTL did not change and the top has two per port, but it has not been laid out again either | The channels add 6,992 cells at 1 port, and the unit has no smaller size. A split into the port module and the rest is proposed, but the flow cannot yet lay out the rest with the port module as a black box (synthesis notes, sections 3.14, 5.1 and 6) | make -C syn synth-unit UNIT=cht_tx_select CHT_SIZE=reduced TOP_PARAMS="CFG cht_reduced_pkg::TX_SELECT" |
-| The large build with frame preemption misses setup by 343 ps at WC on the advance of the all-frames projection while a port is held, and the netlist stages of the gate-level replay (gate, gate-netlist and gate-verilator) have not been run on the two-channel RTL. Only the replay on the RTL has been run with both channels (test plan, section 8) | The advance is added in the same cycle as the update and rebase choice, with the registered synchronized time fanning out to 16 ports. A registered advance per port is the fix, not yet made. The netlist stages were not run on this revision (synthesis notes, section 4.5) | make -C syn synth-large, make -C syn gate-netlist, make -C syn gate-verilator |
-| make regress has not been run with frame preemption, so its row in section 4 is of release 1.0. Only the large builds of the changed unit tests and of some top-level tests were run on their own | The full regression takes about 50 minutes on three jobs | make regress |
-| PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection no longer forms the projection in ticks that read it, because that projection drove no output (synthesis notes, section 3.14) | register file tests |
+| PORT_TICKS_PER_BYTE is read by no unit. It stays in the register map and keeps its value for software (section 3.3.5) | Transmission selection forms no projection in ticks, which would drive no output (synthesis notes, section 3.14) | register file tests |
 | The move of a class to the preemptable channel is checked only against a loose limit, the wire time of the byte limit and one largest frame after the bound of section 10.2 | The outstanding count of the preemptable channel is not probed, so the cycle in which the channel is offered again is not known (test plan, section 9) | top_preempt_channel_move |
 | hold_request can change several times while a list started in the past catches up, and top_preempt_hold_timing does not judge those cycles | The list steps through the past entries one per fetch. Software that needs a defined level gives those entries the level of the entry that will be current (section 13.5) | top_preempt_hold_timing |
 | The hold bit must be set ahead of each protected express window for at least the MAC's hold advance, and PORT_HOLDOVER must cover the time the MAC needs to finish or pause a preemptable frame on the wire (the longest non-preemptable fragment, or a whole frame when the link partner does not preempt) | These are rules for the user (section 13.6). The block does not check them | top_preempt_holdover with both partners |
