@@ -1215,8 +1215,8 @@ designs at 1 port, the port module and the rest.
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
-cht_time_base          1,236   0       594          37 %         +302      0         +5       0        0         0    11          1.6
-cht_editor                                                                                                                        PENDING(make -C syn pnr-units PNR_UNITS=cht_editor)
+cht_time_base          3,206   0       1,987        40 %         +264      0         +4       0        0         0    44          2.3
+cht_editor             10,171  0       4,796        31 %         +158      0         +6       0        0         0    103         4.2
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
 cht_tx_select reduced                                                                                                             PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select)
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
@@ -1227,10 +1227,9 @@ cht_stats reduced      28,898  25      73,851       54 %         +134      0    
 
 Every design in the table whose figures are given meets the sign-off rule
 with the port delays of section 2. cht_time_base was run by ``make -C syn
-pnr-units PNR_UNITS=cht_time_base`` on three cores. It has +52 ps of hold
-slack at WC and +710 ps of setup slack at BC. The run is of the time base
-before its look-ahead copies (section 3.10), with 1,236 cells against the
-3,206 of section 3 (section 6).
+pnr-units PNR_UNITS=cht_time_base`` and cht_editor by ``make -C syn
+pnr-units PNR_UNITS=cht_editor``, each on two cores with two router threads
+beside other runs.
 
 The reduced cht_regulator was run by ``make -C syn pnr-reduced
 PNR_REDUCED=cht_regulator`` under the resident cap of section 5. It has
@@ -1317,8 +1316,6 @@ All units          Not laid out to sign-off, except cht_time_base,              
                    reduced cht_calendar misses hold at BC by 0.6 ps, and the
                    reduced cht_meter runs out of memory in detailed routing
                    (sections 5.2 and 5.3)
-cht_time_base      Laid out on its RTL before the look-ahead copies (1,236 cells    ``make -C syn pnr-units``
-                   against 3,206), and not laid out again since (section 5.2)       ``PNR_UNITS=cht_time_base``
 cht_calendar       40,234 cells at the reduced size, 234 above the 40,000 cells of  ``make -C syn pnr-reduced``
                    a unit layout, with the least slot count and scan lanes that     ``PNR_REDUCED=cht_calendar``
                    the unit allows (section 5.1)

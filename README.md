@@ -187,8 +187,8 @@ are given in the following table.
 | APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-small) | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-large) | make -C syn synth-large |
-| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 1,236 cells, setup +302 ps at WC, hold +5 ps at BC, 0 DRC, 0 unrouted nets, 11 minutes, 1.6 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
-| Layout of the egress editor at large-build sizes | as above | PENDING(make -C syn pnr-units PNR_UNITS=cht_editor) | make -C syn pnr-units PNR_UNITS=cht_editor |
+| Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 3,206 cells, 1,987 um^2 core, setup +264 ps at WC, hold +4 ps at BC, 0 DRC, 0 unrouted nets, 44 minutes on two cores, 2.3 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
+| Layout of the egress editor at large-build sizes | as above | 10,171 cells, 4,796 um^2 core, setup +158 ps at WC, hold +6 ps at BC, 0 DRC, 0 unrouted nets, 103 minutes on two cores, 4.2 GiB | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
 | Layout of transmission selection at reduced sizes (1 port), as two designs, the port module and the rest with the port module placed as a macro from its abstract | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The run predates only the holdover field of the port configuration input, which the unit does not read | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
@@ -255,7 +255,6 @@ is measured.
 | The reduced meter is not laid out. Its layout runs out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
 | The whole small build is not laid out | Its cell count (section 4) is many times the 60,000 cells or so that take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The reduced calendar has 40,234 cells, 234 above the 40,000 cells of a unit layout, and is laid out at that size | Its 64 slots are the least that its selector allows, its 8 scan lanes follow from the 8-cycle scan, and its staging set is cut to 6 entries. The run routes within the 20 GiB memory group (synthesis notes, section 5.1) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| The layout of the time base is of its RTL before the look-ahead copies of the calendar's slot groups (1,236 cells, against 3,206 with them) | The unit was not laid out again after the copies were added (synthesis notes, section 3.10) | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
 | The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at the large build's sizes on their RTL, so their timing at those sizes is known only from the whole-block runs | The unit runs were not repeated after the last change to each unit. A run of transmission selection at those sizes with its hierarchy kept was stopped after 59 minutes, still mapping the top (synthesis notes, section 3) | make -C syn synth-unit UNIT=<unit>, with HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false for transmission selection |
 | The shadow shaper bank of transmission selection stays in flip-flops | Four of its six fields, the preemptable bit among them, are read for every class in every cycle, and a swap must give selection the whole new bank in one cycle (section 10.9). The other two would fall below the RAM wrapper's macro size (synthesis notes, section 3.4) | make -C syn synth-unit UNIT=cht_tx_select_tables UNIT_DIR=tx_select BUILD=small, with and without the shadow copy |
