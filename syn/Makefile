@@ -182,9 +182,11 @@ CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
 DEFICIT_AFTER      := f4586d830f8c8714e73a9cd9d1365e0976a9e80d
+STEP_BEFORE        := 9d39be3fd2cc7f0874dfa4843937b2296be1ef85
+STEP_AFTER         := a639aab92bb440853daafc5fb4dc9cb5457e126a
 
 .PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open \
-        equiv-tx-select-deficit
+        equiv-tx-select-deficit equiv-tx-select-step
 
 # $(1) commit
 define equiv_tree
@@ -290,6 +292,17 @@ equiv-tx-select-deficit: EQUIV_ARGS = CHT_TOP=cht_tx_select_shaper \
                                       CHT_MEMORY_MAP=0 CHT_BLACKLIST="visit_level visit_pick visited"
 equiv-tx-select-deficit:
 	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),$(DEFICIT_AFTER))
+
+# The whole unit at 1 port. Both revisions name the step sync_step, so the
+# later revision's register is paired with the earlier one's difference of
+# sync_q and sync_previous, and sync_previous is left without a twin. The
+# step follows from sync_time and sync_q of the cycle before, so the default
+# depth of 1 is enough.
+equiv-tx-select-step: EQUIV_ARGS = CHT_TOP=cht_tx_select \
+                                   CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
+                                   CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::TX_SELECT
+equiv-tx-select-step:
+	$(call equiv_run,tx_select_step,$(STEP_BEFORE),$(STEP_AFTER))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation
