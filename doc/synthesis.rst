@@ -1412,8 +1412,9 @@ The five restructure proofs of sections 3.4, 3.8, 3.10, 3.11 and 3.12 run
 one Yosys script, ``syn/restructure_equiv.tcl``. Each make target passes it
 the top, the file lists, the top parameters and the paired black boxes of
 the unit, the two revisions, and the steps in which the proofs differ: the
-register map, the registers that moved, the unpaired signals, the memory
-and constant flip-flop clean-up, the depth and the signals proved last. It
+register map, the registers that moved, the registers paired with a
+difference of earlier signals, the unpaired signals, the memory and
+constant flip-flop clean-up, the depth and the signals proved last. It
 takes the place of one script per target, and on the same revisions it
 hands the proof passes the same commands as those did and the same design,
 compared in an RTLIL dump taken before the proof passes.

@@ -182,11 +182,11 @@ CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
 DEFICIT_AFTER      := f4586d830f8c8714e73a9cd9d1365e0976a9e80d
-STEP_BEFORE        := 9d39be3fd2cc7f0874dfa4843937b2296be1ef85
-STEP_AFTER         := a639aab92bb440853daafc5fb4dc9cb5457e126a
+AHEAD_BEFORE       := 9d39be3fd2cc7f0874dfa4843937b2296be1ef85
+AHEAD_AFTER        := b3d9f9c217b207cb73fc11baffa36d37b21c1042
 
 .PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open \
-        equiv-tx-select-deficit equiv-tx-select-step
+        equiv-tx-select-deficit equiv-tx-select-ahead
 
 # $(1) commit
 define equiv_tree
@@ -198,7 +198,7 @@ endef
 # Arguments of restructure_equiv.tcl, cleared from the environment first
 EQUIV_VARS         := CHT_TOP CHT_LISTS CHT_FILES CHT_PARAMS CHT_BLACK_BOXES CHT_MEMORY_MAP \
                       CHT_CONST_FLOPS CHT_COPIES CHT_COPY_SCOPE CHT_SLICES CHT_SLICES_DOWN \
-                      CHT_REPEATS CHT_RENAMES CHT_BLACKLIST CHT_DEPTH CHT_LAST
+                      CHT_REPEATS CHT_RENAMES CHT_DIFFERENCES CHT_BLACKLIST CHT_DEPTH CHT_LAST
 
 # $(1) run name, $(2) earlier commit, $(3) later commit or empty for the
 # working tree, and the target's EQUIV_ARGS
@@ -293,16 +293,18 @@ equiv-tx-select-deficit: EQUIV_ARGS = CHT_TOP=cht_tx_select_shaper \
 equiv-tx-select-deficit:
 	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),$(DEFICIT_AFTER))
 
-# The whole unit at 1 port. Both revisions name the step sync_step, so the
-# later revision's register is paired with the earlier one's difference of
-# sync_q and sync_previous, and sync_previous is left without a twin. The
-# step follows from sync_time and sync_q of the cycle before, so the default
-# depth of 1 is enough.
-equiv-tx-select-step: EQUIV_ARGS = CHT_TOP=cht_tx_select \
-                                   CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
-                                   CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::TX_SELECT
-equiv-tx-select-step:
-	$(call equiv_run,tx_select_step,$(STEP_BEFORE),$(STEP_AFTER))
+# The whole unit at 1 port. The advance register has moved into the port
+# module. The later revision keeps all_ahead, Xa less sync_q of the cycle
+# before, where the earlier one keeps sync_previous, so all_ahead is paired
+# with the earlier projected_all less sync_previous. Both are zero after
+# reset, and every pair then follows from the pairs of the cycle before.
+equiv-tx-select-ahead: EQUIV_ARGS = CHT_TOP=cht_tx_select \
+                                    CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
+                                    CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::TX_SELECT \
+                                    CHT_RENAMES="g_port[0].u_port.advance advance" \
+                                    CHT_DIFFERENCES="g_port[0].u_port.all_ahead 32 g_port[0].u_port.projected_all sync_previous"
+equiv-tx-select-ahead:
+	$(call equiv_run,tx_select_ahead,$(AHEAD_BEFORE),$(AHEAD_AFTER))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation

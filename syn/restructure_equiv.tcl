@@ -26,6 +26,7 @@ set slices      [argument CHT_SLICES]
 set slices_down [argument CHT_SLICES_DOWN]
 set repeats     [argument CHT_REPEATS]
 set renames     [argument CHT_RENAMES]
+set differences [argument CHT_DIFFERENCES]
 set blacklist   [argument CHT_BLACKLIST]
 set depth       [argument CHT_DEPTH 1]
 set last        [argument CHT_LAST]
@@ -37,6 +38,9 @@ foreach required {gold_dir gate_dir run_name top lists} {
 }
 if {([llength $slices] > 0 || [llength $repeats] > 0) && $copies < 1} {
   error "restructure_equiv.tcl: a register map needs CHT_COPIES"
+}
+if {[llength $differences] % 4 != 0} {
+  error "restructure_equiv.tcl: a difference needs a register, a width and two signals"
 }
 if {[llength $slices] > 0 && $copy_scope eq ""} {
   error "restructure_equiv.tcl: slices need CHT_COPY_SCOPE"
@@ -186,6 +190,79 @@ if {[llength $renames] > 0} {
   }
   yosys cd
   yosys design -stash gate
+}
+
+# =============================================================================
+# Differences
+# =============================================================================
+# A register of the later revision that keeps the difference of two signals
+# of the earlier one is paired with that difference, formed on the earlier
+# side under the register's name. The pair is proved like any other, so the
+# relation is shown from the pairs of the cycles before and never assumed.
+# No command adds a cell to a loaded module, so the earlier revision passes
+# through RTLIL text, which gains one $sub cell for each difference.
+
+if {[llength $differences] > 0} {
+  yosys design -load gold
+  set rtlil_file ${run_name}_gold.il
+  yosys write_rtlil $rtlil_file
+  set handle [open $rtlil_file]
+  set lines [split [read $handle] "\n"]
+  close $handle
+
+  # Widths as the RTLIL text declares them
+  proc wire_width {lines name} {
+    foreach line $lines {
+      if {[regexp {^  wire (.* )?(\S+)$} $line -> options wire] && $wire eq "\\$name"} {
+        if {[regexp {width (\d+)} $options -> width]} {
+          return $width
+        }
+        return 1
+      }
+    }
+    return 0
+  }
+
+  set cells [list]
+  set index 0
+  foreach {register width minuend subtrahend} $differences {
+    if {[wire_width $lines $register] != 0} {
+      error "restructure_equiv.tcl: already in the earlier revision: $register"
+    }
+    foreach signal [list $minuend $subtrahend] {
+      if {[wire_width $lines $signal] != $width} {
+        error "restructure_equiv.tcl: no wire $signal of $width bits in the earlier revision"
+      }
+    }
+    lappend cells "  wire width $width \\$register"
+    lappend cells "  cell \$sub \$cht_difference_$index"
+    foreach parameter {A_SIGNED B_SIGNED} {
+      lappend cells "    parameter \\$parameter 0"
+    }
+    foreach parameter {A_WIDTH B_WIDTH Y_WIDTH} {
+      lappend cells "    parameter \\$parameter $width"
+    }
+    lappend cells "    connect \\A \\$minuend"
+    lappend cells "    connect \\B \\$subtrahend"
+    lappend cells "    connect \\Y \\$register"
+    lappend cells "  end"
+    incr index
+  }
+
+  # Before the end of module gold
+  set start [lsearch -exact $lines "module \\gold"]
+  if {$start < 0} {
+    error "restructure_equiv.tcl: module gold not found in $rtlil_file"
+  }
+  set end [lsearch -exact -start $start $lines "end"]
+  set lines [concat [lrange $lines 0 [expr {$end - 1}]] $cells [lrange $lines $end end]]
+  set handle [open $rtlil_file w]
+  puts -nonewline $handle [join $lines "\n"]
+  close $handle
+
+  yosys design -reset
+  yosys read_rtlil $rtlil_file
+  yosys design -stash gold
 }
 
 # Signals left unpaired

@@ -124,7 +124,7 @@ Verilog 13, Python 3 with scapy, and zlib. The make targets are listed in the fo
 | `make -C syn equiv-calendar-phase` | Equivalence of the calendar's per-group scan phase copies with the single phase register before them |
 | `make -C syn equiv-calendar-open` | Equivalence of the calendar's per-group check gate copies with the revision before them |
 | `make -C syn equiv-tx-select-deficit` | Equivalence of transmission selection's deficit update with the revision before it |
-| `make -C syn equiv-tx-select-step` | Equivalence of transmission selection's registered step of synchronized time with the difference it replaces |
+| `make -C syn equiv-tx-select-ahead` | Equivalence of transmission selection's kept lead of the all-frames projection and per-port advance register with the revision before them |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -219,7 +219,7 @@ following table.
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,881 paired signals, 66 s; a copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 216 s; a copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 20 s; copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| Transmission selection's registered step of synchronized time against the revision before it, 1 port | equivalent cycle for cycle | proved: 15,515 paired signals, the registered step among them against the earlier difference of sync_q and sync_previous, 43 s; a copy that adds one to the registered step fails in 71 s with 64 of its 15,515 paired signals unproven, the step at the top and at the port | make -C syn equiv-tx-select-step |
+| Transmission selection's kept lead of the all-frames projection over synchronized time and per-port advance register against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 73 s and 49 s in two runs on the shared machine. The advance register is paired with the earlier one at the top, and all_ahead with the earlier projected_all less sync_previous. Two copies with a deliberate fault fail. The one whose held advance adds one more fails in 103 s with 96 of its 15,479 paired signals unproven (projected_all under its three names), and the one that sets all_ahead to one instead of zero when the projection falls stale fails in 68 s with bit 0 of all_ahead unproven | make -C syn equiv-tx-select-ahead |
 | Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 402 runs. 394 passed and 8 failed in 2,857 s with three jobs, on a machine that also ran layouts. The 8 were the tests with the scapy tag check (top_damper_tags, top_edit_mode_change, top_three_hop and their variants), which failed because the checkout had no scapy environment (CI makes one). With it they passed when run again, in 120 s | make regress |
 | CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | within 60 minutes, not within half an hour. 2,568 s (43 min) on cores 0 and 1 of a machine that also ran whole-block synthesis of both builds on its other cores, 310 passed, 0 failed: 266 tests of the CI set, 39 mutant rows, and lint, elaboration, proofs (39 tasks), frame check and coverage check as one result each | taskset -c 0,1 bash .ci/run |
 
