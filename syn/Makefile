@@ -182,9 +182,11 @@ CALENDAR_PHASE     := e63212e9e35e14c41c28649de0f681aa777412e1
 CALENDAR_OPEN      := 8fea15472dab203ee1500d2ff17b589d37be3565
 DEFICIT_BEFORE     := 79d2393c5e3df957e525b7cc4811adad811ef998
 DEFICIT_AFTER      := f4586d830f8c8714e73a9cd9d1365e0976a9e80d
+AHEAD_BEFORE       := 9d39be3fd2cc7f0874dfa4843937b2296be1ef85
+AHEAD_AFTER        := a9a6620842a61fff5ace4a400e65349212d3d037
 
 .PHONY: equiv-calendar equiv-tx-select equiv-calendar-phase equiv-calendar-open \
-        equiv-tx-select-deficit
+        equiv-tx-select-deficit equiv-tx-select-ahead
 
 # $(1) commit
 define equiv_tree
@@ -196,7 +198,7 @@ endef
 # Arguments of restructure_equiv.tcl, cleared from the environment first
 EQUIV_VARS         := CHT_TOP CHT_LISTS CHT_FILES CHT_PARAMS CHT_BLACK_BOXES CHT_MEMORY_MAP \
                       CHT_CONST_FLOPS CHT_COPIES CHT_COPY_SCOPE CHT_SLICES CHT_SLICES_DOWN \
-                      CHT_REPEATS CHT_RENAMES CHT_BLACKLIST CHT_DEPTH CHT_LAST
+                      CHT_REPEATS CHT_RENAMES CHT_DIFFERENCES CHT_SUMS CHT_BLACKLIST CHT_DEPTH CHT_LAST
 
 # $(1) run name, $(2) earlier commit, $(3) later commit or empty for the
 # working tree, and the target's EQUIV_ARGS
@@ -290,6 +292,23 @@ equiv-tx-select-deficit: EQUIV_ARGS = CHT_TOP=cht_tx_select_shaper \
                                       CHT_MEMORY_MAP=0 CHT_BLACKLIST="visit_level visit_pick visited"
 equiv-tx-select-deficit:
 	$(call equiv_run,tx_select_deficit,$(DEFICIT_BEFORE),$(DEFICIT_AFTER))
+
+# The whole unit at 1 port. The advance register has moved into the port
+# module. The later revision keeps all_ahead, Xa less sync_q of the cycle
+# before, where the earlier one keeps sync_previous, so all_ahead is paired
+# with the earlier projected_all less sync_previous. Both are zero after
+# reset, and every pair then follows from the pairs of the cycle before.
+# settle_time, R + h of a hold, is paired with the sum of the earlier
+# hold_rise_time and holdover_q. All three lack a reset and are read only
+# while a hold has lasted a cycle.
+equiv-tx-select-ahead: EQUIV_ARGS = CHT_TOP=cht_tx_select \
+                                    CHT_LISTS="rtl/tx_select/tx_select.f rtl/common/syn.f" \
+                                    CHT_FILES=syn/cht_reduced_pkg.sv CHT_PARAMS=CFG=cht_reduced_pkg::TX_SELECT \
+                                    CHT_RENAMES="g_port[0].u_port.advance advance" \
+                                    CHT_DIFFERENCES="g_port[0].u_port.all_ahead 32 g_port[0].u_port.projected_all sync_previous" \
+                                    CHT_SUMS="g_port[0].u_port.u_gate.settle_time 32 g_port[0].u_port.u_gate.hold_rise_time g_port[0].u_port.u_gate.holdover_q"
+equiv-tx-select-ahead:
+	$(call equiv_run,tx_select_ahead,$(AHEAD_BEFORE),$(AHEAD_AFTER))
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation

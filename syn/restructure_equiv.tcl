@@ -26,6 +26,8 @@ set slices      [argument CHT_SLICES]
 set slices_down [argument CHT_SLICES_DOWN]
 set repeats     [argument CHT_REPEATS]
 set renames     [argument CHT_RENAMES]
+set differences [argument CHT_DIFFERENCES]
+set sums        [argument CHT_SUMS]
 set blacklist   [argument CHT_BLACKLIST]
 set depth       [argument CHT_DEPTH 1]
 set last        [argument CHT_LAST]
@@ -37,6 +39,12 @@ foreach required {gold_dir gate_dir run_name top lists} {
 }
 if {([llength $slices] > 0 || [llength $repeats] > 0) && $copies < 1} {
   error "restructure_equiv.tcl: a register map needs CHT_COPIES"
+}
+if {[llength $differences] % 4 != 0} {
+  error "restructure_equiv.tcl: a difference needs a register, a width and two signals"
+}
+if {[llength $sums] % 4 != 0} {
+  error "restructure_equiv.tcl: a sum needs a register, a width and two signals"
 }
 if {[llength $slices] > 0 && $copy_scope eq ""} {
   error "restructure_equiv.tcl: slices need CHT_COPY_SCOPE"
@@ -186,6 +194,90 @@ if {[llength $renames] > 0} {
   }
   yosys cd
   yosys design -stash gate
+}
+
+# =============================================================================
+# Differences
+# =============================================================================
+# A register of the later revision that keeps the difference or the sum of
+# two signals of the earlier one is paired with that value, formed on the
+# earlier side under the register's name. A sum may add a narrower signal. The pair is proved like any other, so the
+# relation is shown from the pairs of the cycles before and never assumed.
+# No command adds a cell to a loaded module, so the earlier revision passes
+# through RTLIL text, which gains one $sub or $add cell for each.
+
+if {[llength $differences] > 0 || [llength $sums] > 0} {
+  yosys design -load gold
+  set rtlil_file ${run_name}_gold.il
+  yosys write_rtlil $rtlil_file
+  set handle [open $rtlil_file]
+  set lines [split [read $handle] "\n"]
+  close $handle
+
+  # Widths as the RTLIL text declares them
+  proc wire_width {lines name} {
+    foreach line $lines {
+      if {[regexp {^  wire (.* )?(\S+)$} $line -> options wire] && $wire eq "\\$name"} {
+        if {[regexp {width (\d+)} $options -> width]} {
+          return $width
+        }
+        return 1
+      }
+    }
+    return 0
+  }
+
+  set cells [list]
+  set index 0
+  set terms [list]
+  foreach {register width first second} $differences {
+    lappend terms sub $register $width $first $second
+  }
+  foreach {register width first second} $sums {
+    lappend terms add $register $width $first $second
+  }
+  foreach {operator register width first second} $terms {
+    if {[wire_width $lines $register] != 0} {
+      error "restructure_equiv.tcl: already in the earlier revision: $register"
+    }
+    set widths [list]
+    foreach signal [list $first $second] {
+      set signal_width [wire_width $lines $signal]
+      if {$signal_width == 0 || $signal_width > $width
+          || ($operator eq "sub" && $signal_width != $width)} {
+        error "restructure_equiv.tcl: no wire $signal of $width bits in the earlier revision"
+      }
+      lappend widths $signal_width
+    }
+    lappend cells "  wire width $width \\$register"
+    lappend cells "  cell \$$operator \$cht_${operator}_$index"
+    foreach parameter {A_SIGNED B_SIGNED} {
+      lappend cells "    parameter \\$parameter 0"
+    }
+    lappend cells "    parameter \\A_WIDTH [lindex $widths 0]"
+    lappend cells "    parameter \\B_WIDTH [lindex $widths 1]"
+    lappend cells "    parameter \\Y_WIDTH $width"
+    lappend cells "    connect \\A \\$first"
+    lappend cells "    connect \\B \\$second"
+    lappend cells "    connect \\Y \\$register"
+    lappend cells "  end"
+    incr index
+  }
+
+  # Before the end of module gold
+  set start [lsearch -exact $lines "module \\gold"]
+  if {$start < 0} {
+    error "restructure_equiv.tcl: module gold not found in $rtlil_file"
+  }
+  set end [lsearch -exact -start $start $lines "end"]
+  set lines [concat [lrange $lines 0 [expr {$end - 1}]] $cells [lrange $lines $end end]]
+  set handle [open $rtlil_file w]
+  puts -nonewline $handle [join $lines "\n"]
+  close $handle
+
+  yosys design -reset
+  yosys read_rtlil $rtlil_file
+  yosys design -stash gold
 }
 
 # Signals left unpaired
