@@ -48,7 +48,9 @@ Target                              Design
                                     timing, smallest first (section 5)
 ``make -C syn pnr-units``           The units under 40,000 cells at the
                                     large build's sizes
-``make -C syn pnr-reduced``         The larger units at reduced sizes
+``make -C syn pnr-reduced``         The larger units at reduced sizes,
+                                    transmission selection as two
+                                    designs (section 5.1)
 ``make -C syn pnr-small``           cht_tm small build whole, under the
                                     memory cap
 ``make -C syn pnr-timing UNIT=u``   Timing of a routed unit alone
@@ -1545,15 +1547,15 @@ the same cycle, and the rebase gives both from cycle r + 6 + p (section
 reaches 2^15 bytes, but their saturation still needs the whole product. The
 time compares are modulo 2^32 by the specification.
 
-Transmission selection therefore cannot be laid out whole at 1 port. It can
-be laid out as two designs, the port module (cht_tx_select_port with its
-shaper and gate, 22,362 cells in the run that keeps the hierarchy) and the
-rest (the top's own logic, the tables and the list RAM, 27,706 cells). The
-rest needs the port module as a black box, which the flow does not offer
-yet, so ``make -C syn pnr-reduced`` still lays out cht_tx_select whole. In
-separate runs the paths between the two get half the period on each side,
-as at every unit boundary (section 2), among them the class pick into the
-port arbiter and the dequeue into the port's counters. Putting the gate list
+Transmission selection therefore cannot be laid out whole at 1 port. It is
+laid out as two designs (section 5.1), the port module cht_tx_select_port
+with its shaper and gate (22,362 cells in the run that keeps the hierarchy)
+and the rest (the top's own logic, the tables and the list RAM, 27,706
+cells), which holds the port module as a hard macro. Since then the
+synthesis step of ``make -C syn pnr-reduced`` black-boxes the port module in
+cht_tx_select, so the figures of the table above are those of the earlier
+command. The whole unit at 1 port is synthesized by the same command with
+any other run name, for example ``CHT_SIZE=whole``. Putting the gate list
 RAM on a macro at 1 port, as both builds do, is not enough on its own,
 because the flattened unit less all 6,988 cells of the RAM module would
 still have about 40,000, with no margin below the limit.
@@ -1827,20 +1829,22 @@ router's memory grows with the die, because the power grid's rails and vias
 count as shapes on every row, so these cores are sized for their macros at
 their halos and their cells.
 
-=================  ===========  ============  ==================================
-Unit               Utilization  Aspect ratio  Reason
-=================  ===========  ============  ==================================
-cht_stream_filter  45 %         0.8           Eight fakeram7_2048x39 macros,
-                                              166.6 um tall, placed in one row
-cht_stats          52 %         1             25 macros of four kinds at the
-                                              small build's sizes (5.1)
-cht_meter          35 %         1             54 macros, 44 of them register
-                                              files of 8.4 by 33.6 um
-cht_qm             50 %         1             10 macros, core three times its
-                                              cells' area at 30 %
-cht_calendar       40 %         1             2 macros, mostly flip-flops,
-                                              hold repair aimed 20 ps above 0
-=================  ===========  ============  ==================================
+==================  ===========  ============  ==================================
+Unit                Utilization  Aspect ratio  Reason
+==================  ===========  ============  ==================================
+cht_stream_filter   45 %         0.8           Eight fakeram7_2048x39 macros,
+                                               166.6 um tall, placed in one row
+cht_stats           52 %         1             25 macros of four kinds at the
+                                               small build's sizes (5.1)
+cht_meter           35 %         1             54 macros, 44 of them register
+                                               files of 8.4 by 33.6 um
+cht_qm              50 %         1             10 macros, core three times its
+                                               cells' area at 30 %
+cht_calendar        40 %         1             2 macros, mostly flip-flops,
+                                               hold repair aimed 20 ps above 0
+cht_tx_select       55 %         1             The port module's die, 9,227 um^2,
+                                               counts in the area (5.1)
+==================  ===========  ============  ==================================
 
 At 55 % the stream filter's macros took 85 % of its core with their halos,
 and at 60 % the statistics unit's took 91 %. The macro placer found no legal
@@ -1885,27 +1889,31 @@ table, and it fails when a finished run lacks any of its figures.
 The reduced configurations are listed in the following table. Each keeps
 the small build's value in every field that is not named. The cells and
 macros were counted by the flow's synthesis step with the arguments of
-``make -C syn pnr-reduced``. The cht_calendar, cht_regulator and
-cht_tx_select rows were counted by ``make -C syn synth-unit
-CHT_SIZE=reduced`` with the unit's CFG in TOP_PARAMS, which runs the same
-step with the same arguments. The cht_qm row is that of the RTL of this
-release. The cht_tx_select row was measured on the two-channel RTL of frame
-preemption, after the changes of section 3.14. On the RTL of this release,
-which the layout of section 5.2 used, the unit had 39,996 cells, up from 36,763 with the rebase
-of its projections after a step of synchronized time (section 10.4 of the
-interface specification).
+``make -C syn pnr-reduced``. The cht_calendar and cht_regulator rows were
+counted by ``make -C syn synth-unit CHT_SIZE=reduced`` with the unit's CFG
+in TOP_PARAMS, which runs the same step with the same arguments. The cht_qm
+row is that of the RTL of this release. Transmission selection is laid out
+as two designs, its port module and the rest with the port module as a hard
+macro, and their rows were counted on the two-channel RTL of frame
+preemption by the flow's synthesis steps of ``make -C syn pnr-reduced
+PNR_REDUCED=cht_tx_select``. The count of the rest takes the macro as one
+cell. Whole, at 1 port, the unit has 46,988 cells (section 3.14). On the
+RTL of this release, which the layout of section 5.2 used, the whole unit
+had 39,996 cells, up from 36,763 with the rebase of its projections after
+a step of synchronized time (section 10.4 of the interface specification).
 
-=============  ===============================================  =======  ======
-Unit           Fields changed from the small build              Cells    Macros
-=============  ===============================================  =======  ======
-cht_calendar   ports 4 (64 slots), staging_entries 6,           39,382   2
-               scan_lanes 8
-cht_qm         ports 2, streams 8, descriptors 512              39,323   10
-cht_regulator  ports 2, streams 256                             35,656   3
-cht_tx_select  ports 1                                          46,988   0
-cht_meter      None                                             39,402   54
-cht_stats      None                                             28,898   25
-=============  ===============================================  =======  ======
+==================  ===============================================  =======  ======
+Unit                Fields changed from the small build              Cells    Macros
+==================  ===============================================  =======  ======
+cht_calendar        ports 4 (64 slots), staging_entries 6,           39,382   2
+                    scan_lanes 8
+cht_qm              ports 2, streams 8, descriptors 512              39,323   10
+cht_regulator       ports 2, streams 256                             35,656   3
+cht_tx_select_port  No CFG parameter                                 21,291   0
+cht_tx_select       ports 1, cht_tx_select_port as a hard macro      27,671   1
+cht_meter           None                                             39,402   54
+cht_stats           None                                             28,898   25
+==================  ===============================================  =======  ======
 
 The statistics unit has 28,981 cells at the large build's sizes, but its
 29 fakeram7_2048x39 macros need a core of 255,006 um^2 at 42 %, and the
@@ -1942,17 +1950,81 @@ the limit (39,714 cells at 16 streams). The regulator stage had 46,027 cells at 
 the change of section 3.7) and takes 256 streams, the least at which its
 bucket empty times are held in a RAM macro. Transmission selection has no size but its port count. It had 62,271
 cells at 2 ports before the per-port module of section 3.4, so it is laid
-out at 1 port. Its row was measured after that change, the
-register on enable (section 3.2), the deficit update of section 3.12 and
-the two channels and the later changes of section 3.14. The channels take
-it above 40,000 cells
-at 1 port, so it cannot be laid out whole at this size, and section 3.14
-gives the split into two designs that is proposed instead. The meter keeps the small build's sizes
+out at 1 port. The two channels and the later changes of section 3.14 take
+it above 40,000 cells at 1 port, so it is laid out as two designs, as
+described below. The meter keeps the small build's sizes
 and comes under 40,000 cells after the second change of section 3.9
 (42,249 before it). Its row was measured by ``make -C syn synth-unit
 UNIT=cht_meter BUILD=small HIER=1``, which keeps the unit's submodules,
 and not by the flattened synthesis step of ``make -C syn pnr-reduced``,
 which has not been run on this revision.
+
+``make -C syn pnr-reduced`` lays out transmission selection in the steps of
+the following table, from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as every other design. The block is
+cht_tx_select_port, and the parent is cht_tx_select at the reduced CFG with
+the block as a hard macro. Each of the two layout runs is capped and
+recorded like any other design (section 5).
+
+====  ==================  ==================================================
+Step  Design              Work
+====  ==================  ==================================================
+1     Block               Yosys netlist
+2     Parent              Yosys netlist, the block black-boxed
+                          (SYNTH_BLACKBOXES)
+3     Both                Port budgets of the block (``syn/budget.tcl``)
+4     Block               Layout to detailed routing, ``syn/route_sta.tcl``,
+                          then the flow's final steps and ``generate_abstract``
+5     Parent              Layout with the block's abstract LEF, GDS and WC and
+                          BC models, then ``syn/route_sta.tcl``
+====  ==================  ==================================================
+
+The block's power grid and wires stay at or below M5, with its power pins on
+M5 (the platform's BLOCK_grid_strategy.tcl), so that the parent's M6 straps
+connect to them (BLOCKS_grid_strategy.tcl) and the parent can route across
+the block on M6 and M7. The abstract's obstructions cover M1 to M5 over the
+whole block. The flow's generate_abstract writes cht_tx_select_port.lef and
+one timing model per corner, cht_tx_select_port_WC.lib and
+cht_tx_select_port_BC.lib, from the routed block with its extracted wires.
+The parent reads each model at its own corner, so a path that crosses the
+boundary is timed whole at WC and at BC, with the block's part taken from
+the model. The macro placer places the block, and the parent's core of 55 %
+leaves its own cells about 30 % of the area outside the block. The block is
+laid out at the usual 30 %.
+
+Half the period on each side of the boundary, the rule of a unit run
+(section 2), cannot hold the block, because its paths from the queue heads
+(tq_nonempty, an input of the parent) to the class pick (best_class, which
+the parent takes straight to the dequeue request) run through it from input
+to output. Its ports are therefore given budgets. Before the block's
+layout, ``syn/budget.tcl`` times the parent's netlist with the block's
+netlist in place of the macro, at WC with ideal clocks and no wire delay.
+Each input of the block then takes the parent's arrival at its pin as its
+maximum input delay, and each output the parent's delay from its pin to the
+capturing flip-flop or port as its maximum output delay. A pin that no
+timed path crosses, such as one the parent ties to a constant, takes 0. The
+minimum delays stay those of section 2. The budgets are written into the
+block's results as port_budgets.tcl, which ``syn/constraint.sdc`` reads
+when config.mk names it (CHT_PORT_BUDGETS). The block thus sees the slack
+of each whole path before layout, and the parent's sign-off decides the
+boundary. On the two-channel RTL the budgets cover 1,395 inputs and 210
+outputs, and the worst whole path through the block has +1 ps at WC before
+layout, from tq_nonempty through best_class to the dequeue request. That
+path had +126 ps in the flattened unit (section 3.14), because the two
+netlists are now mapped apart.
+
+yosys-slang sets every parameter of a black-boxed module on its instances,
+local parameters included, and the netlist reader of OpenROAD rejects them,
+so ``syn/blackbox.tcl`` removes them in the parent's synthesis. The parent's
+``syn/route_sta.tcl`` also writes the worst setup and hold slack through the
+macro's pins at each corner into route_timing.txt (the lines that start
+with macro), with the paths in route_macro_setup_wc.rpt and the matching
+reports, and fails when a corner has no constrained path through it.
+``syn/pnr_report.py`` gives a row to each of the two designs, and the
+block's row is signed off only once its abstract, both models and its GDS
+are written. The block's abstract is written again only when it is older
+than the block's routed design, so a second run of the target keeps the
+parent's finished steps.
 
 5.2 Results
 -----------
@@ -2136,10 +2208,13 @@ cht_tm             Identical instances share one module only through slang's    
 cht_tx_select      Cell count of the large build after the per-port module not      ``make -C syn synth-unit UNIT=cht_tx_select``
                    known, the run was stopped after 59 minutes. The small build     ``BUILD=large HIER=1 SYNTH_SLANG_ARGS=``
                    grew from 206,545 to 227,290 cells (section 3.4)                 ``--disable-instance-caching=false``
-cht_tx_select      46,988 cells at 1 port with the two channels, above the 40,000   ``make -C syn synth-unit UNIT=cht_tx_select``
-                   cells of a unit layout. The reduced layout of section 5.2 is     ``CHT_SIZE=reduced TOP_PARAMS="CFG``
-                   of the RTL before the channels, and a split into two designs     ``cht_reduced_pkg::TX_SELECT"``
-                   is proposed (section 3.14)
+cht_tx_select      46,988 cells at 1 port with the two channels, above the 40,000   ``make -C syn pnr-reduced``
+                   cells of a unit layout, so it is laid out as the port module     ``PNR_REDUCED=cht_tx_select``
+                   and the rest with it as a hard macro (section 5.1). Neither
+                   design has been routed yet, and the reduced layout of section
+                   5.2 is of the RTL before the channels. The worst path through
+                   the port module has +1 ps at WC before layout, against +126 ps
+                   in the flattened unit
 cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276               ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with

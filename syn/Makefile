@@ -111,36 +111,70 @@ PNR_REDUCED   := cht_stats cht_calendar cht_qm cht_regulator cht_tx_select cht_m
 reduced_cfg    = CFG cht_reduced_pkg::$(shell echo $(patsubst cht_%,%,$(1)) | tr a-z A-Z)
 
 PNR_LOG        = $(BUILD_DIR)/logs/asap7/$(1)/base
+PNR_RESULTS    = $(BUILD_DIR)/results/asap7/$(1)/base
+PNR_ABSTRACT   = $(call PNR_RESULTS,$(1)_$(2))/$(1).lef -nt $(call PNR_RESULTS,$(1)_$(2))/5_route.odb
 
-# $(1) design top, $(2) build, $(3) run name, $(4) top parameters
+# $(1) design top, $(2) build, $(3) run name, $(4) top parameters, $(5) other
+# flow variables, $(6) 1 for a hard macro, whose abstract is then written by
+# the flow unless one newer than the routed design is there
+PNR_LIMIT      = prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 ))
+PNR_FLOW       = $(PNR_LIMIT) $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" $(5)
+
 define pnr_run
 	@mkdir -p $(call PNR_LOG,$(1)_$(3))
 	@echo "pnr $(1)_$(3) start $$(date -u +%H:%M:%S)"
 	-@/usr/bin/time -v -o $(call PNR_LOG,$(1)_$(3))/pnr_time.txt \
-	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
-	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" route \
+	  $(PNR_FLOW) route \
 	  > $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1 && \
-	  prlimit --as=$$(( $(PNR_MEMORY_GB) * 1024 * 1024 * 1024 )) \
-	  $(FLOW) DESIGN_NAME=$(1) CHT_BUILD=$(2) CHT_SIZE=$(3) TOP_PARAMS="$(4)" \
-	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run \
-	  >> $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1; \
+	  $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run \
+	  >> $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1 $(if $(6),&& { test $(call PNR_ABSTRACT,$(1),$(3)) \
+	  || $(PNR_FLOW) generate_abstract >> $(call PNR_LOG,$(1)_$(3))/pnr.log 2>&1; }); \
 	  echo $$? > $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt
 	@echo "pnr $(1)_$(3) end $$(date -u +%H:%M:%S) rc $$(cat $(call PNR_LOG,$(1)_$(3))/pnr_rc.txt)"
 
 endef
 
-PNR_DESIGNS    = $(addsuffix _large,$(PNR_UNITS)) $(addsuffix _reduced,$(PNR_REDUCED))
+# Transmission selection is laid out as two designs, its port module alone
+# and then the rest with the port module's abstract as a hard macro
+# (config.mk). The block's port delays are measured on the two synthesized
+# netlists first (budget.tcl), and the parent's run reads the abstract that
+# the block's run has just written.
+SPLIT_UNIT     := cht_tx_select
+SPLIT_BLOCK    := cht_tx_select_port
+SPLIT_DIR      := tx_select
+SPLIT_PARENT   = DESIGN_NAME=$(SPLIT_UNIT) CHT_BUILD=large CHT_SIZE=reduced \
+                 TOP_PARAMS="$(call reduced_cfg,$(SPLIT_UNIT))"
+
+define pnr_budgets
+	@mkdir -p $(call PNR_LOG,$(SPLIT_BLOCK)_reduced)
+	-@$(PNR_LIMIT) $(FLOW) DESIGN_NAME=$(SPLIT_BLOCK) CHT_BUILD=large CHT_SIZE=reduced UNIT_DIR=$(SPLIT_DIR) \
+	  $(call PNR_RESULTS,$(SPLIT_BLOCK)_reduced)/1_2_yosys.v > $(call PNR_LOG,$(SPLIT_BLOCK)_reduced)/budget.log 2>&1 && \
+	  $(PNR_LIMIT) $(FLOW) $(SPLIT_PARENT) $(call PNR_RESULTS,$(SPLIT_UNIT)_reduced)/1_2_yosys.v \
+	  >> $(call PNR_LOG,$(SPLIT_BLOCK)_reduced)/budget.log 2>&1 && \
+	  $(PNR_LIMIT) $(FLOW) $(SPLIT_PARENT) OPENROAD_EXE=$(STA_EXE) RUN_SCRIPT=$(CURDIR)/budget.tcl \
+	  RUN_LOG_NAME_STEM=1_4_budget run >> $(call PNR_LOG,$(SPLIT_BLOCK)_reduced)/budget.log 2>&1
+
+endef
+
+# $(1) unit of PNR_REDUCED
+pnr_reduced    = $(if $(filter $(SPLIT_UNIT),$(1)),$(pnr_budgets) \
+                   $(call pnr_run,$(SPLIT_BLOCK),large,reduced,,UNIT_DIR=$(SPLIT_DIR),1)) \
+                 $(call pnr_run,$(1),large,reduced,$(call reduced_cfg,$(1)))
+
+PNR_DESIGNS    = $(addsuffix _large,$(PNR_UNITS)) \
+                 $(foreach unit,$(PNR_REDUCED),$(if $(filter $(SPLIT_UNIT),$(unit)),$(SPLIT_BLOCK)_reduced) $(unit)_reduced)
+PNR_ABSTRACTS  = $(if $(filter $(SPLIT_UNIT),$(PNR_REDUCED)),--abstract $(SPLIT_BLOCK)_reduced)
 
 pnr:
 	$(foreach unit,$(PNR_UNITS),$(call pnr_run,$(unit),large,large,))
-	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
-	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS)
+	$(foreach unit,$(PNR_REDUCED),$(call pnr_reduced,$(unit)))
+	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS) $(PNR_ABSTRACTS)
 
 pnr-units:
 	$(foreach unit,$(PNR_UNITS),$(call pnr_run,$(unit),large,large,))
 
 pnr-reduced:
-	$(foreach unit,$(PNR_REDUCED),$(call pnr_run,$(unit),large,reduced,$(call reduced_cfg,$(unit))))
+	$(foreach unit,$(PNR_REDUCED),$(call pnr_reduced,$(unit)))
 
 # The small build whole (742,562 cells) is past the memory of the machine,
 # so it is run apart from pnr to record the stage it reaches under the cap
@@ -152,11 +186,11 @@ pnr-small:
 pnr-timing:
 	@test -n "$(UNIT)" || { echo "pnr-timing needs UNIT=<top module>"; exit 1; }
 	$(FLOW) DESIGN_NAME=$(UNIT) CHT_BUILD=$(BUILD) CHT_SIZE=$(SIZE) \
-	  TOP_PARAMS="$(if $(filter reduced,$(SIZE)),$(call reduced_cfg,$(UNIT)))" \
+	  TOP_PARAMS="$(if $(filter reduced,$(SIZE)),$(if $(filter-out $(SPLIT_BLOCK),$(UNIT)),$(call reduced_cfg,$(UNIT))))" \
 	  RUN_SCRIPT=$(CURDIR)/route_sta.tcl RUN_LOG_NAME_STEM=5_4_route_sta run
 
 pnr-report:
-	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS)
+	python3 $(CURDIR)/pnr_report.py $(BUILD_DIR) $(PNR_DESIGNS) $(PNR_ABSTRACTS)
 
 clean:
 	rm -rf $(BUILD_DIR)

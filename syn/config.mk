@@ -37,7 +37,7 @@ RTL_FILES := $(shell cd $(REPO_DIR) && awk \
   $(FILE_LISTS) | awk 'NF > 0 && $$1 !~ /^\/\//')
 
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
-ifeq ($(CHT_SIZE),reduced)
+ifneq ($(findstring cht_reduced_pkg::,$(TOP_PARAMS)),)
   VERILOG_FILES          += $(SYN_DIR)/cht_reduced_pkg.sv
 endif
 export VERILOG_DEFINES    = -D CHT_BUILD_$(shell echo $(CHT_BUILD) | tr a-z A-Z)
@@ -86,12 +86,44 @@ RAM_MACROS = fakeram7_2048x39   \
              fakeregfile_128x64
 
 export ADDITIONAL_LEFS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS    = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+RAM_LIBS                  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS    = $(RAM_LIBS)
 
 export CORNER             = WC
 export CORNERS            = WC BC
-export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(RAM_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(RAM_LIBS)
+
+# -----------------------------------------------------------------------------
+# Split layout of transmission selection
+# -----------------------------------------------------------------------------
+# At reduced sizes the port module is laid out alone and then placed in
+# cht_tx_select as a hard macro, with the abstract LEF, GDS and corner
+# models of its run. The block keeps its power grid and wires to M5, so that
+# the parent's M6 straps reach its M5 pins and the parent's wires can cross
+# it on M6 and M7. Its port delays are those that the parent adds to each
+# path through them (budget.tcl), and every such path is then timed whole in
+# the parent through the block's models.
+
+SPLIT_BLOCK               = cht_tx_select_port
+SPLIT_RESULTS             = $(WORK_HOME)/results/$(PLATFORM)/$(SPLIT_BLOCK)_reduced/$(FLOW_VARIANT)
+SPLIT_BUDGETS             = $(SPLIT_RESULTS)/port_budgets.tcl
+
+ifeq ($(DESIGN_NAME)_$(CHT_SIZE),$(SPLIT_BLOCK)_reduced)
+  export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+  export CHT_PORT_BUDGETS = $(SPLIT_BUDGETS)
+else ifeq ($(DESIGN_NAME)_$(CHT_SIZE),cht_tx_select_reduced)
+  export SYNTH_BLACKBOXES = $(SPLIT_BLOCK)
+  export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox.tcl
+  export SPLIT_NETLIST    = $(SPLIT_RESULTS)/1_2_yosys.v
+  export SPLIT_BUDGETS
+  export ADDITIONAL_LEFS += $(SPLIT_RESULTS)/$(SPLIT_BLOCK).lef
+  export ADDITIONAL_GDS  += $(SPLIT_RESULTS)/6_final.gds
+  export WC_LIB_FILES    += $(SPLIT_RESULTS)/$(SPLIT_BLOCK)_WC.lib
+  export BC_LIB_FILES    += $(SPLIT_RESULTS)/$(SPLIT_BLOCK)_BC.lib
+  export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
@@ -127,6 +159,13 @@ else ifeq ($(DESIGN_NAME),cht_calendar)
   # Its routed run missed hold at BC by 0.6 ps into a record RAM, as the
   # queue manager's did, so the repair aims 20 ps above 0 here too
   export HOLD_SLACK_MARGIN = 20
+else ifeq ($(DESIGN_NAME)_$(CHT_SIZE),cht_tx_select_reduced)
+  # The port module's die, 9,227 um^2, is over two thirds of the area that
+  # 30 % counts, so 55 % leaves its cells about 30 % of the rest. The power
+  # rings of the macro grid need 1.7 um between core and die, past the
+  # default margin of 1 um (PDN-0351).
+  CORE_UTILIZATION        = 55
+  export CORE_MARGIN      = 2
 endif
 export PLACE_DENSITY      = 0.55
 # A halo of 2 um left channels between the statistics RAMs too narrow for the

@@ -138,6 +138,23 @@ set_input_delay  -clock clk -reference_pin $clk_reference -min $core_in_min  $co
 set_output_delay -clock clk -reference_pin $clk_reference -max $core_out_max $core_outputs
 set_output_delay -clock clk -reference_pin $clk_reference -min $core_out_min $core_outputs
 
+# Hard macro budgets
+# A block laid out as a hard macro takes the maximum delays that its parent
+# adds to each port (budget.tcl), because half the period on each side
+# cannot hold its paths from input to output. A port without a timed path
+# in the parent gets none. The minimum delays stay as above.
+if {[info exists ::env(CHT_PORT_BUDGETS)]} {
+  source $::env(CHT_PORT_BUDGETS)
+  set_input_delay  -clock clk -reference_pin $clk_reference -max 0 $core_inputs
+  set_output_delay -clock clk -reference_pin $clk_reference -max 0 $core_outputs
+  foreach {port delay} $input_budgets {
+    set_input_delay -clock clk -reference_pin $clk_reference -max $delay [get_ports $port]
+  }
+  foreach {port delay} $output_budgets {
+    set_output_delay -clock clk -reference_pin $clk_reference -max $delay [get_ports $port]
+  }
+}
+
 if {$has_apb} {
   set apb_ports_in  [get_ports {presetn psel penable pwrite paddr* pwdata* pstrb* pprot*}]
   set apb_ports_out [get_ports {prdata* pready pslverr}]

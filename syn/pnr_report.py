@@ -3,6 +3,7 @@
 # pnr_report.py : layout results table from the flow's reports
 # =============================================================================
 
+import argparse
 import json
 import re
 import sys
@@ -52,10 +53,18 @@ def step_done(log):
     return log.exists() and "Elapsed time:" in log.read_text(errors="replace")
 
 
-def stage_reached(logs, reports):
+# A hard macro's run ends with the flow's final steps and its abstract
+ABSTRACT_STEPS = [
+    ("6_1_fill", "fill"),
+    ("6_report", "final report"),
+    ("generate_abstract", "abstract"),
+]
+
+
+def stage_reached(logs, reports, steps):
     reached = "none"
     stopped = None
-    for step, name in STEPS:
+    for step, name in steps:
         log = logs / f"{step}.log"
         # The timing step runs outside the flow's timer and leaves its summary
         if step == "5_4_route_sta":
@@ -127,11 +136,18 @@ def run_time(logs):
     raise MissingSection(f"{logs}: no wall time or peak memory")
 
 
-def design_row(build, design):
+def abstract_files(results, design):
+    block = design.rsplit("_", 1)[0]
+    for name in (f"{block}.lef", f"{block}_WC.lib", f"{block}_BC.lib", "6_final.gds"):
+        need((results / name).exists() or None, name, results)
+
+
+def design_row(build, design, abstract):
     logs = build / "logs/asap7" / design / "base"
     reports = build / "reports/asap7" / design / "base"
     row = {"design": design}
-    reached, stopped = stage_reached(logs, reports)
+    steps = STEPS + ABSTRACT_STEPS if abstract else STEPS
+    reached, stopped = stage_reached(logs, reports, steps)
     # A step that left a log is failed only once the run has returned
     rc_file = logs / "pnr_rc.txt"
     ended = rc_file.exists() and rc_file.read_text().strip() != "0"
@@ -139,7 +155,10 @@ def design_row(build, design):
         row["stage"] = reached
     else:
         row["stage"] = f"{reached}, {stopped} {'failed' if ended else 'not finished'}"
-    complete = reached == "route timing"
+    names = [name for _, name in steps]
+    done = names.index(reached) + 1 if reached in names else 0
+    timed = done > names.index("route timing")
+    complete = done == len(names)
 
     if step_done(logs / "1_synth.log"):
         row["cells"] = f"{synth_cells(reports):,}"
@@ -153,7 +172,9 @@ def design_row(build, design):
         row["drc"] = metric(logs, "5_2_route", "detailedroute__route__drc_errors")
         if row["drc"] is None:
             raise MissingSection(f"{logs}: no DRC count")
-    if complete:
+    if complete and abstract:
+        abstract_files(build / "results/asap7" / design / "base", design)
+    if timed:
         timing = route_timing(reports)
         row["setup_wns"] = f"{timing['setup_WC_wns']:.0f}"
         row["setup_tns"] = f"{timing['setup_WC_tns']:.0f}"
@@ -161,7 +182,8 @@ def design_row(build, design):
         row["hold_tns"] = f"{timing['hold_BC_tns']:.0f}"
         row["unrouted"] = timing["unrouted"]
         row["passed"] = (
-            row["drc"] == 0
+            complete
+            and row["drc"] == 0
             and timing["unrouted"] == 0
             and min(timing[key] for key in timing if key.endswith("wns")) >= 0
         )
@@ -172,20 +194,22 @@ def design_row(build, design):
         row["wall"] = f"{wall:.0f}"
         row["memory"] = f"{memory:.1f}"
     except MissingSection:
-        if complete:
+        if timed:
             raise
     return row
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py <build dir> <design>...")
-    build = Path(sys.argv[1])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", type=Path)
+    parser.add_argument("designs", nargs="+")
+    parser.add_argument("--abstract", action="append", default=[], help="a hard macro's run")
+    args = parser.parse_args()
     rows = []
     errors = []
-    for design in sys.argv[2:]:
+    for design in args.designs:
         try:
-            rows.append(design_row(build, design))
+            rows.append(design_row(args.build, design, design in args.abstract))
         except MissingSection as error:
             errors.append(str(error))
             rows.append({"design": design, "stage": "report incomplete", "passed": False})

@@ -37,6 +37,43 @@ foreach net [$block getNets] {
 }
 
 # -----------------------------------------------------------------------------
+# Hard macro boundary
+# -----------------------------------------------------------------------------
+# Paths through a hard macro are timed through its model of each corner. A
+# corner without a constrained path through the macro's pins has no model
+# of it, so the run fails there, before the summary is written.
+
+set macro_lines [list]
+if {[env_var_exists_and_non_empty SYNTH_BLACKBOXES]} {
+  set boundary [list]
+  foreach master $::env(SYNTH_BLACKBOXES) {
+    foreach cell [get_cells -hierarchical -filter "ref_name == $master"] {
+      lappend boundary {*}[get_pins -of_objects $cell]
+    }
+  }
+  if {[llength $boundary] == 0} {
+    error "no instance of $::env(SYNTH_BLACKBOXES)"
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set path [lindex [find_timing_paths -through $boundary -path_delay $delay -scenes $corner \
+        -group_path_count 1] 0]
+      if {$path eq ""} {
+        error "no $check path through $::env(SYNTH_BLACKBOXES) at $corner"
+      }
+      lappend macro_lines [format "macro %-5s %-3s wns   %.1f" $check $corner [get_property $path slack]]
+    }
+    set name [string tolower $corner]
+    report_checks -path_delay max -scenes $corner -through $boundary -group_path_count 5 \
+      -endpoint_path_count 1 -fields {fanout cap slew} -format full_clock \
+      > $reports/route_macro_setup_$name.rpt
+    report_checks -path_delay min -scenes $corner -through $boundary -group_path_count 5 \
+      -endpoint_path_count 1 -fields {fanout cap slew} -format full_clock \
+      > $reports/route_macro_hold_$name.rpt
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Slack by corner
 # -----------------------------------------------------------------------------
 
@@ -55,6 +92,10 @@ foreach corner $::env(CORNERS) {
     puts $summary [format "%-5s %-3s wns   %s" $check $corner [sta::format_time $worst 1]]
     puts $summary [format "%-5s %-3s tns   %s" $check $corner [sta::format_time $total 1]]
   }
+}
+
+foreach line $macro_lines {
+  puts $summary $line
 }
 close $summary
 
