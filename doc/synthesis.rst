@@ -1988,7 +1988,9 @@ one timing model per corner, cht_tx_select_port_WC.lib and
 cht_tx_select_port_BC.lib, from the routed block with its extracted wires.
 The parent reads each model at its own corner, so a path that crosses the
 boundary is timed whole at WC and at BC, with the block's part taken from
-the model. The macro placer places the block, and the parent's core of 55 %
+the model. The model gives each setup and hold check at an input as one
+value, whatever the slew that the parent drives into the pin. The macro
+placer places the block, and the parent's core of 55 %
 leaves its own cells about 30 % of the area outside the block. The block is
 laid out at the usual 30 %.
 
@@ -2001,17 +2003,53 @@ layout, ``syn/budget.tcl`` times the parent's netlist with the block's
 netlist in place of the macro, at WC with ideal clocks and no wire delay.
 Each input of the block then takes the parent's arrival at its pin as its
 maximum input delay, and each output the parent's delay from its pin to the
-capturing flip-flop or port as its maximum output delay. A pin that no
-timed path crosses, such as one the parent ties to a constant, takes 0. The
+capturing flip-flop or port as its maximum output delay, both with 50 ps
+added for the parent's buffers and wires at the macro. A pin that no timed
+path crosses, such as one the parent ties to a constant, takes 0. The
 minimum delays stay those of section 2. The budgets are written into the
 block's results as port_budgets.tcl, which ``syn/constraint.sdc`` reads
-when config.mk names it (CHT_PORT_BUDGETS). The block thus sees the slack
-of each whole path before layout, and the parent's sign-off decides the
-boundary. On the two-channel RTL the budgets cover 1,395 inputs and 210
-outputs, and the worst whole path through the block has +1 ps at WC before
-layout, from tq_nonempty through best_class to the dequeue request. That
-path had +126 ps in the flattened unit (section 3.14), because the two
-netlists are now mapped apart.
+when config.mk names it (CHT_PORT_BUDGETS). The parent's sign-off decides
+every path across the boundary. On the two-channel RTL the budgets cover
+1,395 inputs and 210 outputs, and the worst whole path through the block
+has +1 ps at WC before layout, from tq_nonempty through best_class to the
+dequeue request. That path had +126 ps in the flattened unit (section
+3.14), because the two netlists are now mapped apart.
+
+The margin was set from a trial without it, with the flow's steps up to
+clock tree synthesis run by hand with the arguments of the make target, in
+which the block met its budgets. After clock tree synthesis of the parent the
+path missed setup by 88 ps at WC, of which 81 ps were taken from the port
+to the macro pin and 55 ps from the macro to the flip-flop, where the
+netlists give 0 and 32 ps. With the margin the block's own netlist misses
+its budget on that path by 85 ps at WC before layout, which its layout
+must recover.
+
+Both designs were then taken to global routing in the same way, with the
+block's abstract written from its clock tree stage (ABSTRACT_SOURCE=4_cts),
+before detailed routing. Their figures are given in the following table.
+Slacks are in picoseconds, after the flow's repair at each stage.
+
+=============================  ==================  ==================
+Figure                         cht_tx_select_port  cht_tx_select
+=============================  ==================  ==================
+Core (um^2)                    8,834               23,710
+Setup WNS WC, clock tree       -42                 -63
+Setup WNS WC, global route     -61                 -127
+Setup WNS BC, global route     --                  -27
+Hold WNS, global route         +3                  +4
+Global routing overflow        0                   0
+Peak memory of a step (GB)     0.9                 1.3
+=============================  ==================  ==================
+
+Every path of the parent that misses setup crosses the block. The worst
+runs from csr (edit_mode of the port) into the block, where the parent's
+input buffer and its wires take 180 ps ahead of a pin whose setup check in
+the model is 796 ps. The block's worst is the same input against its
+budget. The next ones are the path from tq_nonempty through best_class to
+the dequeue request, -93 ps in the parent. The macro placer put the block
+in a corner of the parent's core, and a trial with its boundary weight at 0
+(RTLMP_BOUNDARY_WT) missed by 175 ps after global routing, so the default
+was kept.
 
 yosys-slang sets every parameter of a black-boxed module on its instances,
 local parameters included, and the netlist reader of OpenROAD rejects them,
@@ -2212,9 +2250,10 @@ cht_tx_select      46,988 cells at 1 port with the two channels, above the 40,00
                    cells of a unit layout, so it is laid out as the port module     ``PNR_REDUCED=cht_tx_select``
                    and the rest with it as a hard macro (section 5.1). Neither
                    design has been routed yet, and the reduced layout of section
-                   5.2 is of the RTL before the channels. The worst path through
-                   the port module has +1 ps at WC before layout, against +126 ps
-                   in the flattened unit
+                   5.2 is of the RTL before the channels. After global routing
+                   the rest misses setup by 127 ps at WC and 27 ps at BC on
+                   paths through the port module, and the port module misses
+                   its budgets by 61 ps at WC
 cht_tx_select      The shadow shaper bank stays in flip-flops, 33,276               ``make -C syn synth-unit``
                    cells in the small build, because three of its fields are read   ``UNIT=cht_tx_select_tables``
                    for every class in every cycle (section 3.4)                     ``UNIT_DIR=tx_select BUILD=small``, with

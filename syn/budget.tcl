@@ -22,8 +22,15 @@ set period [get_property [get_clocks clk] period]
 # -----------------------------------------------------------------------------
 # An input takes the parent's arrival at the block's first cells, and an
 # output the parent's delay after it, from the worst required time of the
-# parent's loads. Before layout no wire has delay, so the block sees the
-# slack of the whole path. Pins without a timed path are left out.
+# parent's loads. Pins without a timed path are left out. Before layout no
+# wire has delay, so each budget adds a margin for the parent's buffers and
+# wires at the macro. Without it the path from tq_nonempty through
+# best_class to the dequeue request kept its +1 ps of the netlists, and
+# after clock tree synthesis of the parent it missed setup by 88 ps, of
+# which 81 ps from the port to the macro pin and 55 ps from the macro to the
+# flip-flop (32 ps before layout).
+
+set margin 50
 
 proc timed {value} {
   return [expr {[string is double -strict $value] && abs($value) < 1e20}]
@@ -79,9 +86,10 @@ foreach block $::env(SYNTH_BLACKBOXES) {
         }
       }
       if {[get_property $pin direction] eq "input"} {
+        set delay [expr {$arrival + $margin}]
         if {[lsearch -exact [get_name [all_clocks]] $port] < 0 &&
-            (![dict exists $inputs $port] || $arrival > [dict get $inputs $port])} {
-          dict set inputs $port $arrival
+            (![dict exists $inputs $port] || $delay > [dict get $inputs $port])} {
+          dict set inputs $port $delay
         }
         continue
       }
@@ -92,7 +100,7 @@ foreach block $::env(SYNTH_BLACKBOXES) {
       if {$required eq ""} {
         continue
       }
-      set delay [expr {$period - $required}]
+      set delay [expr {$period - $required + $margin}]
       if {![dict exists $outputs $port] || $delay > [dict get $outputs $port]} {
         dict set outputs $port $delay
       }
