@@ -123,7 +123,7 @@ Verilog 13, Python 3 with scapy, and zlib. The make targets are listed in the fo
 | `make -C syn equiv-calendar-phase` | Equivalence of the calendar's per-group scan phase copies with the single phase register before them |
 | `make -C syn equiv-calendar-open` | Equivalence of the calendar's per-group check gate copies with the revision before them |
 | `make -C syn equiv-tx-select-deficit` | Equivalence of transmission selection's deficit update with the revision before it |
-| `make -C syn equiv-tx-select-ahead` | Equivalence of transmission selection's kept lead of the all-frames projection and per-port advance register with the revision before them |
+| `make -C syn equiv-tx-select-ahead` | Equivalence of transmission selection's kept lead of the all-frames projection, per-port advance register and settle time with the revision before them |
 | `bash .ci/run` | Everything CI runs |
 
 The test command is `make test COVERAGE=1`, which CI runs so that the same
@@ -212,7 +212,7 @@ are given in the following table.
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, 66 s. A copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 64 s. A copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 6 s. Copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| Transmission selection's kept lead of the all-frames projection over synchronized time and per-port advance register against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 73 s and 49 s in two runs on the shared machine. The advance register is paired with the earlier one at the top, and all_ahead with the earlier projected_all less sync_previous. Two copies with a deliberate fault fail. The one whose held advance adds one more fails in 103 s with 96 of its 15,479 paired signals unproven (projected_all under its three names), and the one that sets all_ahead to one instead of zero when the projection falls stale fails in 68 s with bit 0 of all_ahead unproven | make -C syn equiv-tx-select-ahead |
+| Transmission selection's kept lead of the all-frames projection over synchronized time, per-port advance register and registered settle time of a hold, against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 64 s. The advance register is paired with the earlier one at the top, all_ahead with the earlier projected_all less sync_previous, and settle_time with the earlier hold_rise_time plus holdover_q. Copies with a deliberate fault fail: a held advance that adds one more leaves 96 signals unproven (projected_all under its three names), and a settle time one higher leaves the 32 bits of settle_time unproven | make -C syn equiv-tx-select-ahead |
 | Full regression with coverage, both lists, every test in each build it is listed for | every test passes | PENDING(make regress) | make regress |
 | CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | PENDING(taskset -c 0,1 bash .ci/run) | taskset -c 0,1 bash .ci/run |
 
