@@ -212,7 +212,7 @@ are given in the following table.
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, 66 s. A copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 64 s. A copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 6 s. Copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
-| Transmission selection's kept lead of the all-frames projection over synchronized time, per-port advance register and registered settle time of a hold, against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 64 s. The advance register is paired with the earlier one at the top, all_ahead with the earlier projected_all less sync_previous, and settle_time with the earlier hold_rise_time plus holdover_q. Copies with a deliberate fault fail: a held advance that adds one more leaves 96 signals unproven (projected_all under its three names), and a settle time one higher leaves the 32 bits of settle_time unproven | make -C syn equiv-tx-select-ahead |
+| Transmission selection's kept lead of the all-frames projection over synchronized time, per-port advance register and registered settle time of a hold, against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 64 s. The advance register is paired with the earlier one at the top, all_ahead with the earlier projected_all less sync_previous, and settle_time with the earlier hold_rise_time plus holdover_q. Copies with a deliberate fault fail: a held advance that adds one more leaves 96 signals unproven (projected_all under its three names, run before the settle time was registered), and a settle time one higher leaves the 32 bits of settle_time unproven | make -C syn equiv-tx-select-ahead |
 | Full regression with coverage, both lists, every test in each build it is listed for | every test passes | PENDING(make regress) | make regress |
 | CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | PENDING(taskset -c 0,1 bash .ci/run) | taskset -c 0,1 bash .ci/run |
 
