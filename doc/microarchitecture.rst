@@ -455,10 +455,10 @@ s, formed in one carry chain in the top, a stale projection gives 0, and in
 every other cycle it is Xa(p) less s, the subtract that the stale rule
 already uses.
 
-At the reduced size of 1 port the unit had 46,988 cells before the hold
-settle logic was added, against 39,996 before the channels, which is above
-the 40,000 cells of a unit layout (section 3.14 of Chamois-TM synthesis and
-pre-layout timing). The hold settle logic has not been synthesized.
+At the reduced size of 1 port the unit is above the 40,000 cells of a unit
+layout, so it is laid out as the port module and the rest, with the port
+module as a hard macro (section 3.14 of Chamois-TM synthesis and pre-layout
+timing).
 
 3. Calendar modules
 -------------------
