@@ -193,15 +193,15 @@ are given in the following table.
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
 | Layout of transmission selection at reduced sizes (1 port), as two designs, the port module and the rest with the port module placed as a macro from its abstract | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The run predates only the holdover field of the port configuration input, which the unit does not read | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
-| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
-| Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | PENDING(make -C syn pnr-units PNR_UNITS=cht_regs) | make -C syn pnr-units PNR_UNITS=cht_regs |
+| Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | not run on this RTL (see the known issues). Its RTL has 39,212 cells and 10 RAM macros at these sizes | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
+| Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | not run on this RTL (see the known issues) | make -C syn pnr-units PNR_UNITS=cht_regs |
 | Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. The run predates only the channel field of the job input, which the unit does not read | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | PENDING(make -C syn gate-rtl) | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | PENDING(make -C syn gate-verilator) | make -C syn gate-verilator |
 | Synthesized small build (identical instances shared) from X in Icarus, outputs from reset release to cycle 300 | every control output known | PENDING(make -C syn gate-netlist GATE_CYCLES=300) | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). Queue manager PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) (8 streams), regulator 35,656 (256 streams), transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) (1 port, each of its two designs), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). queue manager 39,212 (8 streams), regulator 35,656 (256 streams), transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) (1 port, each of its two designs), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,154 ps (time base, to a look-ahead copy). Egress editor +1,060 ps, meter +951 ps, statistics unit +762 ps. The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at these sizes (see the known issues) | make -C syn synth-unit, with HIER=1 for the meter and the calendar and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
 | RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | PENDING(make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
 | Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | PENDING(make coverage, in the same CI run) | make coverage, in the same CI run |
@@ -228,14 +228,13 @@ memory. The small build whole is also past 40,000 cells, so it is laid out
 unit by unit too, at the small build's sizes where a unit is under 40,000
 cells there. Of those runs only the meter's and the statistics unit's are in
 the flow, because their reduced sizes are the small build's own. The time
-base, the stream filter, the regulator stage and the statistics unit meet
-sign-off. The reduced calendar is routed with no DRC and misses hold at BC
-by 0.6 ps, and the reduced meter runs out of memory in detailed routing (see
-the known issues). The outcome of the egress editor is
-PENDING(make -C syn pnr-units PNR_UNITS=cht_editor), that of the register
-file PENDING(make -C syn pnr-units PNR_UNITS=cht_regs), that of the queue
-manager PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm) and that of
-transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select).
+base, the egress editor, the stream filter, the regulator stage and the
+statistics unit meet sign-off. The reduced
+calendar is routed with no DRC and misses hold at BC by 0.6 ps, and the
+reduced meter runs out of memory in detailed routing. Transmission
+selection is PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select).
+The register file and the queue manager have not been laid out on this RTL
+(see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
 threads, and macro-heavy units have cores sized for their macros
 (synthesis notes, section 5). Layout timing uses propagated clocks and the
@@ -255,6 +254,7 @@ is measured.
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget. Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. syn/config.mk aims its hold repair 20 ps above 0, as the queue manager's, and no layout of the calendar has been made with that margin | The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | The reduced meter is not laid out. Its layout runs out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
+| The register file and the reduced queue manager are not laid out on this RTL, whose register file gained the holdover and hold status registers and the counters of both channels, and whose queue manager counts frames in flight per channel. Their layouts of the RTL before frame preemption met sign-off | Each takes one to two hours of detailed routing in about 14 GiB, and the machine routes one such design at a time. The runs of transmission selection came first. The steps of the queue manager up to global routing have been run on this RTL | make -C syn pnr-units PNR_UNITS=cht_regs, make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | The whole small build is not laid out | Its cell count (section 4) is many times the 60,000 cells or so that take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The reduced calendar has 40,234 cells, 234 above the 40,000 cells of a unit layout, and is laid out at that size | Its 64 slots are the least that its selector allows, its 8 scan lanes follow from the 8-cycle scan, and its staging set is cut to 6 entries. The run routes within the 20 GiB memory group (synthesis notes, section 5.1) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | The meter has 204 RAM macros in the large build | Each lane's ring fills its fakeregfile_128x64 macros exactly, and that is the largest register file with a bit write mask in the PDK (synthesis notes, section 3.9) | make -C syn macros |
