@@ -186,7 +186,7 @@ are given in the following table.
 | A class moved between the channels by six swaps beside a 64-byte flood of a preemptable class | order kept on the wire. A move to express selected no later than section 10.2 allows from the cycle after the last beat of the class's last preemptable frame, a move to preemptable within that point plus the wire time of the byte limit and one largest frame | 36 frames of class 5 in order. 3 moves to express judged, the slowest selected 1 cycle after frame_sent. 3 moves to preemptable judged, the slowest 130 cycles against a limit of 6,988 | top_preempt_channel_move_small |
 | 1,000-byte express frames of class 6 beside 1,518-byte preemptable frames, ahead of a protected window of class 7 after a held entry | every class 6 frame ends before the window and no preemptable byte falls in it, with a link partner that preempts and one that does not | 32 class 6 frames with each partner, every one ended in its window. With a partner that preempts (holdover 71 ns) 17 preemptions. Without preemption (holdover 1,234 ns, the reset value) 10 frames waited at the MAC for a whole preemptable frame | top_preempt_holdover_large |
 | APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
-| Whole small build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-small) | make -C syn synth-small |
+| Whole small build, 480 MHz, slow corner | no negative setup slack | met. +186 ps register to register (a port's gate bank through the rate select of transmission selection's sized stage to the partial products of the nanosecond multiply, 38 cells), +171 ps input to register (m_axis_tready and m_axis_pre_tready to their editors' edit-mode FIFO counts), +398 ps register to output, no input-to-output path. release_entry +455 ps, lookahead +1,031 ps, scan phase copies +968 ps, transmission selection inputs +614 ps and outputs +747 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 875,084 cells and 264,270 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 27 minutes and 1.2 GB on a shared machine | make -C syn synth-small |
 | Whole large build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-large) | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 3,206 cells, 1,987 um^2 core, setup +264 ps at WC, hold +4 ps at BC, 0 DRC, 0 unrouted nets, 44 minutes on two cores, 2.3 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes | as above | 10,171 cells, 4,796 um^2 core, setup +158 ps at WC, hold +6 ps at BC, 0 DRC, 0 unrouted nets, 103 minutes on two cores, 4.2 GiB | make -C syn pnr-units PNR_UNITS=cht_editor |
