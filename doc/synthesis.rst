@@ -866,14 +866,14 @@ groups, each port of transmission selection and each editor would be mapped
 by an abc call of its own (section 3.8). ``syn/config.mk`` therefore passes
 ``--disable-instance-caching=false`` to read_slang (SYNTH_SLANG_ARGS), and
 identical instances share one module. The option is marked experimental in
-slang. The module counts with the option are read from the canonicalize and
-generic synthesis steps of each run, and are given in the following table.
+slang. The count of modules mapped one at a time, each by an abc call of its
+own, is read from the synthesis log of each run and given in the following
+table.
 
 ================================  ====================================================================
 Figure                            Small build, large build
 ================================  ====================================================================
-Modules after elaboration         PENDING(make -C syn synth-small), PENDING(make -C syn synth-large)
-Modules mapped one at a time      PENDING(make -C syn synth-small), PENDING(make -C syn synth-large)
+Modules mapped one at a time      50, PENDING(make -C syn synth-large)
 ================================  ====================================================================
 
 4.1 Instance caching check
@@ -922,24 +922,24 @@ test does not reach.
 ---------------
 
 ``make -C syn synth-small`` synthesizes the small build with the bounds of
-the clock crossing (section 2.1). The run's machine, time and memory are
-PENDING(make -C syn synth-small). Its figures are given in the following
+the clock crossing (section 2.1). Its Yosys step took 27 minutes and
+1.2 GB on three cores shared with layouts and test runs. Its figures are given in the following
 table. Slacks are in picoseconds, before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       PENDING(make -C syn synth-small)
-Area including RAM macros                   PENDING(make -C syn synth-small)
-RAM macros by kind                          PENDING(make -C syn synth-small)
-Worst register-to-register setup slack, WC  PENDING(make -C syn synth-small)
-Worst input-to-register setup slack, WC     PENDING(make -C syn synth-small)
-Worst register-to-output setup slack, WC    PENDING(make -C syn synth-small)
-Input-to-output paths                       PENDING(make -C syn synth-small)
-Crossing paths, pclk to clk                 PENDING(make -C syn synth-small)
-Crossing paths, clk to pclk                 PENDING(make -C syn synth-small)
-Worst hold slack, BC                        PENDING(make -C syn synth-small)
-Scan phase flip-flops of the calendar       PENDING(make -C syn synth-small)
+Cells                                       875,084
+Area including RAM macros                   264,269.8 um^2
+RAM macros by kind                          130: 24 fakeram7_2048x39, 22 fakeram_256x128, 21 fakeram_256x64, 56 fakeregfile_128x64, 4 fakeram7_128x64, 3 fakeram7_64x256
+Worst register-to-register setup slack, WC  +186, a port's gate_bank to the partial products of the sized stage, 38 cells
+Worst input-to-register setup slack, WC     +171, m_axis_tready and m_axis_pre_tready to the edit-mode FIFO counts, 21 cells
+Worst register-to-output setup slack, WC    +398, local_time
+Input-to-output paths                       None
+Crossing paths, pclk to clk                 55, +1,838 against the bound
+Crossing paths, clk to pclk                 35, +9,806 against the bound
+Worst hold slack, BC                        -12, flip-flops that drive pslverr and irq
+Scan phase flip-flops of the calendar       24
 ==========================================  =================================================
 
 The netlist must hold 24 scan phase flip-flops in the calendar, the copies
@@ -952,12 +952,12 @@ of the worst setup path are given in the following table.
 =================  ==============================================================
 Path               Setup WC, cells, hold BC, worst setup start and end
 =================  ==============================================================
-release_entry      PENDING(make -C syn synth-small)
-lookahead          PENDING(make -C syn synth-small)
-Scan phase         PENDING(make -C syn synth-small)
-tx_select inputs   PENDING(make -C syn synth-small)
-tx_select outputs  PENDING(make -C syn synth-small)
-Within tx_select   PENDING(make -C syn synth-small)
+release_entry      +455, 34, +83, the staging set's valid_q to a link entry of the transmission queues
+lookahead          +1,031, 20, +101, a look-ahead copy to the rank flip-flops of a group
+Scan phase         +968, 20, +51, phase_q to the rank flip-flops of a group
+tx_select inputs   +614, 10, +38, m_axis_pre_tready to a port's class_flights
+tx_select outputs  +747, 4, +59, hold_request of a port to its output
+Within tx_select   +186, 38, the register-to-register path above
 =================  ==============================================================
 
 The netlist of this run is the one that the gate-level replay runs (section
