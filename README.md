@@ -197,7 +197,7 @@ are given in the following table.
 | Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | not run on this RTL (see the known issues) | make -C syn pnr-units PNR_UNITS=cht_regs |
 | Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. The run predates only the channel field of the job input, which the unit does not read | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
-| Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | PENDING(make -C syn gate-rtl) | make -C syn gate-rtl |
+| Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | passed: 66,805 clk and 13,952 pclk edges matched the recording, 256 frames accepted, 242 delivered, 14 meter drops, 538,857 scoreboard checks and 0 errors. Traces with a flipped bit of m_axis_tdata, m_axis_pre_tdata and rdreq each fail the replay. 8 minutes | make -C syn gate-rtl |
 | gate_smoke on the synthesized small build (identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | PENDING(make -C syn gate-verilator) | make -C syn gate-verilator |
 | Synthesized small build (identical instances shared) from X in Icarus, outputs from reset release to cycle 300 | every control output known | PENDING(make -C syn gate-netlist GATE_CYCLES=300) | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 | make -C syn macros |
