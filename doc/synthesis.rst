@@ -873,7 +873,7 @@ table.
 ================================  ====================================================================
 Figure                            Small build, large build
 ================================  ====================================================================
-Modules mapped one at a time      50, PENDING(make -C syn synth-large)
+Modules mapped one at a time      50, 52
 ================================  ====================================================================
 
 4.1 Instance caching check
@@ -967,24 +967,24 @@ The netlist of this run is the one that the gate-level replay runs (section
 ---------------
 
 ``make -C syn synth-large`` synthesizes the large build from the same RTL
-as section 4.2. The run's machine, time and memory are
-PENDING(make -C syn synth-large). Its figures are given in the following
+as section 4.2. Its Yosys step took 44 minutes and 1.7 GB on three cores
+shared with layouts and test runs. Its figures are given in the following
 table. Slacks are in picoseconds, before layout.
 
 ==========================================  =================================================
 Figure                                      Value
 ==========================================  =================================================
-Cells                                       PENDING(make -C syn synth-large)
-Area including RAM macros                   PENDING(make -C syn synth-large)
-RAM macros by kind                          PENDING(make -C syn synth-large)
-Worst register-to-register setup slack, WC  PENDING(make -C syn synth-large)
-Worst input-to-register setup slack, WC     PENDING(make -C syn synth-large)
-Worst register-to-output setup slack, WC    PENDING(make -C syn synth-large)
-Input-to-output paths                       PENDING(make -C syn synth-large)
-Crossing paths, pclk to clk                 PENDING(make -C syn synth-large)
-Crossing paths, clk to pclk                 PENDING(make -C syn synth-large)
-Worst hold slack, BC                        PENDING(make -C syn synth-large)
-Scan phase flip-flops of the calendar       PENDING(make -C syn synth-large)
+Cells                                       1,767,759
+Area including RAM macros                   781,791.7 um^2
+RAM macros by kind                          397: 132 fakeram7_2048x39, 31 fakeram_256x128, 2 fakeram_256x64, 232 fakeregfile_128x64
+Worst register-to-register setup slack, WC  +60, now of the time base to the calendar's pop_full_q, 19 cells
+Worst input-to-register setup slack, WC     +168, m_axis_tready and m_axis_pre_tready to the edit-mode FIFO counts, 21 cells
+Worst register-to-output setup slack, WC    +50, local_time
+Input-to-output paths                       None
+Crossing paths, pclk to clk                 55, +1,838 against the bound
+Crossing paths, clk to pclk                 35, +9,806 against the bound
+Worst hold slack, BC                        -12, flip-flops that drive pslverr and irq
+Scan phase flip-flops of the calendar       96
 ==========================================  =================================================
 
 The netlist must hold all 96 scan phase flip-flops of the calendar (3 for
@@ -997,16 +997,16 @@ table.
 =================  ==========================================  ==============================================================
 Path               Start and end                               Setup WC, cells, hold BC
 =================  ==========================================  ==============================================================
-release_entry      The staging set to a transmission-queue     PENDING(make -C syn synth-large)
+release_entry      The staging set to a transmission-queue     +506, 35, +99
                    link entry of cht_qm
-lookahead          A look-ahead copy of cht_time_base to the   PENDING(make -C syn synth-large)
+lookahead          A look-ahead copy of cht_time_base to the   +907, 21, +103
                    rank flip-flops of a slot group
-Scan phase         A phase_q copy to the rank flip-flops of    PENDING(make -C syn synth-large)
+Scan phase         A phase_q copy to the rank flip-flops of    +1,036, 21, +51
                    its slot group
-tx_select inputs   The worst path into transmission selection  PENDING(make -C syn synth-large)
-tx_select outputs  The worst path out of transmission          PENDING(make -C syn synth-large)
+tx_select inputs   The worst path into transmission selection  +333, 40, +38 (tq_nonempty to request_start)
+tx_select outputs  The worst path out of transmission          +750, 4, +59
                    selection
-Within tx_select   The worst register-to-register path of      PENDING(make -C syn synth-large)
+Within tx_select   The worst register-to-register path of      +74, 32 (sync_q to a port's hold_settled)
                    transmission selection
 =================  ==========================================  ==============================================================
 
@@ -1027,24 +1027,24 @@ groups.
 
 Frame preemption gives every port a second editor and transmission
 selection a second channel per port (section 2.14 of the microarchitecture
-notes), so the small build holds 16 editors and the large build 32. The
-step of synchronized time that a held port adds to its all-frames
-projection Xa (section 13.4 of the interface specification) is registered
-in the top of transmission selection, formed from the ``sync_time`` input
-and sync_q one cycle ahead. The advance of Xa then adds a registered value
-in the same cycle as the update and rebase choice of every port, and no
-subtraction lies between sync_q and the projection. The paths that frame
+notes), so the small build holds 16 editors and the large build 32. At the
+large build's 16 ports, a register of transmission selection that feeds
+every port and is then added, compared and multiplexed into per-port state
+in one cycle limits the clock, so the three such paths of section 3.14 are
+built with one carry chain after the shared register. The paths that frame
 preemption adds are timed in the runs of sections 4.2 and 4.3, and their
 worst setup slacks at WC are given in the following table.
 
-===========================================  ================================  ================================
-Path                                         Small build                       Large build
-===========================================  ================================  ================================
-sync_q and the registered step through the   PENDING(make -C syn synth-small)  PENDING(make -C syn synth-large)
-advance of Xa to projected_all of a port
-m_axis_pre_tready to the edit-mode FIFO      PENDING(make -C syn synth-small)  PENDING(make -C syn synth-large)
+===========================================  ================  ================
+Path                                         Small build       Large build
+===========================================  ================  ================
+sync_q to the settle flag of a port's hold   Not the worst     +74, 32 cells
+                                             of the unit
+A port's gate bank to the sized stage's      +186, 38 cells    Not among the
+partial products (rate select)                                 worst
+m_axis_pre_tready to the edit-mode FIFO      +171, 21 cells    +168, 21 cells
 count of a preemptable editor
-===========================================  ================================  ================================
+===========================================  ================  ================
 
 5. Layout
 =========

@@ -187,7 +187,7 @@ are given in the following table.
 | 1,000-byte express frames of class 6 beside 1,518-byte preemptable frames, ahead of a protected window of class 7 after a held entry | every class 6 frame ends before the window and no preemptable byte falls in it, with a link partner that preempts and one that does not | 32 class 6 frames with each partner, every one ended in its window. With a partner that preempts (holdover 71 ns) 17 preemptions. Without preemption (holdover 1,234 ns, the reset value) 10 frames waited at the MAC for a whole preemptable frame | top_preempt_holdover_large |
 | APB reset alone in the access phase of a write, a preemptable frame paused | the write aborted, the core and its configuration running on, PORT_HOLDOVER read back in the first pclk cycle after the reset, preemptable frames still sent | reset with 63 frames in flight, 600 of 600 frames delivered, 287 of them on the preemptable channel with 209 pauses, 0 scoreboard errors | top_preempt_apb_reset_small |
 | Whole small build, 480 MHz, slow corner | no negative setup slack | met. +186 ps register to register (a port's gate bank through the rate select of transmission selection's sized stage to the partial products of the nanosecond multiply, 38 cells), +171 ps input to register (m_axis_tready and m_axis_pre_tready to their editors' edit-mode FIFO counts), +398 ps register to output, no input-to-output path. release_entry +455 ps, lookahead +1,031 ps, scan phase copies +968 ps, transmission selection inputs +614 ps and outputs +747 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 875,084 cells and 264,270 um^2 with 130 RAM macros, identical instances mapped once. Yosys took 27 minutes and 1.2 GB on a shared machine | make -C syn synth-small |
-| Whole large build, 480 MHz, slow corner | no negative setup slack | PENDING(make -C syn synth-large) | make -C syn synth-large |
+| Whole large build, 480 MHz, slow corner | no negative setup slack | met. +60 ps register to register (local time of the time base to the calendar's pop flags, 19 cells), and +74 ps on the settle flag of a port's hold from synchronized time (32 cells), +168 ps input to register (m_axis_tready and m_axis_pre_tready to their editors' edit-mode FIFO counts), +50 ps register to output (local_time), no input-to-output path. release_entry +506 ps, lookahead +907 ps, scan phase copies +1,036 ps, transmission selection inputs +333 ps and outputs +750 ps. The 55 crossing paths from pclk meet their bound by 1,838 ps and the 35 from clk by 9,806 ps. Hold -12 ps at BC on flip-flops that drive output ports. 1,767,759 cells and 781,792 um^2 with 397 RAM macros. Yosys took 44 minutes and 1.7 GB on a shared machine | make -C syn synth-large |
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 3,206 cells, 1,987 um^2 core, setup +264 ps at WC, hold +4 ps at BC, 0 DRC, 0 unrouted nets, 44 minutes on two cores, 2.3 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes | as above | 10,171 cells, 4,796 um^2 core, setup +158 ps at WC, hold +6 ps at BC, 0 DRC, 0 unrouted nets, 103 minutes on two cores, 4.2 GiB | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
