@@ -1033,15 +1033,16 @@ every port and is then added, compared and multiplexed into per-port state
 in one cycle limits the clock, so the three such paths of section 3.14 are
 built with one carry chain after the shared register. The paths that frame
 preemption adds are timed in the runs of sections 4.2 and 4.3, and their
-worst setup slacks at WC are given in the following table.
+worst setup slacks at WC are given in the following table. A bound is
+given where the path is not the worst of transmission selection in that
+build, whose worst path then bounds it.
 
 ===========================================  ================  ================
 Path                                         Small build       Large build
 ===========================================  ================  ================
-sync_q to the settle flag of a port's hold   Not the worst     +74, 32 cells
-                                             of the unit
-A port's gate bank to the sized stage's      +186, 38 cells    Not among the
-partial products (rate select)                                 worst
+sync_q to the settle flag of a port's hold   At least +186     +74, 32 cells
+A port's gate bank to the sized stage's      +186, 38 cells    At least +74
+partial products (rate select)
 m_axis_pre_tready to the edit-mode FIFO      +171, 21 cells    +168, 21 cells
 count of a preemptable editor
 ===========================================  ================  ================
