@@ -442,16 +442,16 @@ the following table.
 Unit               Small build, large build
 =================  =================================
 cht_time_base      0, 0
-cht_regs           PENDING(make -C syn macros)
+cht_regs           0, 0
 cht_stream_filter  8, 8
 cht_meter          54, 204
 cht_regulator      10, 15
-cht_qm             PENDING(make -C syn macros)
+cht_qm             28, 120
 cht_calendar       4, 16
 cht_stats          25, 32
-cht_tx_select      PENDING(make -C syn macros)
+cht_tx_select      1, 2
 cht_editor         0, 0
-cht_tm             PENDING(make -C syn macros)
+cht_tm             130, 397
 =================  =================================
 
 The statistics counters are held in one-port RAMs (section 2.11 of the
