@@ -1285,8 +1285,8 @@ parent's finished steps.
 The results of the runs that reached the end of the flow are given in the
 following table, as ``make -C syn pnr-report`` prints them. Slacks and TNS
 are in picoseconds at the corner named, after the flow's repair and on
-extracted wires. The row of transmission selection stands for its two
-designs at 1 port, the port module and the rest.
+extracted wires. Transmission selection, the register file and the queue
+manager have no row on this RTL (section 6).
 
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS WC    Hold BC  TNS BC   Unrouted  DRC  Wall (min)  Memory (GiB)
@@ -1294,10 +1294,7 @@ Design                 Cells   Macros  Core (um^2)  Utilization  Setup WC  TNS W
 cht_time_base          3,206   0       1,987        40 %         +264      0         +4       0        0         0    44          2.3
 cht_editor             10,171  0       4,796        31 %         +158      0         +6       0        0         0    103         4.2
 cht_regulator reduced  35,003  3       29,441       31 %         +103      0         +16      0        0         0    61          14.5
-cht_tx_select reduced                                                                                                             PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select)
 cht_stream_filter      11,383  8       63,562       46 %         +146      0         +9       0        0         0    64          13.2
-cht_qm reduced                                                                                                                    PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_qm)
-cht_regs                                                                                                                          PENDING(make -C syn pnr-units PNR_UNITS=cht_regs)
 cht_stats reduced      28,898  25      73,851       54 %         +134      0         +7       0        0         0    104         19.1
 =====================  ======  ======  ===========  ===========  ========  ========  =======  =======  ========  ===  ==========  ============
 
@@ -1385,11 +1382,10 @@ table.
 =================  ===============================================================  =========================================
 Design             Issue                                                            Measured by
 =================  ===============================================================  =========================================
-All units          Not laid out to sign-off, except cht_time_base,                  ``make -C syn pnr``
+All units          Not laid out to sign-off, except cht_time_base, cht_editor,       ``make -C syn pnr``
                    cht_stream_filter and the reduced cht_regulator and cht_stats.
-                   The outcome of cht_editor, cht_regs and the reduced
-                   cht_tx_select and cht_qm is PENDING(make -C syn pnr). The
-                   reduced cht_calendar misses hold at BC by 0.6 ps, and the
+                   cht_regs and the reduced cht_qm were not laid out on this RTL.
+                   The reduced cht_calendar misses hold at BC by 0.6 ps, and the
                    reduced cht_meter runs out of memory in detailed routing
                    (sections 5.2 and 5.3)
 cht_calendar       40,234 cells at the reduced size, 234 above the 40,000 cells of  ``make -C syn pnr-reduced``
