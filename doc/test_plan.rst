@@ -1900,15 +1900,12 @@ in the timing of a reset or clock-domain crossing. Zero-delay simulation
 finds no timing fault, and the probed nets are found by their RTL names,
 which the netlist keeps because its hierarchy is kept.
 
-The runs made so far are listed in the following table. Only the gate-rtl
-run was made on the RTL with the preemptable channel. The netlist runs were
-made on the RTL before it, with a ``gate_smoke`` that had no preemptable
-class, and no netlist stage (gate, gate-netlist, gate-verilator) has been
-run on the RTL with both channels. The netlist is that of ``make -C syn
-synth-small`` on that RTL, with 765,286 cell instances, of which 76,376 are
-DFFHQx4 and 29,218 DFFASRHQNx1 flip-flops. The Verilator run used a new
-synthesis of the same release, with 765,887 cell instances and the same
-flip-flops.
+The runs on the RTL that lands are listed in the following table. The
+netlist is that of ``make -C syn synth-small`` on the same RTL, with
+875,084 cells and identical instances mapped once. Icarus runs that netlist
+at about 1.6 clk cycles per second, so its from-X check stops at cycle 300
+(``GATE_CYCLES=300``), and the replay of the whole recording runs in
+Verilator only.
 
 +-----------------------------------------------+---------------------------------+
 | Run                                           | Result                          |
@@ -1916,109 +1913,20 @@ flip-flops.
 | ``make -C syn gate-rtl`` (RTL in place of the | Passed. 66,805 clk and 13,952   |
 | netlist)                                      | pclk edges matched the          |
 |                                               | recording, 256 frames accepted, |
-|                                               | 242 delivered, 26 of them on    |
-|                                               | the preemptable channel with    |
-|                                               | one pause, 14 dropped by the    |
-|                                               | meter, 622,309 checks, as in    |
-|                                               | the recording run. The traces   |
+|                                               | 242 delivered, 14 dropped by    |
+|                                               | the meter, 538,857 scoreboard   |
+|                                               | checks and no error. The traces |
 |                                               | with a flipped bit of           |
 |                                               | m_axis_tdata, m_axis_pre_tdata  |
-|                                               | and rdreq.channel each failed   |
-|                                               | on a scoreboard mismatch. 4 min |
-|                                               | 1 s on the shared machine.      |
+|                                               | and rdreq each failed on a      |
+|                                               | scoreboard mismatch. 8 minutes  |
+|                                               | on the shared machine.          |
 +-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-netlist``                  | Not finished. Icarus was still  |
-| ``GATE_FLOPS=behavioral``                     | compiling after 25 min, in its  |
-|                                               | event-merging pass, whose time  |
-|                                               | grows with the square of the    |
-|                                               | flip-flops on one clock.        |
+| ``make -C syn gate-verilator``                | PENDING(make -C syn             |
+|                                               | gate-verilator)                 |
 +-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-netlist``                  | Compiled in 2 min 30 s to 2 min |
-|                                               | 47 s with a peak of 8.6 GB, and |
-|                                               | ran in 3.1 GB at about 1.6 clk  |
-|                                               | cycles per second, so the       |
-|                                               | 38,434 cycles would take about  |
-|                                               | 7 h. The full run was stopped   |
-|                                               | after 1,083 cycles and 12 min   |
-|                                               | 55 s, with no unknown value at  |
-|                                               | the 2,424 event points checked  |
-|                                               | up to cycle 1,024, and the      |
-|                                               | replay into the testbench was   |
-|                                               | not run on the netlist.         |
-+-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-verilator``, its step      | Did not build. Verilator first  |
-| ``bench-verilator`` alone, with the PDK's     | reads the netlist whole, 45     |
-| cell models (now ``GATE_CELLS=stdcell``) and  | blocks of 2,000 to 101,574      |
-| the whole netlist in every block's process    | cells, and that process         |
-|                                               | reached 7.3 GB in 9 min. With   |
-|                                               | three editor blocks built       |
-|                                               | alongside it at 4.9 GB each,    |
-|                                               | the shared machine ran out of   |
-|                                               | memory and the kernel stopped   |
-|                                               | it. The Liberty route was not   |
-|                                               | run on this netlist, and no     |
-|                                               | netlist trace was replayed.     |
-+-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-netlist GATE_CYCLES=300``  | No unknown or floating value at |
-|                                               | any of the 674 event points     |
-|                                               | from the release of both resets |
-|                                               | (cycle 20) to cycle 300,        |
-|                                               | control outputs, probes,        |
-|                                               | local_time and qualified data   |
-|                                               | included. 4 min 34 s. The same  |
-|                                               | on the new synthesis, compiled  |
-|                                               | in 3 min 0 s with a peak of     |
-|                                               | 8.6 GB, run in 4 min 35 s, and  |
-|                                               | on the netlist with shared      |
-|                                               | modules (741,617 cells),        |
-|                                               | compiled in 2 min 25 s in       |
-|                                               | 7.9 GB, run in 4 min 20 s.      |
-+-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-verilator``, its step      | Passed on the RTL of this       |
-| ``record`` alone                              | release, 13,234 checks and      |
-|                                               | 92,906 stimulus lines, as in    |
-|                                               | the gate-rtl run.               |
-+-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-verilator``, its steps     | Passed on the netlist of        |
-| ``bench-verilator`` and ``replay-verilator``  | ``make -C syn synth-small``     |
-| with Liberty assignments and gcc at -O0       | with instance caching (741,617  |
-|                                               | cells, 49 modules, 32 of them   |
-|                                               | Verilator blocks). The netlist  |
-|                                               | ran the 92,906 stimulus events  |
-|                                               | of the recording to their end,  |
-|                                               | 38,434 clk and 8,027 pclk       |
-|                                               | edges, and the replay into the  |
-|                                               | testbench passed with 13,234    |
-|                                               | checks, 256 frames accepted,    |
-|                                               | 248 delivered and 8 meter       |
-|                                               | drops, and no unknown digit.    |
-|                                               | Verilation 8 min 7 s in 3.1 GB, |
-|                                               | compile 2 min 59 s in 1.5 GB,   |
-|                                               | run 6 min 8 s in 34 MB, 18 min  |
-|                                               | 36 s in all on six cores. The   |
-|                                               | meter, whose trace port clashes |
-|                                               | with a method of Verilator's    |
-|                                               | model class, is built inside    |
-|                                               | its parent's model. clang 14    |
-|                                               | rejects the -fcoroutines flag   |
-|                                               | of Verilator's timing support,  |
-|                                               | so gcc compiles the model.      |
-+-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-verilator`` on the         | Passed on the netlist of        |
-| release RTL                                   | ``make -C syn synth-small`` of  |
-|                                               | the RTL with the calendar's     |
-|                                               | phase and check gate copies     |
-|                                               | (742,562 cells). The recording  |
-|                                               | on that RTL gave 13,482 checks, |
-|                                               | and the replay ran its 38,434   |
-|                                               | clk and 8,027 pclk edges to the |
-|                                               | end with 256 frames accepted,   |
-|                                               | 248 delivered, 8 meter drops,   |
-|                                               | 13,482 checks and no unknown    |
-|                                               | digit. 18 min 30 s on three     |
-|                                               | cores, 3.1 GB peak. The RTL     |
-|                                               | predates the deficit update of  |
-|                                               | transmission selection.         |
+| ``make -C syn gate-netlist GATE_CYCLES=300``  | PENDING(make -C syn             |
+|                                               | gate-netlist GATE_CYCLES=300)   |
 +-----------------------------------------------+---------------------------------+
 
 The three step tests run one port with every class unshaped and
