@@ -914,7 +914,7 @@ that first shows after 6 cycles is therefore not excluded.
 
 The netlist of the small build with the option (section 4.2) runs the
 gate_smoke replay in Verilator (``make -C syn gate-verilator``, section 8
-of the test plan), with the result PENDING(make -C syn gate-verilator).
+of the test plan), and passes.
 This checks the shared modules in use but proves nothing about states the
 test does not reach.
 
@@ -1406,7 +1406,10 @@ Five units         cht_stream_filter, cht_regs, cht_qm, cht_regulator and       
                    their RTL (section 3). A run of cht_tx_select at those sizes
                    with its hierarchy kept was stopped after 59 minutes, still
                    mapping the top
-cht_tx_select      PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select)
+cht_tx_select      Not signed off. The port module is routed with 0 DRC and 0      ``make -C syn pnr-reduced``
+                   unrouted nets but misses setup by 103 ps at WC against the port  ``PNR_REDUCED=cht_tx_select``
+                   budgets taken from the rest, on paths that cross the boundary,
+                   and the rest has not been routed (section 5.1)
 cht_tx_select      The shadow shaper bank stays in flip-flops, because four of its  ``make -C syn synth-unit``
                    six fields are read for every class in every cycle (section      ``UNIT=cht_tx_select_tables``
                    3.4). Its cost has not been measured on this RTL                 ``UNIT_DIR=tx_select BUILD=small``, with

@@ -1922,11 +1922,16 @@ Verilator only.
 |                                               | scoreboard mismatch. 8 minutes  |
 |                                               | on the shared machine.          |
 +-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-verilator``                | PENDING(make -C syn             |
-|                                               | gate-verilator)                 |
+| ``make -C syn gate-verilator``                | Passed. 66,805 clk and 13,952   |
+|                                               | pclk edges replayed on the      |
+|                                               | netlist, 242 frames delivered,  |
+|                                               | 538,857 scoreboard checks, no   |
+|                                               | error and no unknown digit. 36  |
+|                                               | min, 3.3 GB peak.               |
 +-----------------------------------------------+---------------------------------+
-| ``make -C syn gate-netlist GATE_CYCLES=300``  | PENDING(make -C syn             |
-|                                               | gate-netlist GATE_CYCLES=300)   |
+| ``make -C syn gate-netlist GATE_CYCLES=300``  | No unknown value at the 674     |
+|                                               | event points from reset release |
+|                                               | to cycle 300. Run 4 min, 3.6 GB.|
 +-----------------------------------------------+---------------------------------+
 
 The three step tests run one port with every class unshaped and

@@ -191,30 +191,30 @@ are given in the following table.
 | Layout of the time base at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 3,206 cells, 1,987 um^2 core, setup +264 ps at WC, hold +4 ps at BC, 0 DRC, 0 unrouted nets, 44 minutes on two cores, 2.3 GiB | make -C syn pnr-units PNR_UNITS=cht_time_base |
 | Layout of the egress editor at large-build sizes | as above | 10,171 cells, 4,796 um^2 core, setup +158 ps at WC, hold +6 ps at BC, 0 DRC, 0 unrouted nets, 103 minutes on two cores, 4.2 GiB | make -C syn pnr-units PNR_UNITS=cht_editor |
 | Layout of the regulator stage at reduced sizes (2 ports, 256 streams) | routed, no DRC, no negative setup or hold slack at WC and BC | 35,003 cells, 3 RAM macros, 29,441 um^2 core, setup +103 ps at WC, hold +16 ps at BC, 0 DRC, 0 unrouted nets, 61 minutes on three cores, 14.5 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_regulator |
-| Layout of transmission selection at reduced sizes (1 port), as two designs, the port module and the rest with the port module placed as a macro from its abstract | as above | PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
+| Layout of transmission selection at reduced sizes (1 port), as two designs, the port module and the rest with the port module placed as a macro from its abstract | as above | not met. The port module (21,792 cells, 9,089 um^2 core) is routed with 0 DRC and 0 unrouted nets and holds at BC (+4 ps), but misses setup by 103 ps at WC (TNS -393 ps) against the port budgets taken from the rest, in 140 minutes and 7.6 GiB. The rest (27,385 cells with the port module as one macro) has not been routed (see the known issues) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | Layout of the stream filter at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | 11,383 cells, 8 RAM macros, 63,562 um^2 core, setup +146 ps at WC, hold +9 ps at BC, 0 DRC, 0 unrouted nets, 64 minutes of detailed routing and timing after 13 to global routing, 13.2 GiB. The run predates only the holdover field of the port configuration input, which the unit does not read | make -C syn pnr-units PNR_UNITS=cht_stream_filter |
 | Layout of the queue manager at reduced sizes (2 ports, 8 streams, 512 descriptors), hold repair aimed 20 ps above 0 | as above | not run on this RTL (see the known issues). Its RTL has 39,212 cells and 10 RAM macros at these sizes | make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | Layout of the register file at large-build sizes | routed, no DRC, no negative setup or hold slack at WC and BC | not run on this RTL (see the known issues) | make -C syn pnr-units PNR_UNITS=cht_regs |
 | Layout of the statistics unit at reduced sizes (the small build's, 25 RAM macros) | routed, no DRC, no negative setup or hold slack at WC and BC | 28,898 cells, 73,851 um^2 core, setup +134 ps at WC, hold +7 ps at BC, 0 DRC, 0 unrouted nets, 104 minutes (19 to global routing, 85 for detailed routing and timing), 19.1 GiB. The run predates only the channel field of the job input, which the unit does not read | make -C syn pnr-reduced PNR_REDUCED=cht_stats |
 | Layout of the calendar at reduced sizes (64 slots, 6 staging entries) | routed, no DRC, no negative setup or hold slack at WC and BC | missed by 0.6 ps of hold at BC (TNS -0.7 ps). 40,234 cells, 2 RAM macros, 14,261 um^2 core, setup +3 ps at WC, 0 DRC, 0 unrouted nets, 110 minutes (31 to global routing, 79 for detailed routing and timing), 12.2 GiB | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | Gate-level replay flow with the RTL standing in for the netlist | the scoreboard and model pass on the replayed outputs | passed: 66,805 clk and 13,952 pclk edges matched the recording, 256 frames accepted, 242 delivered, 14 meter drops, 538,857 scoreboard checks and 0 errors. Traces with a flipped bit of m_axis_tdata, m_axis_pre_tdata and rdreq each fail the replay. 8 minutes | make -C syn gate-rtl |
-| gate_smoke on the synthesized small build (identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | PENDING(make -C syn gate-verilator) | make -C syn gate-verilator |
-| Synthesized small build (identical instances shared) from X in Icarus, outputs from reset release to cycle 300 | every control output known | PENDING(make -C syn gate-netlist GATE_CYCLES=300) | make -C syn gate-netlist GATE_CYCLES=300 |
+| gate_smoke on the synthesized small build (identical instances shared) in Verilator, from random initial state | the scoreboard and model pass on the netlist's outputs | passed on the netlist of make -C syn synth-small (875,084 cells): 66,805 clk and 13,952 pclk edges replayed, 256 frames accepted, 242 delivered, 14 meter drops, 538,857 scoreboard checks, 0 errors and no unknown digit. 36 minutes, 3.3 GB peak | make -C syn gate-verilator |
+| Synthesized small build (identical instances shared) from X in Icarus, outputs from reset release to cycle 300 | every control output known | no unknown value at the 674 event points from reset release to cycle 300 (the target exits with a failure on a cut run by design, as a speed measurement). Run 4 minutes, 3.6 GB | make -C syn gate-netlist GATE_CYCLES=300 |
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 | make -C syn macros |
-| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). queue manager 39,212 (8 streams), regulator 35,656 (256 streams), transmission selection PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select) (1 port, each of its two designs), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
+| Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). Queue manager 39,212 (8 streams), regulator 35,656 (256 streams), transmission selection 21,792 for the port module and 27,385 for the rest with the port module as a macro (1 port), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,154 ps (time base, to a look-ahead copy). Egress editor +1,060 ps, meter +951 ps, statistics unit +762 ps. The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at these sizes (see the known issues) | make -C syn synth-unit, with HIER=1 for the meter and the calendar and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | PENDING(make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
-| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | PENDING(make coverage, in the same CI run) | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | PENDING(make formal) | make formal |
-| Deliberate one-line test bugs, 38 drawn rows across every unit and the changed lines of frame preemption, and one written by hand | every one killed or proved equivalent, at most two waived with a reason | PENDING(make mutants) | make mutants |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | not measured on this RTL (see the known issues) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | not measured on this RTL (see the known issues) | make coverage, in the same CI run |
+| SymbiYosys proofs at small sizes | every proof passes | not measured on this RTL (see the known issues) | make formal |
+| Deliberate test bugs, 42 one-line rows across every unit and the changed lines of frame preemption, and three patches of the held advance | every one killed or proved equivalent, at most two waived with a reason | rows 11 and 43 to 46 killed by tx_select_preempt_hold_close_small and tx_select_preempt_express_random_small. The whole table was not run on this RTL (see the known issues) | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 68 s. A copy with a deliberate fault in the group leaves the 64 due flags unproven | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 128 s. A copy with a deliberate fault in the port module leaves both ports' port_open flags unproven | make -C syn equiv-tx-select |
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, 66 s. A copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
 | Calendar's per-group check gate copies against the revision before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, the check_open pins of both groups among them, 64 s. A copy with a deliberate fault in the gate fails | make -C syn equiv-calendar-open |
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 6 s. Copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
 | Transmission selection's kept lead of the all-frames projection over synchronized time, per-port advance register and registered settle time of a hold, against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 64 s. The advance register is paired with the earlier one at the top, all_ahead with the earlier projected_all less sync_previous, and settle_time with the earlier hold_rise_time plus holdover_q. Copies with a deliberate fault fail: a held advance that adds one more leaves 96 signals unproven (projected_all under its three names, run before the settle time was registered), and a settle time one higher leaves the 32 bits of settle_time unproven | make -C syn equiv-tx-select-ahead |
-| Full regression with coverage, both lists, every test in each build it is listed for | every test passes | PENDING(make regress) | make regress |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | PENDING(taskset -c 0,1 bash .ci/run) | taskset -c 0,1 bash .ci/run |
+| Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 462 runs, 462 passed in 110 minutes with two jobs on a machine that also ran layouts and synthesis. The 16 meter_unit_*_large runs first failed because their build was stopped by hand during the run, and passed when run again (35 s) | make regress |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | test stage 5,235 s, 268 passed, 0 failed, on cores 0 and 1 of a loaded machine. The whole run is not measured (see the known issues) | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
@@ -232,7 +232,7 @@ base, the egress editor, the stream filter, the regulator stage and the
 statistics unit meet sign-off. The reduced
 calendar is routed with no DRC and misses hold at BC by 0.6 ps, and the
 reduced meter runs out of memory in detailed routing. Transmission
-selection is PENDING(make -C syn pnr-reduced PNR_REDUCED=cht_tx_select).
+selection is laid out as two designs, whose port module misses setup at WC and whose rest is not routed.
 The register file and the queue manager have not been laid out on this RTL
 (see the known issues).
 Detailed routing runs one design at a time in a 20 GiB memory group on two
@@ -249,7 +249,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| CI on two cores takes PENDING(taskset -c 0,1 bash .ci/run), against the half hour that the requirements aim at and the 60 minutes allowed on two cores | The testbench builds take most of the run (test plan, section 1.1), and the priority check adds 5 to 8 % to a top-level test | taskset -c 0,1 bash .ci/run |
+| The CI run of this RTL exceeds 60 minutes on two cores: its test stage alone took 5,235 s (268 passed, 0 failed) beside layouts, synthesis and the regression on the other cores. Its later stages (mutants, elaboration, proofs, coverage) had not ended when this table was written, so the coverage, proof and whole mutant figures are not given for this RTL | The testbench builds take most of the run (test plan, section 1.1), and the other jobs of the machine held up to 16 GB and six cores | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 194 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 460 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget. Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. syn/config.mk aims its hold repair 20 ps above 0, as the queue manager's, and no layout of the calendar has been made with that margin | The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
