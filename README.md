@@ -254,6 +254,7 @@ is measured.
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget. Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. syn/config.mk aims its hold repair 20 ps above 0, as the queue manager's, and no layout of the calendar has been made with that margin | The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
 | The reduced meter is not laid out. Its layout runs out of memory at the 20 GiB cap at 10 % of its first detailed routing iteration, on a core of 80,280 um^2 at 35 % | The halos of its 54 macros set the die, and the router's memory grows with the die. A smaller halo for its register files, or a split of the unit, has not been tried (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_meter |
+| Transmission selection is not laid out to sign-off. Its port module is routed with 0 DRC and 0 unrouted nets and meets hold, but misses setup by 103 ps at WC, and the rest, with the port module as a macro, has not been routed. A run of the rest with an abstract of the port module taken after clock tree synthesis stopped in global routing on congestion (GRT-0116) | The unit whole is past 40,000 cells at 1 port, so it is split, and the paths that cross the split (csr and tq_nonempty into the port module, the class pick out of it) get the port budgets of syn/budget.tcl, which leave the port module too little time. Pins facing each other or registers at the boundary have not been tried (synthesis notes, section 6) | make -C syn pnr-reduced PNR_REDUCED=cht_tx_select |
 | The register file and the reduced queue manager are not laid out on this RTL, whose register file gained the holdover and hold status registers and the counters of both channels, and whose queue manager counts frames in flight per channel. | Each takes one to two hours of detailed routing in about 14 GiB, and the machine routes one such design at a time. The runs of transmission selection came first. The steps of the queue manager up to global routing have been run on this RTL | make -C syn pnr-units PNR_UNITS=cht_regs, make -C syn pnr-reduced PNR_REDUCED=cht_qm |
 | The whole small build is not laid out | Its cell count (section 4) is many times the 60,000 cells or so that take 18 GB on this machine. make -C syn pnr-small was not started | make -C syn synth-small |
 | The reduced calendar has 40,234 cells, 234 above the 40,000 cells of a unit layout, and is laid out at that size | Its 64 slots are the least that its selector allows, its 8 scan lanes follow from the 8-cycle scan, and its staging set is cut to 6 entries. The run routes within the 20 GiB memory group (synthesis notes, section 5.1) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
