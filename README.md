@@ -203,10 +203,10 @@ are given in the following table.
 | RAM macros of the statistics unit, large build | at most 32, so the power grid fits between them | 32 | make -C syn macros |
 | Reduced layout sizes | under 40,000 cells for every unit past 40,000 cells at its build's sizes | missed by the calendar, 40,234 cells (64 slots, 6 staging entries). Queue manager 39,212 (8 streams), regulator 35,656 (256 streams), transmission selection 21,792 for the port module and 27,385 for the rest with the port module as a macro (1 port), meter 39,402 (small build, its submodules kept), statistics 28,898 (small build, 25 RAM macros) | make -C syn synth-unit CHT_SIZE=reduced with the unit's CFG in TOP_PARAMS, make -C syn synth-unit UNIT=cht_meter BUILD=small HIER=1 for the meter, and the synthesis step of make -C syn pnr-reduced with the unit in PNR_REDUCED for the calendar, the queue manager, transmission selection and the statistics unit |
 | Register-to-register setup slack at 2,083 ps, slow corner, units at large-build sizes | no negative slack | +245 ps (calendar, from the selector's group_valid through the group round robin to its check gate copies) to +1,154 ps (time base, to a look-ahead copy). Egress editor +1,060 ps, meter +951 ps, statistics unit +762 ps. The stream filter, the register file, the queue manager, the regulator stage and transmission selection have no unit run at these sizes (see the known issues) | make -C syn synth-unit, with HIER=1 for the meter and the calendar and SYNTH_SLANG_ARGS=--disable-instance-caching=false for the calendar |
-| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | not measured on this RTL (see the known issues) | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
-| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | not measured on this RTL (see the known issues) | make coverage, in the same CI run |
-| SymbiYosys proofs at small sizes | every proof passes | not measured on this RTL (see the known issues) | make formal |
-| Deliberate test bugs, 42 one-line rows across every unit and the changed lines of frame preemption, and three patches of the held advance | every one killed or proved equivalent, at most two waived with a reason | rows 11 and 43 to 46 killed by tx_select_preempt_hold_close_small and tx_select_preempt_express_random_small. The whole table was not run on this RTL (see the known issues) | make mutants |
+| RTL coverage after the exclusions of dv/coverage/exclusions.txt, CI set of both builds merged | 90 % of lines and branches, every cover point of the test plan | 99.7 % of lines and 99.3 % of branches, in the CI run of this RTL | make test COVERAGE=1, then make coverage, in taskset -c 0,1 bash .ci/run |
+| Functional cover points (test plan, section 4), CI set of both builds merged | every point hit or waived with a reason | 179 points, 179 hit, 0 waived | make coverage, in the same CI run |
+| SymbiYosys proofs at small sizes | every proof passes | 37 of 39 tasks passed in the CI run, in 666 s. The 2 tasks of transmission selection's frames in flight failed to elaborate, because their harness still named the port module's old ports. With the harness mended they pass (induction 12 s, reach 4 s, by dv/formal/tx_select/prove.sh), and the whole set has not been run again | make formal |
+| Deliberate test bugs, 42 one-line rows across every unit and the changed lines of frame preemption, and three patches of the held advance | every one killed or proved equivalent, at most two waived with a reason | 43 passed, 0 failed in the CI run: every row killed or waived with its reason | make mutants |
 | Calendar slot groups against the revision before them, 64 slots | equivalent cycle for cycle | proved: 10,759 paired signals, every register paired one to one, 68 s. A copy with a deliberate fault in the group leaves the 64 due flags unproven | make -C syn equiv-calendar |
 | Transmission selection's per-port module against the revision before it, 2 ports | equivalent cycle for cycle | proved: 13,596 paired signals, 128 s. A copy with a deliberate fault in the port module leaves both ports' port_open flags unproven | make -C syn equiv-tx-select |
 | Calendar's per-group scan phase copies against the single phase register before them, 64 slots | equivalent cycle for cycle | proved: 15,879 paired signals, 66 s. A copy whose second phase copy wraps one step early fails with 6 signals unproven | make -C syn equiv-calendar-phase |
@@ -214,7 +214,7 @@ are given in the following table.
 | Transmission selection's deficit update against the revision before it, shaper module | equivalent cycle for cycle | proved: 1,847 paired signals, 6 s. Copies that select the visited sum without the visit valid or invert the class decode fail | make -C syn equiv-tx-select-deficit |
 | Transmission selection's kept lead of the all-frames projection over synchronized time, per-port advance register and registered settle time of a hold, against the revision before them, 1 port | equivalent cycle for cycle | proved: 15,479 paired signals, 64 s. The advance register is paired with the earlier one at the top, all_ahead with the earlier projected_all less sync_previous, and settle_time with the earlier hold_rise_time plus holdover_q. Copies with a deliberate fault fail: a held advance that adds one more leaves 96 signals unproven (projected_all under its three names, run before the settle time was registered), and a settle time one higher leaves the 32 bits of settle_time unproven | make -C syn equiv-tx-select-ahead |
 | Full regression with coverage, both lists, every test in each build it is listed for | every test passes | 462 runs, 462 passed in 110 minutes with two jobs on a machine that also ran layouts and synthesis. The 16 meter_unit_*_large runs first failed because their build was stopped by hand during the run, and passed when run again (35 s) | make regress |
-| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | test stage 5,235 s, 268 passed, 0 failed, on cores 0 and 1 of a loaded machine. The whole run is not measured (see the known issues) | taskset -c 0,1 bash .ci/run |
+| CI run time on two cores, fresh clone, empty HOME, CI=true, no standard input | half an hour (the requirements), at most 60 minutes on two cores | 5,907 s (98 min) on cores 0 and 1 of a machine that also ran layouts, synthesis and the regression: 315 passed, 1 failed (the proofs above, since mended), 268 tests of the CI set among them | taskset -c 0,1 bash .ci/run |
 
 `make pnr` lays out the large build unit by unit from one config and SDC,
 smallest first, with every run capped in memory. Units under 40,000 cells at
@@ -249,7 +249,7 @@ is measured.
 
 | Issue | Reason | Measured by |
 |---|---|---|
-| The CI run of this RTL exceeds 60 minutes on two cores: its test stage alone took 5,235 s (268 passed, 0 failed) beside layouts, synthesis and the regression on the other cores. Its later stages (mutants, elaboration, proofs, coverage) had not ended when this table was written, so the coverage, proof and whole mutant figures are not given for this RTL | The testbench builds take most of the run (test plan, section 1.1), and the other jobs of the machine held up to 16 GB and six cores | taskset -c 0,1 bash .ci/run |
+| The CI run of this RTL took 5,907 s on two cores, past the 60 minutes allowed, and its formal stage failed on the harness of the frames-in-flight proofs, since mended and passing alone. CI has not been run again on the mended harness | The test stage alone took 5,235 s beside layouts, synthesis and the regression on the other cores, which held up to 16 GB. The testbench builds take most of the run (test plan, section 1.1) | taskset -c 0,1 bash .ci/run |
 | CI runs each top-level test in one build and most unit tests in the small build only. The other 194 runs are in the full regression, which CI does not run | The rule that picks the build is given in the test plan, section 1.1. make regress runs all 460 | make regress |
 | The calendar at the large build's sizes misses setup by 3 ps from the lookahead port to the rank flip-flops of a group, under the unit's input budget. Register to register it meets setup by 245 ps | Single runs of this unit differ by up to a few hundred picoseconds on the same path. In the whole block lookahead is a flip-flop of cht_time_base, and the paths have not been timed after layout (synthesis notes, section 3.11) | make -C syn synth-unit UNIT=cht_calendar BUILD=large HIER=1 SYNTH_SLANG_ARGS=--disable-instance-caching=false |
 | The reduced calendar is routed with 0 DRC and 0 unrouted nets and meets setup (+3 ps at WC), but misses hold at BC by 0.6 ps (TNS -0.7 ps) on two paths from update_q into a record RAM tile. syn/config.mk aims its hold repair 20 ps above 0, as the queue manager's, and no layout of the calendar has been made with that margin | The machine runs one detailed routing at a time, one to two hours each (synthesis notes, section 5.3) | make -C syn pnr-reduced PNR_REDUCED=cht_calendar |
